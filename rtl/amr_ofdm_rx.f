@@ -1,4 +1,5 @@
 rtl/common/amr_pkg.sv
+rtl/common/amr_seq_pkg.sv
 rtl/common/amr_reset_sync.sv
 rtl/front/amr_input_cond.sv
 rtl/front/amr_frame_detect.sv

@@ -64,6 +64,18 @@ package amr_pkg;
   localparam int unsigned AXIS_DATA_W   = LLRS_PER_BEAT * LLR_W;
   localparam int unsigned EVM_W         = 16;
   localparam int unsigned SNR_W         = 8;
+  localparam int unsigned CORE_W        = 24;
+  localparam int unsigned CORE_SHIFT    = 3;
+
+  // SECDED code width: Hamming check bits plus one overall parity bit
+  function automatic int unsigned secded_code_w(input int unsigned data_w);
+    int unsigned parity;
+    parity = 1;
+    while ((1 << parity) < data_w + parity + 1) begin
+      parity++;
+    end
+    return data_w + parity + 1;
+  endfunction
 
   // ==========================================================================
   // Modulations and slot types
@@ -104,6 +116,11 @@ package amr_pkg;
     logic signed [SAMPLE_W-1:0] re;
     logic signed [SAMPLE_W-1:0] im;
   } cplx_t;
+
+  typedef struct packed {
+    logic signed [CORE_W-1:0] re;
+    logic signed [CORE_W-1:0] im;
+  } cplx_wide_t;
 
   typedef struct packed {
     cplx_t [LANES-1:0] sample;

@@ -1,0 +1,535 @@
+..
+   ===========================================================================
+   specification.rst : amr_ofdm_rx functional specification
+   ===========================================================================
+
+=====================================
+amr_ofdm_rx functional specification
+=====================================
+
+1. Overview
+===========
+
+``amr_ofdm_rx`` is the receive baseband of one direct-conversion E-band radio
+channel. It takes eight complex 12-bit converter samples per cycle at 450 MHz
+(3.6 GS/s), finds the superframe, measures IQ imbalance and carrier offset
+from the training pair, corrects both in the time domain, transforms each
+symbol with a 2,048-point FFT, equalizes it and delivers 6-bit soft bits on a
+288-bit AXI4-Stream. A chip carries four instances, which share nothing.
+
+The block has one clock (``clk``) and one active-low asynchronous reset
+(``rst_n``). The APB4 port runs on the same clock. The sample path has no
+backpressure: a sample is taken on every cycle after reset. Flow control
+exists only at the AXI4-Stream output.
+
+The ports and registers are given in the interface specification. This
+document gives the signal formats, the algorithms and the behaviour that
+verification checks.
+
+2. Numerology
+=============
+
+The fixed numbers of the design are listed in the next table.
+
+=====================================  ====================================
+Quantity                               Value
+=====================================  ====================================
+Sample rate, clock                     3.6 GS/s, 450 MHz, 8 samples a cycle
+FFT size N                             2,048
+Subcarrier spacing                     1.7578 MHz
+Cyclic prefix                          256 samples (32 cycles)
+Slot                                   2,304 samples (288 cycles, 640 ns)
+Active tones                           k = -560 to -1 and 1 to 560 (1,120)
+Pilot tones                            k = ±(10 + 20i), i = 0 to 27 (56)
+Data tones                             the other 1,064 active tones
+Modulations                            BPSK, QPSK, 16, 64, 256, 1024-QAM
+Data symbols a superframe (N_data)     1 to 1,024
+Midamble period                        a pair after every 64 data symbols
+Acquisition offset range               \|eps\| < 4.5 subcarriers
+=====================================  ====================================
+
+Tone k is the FFT bin k mod 2,048. Data tone number d counts the data tones
+in ascending k from d = 0 at k = -560. Active tone number a counts all
+active tones in ascending k from a = 0 at k = -560.
+
+3. Superframe
+=============
+
+3.1 Slot map
+------------
+
+A superframe is a sequence of 288-cycle slots, given in the next table.
+The next superframe's sync follows the last data slot directly.
+
+=======  ========================  ============================================
+Slots    Content                   Samples
+=======  ========================  ============================================
+1        Sync                      s(m mod 256), m = 0 to 2,303
+2        Training pair             512-sample prefix, then T1 and T2
+1        Channel estimation (CE)   256-sample prefix, then the CE symbol
+1        Header                    256-sample prefix, then the header symbol
+N_data   Data, with midambles      256-sample prefix, then the data symbol
+=======  ========================  ============================================
+
+After data symbols 64, 128, and so on, when more data symbols follow, a
+two-slot midamble pair is inserted. The number of slots in a superframe is
+5 + N_data + 2 floor((N_data - 1) / 64).
+
+A symbol with frequency-domain values X(k) is sent as
+x(m) = sum over k of X(k) exp(j 2 pi k m / N) for m = 0 to 2,047, and a
+single-slot symbol is sent as x((m - 256) mod 2,048) for m = 0 to 2,303 of
+its slot. The pair is sent as t((m - 512) mod 2,048) for m = 0 to 4,607 of
+its two slots, so T1 and T2 follow each other with no prefix between them.
+
+3.2 Known sequences
+-------------------
+
+Every known value is BPSK, +1 for bit 0 and -1 for bit 1, with bits from one
+generator. The generator is x^15 + x^14 + 1: with a 15-bit state s, each
+step outputs b = s[14] XOR s[13] and then sets s = {s[13:0], b}. The first
+output bit belongs to the first value of the sequence. The sequences are
+listed in the next table.
+
+==========  ======  ======  ==================================================
+Sequence    Seed    Values  Tones, in order of the bits
+==========  ======  ======  ==================================================
+Sync        0x0F3A  70      k = 8, 16, ..., 560
+Training    0x2B51  560     k = 1 to 560 (upper pair), k = -1 to -560 (lower)
+CE          0x4C27  1,120   active tones a = 0 to 1,119
+Pilots      0x1D63  56      pilot tones in ascending k
+Header      0x6A1F  1,064   data tones d = 0 to 1,063 (scrambler)
+==========  ======  ======  ==================================================
+
+The sync segment s(n), n = 0 to 255, is the symbol with the sync values on
+its tones. It populates only upper-half tones that are multiples of 8, so
+it repeats every 256 samples and its image falls on empty tones.
+
+The training symbol of the preamble and of even midambles populates the
+upper half. Odd midambles (the first, third, and so on) populate the lower
+half with T(-k) equal to the upper half's T(k). Pilots carry the same values
+in every header and data symbol. Data, header, pilots, CE and training all
+have unit mean power per active tone.
+
+The RTL holds these sequences in ``amr_seq_pkg``, a constant table written
+by ``scripts/gen_seq.py``. The reference model generates them itself.
+
+3.3 Header
+----------
+
+The header symbol carries pilots and a 64-bit word W in BPSK. Bit i of the
+header (i = 0 to 63) is W[63 - i]. Data tone d carries header bit d mod 64
+for d below 1,024, and bit 0 for d from 1,024 to 1,063. The value sent on
+data tone d is (1 - 2 bit) (1 - 2 h(d)), where h(d) is the header scrambler
+bit of that tone. The fields of W are given in the next table.
+
+===========  =====================================================
+Bits of W    Field
+===========  =====================================================
+63:54        N_data - 1
+53:51        Data modulation, coded as in section 3.4
+50:43        Superframe sequence number of the far end
+42:16        Reserved for per-group bit loading, sent as zero
+15:0         CRC-16 over W[63:16], MSB first
+===========  =====================================================
+
+The CRC has polynomial x^16 + x^12 + x^5 + 1, initial value 0xFFFF, no
+reflection and no final inversion.
+
+The receiver removes the scrambler from each header LLR and adds the 16
+copies of each bit. The header passes when the CRC matches, N_data equals
+the copy of the configuration that the superframe's descriptors carry, and
+the modulation's bit is set in the descriptor's modulation mask.
+
+3.4 Constellations
+------------------
+
+Data tones carry m = 1, 2, 4, 6, 8 or 10 bits for the modulation codes 0 to
+5 (BPSK, QPSK, 16, 64, 256 and 1024-QAM). The tone's bits are b0 to
+b(m-1) in the order they are sent. BPSK sends 1 - 2 b0 on the real axis.
+For m of 2 or more, bits b0 to b(m/2 - 1) set the real axis and the rest the
+imaginary axis. On each axis, the bits form a Gray code g with the first bit
+as the most significant. With idx the binary value whose Gray code is g and
+L = 2^(m/2), the axis level is L - 1 - 2 idx. Points are scaled by
+1 / sqrt(2 (2^m - 1) / 3), so every constellation has unit mean power. A
+bit of 0 on the first bit of an axis therefore always gives a positive
+level.
+
+Data bits are taken in order, m bits to a data tone, in ascending d.
+
+4. Signal formats
+=================
+
+4.1 Samples
+-----------
+
+The converter delivers 12-bit two's complement I and Q per lane and an
+overrange bit per lane. Lane 0 holds the earliest sample of a cycle. After
+input conditioning, samples are 16-bit two's complement (``cplx_t``) with
+the converter value in bits 15 to 4 at unit gain. Every sample carries two
+flags, ``sat`` (saturated at the converter or in the conditioning) and
+``unc`` (an uncorrectable delay-line word).
+
+4.2 Slot descriptor
+-------------------
+
+Each slot of a superframe gets a descriptor (``slot_desc_t``) when the
+input-side schedule creates it. It travels with the slot's samples, tones
+and LLRs, so every stage knows what it is processing and ordering holds by
+construction. Its fields are given in the next table.
+
+================  ====================================================
+Field             Meaning
+================  ====================================================
+sf_seq            Local superframe count, from 0 after reset
+slot_type         NONE, SYNC, PAIR, PAIR2, CE, HDR or DATA
+midamble          The pair is a midamble
+lower_half        The pair populates the lower half
+data_index        Data symbol number, 0 to N_data - 1
+last_data         The last data symbol of the superframe
+erase             Erase the symbol (slip interval or lost channel)
+cfg_n_data        Copy of N_data taken at the input-side schedule
+cfg_mod_mask      Copy of the allowed modulations
+coef_id           Coefficient set in use, stamped by the corrector
+est_rejected      The superframe's estimate was rejected
+================  ====================================================
+
+4.3 FFT windows and tones
+-------------------------
+
+The symbol aligner sends each FFT window as 256 consecutive cycles of eight
+samples. The first beat carries the descriptor, and the last beat carries
+``flagged`` when any sample in the window had ``sat`` or ``unc`` set.
+
+The FFT's output is a tone stream of 4 tones a cycle, 280 beats per symbol.
+The first beat carries the symbol information (``sym_info_t``): the
+descriptor, the exponent, the overflow flag and the flagged bit. Each tone
+carries its index k and a pilot bit. PAIR, PAIR2 and CE symbols leave in
+ascending k. HDR and DATA symbols leave with the 56 pilots first (14 beats,
+ascending k), then the 1,064 data tones in ascending k. Symbols leave in the
+order their windows arrived, with no gap required between them.
+
+Tone values use block floating point. A tone's mantissa M (16-bit signed
+real and imaginary parts) and the symbol's exponent e give the DFT of the
+window as X(k) = M 2^(e + 3). The exponent is the smallest that holds every
+active tone of the symbol in 16 bits after rounding. The overflow flag is set
+when any value inside the transform saturated.
+
+4.4 Soft bits
+-------------
+
+The demapper computes max-log LLRs in the unit-power constellation,
+L = (min |y - s|^2 over points with the bit set - min |y - s|^2 over points
+with the bit clear) / sigma^2, where y is the equalized tone and sigma^2 its
+noise variance after equalization. A positive LLR favours bit 0. The output
+is round(L x llr_scale / 16) saturated to -31 to +31, in 6-bit two's
+complement. The value -32 is never sent.
+
+The LLRs of a data symbol are numbered j = m d + i for bit i of data tone d.
+LLR j goes to beat floor(j / 48) at TDATA[6 (j mod 48) +: 6]. A symbol takes
+ceil(1,064 m / 48) beats, 23 for BPSK and 222 for 1024-QAM. LLR positions
+past the end of the last beat carry zero with their erasure bit set. An
+erased LLR carries zero with its erasure bit set. The TUSER layout is in the
+interface specification.
+
+5. Data path
+============
+
+5.1 Input conditioning
+----------------------
+
+A sample is marked ``sat`` when its overrange bit is set, when I or Q is at
+the most negative or most positive code, or when the gain stage saturates.
+The DC offset of each rail is tracked by a first-order IIR with coefficient
+2^-dc_shift and subtracted. The IIR holds its value while the frame
+controller marks a training window. A digital gain with 8 fractional bits
+follows. Gain steps are requested from the radio only while the frame
+controller allows them (in search, and outside training, CE and header
+windows), with a settle time after each acknowledged step.
+
+5.2 Frame detector
+------------------
+
+The detector runs on the undelayed stream at all times and in every state.
+It correlates each sample with the one 256 samples earlier, detects the
+plateau that the repeated segments make, and finds the sample-accurate end
+of the sync by cross-correlation with the known segment. It reports the
+sync end, the first sample of the pair's prefix, as a cycle stamp and a
+lane. The cycle stamp is the value of the frame controller's free-running
+cycle counter in the cycle that sample was at the detector's input.
+
+The detector also reports the coarse offset eps_c in subcarriers (signed,
+8 fractional bits). The lag-256 phase alone aliases at ±4 subcarriers, and
+the detector resolves the branch over the whole range below 4.5
+subcarriers. The coarse error budget is 0.25 subcarrier at 10 dB SNR with
+image rejection down to 6 dB and any fractional offset.
+
+At 10 dB SNR the detector must find at least 198 of 200 preambles and report
+none in 200 noise-only slots.
+
+5.3 Delay line
+--------------
+
+The delay line holds 1,152 cycles (four slots) of conditioned samples with
+their flags, protected by SECDED. A single-bit error is corrected and
+counted. An uncorrectable word sets ``unc`` on every sample it holds.
+
+The frame controller marks each slot start on the input side, in the cycle
+that holds the slot's first sample after the timing back-off, together with
+the slot's descriptor and the lane p of that sample. The output in cycle
+c + 1,152 holds input samples 8c + p to 8c + p + 7, so that lane 0 of the
+output holds the slot's first sample, and the slot start and descriptor are
+marked on that output cycle. The lane p is taken at each slot start and
+holds until the next.
+
+5.4 Corrector and derotator
+---------------------------
+
+Each sample r = I + jQ is corrected as
+
+   I' = c11 I + c12 Q,  Q' = c21 I + c22 Q
+
+with the coefficients of section 6.4 (18-bit, 14 fractional bits), then
+derotated by a 32-bit phase accumulator, y(n) = (I' + jQ') exp(j 2 pi
+phi(n) / 2^32) with phi(n + 1) = phi(n) + step. The step is the sum of the
+estimator's absolute step and the tracker's delta.
+
+Coefficients and step change only at a delayed slot start. An estimator
+set that the frame controller arms is taken at the first delayed slot start
+whose type is neither PAIR nor PAIR2. An armed set marked ``keep`` leaves the
+coefficients and step as they were and marks the descriptors of the
+superframe ``est_rejected``. Taking a new estimator set clears the
+tracker's delta. A tracker delta is taken at the next delayed DATA slot
+start. After reset the coefficients are the identity and the step is zero.
+
+5.5 Symbol aligner
+------------------
+
+From each delayed slot start, the aligner drops the prefix (32 cycles for a
+single-slot symbol, 64 for the pair) and emits the next 256 cycles as an FFT
+window, and for the pair a second window directly after the first. SYNC
+and NONE slots give no window. The timing back-off is applied by the frame
+controller when it marks the slot start, so a window begins back-off
+samples before the nominal symbol start.
+
+5.6 FFT
+-------
+
+The data-path FFT is a streaming 2,048-point transform at eight samples a
+cycle, followed by an output buffer that emits the active tones in the
+order of section 4.3. The estimator contains a second instance of the same
+core, without the output buffer.
+
+5.7 Channel estimator
+---------------------
+
+The least-squares estimate of each active tone is H(k) = Y(k) C(k) from the
+CE symbol, where C(k) is the known CE value. The ramp exp(-j 2 pi k delta / N)
+of the back-off delta is removed before smoothing across tones and put back
+after it. The noise variance is estimated from the difference between the
+least-squares and the smoothed values.
+
+A midamble pair refreshes the half it populates. Each refreshed half is
+first rotated by -arg(sum of H_pair H_stored*) over that half, so that the
+pair's own common phase error does not enter the estimate. A pair does not
+refresh when any of its windows was flagged, overflowed the FFT, or lies in
+a slip interval; the skip is counted and the half is not counted as
+refreshed.
+
+Data tones are stored in single-port memories banked by k mod 8 with
+SECDED. The 56 pilots are held in flops. Each tone is written within 14
+cycles of arrival, or forwarded. An uncorrectable word marks its tone as
+bad until it is rewritten.
+
+5.8 Equalizer and tracker
+-------------------------
+
+Each tone is equalized by the one-tap MMSE filter
+y = Y H* / (\|H\|^2 + sigma^2) scaled by 2^(e_sym - e_CE). The common phase
+error of a symbol is the angle of the sum of y_p P_p* over its valid pilots
+p, and it is removed from the symbol's data tones. A pilot is invalid when
+its channel word is bad or the symbol is erased. With fewer valid pilots
+than ``min_pilots`` the symbol is erased and the loop holds.
+
+The pilot EVM of a symbol is the mean of \|y_p - P_p\|^2 over valid pilots,
+as an unsigned fraction with 16 fractional bits. A symbol whose EVM exceeds
+the erasure threshold is erased. A second-order loop on the common phase
+error gives the NCO delta that the corrector takes at the next data slot.
+The pilot phase slope reveals a one-sample slip (2 pi / N per tone).
+
+5.9 Demapper and output buffer
+------------------------------
+
+The demapper computes the LLRs of section 4.4 for DATA symbols with the
+modulation of the superframe's header, and sends the LLRs of the HDR symbol
+to the frame controller instead of the output. A data symbol of a
+superframe whose header failed is dropped and counted.
+
+The output buffer holds four symbols. A symbol that cannot be taken whole
+when its first beat arrives is dropped whole and counted. No partial symbol
+ever leaves, TVALID is never withdrawn before its handshake, and symbols
+leave in the order they arrived.
+
+6. IQ and offset estimation
+===========================
+
+6.1 Impairment model
+--------------------
+
+The converter output is r(n) = alpha z(n) + beta z*(n) with
+z(n) = y(n) exp(j 2 pi eps n / N), where y is the received signal, eps the
+carrier offset in subcarriers, alpha = cos psi + j eta sin psi and
+beta = eta cos psi - j sin psi. The I rail has gain (1 + eta) and phase
++psi, the Q rail gain (1 - eta) and phase -psi. The image rejection is
+\|alpha\|^2 / \|beta\|^2. At psi = 15 degrees and eta = 15 % it is 10.3 dB.
+
+6.2 Capture
+-----------
+
+The frame controller starts the capture in the cycle whose beat begins the
+T1 window at the estimator's input. The T1 window is the 256 cycles from
+that beat and the T2 window the 256 cycles after it. Lane 0 of the first
+beat lies between 0 and 64 samples before the nominal start of T1, inside
+the pair's prefix, which the estimator's arithmetic tolerates. An optional
+Hamming window is applied to both windows. A capture window that holds a
+flagged sample rejects the estimate.
+
+6.3 Estimator
+-------------
+
+With m_c the coarse offset rounded to an integer, each populated tone K is
+read at bin b = K + m_c and its mirror at -b. Only bins with
+12 <= \|b\| <= 550 are used, whatever m_c. The per-tone ratio combines both
+symbols,
+
+   rho_b = (R1(-b) R1(b) + R2(-b) R2(b)) / (\|R1(b)\|^2 + \|R2(b)\|^2),
+
+which equals beta / alpha* whatever the channel. Tones whose T1 power is
+below the mean T1 power times 2^-weak_shift are left out. beta_0 is the
+mean of rho_b over the tones used, and the spread is the mean of
+\|rho_b - beta_0\|^2.
+
+Beta and alpha are found by four fixed-point passes:
+
+   alpha_i = sqrt(1 - Im^2 beta_i) - j Re(beta_i) Im(beta_i) / sqrt(1 - Im^2 beta_i)
+
+   beta_(i+1) = rho alpha_i*
+
+with rho = beta_0. The fractional offset is
+eps_f = angle(sum over used b of R1*(b) R2(b)) / 2 pi, in (-0.5, 0.5]. The
+total offset is eps_hat = m + eps_f with m = round(eps_c - eps_f).
+
+6.4 Corrector coefficients
+--------------------------
+
+With D = \|alpha\|^2 - \|beta\|^2 the coefficients are
+
+   c11 = (aR - bR) / D,  c12 = (aI - bI) / D,
+
+   c21 = -(aI + bI) / D,  c22 = (aR + bR) / D,
+
+where a = aR + j aI and b = bR + j bI are the final alpha and beta. The NCO
+step is -eps_hat x 2^21, in units of 2^-32 turns per sample.
+
+6.5 Checks
+----------
+
+An estimate is rejected when any check in the next table fails. A rejected
+estimate keeps the previous coefficients and step and flags the
+superframe's symbols.
+
+=================  ====================================================
+Check              Fails when
+=================  ====================================================
+im_beta            \|Im beta\| exceeds im_beta_max
+image              \|beta\|^2 exceeds image_max
+spread             the spread exceeds spread_max
+offset             \|eps_c - eps_hat\| exceeds offset_max
+flagged            a capture window held a flagged sample
+weak_tones         fewer than 64 tones were used
+=================  ====================================================
+
+The result is ready within 1,000 cycles of the cycle that holds the last T2
+sample.
+
+7. Frame control
+================
+
+7.1 States
+----------
+
+The frame controller has the states given in the next table.
+
+==========  ===============================================================
+State       Meaning
+==========  ===============================================================
+SEARCH      No timing. Every confirmed sync starts an acquisition.
+ACQUIRE     A sync was found; its estimate, CE and header are in progress.
+TRACK       The superframe timing is locked and the header passed.
+HOLDOVER    A predicted sync was not confirmed; timing is carried forward.
+LOST        Lock was lost; the controller returns to SEARCH.
+==========  ===============================================================
+
+A first acquisition whose estimate is rejected, with no earlier valid set,
+returns to SEARCH. In TRACK the next sync is predicted from N_data. A sync
+confirmed within two samples of its prediction keeps the timing. A sync
+more than two samples off with a passing estimate drops lock at once and
+starts an acquisition from it. An unconfirmed prediction enters HOLDOVER,
+which lasts at most ``holdover_max`` superframes before LOST. From any
+state, loss of lock reaches SEARCH within 16 cycles.
+
+7.2 Configuration copies
+------------------------
+
+The configuration that shapes a superframe (N_data and the modulation mask)
+is copied into each slot descriptor when the input-side schedule creates
+it. Register writes take effect at the next superframe boundary, or at once
+while the receiver is disabled or in SEARCH.
+
+8. Errors and recovery
+======================
+
+Each error has the single action given in the next table. Every action is
+counted.
+
+=====================================  =======================================
+Event                                  Action
+=====================================  =======================================
+Estimate rejected                      Previous coefficients and step kept,
+                                       superframe flagged. With no earlier
+                                       valid set, back to SEARCH.
+Saturated sample, uncorrectable word   Every symbol whose window holds one is
+                                       erased. A flagged CE symbol erases the
+                                       superframe's data until the next
+                                       unflagged CE symbol is stored.
+Correctable word                       Corrected and counted.
+Uncorrectable channel-store word       The tone's LLRs erased until the word
+                                       is rewritten. Such a pilot is left out
+                                       of every pilot statistic.
+FFT overflow                           The symbol is erased. On a CE symbol
+                                       it acts as a flagged CE symbol.
+Flagged or overflowed midamble         The pair does not refresh the channel.
+Header failure                         The superframe's data symbols dropped
+                                       and counted, timing kept.
+Pilot EVM over the erasure threshold   The symbol is erased.
+Pilot EVM over the loss threshold      After ``evm_loss_count`` symbols in a
+                                       row, back to SEARCH.
+Sync more than two samples off         Lock dropped, acquisition from it.
+One-sample slip                        Window moved by one sample at the next
+                                       single-slot boundary, symbols between
+                                       erased.
+Output buffer full                     The symbol dropped whole and counted.
+Watchdog                               Back to SEARCH.
+=====================================  =======================================
+
+9. Resets
+=========
+
+``rst_n`` clears the whole block, registers included. The soft reset bit
+clears the data path and the frame controller and keeps the configuration,
+the counters and the error log. While any part is in reset its ports accept
+no transfer: PREADY and TVALID stay low.
+
+A soft reset that finds a symbol partly sent lets the output buffer finish
+it, with every remaining LLR erased and TLAST on its last beat, and counts
+the symbol as dropped. A packet cut short by ``rst_n`` is recognized by the
+next beat's first-beat bit.
