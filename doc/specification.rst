@@ -273,13 +273,16 @@ The delay line holds 1,152 cycles (four slots) of conditioned samples with
 their flags, protected by SECDED. A single-bit error is corrected and
 counted. An uncorrectable word sets ``unc`` on every sample it holds.
 
-The frame controller marks each slot start on the input side, in the cycle
-that holds the slot's first sample after the timing back-off, together with
-the slot's descriptor and the lane p of that sample. The output in cycle
-c + 1,152 holds input samples 8c + p to 8c + p + 7, so that lane 0 of the
-output holds the slot's first sample, and the slot start and descriptor are
-marked on that output cycle. The lane p is taken at each slot start and
-holds until the next.
+The frame controller issues a marker for each slot: the cycle stamp c of
+the input beat that holds the slot's first sample after the timing back-off,
+the lane p of that sample, and the slot's descriptor. Markers are issued in
+increasing stamp order, at most eight are outstanding, and each is issued
+no later than 1,100 cycles after its stamp, so a marker may follow the
+samples it marks (the pair's start is known only after the detector has seen
+the end of the sync). The output in cycle c + 1,152 holds input samples
+8c + p to 8c + p + 7, so that lane 0 of the output holds the slot's first
+sample, and the slot start and descriptor are marked on that output cycle.
+The lane p is taken at each slot start and holds until the next.
 
 5.4 Corrector and derotator
 ---------------------------
@@ -472,8 +475,11 @@ LOST        Lock was lost; the controller returns to SEARCH.
 A first acquisition whose estimate is rejected, with no earlier valid set,
 returns to SEARCH. In TRACK the next sync is predicted from N_data. A sync
 confirmed within two samples of its prediction keeps the timing. A sync
-more than two samples off with a passing estimate drops lock at once and
-starts an acquisition from it. An unconfirmed prediction enters HOLDOVER,
+further off but within one prefix (256 samples) of its prediction, with a
+passing estimate, times its own superframe, while the slots already
+scheduled drain on their own descriptors. A sync more than one prefix off
+with a passing estimate drops lock at once, counts the symbols in flight as
+dropped, and starts an acquisition from it. An unconfirmed prediction enters HOLDOVER,
 which lasts at most ``holdover_max`` superframes before LOST. From any
 state, loss of lock reaches SEARCH within 16 cycles.
 
@@ -513,7 +519,7 @@ Header failure                         The superframe's data symbols dropped
 Pilot EVM over the erasure threshold   The symbol is erased.
 Pilot EVM over the loss threshold      After ``evm_loss_count`` symbols in a
                                        row, back to SEARCH.
-Sync more than two samples off         Lock dropped, acquisition from it.
+Sync more than a prefix off            Lock dropped, acquisition from it.
 One-sample slip                        Window moved by one sample at the next
                                        single-slot boundary, symbols between
                                        erased.

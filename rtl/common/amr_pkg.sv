@@ -8,64 +8,64 @@ package amr_pkg;
   // Numerology
   // ==========================================================================
 
-  localparam int unsigned LANES           = 8;
-  localparam int unsigned LANE_W          = 3;
-  localparam int unsigned FFT_N           = 2048;
-  localparam int unsigned FFT_LOG2        = 11;
-  localparam int unsigned CP_LEN          = 256;
-  localparam int unsigned SLOT_SAMPLES    = 2304;
-  localparam int unsigned SLOT_CYCLES     = 288;
-  localparam int unsigned CP_CYCLES       = 32;
-  localparam int unsigned PAIR_CP_CYCLES  = 64;
-  localparam int unsigned WIN_CYCLES      = 256;
-  localparam int unsigned SYNC_SEG_LEN    = 256;
-  localparam int unsigned DELAY_CYCLES    = 1152;
-  localparam int unsigned ACTIVE_MAX      = 560;
-  localparam int unsigned ACTIVE_TONES    = 1120;
-  localparam int unsigned PILOT_TONES     = 56;
-  localparam int unsigned DATA_TONES      = 1064;
-  localparam int unsigned TONES_PER_BEAT  = 4;
-  localparam int unsigned TONE_BEATS      = 280;
-  localparam int unsigned PILOT_BEATS     = 14;
-  localparam int unsigned N_DATA_MAX      = 1024;
+  localparam int unsigned LANES = 8;
+  localparam int unsigned LANE_W = 3;
+  localparam int unsigned FFT_N = 2048;
+  localparam int unsigned FFT_LOG2 = 11;
+  localparam int unsigned CP_LEN = 256;
+  localparam int unsigned SLOT_SAMPLES = 2304;
+  localparam int unsigned SLOT_CYCLES = 288;
+  localparam int unsigned CP_CYCLES = 32;
+  localparam int unsigned PAIR_CP_CYCLES = 64;
+  localparam int unsigned WIN_CYCLES = 256;
+  localparam int unsigned SYNC_SEG_LEN = 256;
+  localparam int unsigned DELAY_CYCLES = 1152;
+  localparam int unsigned ACTIVE_MAX = 560;
+  localparam int unsigned ACTIVE_TONES = 1120;
+  localparam int unsigned PILOT_TONES = 56;
+  localparam int unsigned DATA_TONES = 1064;
+  localparam int unsigned TONES_PER_BEAT = 4;
+  localparam int unsigned TONE_BEATS = 280;
+  localparam int unsigned PILOT_BEATS = 14;
+  localparam int unsigned N_DATA_MAX = 1024;
   localparam int unsigned MIDAMBLE_PERIOD = 64;
-  localparam int unsigned HDR_BITS        = 64;
-  localparam int unsigned HDR_INFO_BITS   = 48;
-  localparam int unsigned HDR_REPEATS     = 16;
-  localparam int unsigned EST_BIN_MIN     = 12;
-  localparam int unsigned EST_BIN_MAX     = 550;
-  localparam int unsigned EST_DEADLINE    = 1000;
+  localparam int unsigned HDR_BITS = 64;
+  localparam int unsigned HDR_INFO_BITS = 48;
+  localparam int unsigned HDR_REPEATS = 16;
+  localparam int unsigned EST_BIN_MIN = 12;
+  localparam int unsigned EST_BIN_MAX = 550;
+  localparam int unsigned EST_DEADLINE = 1000;
 
   // ==========================================================================
   // Widths
   // ==========================================================================
 
-  localparam int unsigned ADC_W         = 12;
-  localparam int unsigned SAMPLE_W      = 16;
-  localparam int unsigned TONE_W        = 16;
-  localparam int unsigned TONE_IDX_W    = 11;
-  localparam int unsigned EXP_W         = 4;
-  localparam int unsigned COEF_W        = 18;
-  localparam int unsigned COEF_FRAC     = 14;
-  localparam int unsigned NCO_W         = 32;
-  localparam int unsigned COARSE_W      = 12;
-  localparam int unsigned COARSE_FRAC   = 8;
-  localparam int unsigned EPS_W         = 16;
-  localparam int unsigned EPS_FRAC      = 12;
-  localparam int unsigned BETA_W        = 18;
-  localparam int unsigned BETA_FRAC     = 16;
-  localparam int unsigned CYCLE_W       = 16;
-  localparam int unsigned SF_SEQ_W      = 8;
-  localparam int unsigned DATA_IDX_W    = 10;
-  localparam int unsigned N_DATA_W      = 11;
-  localparam int unsigned MOD_W         = 3;
-  localparam int unsigned LLR_W         = 6;
+  localparam int unsigned ADC_W = 12;
+  localparam int unsigned SAMPLE_W = 16;
+  localparam int unsigned TONE_W = 16;
+  localparam int unsigned TONE_IDX_W = 11;
+  localparam int unsigned EXP_W = 4;
+  localparam int unsigned COEF_W = 18;
+  localparam int unsigned COEF_FRAC = 14;
+  localparam int unsigned NCO_W = 32;
+  localparam int unsigned COARSE_W = 12;
+  localparam int unsigned COARSE_FRAC = 8;
+  localparam int unsigned EPS_W = 16;
+  localparam int unsigned EPS_FRAC = 12;
+  localparam int unsigned BETA_W = 18;
+  localparam int unsigned BETA_FRAC = 16;
+  localparam int unsigned CYCLE_W = 16;
+  localparam int unsigned SF_SEQ_W = 8;
+  localparam int unsigned DATA_IDX_W = 10;
+  localparam int unsigned N_DATA_W = 11;
+  localparam int unsigned MOD_W = 3;
+  localparam int unsigned LLR_W = 6;
   localparam int unsigned LLRS_PER_BEAT = 48;
-  localparam int unsigned AXIS_DATA_W   = LLRS_PER_BEAT * LLR_W;
-  localparam int unsigned EVM_W         = 16;
-  localparam int unsigned SNR_W         = 8;
-  localparam int unsigned CORE_W        = 24;
-  localparam int unsigned CORE_SHIFT    = 3;
+  localparam int unsigned AXIS_DATA_W = LLRS_PER_BEAT * LLR_W;
+  localparam int unsigned EVM_W = 16;
+  localparam int unsigned SNR_W = 8;
+  localparam int unsigned CORE_W = 24;
+  localparam int unsigned CORE_SHIFT = 3;
 
   // SECDED code width: Hamming check bits plus one overall parity bit
   function automatic int unsigned secded_code_w(input int unsigned data_w);
@@ -124,8 +124,8 @@ package amr_pkg;
 
   typedef struct packed {
     cplx_t [LANES-1:0] sample;
-    logic  [LANES-1:0] sat;
-    logic  [LANES-1:0] unc;
+    logic [LANES-1:0] sat;
+    logic [LANES-1:0] unc;
   } sample_beat_t;
 
   // ==========================================================================
@@ -160,10 +160,10 @@ package amr_pkg;
 
   typedef struct packed {
     cplx_t [LANES-1:0] sample;
-    logic              first;
-    logic              last;
-    logic              flagged;
-    slot_desc_t        desc;
+    logic                      first;
+    logic                      last;
+    logic                      flagged;
+    slot_desc_t                desc;
   } win_beat_t;
 
   typedef struct packed {
@@ -174,12 +174,12 @@ package amr_pkg;
   } sym_info_t;
 
   typedef struct packed {
-    cplx_t [TONES_PER_BEAT-1:0]                  tone;
-    logic  [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0]  k;
-    logic  [TONES_PER_BEAT-1:0]                  pilot;
-    logic                                        first;
-    logic                                        last;
-    sym_info_t                                   info;
+    cplx_t [TONES_PER_BEAT-1:0]                tone;
+    logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] k;
+    logic [TONES_PER_BEAT-1:0]                 pilot;
+    logic                                      first;
+    logic                                      last;
+    sym_info_t                                 info;
   } tone_beat_t;
 
   // ==========================================================================
@@ -211,12 +211,12 @@ package amr_pkg;
   } est_reject_t;
 
   typedef struct packed {
-    coef_set_t               set;
+    coef_set_t                set;
     logic signed [EPS_W-1:0]  eps_hat;
     logic signed [EPS_W-1:0]  eps_frac;
     logic signed [BETA_W-1:0] beta_re;
     logic signed [BETA_W-1:0] beta_im;
-    est_reject_t             reject;
+    est_reject_t              reject;
   } est_result_t;
 
   // ==========================================================================
@@ -233,20 +233,20 @@ package amr_pkg;
   } hdr_llr_t;
 
   typedef struct packed {
-    logic                 ok;
-    mod_e                 modulation;
-    logic [SF_SEQ_W-1:0]  sf_seq;
-    logic [N_DATA_W-1:0]  n_data;
+    logic                ok;
+    mod_e                modulation;
+    logic [SF_SEQ_W-1:0] sf_seq;
+    logic [N_DATA_W-1:0] n_data;
   } hdr_verdict_t;
 
   typedef struct packed {
-    slot_desc_t                desc;
-    logic [EVM_W-1:0]          evm;
-    logic                      evm_erase;
-    logic                      evm_loss;
-    logic                      pilots_short;
-    logic signed [1:0]         slip;
-    logic signed [15:0]        slope;
+    slot_desc_t         desc;
+    logic [EVM_W-1:0]   evm;
+    logic               evm_erase;
+    logic               evm_loss;
+    logic               pilots_short;
+    logic signed [1:0]  slip;
+    logic signed [15:0] slope;
   } eq_status_t;
 
   // ==========================================================================
@@ -256,20 +256,20 @@ package amr_pkg;
   typedef struct packed {
     tone_beat_t                 tones;
     cplx_t [TONES_PER_BEAT-1:0] h;
-    logic  [TONES_PER_BEAT-1:0] h_bad;
-    logic  [15:0]               noise_var;
+    logic [TONES_PER_BEAT-1:0]  h_bad;
+    logic [15:0]                noise_var;
   } ch_beat_t;
 
   typedef struct packed {
-    cplx_t [TONES_PER_BEAT-1:0]                 tone;
-    logic  [TONES_PER_BEAT-1:0][SNR_W-1:0]      snr;
-    logic  [TONES_PER_BEAT-1:0]                 erase;
-    logic  [TONES_PER_BEAT-1:0]                 pilot;
-    logic  [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] k;
-    logic                                       first;
-    logic                                       last;
-    logic                                       sym_erase;
-    slot_desc_t                                 desc;
+    cplx_t [TONES_PER_BEAT-1:0]                tone;
+    logic [TONES_PER_BEAT-1:0][SNR_W-1:0]      snr;
+    logic [TONES_PER_BEAT-1:0]                 erase;
+    logic [TONES_PER_BEAT-1:0]                 pilot;
+    logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] k;
+    logic                                      first;
+    logic                                      last;
+    logic                                      sym_erase;
+    slot_desc_t                                desc;
   } eq_beat_t;
 
   typedef struct packed {
@@ -284,9 +284,9 @@ package amr_pkg;
     logic [LLRS_PER_BEAT-1:0] erase;
   } axis_user_t;
 
-  localparam int unsigned AXIS_USER_W   = $bits(axis_user_t);
+  localparam int unsigned AXIS_USER_W = $bits(axis_user_t);
   localparam int unsigned SYM_BEATS_MAX = 222;
-  localparam int unsigned SYM_BEATS_W   = 8;
+  localparam int unsigned SYM_BEATS_W = 8;
 
   typedef struct packed {
     logic [AXIS_DATA_W-1:0] data;
@@ -323,14 +323,14 @@ package amr_pkg;
   } cfg_est_t;
 
   typedef struct packed {
-    logic                 enable;
-    logic [N_DATA_W-1:0]  n_data;
-    logic [5:0]           mod_mask;
-    logic [7:0]           backoff;
-    logic [3:0]           holdover_max;
-    logic [3:0]           hdr_fail_max;
-    logic [7:0]           evm_loss_count;
-    logic [23:0]          watchdog;
+    logic                enable;
+    logic [N_DATA_W-1:0] n_data;
+    logic [5:0]          mod_mask;
+    logic [7:0]          backoff;
+    logic [3:0]          holdover_max;
+    logic [3:0]          hdr_fail_max;
+    logic [7:0]          evm_loss_count;
+    logic [23:0]         watchdog;
   } cfg_ctrl_t;
 
   typedef struct packed {
@@ -342,9 +342,7 @@ package amr_pkg;
     logic             smooth_enable;
   } cfg_eq_t;
 
-  typedef struct packed {
-    logic [7:0] llr_scale;
-  } cfg_dmp_t;
+  typedef struct packed {logic [7:0] llr_scale;} cfg_dmp_t;
 
   typedef struct packed {
     cfg_cond_t cond;
@@ -382,11 +380,11 @@ package amr_pkg;
   } events_t;
 
   typedef struct packed {
-    ctrl_state_e              state;
-    logic [SF_SEQ_W-1:0]      sf_seq;
-    est_result_t              est;
-    logic [EVM_W-1:0]         evm;
-    logic signed [NCO_W-1:0]  loop_delta;
+    ctrl_state_e             state;
+    logic [SF_SEQ_W-1:0]     sf_seq;
+    est_result_t             est;
+    logic [EVM_W-1:0]        evm;
+    logic signed [NCO_W-1:0] loop_delta;
   } status_t;
 
 endpackage

@@ -3,11 +3,11 @@
 // ============================================================================
 
 module amr_reset_sync #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  input  logic clk,
-  input  logic rst_n_in,
-  output logic rst_n_out
+    input  logic clk,
+    input  logic rst_n_in,
+    output logic rst_n_out
 );
 
   logic [STAGES-1:0] sync_q;

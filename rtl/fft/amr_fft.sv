@@ -5,13 +5,13 @@
 module amr_fft
   import amr_pkg::*;
 (
-  input  logic       clk,
-  input  logic       rst_n,
-  input  logic       align_fft_valid,
-  input  win_beat_t  align_fft_beat,
-  output logic       fft_ch_valid,
-  output tone_beat_t fft_ch_beat,
-  output logic       fft_regs_overflow
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       align_fft_valid,
+    input  win_beat_t  align_fft_beat,
+    output logic       fft_ch_valid,
+    output tone_beat_t fft_ch_beat,
+    output logic       fft_regs_overflow
 );
 
   assign fft_ch_valid      = 1'b0;

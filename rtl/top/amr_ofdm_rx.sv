@@ -5,36 +5,36 @@
 module amr_ofdm_rx
   import amr_pkg::*;
 (
-  input  logic                        clk,
-  input  logic                        rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Converter and radio
-  input  logic [LANES-1:0][ADC_W-1:0] adc_rx_i,
-  input  logic [LANES-1:0][ADC_W-1:0] adc_rx_q,
-  input  logic [LANES-1:0]            adc_rx_ovr,
-  output logic                        rx_radio_gain_req,
-  output logic                        rx_radio_gain_down,
-  input  logic                        radio_rx_gain_ack,
+    // Converter and radio
+    input  logic [LANES-1:0][ADC_W-1:0] adc_rx_i,
+    input  logic [LANES-1:0][ADC_W-1:0] adc_rx_q,
+    input  logic [LANES-1:0]            adc_rx_ovr,
+    output logic                        rx_radio_gain_req,
+    output logic                        rx_radio_gain_down,
+    input  logic                        radio_rx_gain_ack,
 
-  // APB4 slave
-  input  logic                        s_apb_psel,
-  input  logic                        s_apb_penable,
-  input  logic                        s_apb_pwrite,
-  input  logic [11:0]                 s_apb_paddr,
-  input  logic [31:0]                 s_apb_pwdata,
-  input  logic [3:0]                  s_apb_pstrb,
-  input  logic [2:0]                  s_apb_pprot,
-  output logic [31:0]                 s_apb_prdata,
-  output logic                        s_apb_pready,
-  output logic                        s_apb_pslverr,
-  output logic                        irq,
+    // APB4 slave
+    input  logic        s_apb_psel,
+    input  logic        s_apb_penable,
+    input  logic        s_apb_pwrite,
+    input  logic [11:0] s_apb_paddr,
+    input  logic [31:0] s_apb_pwdata,
+    input  logic [ 3:0] s_apb_pstrb,
+    input  logic [ 2:0] s_apb_pprot,
+    output logic [31:0] s_apb_prdata,
+    output logic        s_apb_pready,
+    output logic        s_apb_pslverr,
+    output logic        irq,
 
-  // AXI4-Stream master
-  output logic                        m_axis_tvalid,
-  input  logic                        m_axis_tready,
-  output logic [AXIS_DATA_W-1:0]      m_axis_tdata,
-  output logic [AXIS_USER_W-1:0]      m_axis_tuser,
-  output logic                        m_axis_tlast
+    // AXI4-Stream master
+    output logic                   m_axis_tvalid,
+    input  logic                   m_axis_tready,
+    output logic [AXIS_DATA_W-1:0] m_axis_tdata,
+    output logic [AXIS_USER_W-1:0] m_axis_tuser,
+    output logic                   m_axis_tlast
 );
 
   // ==========================================================================
@@ -47,189 +47,192 @@ module amr_ofdm_rx
   logic regs_soft_rst;
 
   amr_reset_sync u_rst_sync (
-    .clk      (clk),
-    .rst_n_in (rst_n),
-    .rst_n_out(rst_sync_n)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_sync_n)
   );
 
   // The soft reset is a register output, so the AND is glitch-free.
   assign dp_rst_req_n = rst_sync_n & ~regs_soft_rst;
 
   amr_reset_sync u_dp_rst_sync (
-    .clk      (clk),
-    .rst_n_in (dp_rst_req_n),
-    .rst_n_out(dp_rst_n)
+      .clk      (clk),
+      .rst_n_in (dp_rst_req_n),
+      .rst_n_out(dp_rst_n)
   );
 
   // ==========================================================================
   // Interconnect
   // ==========================================================================
 
-  cfg_t                       regs_cfg;
-  status_t                    ctrl_regs_status;
-  events_t                    unit_regs_events;
+  cfg_t                           regs_cfg;
+  status_t                        ctrl_regs_status;
+  events_t                        unit_regs_events;
 
-  logic                       cond_dp_valid;
-  sample_beat_t               cond_dp_beat;
-  logic [LANES-1:0]           cond_regs_sat;
-  logic                       cond_regs_gain_step;
+  logic                           cond_dp_valid;
+  sample_beat_t                   cond_dp_beat;
+  logic         [      LANES-1:0] cond_regs_sat;
+  logic                           cond_regs_gain_step;
 
-  logic [CYCLE_W-1:0]         ctrl_det_cycle;
-  logic                       det_ctrl_valid;
-  det_sync_t                  det_ctrl_sync;
+  logic         [    CYCLE_W-1:0] ctrl_det_cycle;
+  logic                           det_ctrl_valid;
+  det_sync_t                      det_ctrl_sync;
 
-  logic                       ctrl_est_start;
-  logic                       ctrl_est_lower_half;
-  logic signed [COARSE_W-1:0] ctrl_est_coarse;
-  logic                       est_ctrl_valid;
-  est_result_t                est_ctrl_result;
+  logic                           ctrl_est_start;
+  logic                           ctrl_est_lower_half;
+  logic signed  [   COARSE_W-1:0] ctrl_est_coarse;
+  logic                           est_ctrl_valid;
+  est_result_t                    est_ctrl_result;
 
-  logic                       ctrl_dly_slot_start;
-  slot_desc_t                 ctrl_dly_desc;
-  logic [LANE_W-1:0]          ctrl_dly_phase;
-  logic                       dly_corr_valid;
-  slot_beat_t                 dly_corr_beat;
-  logic                       dly_regs_corrected;
-  logic                       dly_regs_uncorrectable;
+  logic                           ctrl_dly_slot_start;
+  logic         [    CYCLE_W-1:0] ctrl_dly_slot_cycle;
+  slot_desc_t                     ctrl_dly_desc;
+  logic         [     LANE_W-1:0] ctrl_dly_phase;
+  logic                           dly_corr_valid;
+  slot_beat_t                     dly_corr_beat;
+  logic                           dly_regs_corrected;
+  logic                           dly_regs_uncorrectable;
 
-  logic                       ctrl_corr_arm;
-  logic                       ctrl_corr_keep;
-  coef_set_t                  ctrl_corr_set;
-  logic [1:0]                 ctrl_corr_set_id;
-  logic                       corr_align_valid;
-  slot_beat_t                 corr_align_beat;
+  logic                           ctrl_corr_arm;
+  logic                           ctrl_corr_keep;
+  coef_set_t                      ctrl_corr_set;
+  logic         [            1:0] ctrl_corr_set_id;
+  logic                           corr_align_valid;
+  slot_beat_t                     corr_align_beat;
 
-  logic                       align_fft_valid;
-  win_beat_t                  align_fft_beat;
+  logic                           align_fft_valid;
+  win_beat_t                      align_fft_beat;
 
-  logic                       fft_ch_valid;
-  tone_beat_t                 fft_ch_beat;
-  logic                       fft_regs_overflow;
+  logic                           fft_ch_valid;
+  tone_beat_t                     fft_ch_beat;
+  logic                           fft_regs_overflow;
 
-  logic                       ch_eq_valid;
-  ch_beat_t                   ch_eq_beat;
-  logic                       ch_regs_corrected;
-  logic                       ch_regs_uncorrectable;
-  logic                       ch_regs_refresh_skipped;
+  logic                           ch_eq_valid;
+  ch_beat_t                       ch_eq_beat;
+  logic                           ch_regs_corrected;
+  logic                           ch_regs_uncorrectable;
+  logic                           ch_regs_refresh_skipped;
 
-  logic                       ctrl_eq_loop_clear;
-  logic                       eq_dmp_valid;
-  eq_beat_t                   eq_dmp_beat;
-  logic                       eq_corr_delta_valid;
-  logic [NCO_W-1:0]           eq_corr_delta;
-  logic                       eq_ctrl_valid;
-  eq_status_t                 eq_ctrl_status;
+  logic                           ctrl_eq_loop_clear;
+  logic                           eq_dmp_valid;
+  eq_beat_t                       eq_dmp_beat;
+  logic                           eq_corr_delta_valid;
+  logic         [      NCO_W-1:0] eq_corr_delta;
+  logic                           eq_ctrl_valid;
+  eq_status_t                     eq_ctrl_status;
 
-  logic                       ctrl_dmp_verdict_valid;
-  hdr_verdict_t               ctrl_dmp_verdict;
-  logic                       dmp_ctrl_hdr_valid;
-  hdr_llr_t                   dmp_ctrl_hdr;
-  logic                       dmp_obuf_valid;
-  llr_beat_t                  dmp_obuf_beat;
-  logic [SYM_BEATS_W-1:0]     dmp_obuf_sym_beats;
-  logic                       dmp_regs_erased;
+  logic                           ctrl_dmp_verdict_valid;
+  hdr_verdict_t                   ctrl_dmp_verdict;
+  logic                           dmp_ctrl_hdr_valid;
+  hdr_llr_t                       dmp_ctrl_hdr;
+  logic                           dmp_obuf_valid;
+  llr_beat_t                      dmp_obuf_beat;
+  logic         [SYM_BEATS_W-1:0] dmp_obuf_sym_beats;
+  logic                           dmp_regs_erased;
 
-  logic                       obuf_regs_delivered;
-  logic                       obuf_regs_dropped;
+  logic                           obuf_regs_delivered;
+  logic                           obuf_regs_dropped;
 
-  logic                       ctrl_cond_dc_freeze;
-  logic                       ctrl_cond_gain_allow;
-  logic                       ctrl_regs_sf_boundary;
-  logic                       ctrl_regs_apply_now;
-  ctrl_state_e                ctrl_regs_state;
-  logic [SF_SEQ_W-1:0]        ctrl_regs_sf_seq;
-  est_result_t                ctrl_regs_est;
-  logic                       ctrl_regs_sync_found;
-  logic                       ctrl_regs_est_done;
-  logic                       ctrl_regs_est_rejected;
-  logic                       ctrl_regs_hdr_ok;
-  logic                       ctrl_regs_hdr_fail;
-  logic                       ctrl_regs_slip;
-  logic                       ctrl_regs_lock_lost;
-  logic                       ctrl_regs_watchdog;
+  logic                           ctrl_cond_dc_freeze;
+  logic                           ctrl_cond_gain_allow;
+  logic                           ctrl_regs_sf_boundary;
+  logic                           ctrl_regs_apply_now;
+  ctrl_state_e                    ctrl_regs_state;
+  logic         [   SF_SEQ_W-1:0] ctrl_regs_sf_seq;
+  est_result_t                    ctrl_regs_est;
+  logic                           ctrl_regs_sync_found;
+  logic                           ctrl_regs_est_done;
+  logic                           ctrl_regs_est_rejected;
+  logic                           ctrl_regs_hdr_ok;
+  logic                           ctrl_regs_hdr_fail;
+  logic                           ctrl_regs_slip;
+  logic                           ctrl_regs_lock_lost;
+  logic                           ctrl_regs_watchdog;
 
   // ==========================================================================
   // Front end
   // ==========================================================================
 
   amr_input_cond u_input_cond (
-    .clk                 (clk),
-    .rst_n               (dp_rst_n),
-    .cfg                 (regs_cfg.cond),
-    .adc_cond_i          (adc_rx_i),
-    .adc_cond_q          (adc_rx_q),
-    .adc_cond_ovr        (adc_rx_ovr),
-    .ctrl_cond_dc_freeze (ctrl_cond_dc_freeze),
-    .ctrl_cond_gain_allow(ctrl_cond_gain_allow),
-    .cond_radio_gain_req (rx_radio_gain_req),
-    .cond_radio_gain_down(rx_radio_gain_down),
-    .radio_cond_gain_ack (radio_rx_gain_ack),
-    .cond_dp_valid       (cond_dp_valid),
-    .cond_dp_beat        (cond_dp_beat),
-    .cond_regs_sat       (cond_regs_sat),
-    .cond_regs_gain_step (cond_regs_gain_step)
+      .clk                 (clk),
+      .rst_n               (dp_rst_n),
+      .cfg                 (regs_cfg.cond),
+      .adc_cond_i          (adc_rx_i),
+      .adc_cond_q          (adc_rx_q),
+      .adc_cond_ovr        (adc_rx_ovr),
+      .ctrl_cond_dc_freeze (ctrl_cond_dc_freeze),
+      .ctrl_cond_gain_allow(ctrl_cond_gain_allow),
+      .cond_radio_gain_req (rx_radio_gain_req),
+      .cond_radio_gain_down(rx_radio_gain_down),
+      .radio_cond_gain_ack (radio_rx_gain_ack),
+      .cond_dp_valid       (cond_dp_valid),
+      .cond_dp_beat        (cond_dp_beat),
+      .cond_regs_sat       (cond_regs_sat),
+      .cond_regs_gain_step (cond_regs_gain_step)
   );
 
   amr_frame_detect u_frame_detect (
-    .clk           (clk),
-    .rst_n         (dp_rst_n),
-    .cfg           (regs_cfg.det),
-    .cond_det_valid(cond_dp_valid),
-    .cond_det_beat (cond_dp_beat),
-    .ctrl_det_cycle(ctrl_det_cycle),
-    .det_ctrl_valid(det_ctrl_valid),
-    .det_ctrl_sync (det_ctrl_sync)
+      .clk           (clk),
+      .rst_n         (dp_rst_n),
+      .cfg           (regs_cfg.det),
+      .cond_det_valid(cond_dp_valid),
+      .cond_det_beat (cond_dp_beat),
+      .ctrl_det_cycle(ctrl_det_cycle),
+      .det_ctrl_valid(det_ctrl_valid),
+      .det_ctrl_sync (det_ctrl_sync)
   );
 
   amr_iq_estimator u_iq_estimator (
-    .clk                (clk),
-    .rst_n              (dp_rst_n),
-    .cfg                (regs_cfg.est),
-    .cond_est_valid     (cond_dp_valid),
-    .cond_est_beat      (cond_dp_beat),
-    .ctrl_est_start     (ctrl_est_start),
-    .ctrl_est_lower_half(ctrl_est_lower_half),
-    .ctrl_est_coarse    (ctrl_est_coarse),
-    .est_ctrl_valid     (est_ctrl_valid),
-    .est_ctrl_result    (est_ctrl_result)
+      .clk                (clk),
+      .rst_n              (dp_rst_n),
+      .cfg                (regs_cfg.est),
+      .cond_est_valid     (cond_dp_valid),
+      .cond_est_beat      (cond_dp_beat),
+      .ctrl_est_start     (ctrl_est_start),
+      .ctrl_est_lower_half(ctrl_est_lower_half),
+      .ctrl_est_coarse    (ctrl_est_coarse),
+      .est_ctrl_valid     (est_ctrl_valid),
+      .est_ctrl_result    (est_ctrl_result)
   );
 
   amr_delay_line u_delay_line (
-    .clk                   (clk),
-    .rst_n                 (dp_rst_n),
-    .cond_dly_valid        (cond_dp_valid),
-    .cond_dly_beat         (cond_dp_beat),
-    .ctrl_dly_slot_start   (ctrl_dly_slot_start),
-    .ctrl_dly_desc         (ctrl_dly_desc),
-    .ctrl_dly_phase        (ctrl_dly_phase),
-    .dly_corr_valid        (dly_corr_valid),
-    .dly_corr_beat         (dly_corr_beat),
-    .dly_regs_corrected    (dly_regs_corrected),
-    .dly_regs_uncorrectable(dly_regs_uncorrectable)
+      .clk                   (clk),
+      .rst_n                 (dp_rst_n),
+      .cond_dly_valid        (cond_dp_valid),
+      .cond_dly_beat         (cond_dp_beat),
+      .ctrl_dly_cycle        (ctrl_det_cycle),
+      .ctrl_dly_slot_start   (ctrl_dly_slot_start),
+      .ctrl_dly_slot_cycle   (ctrl_dly_slot_cycle),
+      .ctrl_dly_phase        (ctrl_dly_phase),
+      .ctrl_dly_desc         (ctrl_dly_desc),
+      .dly_corr_valid        (dly_corr_valid),
+      .dly_corr_beat         (dly_corr_beat),
+      .dly_regs_corrected    (dly_regs_corrected),
+      .dly_regs_uncorrectable(dly_regs_uncorrectable)
   );
 
   amr_corrector u_corrector (
-    .clk                (clk),
-    .rst_n              (dp_rst_n),
-    .dly_corr_valid     (dly_corr_valid),
-    .dly_corr_beat      (dly_corr_beat),
-    .ctrl_corr_arm      (ctrl_corr_arm),
-    .ctrl_corr_keep     (ctrl_corr_keep),
-    .ctrl_corr_set      (ctrl_corr_set),
-    .ctrl_corr_set_id   (ctrl_corr_set_id),
-    .eq_corr_delta_valid(eq_corr_delta_valid),
-    .eq_corr_delta      (eq_corr_delta),
-    .corr_align_valid   (corr_align_valid),
-    .corr_align_beat    (corr_align_beat)
+      .clk                (clk),
+      .rst_n              (dp_rst_n),
+      .dly_corr_valid     (dly_corr_valid),
+      .dly_corr_beat      (dly_corr_beat),
+      .ctrl_corr_arm      (ctrl_corr_arm),
+      .ctrl_corr_keep     (ctrl_corr_keep),
+      .ctrl_corr_set      (ctrl_corr_set),
+      .ctrl_corr_set_id   (ctrl_corr_set_id),
+      .eq_corr_delta_valid(eq_corr_delta_valid),
+      .eq_corr_delta      (eq_corr_delta),
+      .corr_align_valid   (corr_align_valid),
+      .corr_align_beat    (corr_align_beat)
   );
 
   amr_symbol_align u_symbol_align (
-    .clk             (clk),
-    .rst_n           (dp_rst_n),
-    .corr_align_valid(corr_align_valid),
-    .corr_align_beat (corr_align_beat),
-    .align_fft_valid (align_fft_valid),
-    .align_fft_beat  (align_fft_beat)
+      .clk             (clk),
+      .rst_n           (dp_rst_n),
+      .corr_align_valid(corr_align_valid),
+      .corr_align_beat (corr_align_beat),
+      .align_fft_valid (align_fft_valid),
+      .align_fft_beat  (align_fft_beat)
   );
 
   // ==========================================================================
@@ -237,75 +240,75 @@ module amr_ofdm_rx
   // ==========================================================================
 
   amr_fft u_fft (
-    .clk              (clk),
-    .rst_n            (dp_rst_n),
-    .align_fft_valid  (align_fft_valid),
-    .align_fft_beat   (align_fft_beat),
-    .fft_ch_valid     (fft_ch_valid),
-    .fft_ch_beat      (fft_ch_beat),
-    .fft_regs_overflow(fft_regs_overflow)
+      .clk              (clk),
+      .rst_n            (dp_rst_n),
+      .align_fft_valid  (align_fft_valid),
+      .align_fft_beat   (align_fft_beat),
+      .fft_ch_valid     (fft_ch_valid),
+      .fft_ch_beat      (fft_ch_beat),
+      .fft_regs_overflow(fft_regs_overflow)
   );
 
   amr_channel_est u_channel_est (
-    .clk                    (clk),
-    .rst_n                  (dp_rst_n),
-    .cfg                    (regs_cfg.eq),
-    .fft_ch_valid           (fft_ch_valid),
-    .fft_ch_beat            (fft_ch_beat),
-    .ch_eq_valid            (ch_eq_valid),
-    .ch_eq_beat             (ch_eq_beat),
-    .ch_regs_corrected      (ch_regs_corrected),
-    .ch_regs_uncorrectable  (ch_regs_uncorrectable),
-    .ch_regs_refresh_skipped(ch_regs_refresh_skipped)
+      .clk                    (clk),
+      .rst_n                  (dp_rst_n),
+      .cfg                    (regs_cfg.eq),
+      .fft_ch_valid           (fft_ch_valid),
+      .fft_ch_beat            (fft_ch_beat),
+      .ch_eq_valid            (ch_eq_valid),
+      .ch_eq_beat             (ch_eq_beat),
+      .ch_regs_corrected      (ch_regs_corrected),
+      .ch_regs_uncorrectable  (ch_regs_uncorrectable),
+      .ch_regs_refresh_skipped(ch_regs_refresh_skipped)
   );
 
   amr_equalizer u_equalizer (
-    .clk                (clk),
-    .rst_n              (dp_rst_n),
-    .cfg                (regs_cfg.eq),
-    .ch_eq_valid        (ch_eq_valid),
-    .ch_eq_beat         (ch_eq_beat),
-    .ctrl_eq_loop_clear (ctrl_eq_loop_clear),
-    .eq_dmp_valid       (eq_dmp_valid),
-    .eq_dmp_beat        (eq_dmp_beat),
-    .eq_corr_delta_valid(eq_corr_delta_valid),
-    .eq_corr_delta      (eq_corr_delta),
-    .eq_ctrl_valid      (eq_ctrl_valid),
-    .eq_ctrl_status     (eq_ctrl_status)
+      .clk                (clk),
+      .rst_n              (dp_rst_n),
+      .cfg                (regs_cfg.eq),
+      .ch_eq_valid        (ch_eq_valid),
+      .ch_eq_beat         (ch_eq_beat),
+      .ctrl_eq_loop_clear (ctrl_eq_loop_clear),
+      .eq_dmp_valid       (eq_dmp_valid),
+      .eq_dmp_beat        (eq_dmp_beat),
+      .eq_corr_delta_valid(eq_corr_delta_valid),
+      .eq_corr_delta      (eq_corr_delta),
+      .eq_ctrl_valid      (eq_ctrl_valid),
+      .eq_ctrl_status     (eq_ctrl_status)
   );
 
   amr_demapper u_demapper (
-    .clk                   (clk),
-    .rst_n                 (dp_rst_n),
-    .cfg                   (regs_cfg.dmp),
-    .eq_dmp_valid          (eq_dmp_valid),
-    .eq_dmp_beat           (eq_dmp_beat),
-    .ctrl_dmp_verdict_valid(ctrl_dmp_verdict_valid),
-    .ctrl_dmp_verdict      (ctrl_dmp_verdict),
-    .dmp_ctrl_hdr_valid    (dmp_ctrl_hdr_valid),
-    .dmp_ctrl_hdr          (dmp_ctrl_hdr),
-    .dmp_obuf_valid        (dmp_obuf_valid),
-    .dmp_obuf_beat         (dmp_obuf_beat),
-    .dmp_obuf_sym_beats    (dmp_obuf_sym_beats),
-    .dmp_regs_erased       (dmp_regs_erased)
+      .clk                   (clk),
+      .rst_n                 (dp_rst_n),
+      .cfg                   (regs_cfg.dmp),
+      .eq_dmp_valid          (eq_dmp_valid),
+      .eq_dmp_beat           (eq_dmp_beat),
+      .ctrl_dmp_verdict_valid(ctrl_dmp_verdict_valid),
+      .ctrl_dmp_verdict      (ctrl_dmp_verdict),
+      .dmp_ctrl_hdr_valid    (dmp_ctrl_hdr_valid),
+      .dmp_ctrl_hdr          (dmp_ctrl_hdr),
+      .dmp_obuf_valid        (dmp_obuf_valid),
+      .dmp_obuf_beat         (dmp_obuf_beat),
+      .dmp_obuf_sym_beats    (dmp_obuf_sym_beats),
+      .dmp_regs_erased       (dmp_regs_erased)
   );
 
   // The output stage keeps the full reset so that a soft reset can close an
   // open packet instead of withdrawing TVALID.
   amr_out_buffer u_out_buffer (
-    .clk                (clk),
-    .rst_n              (rst_sync_n),
-    .soft_rst           (regs_soft_rst),
-    .dmp_obuf_valid     (dmp_obuf_valid),
-    .dmp_obuf_beat      (dmp_obuf_beat),
-    .dmp_obuf_sym_beats (dmp_obuf_sym_beats),
-    .m_axis_tvalid      (m_axis_tvalid),
-    .m_axis_tready      (m_axis_tready),
-    .m_axis_tdata       (m_axis_tdata),
-    .m_axis_tuser       (m_axis_tuser),
-    .m_axis_tlast       (m_axis_tlast),
-    .obuf_regs_delivered(obuf_regs_delivered),
-    .obuf_regs_dropped  (obuf_regs_dropped)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .soft_rst           (regs_soft_rst),
+      .dmp_obuf_valid     (dmp_obuf_valid),
+      .dmp_obuf_beat      (dmp_obuf_beat),
+      .dmp_obuf_sym_beats (dmp_obuf_sym_beats),
+      .m_axis_tvalid      (m_axis_tvalid),
+      .m_axis_tready      (m_axis_tready),
+      .m_axis_tdata       (m_axis_tdata),
+      .m_axis_tuser       (m_axis_tuser),
+      .m_axis_tlast       (m_axis_tlast),
+      .obuf_regs_delivered(obuf_regs_delivered),
+      .obuf_regs_dropped  (obuf_regs_dropped)
   );
 
   // ==========================================================================
@@ -313,56 +316,57 @@ module amr_ofdm_rx
   // ==========================================================================
 
   amr_frame_ctrl u_frame_ctrl (
-    .clk                   (clk),
-    .rst_n                 (dp_rst_n),
-    .cfg                   (regs_cfg.ctrl),
-    .ctrl_det_cycle        (ctrl_det_cycle),
-    .det_ctrl_valid        (det_ctrl_valid),
-    .det_ctrl_sync         (det_ctrl_sync),
-    .ctrl_est_start        (ctrl_est_start),
-    .ctrl_est_lower_half   (ctrl_est_lower_half),
-    .ctrl_est_coarse       (ctrl_est_coarse),
-    .est_ctrl_valid        (est_ctrl_valid),
-    .est_ctrl_result       (est_ctrl_result),
-    .ctrl_dly_slot_start   (ctrl_dly_slot_start),
-    .ctrl_dly_desc         (ctrl_dly_desc),
-    .ctrl_dly_phase        (ctrl_dly_phase),
-    .ctrl_corr_arm         (ctrl_corr_arm),
-    .ctrl_corr_keep        (ctrl_corr_keep),
-    .ctrl_corr_set         (ctrl_corr_set),
-    .ctrl_corr_set_id      (ctrl_corr_set_id),
-    .ctrl_cond_dc_freeze   (ctrl_cond_dc_freeze),
-    .ctrl_cond_gain_allow  (ctrl_cond_gain_allow),
-    .ctrl_eq_loop_clear    (ctrl_eq_loop_clear),
-    .eq_ctrl_valid         (eq_ctrl_valid),
-    .eq_ctrl_status        (eq_ctrl_status),
-    .dmp_ctrl_hdr_valid    (dmp_ctrl_hdr_valid),
-    .dmp_ctrl_hdr          (dmp_ctrl_hdr),
-    .ctrl_dmp_verdict_valid(ctrl_dmp_verdict_valid),
-    .ctrl_dmp_verdict      (ctrl_dmp_verdict),
-    .ctrl_regs_sf_boundary (ctrl_regs_sf_boundary),
-    .ctrl_regs_apply_now   (ctrl_regs_apply_now),
-    .ctrl_regs_state       (ctrl_regs_state),
-    .ctrl_regs_sf_seq      (ctrl_regs_sf_seq),
-    .ctrl_regs_est         (ctrl_regs_est),
-    .ctrl_regs_sync_found  (ctrl_regs_sync_found),
-    .ctrl_regs_est_done    (ctrl_regs_est_done),
-    .ctrl_regs_est_rejected(ctrl_regs_est_rejected),
-    .ctrl_regs_hdr_ok      (ctrl_regs_hdr_ok),
-    .ctrl_regs_hdr_fail    (ctrl_regs_hdr_fail),
-    .ctrl_regs_slip        (ctrl_regs_slip),
-    .ctrl_regs_lock_lost   (ctrl_regs_lock_lost),
-    .ctrl_regs_watchdog    (ctrl_regs_watchdog)
+      .clk                   (clk),
+      .rst_n                 (dp_rst_n),
+      .cfg                   (regs_cfg.ctrl),
+      .ctrl_det_cycle        (ctrl_det_cycle),
+      .det_ctrl_valid        (det_ctrl_valid),
+      .det_ctrl_sync         (det_ctrl_sync),
+      .ctrl_est_start        (ctrl_est_start),
+      .ctrl_est_lower_half   (ctrl_est_lower_half),
+      .ctrl_est_coarse       (ctrl_est_coarse),
+      .est_ctrl_valid        (est_ctrl_valid),
+      .est_ctrl_result       (est_ctrl_result),
+      .ctrl_dly_slot_start   (ctrl_dly_slot_start),
+      .ctrl_dly_slot_cycle   (ctrl_dly_slot_cycle),
+      .ctrl_dly_phase        (ctrl_dly_phase),
+      .ctrl_dly_desc         (ctrl_dly_desc),
+      .ctrl_corr_arm         (ctrl_corr_arm),
+      .ctrl_corr_keep        (ctrl_corr_keep),
+      .ctrl_corr_set         (ctrl_corr_set),
+      .ctrl_corr_set_id      (ctrl_corr_set_id),
+      .ctrl_cond_dc_freeze   (ctrl_cond_dc_freeze),
+      .ctrl_cond_gain_allow  (ctrl_cond_gain_allow),
+      .ctrl_eq_loop_clear    (ctrl_eq_loop_clear),
+      .eq_ctrl_valid         (eq_ctrl_valid),
+      .eq_ctrl_status        (eq_ctrl_status),
+      .dmp_ctrl_hdr_valid    (dmp_ctrl_hdr_valid),
+      .dmp_ctrl_hdr          (dmp_ctrl_hdr),
+      .ctrl_dmp_verdict_valid(ctrl_dmp_verdict_valid),
+      .ctrl_dmp_verdict      (ctrl_dmp_verdict),
+      .ctrl_regs_sf_boundary (ctrl_regs_sf_boundary),
+      .ctrl_regs_apply_now   (ctrl_regs_apply_now),
+      .ctrl_regs_state       (ctrl_regs_state),
+      .ctrl_regs_sf_seq      (ctrl_regs_sf_seq),
+      .ctrl_regs_est         (ctrl_regs_est),
+      .ctrl_regs_sync_found  (ctrl_regs_sync_found),
+      .ctrl_regs_est_done    (ctrl_regs_est_done),
+      .ctrl_regs_est_rejected(ctrl_regs_est_rejected),
+      .ctrl_regs_hdr_ok      (ctrl_regs_hdr_ok),
+      .ctrl_regs_hdr_fail    (ctrl_regs_hdr_fail),
+      .ctrl_regs_slip        (ctrl_regs_slip),
+      .ctrl_regs_lock_lost   (ctrl_regs_lock_lost),
+      .ctrl_regs_watchdog    (ctrl_regs_watchdog)
   );
 
   // Status and events
   always_comb begin
-    ctrl_regs_status            = '0;
-    ctrl_regs_status.state      = ctrl_regs_state;
-    ctrl_regs_status.sf_seq     = ctrl_regs_sf_seq;
-    ctrl_regs_status.est        = ctrl_regs_est;
-    ctrl_regs_status.evm        = eq_ctrl_status.evm;
-    ctrl_regs_status.loop_delta = eq_corr_delta;
+    ctrl_regs_status                    = '0;
+    ctrl_regs_status.state              = ctrl_regs_state;
+    ctrl_regs_status.sf_seq             = ctrl_regs_sf_seq;
+    ctrl_regs_status.est                = ctrl_regs_est;
+    ctrl_regs_status.evm                = eq_ctrl_status.evm;
+    ctrl_regs_status.loop_delta         = eq_corr_delta;
 
     unit_regs_events                    = '0;
     unit_regs_events.sat_lanes          = cond_regs_sat;
@@ -387,25 +391,25 @@ module amr_ofdm_rx
   end
 
   amr_regs u_regs (
-    .clk                  (clk),
-    .rst_n                (rst_sync_n),
-    .s_apb_psel           (s_apb_psel),
-    .s_apb_penable        (s_apb_penable),
-    .s_apb_pwrite         (s_apb_pwrite),
-    .s_apb_paddr          (s_apb_paddr),
-    .s_apb_pwdata         (s_apb_pwdata),
-    .s_apb_pstrb          (s_apb_pstrb),
-    .s_apb_pprot          (s_apb_pprot),
-    .s_apb_prdata         (s_apb_prdata),
-    .s_apb_pready         (s_apb_pready),
-    .s_apb_pslverr        (s_apb_pslverr),
-    .regs_cfg             (regs_cfg),
-    .regs_soft_rst        (regs_soft_rst),
-    .ctrl_regs_sf_boundary(ctrl_regs_sf_boundary),
-    .ctrl_regs_apply_now  (ctrl_regs_apply_now),
-    .ctrl_regs_status     (ctrl_regs_status),
-    .unit_regs_events     (unit_regs_events),
-    .regs_irq             (irq)
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .s_apb_psel           (s_apb_psel),
+      .s_apb_penable        (s_apb_penable),
+      .s_apb_pwrite         (s_apb_pwrite),
+      .s_apb_paddr          (s_apb_paddr),
+      .s_apb_pwdata         (s_apb_pwdata),
+      .s_apb_pstrb          (s_apb_pstrb),
+      .s_apb_pprot          (s_apb_pprot),
+      .s_apb_prdata         (s_apb_prdata),
+      .s_apb_pready         (s_apb_pready),
+      .s_apb_pslverr        (s_apb_pslverr),
+      .regs_cfg             (regs_cfg),
+      .regs_soft_rst        (regs_soft_rst),
+      .ctrl_regs_sf_boundary(ctrl_regs_sf_boundary),
+      .ctrl_regs_apply_now  (ctrl_regs_apply_now),
+      .ctrl_regs_status     (ctrl_regs_status),
+      .unit_regs_events     (unit_regs_events),
+      .regs_irq             (irq)
   );
 
 endmodule
