@@ -41,8 +41,16 @@ def run_one(test, seed, timeout):
         out, code = proc.stdout, proc.returncode
     except subprocess.TimeoutExpired as exc:
         out, code = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n", -1
-    log.write_text(out)
     ok = code == 0 and PASS_MARK in out
+    post = TESTS / test / "post.py"
+    if ok and post.exists():
+        # A post step checks files that the simulation wrote into its folder.
+        proc = subprocess.run([sys.executable, str(post), str(BUILD / test)], cwd=ROOT,
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              timeout=timeout)
+        out += proc.stdout
+        ok = proc.returncode == 0 and PASS_MARK in proc.stdout
+    log.write_text(out)
     return test, seed, ok, log
 
 
