@@ -10,9 +10,10 @@ RTL_LIST  := rtl/amr_ofdm_rx.f
 BUILD     := build
 JOBS      ?= $(shell nproc)
 SEED      ?= 1
+PYTHON    ?= python3
 TESTS     ?=
 
-.PHONY: all lint test elab ci sim-one mutants clean
+.PHONY: all lint test elab ci sim-one sim-elab mutants clean
 
 all: lint test elab
 
@@ -29,11 +30,21 @@ lint:
 # ----------------------------------------------------------------------------
 
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) $(TESTS)
+	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) $(TESTS)
 
 sim-one:
 	@mkdir -p $(BUILD)/sim/$(TEST)
 	$(SIM_CMD)
+
+sim-elab:
+	$(SIM_ELAB_CMD)
+
+# ----------------------------------------------------------------------------
+# Mutants: one-line faults of dv/mutants/mutants.tsv, each run on a copy
+# ----------------------------------------------------------------------------
+
+mutants:
+	$(PYTHON) scripts/mutants.py run
 
 # ----------------------------------------------------------------------------
 # Elaboration
@@ -42,7 +53,7 @@ sim-one:
 elab:
 	$(ELAB_CMD)
 
-ci: lint test elab
+ci: lint test elab mutants
 
 clean:
 	rm -rf $(BUILD)

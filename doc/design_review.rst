@@ -1,0 +1,152 @@
+..
+   ===========================================================================
+   design_review.rst : findings against the receiver plan
+   ===========================================================================
+
+=====================
+Design review record
+=====================
+
+1. Findings
+===========
+
+The plan was reviewed against the requirements before design work, and a
+second set of cases was worked through later by reading the plan. Each row
+below gives the failing case, its severity, the fix taken into the
+specification or the reason for none, and the test or run that covers it.
+A row whose test does not exist yet says so.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A streaming core gives T2's last bin about 256 + L cycles after the
+       last T2 sample, so storing both symbols before the ratio lanes run
+       ends past the 1,000-cycle deadline.
+     - high
+     - Ratio lanes take tone pairs as the core completes them, one ratio per
+       tone from both symbols, weak-tone threshold from T1's power.
+     - ``est_basic`` (ready cycle on every pair)
+   * - DR-2
+     - The pair's inner delayed slot boundary lies inside the T1 window, and
+       the tracker and the estimator write the NCO step 8 cycles apart.
+     - high
+     - Estimator sets taken only at the first slot after a pair, loop
+       deltas only at data slots, step and delta held apart and summed.
+     - ``corr_basic`` (swap timing with a midamble)
+   * - DR-3
+     - Pilots (all 2 mod 4) cannot be read four a cycle from tone-banked
+       single-port memories, and the header's pilots follow the CE symbol
+       too closely for a store write.
+     - high
+     - Pilots in flops in the FFT output buffer and the channel store, each
+       tone written within 14 cycles or forwarded.
+     - ``fft_stream`` (budget), ``ch_eq`` (CE then header)
+   * - DR-4
+     - A midamble pair has no pilots, so its common phase error enters the
+       refreshed half and the halves disagree afterwards.
+     - high
+     - Each refreshed half rotated by -arg(sum H_pair H_stored*) first.
+     - ``ch_eq`` (refresh with a phase step)
+   * - DR-5
+     - A far end restarting mid-superframe puts a preamble on data slots,
+       whose LLRs leave unflagged, and the new sync is ignored.
+     - high
+     - Per-symbol pilot-EVM erasure, every sync captured and estimated, a
+       sync more than a prefix off with a passing estimate drops lock.
+     - ``ctrl_recovery`` (far-off sync), ``top_recovery``
+   * - DR-6
+     - A slip before a midamble refreshes a half with a ramp, reads half a
+       slip in the pilot slope and leaves the timebase one sample off.
+     - high
+     - Slip also detected from the pair's slope, no refresh in the slip
+       interval, window and input timebase both moved, symbols erased.
+     - not yet covered
+   * - DR-7
+     - An uncorrectable channel-store word on a pilot still feeds every
+       pilot statistic and turns every tone by 0.055 rad, unflagged.
+     - high
+     - Per-pilot invalid mask from ECC and erasure, masked pilots left out,
+       symbol erased below a minimum count.
+     - ``ch_eq`` (bit flips on a pilot)
+   * - DR-8
+     - Dropping TVALID mid-packet on a soft reset breaks AXI4-Stream and
+       merges two symbols into one packet without erasure tags.
+     - high
+     - The output stage finishes the open packet with erased LLRs and TLAST
+       and counts it dropped; a first-beat bit in TUSER.
+     - ``obuf_stream``, ``top_reset``
+   * - DR-9
+     - With N_data = 1 the configuration shadow switches before the previous
+       header is checked, so an intact header fails.
+     - medium
+     - Superframe-shaping configuration copied into each slot descriptor.
+     - ``ctrl_sched``, ``regs_apb``
+   * - DR-10
+     - A 32-sample back-off ramp across tones becomes a gain error after
+       smoothing, a -30 dB floor.
+     - medium
+     - Ramp removed before smoothing and put back after.
+     - ``ch_eq`` (back-off ramp)
+   * - DR-11
+     - Sixteen unscrambled header copies give a 64-periodic spectrum and
+       about 22 dB peak-to-average, so the header clips.
+     - medium
+     - Header tones multiplied by a known ±1 sequence, removed in the
+       combiner.
+     - ``ctrl_header``
+   * - DR-12
+     - At a 0.45 fractional offset the leakage near DC exceeds the image, and
+       a spread bound set from noise alone rejects valid estimates.
+     - low
+     - Ratio mean over 12 <= \|b\| <= 550 whatever the coarse offset, spread
+       bound sized for the leakage.
+     - ``est_targets``
+   * - SR-1
+     - A midamble with an uncorrectable delay-line word or an FFT overflow
+       refreshes half the channel store, and the next 128 data symbols
+       leave corrupted and unflagged.
+     - high
+     - A flagged or overflowed pair does not refresh. The skip is counted
+       and the half is not counted as refreshed.
+     - ``ch_eq`` (flagged midamble)
+   * - SR-2
+     - A sample-clock offset of 1 ppm drifts 0.15 sample over 64 data slots,
+       0.25 rad at tone 560, which outer 1024-QAM points cannot take.
+     - high
+     - Not built. The pilot phase slope is to be removed as a per-tone ramp
+       and the window shifted near half a sample. Listed as a known issue.
+     - not yet covered
+   * - SR-3
+     - After a flagged CE symbol, midambles align each half to the corrupted
+       stored half, so the halves keep opposite phase errors.
+     - high
+     - After a flagged CE symbol, data stays erased until the next unflagged
+       CE symbol is stored, whatever the midambles do.
+     - ``ch_eq`` (flagged CE)
+   * - SR-4
+     - A slip found late is corrected again in the next, intact superframe,
+       whose symbols are then erased.
+     - medium
+     - Not built. The sample offset is to travel in the descriptor and a
+       later confirmed sync cancels the correction for its superframe.
+     - not yet covered
+   * - SR-5
+     - A multipath timing change of a few samples between superframes drops
+       lock and discards good symbols in flight.
+     - medium
+     - A sync within one prefix of its prediction re-times only its own
+       superframe. Lock is dropped only for larger differences.
+     - ``ctrl_recovery`` (sync one prefix off)
+   * - SR-6
+     - The FFT core writes eight bins 256 apart in one cycle, all in the
+       same k mod 8 bank of the output buffer.
+     - high
+     - Output buffer banked by (k + floor(k / 256)) mod 8.
+     - ``fft_stream`` (write conflicts asserted)

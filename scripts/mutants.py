@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into dv/mutants/mutants.tsv and run them."""
+
+import argparse
+import csv
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+UNITS = ROOT / "dv" / "mutants" / "units.tsv"
+BUILD = ROOT / "build" / "mutants"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "note"]
+
+# Fixed operator list, tried in this order on a drawn line
+CONTROL_OPS = [
+    ("==", "!="), ("!=", "=="), ("&&", "||"), ("||", "&&"),
+    ("<=", "<"), (">=", ">"), ("1'b1", "1'b0"), ("1'b0", "1'b1"),
+]
+DATA_OPS = [
+    (" + ", " - "), (" - ", " + "), (">>>", ">>"), (" ^ ", " | "),
+    (" & ", " | "), ("+ 1", "+ 2"), ("- 1", "- 2"),
+]
+CONTROL_HINT = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||valid|ready|start|first|last|state|count|\ben\b")
+SKIP = re.compile(r"^\s*(//|$|module\b|endmodule|import\b|input\b|output\b|localparam\b|parameter\b|"
+                  r"typedef\b|logic\b|end\b|begin\b|always|else\s*begin|\)|\(|assert|`)")
+
+
+def load(path):
+    if not path.exists():
+        return []
+    with path.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def save(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def units():
+    return {row["unit"]: row for row in load(UNITS)}
+
+
+def operator_for(text, kind):
+    ops = CONTROL_OPS if kind == "control" else DATA_OPS
+    for old, new in ops:
+        # Leave '<=' of a nonblocking assignment alone
+        if old == "<=" and re.search(r"^\s*[\w\[\]\.:+ ]+<=", text):
+            continue
+        if old in text:
+            return old, new
+    return None
+
+
+def candidates(files, kind):
+    out = []
+    for name in files:
+        for number, text in enumerate((ROOT / name).read_text().splitlines(), start=1):
+            if SKIP.match(text):
+                continue
+            is_control = bool(CONTROL_HINT.search(text))
+            if (kind == "control") != is_control:
+                continue
+            if operator_for(text, kind):
+                out.append(f"{name}:{number}")
+    return out
+
+
+def shuf(items, count, seed):
+    # The draw uses shuf with a fixed random source, so a draw can be repeated
+    source = BUILD / f"shuf.{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes(bytes((seed * 131 + i * 17) % 256 for i in range(1 << 16)))
+    proc = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                          input="\n".join(items) + "\n", text=True, stdout=subprocess.PIPE,
+                          check=True)
+    return [line for line in proc.stdout.splitlines() if line]
+
+
+def draw(unit_name):
+    unit = units()[unit_name]
+    rows = load(TABLE)
+    if any(row["unit"] == unit_name for row in rows):
+        print(f"{unit_name}: already drawn")
+        return 0
+    files = unit["files"].split()
+    share = int(unit["share"])
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    taken = {(row["file"], row["line"]) for row in rows}
+    for kind, count in (("control", (share + 1) // 2), ("data", share // 2)):
+        pool = [c for c in candidates(files, kind) if tuple(c.split(":")) not in taken]
+        for pick in shuf(pool, count, int(unit["seed"]) + (kind == "data")):
+            name, number = pick.split(":")
+            text = (ROOT / name).read_text().splitlines()[int(number) - 1]
+            old, new = operator_for(text, kind)
+            mutated = text.replace(old, new, 1)
+            rows.append({"id": f"M{next_id:02d}", "unit": unit_name, "kind": kind, "file": name,
+                         "line": number, "old": text.strip(), "new": mutated.strip(),
+                         "test": unit["test"], "note": ""})
+            next_id += 1
+    save(rows)
+    print(f"{unit_name}: drawn")
+    return 0
+
+
+def make(target, **variables):
+    args = ["make", "-s", "--no-print-directory", target] + [f"{k}={v}" for k, v in variables.items()]
+    return subprocess.run(args, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          text=True, timeout=1800)
+
+
+def run_one(row):
+    work = BUILD / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+
+    listing = (ROOT / "dv" / "tests" / row["test"] / "files.f").read_text()
+    rewritten = re.sub(r"^rtl/", f"{work.relative_to(ROOT)}/rtl/", listing, flags=re.M)
+    files = work / "files.f"
+    files.write_text(rewritten)
+    variables = {"TEST": row["test"], "SEED": 1, "SIM_FILES": files.relative_to(ROOT)}
+    if make("sim-elab", **variables).returncode != 0:
+        return "does not build"
+    try:
+        proc = make("sim-one", **variables)
+    except subprocess.TimeoutExpired:
+        return "survived (wall-clock time-out)"
+    (work / "sim.log").write_text(proc.stdout)
+    if proc.returncode != 0 or "TEST PASSED" not in proc.stdout:
+        return "killed"
+    return "survived"
+
+
+def run(selected):
+    rows = load(TABLE)
+    enabled = {name for name, unit in units().items() if unit["enabled"] == "yes"}
+    results = []
+    for row in rows:
+        if row["unit"] not in enabled or (selected and row["id"] not in selected):
+            continue
+        outcome = run_one(row)
+        results.append((row, outcome))
+        print(f"{row['id']}  {row['unit']:12s} {outcome:14s} {row['file']}:{row['line']}", flush=True)
+    waived = [r for r, o in results if o.startswith("survived") and r["note"].startswith("waived:")]
+    survivors = [r for r, o in results if o.startswith("survived") and r not in waived]
+    broken = [r for r, o in results if o in ("does not build", "line gone")]
+    killed = sum(1 for _, o in results if o == "killed")
+    print(f"mutants: {killed} killed, {len(survivors)} survived, {len(waived)} waived, "
+          f"{len(broken)} not applicable, {len(rows) - len(results)} not run (unit not enabled)")
+    if len(waived) > 2:
+        print("more than two waivers")
+        return 1
+    return 1 if survivors or broken or not results else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    sub.add_parser("draw").add_argument("unit")
+    sub.add_parser("run").add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    if args.cmd == "draw":
+        return draw(args.unit)
+    return run(set(args.ids))
+
+
+if __name__ == "__main__":
+    sys.exit(main())
