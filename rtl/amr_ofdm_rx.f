@@ -3,9 +3,7 @@ rtl/common/amr_seq_pkg.sv
 rtl/common/amr_reset_sync.sv
 rtl/front/amr_input_cond.sv
 rtl/front/amr_frame_detect.sv
-rtl/front/amr_delay_line.sv
-rtl/front/amr_corrector.sv
-rtl/front/amr_symbol_align.sv
+-f rtl/front_b.f
 rtl/est/amr_iq_estimator.sv
 rtl/fft/amr_fft.sv
 rtl/back/amr_channel_est.sv
