@@ -116,6 +116,20 @@ def make(target, **variables):
                           text=True, timeout=1800)
 
 
+def expand(listing):
+    """Source files of a file list, nested lists flattened."""
+    out = []
+    for line in listing.read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            out += expand(ROOT / line[3:].strip())
+        else:
+            out.append(line)
+    return out
+
+
 def run_one(row):
     work = BUILD / row["id"]
     if work.exists():
@@ -129,10 +143,12 @@ def run_one(row):
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
 
-    listing = (ROOT / "dv" / "tests" / row["test"] / "files.f").read_text()
-    rewritten = re.sub(r"^rtl/", f"{work.relative_to(ROOT)}/rtl/", listing, flags=re.M)
+    sources = expand(ROOT / "dv" / "tests" / row["test"] / "files.f")
+    if row["file"] not in sources:
+        return "not in the test's file list"
+    prefix = f"{work.relative_to(ROOT)}/"
     files = work / "files.f"
-    files.write_text(rewritten)
+    files.write_text("".join(prefix + s + "\n" if s.startswith("rtl/") else s + "\n" for s in sources))
     variables = {"TEST": row["test"], "SEED": 1, "SIM_FILES": files.relative_to(ROOT)}
     if make("sim-elab", **variables).returncode != 0:
         return "does not build"
@@ -158,7 +174,8 @@ def run(selected):
         print(f"{row['id']}  {row['unit']:12s} {outcome:14s} {row['file']}:{row['line']}", flush=True)
     waived = [r for r, o in results if o.startswith("survived") and r["note"].startswith("waived:")]
     survivors = [r for r, o in results if o.startswith("survived") and r not in waived]
-    broken = [r for r, o in results if o in ("does not build", "line gone")]
+    broken = [r for r, o in results if o in ("does not build", "line gone",
+                                             "not in the test's file list")]
     killed = sum(1 for _, o in results if o == "killed")
     print(f"mutants: {killed} killed, {len(survivors)} survived, {len(waived)} waived, "
           f"{len(broken)} not applicable, {len(rows) - len(results)} not run (unit not enabled)")
