@@ -17,7 +17,218 @@ module amr_iq_estimator
     output est_result_t                 est_ctrl_result
 );
 
-  assign est_ctrl_valid  = 1'b0;
-  assign est_ctrl_result = '0;
+  localparam int unsigned POWER_W = 32;
+  localparam int unsigned RHO_SUM_W = 26;
+  localparam int unsigned ACC_W = 32;
+  localparam int unsigned COUNT_W = 10;
+
+  // ==========================================================================
+  // Capture and window
+  // ==========================================================================
+
+  logic                       capture_restart;
+  logic                       capture_core_valid;
+  logic                       capture_core_first;
+  cplx_t       [   LANES-1:0] capture_core_sample;
+  logic        [         3:0] capture_bins_shift;
+  logic                       capture_post_flagged;
+  logic                       capture_lower_half;
+  logic signed [COARSE_W-1:0] capture_coarse;
+
+  amr_est_capture u_capture (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_window_enable   (cfg.window_enable),
+      .cond_est_valid      (cond_est_valid),
+      .cond_est_beat       (cond_est_beat),
+      .ctrl_est_start      (ctrl_est_start),
+      .ctrl_est_lower_half (ctrl_est_lower_half),
+      .ctrl_est_coarse     (ctrl_est_coarse),
+      .capture_restart     (capture_restart),
+      .capture_core_valid  (capture_core_valid),
+      .capture_core_first  (capture_core_first),
+      .capture_core_sample (capture_core_sample),
+      .capture_bins_shift  (capture_bins_shift),
+      .capture_post_flagged(capture_post_flagged),
+      .capture_lower_half  (capture_lower_half),
+      .capture_coarse      (capture_coarse)
+  );
+
+  // ==========================================================================
+  // Pipeline reset
+  // ==========================================================================
+
+  // Every start clears the transform and everything after it, so a start in
+  // mid-capture abandons the old pair. The capture stage holds the first beat
+  // long enough for this reset to be released before it reaches the core.
+  logic pipe_rst_request_n;
+  logic pipe_rst_n;
+
+  assign pipe_rst_request_n = rst_n && !capture_restart;
+
+  amr_reset_sync #(
+      .STAGES(2)
+  ) u_pipe_reset (
+      .clk      (clk),
+      .rst_n_in (pipe_rst_request_n),
+      .rst_n_out(pipe_rst_n)
+  );
+
+  // ==========================================================================
+  // Transform
+  // ==========================================================================
+
+  logic                                 core_bins_valid;
+  logic                                 core_bins_first;
+  logic                                 core_bins_last;
+  cplx_wide_t [LANES-1:0]               core_bins_bin;
+  logic       [LANES-1:0][FFT_LOG2-1:0] core_bins_k;
+  logic                                 core_bins_overflow;
+
+  amr_fft_core u_fft_core (
+      .clk         (clk),
+      .rst_n       (pipe_rst_n),
+      .in_valid    (capture_core_valid),
+      .in_first    (capture_core_first),
+      .in_sample   (capture_core_sample),
+      .out_valid   (core_bins_valid),
+      .out_first   (core_bins_first),
+      .out_last    (core_bins_last),
+      .out_bin     (core_bins_bin),
+      .out_k       (core_bins_k),
+      .out_overflow(core_bins_overflow)
+  );
+
+  // The store follows the core's fixed output order, so the bin numbers are
+  // only checked by the bound checker.
+  logic core_bins_unused;
+
+  assign core_bins_unused = ^core_bins_k;
+
+  // ==========================================================================
+  // Bin store and pair sequencer
+  // ==========================================================================
+
+  logic                bins_lane_valid;
+  logic                bins_lane_last;
+  logic  [        1:0] bins_lane_used;
+  logic  [        1:0] bins_lane_clip;
+  cplx_t [        1:0] bins_lane_p1;
+  cplx_t [        1:0] bins_lane_m1;
+  cplx_t [        1:0] bins_lane_p2;
+  cplx_t [        1:0] bins_lane_m2;
+  logic  [POWER_W-1:0] bins_lane_threshold;
+  logic                bins_post_overflow;
+
+  amr_est_bins #(
+      .POWER_W(POWER_W)
+  ) u_bins (
+      .clk                (clk),
+      .rst_n              (pipe_rst_n),
+      .capture_bins_shift (capture_bins_shift),
+      .capture_lower_half (capture_lower_half),
+      .cfg_weak_shift     (cfg.weak_shift),
+      .core_bins_valid    (core_bins_valid),
+      .core_bins_first    (core_bins_first),
+      .core_bins_last     (core_bins_last),
+      .core_bins_bin      (core_bins_bin),
+      .core_bins_overflow (core_bins_overflow),
+      .bins_lane_valid    (bins_lane_valid),
+      .bins_lane_last     (bins_lane_last),
+      .bins_lane_used     (bins_lane_used),
+      .bins_lane_clip     (bins_lane_clip),
+      .bins_lane_p1       (bins_lane_p1),
+      .bins_lane_m1       (bins_lane_m1),
+      .bins_lane_p2       (bins_lane_p2),
+      .bins_lane_m2       (bins_lane_m2),
+      .bins_lane_threshold(bins_lane_threshold),
+      .bins_post_overflow (bins_post_overflow)
+  );
+
+  // ==========================================================================
+  // Ratio lanes
+  // ==========================================================================
+
+  logic        [1:0]                lane_post_done;
+  logic signed [1:0][RHO_SUM_W-1:0] lane_post_rho_re;
+  logic signed [1:0][RHO_SUM_W-1:0] lane_post_rho_im;
+  logic        [1:0][    ACC_W-1:0] lane_post_rho_power;
+  logic signed [1:0][    ACC_W-1:0] lane_post_moose_re;
+  logic signed [1:0][    ACC_W-1:0] lane_post_moose_im;
+  logic        [1:0][  COUNT_W-1:0] lane_post_count;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    amr_est_ratio_lane #(
+        .POWER_W  (POWER_W),
+        .RHO_SUM_W(RHO_SUM_W),
+        .ACC_W    (ACC_W),
+        .COUNT_W  (COUNT_W)
+    ) u_lane (
+        .clk                (clk),
+        .rst_n              (pipe_rst_n),
+        .bins_lane_valid    (bins_lane_valid),
+        .bins_lane_last     (bins_lane_last),
+        .bins_lane_used     (bins_lane_used[lane]),
+        .bins_lane_clip     (bins_lane_clip[lane]),
+        .bins_lane_p1       (bins_lane_p1[lane]),
+        .bins_lane_m1       (bins_lane_m1[lane]),
+        .bins_lane_p2       (bins_lane_p2[lane]),
+        .bins_lane_m2       (bins_lane_m2[lane]),
+        .bins_lane_threshold(bins_lane_threshold),
+        .lane_post_done     (lane_post_done[lane]),
+        .lane_post_rho_re   (lane_post_rho_re[lane]),
+        .lane_post_rho_im   (lane_post_rho_im[lane]),
+        .lane_post_rho_power(lane_post_rho_power[lane]),
+        .lane_post_moose_re (lane_post_moose_re[lane]),
+        .lane_post_moose_im (lane_post_moose_im[lane]),
+        .lane_post_count    (lane_post_count[lane])
+    );
+  end
+
+  // ==========================================================================
+  // Passes, coefficients and checks
+  // ==========================================================================
+
+  logic        post_valid;
+  est_result_t post_result;
+
+  amr_est_post #(
+      .RHO_SUM_W(RHO_SUM_W),
+      .ACC_W    (ACC_W),
+      .COUNT_W  (COUNT_W)
+  ) u_post (
+      .clk                 (clk),
+      .rst_n               (pipe_rst_n),
+      .cfg                 (cfg),
+      .capture_coarse      (capture_coarse),
+      .capture_post_flagged(capture_post_flagged),
+      .bins_post_overflow  (bins_post_overflow),
+      .lane_post_done      (lane_post_done),
+      .lane_post_rho_re    (lane_post_rho_re),
+      .lane_post_rho_im    (lane_post_rho_im),
+      .lane_post_rho_power (lane_post_rho_power),
+      .lane_post_moose_re  (lane_post_moose_re),
+      .lane_post_moose_im  (lane_post_moose_im),
+      .lane_post_count     (lane_post_count),
+      .post_valid          (post_valid),
+      .post_result         (post_result)
+  );
+
+  // ==========================================================================
+  // Result
+  // ==========================================================================
+
+  // The last result stays visible until the next one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      est_ctrl_valid  <= 1'b0;
+      est_ctrl_result <= '0;
+    end else begin
+      est_ctrl_valid <= post_valid && !capture_restart;
+      if (post_valid && !capture_restart) begin
+        est_ctrl_result <= post_result;
+      end
+    end
+  end
 
 endmodule

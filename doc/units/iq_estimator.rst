@@ -1,0 +1,322 @@
+..
+   ===========================================================================
+   iq_estimator.rst : IQ imbalance and carrier offset estimator
+   ===========================================================================
+
+==============================
+IQ and offset estimator
+==============================
+
+1. Design
+=========
+
+``amr_iq_estimator`` measures the IQ imbalance and the fractional carrier
+offset from the training pair and returns the corrector's coefficient set
+and NCO step. It works on the undelayed conditioned stream. A start marks
+the first beat of the T1 window, and the 512 beats from there (T1, then
+T2) pass through an optional Hamming window into the unit's own streaming
+FFT core. The bins that the ratio needs are kept in a bin store. A
+sequencer reads the tone pairs (b, -b) in the order in which the core
+completes them and feeds two ratio lanes, which sum the per-tone ratio,
+its square and the Moose term. A sequential stage then forms the mean
+ratio, runs the four fixed-point passes through one square root and one
+reciprocal, computes the coefficients and the offset, and applies the
+checks. The equations are those of the functional specification, section
+6, in the convention r = alpha z + beta z*.
+
+The unit is built from the modules in the next table, listed in
+``rtl/est.f``.
+
+=========================  ===================================================
+Module                     Content
+=========================  ===================================================
+amr_iq_estimator           Top, pipeline reset, result register
+amr_est_capture            Start and beat count, window, level of T1, flags
+amr_fft_core               Streaming 2,048-point transform (FFT unit)
+amr_est_bins               Normalization, bin store, T1 power, pair sequencer
+amr_est_ratio_lane         Per-tone ratio, square and Moose term, two of them
+amr_est_post               Mean, passes, coefficients, offset and checks
+amr_est_table_pkg          Window, output-cycle map and pair schedule
+=========================  ===================================================
+
+The table package is written by ``scripts/gen_est_tables.py`` and must be
+regenerated, never edited.
+
+2. Ports
+========
+
+The ports are listed in the next table.
+
+====================  =====  ===========  ====================================
+Port                  Dir    Type         Description
+====================  =====  ===========  ====================================
+clk                   in     1            Clock
+rst_n                 in     1            Asynchronous reset, active low
+cfg                   in     cfg_est_t    Window enable, check bounds
+cond_est_valid        in     1            Conditioned beat valid
+cond_est_beat         in     sample_beat  Eight samples with sat and unc
+ctrl_est_start        in     1            Beat is the first of T1
+ctrl_est_lower_half   in     1            The pair populates k = -1 to -560
+ctrl_est_coarse       in     12           eps_c, 8 fractional bits
+est_ctrl_valid        out    1            One-cycle pulse with a new result
+est_ctrl_result       out    est_result   Coefficients, step, offsets, checks
+====================  =====  ===========  ====================================
+
+``ctrl_est_start``, ``ctrl_est_lower_half`` and ``ctrl_est_coarse`` are
+taken in the cycle in which both ``ctrl_est_start`` and
+``cond_est_valid`` are high. A start without a valid beat is ignored. Only
+valid beats are counted into the windows. ``est_ctrl_result`` keeps the
+last result until the next ``est_ctrl_valid``.
+
+3. Operation
+============
+
+3.1 Capture and window
+----------------------
+
+Beat n of a window holds samples 8n to 8n + 7. With ``cfg.window_enable``
+set, sample m of each window is multiplied by
+w(m) = 0.54 - 0.46 cos(2 pi m / 2047), held as an unsigned value with 15
+fractional bits and rounded back to 16 bits. With the window off the
+samples pass unchanged. The capture stage takes four cycles.
+
+The capture ORs the magnitude of every windowed T1 sample. With e the
+position of the leading one, the bins of both windows are later shifted
+right by max(0, e - 9) with rounding. For an OFDM training symbol this
+places the mean tone between 2^11 and 2^12, about 24 dB below the 16-bit
+limit. A ``sat`` or ``unc`` flag on any of the 512 beats sets the
+``flagged`` check.
+
+3.2 Bin store
+-------------
+
+Output cycle t of a core window carries bins k1 + 256 l in lane l, with
+k1 the bit reversal of t. The pair (b, -b) with b = k1 + 256 l lies in
+cycle t and in the cycle of 256 - k1, lane 7 - l. Only lanes 0, 1, 2, 5, 6
+and 7 can hold a bin with 12 <= \|b\| <= 550, so only these are kept. Each
+bin is normalized, saturated to +-32767 and stored with a clip bit.
+
+The two cycles of a pair class share one address, and the earlier one is
+written to an early bank and the later one to a late bank. Class 0 holds
+the two cycles that are their own mirror (k1 = 0 in the early bank,
+k1 = 128 in the late one). T1 and T2 have their own banks, so there are
+four.
+
+3.3 Weak-tone threshold
+-----------------------
+
+During T1 the populated bins of the candidate set are squared, each power
+is shifted right by 9 and the powers are summed (the sum S). A tone is
+used only when its T1 power P, with the same shift, satisfies
+539 P >= S / 2^weak_shift, which is the specification's comparison with
+the mean over the 539 candidate bins multiplied out. The sequencer starts
+only after S is complete.
+
+With \|m_c\| below 11, which covers the coarse range, every bin with
+12 <= \|b\| <= 550 on the populated side maps to a populated tone, so the
+candidate set does not depend on the coarse offset.
+
+3.4 Pair sequence
+-----------------
+
+The schedule lists 283 steps of up to two pairs, in the order in which the
+core completes the pair classes. A step is issued once its class's later
+T2 cycle has been written and the threshold is known. It reads one
+address of all four banks, and the next cycle hands each lane its four
+bins. For a lower-half pair the populated bin is the negative one. Each
+lane takes one pair per cycle, so the 539 pairs take 283 issue cycles.
+
+3.5 Ratio lanes
+---------------
+
+For each pair a lane forms num = R1(-b) R1(b) + R2(-b) R2(b),
+den = \|R1(b)\|^2 + \|R2(b)\|^2 and R1*(b) R2(b) with one 16x16 multiply
+per product. The reciprocal of den is taken through the common
+reciprocal, whose latency is absorbed by an eight-entry queue of
+numerators. The ratio rho_b is rounded to 14 fractional bits and
+saturated to +-2. A lane sums rho_b, \|rho_b\|^2 and the Moose term, and
+counts the tones used. A tone is left out when it is weak, when any of its
+four bins clipped, or when den is zero.
+
+3.6 Mean, passes and coefficients
+---------------------------------
+
+The post stage adds the two lanes' sums. beta_0 is the sum of rho_b
+multiplied by the reciprocal of the count. Each of the four passes squares
+Im beta, takes the square root of 1 - Im^2 beta and its reciprocal, and
+forms alpha and the next beta = beta_0 alpha*. The result uses alpha of
+the fourth pass and the beta computed from it, so that beta / alpha*
+equals beta_0. D = \|alpha\|^2 - \|beta\|^2 goes through the reciprocal
+once more, and the four coefficients are formed with it.
+
+The offset is eps_f = angle(sum R1*(b) R2(b)) / 2 pi, taken by the CORDIC
+after the sum is shifted into 18 bits. It lies in [-0.5, 0.5). Then
+m = round(eps_c - eps_f), rounding halves up, eps_hat = m + eps_f and the
+NCO step is -eps_hat 2^21 computed from eps_f with 16 fractional bits.
+
+3.7 Checks
+----------
+
+The checks are those of the functional specification, section 6.5. The
+check bounds use the formats of the next table.
+
+===============  ==========================================================
+Field            Format
+===============  ==========================================================
+im_beta_max      Unsigned, 16 fractional bits, compared with \|Im beta\|
+image_max        Unsigned, 16 fractional bits, compared with \|beta\|^2
+spread_max       Unsigned, 16 fractional bits, compared with the spread
+offset_max       Unsigned, 12 fractional bits (subcarriers)
+weak_shift       Threshold is the mean T1 power times 2^-weak_shift
+===============  ==========================================================
+
+The spread test compares the sum of \|rho_b\|^2 with
+n (spread_max + \|beta_0\|^2), which equals the mean of
+\|rho_b - beta_0\|^2 against spread_max without a divide. An FFT overflow
+in either window sets ``flagged`` as well, because the bins of such a
+window are not meaningful.
+
+4. Formats
+==========
+
+The internal and result formats are given in the next table.
+
+======================  ========  ==========  ================================
+Value                   Bits      Fraction    Note
+======================  ========  ==========  ================================
+Stored bin              2 x 16    none        Normalized, +-32767
+rho_b                   2 x 16    14          Saturated at +-2
+Sum of rho_b            2 x 26    14
+Sum of \|rho_b\|^2      32        18
+Moose term              2 x 23    none        Product shifted right by 10
+Working alpha, beta     2 x 16    14          Post stage
+c11 to c22              18        14          Result
+nco_step                32        32          Turns per sample, 2^-32
+eps_hat, eps_frac       16        12          Rounded from 16 bits
+beta_re, beta_im        18        16          Two low bits zero
+======================  ========  ==========  ================================
+
+5. Timing
+=========
+
+The latencies are listed in the next table, counted from the cycle of the
+last T2 beat at the input (t0).
+
+==================================  =============================
+Event                               Cycle
+==================================  =============================
+First T2 bin from the core          t0 + 36
+Last pair step issued               t0 + 371
+Both lanes drained                  t0 + 391
+est_ctrl_valid                      t0 + 570
+Requirement                         t0 + 1,000
+==================================  =============================
+
+The latency is fixed while the common blocks keep their latencies. Every
+stage holds at most one 16x16 multiply or one add of about 32 bits. The
+post stage is a state machine that shares four multipliers, one
+reciprocal, one square root and one CORDIC, and gives each variable
+shift, multiply and rounding a state of its own.
+
+6. Memories
+===========
+
+The bin store is the only array over 4,096 bits. It is listed in the next
+table.
+
+==============================  =======  ========  =============================
+Array                           Words    Bits      Access
+==============================  =======  ========  =============================
+T1 early, T1 late, T2 early,    128      198       One write per output cycle,
+T2 late                                            one read per issued step
+==============================  =======  ========  =============================
+
+Each bank is an ``amr_ram_1r1w`` wrapper. A step reads a class only in a
+cycle after its last write, so no read meets a write to the same word. The
+ratio queue (2 x 8 x 70 bits) and the window and schedule tables are
+flops and constants.
+
+7. Restart and reset
+====================
+
+A start while an earlier capture, transform or computation is in progress
+abandons the earlier pair. It gives no result, and the new pair's result
+follows as usual. The core needs windows at least 256 cycles apart, so a
+start drives the transform, the bin store, the lanes and the post stage
+into reset through a reset synchronizer, and the capture stage drops the
+older beats still in its pipeline. The start beat reaches the core one
+cycle after that reset ends. The result register and the capture stage
+are cleared only by ``rst_n``.
+
+After ``rst_n`` the unit accepts a start in the first cycle. A reset in
+mid-pair gives no result for that pair.
+
+8. Verification
+===============
+
+8.1 Testbench
+-------------
+
+The testbench is class based and takes its expected values from the
+project's double-precision model. Each case renders one superframe through
+the model's impairment channel (IQ imbalance, offset, up to four paths
+within the prefix, noise and 12-bit conversion), drives the converter
+samples shifted into the 16-bit conditioned format, and compares the
+result with the model's estimate of the same samples. The coarse offset is
+the true offset plus an error of up to 0.25 subcarrier. The unit starts
+from random state in every test.
+
+The tests are listed in the next table.
+
+============  ================================================================
+Test          Content
+============  ================================================================
+est_basic     Random pairs of both halves, with and without the window, a
+              start in the first cycle after reset, a start in mid-pair and
+              a reset in mid-pair, ready cycle against t0 + 1,000
+est_targets   Residual image at 40 dB SNR for 6, 10.3 and 24.4 dB rejection
+              with fractional offsets 0.05 and 0.45 and whole offsets 0, +4
+              and -4, without and with the window, MSE of beta-hat over
+              eight pairs, offset 0.49 beside a whole step, saturated
+              training at 6 dB rejection
+est_checks    Each of the im_beta, image, spread and offset checks alone
+============  ================================================================
+
+A pair passes when every reject bit agrees with the model and, for an
+accepted estimate, each coefficient is within 2e-3, beta within 2e-3, and
+eps_hat, eps_frac and the offset given by the NCO step within 1e-3
+subcarrier. The residual image is computed from the hardware's
+coefficients applied to alpha z + beta z* with the true alpha and beta.
+
+The bound checker ``amr_iq_estimator_checker`` asserts the deadline, a
+single result per completed pair, the core's bin order, no core input
+while its reset is held, and the order and depth of each lane's queue.
+
+8.2 Results
+-----------
+
+The figures measured on the seeds in each test folder are listed in the
+next table.
+
+==========================================  ===================  ============
+Figure                                      Measured             Test
+==========================================  ===================  ============
+Result after the last T2 sample             570 cycles           est_basic
+Largest coefficient error against model     1.6e-4               est_basic
+Largest eps_hat error against model         1.2e-4 subcarrier    est_basic
+Lowest residual image, window off           38.4 dB              est_targets
+Lowest residual image, window on            58.4 dB              est_targets
+beta-hat MSE against the model's            -0.16 to +0.09 dB    est_targets
+eps_hat at 0.49 beside a whole step         within 1e-4          est_targets
+Saturated training at 6 dB rejection        rejected, flagged    est_targets
+==========================================  ===================  ============
+
+The target for the residual image is 35 dB. Without the window the lowest
+figure occurs at a fractional offset of 0.45 with multipath, where leakage
+into the mirror bins limits the model to the same value. The window lowers
+that leakage by about 20 dB. The weak-tone decision is taken on rounded
+powers, so a tone at the threshold can fall on the other side than in the
+model, which moves a coefficient by up to about 1e-3 (seen once in 24
+seeds of est_basic). The weak_tones check is not driven by any test,
+because no channel of the model leaves fewer than 64 tones above the
+threshold.

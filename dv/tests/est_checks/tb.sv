@@ -1,0 +1,107 @@
+// ============================================================================
+// tb.sv : each estimate check rejects as the model does
+// ============================================================================
+
+module tb;
+
+  import amr_pkg::*;
+  import amr_model_pkg::*;
+  import amr_est_tb_pkg::*;
+
+  localparam longint WATCHDOG = 40_000;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  amr_est_if bus (.clk(clk));
+
+  amr_iq_estimator u_dut (
+      .clk                (clk),
+      .rst_n              (bus.rst_n),
+      .cfg                (bus.cfg),
+      .cond_est_valid     (bus.valid),
+      .cond_est_beat      (bus.beat),
+      .ctrl_est_start     (bus.start),
+      .ctrl_est_lower_half(bus.lower_half),
+      .ctrl_est_coarse    (bus.coarse),
+      .est_ctrl_valid     (bus.result_valid),
+      .est_ctrl_result    (bus.result)
+  );
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG);
+  end
+
+  est_env env;
+
+  function automatic est_stimulus make_case(string name, int irr_x10, int psi_x10, int snr_db,
+                                            int coarse_error_x1000);
+    est_case     c = new();
+    est_stimulus s;
+    if (!c.randomize()) $fatal(1, "randomize failed");
+    c.irr_x10 = irr_x10;
+    c.psi_x10 = psi_x10;
+    c.snr_db = snr_db;
+    c.coarse_error_x1000 = coarse_error_x1000;
+    c.name = name;
+    c.seed = $urandom();
+    s = new(c, env.thr);
+    s.build();
+    return s;
+  endfunction
+
+  // Run a case with one threshold changed and expect exactly the named check
+  task automatic expect_reject(est_stimulus s, string reason);
+    est_observed o;
+    env.run_pair(s, o);
+    $display("est_checks: %s: reject%s", s.c.describe(), env.sb.reject_text(o.result.reject));
+    if (env.sb.reject_text(o.result.reject) != reason) begin
+      env.sb.fail(
+          $sformatf(
+          "%s: reject%s, expected%s", s.c.describe(), env.sb.reject_text(o.result.reject), reason));
+    end
+  endtask
+
+  initial begin
+    est_stimulus s;
+    est_observed o;
+
+    env = new(bus);
+    env.start();
+    env.reset(4);
+    env.idle(8);
+
+    // |Im beta| above its bound: psi near 12 deg gives |Im beta| near 0.21
+    env.thr = new();
+    env.thr.im_beta_max = 0.15;
+    expect_reject(make_case("im_beta", 103, 150, 35, 100), " im_beta");
+
+    // |beta|^2 above its bound at 6 dB rejection
+    env.thr = new();
+    env.thr.image_max = 0.15;
+    expect_reject(make_case("image", 60, 50, 35, -100), " image");
+
+    // Spread above a bound far below the noise at 25 dB SNR
+    env.thr = new();
+    env.thr.spread_max = 2.0 / 65536.0;
+    expect_reject(make_case("spread", 150, 20, 25, 0), " spread");
+
+    // Coarse offset 0.45 away from the estimate
+    env.thr = new();
+    expect_reject(make_case("offset", 150, 20, 35, 450), " offset");
+    expect_reject(make_case("offset", 150, 20, 35, -450), " offset");
+
+    // Default bounds accept again
+    env.thr = new();
+    s = make_case("accepted", 120, 40, 35, 200);
+    env.run_pair(s, o);
+    if (o.rejected())
+      env.sb.fail($sformatf("%s: rejected%s", s.c.describe(), env.sb.reject_text(o.result.reject)));
+
+    if (env.sb.errors == 0) $display("TEST PASSED");
+    else $error("est_checks: %0d errors", env.sb.errors);
+    $finish;
+  end
+
+endmodule
