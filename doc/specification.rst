@@ -411,6 +411,13 @@ below the mean T1 power times 2^-weak_shift are left out. beta_0 is the
 mean of rho_b over the tones used, and the spread is the mean of
 \|rho_b - beta_0\|^2.
 
+The optional window is the symmetric Hamming window
+0.54 - 0.46 cos(2 pi m / 2,047), m = 0 to 2,047, applied to both
+captures. The candidate bin set does not depend on the coarse offset inside
+the acquisition range, so the weak-tone test compares each tone's T1 power
+times the number of candidates with the sum over the candidates, scaled by
+2^-weak_shift.
+
 Beta and alpha are found by four fixed-point passes:
 
    alpha_i = sqrt(1 - Im^2 beta_i) - j Re(beta_i) Im(beta_i) / sqrt(1 - Im^2 beta_i)
@@ -418,8 +425,10 @@ Beta and alpha are found by four fixed-point passes:
    beta_(i+1) = rho alpha_i*
 
 with rho = beta_0. The fractional offset is
-eps_f = angle(sum over used b of R1*(b) R2(b)) / 2 pi, in (-0.5, 0.5]. The
-total offset is eps_hat = m + eps_f with m = round(eps_c - eps_f).
+eps_f = angle(sum over used b of R1*(b) R2(b)) / 2 pi, in [-0.5, 0.5). The
+total offset is eps_hat = m + eps_f with m = round(eps_c - eps_f), where a
+half rounds up. The reported alpha is that of the fourth pass and beta is
+rho alpha*, so beta / alpha* equals rho exactly.
 
 6.4 Corrector coefficients
 --------------------------
@@ -451,8 +460,14 @@ flagged            a capture window held a flagged sample
 weak_tones         fewer than 64 tones were used
 =================  ====================================================
 
+The bounds im_beta_max, image_max and spread_max are unsigned fractions
+with 16 fractional bits, and offset_max is in subcarriers with 12 fractional
+bits. An FFT overflow in either capture counts as a flagged window.
+
 The result is ready within 1,000 cycles of the cycle that holds the last T2
-sample.
+sample. A capture start that arrives while an earlier pair is still being
+captured or computed abandons the earlier pair, which then gives no
+result.
 
 7. Frame control
 ================

@@ -1,0 +1,163 @@
+..
+   ===========================================================================
+   demapper.rst : amr_demapper microarchitecture
+   ===========================================================================
+
+=============================
+Soft demapper
+=============================
+
+1. Design
+=========
+
+``amr_demapper`` computes the max-log soft bits of every data tone from the
+equalizer, sends those of the header to the frame controller and packs
+those of the data symbols 48 to a beat for the output buffer. The unit is
+split into the modules of the next table.
+
+=====================  ======================================================
+Module                 Content
+=====================  ======================================================
+``amr_demapper``       Verdict, data delay, symbol decisions, header beats
+``amr_dmp_llr``        Soft bits of one tone, four instances
+``amr_dmp_pack``       Packing into beats, padding, drop marker
+=====================  ======================================================
+
+2. Soft bits
+============
+
+2.1 Closed form
+---------------
+
+The real and imaginary axes are demapped apart, because the Gray mapping
+of section 3.4 of the functional specification puts separate bits on each
+axis and the distance along the other axis cancels. An axis with b bits
+has L = 2^b levels at the odd integers -(L - 1) to L - 1 after the tone is
+multiplied by sqrt(2 (2^m - 1) / 3) (1 for BPSK). For bit i the levels with
+equal bit values form runs of 2^(b - i) levels. The nearest level n is
+found by rounding and clipping, and the nearest level with the other bit
+value, o, is the level just across the nearer edge of n's run. Then
+
+   d1^2 - d0^2 = +-(n - o)(2x - n - o)
+
+in level units, with the sign set by the bit of n. This is exact max-log,
+not the usual approximation, and needs one small multiply per bit with no
+search over points.
+
+2.2 Scaling
+-----------
+
+The output is round(L x llr_scale / 16) with L = (d1^2 - d0^2) / sigma^2
+in the unit-power constellation, rounded half away from zero and
+saturated to +-31. The weight (16 + f) x llr_scale from the SNR field,
+times 1 / (2 (2^m - 1) / 3) from a table, is normalized to a 12-bit
+mantissa, so every soft bit is one 30 x 12 multiply and a shift. The
+pipeline has nine stages, as given in the next table.
+
+=======  ===================================================================
+Stage    Work
+=======  ===================================================================
+1        Input register
+2        Tone times the root of the normalization, SNR mantissa times scale
+3        Rounding to Q8.12 level units, weight times the inverse
+           normalization
+4        Nearest level, weight normalization, shift amount
+5        Opposite level and the two factors of each bit
+6        Distance difference of each bit, in bit order
+7        Weighting
+8        Shift to one bit past the output point
+9        Rounding and saturation
+=======  ===================================================================
+
+3. Symbols
+==========
+
+3.1 Header
+----------
+
+A header symbol is demapped as BPSK. Each beat of four data tones goes to
+the frame controller as one ``hdr_llr_t`` beat, 266 a symbol, 10 cycles
+after it arrives. The soft bits are sent as received, with the scrambler
+still on, ``index`` is the data tone number of lane 0 and ``sf_seq`` is
+the local superframe count of the header's descriptor.
+
+3.2 Verdict
+-----------
+
+Data beats wait 8 cycles before they are demapped, and header beats do
+not, so a verdict for a header whose last soft bit left in cycle t is in
+time for the first data beat when its pulse comes no later than t + 11.
+The verdict register keeps the last verdict. A data symbol goes out when,
+at its first beat, the verdict is ``ok``, its ``sf_seq`` equals the
+symbol's own descriptor count and its modulation code is 0 to 5. The
+modulation then holds for the whole symbol.
+
+3.3 Data symbols
+----------------
+
+The soft bits of data tone d are numbered j = m d + i and packed in the
+order of section 4.4 of the functional specification. A symbol takes the
+beats of the next table.
+
+============  =======  ===========
+Modulation    Bits     Beats
+============  =======  ===========
+BPSK          1        23
+QPSK          2        45
+16-QAM        4        89
+64-QAM        6        133
+256-QAM       8        178
+1024-QAM      10       222
+============  =======  ===========
+
+The packer holds two beats as 24 groups of four soft bits. A tone beat
+adds m groups, so at most one beat completes per input, and the tail of a
+symbol can leave one cycle after the last full beat. Positions after the
+last soft bit are zero with their erasure bit set.
+
+A soft bit is erased, zero with its erasure bit set, when its tone is
+erased on the equalizer stream (bad channel word), when the symbol is
+erased (``sym_erase``) or when the descriptor's ``erase`` is set. The
+last two also set ``sym_erased`` in TUSER, and ``dmp_regs_erased`` pulses
+once for such a symbol. A symbol of a superframe whose estimate was
+rejected is not erased, and carries ``est_rejected`` in TUSER.
+
+3.4 Dropped symbols
+-------------------
+
+A data symbol without a passing verdict is dropped. Its first beat leaves
+as a marker, a beat with ``first`` and ``last`` set and
+``dmp_obuf_sym_beats`` = 0, which the output buffer counts as a dropped
+symbol and does not store. Nothing else of the symbol leaves.
+
+4. Timing
+=========
+
+The demapper needs at least one idle cycle between the last data beat of
+a symbol and the first of the next, so that a drop marker cannot meet the
+tail beat of the symbol before. The equalizer leaves 14.
+
+5. Verification
+===============
+
+The ``dmp_llr`` test sends 14 superframes, each a header and one or two
+data symbols, through every modulation twice with ``llr_scale`` drawn
+from 1 to 255. Tones are drawn around the constellation points with
+noise, a few far outside it, with SNR fields over the exponents 2 to 15,
+random tone erasures, symbol erasures and descriptor erasures. One
+superframe in five gets a failing verdict. Every verdict comes up to 7
+cycles after the last header soft bit, while the first data symbol is
+already arriving.
+
+The model computes each soft bit by searching the levels of each axis in
+double precision. A soft bit passes within 1 LSB plus 2 % of the model's
+magnitude. The test also checks the erasure bits, the padding, the beat
+count, TLAST, the first bit, every TUSER field, the header beats and
+their indices, the drop markers and the ``dmp_regs_erased`` count. Seeds
+1 to 3 check 104,800, 88,672 and 100,432 soft bits, and all pass. The
+checker asserts that erased soft bits are zero, that -32 is never sent,
+and that a header beat never meets a delayed data beat.
+
+Synthesis of the unit alone at the slow corner gives 81,629 cells and meets
+the 2,222 ps clock with 25 ps to spare by the layout estimate, on the
+weighting multiply.

@@ -1,0 +1,86 @@
+// ============================================================================
+// amr_channel_est_checker.sv : channel estimator stream and store rules
+// ============================================================================
+
+module amr_channel_est_checker
+  import amr_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            fft_ch_valid,
+    input tone_beat_t                      fft_ch_beat,
+    input logic                            ch_eq_valid,
+    input ch_beat_t                        ch_eq_beat,
+    input logic       [TONES_PER_BEAT-1:0] store_wr,
+    input logic       [TONES_PER_BEAT-1:0] store_rd,
+    input logic                            smooth_valid,
+    input logic                            refresh_rd,
+    input logic                            derot_valid,
+    input logic                            derot_expect
+);
+
+  // ==========================================================================
+  // Input stream
+  // ==========================================================================
+
+  // Beats of a symbol arrive back to back, 280 of them
+  logic [8:0] beats_q;
+  logic       open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_q <= '0;
+      open_q  <= 1'b0;
+    end else if (fft_ch_valid) begin
+      beats_q <= fft_ch_beat.first ? 9'd1 : beats_q + 9'd1;
+      open_q  <= !fft_ch_beat.last;
+    end
+  end
+
+  a_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) open_q |-> fft_ch_valid);
+
+  a_symbol_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_ch_valid && fft_ch_beat.last |-> (fft_ch_beat.first ? 9'd1 : beats_q + 9'd1) == 9'(TONE_BEATS));
+
+  a_first_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_ch_valid && !open_q |-> fft_ch_beat.first);
+
+  // ==========================================================================
+  // Store and pipeline sharing
+  // ==========================================================================
+
+  // Bank writes and bank reads never meet, so no read is dropped. Pilot
+  // flops take both in one cycle.
+  a_store_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|store_wr && |store_rd));
+
+  a_ramp_path_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(smooth_valid && refresh_rd));
+
+  a_rotator_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) derot_valid == derot_expect);
+
+  a_output_known :
+  assert property (@(posedge clk) disable iff (!rst_n) ch_eq_valid |-> !$isunknown(
+      ch_eq_beat.tones
+  ));
+
+endmodule
+
+bind amr_channel_est amr_channel_est_checker u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fft_ch_valid(fft_ch_valid),
+    .fft_ch_beat (fft_ch_beat),
+    .ch_eq_valid (ch_eq_valid),
+    .ch_eq_beat  (ch_eq_beat),
+    .store_wr    (st_wr_valid & ~st_pilot),
+    .store_rd    (rd_valid & ~rd_pilot),
+    .smooth_valid(smooth_valid),
+    .refresh_rd  (refresh_rd_q),
+    .derot_valid (derot_valid[0]),
+    .derot_expect(derot_side_valid_q)
+);

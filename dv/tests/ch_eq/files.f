@@ -1,0 +1,22 @@
+rtl/common/amr_pkg.sv
+rtl/common/amr_seq_pkg.sv
+rtl/common/amr_ram_pkg.sv
+rtl/common/amr_ram_sp.sv
+rtl/common/amr_ram_sp_macro.sv
+rtl/common/amr_ram_1r1w.sv
+rtl/common/amr_ram_rf_macro.sv
+-f rtl/common/macros.f
+rtl/common/amr_cordic_rot.sv
+rtl/common/amr_cordic_vec.sv
+rtl/common/amr_recip.sv
+rtl/common/amr_secded_enc.sv
+rtl/common/amr_secded_dec.sv
+rtl/back/amr_ch_delay.sv
+rtl/back/amr_ch_smooth.sv
+rtl/back/amr_ch_store.sv
+rtl/back/amr_channel_est.sv
+rtl/back/amr_eq_tone.sv
+rtl/back/amr_equalizer.sv
+dv/checkers/amr_channel_est_checker.sv
+dv/checkers/amr_equalizer_checker.sv
+dv/tests/ch_eq/tb.sv

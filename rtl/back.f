@@ -1,0 +1,10 @@
+rtl/back/amr_ch_delay.sv
+rtl/back/amr_ch_smooth.sv
+rtl/back/amr_ch_store.sv
+rtl/back/amr_channel_est.sv
+rtl/back/amr_eq_tone.sv
+rtl/back/amr_equalizer.sv
+rtl/back/amr_dmp_llr.sv
+rtl/back/amr_dmp_pack.sv
+rtl/back/amr_demapper.sv
+rtl/back/amr_out_buffer.sv

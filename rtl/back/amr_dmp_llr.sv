@@ -1,0 +1,351 @@
+// ============================================================================
+// amr_dmp_llr.sv : max-log soft bits of one tone
+// ============================================================================
+
+module amr_dmp_llr
+  import amr_pkg::*;
+#(
+    parameter int unsigned BITS_MAX = 10
+) (
+    input  logic                            clk,
+    input  logic                            in_valid,
+    input  cplx_t                           in_y,
+    input  logic  [   SNR_W-1:0]            in_snr,
+    input  mod_e                            in_modulation,
+    input  logic  [         7:0]            in_scale,
+    output logic  [BITS_MAX-1:0][LLR_W-1:0] out_llr
+);
+
+  // ==========================================================================
+  // Formats
+  // ==========================================================================
+
+  // Tone values are Q2.13, axis positions in level units are Q8.12.
+  localparam int unsigned AXIS_BITS = 5;
+  localparam int unsigned Y_FRAC = 13;
+  localparam int unsigned ROOT_FRAC = 11;
+  localparam int unsigned X_FRAC = 12;
+  localparam int unsigned X_W = 21;
+  localparam int unsigned C_W = 23;
+  localparam int unsigned D_W = 30;
+  localparam int unsigned W_W = 29;
+  localparam int unsigned WM_W = 12;
+  localparam int unsigned P_W = D_W + WM_W + 1;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned LLR_MAX = 31;
+
+  typedef logic signed [7:0] level_t;
+  typedef logic signed [X_W-1:0] axis_t;
+
+  // ==========================================================================
+  // Modulation constants
+  // ==========================================================================
+
+  // Root of the normalization in Q5.11, its inverse as mantissa and shift
+  function automatic logic [15:0] root_norm(input mod_e modulation);
+    case (modulation)
+      MOD_BPSK:   return 16'd2048;
+      MOD_QPSK:   return 16'd2896;
+      MOD_QAM16:  return 16'd6476;
+      MOD_QAM64:  return 16'd13273;
+      MOD_QAM256: return 16'd26703;
+      default:    return 16'd53484;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] inv_norm(input mod_e modulation);
+    case (modulation)
+      MOD_BPSK:   return 16'd32768;
+      MOD_QPSK:   return 16'd32768;
+      MOD_QAM16:  return 16'd52429;
+      MOD_QAM64:  return 16'd49932;
+      MOD_QAM256: return 16'd49345;
+      default:    return 16'd49200;
+    endcase
+  endfunction
+
+  function automatic logic [4:0] inv_shift(input mod_e modulation);
+    case (modulation)
+      MOD_BPSK:   return 5'd15;
+      MOD_QPSK:   return 5'd16;
+      MOD_QAM16:  return 5'd19;
+      MOD_QAM64:  return 5'd21;
+      MOD_QAM256: return 5'd23;
+      default:    return 5'd25;
+    endcase
+  endfunction
+
+  function automatic logic [2:0] axis_bits(input mod_e modulation);
+    case (modulation)
+      MOD_BPSK:   return 3'd1;
+      MOD_QPSK:   return 3'd1;
+      MOD_QAM16:  return 3'd2;
+      MOD_QAM64:  return 3'd3;
+      MOD_QAM256: return 3'd4;
+      default:    return 3'd5;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Stage 1: input register
+  // ==========================================================================
+
+  cplx_t             y_s1;
+  logic  [SNR_W-1:0] snr_s1;
+  mod_e              mod_s1;
+  logic  [      7:0] scale_s1;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      y_s1     <= in_y;
+      snr_s1   <= in_snr;
+      mod_s1   <= in_modulation;
+      scale_s1 <= in_scale;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: level scaling and weight
+  // ==========================================================================
+
+  logic signed [32:0] x_re_s2;
+  logic signed [32:0] x_im_s2;
+  logic        [12:0] weight_s2;
+  logic        [ 3:0] snr_exp_s2;
+  mod_e               mod_s2;
+
+  always_ff @(posedge clk) begin
+    x_re_s2    <= y_s1.re * $signed({1'b0, root_norm(mod_s1)});
+    x_im_s2    <= y_s1.im * $signed({1'b0, root_norm(mod_s1)});
+    weight_s2  <= {1'b1, snr_s1[3:0]} * scale_s1;
+    snr_exp_s2 <= snr_s1[7:4];
+    mod_s2     <= mod_s1;
+  end
+
+  // ==========================================================================
+  // Stage 3: rounding and weight product
+  // ==========================================================================
+
+  localparam int unsigned X_DROP = Y_FRAC + ROOT_FRAC - X_FRAC;
+
+  axis_t           x_re_s3;
+  axis_t           x_im_s3;
+  logic  [W_W-1:0] weight_s3;
+  logic  [    3:0] snr_exp_s3;
+  mod_e            mod_s3;
+
+  always_ff @(posedge clk) begin
+    x_re_s3    <= axis_t'((x_re_s2 + (33'sd1 <<< (X_DROP - 1))) >>> X_DROP);
+    x_im_s3    <= axis_t'((x_im_s2 + (33'sd1 <<< (X_DROP - 1))) >>> X_DROP);
+    weight_s3  <= weight_s2 * inv_norm(mod_s2);
+    snr_exp_s3 <= snr_exp_s2;
+    mod_s3     <= mod_s2;
+  end
+
+  // ==========================================================================
+  // Stage 4: nearest level and weight normalization
+  // ==========================================================================
+
+  function automatic level_t nearest_level(input axis_t x, input logic [2:0] bits);
+    level_t top;
+    axis_t  floor_half;
+    top        = level_t'((8'sd1 <<< bits) - 8'sd1);
+    floor_half = x >>> (X_FRAC + 1);
+    if (x >= (axis_t'(top) <<< X_FRAC)) return top;
+    if (x < -(axis_t'(top) <<< X_FRAC)) return -top;
+    return level_t'(floor_half * 2 + 1);
+  endfunction
+
+  level_t               near_re_s4;
+  level_t               near_im_s4;
+  axis_t                x_re_s4;
+  axis_t                x_im_s4;
+  logic   [        2:0] bits_s4;
+  logic   [   WM_W-1:0] weight_mant_s4;
+  logic   [SHIFT_W-1:0] shift_s4;
+  mod_e                 mod_s4;
+
+  logic   [        4:0] weight_msb;
+  logic   [   WM_W-1:0] weight_mant;
+  logic   [        4:0] weight_exp;
+
+  always_comb begin
+    weight_msb = '0;
+    for (int unsigned i = 0; i < W_W; i++) begin
+      if (weight_s3[i]) weight_msb = 5'(i);
+    end
+    if (weight_msb >= 5'(WM_W - 1)) begin
+      weight_exp  = weight_msb - 5'(WM_W - 1);
+      weight_mant = WM_W'(weight_s3 >> weight_exp);
+    end else begin
+      weight_exp  = '0;
+      weight_mant = WM_W'(weight_s3);
+    end
+  end
+
+  // LLR = D x mant x 2^(exp + snr_exp - 24 - inv_shift), D with X_FRAC bits
+  always_ff @(posedge clk) begin
+    near_re_s4     <= nearest_level(x_re_s3, axis_bits(mod_s3));
+    near_im_s4     <= nearest_level(x_im_s3, axis_bits(mod_s3));
+    x_re_s4        <= x_re_s3;
+    x_im_s4        <= x_im_s3;
+    bits_s4        <= axis_bits(mod_s3);
+    weight_mant_s4 <= weight_mant;
+    shift_s4       <= SHIFT_W'(6'd24 + 6'(inv_shift(mod_s3)) - 6'(snr_exp_s3) - 6'(weight_exp));
+    mod_s4         <= mod_s3;
+  end
+
+  // ==========================================================================
+  // Stage 5: opposite level per bit
+  // ==========================================================================
+
+  // The closest level whose bit differs from the nearest level lies just
+  // across the nearer edge of the nearest level's run of equal bits.
+  function automatic logic [7+C_W-1:0] bit_terms(
+      input axis_t x, input level_t near, input logic [2:0] bits, input logic [2:0] bit_index);
+    level_t                top;
+    logic        [    5:0] idx;
+    logic        [    5:0] half_run;
+    logic        [    5:0] run;
+    logic        [    5:0] run_count;
+    logic        [    6:0] idx_low;
+    logic        [    6:0] idx_high;
+    level_t                mid;
+    level_t                opp;
+    logic signed [    6:0] diff;
+    logic signed [C_W-1:0] offset;
+    logic                  use_low;
+    top = level_t'((8'sd1 <<< bits) - 8'sd1);
+    idx = 6'((top - near) >>> 1);
+    half_run = 6'(1) << (bits - 3'd1 - bit_index);
+    run = (idx + half_run) >> (bits - bit_index);
+    run_count = 6'(1) << bit_index;
+    idx_low = 7'(2 * half_run * run) - 7'(half_run) - 7'd1;
+    idx_high = 7'(2 * half_run * run) + 7'(half_run);
+    mid = level_t'(top + 8'sd1 - level_t'(4 * half_run * run));
+    use_low = (run != 0) && ((x >= (axis_t'(mid) <<< X_FRAC)) || (run >= run_count));
+    opp = use_low ? level_t'(top - level_t'(2 * idx_low)) : level_t'(top - level_t'(2 * idx_high));
+    diff = run[0] ? 7'(opp - near) : 7'(near - opp);
+    offset = (C_W'(x) <<< 1) - (C_W'(near + opp) <<< X_FRAC);
+    return {diff, offset};
+  endfunction
+
+  logic [AXIS_BITS-1:0][    6:0] diff_re_s5;
+  logic [AXIS_BITS-1:0][    6:0] diff_im_s5;
+  logic [AXIS_BITS-1:0][C_W-1:0] offset_re_s5;
+  logic [AXIS_BITS-1:0][C_W-1:0] offset_im_s5;
+  logic [     WM_W-1:0]          weight_mant_s5;
+  logic [  SHIFT_W-1:0]          shift_s5;
+  mod_e                          mod_s5;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < AXIS_BITS; i++) begin
+      if (3'(i) < bits_s4) begin
+        {diff_re_s5[i], offset_re_s5[i]} <= bit_terms(x_re_s4, near_re_s4, bits_s4, 3'(i));
+        {diff_im_s5[i], offset_im_s5[i]} <= bit_terms(x_im_s4, near_im_s4, bits_s4, 3'(i));
+      end else begin
+        diff_re_s5[i]   <= '0;
+        diff_im_s5[i]   <= '0;
+        offset_re_s5[i] <= '0;
+        offset_im_s5[i] <= '0;
+      end
+    end
+    weight_mant_s5 <= weight_mant_s4;
+    shift_s5       <= shift_s4;
+    mod_s5         <= mod_s4;
+  end
+
+  // ==========================================================================
+  // Stage 6: distance differences in bit order
+  // ==========================================================================
+
+  logic signed [BITS_MAX-1:0][D_W-1:0] dist_s6;
+  logic        [    WM_W-1:0]          weight_mant_s6;
+  logic        [ SHIFT_W-1:0]          shift_s6;
+
+  always_ff @(posedge clk) begin
+    dist_s6 <= '0;
+    case (mod_s5)
+      MOD_BPSK: begin
+        dist_s6[0] <= D_W'($signed(diff_re_s5[0]) * $signed(offset_re_s5[0]));
+      end
+      MOD_QPSK: begin
+        dist_s6[0] <= D_W'($signed(diff_re_s5[0]) * $signed(offset_re_s5[0]));
+        dist_s6[1] <= D_W'($signed(diff_im_s5[0]) * $signed(offset_im_s5[0]));
+      end
+      MOD_QAM16: begin
+        for (int unsigned i = 0; i < 2; i++) begin
+          dist_s6[i]   <= D_W'($signed(diff_re_s5[i]) * $signed(offset_re_s5[i]));
+          dist_s6[2+i] <= D_W'($signed(diff_im_s5[i]) * $signed(offset_im_s5[i]));
+        end
+      end
+      MOD_QAM64: begin
+        for (int unsigned i = 0; i < 3; i++) begin
+          dist_s6[i]   <= D_W'($signed(diff_re_s5[i]) * $signed(offset_re_s5[i]));
+          dist_s6[3+i] <= D_W'($signed(diff_im_s5[i]) * $signed(offset_im_s5[i]));
+        end
+      end
+      MOD_QAM256: begin
+        for (int unsigned i = 0; i < 4; i++) begin
+          dist_s6[i]   <= D_W'($signed(diff_re_s5[i]) * $signed(offset_re_s5[i]));
+          dist_s6[4+i] <= D_W'($signed(diff_im_s5[i]) * $signed(offset_im_s5[i]));
+        end
+      end
+      default: begin
+        for (int unsigned i = 0; i < 5; i++) begin
+          dist_s6[i]   <= D_W'($signed(diff_re_s5[i]) * $signed(offset_re_s5[i]));
+          dist_s6[5+i] <= D_W'($signed(diff_im_s5[i]) * $signed(offset_im_s5[i]));
+        end
+      end
+    endcase
+    weight_mant_s6 <= weight_mant_s5;
+    shift_s6       <= shift_s5;
+  end
+
+  // ==========================================================================
+  // Stage 7: weighting
+  // ==========================================================================
+
+  logic [BITS_MAX-1:0][P_W-2:0] mag_s7;
+  logic [BITS_MAX-1:0]          neg_s7;
+  logic [ SHIFT_W-1:0]          shift_s7;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < BITS_MAX; i++) begin
+      logic signed [D_W-1:0] dist_abs;
+      dist_abs = dist_s6[i][D_W-1] ? -dist_s6[i] : dist_s6[i];
+      mag_s7[i] <= (P_W - 1)'($unsigned(dist_abs) * weight_mant_s6);
+      neg_s7[i] <= dist_s6[i][D_W-1];
+    end
+    shift_s7 <= shift_s6;
+  end
+
+  // ==========================================================================
+  // Stage 8: shift to one bit past the output point
+  // ==========================================================================
+
+  logic [BITS_MAX-1:0][P_W-2:0] half_s8;
+  logic [BITS_MAX-1:0]          neg_s8;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < BITS_MAX; i++) begin
+      half_s8[i] <= mag_s7[i] >> (shift_s7 - 6'd1);
+    end
+    neg_s8 <= neg_s7;
+  end
+
+  // ==========================================================================
+  // Stage 9: round half away from zero and saturate
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < BITS_MAX; i++) begin
+      logic [P_W-1:0] rounded;
+      logic [    5:0] mag;
+      rounded = ({1'b0, half_s8[i]} + P_W'(1)) >> 1;
+      mag     = (rounded > P_W'(LLR_MAX)) ? 6'(LLR_MAX) : 6'(rounded);
+      out_llr[i] <= neg_s8[i] ? LLR_W'(-$signed({1'b0, mag})) : LLR_W'(mag);
+    end
+  end
+
+endmodule

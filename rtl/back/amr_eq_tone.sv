@@ -1,0 +1,315 @@
+// ============================================================================
+// amr_eq_tone.sv : one-tap MMSE equalization and SNR weight of a tone
+// ============================================================================
+
+module amr_eq_tone
+  import amr_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    in_valid,
+    input  cplx_t                   in_y,
+    input  cplx_t                   in_h,
+    input  logic        [     31:0] in_noise,
+    input  logic signed [      3:0] in_exp_diff,
+    output cplx_t                   out_y,
+    output logic        [SNR_W-1:0] out_snr
+);
+
+  // ==========================================================================
+  // Formats
+  // ==========================================================================
+
+  // The output is Q2.13. 1 / (|H|^2 + sigma^2) comes as an 18-bit mantissa
+  // and a shift, conj(H) times that mantissa is cut back to 18 bits.
+  localparam int unsigned RECIP_W = 18;
+  localparam int unsigned RECIP_LATENCY = 7;
+  localparam int unsigned G_W = 18;
+  localparam int unsigned PROD_W = TONE_W + G_W + 1;
+  localparam logic signed [PROD_W+8:0] Y_MAX = (PROD_W + 9)'((1 << (TONE_W - 1)) - 1);
+
+  // ==========================================================================
+  // Stage 1 and 2: power of the estimate
+  // ==========================================================================
+
+  cplx_t              y_s1;
+  cplx_t              h_s1;
+  logic        [31:0] noise_s1;
+  logic signed [ 3:0] exp_s1;
+  logic        [31:0] hre_sq_s2;
+  logic        [31:0] him_sq_s2;
+  logic        [31:0] noise_s2;
+  cplx_t              y_s2;
+  cplx_t              h_s2;
+  logic signed [ 3:0] exp_s2;
+
+  always_ff @(posedge clk) begin
+    y_s1      <= in_y;
+    h_s1      <= in_h;
+    noise_s1  <= in_noise;
+    exp_s1    <= in_exp_diff;
+    hre_sq_s2 <= 32'($signed(h_s1.re) * $signed(h_s1.re));
+    him_sq_s2 <= 32'($signed(h_s1.im) * $signed(h_s1.im));
+    noise_s2  <= noise_s1;
+    y_s2      <= y_s1;
+    h_s2      <= h_s1;
+    exp_s2    <= exp_s1;
+  end
+
+  // ==========================================================================
+  // Stage 3 and 4: denominator
+  // ==========================================================================
+
+  logic [31:0] power_s3;
+  logic [31:0] noise_s3;
+  logic [31:0] den_s4;
+  logic [31:0] power_s4;
+  logic [31:0] noise_s4;
+  logic        den_valid_s4;
+  logic [ 3:0] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[2:0], in_valid};
+    end
+  end
+
+  assign den_valid_s4 = valid_q[3];
+
+  always_ff @(posedge clk) begin
+    logic [32:0] sum;
+    power_s3 <= hre_sq_s2 + him_sq_s2;
+    noise_s3 <= noise_s2;
+    sum = {1'b0, power_s3} + {1'b0, noise_s3};
+    den_s4   <= sum[32] ? '1 : sum[31:0];
+    power_s4 <= power_s3;
+    noise_s4 <= noise_s3;
+  end
+
+  // ==========================================================================
+  // Reciprocals
+  // ==========================================================================
+
+  logic               den_recip_valid;
+  logic [RECIP_W-1:0] den_mant;
+  logic [        5:0] den_shift;
+  logic               noise_recip_valid;
+  logic [RECIP_W-1:0] noise_mant;
+  logic [        5:0] noise_shift;
+
+  amr_recip #(
+      .IN_W (32),
+      .OUT_W(RECIP_W)
+  ) u_den_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (den_valid_s4),
+      .in_x     (den_s4),
+      .out_valid(den_recip_valid),
+      .out_mant (den_mant),
+      .out_shift(den_shift)
+  );
+
+  amr_recip #(
+      .IN_W (32),
+      .OUT_W(RECIP_W)
+  ) u_noise_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (den_valid_s4),
+      .in_x     (noise_s4),
+      .out_valid(noise_recip_valid),
+      .out_mant (noise_mant),
+      .out_shift(noise_shift)
+  );
+
+  // Operands wait for the reciprocals. The stage 2 values are two stages
+  // ahead of the denominator.
+  localparam int unsigned OP_DELAY = RECIP_LATENCY + 2;
+
+  cplx_t       [     OP_DELAY-1:0]       y_dly_q;
+  cplx_t       [     OP_DELAY-1:0]       h_dly_q;
+  logic signed [     OP_DELAY-1:0][ 3:0] exp_dly_q;
+  logic        [RECIP_LATENCY-1:0][31:0] power_dly_q;
+
+  always_ff @(posedge clk) begin
+    y_dly_q     <= {y_dly_q[OP_DELAY-2:0], y_s2};
+    h_dly_q     <= {h_dly_q[OP_DELAY-2:0], h_s2};
+    exp_dly_q   <= {exp_dly_q[OP_DELAY-2:0], exp_s2};
+    power_dly_q <= {power_dly_q[RECIP_LATENCY-2:0], power_s4};
+  end
+
+  cplx_t              y_r;
+  cplx_t              h_r;
+  logic signed [ 3:0] exp_r;
+  logic        [31:0] power_r;
+
+  assign y_r     = y_dly_q[OP_DELAY-1];
+  assign h_r     = h_dly_q[OP_DELAY-1];
+  assign exp_r   = exp_dly_q[OP_DELAY-1];
+  assign power_r = power_dly_q[RECIP_LATENCY-1];
+
+  // ==========================================================================
+  // Stage 5: conj(H) times the reciprocal mantissa
+  // ==========================================================================
+
+  logic signed [TONE_W+RECIP_W:0] g_re_s5;
+  logic signed [TONE_W+RECIP_W:0] g_im_s5;
+  logic        [             5:0] g_drop_s5;
+  logic        [             5:0] den_shift_s5;
+  cplx_t                          y_s5;
+  logic signed [             3:0] exp_s5;
+  logic        [            15:0] power_mant_s5;
+  logic        [             4:0] power_exp_s5;
+  logic        [     RECIP_W-1:0] noise_mant_s5;
+  logic        [             5:0] noise_shift_s5;
+
+  always_ff @(posedge clk) begin
+    logic [4:0] msb;
+    g_re_s5      <= $signed(h_r.re) * $signed({1'b0, den_mant});
+    g_im_s5      <= -($signed(h_r.im) * $signed({1'b0, den_mant}));
+    g_drop_s5    <= (den_shift + 6'd2) >> 1;
+    den_shift_s5 <= den_shift;
+    y_s5         <= y_r;
+    exp_s5       <= exp_r;
+
+    msb = '0;
+    for (int unsigned i = 0; i < 32; i++) begin
+      if (power_r[i]) msb = 5'(i);
+    end
+    power_exp_s5   <= (msb > 5'd15) ? msb - 5'd15 : '0;
+    power_mant_s5  <= 16'(power_r >> ((msb > 5'd15) ? msb - 5'd15 : 5'd0));
+    noise_mant_s5  <= noise_mant;
+    noise_shift_s5 <= noise_shift;
+  end
+
+  // ==========================================================================
+  // Stage 6: gain to 18 bits, SNR product
+  // ==========================================================================
+
+  logic signed [G_W-1:0] g_re_s6;
+  logic signed [G_W-1:0] g_im_s6;
+  logic signed [G_W-1:0] g_neg_s6;
+  logic signed [    7:0] out_shift_s6;
+  cplx_t                 y_s6;
+  logic        [   33:0] snr_prod_s6;
+  logic signed [    7:0] snr_exp_s6;
+
+  always_ff @(posedge clk) begin
+    g_re_s6 <= G_W'(g_re_s5 >>> g_drop_s5);
+    g_im_s6 <= G_W'(g_im_s5 >>> g_drop_s5);
+    g_neg_s6 <= G_W'(-(g_im_s5 >>> g_drop_s5));
+    out_shift_s6 <= 8'sd4 + $signed({2'b0, den_shift_s5}) - $signed({2'b0, g_drop_s5}) - 8'(exp_s5);
+    y_s6 <= y_s5;
+    snr_prod_s6 <= power_mant_s5 * noise_mant_s5;
+    // value = prod x 2^(power_exp - 17 - noise_shift)
+    snr_exp_s6 <= $signed({3'b0, power_exp_s5}) - 8'sd17 - $signed({2'b0, noise_shift_s5});
+  end
+
+  // ==========================================================================
+  // Stage 7: complex products, SNR float
+  // ==========================================================================
+
+  logic signed [PROD_W-1:0] p_rr_s7;
+  logic signed [PROD_W-1:0] p_ii_s7;
+  logic signed [PROD_W-1:0] p_ri_s7;
+  logic signed [PROD_W-1:0] p_ir_s7;
+  logic signed [       7:0] out_shift_s7;
+  logic        [ SNR_W-1:0] snr_s7;
+
+  always_ff @(posedge clk) begin
+    logic        [5:0] msb;
+    logic signed [8:0] exponent;
+    p_rr_s7      <= $signed(y_s6.re) * g_re_s6;
+    p_ii_s7      <= $signed(y_s6.im) * g_neg_s6;
+    p_ri_s7      <= $signed(y_s6.re) * g_im_s6;
+    p_ir_s7      <= $signed(y_s6.im) * g_re_s6;
+    out_shift_s7 <= out_shift_s6;
+
+    // (16 + f) x 2^(e - 8) with the top five bits of the product
+    msb = '0;
+    for (int unsigned i = 0; i < 34; i++) begin
+      if (snr_prod_s6[i]) msb = 6'(i);
+    end
+    exponent = $signed({3'b0, msb}) + 9'(snr_exp_s6) + 9'sd4;
+    if (snr_prod_s6 == '0 || exponent < 0 || msb < 6'd4) begin
+      snr_s7 <= '0;
+    end else if (exponent > 9'sd15) begin
+      snr_s7 <= '1;
+    end else begin
+      snr_s7 <= {4'(exponent), 4'(snr_prod_s6 >> (msb - 6'd4))};
+    end
+  end
+
+  // ==========================================================================
+  // Stages 8 to 10: sums in two halves, then scaling
+  // ==========================================================================
+
+  // The 35-bit sums are split at bit 18 with the carry registered, which
+  // keeps each stage to one short add at the slow corner.
+  localparam int unsigned LOW_W = 18;
+  localparam int unsigned HIGH_W = PROD_W - LOW_W;
+
+  logic        [   LOW_W:0] low_re_s8;
+  logic        [   LOW_W:0] low_im_s8;
+  logic signed [HIGH_W-1:0] high_rr_s8;
+  logic signed [HIGH_W-1:0] high_ii_s8;
+  logic signed [HIGH_W-1:0] high_ri_s8;
+  logic signed [HIGH_W-1:0] high_ir_s8;
+  logic signed [       7:0] out_shift_s8;
+  logic        [ SNR_W-1:0] snr_s8;
+
+  always_ff @(posedge clk) begin
+    low_re_s8    <= {1'b0, p_rr_s7[LOW_W-1:0]} + {1'b0, p_ii_s7[LOW_W-1:0]};
+    low_im_s8    <= {1'b0, p_ri_s7[LOW_W-1:0]} + {1'b0, p_ir_s7[LOW_W-1:0]};
+    high_rr_s8   <= p_rr_s7[PROD_W-1:LOW_W];
+    high_ii_s8   <= p_ii_s7[PROD_W-1:LOW_W];
+    high_ri_s8   <= p_ri_s7[PROD_W-1:LOW_W];
+    high_ir_s8   <= p_ir_s7[PROD_W-1:LOW_W];
+    out_shift_s8 <= out_shift_s7;
+    snr_s8       <= snr_s7;
+  end
+
+  logic signed [ PROD_W:0] sum_re_s9;
+  logic signed [ PROD_W:0] sum_im_s9;
+  logic signed [      7:0] out_shift_s9;
+  logic        [SNR_W-1:0] snr_s9;
+
+  always_ff @(posedge clk) begin
+    logic signed [HIGH_W:0] high_re;
+    logic signed [HIGH_W:0] high_im;
+    high_re = (HIGH_W + 1)'(high_rr_s8) + (HIGH_W + 1)'(high_ii_s8) +
+        (HIGH_W + 1)'($signed({1'b0, low_re_s8[LOW_W]}));
+    high_im = (HIGH_W + 1)'(high_ri_s8) + (HIGH_W + 1)'(high_ir_s8) +
+        (HIGH_W + 1)'($signed({1'b0, low_im_s8[LOW_W]}));
+    sum_re_s9    <= {high_re, low_re_s8[LOW_W-1:0]};
+    sum_im_s9    <= {high_im, low_im_s8[LOW_W-1:0]};
+    out_shift_s9 <= out_shift_s8;
+    snr_s9       <= snr_s8;
+  end
+
+  function automatic logic signed [TONE_W-1:0] scale(input logic signed [PROD_W:0] value,
+                                                     input logic signed [7:0] shift);
+    logic signed [PROD_W+8:0] wide;
+    if (shift <= 0) begin
+      wide = (PROD_W + 9)'(value) <<< 6'(-shift);
+    end else begin
+      wide = ((PROD_W + 9)'(value) + ((PROD_W + 9)'(1) <<< 6'(shift - 1))) >>> 6'(shift);
+    end
+    if (wide > Y_MAX) return TONE_W'(Y_MAX);
+    if (wide < -Y_MAX) return TONE_W'(-Y_MAX);
+    return TONE_W'(wide);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    out_y.re <= scale(sum_re_s9, out_shift_s9);
+    out_y.im <= scale(sum_im_s9, out_shift_s9);
+    out_snr  <= snr_s9;
+  end
+
+  logic unused_valid;
+  assign unused_valid = ^{den_recip_valid, noise_recip_valid};
+
+endmodule
