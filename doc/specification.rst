@@ -191,6 +191,7 @@ cfg_n_data        Copy of N_data taken at the input-side schedule
 cfg_mod_mask      Copy of the allowed modulations
 coef_id           Coefficient set in use, stamped by the corrector
 est_rejected      The superframe's estimate was rejected
+backoff           Timing back-off of the slot's window, in samples
 ================  ====================================================
 
 4.3 FFT windows and tones

@@ -5,11 +5,7 @@
 module amr_channel_est
   import amr_pkg::*;
   import amr_seq_pkg::*;
-#(
-    // Timing back-off of the FFT window in samples, until the descriptor
-    // carries it
-    parameter int unsigned BACKOFF = 0
-) (
+(
     input  logic       clk,
     input  logic       rst_n,
     input  cfg_eq_t    cfg,
@@ -105,8 +101,12 @@ module amr_channel_est
     return PILOT_MAP[magnitude];
   endfunction
 
-  function automatic logic [ANG_W-1:0] ramp_angle(input logic [TONE_IDX_W-1:0] k);
-    return ANG_W'($signed(k) * $signed(ANG_W'(BACKOFF * (1 << (ANG_W - FFT_LOG2)))));
+  // Back-off ramp, k times the back-off over N turns
+  function automatic logic [ANG_W-1:0] ramp_angle(input logic [TONE_IDX_W-1:0] k,
+                                                  input logic [7:0] backoff);
+    logic signed [TONE_IDX_W+8:0] product;
+    product = $signed(k) * $signed({1'b0, backoff});
+    return ANG_W'(product <<< (ANG_W - FFT_LOG2));
   endfunction
 
   // ==========================================================================
@@ -121,6 +121,7 @@ module amr_channel_est
   logic                    sym_bad;
   logic                    ce_valid_q;
   logic       [ EXP_W-1:0] ce_exp_q;
+  logic       [       7:0] backoff_q;
 
   always_comb begin
     info    = fft_ch_beat.first ? fft_ch_beat.info : info_q;
@@ -135,9 +136,13 @@ module amr_channel_est
       beat_q     <= '0;
       ce_valid_q <= 1'b0;
       ce_exp_q   <= '0;
+      backoff_q  <= '0;
     end else if (fft_ch_valid) begin
       info_q <= info;
       beat_q <= beat;
+      if (fft_ch_beat.first && (slot == SLOT_CE || slot == SLOT_PAIR)) begin
+        backoff_q <= info.desc.backoff;
+      end
       if (fft_ch_beat.first && slot == SLOT_CE) begin
         ce_valid_q <= !sym_bad;
         if (!sym_bad) begin
@@ -232,7 +237,7 @@ module amr_channel_est
         .in_valid (ls_valid_q),
         .in_x     (ls_re[l]),
         .in_y     (ls_im[l]),
-        .in_angle (ramp_angle(ls_side.k[l])),
+        .in_angle (ramp_angle(ls_side.k[l], backoff_q)),
         .out_valid(derot_valid[l]),
         .out_x    (derot_re[l]),
         .out_y    (derot_im[l])
@@ -580,14 +585,14 @@ module amr_channel_est
         back_in_side.pilot[l] = temp_rdata[l*(2*EST_W+1)+2*EST_W];
         back_in_re[l] = temp_rdata[l*(2*EST_W+1)+EST_W+:EST_W];
         back_in_im[l] = temp_rdata[l*(2*EST_W+1)+:EST_W];
-        back_angle[l] = -ramp_angle(back_in_side.k[l]) - ANG_W'(theta_q);
+        back_angle[l] = -ramp_angle(back_in_side.k[l], backoff_q) - ANG_W'(theta_q);
       end
     end else begin
       back_in_valid = smooth_valid;
       for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
         back_in_re[l] = smooth_sat_re[l];
         back_in_im[l] = smooth_sat_im[l];
-        back_angle[l] = -ramp_angle(smooth_side.k[l]);
+        back_angle[l] = -ramp_angle(smooth_side.k[l], backoff_q);
       end
     end
   end

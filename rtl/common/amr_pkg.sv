@@ -146,6 +146,7 @@ package amr_pkg;
     logic [5:0]            cfg_mod_mask;
     logic [1:0]            coef_id;
     logic                  est_rejected;
+    logic [7:0]            backoff;
   } slot_desc_t;
 
   typedef struct packed {

@@ -106,9 +106,7 @@ module tb;
   logic                   eq_ctrl_valid;
   eq_status_t             eq_ctrl_status;
 
-  amr_channel_est #(
-      .BACKOFF(BACKOFF)
-  ) u_ch (
+  amr_channel_est u_ch (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .cfg                    (cfg),
@@ -284,6 +282,7 @@ module tb;
     slot_desc_t d = '0;
     d.sf_seq     = 8'(sf_seq);
     d.slot_type  = slot;
+    d.backoff    = 8'(BACKOFF);
     d.data_index = 10'(data_index);
     return d;
   endfunction
