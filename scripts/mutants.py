@@ -84,19 +84,25 @@ def shuf(items, count, seed):
     return [line for line in proc.stdout.splitlines() if line]
 
 
-def draw(unit_name):
+def draw(unit_name, more_kind=None):
     unit = units()[unit_name]
     rows = load(TABLE)
-    if any(row["unit"] == unit_name for row in rows):
+    drawn = [row for row in rows if row["unit"] == unit_name]
+    if drawn and not more_kind:
         print(f"{unit_name}: already drawn")
         return 0
     files = unit["files"].split()
     share = int(unit["share"])
+    plan = (("control", (share + 1) // 2), ("data", share // 2))
+    if more_kind:
+        # A replacement row for one whose line has gone, drawn with a new seed
+        plan = ((more_kind, 1),)
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     taken = {(row["file"], row["line"]) for row in rows}
-    for kind, count in (("control", (share + 1) // 2), ("data", share // 2)):
+    for kind, count in plan:
         pool = [c for c in candidates(files, kind) if tuple(c.split(":")) not in taken]
-        for pick in shuf(pool, count, int(unit["seed"]) + (kind == "data")):
+        seed = int(unit["seed"]) + (kind == "data") + 100 * len(drawn) * bool(more_kind)
+        for pick in shuf(pool, count, seed):
             name, number = pick.split(":")
             text = (ROOT / name).read_text().splitlines()[int(number) - 1]
             old, new = operator_for(text, kind)
@@ -178,7 +184,7 @@ def run(selected):
                                              "not in the test's file list")]
     killed = sum(1 for _, o in results if o == "killed")
     print(f"mutants: {killed} killed, {len(survivors)} survived, {len(waived)} waived, "
-          f"{len(broken)} not applicable, {len(rows) - len(results)} not run (unit not enabled)")
+          f"{len(broken)} not applicable, {len(rows) - len(results)} not run (not selected or unit not enabled)")
     if len(waived) > 2:
         print("more than two waivers")
         return 1
@@ -188,11 +194,13 @@ def run(selected):
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="cmd", required=True)
-    sub.add_parser("draw").add_argument("unit")
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("unit")
+    draw_parser.add_argument("--more", choices=["control", "data"])
     sub.add_parser("run").add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.cmd == "draw":
-        return draw(args.unit)
+        return draw(args.unit, args.more)
     return run(set(args.ids))
 
 

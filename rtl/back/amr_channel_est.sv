@@ -645,16 +645,12 @@ module amr_channel_est
   always_comb begin
     pilot_base = back_side.first ? ((back_side.kind != PASS_CE && !lower_q) ?
                                     PILOT_IDX_W'(PILOT_TONES / 2) : '0) : pilot_count_q;
+    // Pilots are 20 tones apart, so a beat holds at most one of them.
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      logic [PILOT_IDX_W-1:0] seen;
       back_h[l].re = saturate_tone(back_re[l]);
       back_h[l].im = saturate_tone(back_im[l]);
-      seen         = '0;
-      for (int unsigned j = 0; j < l; j++) begin
-        seen = seen + PILOT_IDX_W'(back_side.pilot[j]);
-      end
       st_pilot[l] = back_side.pilot[l];
-      st_wr_index[l] = back_side.pilot[l] ? TONE_IDX_W'(pilot_base + seen) :
+      st_wr_index[l] = back_side.pilot[l] ? TONE_IDX_W'(pilot_base) :
           back_side.active + TONE_IDX_W'(l);
       st_wr_valid[l] = back_valid[0] && (back_side.kind != PASS_PAIR);
       st_rd_valid[l] = back_valid[0] && (back_side.kind == PASS_PAIR);

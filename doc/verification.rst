@@ -1,0 +1,395 @@
+..
+   ===========================================================================
+   verification.rst : reference model, testbench and test plan
+   ===========================================================================
+
+==============================
+amr_ofdm_rx verification plan
+==============================
+
+1. Approach
+===========
+
+The block is checked against one transaction-level reference model in
+double precision (``amr_model_pkg``, dv/model). The model and the top-level
+testbench are written from the functional specification and the interface
+specification only. The model transmits superframes, passes them through an
+impairment channel and a 12-bit converter, and receives the converter stream
+as the specification describes. The testbench plays the same converter
+stream into ``amr_ofdm_rx`` at eight samples a cycle and compares every
+packet on the AXI4-Stream output with the model's soft bits for that data
+symbol.
+
+Expected values come from the model or from the sent bits, never from the
+design. Where the model and the design disagree, the specification decides
+which one is fixed.
+
+2. Reference model
+==================
+
+2.1 Classes
+-----------
+
+The model is built from the classes in the next table.
+
+=======================  ===================================================
+Class                    Function
+=======================  ===================================================
+``amr_fft``              Radix-2 FFT, forward and unscaled inverse
+``amr_rng``              Own random source, so a stimulus depends only on
+                         its seed
+``amr_model_seq``        Known sequences, tone maps, Gray constellations,
+                         max-log LLRs, CRC-16 and header word
+``amr_model_tx``         Superframes of section 3 of the specification,
+                         midambles with alternating halves, cut superframes
+``amr_model_channel``    Multipath within the prefix, gain to the converter
+                         back-off, AWGN, carrier offset, Wiener phase noise,
+                         IQ imbalance, DC offset, saturation bursts, one
+                         sample slip, sample-clock offset, 12-bit converter
+                         with overrange
+``amr_model_stream``     Superframes and gaps rendered to one converter
+                         stream
+``amr_model_rx``         Receiver of sections 4 to 6 and expected soft bits
+=======================  ===================================================
+
+2.2 Channel
+-----------
+
+The channel applies, per converter sample n, in this order: multipath taps,
+the converter gain, AWGN, the carrier offset and phase noise
+(z = y exp(j (2 pi eps n / N + phi(n)))), the IQ imbalance r = alpha z +
+beta z* of section 6.1 of the specification, the DC offset, an optional
+gain burst and the converter. The SNR is the mean power of a data symbol
+over the noise power per sample, both before the IQ imbalance. The back-off
+is the RMS of one rail of a data symbol below converter full scale and is
+16 dB unless a test sets it. A sample is marked saturated when the
+converter value lies outside -2,048 to 2,047.
+
+A slip repeats one sample, so that every later sample arrives one sample
+late. A sample-clock offset is applied as a fractional delay of each symbol,
+ppm x 10^-6 x its middle sample, by a phase ramp on its tones.
+
+2.3 Receiver
+------------
+
+The receiver takes the symbol positions from the transmitter and follows
+the specification. The choices it makes where the specification leaves
+room are listed in the next table. Each is a choice of the model only and
+does not bind the design.
+
+=========================  =================================================
+Step                       Model choice
+=========================  =================================================
+DC offset                  Mean of the sync slot, removed from every sample
+Coarse offset              Lag-256 phase of the sync slot, branch chosen by
+                           cross-correlation with the sync tones among
+                           candidates 8 subcarriers apart
+FFT windows                Nominal symbol start less a back-off of 16
+                           samples, for every symbol including the pair
+Fixed point                Four passes from beta_0, each computing alpha_i
+                           from beta_i, then beta_(i+1) = rho alpha_i*. The
+                           final pair is (alpha_3, beta_4), whose ratio is
+                           exactly rho.
+Coefficient swap           Preamble set from the CE window start, midamble
+                           set from the first data window after the pair,
+                           NCO phase continuous across each swap
+Channel estimate           Least squares from the CE symbol, back-off ramp
+                           removed, 9-tone moving average over the active
+                           tones, ramp put back
+Noise variance             Mean of \|H_LS - H_smooth\|^2 over the active
+                           tones, scaled by 9/8
+Midamble refresh           Mean of the two windows' LS values, rotated onto
+                           the stored half, skipped when a window holds a
+                           saturated sample
+Equalizer                  MMSE, common phase error from all 56 pilots,
+                           no residual-offset loop
+Noise after equalization   sigma^2 \|H\|^2 / (\|H\|^2 + sigma^2)^2 per tone
+est_rejected               Set on every data symbol of a superframe whose
+                           preamble estimate was rejected, and on the data
+                           symbols after a rejected midamble estimate
+=========================  =================================================
+
+The model uses the reset values of the register map. The estimator
+thresholds are read with 16 fractional bits for im_beta_max (0.9375),
+image_max (0.5) and spread_max (0.03125), and with 8 fractional bits for
+offset_max (0.375 subcarrier). The window is off, weak_shift is 4,
+smoothing is on, the back-off is 16 samples and the LLR scale is 16, which
+gives unit scaling.
+
+2.4 Model figures
+-----------------
+
+The figures below were measured by ``model_self`` (seed 1) and set the
+reference that the design is compared with.
+
+===================================================  ==================
+Figure                                               Value
+===================================================  ==================
+Residual image, 18 cases, no window (worst)          39.8 dB
+Residual image, 18 cases, Hamming window (worst)     57.1 dB
+Residual image at fractional offsets of 0.05 (worst) 57.7 dB
+MSE of beta-hat, psi 15 degrees, eta 15 %, 40 dB     -57.5 dB
+MSE of beta-hat, psi 15 degrees, eta 15 %, 20 dB     -46.4 dB
+1024-QAM EVM at 32 dB SNR, 10.3 dB image, 2.3 sc     -33.9 dB
+EVM with an ideal channel (converter only)           -63.1 dB
+Spread at 10 dB SNR, 6 dB image, offset 0.45 (worst) 0.051
+===================================================  ==================
+
+The 18 image cases cover image rejection of 6, 10.3 and 24.4 dB, offsets of
+0.05 and 0.45 subcarrier plus 0 and 4 whole subcarriers of either sign, at
+40 dB SNR with three echoes. Without the window the cases at a fractional
+offset of 0.45 keep only about 5 dB of margin, because leakage into the
+mirror bins biases Im beta.
+
+With a sample-clock offset of 1 ppm, the model shows the EVM of 256-QAM at
+40 dB falling from -40.6 dB on the first data symbol to -16.6 dB on symbol
+64 and -11.4 dB on symbol 128. The design does not correct the drift.
+
+Note that the spread at 10 dB SNR exceeds the reset value of spread_max, so
+with the reset configuration an estimate at the detector's lowest SNR is
+rejected about as often as it passes.
+
+3. Testbench
+============
+
+3.1 Components
+--------------
+
+The top-level testbench (dv/tb) is class based and runs on fixed seeds. Its
+components are given in the next table.
+
+=======================  ===================================================
+Class                    Function
+=======================  ===================================================
+``amr_tb_impairments``   Constrained-random impairments per test
+``amr_tb_scenario``      Superframe sequence, faults at fixed positions,
+                         expectation per superframe, model run
+``amr_tb_driver``        Converter stream into adc_rx_i, adc_rx_q and
+                         adc_rx_ovr, sample 8c + l on lane l of cycle c
+``amr_tb_radio``         Acknowledges each gain step after 1 to 24 cycles
+                         and records it. The step is not applied, because
+                         the stream is computed ahead.
+``amr_tb_apb``           APB4 reads and writes, PSLVERR and timeout checks
+``amr_tb_monitor``       TREADY always, random, or random with long stalls,
+                         plus stalls at fixed cycles. Collects packets.
+``amr_tb_scoreboard``    Packets against the model
+``amr_tb_env``           Resets, configuration, watchdog and end of test
+=======================  ===================================================
+
+The design starts from random two-state values (file ``dut``), and
+``rst_n`` falls before the first clock edge. The bound checker
+``amr_ofdm_rx_checker`` holds the port rules and invariants of section 5.
+
+3.2 Expectations
+----------------
+
+Each superframe of a scenario is expected to deliver all its data symbols,
+none of them, or any of them. A superframe that the model cannot acquire or
+whose header fails delivers none. Superframes cut by a reset or by a far-end
+restart may deliver any. A test may also allow drops in one superframe,
+which is done only under a forced stall of the output.
+
+A packet is assigned to a superframe by its sf_seq. The first packet with a
+new sf_seq is assigned to the earliest later superframe whose model LLRs
+agree in sign with at least 80 % of its confident LLRs, or, for an erased
+packet, to the earliest later superframe that can hold it. Until the next
+reset, the sf_seq values must differ by the same amount as the superframes
+they were assigned to. In tests with faults or resets they need only rise,
+because the design may schedule superframes of its own, for example in
+holdover. A packet that started before a reset belongs to the count before
+it. After the power-on reset the first superframe must carry sf_seq 0.
+
+A packet of a superframe that the far end cut short, whose data_index lies
+beyond the symbols sent, carries the new preamble and must be erased.
+
+3.3 Comparison
+--------------
+
+The checks applied to every packet are listed in the next table. LLR values
+are on the output scale of -31 to +31.
+
+=======================  ===================================================
+Check                    Rule
+=======================  ===================================================
+Form                     ceil(1,064 m / 48) beats, first bit on beat 0 only,
+                         symbol fields equal on every beat, reserved bits
+                         zero, no LLR of -32
+Padding                  LLRs past 1,064 m carry zero with the erasure bit
+Order                    (superframe, data_index) strictly increasing, no
+                         symbol twice
+Erasure                  sym_erased equal to the model. An erased symbol
+                         has every LLR zero and erased. No single LLR is
+                         erased unless the symbol is.
+est_rejected             Equal to the model
+Sign                     Equal to the model where \|model\| > 8
+Magnitude                \|seen - model\| <= 4 + \|model\| / 4
+Hard decision            In tests that ask for it, every LLR sign equal to
+                         the sent bit and no LLR of zero
+Truncation               Only within a soft reset, every LLR erased from
+                         the first truncated beat, counted as dropped
+Gain steps               No request rises from 64 cycles into the pair to
+                         the end of the header slot of a superframe that
+                         delivered symbols
+Counters                 At the end, SYM_DELIVERED equals the whole
+                         packets seen since rst_n. SYM_DROPPED is at least
+                         the truncated packets, the symbols of superframes
+                         with a corrupted header and the symbols missing
+                         where drops are allowed. Each further header
+                         failure may add up to N_data, which allows for a
+                         superframe carried forward in holdover after the
+                         stimulus ends. Tests with resets or a far-end
+                         restart check the lower bound only.
+=======================  ===================================================
+
+The sign margin of 8 keeps decisions that noise can move between the model
+and the design out of the sign check. The magnitude tolerance allows for a
+different smoother and noise estimator in the design, which scale every LLR
+of a symbol by the same factor, and for rounding. Symbols are not compared
+when a saturated sample lies within one prefix of either edge of the
+model's window, because the design's window may start elsewhere, nor within
+ten slots after a slip.
+
+4. Port checks
+==============
+
+The checker bound to ``amr_ofdm_rx`` holds the assertions in the next
+table. The assertions run in every top-level test.
+
+========================  ==================================================
+Assertion                 Rule
+========================  ==================================================
+a_reset_no_tvalid         TVALID low while rst_n is low
+a_reset_no_pready         PREADY low while rst_n is low
+a_known_controls          No unknown control output after reset
+a_axis_known              TDATA, TUSER and TLAST known while TVALID is high
+a_axis_hold               TVALID and the payload held until the handshake
+a_axis_reserved           TUSER reserved bits zero
+a_axis_modulation         Modulation code at most 5
+a_first_beat              First bit set exactly on the first beat
+a_packet_length           TLAST on beat ceil(1,064 m / 48)
+a_fields_stable           Symbol fields equal on every beat of a packet
+a_truncated_holds         Truncated bit held to the end of the packet
+a_symbol_order            data_index rises within one sf_seq
+a_llr_range               No LLR of -32
+a_erased_zero             An erased LLR is zero
+a_symbol_erased           Erased or truncated symbols have every bit erased
+a_apb_ready               At most one wait state, except within 8 cycles
+                          after rst_n rises
+a_apb_error_with_ready    PSLVERR only with PREADY in an access phase
+a_apb_read_known          Read data known when PREADY is high
+a_gain_hold               Request and direction held until acknowledged
+========================  ==================================================
+
+5. Tests
+========
+
+5.1 Model tests
+---------------
+
+The model's own tests are listed in the next table.
+
+==============  ============================================================
+Test            Checks
+==============  ============================================================
+model_fft       Forward and inverse transforms of sizes 2,048, 256 and 8 on
+                random, single-tone and impulse vectors, written to the
+                simulation folder and compared with numpy.fft by post.py
+                (relative error below 10^-12)
+model_self      Ideal channel recovers every bit for all six modulations.
+                Residual image at least 35 dB in the 18 cases of 2.4, no
+                estimate rejected, offset within 0.01 subcarrier. Reports
+                beta-hat MSE, 1024-QAM EVM and the effect of drift.
+==============  ============================================================
+
+5.2 Top-level tests
+-------------------
+
+The top-level tests are listed in the next table. Every test runs with
+assertions on and from a random start state.
+
+==============  ========================================  ==================
+Test            Stimulus and checks                       Covers
+==============  ========================================  ==================
+top_smoke       Two 64-QAM superframes, N_data 4, mild    Chain end to end
+                impairments. All symbols delivered once,
+                in order, hard decisions equal to the
+                sent bits.
+top_e2e         Three superframes, N_data 65, 10 dB       Requirements'
+                image, offset 2.3, three echoes, phase    targets, DR-2,
+                noise, random TREADY (92 %). 64-QAM at    DR-4, DR-9, DR-10,
+                30 dB with hard decisions, then 1024-QAM  DR-11
+                at 40 dB against the model's confident
+                signs and magnitudes.
+top_reset       Six superframes, gain steps enabled.      Reset rules, DR-8,
+                rst_n alone during the                    gain-step windows
+                data of the second, the soft reset alone
+                while a packet of the fourth is half
+                sent, each followed by an APB access in
+                the first cycle after it. The open
+                packet must finish truncated and erased.
+                The next intact superframe is delivered
+                complete.
+top_recovery    Twelve superframes at 6 dB image: a       DR-5, DR-12,
+                saturated T1 (rejected estimate, kept     SR-3, SR-5,
+                coefficients), a corrupted header, a      recovery rules
+                saturated CE symbol (data erased), a
+                timing change of 100 samples, a far end
+                restarting after three data symbols, a
+                slip mid-superframe. The superframe
+                after each fault is delivered complete.
+top_stall       Four superframes, N_data 66. TREADY low   Output buffer,
+                for seven slots across the first          SR-1, DR-6
+                midamble, drops allowed there only. A
+                saturated midamble in the third, which
+                must not refresh the channel.
+top_drift       Two 256-QAM superframes, N_data 130,      SR-2
+                1 ppm sample-clock offset, hard
+                decisions equal to the sent bits.
+top_slip_late   A slip in the last data symbol of a       SR-4
+                superframe. The next two superframes are
+                delivered complete and correct.
+==============  ========================================  ==================
+
+The tests top_drift and top_slip_late cover features that are not built
+(review cases SR-2 and SR-4) and are expected to fail until they are.
+The FFT output banking (SR-6), the estimator deadline (DR-1), the pilot
+flop arrays (DR-3) and the channel-store faults (DR-7) are not visible at
+the ports and are covered by the unit tests named in the review record.
+An uncorrectable delay-line word and an FFT overflow cannot be caused from
+the ports, so SR-1 is covered at the top level by a saturated midamble,
+which takes the same path.
+
+5.3 Cover points
+----------------
+
+The cover points in the next table must be hit by the top-level tests.
+
+========================  ==================================================
+Cover point               Hit by
+========================  ==================================================
+c_stall_mid_packet        top_e2e, top_stall
+c_truncated               top_reset
+c_erased_symbol           top_recovery, top_stall
+c_rejected_estimate       top_recovery, top_stall
+c_gain_step               top_reset
+========================  ==================================================
+
+6. Open points
+==============
+
+The points in the next list are not settled by the specification and are
+assumed as stated by the testbench.
+
+* The formats of the estimator thresholds are not given. The model reads
+  them as stated in 2.3.
+* The symbols in flight at a soft reset, other than a truncated one, may
+  or may not be counted as dropped, so the dropped count is checked as a
+  lower bound in tests with resets.
+* The truncated bit cannot be the same on every beat of a packet, because
+  earlier beats have left before the soft reset. It is excluded from the
+  symbol fields that must hold over a packet.
+* A rejected midamble estimate is taken to set est_rejected on the data
+  symbols that follow it in the superframe.
+* A read in the first cycle after rst_n is taken to be held off with
+  PREADY low until the register block leaves reset, and then to return the
+  register value.

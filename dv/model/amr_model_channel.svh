@@ -1,0 +1,198 @@
+// ============================================================================
+// amr_model_channel.svh : impairment channel and converter
+// ============================================================================
+
+class amr_model_channel;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  real             psi_deg          = 0.0;
+  real             eta              = 0.0;
+  real             eps              = 0.0;
+  int              tap_delay   [$]  = '{0};
+  cplx_r           tap_gain    [$];
+  real             pn_linewidth     = 0.0;
+  cplx_r           dc;
+  real             snr_db           = 300.0;
+  real             snr2_db          = 300.0;
+  longint          snr2_from        = -1;
+  real             backoff_db       = 16.0;
+  real             ppm              = 0.0;
+  longint          slip_at          = -1;
+  int              slip_dir         = 1;
+  longint          burst_start      = -1;
+  longint          burst_len        = 0;
+  real             burst_gain       = 1.0;
+  longint unsigned seed             = 1;
+
+  localparam real SAMPLE_RATE = 3.6e9;
+  localparam int ADC_MAX = 2047;
+
+  function new();
+    tap_gain.push_back(c_make(1.0, 0.0));
+    dc = c_make(0.0, 0.0);
+  endfunction
+
+  function cplx_r alpha();
+    return c_make($cos(psi_deg * PI / 180.0), eta * $sin(psi_deg * PI / 180.0));
+  endfunction
+
+  function cplx_r beta();
+    return c_make(eta * $cos(psi_deg * PI / 180.0), -$sin(psi_deg * PI / 180.0));
+  endfunction
+
+  function real image_rejection_db();
+    return db10(c_abs2(alpha()) / c_abs2(beta()));
+  endfunction
+
+  // Set eta for the given image rejection at the present psi
+  function void set_image_rejection(real irr_db);
+    real r = $pow(10.0, irr_db / 10.0);
+    real c2 = $cos(psi_deg * PI / 180.0) ** 2;
+    real s2 = 1.0 - c2;
+    if (c2 - r * s2 < 0.0)
+      $fatal(1, "psi %.2f deg leaves no room for %.1f dB image rejection", psi_deg, irr_db);
+    eta = $sqrt((c2 - r * s2) / (r * c2 - s2));
+  endfunction
+
+  // Converter scale of a unit-power tone, so that a data symbol has the
+  // requested back-off per rail from full scale
+  function real gain();
+    return (ADC_MAX + 1.0) * $pow(10.0, -backoff_db / 20.0) / $sqrt(N_ACTIVE / 2.0);
+  endfunction
+
+  // A second SNR may take over from a given sample
+  function real noise_var(longint n = 0);
+    real snr = (snr2_from >= 0 && n >= snr2_from) ? snr2_db : snr_db;
+    if (snr >= 200.0) return 0.0;
+    return gain() ** 2 * N_ACTIVE / $pow(10.0, snr / 10.0);
+  endfunction
+
+  // Timing drift at a sample, in samples
+  function real drift_at(longint n);
+    return ppm * 1.0e-6 * n;
+  endfunction
+
+  function void set_taps(int delays[$], cplx_r gains[$]);
+    real p = 0.0;
+    tap_delay = delays;
+    tap_gain  = gains;
+    foreach (tap_gain[i]) p += c_abs2(tap_gain[i]);
+    foreach (tap_gain[i]) tap_gain[i] = c_scale(tap_gain[i], 1.0 / $sqrt(p));
+  endfunction
+
+  // ==========================================================================
+  // Stream through the channel
+  // ==========================================================================
+
+  function void apply(const ref cplx_r tx[], ref int adc_i[], ref int adc_q[], ref bit ovr[]);
+    amr_rng rng = new(seed);
+    cplx_r a = alpha(), b = beta();
+    real    g = gain();
+    real    nv;
+    real    pn = 0.0;
+    real    pn_sigma = $sqrt(2.0 * PI * pn_linewidth / SAMPLE_RATE);
+    longint total = tx.size();
+
+    adc_i = new[total];
+    adc_q = new[total];
+    ovr   = new[total];
+    for (longint n = 0; n < total; n++) begin
+      cplx_r y = c_make(0.0, 0.0), z, r;
+      longint src = n;
+      int qi, qq;
+
+      // Slip of the sample clock
+      if (slip_at >= 0 && n >= slip_at) src = n - slip_dir;
+
+      // Multipath
+      foreach (tap_delay[t]) begin
+        longint s = src - tap_delay[t];
+        if (s >= 0 && s < total) y = c_add(y, c_mul(tx[s], tap_gain[t]));
+      end
+      y  = c_scale(y, g);
+
+      // Noise, offset and phase noise
+      nv = noise_var(n);
+      if (nv > 0.0) y = c_add(y, rng.cgauss(nv));
+      if (pn_sigma > 0.0) pn += pn_sigma * rng.gauss();
+      z = c_mul(y, c_expj(2.0 * PI * eps * real'(n) / N_FFT + pn));
+
+      // IQ imbalance, DC and converter
+      r = c_add(c_mul(a, z), c_mul(b, c_conj(z)));
+      r = c_add(r, dc);
+      if (burst_start >= 0 && n >= burst_start && n < burst_start + burst_len)
+        r = c_scale(r, burst_gain);
+      qi = round_int(r.re);
+      qq = round_int(r.im);
+      ovr[n] = (qi > ADC_MAX) || (qi < -ADC_MAX - 1) || (qq > ADC_MAX) || (qq < -ADC_MAX - 1);
+      adc_i[n] = (qi > ADC_MAX) ? ADC_MAX : (qi < -ADC_MAX - 1) ? -ADC_MAX - 1 : qi;
+      adc_q[n] = (qq > ADC_MAX) ? ADC_MAX : (qq < -ADC_MAX - 1) ? -ADC_MAX - 1 : qq;
+    end
+  endfunction
+endclass
+
+// ============================================================================
+// A stream of superframes and gaps
+// ============================================================================
+
+class amr_model_stream;
+  amr_model_superframe sf      [ $];
+  longint              length;
+  cplx_r               tx      [];
+  int                  adc_i   [];
+  int                  adc_q   [];
+  bit                  ovr     [];
+  amr_model_channel    channel;
+
+  function new(amr_model_channel channel);
+    this.channel = channel;
+    length = 0;
+  endfunction
+
+  function void add_gap(longint samples);
+    length += samples;
+  endfunction
+
+  function void add(amr_model_superframe s);
+    s.start = length;
+    amr_model_tx::build(s);
+    foreach (s.sym[i]) begin
+      s.sym[i].start = length;
+      length += longint'(s.sym[i].n_slots) * N_SLOT;
+    end
+    sf.push_back(s);
+  endfunction
+
+  // Position in the received stream of a transmitted sample
+  function longint rx_pos(longint pos);
+    if (channel.slip_at >= 0 && pos + channel.slip_dir >= channel.slip_at)
+      return pos + channel.slip_dir;
+    return pos;
+  endfunction
+
+  function void render();
+    tx = new[length];
+    foreach (tx[n]) tx[n] = c_make(0.0, 0.0);
+    foreach (sf[i]) begin
+      foreach (sf[i].sym[j]) begin
+        amr_model_symbol s = sf[i].sym[j];
+        cplx_r           x                [];
+        amr_model_tx::synth(s, channel.drift_at(s.start + s.n_slots * N_SLOT / 2), x);
+        foreach (x[m]) tx[s.start+m] = x[m];
+      end
+    end
+    channel.apply(tx, adc_i, adc_q, ovr);
+  endfunction
+
+  function bit sat_at(longint n);
+    return ovr[n] || adc_i[n] == 2047 || adc_i[n] == -2048 || adc_q[n] == 2047 || adc_q[n] == -2048;
+  endfunction
+
+  function bit sat_in(longint first, longint count);
+    for (longint n = first; n < first + count; n++) if (n >= 0 && n < length && sat_at(n)) return 1;
+    return 0;
+  endfunction
+endclass

@@ -1,0 +1,482 @@
+// ============================================================================
+// amr_model_rx.svh : transaction-level receiver and expected soft bits
+// ============================================================================
+
+// ============================================================================
+// Settings and results
+// ============================================================================
+
+class amr_model_rx_cfg;
+  int  backoff       = 16;
+  int  weak_shift    = 4;
+  bit  window_enable = 0;
+  real im_beta_max   = 0.9375;
+  real image_max     = 0.5;
+  real spread_max    = 0.03125;
+  real offset_max    = 0.375;
+  int  min_tones     = 64;
+  int  llr_scale     = 16;
+  int  slip_guard    = 10;
+  int  smooth_half   = 4;
+  bit  smooth_enable = 1;
+endclass
+
+class amr_model_est;
+  real   eps_c;
+  real   eps_f;
+  real   eps_hat;
+  int    m;
+  int    used;
+  cplx_r beta0;
+  cplx_r alpha;
+  cplx_r beta;
+  real   spread;
+  bit    rejected;
+  string reason;
+  real   c[4];
+endclass
+
+class amr_model_sym_result;
+  int    sf_index;
+  int    data_index;
+  int    modulation;
+  bit    erased;
+  bit    dont_care;
+  bit    est_rejected;
+  real   llr[];
+  int    llr_q[];
+  int    bits[];
+  real   evm_db;
+  real   pilot_evm;
+  cplx_r eq[];
+endclass
+
+class amr_model_sf_result;
+  bit                  acquired;
+  bit                  header_ok;
+  int                  n_data;
+  int                  modulation;
+  int                  far_seq;
+  bit                  est_rejected;
+  bit                  ce_flagged;
+  real                 sigma2;
+  amr_model_est        est          [$];
+  amr_model_sym_result sym          [$];
+endclass
+
+// ============================================================================
+// Receiver
+// ============================================================================
+
+class amr_model_rx;
+  amr_model_rx_cfg    cfg;
+  amr_model_stream    st;
+  amr_model_sf_result result     [$];
+
+  // Active coefficient set and NCO
+  bit                 set_valid;
+  real                set_c      [4];
+  real                nco_rad;
+  real                nco_phase0;
+  longint             nco_origin;
+  cplx_r              dc;
+
+  // Channel state
+  cplx_r              h[int];
+  real                sigma2;
+
+  function new(amr_model_stream st, amr_model_rx_cfg cfg = null);
+    this.st  = st;
+    this.cfg = cfg;
+    if (this.cfg == null) this.cfg = new();
+    reset();
+  endfunction
+
+  function void reset();
+    set_valid = 0;
+    set_c = '{1.0, 0.0, 0.0, 1.0};
+    nco_rad = 0.0;
+    nco_phase0 = 0.0;
+    nco_origin = 0;
+    dc = c_make(0.0, 0.0);
+  endfunction
+
+  // ==========================================================================
+  // Sample access
+  // ==========================================================================
+
+  function cplx_r raw(longint n);
+    return c_sub(c_make(st.adc_i[n], st.adc_q[n]), dc);
+  endfunction
+
+  function real nco_at(longint n);
+    return nco_phase0 + nco_rad * real'(n - nco_origin);
+  endfunction
+
+  // Take a new set at sample n with a continuous NCO phase
+  function void swap(longint n, amr_model_est e);
+    nco_phase0 = nco_at(n);
+    nco_origin = n;
+    nco_rad = -2.0 * PI * e.eps_hat / N_FFT;
+    set_c = e.c;
+    set_valid = 1;
+  endfunction
+
+  function void fft_raw(longint first, ref cplx_r x[]);
+    x = new[N_FFT];
+    foreach (x[i]) begin
+      x[i] = raw(first + i);
+      if (cfg.window_enable) x[i] = c_scale(x[i], 0.54 - 0.46 * $cos(2.0 * PI * i / (N_FFT - 1)));
+    end
+    amr_fft::transform(x);
+  endfunction
+
+  function void fft_corrected(longint first, ref cplx_r x[]);
+    x = new[N_FFT];
+    foreach (x[i]) begin
+      cplx_r r = raw(first + i);
+      cplx_r y;
+      y.re = set_c[0] * r.re + set_c[1] * r.im;
+      y.im = set_c[2] * r.re + set_c[3] * r.im;
+      x[i] = c_mul(y, c_expj(nco_at(first + i)));
+    end
+    amr_fft::transform(x);
+  endfunction
+
+  function longint win_start(amr_model_symbol s, int which = 0);
+    return st.rx_pos(s.window_nominal(which)) - cfg.backoff;
+  endfunction
+
+  // ==========================================================================
+  // Coarse offset from the sync slot
+  // ==========================================================================
+
+  function real coarse(longint first);
+    cplx_r acc = c_make(0.0, 0.0);
+    real lag, best_metric = -1.0, best = 0.0;
+
+    for (longint n = first + N_CP; n < first + N_SLOT - N_CP; n++)
+    acc = c_add(acc, c_mul(raw(n + N_CP), c_conj(raw(n))));
+    lag = c_arg(acc) * N_FFT / (2.0 * PI * N_CP);
+
+    // Branch by cross-correlation with the known tones
+    for (int q = -1; q <= 1; q++) begin
+      real cand = lag + 8.0 * q;
+      cplx_r x[];
+      cplx_r sum = c_make(0.0, 0.0);
+      if (cand > 4.75 || cand < -4.75) continue;
+      x = new[N_FFT];
+      foreach (x[i])
+      x[i] = c_mul(raw(first + N_CP + i), c_expj(-2.0 * PI * cand * (N_CP + i) / N_FFT));
+      amr_fft::transform(x);
+      for (int j = 1; j <= N_SYNC_TONE; j++)
+      sum = c_add(sum, c_scale(x[bin_of(8*j)], amr_model_seq::bpsk(amr_model_seq::sync_bit[j-1])));
+      if (c_abs2(sum) > best_metric) begin
+        best_metric = c_abs2(sum);
+        best = cand;
+      end
+    end
+    return best;
+  endfunction
+
+  // ==========================================================================
+  // IQ and offset estimate from a pair
+  // ==========================================================================
+
+  function amr_model_est estimate(amr_model_symbol s, real eps_c);
+    amr_model_est e = new();
+    cplx_r r1[], r2[];
+    int  used_bins[$];
+    real p1       [$];
+    real mean_p = 0.0, thr;
+    cplx_r rho_sum = c_make(0.0, 0.0), moose = c_make(0.0, 0.0), rho[$];
+    longint w1 = win_start(s, 0);
+    int     mc = round_int(eps_c);
+
+    fft_raw(w1, r1);
+    fft_raw(w1 + N_FFT, r2);
+    e.eps_c = eps_c;
+
+    // Bins of the populated half, shifted by the coarse offset
+    for (int kk = 1; kk <= K_MAX; kk++) begin
+      int k = s.lower_half ? -kk : kk;
+      int b = k + mc;
+      if (b < 0 ? (-b < 12 || -b > 550) : (b < 12 || b > 550)) continue;
+      used_bins.push_back(b);
+      p1.push_back(c_abs2(r1[bin_of(b)]));
+      mean_p += p1[$];
+    end
+    mean_p /= used_bins.size();
+    thr = mean_p / real'(1 << cfg.weak_shift);
+
+    // Ratio lanes and Moose sum
+    foreach (used_bins[i]) begin
+      int b = used_bins[i];
+      cplx_r num, den;
+      if (p1[i] < thr) continue;
+      num = c_add(c_mul(r1[bin_of(-b)], r1[bin_of(b)]), c_mul(r2[bin_of(-b)], r2[bin_of(b)]));
+      rho.push_back(c_scale(num, 1.0 / (c_abs2(r1[bin_of(b)]) + c_abs2(r2[bin_of(b)]))));
+      rho_sum = c_add(rho_sum, rho[$]);
+      moose   = c_add(moose, c_mul(c_conj(r1[bin_of(b)]), r2[bin_of(b)]));
+    end
+    e.used   = rho.size();
+    e.beta0  = c_scale(rho_sum, 1.0 / ((e.used > 0) ? e.used : 1));
+    e.spread = 0.0;
+    foreach (rho[i]) e.spread += c_abs2(c_sub(rho[i], e.beta0));
+    e.spread /= (e.used > 0) ? e.used : 1;
+
+    // Four fixed-point passes
+    e.beta = e.beta0;
+    repeat (4) begin
+      real q = $sqrt(1.0 - e.beta.im * e.beta.im);
+      e.alpha = c_make(q, -e.beta.re * e.beta.im / q);
+      e.beta  = c_mul(e.beta0, c_conj(e.alpha));
+    end
+
+    // Offset
+    e.eps_f = c_arg(moose) / (2.0 * PI);
+    if (e.eps_f <= -0.5) e.eps_f += 1.0;
+    e.m = round_int(eps_c - e.eps_f);
+    e.eps_hat = e.m + e.eps_f;
+
+    // Coefficients
+    begin
+      real d = c_abs2(e.alpha) - c_abs2(e.beta);
+      e.c[0] = (e.alpha.re - e.beta.re) / d;
+      e.c[1] = (e.alpha.im - e.beta.im) / d;
+      e.c[2] = -(e.alpha.im + e.beta.im) / d;
+      e.c[3] = (e.alpha.re + e.beta.re) / d;
+    end
+
+    // Checks
+    e.reason = "";
+    if (r_abs(e.beta.im) > cfg.im_beta_max) e.reason = {e.reason, " im_beta"};
+    if (c_abs2(e.beta) > cfg.image_max) e.reason = {e.reason, " image"};
+    if (e.spread > cfg.spread_max) e.reason = {e.reason, " spread"};
+    if (r_abs(eps_c - e.eps_hat) > cfg.offset_max) e.reason = {e.reason, " offset"};
+    if (st.sat_in(w1, 2 * N_FFT)) e.reason = {e.reason, " flagged"};
+    if (e.used < cfg.min_tones) e.reason = {e.reason, " weak_tones"};
+    e.rejected = (e.reason != "");
+    return e;
+  endfunction
+
+  // Image left after correcting with an estimate, in dB below the signal
+  static function real residual_image_db(amr_model_est e, cplx_r a, cplx_r b);
+    cplx_r sig = c_sub(c_mul(c_conj(e.alpha), a), c_mul(e.beta, c_conj(b)));
+    cplx_r img = c_sub(c_mul(c_conj(e.alpha), b), c_mul(e.beta, c_conj(a)));
+    return db10(c_abs2(sig) / c_abs2(img));
+  endfunction
+
+  // ==========================================================================
+  // Channel estimate
+  // ==========================================================================
+
+  // LS estimate from the CE symbol. The noise is the spread of the LS values
+  // about their smoothed curve, taken with the back-off ramp removed.
+  function void channel_from_ce(amr_model_symbol s);
+    cplx_r y[];
+    cplx_r flat[N_ACTIVE], smooth[N_ACTIVE];
+    real acc = 0.0;
+    int  w = cfg.smooth_half;
+    fft_corrected(win_start(s), y);
+    h.delete();
+    foreach (amr_model_seq::active_k[a]) begin
+      int k = amr_model_seq::active_k[a];
+      h[k] = c_scale(y[bin_of(k)], amr_model_seq::ce_value(a));
+      flat[a] = c_mul(h[k], c_expj(2.0 * PI * k * cfg.backoff / N_FFT));
+    end
+    foreach (flat[a]) begin
+      int lo = (a - w < 0) ? 0 : a - w;
+      int hi = (a + w > N_ACTIVE - 1) ? N_ACTIVE - 1 : a + w;
+      smooth[a] = c_make(0.0, 0.0);
+      for (int i = lo; i <= hi; i++) smooth[a] = c_add(smooth[a], flat[i]);
+      smooth[a] = c_scale(smooth[a], 1.0 / (hi - lo + 1));
+      acc += c_abs2(c_sub(flat[a], smooth[a]));
+    end
+    sigma2 = acc / N_ACTIVE * (2 * w + 1) / (2 * w);
+    if (sigma2 < 1.0e-3) sigma2 = 1.0e-3;
+    if (cfg.smooth_enable)
+      foreach (amr_model_seq::active_k[a]) begin
+        int k = amr_model_seq::active_k[a];
+        h[k] = c_mul(smooth[a], c_expj(-2.0 * PI * k * cfg.backoff / N_FFT));
+      end
+  endfunction
+
+  // Midamble refresh of the populated half, aligned to the stored phase
+  function void refresh(amr_model_symbol s);
+    cplx_r y1[], y2[];
+    cplx_r hp[int];
+    cplx_r acc = c_make(0.0, 0.0), rot;
+    longint w1 = win_start(s, 0);
+    fft_corrected(w1, y1);
+    fft_corrected(w1 + N_FFT, y2);
+    for (int kk = 1; kk <= K_MAX; kk++) begin
+      int k = s.lower_half ? -kk : kk;
+      hp[k] = c_scale(c_add(y1[bin_of(k)], y2[bin_of(k)]),
+                      0.5 * amr_model_seq::train_value(k, s.lower_half));
+      acc = c_add(acc, c_mul(hp[k], c_conj(h[k])));
+    end
+    rot = c_expj(-c_arg(acc));
+    foreach (hp[k]) h[k] = c_mul(hp[k], rot);
+  endfunction
+
+  // ==========================================================================
+  // Equalization of a header or data symbol
+  // ==========================================================================
+
+  // Returns the equalized data tones and their noise variance, pilots first
+  // used for the common phase error
+  function void equalize(amr_model_symbol s, ref cplx_r eq[], ref real var_eq[],
+                         ref real pilot_evm);
+    cplx_r y[], yp[N_PILOT];
+    cplx_r acc = c_make(0.0, 0.0), rot;
+    fft_corrected(win_start(s), y);
+
+    foreach (amr_model_seq::pilot_k[p]) begin
+      int k = amr_model_seq::pilot_k[p];
+      yp[p] = mmse(y[bin_of(k)], h[k]);
+      acc   = c_add(acc, c_scale(yp[p], amr_model_seq::pilot_value(p)));
+    end
+    rot = c_expj(-c_arg(acc));
+    pilot_evm = 0.0;
+    foreach (yp[p])
+    pilot_evm += c_abs2(c_sub(c_mul(yp[p], rot), c_make(amr_model_seq::pilot_value(p), 0.0)));
+    pilot_evm /= N_PILOT;
+
+    eq = new[N_DATA_TONE];
+    var_eq = new[N_DATA_TONE];
+    foreach (amr_model_seq::data_k[d]) begin
+      int  k = amr_model_seq::data_k[d];
+      real g = c_abs2(h[k]);
+      eq[d] = c_mul(mmse(y[bin_of(k)], h[k]), rot);
+      var_eq[d] = sigma2 * g / ((g + sigma2) ** 2);
+    end
+  endfunction
+
+  function cplx_r mmse(cplx_r y, cplx_r hk);
+    return c_scale(c_mul(y, c_conj(hk)), 1.0 / (c_abs2(hk) + sigma2));
+  endfunction
+
+  function bit decode_header(amr_model_symbol s, amr_model_sf_result res);
+    cplx_r eq[];
+    real var_eq[], pevm;
+    real        acc[64];
+    bit  [63:0] w;
+    equalize(s, eq, var_eq, pevm);
+    foreach (acc[i]) acc[i] = 0.0;
+    for (int d = 0; d < N_DATA_TONE; d++) begin
+      int hbit = (d < 1024) ? (d % 64) : 0;
+      acc[hbit] += 4.0 * eq[d].re / var_eq[d] * amr_model_seq::bpsk(amr_model_seq::hdr_scr[d]);
+    end
+    foreach (acc[i]) w[63-i] = (acc[i] < 0.0);
+    res.n_data = int'(w[63:54]) + 1;
+    res.modulation = int'(w[53:51]);
+    res.far_seq = int'(w[50:43]);
+    return (amr_model_seq::crc16(w[63:16]) == w[15:0]) && res.modulation <= 5;
+  endfunction
+
+  function amr_model_sym_result data_symbol(amr_model_symbol s, amr_model_sf_result res,
+                                            int sf_index);
+    amr_model_sym_result r = new();
+    real var_eq[], l[];
+    int     m = amr_model_seq::bits_of(res.modulation);
+    real    err = 0.0;
+    longint w = win_start(s);
+    int     sent                                       [] = s.bits;
+
+    r.sf_index = sf_index;
+    r.data_index = s.data_index;
+    r.modulation = res.modulation;
+    r.bits = s.bits;
+    r.est_rejected = res.est_rejected;
+    r.erased = st.sat_in(w, N_FFT) || res.ce_flagged;
+
+    // A flag within the prefix of either edge may fall inside the design's
+    // own window, whose start can differ from the model's
+    r.dont_care = !r.erased && (st.sat_in(w - N_CP, N_CP) || st.sat_in(w + N_FFT, N_CP));
+    if (st.channel.slip_at >= 0 && w + N_FFT > st.channel.slip_at - N_SLOT &&
+        w < st.channel.slip_at + cfg.slip_guard * N_SLOT)
+      r.dont_care = 1;
+
+    equalize(s, r.eq, var_eq, r.pilot_evm);
+    r.llr   = new[m * N_DATA_TONE];
+    r.llr_q = new[m * N_DATA_TONE];
+    foreach (r.eq[d]) begin
+      amr_model_seq::llr_tone(r.eq[d], m, var_eq[d], l);
+      foreach (l[i]) begin
+        r.llr[m*d+i]   = l[i];
+        r.llr_q[m*d+i] = quantize(l[i]);
+      end
+      err += c_abs2(c_sub(r.eq[d], amr_model_seq::map_point(sent, m * d, m)));
+    end
+    r.evm_db = db10(err / N_DATA_TONE);
+    return r;
+  endfunction
+
+  function int quantize(real l);
+    int q = round_int(l * cfg.llr_scale / 16.0);
+    if (q > 31) q = 31;
+    if (q < -31) q = -31;
+    return q;
+  endfunction
+
+  // ==========================================================================
+  // Whole stream
+  // ==========================================================================
+
+  function void run();
+    result.delete();
+    foreach (st.sf[i]) result.push_back(run_superframe(st.sf[i], i));
+  endfunction
+
+  function amr_model_sf_result run_superframe(amr_model_superframe sf, int sf_index);
+    amr_model_sf_result res = new();
+    amr_model_est       e;
+    longint             sync = st.rx_pos(sf.sym[0].start);
+    cplx_r              acc = c_make(0.0, 0.0);
+    amr_model_est       pending;
+    real                eps_c;
+
+    // DC from the sync slot
+    dc = c_make(0.0, 0.0);
+    for (longint n = sync; n < sync + N_SLOT; n++) acc = c_add(acc, raw(n));
+    dc = c_scale(acc, 1.0 / N_SLOT);
+
+    // Preamble estimate, taken at the CE slot
+    eps_c = coarse(sync);
+    e = estimate(sf.sym[1], eps_c);
+    res.est.push_back(e);
+    res.est_rejected = e.rejected;
+    if (e.rejected && !set_valid) begin
+      res.acquired = 0;
+      return res;
+    end
+    res.acquired = 1;
+    if (!e.rejected) swap(win_start(sf.sym[2]), e);
+
+    channel_from_ce(sf.sym[2]);
+    res.sigma2 = sigma2;
+    res.ce_flagged = st.sat_in(win_start(sf.sym[2]), N_FFT);
+    res.header_ok = decode_header(sf.sym[3], res);
+    if (!res.header_ok) return res;
+
+    pending = null;
+    for (int i = 4; i < sf.sym.size(); i++) begin
+      amr_model_symbol s = sf.sym[i];
+      if (s.kind == KIND_PAIR) begin
+        e = estimate(s, eps_c);
+        res.est.push_back(e);
+        if (!st.sat_in(win_start(s), 2 * N_FFT)) refresh(s);
+        pending = e.rejected ? null : e;
+        if (e.rejected) res.est_rejected = 1;
+      end else begin
+        if (pending != null) begin
+          swap(win_start(s), pending);
+          pending = null;
+        end
+        res.sym.push_back(data_symbol(s, res, sf_index));
+      end
+    end
+    return res;
+  endfunction
+endclass

@@ -1,0 +1,326 @@
+// ============================================================================
+// amr_tb_agents.svh : converter driver, radio stub, APB driver, stream monitor
+// ============================================================================
+
+typedef virtual amr_tb_if amr_tb_vif;
+
+// ============================================================================
+// Cycle count
+// ============================================================================
+
+class amr_tb_clock;
+  amr_tb_vif vif;
+  longint    cycle;
+
+  function new(amr_tb_vif vif);
+    this.vif = vif;
+    cycle = 0;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      cycle++;
+    end
+  endtask
+
+  task wait_cycles(longint n);
+    repeat (n) @(posedge vif.clk);
+  endtask
+
+  task wait_until(longint c);
+    while (cycle < c) @(posedge vif.clk);
+  endtask
+endclass
+
+// ============================================================================
+// Converter driver
+// ============================================================================
+
+class amr_tb_driver;
+  amr_tb_vif   vif;
+  amr_tb_clock clock;
+  longint      start_cycle = -1;
+  bit          playing;
+
+  function new(amr_tb_vif vif, amr_tb_clock clock);
+    this.vif   = vif;
+    this.clock = clock;
+  endfunction
+
+  task idle();
+    vif.adc_rx_i   <= '0;
+    vif.adc_rx_q   <= '0;
+    vif.adc_rx_ovr <= '0;
+  endtask
+
+  // Sample 8c + l of the stream goes to lane l in cycle start_cycle + c
+  task play(amr_model_stream st);
+    longint total = (st.length + LANES - 1) / LANES;
+    playing = 1;
+    @(posedge vif.clk);
+    start_cycle = clock.cycle + 1;
+    for (longint c = 0; c < total; c++) begin
+      for (int l = 0; l < LANES; l++) begin
+        longint n = c * LANES + l;
+        if (n < st.length) begin
+          vif.adc_rx_i[l]   <= ADC_W'(st.adc_i[n]);
+          vif.adc_rx_q[l]   <= ADC_W'(st.adc_q[n]);
+          vif.adc_rx_ovr[l] <= st.ovr[n];
+        end else begin
+          vif.adc_rx_i[l]   <= '0;
+          vif.adc_rx_q[l]   <= '0;
+          vif.adc_rx_ovr[l] <= 1'b0;
+        end
+      end
+      @(posedge vif.clk);
+    end
+    idle();
+    playing = 0;
+  endtask
+
+  function longint cycle_of(longint sample);
+    return start_cycle + sample / LANES;
+  endfunction
+
+  function longint sample_at(longint cycle);
+    return (cycle - start_cycle) * LANES;
+  endfunction
+endclass
+
+// ============================================================================
+// Radio stub
+// ============================================================================
+
+// Acknowledges gain steps after a random delay. The stream is computed ahead
+// of time, so the step is recorded but not applied to the signal.
+class amr_tb_radio;
+  amr_tb_vif   vif;
+  amr_tb_clock clock;
+  amr_rng      rng;
+  longint      request_cycle[$];
+  bit          request_down [$];
+  int          errors;
+
+  function new(amr_tb_vif vif, amr_tb_clock clock, longint unsigned seed);
+    this.vif = vif;
+    this.clock = clock;
+    rng = new(seed);
+  endfunction
+
+  task run();
+    bit served = 0;
+    vif.radio_rx_gain_ack <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.rst_n !== 1'b1 || vif.rx_radio_gain_req !== 1'b1) begin
+        served = 0;
+        continue;
+      end
+      if (served) continue;
+      begin
+        int unsigned delay = rng.range(1, 24);
+        bit          down = vif.rx_radio_gain_down;
+        request_cycle.push_back(clock.cycle);
+        request_down.push_back(down);
+        repeat (delay) begin
+          @(posedge vif.clk);
+          if (vif.rst_n !== 1'b1) break;
+          if (vif.rx_radio_gain_req !== 1'b1 || vif.rx_radio_gain_down !== down) begin
+            errors++;
+            $error("radio: gain request withdrawn or changed before its acknowledge at cycle %0d",
+                   clock.cycle);
+            break;
+          end
+        end
+        vif.radio_rx_gain_ack <= 1'b1;
+        @(posedge vif.clk);
+        vif.radio_rx_gain_ack <= 1'b0;
+        served = 1;
+      end
+    end
+  endtask
+endclass
+
+// ============================================================================
+// APB driver
+// ============================================================================
+
+class amr_tb_apb;
+  amr_tb_vif   vif;
+  amr_tb_clock clock;
+  int          errors;
+  int          max_wait = 16;
+
+  function new(amr_tb_vif vif);
+    this.vif = vif;
+  endfunction
+
+  task idle();
+    vif.s_apb_psel <= 1'b0;
+    vif.s_apb_penable <= 1'b0;
+    vif.s_apb_pwrite <= 1'b0;
+    vif.s_apb_paddr <= '0;
+    vif.s_apb_pwdata <= '0;
+    vif.s_apb_pstrb <= '0;
+    vif.s_apb_pprot <= '0;
+  endtask
+
+  // The setup phase goes out after the next clock edge. With now set it goes
+  // out after the edge the caller has just seen, so that a test can place an
+  // access in the first cycle after a reset.
+  task access (bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
+               output bit slverr, input bit now = 0);
+    int waited = 0;
+    if (!now) @(posedge vif.clk);
+    vif.s_apb_psel <= 1'b1;
+    vif.s_apb_penable <= 1'b0;
+    vif.s_apb_pwrite <= write;
+    vif.s_apb_paddr <= addr;
+    vif.s_apb_pwdata <= wdata;
+    vif.s_apb_pstrb <= write ? 4'hF : 4'h0;
+    @(posedge vif.clk);
+    vif.s_apb_penable <= 1'b1;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.s_apb_pready === 1'b1) break;
+      if (++waited > max_wait) begin
+        errors++;
+        $error("apb: no PREADY within %0d cycles at address 0x%03h", max_wait, addr);
+        break;
+      end
+    end
+    rdata  = vif.s_apb_prdata;
+    slverr = vif.s_apb_pslverr;
+    idle();
+  endtask
+
+  task write(logic [11:0] addr, logic [31:0] data, input bit now = 0);
+    logic [31:0] rdata;
+    bit          slverr;
+    access (1, addr, data, rdata, slverr, now);
+    if (slverr) begin
+      errors++;
+      $error("apb: PSLVERR on write of 0x%08h to 0x%03h", data, addr);
+    end
+  endtask
+
+  task read(logic [11:0] addr, output logic [31:0] data, input bit now = 0);
+    bit slverr;
+    access (0, addr, '0, data, slverr, now);
+    if (slverr) begin
+      errors++;
+      $error("apb: PSLVERR on read of 0x%03h", addr);
+    end
+    if ($isunknown(data)) begin
+      errors++;
+      $error("apb: unknown read data 0x%08h from 0x%03h", data, addr);
+    end
+  endtask
+endclass
+
+// ============================================================================
+// Output stream monitor
+// ============================================================================
+
+typedef enum int {
+  READY_ALWAYS,
+  READY_RANDOM,
+  READY_STALLS
+} ready_mode_e;
+
+class amr_tb_packet;
+  logic   [AXIS_DATA_W-1:0] data        [$];
+  logic   [AXIS_USER_W-1:0] user        [$];
+  longint                   first_cycle;
+  longint                   last_cycle;
+
+  function axis_user_t info(int beat = 0);
+    return axis_user_t'(user[beat]);
+  endfunction
+
+  function int llr(int j);
+    logic [LLR_W-1:0] v = data[j/LLRS_PER_BEAT][LLR_W*(j%LLRS_PER_BEAT)+:LLR_W];
+    return $signed(v);
+  endfunction
+
+  function bit erased(int j);
+    return user[j/LLRS_PER_BEAT][j%LLRS_PER_BEAT];
+  endfunction
+endclass
+
+class amr_tb_monitor;
+  amr_tb_vif    vif;
+  amr_tb_clock  clock;
+  amr_rng       rng;
+  ready_mode_e  mode                 = READY_ALWAYS;
+  int           ready_percent        = 70;
+  int           stall_max            = 600;
+  longint       stall_from      [$];
+  longint       stall_len       [$];
+  amr_tb_packet done            [$];
+  amr_tb_packet open;
+  longint       beats;
+  longint       last_beat_cycle;
+  int           stall_left;
+
+  function new(amr_tb_vif vif, amr_tb_clock clock, longint unsigned seed);
+    this.vif = vif;
+    this.clock = clock;
+    rng = new(seed);
+  endfunction
+
+  function bit forced_stall();
+    foreach (stall_from[i])
+    if (clock.cycle >= stall_from[i] && clock.cycle < stall_from[i] + stall_len[i]) return 1;
+    return 0;
+  endfunction
+
+  function bit next_ready();
+    if (forced_stall()) return 0;
+    case (mode)
+      READY_ALWAYS: return 1;
+      READY_RANDOM: return rng.range(0, 99) < ready_percent;
+      default: begin
+        if (stall_left > 0) begin
+          stall_left--;
+          return 0;
+        end
+        if (rng.range(0, 999) < 2) stall_left = rng.range(50, stall_max);
+        return rng.range(0, 99) < ready_percent;
+      end
+    endcase
+  endfunction
+
+  // A packet cut by rst_n is closed here so that the scoreboard sees it
+  function void cut();
+    if (open != null) begin
+      open.last_cycle = clock.cycle;
+      done.push_back(open);
+      open = null;
+    end
+  endfunction
+
+  task run();
+    vif.m_axis_tready <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.rst_n === 1'b1 && vif.m_axis_tvalid === 1'b1 && vif.m_axis_tready === 1'b1) begin
+        if (open == null) begin
+          open = new();
+          open.first_cycle = clock.cycle;
+        end
+        open.data.push_back(vif.m_axis_tdata);
+        open.user.push_back(vif.m_axis_tuser);
+        beats++;
+        last_beat_cycle = clock.cycle;
+        if (vif.m_axis_tlast === 1'b1) begin
+          open.last_cycle = clock.cycle;
+          done.push_back(open);
+          open = null;
+        end
+      end
+      vif.m_axis_tready <= next_ready();
+    end
+  endtask
+endclass

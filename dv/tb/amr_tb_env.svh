@@ -1,0 +1,233 @@
+// ============================================================================
+// amr_tb_env.svh : testbench environment and common test steps
+// ============================================================================
+
+class amr_tb_env;
+  amr_tb_vif        vif;
+  amr_tb_clock      clock;
+  amr_tb_driver     driver;
+  amr_tb_radio      radio;
+  amr_tb_apb        apb;
+  amr_tb_monitor    monitor;
+  amr_tb_scoreboard sb;
+  amr_tb_scenario   sc;
+  longint unsigned  seed;
+  longint           watchdog_cycles;
+  int               errors;
+  longint           reset_cycles    [$];
+  int               drop_base;
+  bit               exact_drops          = 1;
+  bit               gain_steps           = 0;
+
+  function new(amr_tb_vif vif);
+    this.vif = vif;
+    seed = {$urandom, $urandom};
+    clock = new(vif);
+    driver = new(vif, clock);
+    apb = new(vif);
+    apb.clock = clock;
+    radio = new(vif, clock, seed ^ 64'h5A5A);
+    monitor = new(vif, clock, seed ^ 64'hA5A5);
+    vif.rst_n = 1'b1;
+    vif.adc_rx_i = '0;
+    vif.adc_rx_q = '0;
+    vif.adc_rx_ovr = '0;
+    vif.s_apb_psel = 1'b0;
+    vif.s_apb_penable = 1'b0;
+    vif.s_apb_pwrite = 1'b0;
+    vif.s_apb_paddr = '0;
+    vif.s_apb_pwdata = '0;
+    vif.s_apb_pstrb = '0;
+    vif.s_apb_pprot = '0;
+    vif.radio_rx_gain_ack = 1'b0;
+    vif.m_axis_tready = 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Start and stop
+  // ==========================================================================
+
+  task start(amr_tb_scenario sc);
+    this.sc = sc;
+    sb = new(sc);
+    sc.report();
+    watchdog_cycles = sc.cycles() + 40000;
+    fork
+      clock.run();
+      radio.run();
+      monitor.run();
+      pump();
+      watchdog();
+    join_none
+  endtask
+
+  task pump();
+    forever begin
+      @(posedge vif.clk);
+      while (monitor.done.size() > 0) sb.check_packet(monitor.done.pop_front());
+    end
+  endtask
+
+  task watchdog();
+    clock.wait_until(watchdog_cycles);
+    $display("watchdog: %0d cycles, %0d packets so far", clock.cycle, sb.packets);
+    report();
+    $fatal(1, "watchdog expired at cycle %0d", clock.cycle);
+  endtask
+
+  // ==========================================================================
+  // Resets and configuration
+  // ==========================================================================
+
+  // The reset falls before the first clock edge, so that the random start
+  // state is cleared by the asynchronous reset and not by a clock edge
+  task power_on_reset(int cycles = 8);
+    #100ps;
+    vif.rst_n <= 1'b0;
+    clock.wait_cycles(cycles);
+    vif.rst_n <= 1'b1;
+  endtask
+
+  // rst_n alone in mid-traffic, then an access in the first cycle after it
+  task pulse_rst_n(int cycles = 5);
+    logic [31:0] data;
+    @(posedge vif.clk);
+    vif.rst_n <= 1'b0;
+    reset_cycles.push_back(clock.cycle);
+    monitor.cut();
+    sb.note_reset(clock.cycle);
+    sb.count_base = sb.complete_packets();
+    drop_base = sb.expected_drops();
+    clock.wait_cycles(cycles);
+    vif.rst_n <= 1'b1;
+    apb.read(REG_ID, data, 1);
+    if (data !== ID_VALUE)
+      sb.fail($sformatf("ID reads 0x%08h in the first cycle after rst_n", data));
+    configure();
+  endtask
+
+  task soft_reset(int cycles = 5);
+    logic [31:0] data;
+    apb.read(REG_CTRL, data);
+    sb.truncate_from = clock.cycle;
+    apb.write(REG_CTRL, data | (32'd1 << CTRL_SOFT_RST));
+    reset_cycles.push_back(clock.cycle);
+    sb.note_reset(clock.cycle);
+    clock.wait_cycles(cycles);
+    apb.write(REG_CTRL, data & ~(32'd1 << CTRL_SOFT_RST));
+    sb.truncate_to = clock.cycle + 2 * SYM_BEATS_MAX + 64;
+    apb.read(REG_FRAME, data, 1);
+    if (data[10:0] != sc.n_data)
+      sb.fail($sformatf("FRAME reads 0x%08h after the soft reset", data));
+  endtask
+
+  // N_data of the scenario, every modulation allowed, back-off of 16
+  task configure();
+    apb.write(
+        REG_FRAME,
+        32'(sc.n_data) | (32'h3F << FRAME_MOD_MASK) | (32'(sc.rx_cfg.backoff) << FRAME_BACKOFF));
+    if (gain_steps) apb.write(REG_COND_GAIN, COND_GAIN_RESET | (32'd1 << COND_GAIN_STEP_ENABLE));
+    apb.write(REG_CTRL, 32'd1 << CTRL_ENABLE);
+  endtask
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  task dump_counters();
+    string        line = "counters:";
+    logic  [31:0] value;
+    for (int e = 0; e < EVENT_COUNT; e++) begin
+      apb.read(count_addr(e), value);
+      line = {line, $sformatf(" %0d", value)};
+    end
+    apb.read(REG_STATUS, value);
+    $display("%s, state %0d, sf_seq %0d", line, value[2:0], value[15:8]);
+  endtask
+
+  // Every data symbol leaves once or is counted as dropped. Counters are
+  // cleared by rst_n only, so counts are taken from the last rst_n on. A
+  // header failure beyond the corrupted headers sent, such as a superframe
+  // carried forward in holdover after the stimulus ends, may add up to
+  // N_data drops.
+  task check_counters();
+    logic [31:0] delivered, dropped, hdr_fail, rejected;
+    int packets = sb.complete_packets() - sb.count_base;
+    int low = sb.expected_drops() - drop_base;
+    int extra, high;
+    apb.read(count_addr(EVENT_SYM_DELIVERED), delivered);
+    apb.read(count_addr(EVENT_SYM_DROPPED), dropped);
+    apb.read(count_addr(EVENT_HDR_FAIL), hdr_fail);
+    apb.read(count_addr(EVENT_EST_REJECTED), rejected);
+    $display("counters: delivered %0d, dropped %0d, header failures %0d, rejected estimates %0d",
+             delivered, dropped, hdr_fail, rejected);
+    dump_counters();
+    extra = (int'(hdr_fail) > sb.corrupt_headers()) ? int'(hdr_fail) - sb.corrupt_headers() : 0;
+    high  = low + extra * sc.n_data;
+    if (delivered != packets)
+      sb.fail($sformatf(
+              "delivered counter %0d, %0d whole packets seen since rst_n", delivered, packets));
+    if (dropped < low || (exact_drops && dropped > high))
+      sb.fail($sformatf(
+              "dropped counter %0d, expected %0d to %0d since rst_n",
+              dropped,
+              low,
+              exact_drops ? high : -1
+              ));
+  endtask
+
+  // ==========================================================================
+  // Stimulus and end of test
+  // ==========================================================================
+
+  task play();
+    driver.play(sc.stream);
+  endtask
+
+  // Wait until the output has been quiet for a while
+  task drain(longint quiet = 3000);
+    longint limit = clock.cycle + 30000;
+    while (clock.cycle < limit && (vif.m_axis_tvalid === 1'b1 || clock.cycle - monitor.last_beat_cycle < quiet))
+      @(posedge vif.clk);
+    clock.wait_cycles(2);
+    while (monitor.done.size() > 0) sb.check_packet(monitor.done.pop_front());
+    check_counters();
+  endtask
+
+  // No gain step may start inside the training, CE or header slots of a
+  // superframe that the design acquired
+  function void gain_window_check();
+    foreach (sc.stream.sf[i]) begin
+      longint from, to;
+      if (!sb.delivered.exists(i)) continue;
+      from = driver.cycle_of(sc.stream.sf[i].sym[1].start) + 64;
+      to   = driver.cycle_of(sc.stream.sf[i].sym[4].start) - 1;
+      foreach (radio.request_cycle[r])
+      if (radio.request_cycle[r] >= from && radio.request_cycle[r] <= to)
+        sb.fail($sformatf(
+                "gain step requested at cycle %0d inside the training, CE or header slots of superframe %0d",
+                radio.request_cycle[r],
+                i
+                ));
+    end
+  endfunction
+
+  function void report();
+    $display("summary: %0d cycles, %0d beats, %0d packets, %0d gain steps, %0d scoreboard errors",
+             clock.cycle, monitor.beats, sb.packets, radio.request_cycle.size(), sb.errors);
+    foreach (sb.cases[i]) $display("  case: %s", sb.cases[i]);
+  endfunction
+
+  function void finish();
+    while (monitor.done.size() > 0) sb.check_packet(monitor.done.pop_front());
+    if (monitor.open != null)
+      sb.fail($sformatf("packet open at the end with %0d beats", monitor.open.data.size()));
+    gain_window_check();
+    sb.final_check();
+    report();
+    errors = sb.errors + apb.errors + radio.errors;
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  endfunction
+endclass

@@ -1,0 +1,15 @@
+// ============================================================================
+// amr_tb_pkg.sv : top-level testbench classes
+// ============================================================================
+
+package amr_tb_pkg;
+  import amr_pkg::*;
+  import amr_model_pkg::*;
+
+  `include "amr_tb_regs.svh"
+  `include "amr_tb_scenario.svh"
+  `include "amr_tb_agents.svh"
+  `include "amr_tb_scoreboard.svh"
+  `include "amr_tb_env.svh"
+
+endpackage

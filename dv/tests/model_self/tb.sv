@@ -1,0 +1,250 @@
+// ============================================================================
+// tb.sv : reference model consistency and figures
+// ============================================================================
+
+module tb;
+  import amr_model_pkg::*;
+
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%s", msg);
+  endfunction
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic amr_model_superframe make_sf(int n_data, int modulation,
+                                                  longint unsigned seed);
+    amr_model_superframe sf = new();
+    sf.n_data = n_data;
+    sf.modulation = modulation;
+    sf.far_seq = seed % 256;
+    sf.payload_seed = seed;
+    return sf;
+  endfunction
+
+  function automatic amr_model_rx run_stream(amr_model_channel ch, amr_model_superframe list[$],
+                                             bit window = 0);
+    amr_model_stream st = new(ch);
+    amr_model_rx_cfg cfg = new();
+    amr_model_rx     rx;
+    st.add_gap(3 * N_SLOT);
+    foreach (list[i]) st.add(list[i]);
+    st.add_gap(N_SLOT);
+    st.render();
+    cfg.window_enable = window;
+    rx = new(st, cfg);
+    rx.run();
+    return rx;
+  endfunction
+
+  // Every LLR sign equal to the sent bit, no erasure
+  function automatic int bit_errors(amr_model_sym_result r);
+    int count = 0;
+    foreach (r.bits[i]) if ((r.llr[i] > 0.0) == r.bits[i] || r.llr[i] == 0.0) count++;
+    return count;
+  endfunction
+
+  // ==========================================================================
+  // Ideal channel recovers every bit
+  // ==========================================================================
+
+  task automatic ideal();
+    amr_model_channel    ch = new();
+    amr_model_superframe list       [$];
+    amr_model_rx         rx;
+    for (int mod_code = 0; mod_code <= 5; mod_code++)
+      list.push_back(make_sf(2 + mod_code % 2, mod_code, 100 + mod_code));
+    rx = run_stream(ch, list);
+    foreach (rx.result[i]) begin
+      amr_model_sf_result res = rx.result[i];
+      if (!res.acquired || !res.header_ok || res.n_data != list[i].n_data || res.modulation != list[i].modulation)
+        fail($sformatf(
+             "ideal: superframe %0d acquired %0d header %0d n_data %0d modulation %0d",
+             i,
+             res.acquired,
+             res.header_ok,
+             res.n_data,
+             res.modulation
+             ));
+      if (res.sym.size() != list[i].n_data)
+        fail($sformatf("ideal: superframe %0d gave %0d symbols", i, res.sym.size()));
+      foreach (res.sym[j]) begin
+        int e = bit_errors(res.sym[j]);
+        if (e != 0 || res.sym[j].erased)
+          fail($sformatf("ideal: modulation %0d symbol %0d has %0d bit errors", res.modulation, j, e
+               ));
+      end
+      $display("ideal: modulation %0d, %0d symbols, EVM %.1f dB", res.modulation, res.sym.size(),
+               res.sym[0].evm_db);
+    end
+  endtask
+
+  // ==========================================================================
+  // Residual image after the model's own correction
+  // ==========================================================================
+
+  task automatic image_case(real irr_db, real psi_deg, real eps, int index, bit window = 0);
+    amr_model_channel    ch = new();
+    amr_model_superframe list       [$];
+    amr_model_rx         rx;
+    amr_model_est        e;
+    real                 image;
+    ch.psi_deg = psi_deg;
+    if (irr_db == 10.3) ch.eta = 0.15;
+    else ch.set_image_rejection(irr_db);
+    ch.eps = eps;
+    ch.snr_db = 40.0;
+    ch.seed = 1000 + index;
+    ch.set_taps('{0, 5, 17}, '{c_make(1.0, 0.0), c_make(0.3, -0.2), c_make(-0.1, 0.15)});
+    list.push_back(make_sf(1, 0, 200 + index));
+    rx = run_stream(ch, list, window);
+    e = rx.result[0].est[0];
+    image = amr_model_rx::residual_image_db(e, ch.alpha(), ch.beta());
+    $display(
+        "image: %s IRR %4.1f dB eps %6.2f  eps_hat %8.4f  beta %7.4f%+7.4fj (true %7.4f%+7.4fj)  residual %5.1f dB spread %.4f%s",
+        window ? "Hamming" : "plain  ", ch.image_rejection_db(), eps, e.eps_hat, e.beta.re,
+        e.beta.im, ch.beta().re, ch.beta().im, image, e.spread,
+        e.rejected ? {" rejected:", e.reason} : "");
+    if (image < 35.0)
+      fail($sformatf("image: residual %.1f dB at IRR %.1f eps %.2f", image, irr_db, eps));
+    if (e.rejected)
+      fail($sformatf("image: estimate rejected (%s) at IRR %.1f eps %.2f", e.reason, irr_db, eps));
+    if (r_abs(e.eps_hat - eps) > 0.01)
+      fail($sformatf("image: eps_hat %.4f for %.2f", e.eps_hat, eps));
+  endtask
+
+  task automatic images();
+    real irr[3] = '{6.0, 10.3, 24.4};
+    real psi[3] = '{20.0, 15.0, 3.0};
+    real frac[2] = '{0.05, 0.45};
+    int index = 0;
+    for (int window = 0; window <= 1; window++)
+      foreach (irr[i])
+        foreach (frac[f])
+          for (int q = -4; q <= 4; q += 4) begin
+            image_case(irr[i], psi[i], (q < 0) ? q - frac[f] : q + frac[f], index, window);
+            index++;
+          end
+  endtask
+
+  // ==========================================================================
+  // Beta-hat error over repeated preambles
+  // ==========================================================================
+
+  // Spread of the per-tone ratios at the detector's lowest SNR
+  task automatic spread_low_snr();
+    amr_model_channel    ch = new();
+    amr_model_superframe list        [$];
+    amr_model_rx         rx;
+    real                 worst = 0.0;
+    ch.psi_deg = 20.0;
+    ch.set_image_rejection(6.0);
+    ch.eps = 0.45;
+    ch.snr_db = 10.0;
+    ch.seed = 99;
+    for (int i = 0; i < 4; i++) list.push_back(make_sf(1, 0, 600 + i));
+    rx = run_stream(ch, list);
+    foreach (rx.result[i])
+      if (rx.result[i].est[0].spread > worst) worst = rx.result[i].est[0].spread;
+    $display(
+        "spread: 10 dB SNR, 6 dB image, offset 0.45: worst %.4f over %0d preambles, bound %.4f",
+        worst, rx.result.size(), rx.cfg.spread_max);
+  endtask
+
+  task automatic beta_mse(real snr_db);
+    amr_model_channel    ch = new();
+    amr_model_superframe list       [$];
+    amr_model_rx         rx;
+    real                 mse = 0.0;
+    ch.psi_deg = 15.0;
+    ch.eta = 0.15;
+    ch.eps = 1.3;
+    ch.snr_db = snr_db;
+    ch.seed = 77;
+    for (int i = 0; i < 8; i++) list.push_back(make_sf(1, 0, 300 + i));
+    rx = run_stream(ch, list);
+    foreach (rx.result[i]) mse += c_abs2(c_sub(rx.result[i].est[0].beta, ch.beta()));
+    $display("beta MSE at %.0f dB SNR, psi 15 deg, eta 15%%: %.1f dB over %0d preambles", snr_db,
+             db10(mse / rx.result.size()), rx.result.size());
+  endtask
+
+  // ==========================================================================
+  // 1024-QAM EVM at 32 dB SNR
+  // ==========================================================================
+
+  task automatic evm_1024();
+    amr_model_channel    ch = new();
+    amr_model_superframe list       [$];
+    amr_model_rx         rx;
+    real                 acc = 0.0;
+    int count = 0, errs = 0;
+    ch.psi_deg = 15.0;
+    ch.eta = 0.15;
+    ch.eps = 2.3;
+    ch.snr_db = 32.0;
+    ch.seed = 31;
+    list.push_back(make_sf(6, 5, 400));
+    rx = run_stream(ch, list);
+    foreach (rx.result[0].sym[j]) begin
+      acc += $pow(10.0, rx.result[0].sym[j].evm_db / 10.0);
+      errs += bit_errors(rx.result[0].sym[j]);
+      count++;
+    end
+    if (count == 0) fail("evm: no data symbols");
+    else
+      $display(
+          "EVM: 1024-QAM at 32 dB SNR: %.2f dB over %0d symbols, %0d bit errors",
+          db10(
+              acc / count
+          ),
+          count,
+          errs
+      );
+  endtask
+
+  // ==========================================================================
+  // Sample-clock drift, which the design does not correct
+  // ==========================================================================
+
+  task automatic drift();
+    amr_model_channel    ch = new();
+    amr_model_superframe list       [$];
+    amr_model_rx         rx;
+    ch.snr_db = 40.0;
+    ch.ppm = 1.0;
+    ch.seed = 55;
+    list.push_back(make_sf(130, 4, 500));
+    rx = run_stream(ch, list);
+    foreach (rx.result[0].sym[j])
+      if (j % 32 == 0 || j == 129)
+        $display(
+            "drift: 1 ppm, 256-QAM at 40 dB, data symbol %3d EVM %.1f dB, %0d bit errors",
+            j,
+            rx.result[0].sym[j].evm_db,
+            bit_errors(
+                rx.result[0].sym[j]
+            )
+        );
+  endtask
+
+  initial begin : main
+    ideal();
+    images();
+    beta_mse(40.0);
+    beta_mse(20.0);
+    evm_1024();
+    spread_low_snr();
+    drift();
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin : watchdog
+    #10ms;
+    $fatal(1, "watchdog");
+  end
+endmodule

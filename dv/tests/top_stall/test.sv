@@ -1,0 +1,49 @@
+// ============================================================================
+// test.sv : downstream stall across a midamble, saturated midamble
+// ============================================================================
+
+package amr_test_pkg;
+  import amr_pkg::*;
+  import amr_model_pkg::*;
+  import amr_tb_pkg::*;
+
+  class amr_test;
+    static task run(amr_tb_env env);
+      amr_tb_scenario      sc = new(env.seed);
+      amr_model_superframe sf                 [4];
+
+      sc.n_data = 66;
+      if (!sc.imp.randomize() with {
+            snr_db == 35;
+            n_echo <= 1;
+          })
+        $fatal(1, "impairment constraints failed");
+      sc.imp.apply(sc.channel);
+
+      // 0: stall across its midamble, 1: intact, 2: saturated midamble, 3: intact
+      foreach (sf[i]) sf[i] = sc.add_sf(MOD_QAM64);
+      sc.may_drop[0] = 1;
+      sc.saturate(sf[2].sym[68].window_nominal(0) + 700, 32);
+      if (sf[2].sym[68].kind != KIND_PAIR) $fatal(1, "slot 68 of superframe 2 is not the midamble");
+      sc.build();
+
+      env.start(sc);
+      env.monitor.mode = READY_STALLS;
+      env.monitor.ready_percent = 95;
+      env.power_on_reset();
+      env.configure();
+      fork
+        env.play();
+      join_none
+      wait (env.driver.start_cycle >= 0);
+
+      // TREADY low for seven slots from about the output of data symbol 60,
+      // whose latency is taken as 1,700 cycles, so that the buffer overflows
+      // while the midamble passes
+      env.monitor.stall_from.push_back(env.driver.cycle_of(sf[0].data_symbol(60).start) + 1700);
+      env.monitor.stall_len.push_back(7 * SLOT_CYCLES);
+      wait (!env.driver.playing);
+      env.drain();
+    endtask
+  endclass
+endpackage
