@@ -1,0 +1,283 @@
+..
+   ===========================================================================
+   fft.rst : amr_fft and amr_fft_core microarchitecture
+   ===========================================================================
+
+=============================
+FFT
+=============================
+
+1. Design
+=========
+
+``amr_fft_core`` is a streaming 2,048-point transform that takes eight
+samples a cycle. Sample n = 8t + l of a window arrives in lane l of beat
+t. Each lane runs its own 256-point transform over t, a radix-2\ :sup:`2`
+single-path delay-feedback pipeline of eight butterflies. The lane result
+is then multiplied by W\ :sub:`2048`\ :sup:`l k1`, and an 8-point
+transform across the lanes in each cycle completes the 2,048 points.
+Output slot t' carries bin k1 + 256 l in lane l, with k1 = bitrev8(t').
+The core does not reorder.
+
+``amr_fft`` feeds the aligner's windows to one core and writes its
+results into a double-buffered output buffer. The buffer emits the 1,120
+active tones of each symbol at four tones a cycle, in the order of the
+functional specification, section 4.3, with a block exponent per symbol.
+The IQ estimator contains a second core without the buffer.
+
+The pipeline runs on every cycle and is never stalled. A window may follow
+the previous one directly or after any gap, and each stage restarts its
+own sample count at the window's first beat. Samples outside a window are
+zeroed at the input.
+
+2. Core ports
+=============
+
+The core's ports are listed in the next table.
+
+==============  =====  ==========  ============================================
+Port            Dir    Width       Description
+==============  =====  ==========  ============================================
+in_valid        in     1           High for the 256 beats of a window
+in_first        in     1           First beat of a window
+in_sample       in     8 x 32      Samples, lane 0 earliest (``cplx_t``)
+out_valid       out    1           High for the 256 beats of a result
+out_first       out    1           First beat of a result
+out_last        out    1           Last beat of a result
+out_bin         out    8 x 48      Bins as DFT/8 (``cplx_wide_t``)
+out_k           out    8 x 11      Natural bin index of each lane
+out_overflow    out    1           A value saturated, valid with ``out_last``
+==============  =====  ==========  ============================================
+
+Windows must be 256 beats long and start at least 256 cycles apart. The
+core gives each window's first result beat exactly 287 cycles after its
+first input beat.
+
+3. Arithmetic
+=============
+
+3.1 Pipeline and widths
+-----------------------
+
+Every multiplier takes 16-bit operands, so each twiddle multiply is
+preceded by a rounding stage. Twiddles are 16-bit with 14 fractional bits.
+A complex multiply takes four stages: round, four products, sums, and the
+final rounding to the output width. The pipeline is given in the next
+table. Widths are per real component, and the step is the weight of one
+LSB in units of the input LSB.
+
+===========================  ======  =====  ======  ============================
+Step                         Delay   Bits   Step    Note
+===========================  ======  =====  ======  ============================
+Input register                       16     1
+Butterfly 1, delay 128       129     17     1
+Butterfly 2, delay 64, -j    65      18     1
+Rotate 1, W256               4       19     1       rounded to 16 bits, step 4
+Butterfly 3, delay 32        33      20     1
+Butterfly 4, delay 16, -j    17      21     1
+Rotate 2, W64                4       19     4       rounded to 16 bits, step 16
+Butterfly 5, delay 8         9       20     4
+Butterfly 6, delay 4, -j     5       21     4
+Rotate 3, W16                4       19     8       rounded to 16 bits, step 32
+Butterfly 7, delay 2         3       20     8
+Butterfly 8, delay 1, -j     2       21     8
+Lane twiddle, W2048^(l k1)   4       20     8       rounded to 16 bits, step 64
+Lanes l and l + 4            1       21     8
+W8 on lanes 1 and 3          4       21     8       rounded to 16 bits, step 128
+Lanes l and l + 2            1       22     8
+Neighbouring lanes           1       23     8
+===========================  ======  =====  ======  ============================
+
+The final step of 8 makes the output the DFT divided by 2\ :sup:`3`, as
+the specification requires. The 23-bit result is sign-extended to the
+24-bit ``out_bin``. The trivial -j factors of the second butterflies and
+of the 8-point transform are folded into their adders.
+
+3.2 Rounding and overflow
+-------------------------
+
+The rounding stages before the multipliers round ties to even. Rounding
+ties upward would add a small positive bias to every sample, which the
+butterflies after it collect in bin 0. The multiplier outputs keep two to four guard bits and are rounded
+half up, which leaves a negligible bias.
+
+Each rounding stage saturates at 16 bits. Its range is about four times
+the peak that a full-scale OFDM symbol reaches at that point, except at
+rotate 1, whose range covers every possible value. A saturation sets a
+flag that travels with the sample through the delay lines, and
+``out_overflow`` is the OR of the flags of a window's results. A
+full-scale constant or single tone therefore overflows, and the output
+values of such a window are not meaningful.
+
+4. Output buffer
+================
+
+4.1 Data-path ports
+-------------------
+
+The ports of ``amr_fft`` are those of the top-level port list. Their use is
+given in the next table.
+
+=====================  =====  ===============  ================================
+Port                   Dir    Type             Description
+=====================  =====  ===============  ================================
+align_fft_valid        in     1                Window beat
+align_fft_beat         in     ``win_beat_t``   Descriptor on the first beat,
+                                               flagged bit on the last
+fft_ch_valid           out    1                Tone beat, 280 per symbol
+fft_ch_beat            out    ``tone_beat_t``  Four tones with index and pilot
+                                               bit, symbol information
+fft_regs_overflow      out    1                One-cycle pulse per overflowed
+                                               symbol
+=====================  =====  ===============  ================================
+
+The symbol information (descriptor, exponent, overflow, flagged) is valid
+on the first beat and held on every beat of the symbol. Symbols follow
+each other with no idle cycle when the next one is ready.
+
+4.2 Block floating point
+------------------------
+
+While a symbol is written, the buffer finds the smallest exponent e that
+holds every active tone of the symbol. With y a real or imaginary part of
+the core output, the mantissa is M = floor(y / 2\ :sup:`e` + 1/2), and e
+is the smallest value in 0 to 9 for which every such M of the symbol lies
+in -32,768 to 32,767. The tone then is X(k) = M 2\ :sup:`e+3`. Inactive
+bins take no part in the exponent.
+
+4.3 Banks and memories
+----------------------
+
+Each of the two buffers holds its 1,064 data tones in eight single-port
+banks of 141 words of 48 bits (``amr_ram_sp``), and its 56 pilots in a
+flop array. With k taken as 0 to 2,047, data tone k is placed in bank
+(k + floor(k / 256)) mod 8 at word floor(k / 8), less 115 for k above
+1,023. The eight bins that the core gives in one cycle share k1 and differ
+by 256, so they fall into eight different banks. The four data tones of a
+read beat span at most five consecutive tones, which also fall into
+different banks, in both output orders and across DC. Pilot p, at
+k = 20p - 550, always comes from the same lane and slot, so each pilot
+register has a single source.
+
+The memories are listed in the next table, with the macros that the
+wrappers chose in a synthesis run at the slow corner.
+
+========================  ======================  =============================
+Memory                    Size                    Macros
+========================  ======================  =============================
+Core delays 128 and 64    128 x 273, 64 x 289     10 register files (1R1W)
+Core delays 32 and 16     32 x 321, 16 x 337      15 register files (1R1W)
+Core delays 8 to 1        15 words                flops
+Output buffer banks       2 x 8 x 141 x 48        16 single-port RAMs
+Output buffer pilots      2 x 56 x 48             flops
+Symbol information        4 x 46                  flops
+========================  ======================  =============================
+
+Each core delay line writes and reads every cycle, with the read two words
+ahead of the write, and holds the data of all eight lanes and the
+saturation flag in one word.
+
+5. Timing
+=========
+
+5.1 Latency
+-----------
+
+The latencies are given in the next table, counted between the clock
+edges that sample the two beats.
+
+=============================================  ================================
+Path                                           Cycles
+=============================================  ================================
+Core, first input beat to first output beat    287
+amr_fft, first window beat to first tone beat  550, up to 574 after a pair
+=============================================  ================================
+
+The buffer starts reading a symbol three cycles after the core's last beat
+of it, unless the previous symbol is still being read. Reading takes 280
+cycles, so two windows 256 cycles apart (the pair) delay the next reads by
+24 cycles, and the delay shrinks by 8 cycles in every 288-cycle slot after
+that.
+
+5.2 Window spacing
+------------------
+
+A buffer is written only after the symbol it held has been read
+completely, and the checker asserts this. It holds when the window spacing
+s(i), the cycles between the first beats of windows i - 1 and i, satisfies
+s(i + 1) + s(i + 2) >= 538 + d(i) for every window i. Here
+d(i) = max(0, d(i - 1) + 280 - s(i)) is the read delay of symbol i. The
+aligner's schedule (288 between single-slot windows, 320 before T1, 256
+from T1 to T2) meets this with 6 cycles to spare at the pair. The bound is
+exact: in a trial with T2 and CE windows 281 cycles apart the checker
+fired, and at 282 it did not. A schedule that breaks the rule overwrites
+a symbol that is still being read.
+
+6. Reset
+========
+
+``rst_n`` clears every control register. Windows in flight, in the core
+and in the buffer, are dropped, and ``fft_ch_valid`` is low from the first
+cycle of reset. A window whose first beat arrives in the first cycle after
+reset is taken. The delay lines and buffers are not cleared, and their
+contents are never used before they are written.
+
+7. Verification
+===============
+
+7.1 Tests
+---------
+
+The tests compare the design with a double-precision radix-2 transform in
+the testbench, which is itself checked against a direct DFT sum on
+random bins. The tests are listed in the next table.
+
+==========  ===================================================================
+Test        Content
+==========  ===================================================================
+fft_core    45 windows of random samples, full-scale and -12 dBFS OFDM
+            symbols, training-like symbols, full-scale constants and tones.
+            Back to back, at slot spacing and with random gaps, and a reset
+            with two windows in flight followed by a window in the first
+            cycle after reset. Every bin is compared, and latency, bin
+            indices, framing and overflow are checked.
+fft_path    Three superframes as the aligner sends them (sync slot, pair,
+            CE, header, 70 data symbols with a pair after every 32), a
+            reset in mid-superframe, then a window in the first cycle after
+            reset and a further superframe. Every tone's order, index, pilot
+            bit and value, and every symbol's descriptor, flagged bit,
+            overflow, exponent and latency are checked.
+==========  ===================================================================
+
+Both tests start the design from random state and run on three seeds. The
+checkers assert window framing, the information queue, the no-overwrite
+rule of section 5.2, that the four data tones of a beat use different
+banks, and that the symbol information is held within a symbol.
+
+7.2 Measured results
+--------------------
+
+A bin passes when both parts are within 96 output LSBs of the model's
+DFT/8. A tone passes when M 2\ :sup:`e` is within 96 LSBs plus half a
+mantissa step of it, and the exponent passes when it lies between the
+exponents that the model values give when moved by 96 LSBs towards and
+away from zero. The results of 15 seeds of each test are given in the
+next table.
+
+=================================================  ============================
+Quantity                                           Result
+=================================================  ============================
+Largest error of a bin part                        61 to 79 output LSBs
+Quantization noise at -12 dBFS RMS, active tones   70.4 to 70.6 dB below signal
+Full-scale OFDM symbols without overflow           all, over 2,000 symbols
+Full-scale constants and tones                     all flagged as overflow
+Latency of amr_fft                                 550 to 574 cycles
+=================================================  ============================
+
+Synthesis of ``amr_fft`` at the slow corner met the 2.22 ns clock by its
+estimate of the layout, with about 0.7 ns to spare in a build for speed.
+It gives about 151,000 cells, 28,500 of them flip-flops, so layout must
+take the unit on its own or at reduced size. Both tests also run in
+Verilator, where they reach every one of the 491 line coverage points of
+the unit's RTL. Branch coverage, layout, equivalence checking and formal
+proofs have not been run on this unit.

@@ -1,0 +1,105 @@
+// ============================================================================
+// amr_fft_obuf_checker.sv : output buffer ownership and bank assertions
+// ============================================================================
+
+module amr_fft_obuf_checker
+  import amr_pkg::*;
+(
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      w1_valid_q,
+    input logic                                      w1_last_q,
+    input logic                                      write_buf_q,
+    input logic [               1:0]                 full_q,
+    input logic                                      busy_q,
+    input logic                                      issue_last,
+    input logic                                      next_buf,
+    input logic                                      info_valid,
+    input logic                                      r1_valid_q,
+    input logic                                      r1_buf_q,
+    input logic [TONES_PER_BEAT-1:0]                 r1_pilot_q,
+    input logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] r1_k_q
+);
+
+  // Read by the testbench so that a failed assertion also fails the test
+  int unsigned failures = 0;
+
+  function automatic logic [2:0] bank_of(input logic [TONE_IDX_W-1:0] k);
+    return 3'((k + (k >> 8)) & 11'h7);
+  endfunction
+
+  // ==========================================================================
+  // Ownership
+  // ==========================================================================
+
+  // A buffer holding a symbol that has not been read completely is never
+  // written.
+  no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) w1_valid_q |-> !full_q[write_buf_q])
+  else begin
+    failures++;
+    $error("buffer %0d written before its symbol was read", write_buf_q);
+  end
+
+  read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_valid_q |-> full_q[r1_buf_q])
+  else begin
+    failures++;
+    $error("buffer %0d read while not full", r1_buf_q);
+  end
+
+  read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r1_valid_q && w1_valid_q |-> r1_buf_q != write_buf_q)
+  else begin
+    failures++;
+    $error("buffer %0d read and written in one cycle", r1_buf_q);
+  end
+
+  waiting_has_info :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!busy_q || issue_last) && full_q[next_buf] |-> info_valid)
+  else begin
+    failures++;
+    $error("full buffer with no symbol information");
+  end
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+
+  for (genvar i = 0; i < TONES_PER_BEAT; i++) begin : g_tone
+    for (genvar j = i + 1; j < TONES_PER_BEAT; j++) begin : g_other
+      read_banks_differ :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        r1_valid_q && !r1_pilot_q[i] && !r1_pilot_q[j] |->
+          bank_of(
+          r1_k_q[i]
+      ) != bank_of(
+          r1_k_q[j]
+      ))
+      else begin
+        failures++;
+        $error("tones %0d and %0d of a beat read one bank", i, j);
+      end
+    end
+  end
+
+endmodule
+
+bind amr_fft_obuf amr_fft_obuf_checker u_amr_fft_obuf_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .w1_valid_q (w1_valid_q),
+    .w1_last_q  (w1_last_q),
+    .write_buf_q(write_buf_q),
+    .full_q     (full_q),
+    .busy_q     (busy_q),
+    .issue_last (issue_last),
+    .next_buf   (next_buf),
+    .info_valid (info_valid),
+    .r1_valid_q (r1_valid_q),
+    .r1_buf_q   (r1_buf_q),
+    .r1_pilot_q (r1_pilot_q),
+    .r1_k_q     (r1_k_q)
+);

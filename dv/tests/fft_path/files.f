@@ -1,0 +1,7 @@
+-f rtl/common.f
+-f rtl/fft.f
+dv/tests/fft_common/amr_fft_tb_pkg.sv
+dv/checkers/amr_fft_core_checker.sv
+dv/checkers/amr_fft_checker.sv
+dv/checkers/amr_fft_obuf_checker.sv
+dv/tests/fft_path/tb.sv

@@ -1,0 +1,473 @@
+// ============================================================================
+// tb.sv : data-path FFT testbench, slot schedule to tone stream
+// ============================================================================
+
+interface amr_fft_if
+  import amr_pkg::*;
+(
+    input logic clk
+);
+  logic       rst_n;
+  logic       align_fft_valid;
+  win_beat_t  align_fft_beat;
+  logic       fft_ch_valid;
+  tone_beat_t fft_ch_beat;
+  logic       fft_regs_overflow;
+endinterface
+
+module tb;
+
+  import amr_pkg::*;
+  import amr_fft_tb_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  // First input beat to first tone beat, and the extra delay allowed after
+  // a pair whose windows come 256 cycles apart
+  localparam int LATENCY = 550;
+  localparam int PAIR_LAG = 24;
+  localparam int WATCHDOG = 400_000;
+  localparam int DATA_PER_SF = 70;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  amr_fft_if bus (.clk(clk));
+
+  amr_fft u_dut (
+      .clk              (clk),
+      .rst_n            (bus.rst_n),
+      .align_fft_valid  (bus.align_fft_valid),
+      .align_fft_beat   (bus.align_fft_beat),
+      .fft_ch_valid     (bus.fft_ch_valid),
+      .fft_ch_beat      (bus.fft_ch_beat),
+      .fft_regs_overflow(bus.fft_regs_overflow)
+  );
+
+  // ==========================================================================
+  // Expected symbols
+  // ==========================================================================
+
+  class symbol;
+    window      win;
+    slot_desc_t desc;
+    bit         flagged;
+    int         order_k     [ACTIVE_TONES];
+    bit         order_pilot [ACTIVE_TONES];
+    int         exp_low;
+    int         exp_high;
+    longint     start_cycle;
+
+    // Smallest exponent that holds value in 16 bits after rounding half up
+    static function int need(input real value);
+      for (int e = 0; e <= 9; e++) begin
+        real half;
+        half = (e == 0) ? 0.0 : 2.0 ** (e - 1);
+        if ($floor(
+                (value + half) / (2.0 ** e)
+            ) <= 32767.0 && $floor(
+                (value + half) / (2.0 ** e)
+            ) >= -32768.0) begin
+          return e;
+        end
+      end
+      return 10;
+    endfunction
+
+    function new(input window win, input slot_desc_t desc, input bit flagged);
+      int a;
+      this.win     = win;
+      this.desc    = desc;
+      this.flagged = flagged;
+      a            = 0;
+      if (desc.slot_type == SLOT_HDR || desc.slot_type == SLOT_DATA) begin
+        for (int k = -int'(ACTIVE_MAX); k <= int'(ACTIVE_MAX); k++) begin
+          if (is_pilot(k & (N - 1))) begin
+            order_k[a] = k;
+            order_pilot[a++] = 1'b1;
+          end
+        end
+        for (int k = -int'(ACTIVE_MAX); k <= int'(ACTIVE_MAX); k++) begin
+          if (is_active(k & (N - 1)) && !is_pilot(k & (N - 1))) begin
+            order_k[a] = k;
+            order_pilot[a++] = 1'b0;
+          end
+        end
+      end else begin
+        for (int k = -int'(ACTIVE_MAX); k <= int'(ACTIVE_MAX); k++) begin
+          if (is_active(k & (N - 1))) begin
+            order_k[a] = k;
+            order_pilot[a++] = is_pilot(k & (N - 1));
+          end
+        end
+      end
+      exp_low  = 0;
+      exp_high = 0;
+      for (int k = 0; k < N; k++) begin
+        if (is_active(k)) begin
+          real values[2];
+          values[0] = win.bin_re[k] / CORE_SCALE;
+          values[1] = win.bin_im[k] / CORE_SCALE;
+          foreach (values[v]) begin
+            int low;
+            int high;
+            low  = need(values[v] + ((values[v] > 0.0) ? -CORE_TOL : CORE_TOL));
+            high = need(values[v] + ((values[v] > 0.0) ? CORE_TOL : -CORE_TOL));
+            if (low > exp_low) exp_low = low;
+            if (high > exp_high) exp_high = high;
+          end
+        end
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+
+  class scoreboard;
+    symbol pending          [$];
+    symbol expected         [$];
+    int    delivered;
+    int    overflowed;
+    int    overflow_symbols;
+    int    errors;
+    int    max_latency;
+    int    min_latency;
+
+    function new();
+      min_latency = 1 << 30;
+    endfunction
+
+    function void fail(input string text);
+      errors++;
+      $error("%s", text);
+    endfunction
+
+    function void flush();
+      pending.delete();
+      expected.delete();
+    endfunction
+
+    function void started(input longint cycle);
+      symbol sym;
+      if (pending.size() == 0) begin
+        fail("input window not announced");
+        return;
+      end
+      sym = pending.pop_front();
+      sym.start_cycle = cycle;
+      expected.push_back(sym);
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Driver
+  // ==========================================================================
+
+  class driver;
+    virtual amr_fft_if vif;
+    scoreboard         board;
+    int                next_id;
+    int                sf_seq;
+
+    function new(input virtual amr_fft_if vif, input scoreboard board);
+      this.vif   = vif;
+      this.board = board;
+    endfunction
+
+    task idle(input int cycles);
+      repeat (cycles) begin
+        @(posedge vif.clk);
+        vif.align_fft_valid <= 1'b0;
+        vif.align_fft_beat <= {
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom
+        };
+      end
+    endtask
+
+    task window_of(input slot_type_e slot_type, input int data_index);
+      window      win;
+      slot_desc_t desc;
+      symbol      sym;
+      bit         flagged;
+      int         pick;
+      pick = $urandom_range(19);
+      win = new(
+          (pick == 0) ? WIN_CONST_FULL : (pick < 4) ? WIN_RANDOM :
+                (slot_type == SLOT_PAIR || slot_type == SLOT_PAIR2) ? WIN_TRAIN : WIN_OFDM_FULL,
+          next_id++
+      );
+      desc = {$urandom, $urandom};
+      desc.sf_seq = SF_SEQ_W'(sf_seq);
+      desc.slot_type = slot_type;
+      desc.data_index = DATA_IDX_W'(data_index);
+      flagged = ($urandom_range(7) == 0);
+      sym = new(win, desc, flagged);
+      board.pending.push_back(sym);
+      for (int t = 0; t < WIN; t++) begin
+        @(posedge vif.clk);
+        vif.align_fft_valid <= 1'b1;
+        vif.align_fft_beat <= {
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom
+        };
+        vif.align_fft_beat.first <= (t == 0);
+        vif.align_fft_beat.last <= (t == WIN - 1);
+        vif.align_fft_beat.flagged <= (t == WIN - 1) ? flagged : 1'($urandom);
+        if (t == 0) vif.align_fft_beat.desc <= desc;
+        for (int l = 0; l < LANES; l++) begin
+          vif.align_fft_beat.sample[l].re <= SAMPLE_W'(win.sample_re[LANES*t+l]);
+          vif.align_fft_beat.sample[l].im <= SAMPLE_W'(win.sample_im[LANES*t+l]);
+        end
+      end
+    endtask
+
+    // One slot as the aligner sends it: the prefix, then the window, then
+    // nothing until the slot ends
+    task single_slot(input slot_type_e slot_type, input int data_index);
+      idle(CP_CYCLES);
+      window_of(slot_type, data_index);
+    endtask
+
+    task pair_slots();
+      idle(PAIR_CP_CYCLES);
+      window_of(SLOT_PAIR, 0);
+      window_of(SLOT_PAIR2, 0);
+    endtask
+
+    task superframe(input int n_data);
+      idle(SLOT_CYCLES);
+      pair_slots();
+      single_slot(SLOT_CE, 0);
+      single_slot(SLOT_HDR, 0);
+      for (int d = 0; d < n_data; d++) begin
+        if (d > 0 && d % 32 == 0) pair_slots();
+        single_slot(SLOT_DATA, d);
+      end
+      sf_seq++;
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Monitor
+  // ==========================================================================
+
+  class monitor;
+    virtual amr_fft_if vif;
+    scoreboard         board;
+    symbol             current;
+    int                beat;
+
+    function new(input virtual amr_fft_if vif, input scoreboard board);
+      this.vif   = vif;
+      this.board = board;
+    endfunction
+
+    function void abandon();
+      current = null;
+    endfunction
+
+    function void check_tone(input int a, input int i);
+      cplx_t tone;
+      real   scale;
+      real   err_re;
+      real   err_im;
+      int    k;
+      k = current.order_k[a];
+      if (int'(vif.fft_ch_beat.k[i]) != (k & (N - 1))) begin
+        board.fail($sformatf(
+                   "symbol %0d tone %0d k %0d, expected %0d",
+                   current.win.id,
+                   a,
+                   vif.fft_ch_beat.k[i],
+                   k & (N - 1)
+                   ));
+        return;
+      end
+      if (vif.fft_ch_beat.pilot[i] != current.order_pilot[a]) begin
+        board.fail($sformatf("symbol %0d tone k %0d pilot bit wrong", current.win.id, k));
+      end
+      if (!current.win.check_values) return;
+      tone   = vif.fft_ch_beat.tone[i];
+      scale  = 2.0 ** vif.fft_ch_beat.info.exponent;
+      err_re = real'($signed(tone.re)) * scale - current.win.bin_re[k&(N-1)] / CORE_SCALE;
+      err_im = real'($signed(tone.im)) * scale - current.win.bin_im[k&(N-1)] / CORE_SCALE;
+      if ($sqrt(
+              err_re ** 2
+          ) > CORE_TOL + scale / 2 || $sqrt(
+              err_im ** 2
+          ) > CORE_TOL + scale / 2) begin
+        board.fail($sformatf(
+                   "symbol %0d k %0d mantissa (%0d, %0d) exponent %0d, expected (%0.1f, %0.1f)",
+                   current.win.id,
+                   k,
+                   $signed(
+                       tone.re
+                   ),
+                   $signed(
+                       tone.im
+                   ),
+                   vif.fft_ch_beat.info.exponent,
+                   current.win.bin_re[k&(N-1)] / CORE_SCALE / scale,
+                   current.win.bin_im[k&(N-1)] / CORE_SCALE / scale
+                   ));
+      end
+    endfunction
+
+    function void sample (input longint cycle);
+      sym_info_t info;
+      if (vif.align_fft_valid && vif.align_fft_beat.first) board.started(cycle);
+      if (vif.fft_regs_overflow) board.overflowed++;
+      if (vif.fft_ch_valid && vif.fft_ch_beat.first && vif.fft_ch_beat.info.overflow) begin
+        board.overflow_symbols++;
+      end
+      if (!vif.fft_ch_valid) begin
+        if (current != null && beat != 0) board.fail("tone stream paused inside a symbol");
+        return;
+      end
+      if (vif.fft_ch_beat.first) begin
+        int latency;
+        if (current != null) board.fail("first beat inside a symbol");
+        if (board.expected.size() == 0) begin
+          board.fail("symbol delivered with none expected");
+          return;
+        end
+        current = board.expected.pop_front();
+        beat    = 0;
+        latency = int'(cycle - current.start_cycle);
+        if (latency > board.max_latency) board.max_latency = latency;
+        if (latency < board.min_latency) board.min_latency = latency;
+        if (latency < LATENCY || latency > LATENCY + PAIR_LAG) begin
+          board.fail($sformatf("symbol %0d latency %0d", current.win.id, latency));
+        end
+        info = vif.fft_ch_beat.info;
+        if (info.desc != current.desc)
+          board.fail($sformatf("symbol %0d descriptor wrong", current.win.id));
+        if (info.flagged != current.flagged)
+          board.fail($sformatf("symbol %0d flagged wrong", current.win.id));
+        if (info.overflow != current.win.expect_overflow) begin
+          board.fail($sformatf("symbol %0d overflow %0b", current.win.id, info.overflow));
+        end
+        if (current.win.check_values && (int'(info.exponent) < current.exp_low ||
+                                         int'(info.exponent) > current.exp_high)) begin
+          board.fail($sformatf(
+                     "symbol %0d exponent %0d, expected %0d to %0d",
+                     current.win.id,
+                     info.exponent,
+                     current.exp_low,
+                     current.exp_high
+                     ));
+        end
+      end else if (current == null) begin
+        board.fail("tone beat outside a symbol");
+        return;
+      end
+      for (int i = 0; i < TONES_PER_BEAT; i++) check_tone(TONES_PER_BEAT * beat + i, i);
+      if (vif.fft_ch_beat.last != (beat == TONE_BEATS - 1)) begin
+        board.fail($sformatf("symbol %0d last at beat %0d", current.win.id, beat));
+      end
+      beat++;
+      if (vif.fft_ch_beat.last) begin
+        board.delivered++;
+        current = null;
+        beat    = 0;
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  scoreboard board;
+  driver     drv;
+  monitor    mon;
+  longint    cycle;
+  int        sent_overflow;
+
+  // Sampled mid-cycle, clear of the edge where the driver and the design
+  // update
+  always @(negedge clk) begin
+    cycle++;
+    if (mon.vif.rst_n) mon.sample(cycle);
+    if (cycle > WATCHDOG) $fatal(1, "watchdog expired at cycle %0d", cycle);
+  end
+
+  initial begin
+    int before_reset;
+    board = new();
+    drv   = new(bus, board);
+    mon   = new(bus, board);
+    drv.vif.rst_n <= 1'b0;
+    drv.vif.align_fft_valid <= 1'b0;
+    drv.vif.align_fft_beat <= '0;
+    drv.idle(5);
+    drv.vif.rst_n <= 1'b1;
+    drv.idle(3);
+
+    // Two superframes back to back
+    drv.superframe(DATA_PER_SF);
+    drv.superframe(DATA_PER_SF);
+
+    // Reset in mid-superframe, then traffic again
+    fork
+      drv.superframe(DATA_PER_SF);
+      repeat (SLOT_CYCLES * 9 + 100) @(posedge clk);
+    join_any
+    disable fork;
+    before_reset = board.delivered;
+    drv.vif.rst_n <= 1'b0;
+    drv.vif.align_fft_valid <= 1'b0;
+    drv.idle(4);
+    board.flush();
+    mon.abandon();
+    // Reset ends in the cycle of the first beat
+    fork
+      drv.window_of(SLOT_DATA, 0);
+      begin
+        @(posedge clk);
+        drv.vif.rst_n <= 1'b1;
+      end
+    join
+    drv.idle(CP_CYCLES);
+    drv.superframe(8);
+    drv.idle(LATENCY + 2 * SLOT_CYCLES);
+
+    if (board.expected.size() != 0 || board.pending.size() != 0) begin
+      board.fail($sformatf("%0d symbols never left", board.expected.size()));
+    end
+    $display("symbols delivered %0d (%0d before the reset), latency %0d to %0d, overflows %0d",
+             board.delivered, before_reset, board.min_latency, board.max_latency, board.overflowed);
+    if (board.delivered < 150) board.fail("too few symbols delivered");
+    if (u_dut.u_amr_fft_checker.failures + u_dut.u_obuf.u_amr_fft_obuf_checker.failures +
+        u_dut.u_core.u_amr_fft_core_checker.failures != 0) begin
+      board.fail("checker assertions failed");
+    end
+    if (board.overflowed < board.overflow_symbols || board.overflow_symbols == 0) begin
+      board.fail("overflow events do not match the overflowed symbols");
+    end
+    if (board.errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
