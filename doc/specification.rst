@@ -211,9 +211,17 @@ order their windows arrived, with no gap required between them.
 
 Tone values use block floating point. A tone's mantissa M (16-bit signed
 real and imaginary parts) and the symbol's exponent e give the DFT of the
-window as X(k) = M 2^(e + 3). The exponent is the smallest that holds every
-active tone of the symbol in 16 bits after rounding. The overflow flag is set
-when any value inside the transform saturated.
+window as X(k) = M 2^(e + 3). The mantissa is M = floor(y / 2^e + 1/2) of
+the core's output y, and the exponent e is the smallest value from 0 to 9
+that holds every active tone of the symbol in 16 bits. The overflow flag is
+set when any value inside the transform saturated. The symbol information
+is repeated on every beat of the symbol.
+
+The FFT output buffer has two symbol buffers. With s(i) the spacing in
+cycles between the first beats of windows i - 1 and i, and
+d(i) = max(0, d(i - 1) + 280 - s(i)) the read lag, a window is safe only
+if s(i + 1) + s(i + 2) >= 538 + d(i). The schedule of section 3.1 meets
+this with at least 6 cycles to spare at the pair.
 
 4.4 Soft bits
 -------------
