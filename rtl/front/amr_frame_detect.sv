@@ -4,6 +4,7 @@
 
 module amr_frame_detect
   import amr_pkg::*;
+  import amr_det_pkg::*;
 (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -15,7 +16,134 @@ module amr_frame_detect
     output det_sync_t                  det_ctrl_sync
 );
 
-  assign det_ctrl_valid = 1'b0;
-  assign det_ctrl_sync  = '0;
+  // ==========================================================================
+  // Input register
+  // ==========================================================================
+
+  // The input is registered first, because the valid is the enable of most
+  // of the detector. The beat index is the detector's own count, used for
+  // peak spacing, while the cycle stamp is reported.
+  logic                       advance;
+  sample_beat_t               beat_q;
+  logic         [CYCLE_W-1:0] stamp_q;
+  logic         [CYCLE_W-1:0] beat_index_q;
+  logic         [  LANES-1:0] sign_re;
+  logic         [  LANES-1:0] sign_im;
+  logic         [2*LANES-1:0] flags_unused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance <= 1'b0;
+    end else begin
+      advance <= cond_det_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cond_det_valid) begin
+      beat_q  <= cond_det_beat;
+      stamp_q <= ctrl_det_cycle;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_index_q <= '0;
+    end else if (advance) begin
+      beat_index_q <= beat_index_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      sign_re[l] = beat_q.sample[l].re[SAMPLE_W-1];
+      sign_im[l] = beat_q.sample[l].im[SAMPLE_W-1];
+    end
+  end
+
+  assign flags_unused = {beat_q.sat, beat_q.unc};
+
+  // ==========================================================================
+  // Plateau
+  // ==========================================================================
+
+  logic lag_armed;
+
+  amr_det_lag u_lag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .advance  (advance),
+      .in_sample(beat_q.sample),
+      .cfg      (cfg),
+      .lag_armed(lag_armed)
+  );
+
+  // ==========================================================================
+  // Cross-correlation
+  // ==========================================================================
+
+  xc_t  [  LANES-1:0] xcorr_head;
+  xc_t  [  LANES-1:0] xcorr_tail;
+  xc_t  [  LANES-1:0] xcorr_pair;
+  logic [CYCLE_W-1:0] xcorr_stamp;
+  logic [CYCLE_W-1:0] xcorr_index;
+
+  amr_det_xcorr u_xcorr (
+      .clk        (clk),
+      .advance    (advance),
+      .in_sign_re (sign_re),
+      .in_sign_im (sign_im),
+      .in_stamp   (stamp_q),
+      .in_index   (beat_index_q),
+      .xcorr_head (xcorr_head),
+      .xcorr_tail (xcorr_tail),
+      .xcorr_pair (xcorr_pair),
+      .xcorr_stamp(xcorr_stamp),
+      .xcorr_index(xcorr_index)
+  );
+
+  // ==========================================================================
+  // Peaks
+  // ==========================================================================
+
+  logic peak_valid;
+  det_peak_t peak;
+  logic [LANES-1:0][METRIC_W-1:0] metric_lanes;
+  logic [LANES-1:0][METRIC_W-1:0] pair_lanes;
+  logic [CYCLE_W-1:0] metric_index;
+
+  amr_det_peak u_peak (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .advance     (advance),
+      .xcorr_head  (xcorr_head),
+      .xcorr_tail  (xcorr_tail),
+      .xcorr_pair  (xcorr_pair),
+      .xcorr_stamp (xcorr_stamp),
+      .xcorr_index (xcorr_index),
+      .peak_valid  (peak_valid),
+      .peak        (peak),
+      .metric_lanes(metric_lanes),
+      .pair_lanes  (pair_lanes),
+      .metric_index(metric_index)
+  );
+
+  // ==========================================================================
+  // Sync decision
+  // ==========================================================================
+
+  amr_det_sync u_sync (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .advance     (advance),
+      .lag_armed   (lag_armed),
+      .peak_valid  (peak_valid),
+      .peak        (peak),
+      .metric_lanes(metric_lanes),
+      .pair_lanes  (pair_lanes),
+      .metric_index(metric_index),
+      .det_valid   (det_ctrl_valid),
+      .det_sync    (det_ctrl_sync)
+  );
 
 endmodule

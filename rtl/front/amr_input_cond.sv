@@ -22,11 +22,316 @@ module amr_input_cond
     output logic                                cond_regs_gain_step
 );
 
-  assign cond_radio_gain_req  = 1'b0;
-  assign cond_radio_gain_down = 1'b0;
-  assign cond_dp_valid        = 1'b0;
-  assign cond_dp_beat         = '0;
-  assign cond_regs_sat        = '0;
-  assign cond_regs_gain_step  = 1'b0;
+  // ==========================================================================
+  // Widths and constants
+  // ==========================================================================
+
+  localparam int unsigned LATENCY = 5;
+  localparam int unsigned LANE_SUM_W = ADC_W + LANE_W;
+  localparam int unsigned DC_FRAC = 16;
+  localparam int unsigned DC_W = SAMPLE_W + DC_FRAC;
+  localparam int unsigned DIFF_W = SAMPLE_W + 1;
+  localparam int unsigned GAIN_FRAC = 8;
+  localparam int unsigned GAIN_W = 12;
+  localparam int unsigned PROD_W = DIFF_W + GAIN_W;
+  localparam int unsigned SQ_W = 2 * ADC_W - 1;
+  localparam int unsigned BEAT_POW_W = SQ_W + 1 + LANE_W;
+  localparam int unsigned POW_DROP = 8;
+  localparam int unsigned BLOCK_BEATS = 256;
+  localparam int unsigned BLOCK_W = $clog2(BLOCK_BEATS);
+  localparam int unsigned POW_ACC_W = BEAT_POW_W - POW_DROP + BLOCK_W;
+  localparam int unsigned POW_SHIFT = 14;
+  localparam int unsigned LEVEL_W = 12;
+  localparam int unsigned SETTLE_W = 16;
+
+  localparam logic signed [ADC_W-1:0] ADC_MAX = {1'b0, {(ADC_W - 1) {1'b1}}};
+  localparam logic signed [ADC_W-1:0] ADC_MIN = signed'({1'b1, {(ADC_W - 1) {1'b0}}});
+  localparam logic signed [SAMPLE_W-1:0] OUT_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+  localparam logic signed [SAMPLE_W-1:0] OUT_MIN = signed'({1'b1, {(SAMPLE_W - 1) {1'b0}}});
+  localparam logic signed [PROD_W-1:0] ROUND_HALF = PROD_W'(1 << (GAIN_FRAC - 1));
+
+  typedef struct packed {
+    logic signed [ADC_W-1:0] re;
+    logic signed [ADC_W-1:0] im;
+  } adc_t;
+
+  typedef struct packed {
+    logic signed [DIFF_W-1:0] re;
+    logic signed [DIFF_W-1:0] im;
+  } diff_t;
+
+  typedef struct packed {
+    logic signed [PROD_W-1:0] re;
+    logic signed [PROD_W-1:0] im;
+  } prod_t;
+
+  // Scales by the Q4.8 gain product, rounds and saturates to 16 bits
+  function automatic logic [SAMPLE_W:0] round_sat(input logic signed [PROD_W-1:0] value);
+    logic signed [PROD_W-GAIN_FRAC:0] rounded;
+    rounded = (PROD_W - GAIN_FRAC + 1)'((value + ROUND_HALF) >>> GAIN_FRAC);
+    if (rounded > (PROD_W - GAIN_FRAC + 1)'(OUT_MAX)) return {1'b1, OUT_MAX};
+    if (rounded < (PROD_W - GAIN_FRAC + 1)'(OUT_MIN)) return {1'b1, OUT_MIN};
+    return {1'b0, rounded[SAMPLE_W-1:0]};
+  endfunction
+
+  // ==========================================================================
+  // Valid
+  // ==========================================================================
+
+  // A sample is taken on every cycle out of reset, so the output becomes
+  // valid LATENCY cycles after reset and stays valid.
+  logic [LATENCY-1:0] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LATENCY-2:0], 1'b1};
+    end
+  end
+
+  assign cond_dp_valid = valid_q[LATENCY-1];
+
+  // ==========================================================================
+  // Input register
+  // ==========================================================================
+
+  adc_t [LANES-1:0] adc_s1_q;
+  logic [LANES-1:0] ovr_s1_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      adc_s1_q[l].re <= signed'(adc_cond_i[l]);
+      adc_s1_q[l].im <= signed'(adc_cond_q[l]);
+    end
+    ovr_s1_q <= adc_cond_ovr;
+  end
+
+  // ==========================================================================
+  // Converter flags, lane sums and power
+  // ==========================================================================
+
+  adc_t [LANES-1:0] adc_s2_q;
+  logic [LANES-1:0] sat_s2_q;
+  logic signed [LANE_SUM_W-1:0] lane_sum_re_q;
+  logic signed [LANE_SUM_W-1:0] lane_sum_im_q;
+  logic [LANES-1:0][SQ_W:0] square_q;
+
+  always_ff @(posedge clk) begin
+    adc_s2_q <= adc_s1_q;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      sat_s2_q[l] <= ovr_s1_q[l] || adc_s1_q[l].re == ADC_MAX || adc_s1_q[l].re == ADC_MIN
+                   || adc_s1_q[l].im == ADC_MAX || adc_s1_q[l].im == ADC_MIN;
+      square_q[l] <= unsigned'((SQ_W + 1)'(adc_s1_q[l].re * adc_s1_q[l].re)
+                   + (SQ_W + 1)'(adc_s1_q[l].im * adc_s1_q[l].im));
+    end
+    lane_sum_re_q <= LANE_SUM_W'(adc_s1_q[0].re) + LANE_SUM_W'(adc_s1_q[1].re)
+                   + LANE_SUM_W'(adc_s1_q[2].re) + LANE_SUM_W'(adc_s1_q[3].re)
+                   + LANE_SUM_W'(adc_s1_q[4].re) + LANE_SUM_W'(adc_s1_q[5].re)
+                   + LANE_SUM_W'(adc_s1_q[6].re) + LANE_SUM_W'(adc_s1_q[7].re);
+    lane_sum_im_q <= LANE_SUM_W'(adc_s1_q[0].im) + LANE_SUM_W'(adc_s1_q[1].im)
+                   + LANE_SUM_W'(adc_s1_q[2].im) + LANE_SUM_W'(adc_s1_q[3].im)
+                   + LANE_SUM_W'(adc_s1_q[4].im) + LANE_SUM_W'(adc_s1_q[5].im)
+                   + LANE_SUM_W'(adc_s1_q[6].im) + LANE_SUM_W'(adc_s1_q[7].im);
+  end
+
+  // ==========================================================================
+  // DC estimate
+  // ==========================================================================
+
+  // The lane mean in output units (converter code x 16) is twice the lane
+  // sum. The estimate carries 16 fraction bits and follows
+  // dc += (mean - dc) / 2^dc_shift, written as dc - dc / 2^k + mean / 2^k so
+  // that the loop holds one three-input add.
+  logic signed [DC_W-1:0] dc_re_q;
+  logic signed [DC_W-1:0] dc_im_q;
+  logic signed [DC_W-1:0] mean_re;
+  logic signed [DC_W-1:0] mean_im;
+  logic                   dc_update;
+
+  assign mean_re   = signed'({lane_sum_re_q, 1'b0, DC_FRAC'(0)});
+  assign mean_im   = signed'({lane_sum_im_q, 1'b0, DC_FRAC'(0)});
+  assign dc_update = valid_q[1] && !ctrl_cond_dc_freeze;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_re_q <= '0;
+      dc_im_q <= '0;
+    end else if (!cfg.dc_enable) begin
+      dc_re_q <= '0;
+      dc_im_q <= '0;
+    end else if (dc_update) begin
+      dc_re_q <= dc_re_q - (dc_re_q >>> cfg.dc_shift) + (mean_re >>> cfg.dc_shift);
+      dc_im_q <= dc_im_q - (dc_im_q >>> cfg.dc_shift) + (mean_im >>> cfg.dc_shift);
+    end
+  end
+
+  // ==========================================================================
+  // DC removal
+  // ==========================================================================
+
+  // The estimate stays inside the range of the lane means, so rounding it to
+  // whole output units cannot overflow.
+  diff_t [LANES-1:0] diff_s3_q;
+  logic [LANES-1:0] sat_s3_q;
+  logic signed [SAMPLE_W-1:0] dc_re_round;
+  logic signed [SAMPLE_W-1:0] dc_im_round;
+
+  assign dc_re_round = signed'(dc_re_q[DC_W-1:DC_FRAC] + SAMPLE_W'(dc_re_q[DC_FRAC-1]));
+  assign dc_im_round = signed'(dc_im_q[DC_W-1:DC_FRAC] + SAMPLE_W'(dc_im_q[DC_FRAC-1]));
+
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      diff_s3_q[l].re <= DIFF_W'(signed'({adc_s2_q[l].re, 4'b0})) - DIFF_W'(dc_re_round);
+      diff_s3_q[l].im <= DIFF_W'(signed'({adc_s2_q[l].im, 4'b0})) - DIFF_W'(dc_im_round);
+    end
+    sat_s3_q <= sat_s2_q;
+  end
+
+  // ==========================================================================
+  // Gain
+  // ==========================================================================
+
+  prod_t [LANES-1:0] prod_s4_q;
+  logic [LANES-1:0] sat_s4_q;
+  logic signed [GAIN_W:0] gain_signed;
+
+  assign gain_signed = signed'({1'b0, cfg.gain});
+
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      prod_s4_q[l].re <= PROD_W'(diff_s3_q[l].re) * PROD_W'(gain_signed);
+      prod_s4_q[l].im <= PROD_W'(diff_s3_q[l].im) * PROD_W'(gain_signed);
+    end
+    sat_s4_q <= sat_s3_q;
+  end
+
+  // ==========================================================================
+  // Output
+  // ==========================================================================
+
+  logic [LANES-1:0][SAMPLE_W:0] out_re;
+  logic [LANES-1:0][SAMPLE_W:0] out_im;
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      out_re[l] = round_sat(prod_s4_q[l].re);
+      out_im[l] = round_sat(prod_s4_q[l].im);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      cond_dp_beat.sample[l].re <= signed'(out_re[l][SAMPLE_W-1:0]);
+      cond_dp_beat.sample[l].im <= signed'(out_im[l][SAMPLE_W-1:0]);
+      cond_dp_beat.sat[l]       <= sat_s4_q[l] || out_re[l][SAMPLE_W] || out_im[l][SAMPLE_W];
+    end
+    cond_dp_beat.unc <= '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cond_regs_sat <= '0;
+    end else begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        cond_regs_sat[l] <= valid_q[LATENCY-2]
+                          && (sat_s4_q[l] || out_re[l][SAMPLE_W] || out_im[l][SAMPLE_W]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Power over a block
+  // ==========================================================================
+
+  // The power figure is the mean of I^2 + Q^2 over 2,048 samples in units of
+  // 2,048 code^2, taken from the converter codes before any correction.
+  logic [         BEAT_POW_W-1:0] beat_pow_sum;
+  logic [BEAT_POW_W-POW_DROP-1:0] beat_pow_q;
+  logic [           POW_DROP-1:0] pow_fraction_unused;
+  logic [          POW_ACC_W-1:0] pow_acc_q;
+  logic [            BLOCK_W-1:0] block_q;
+  logic                           block_end;
+  logic [            LEVEL_W-1:0] pow_level_q;
+  logic                           pow_ready_q;
+  logic                           measuring;
+  logic [           SETTLE_W-1:0] settle_q;
+  logic [          POW_ACC_W-1:0] pow_next;
+  logic [POW_ACC_W-POW_SHIFT-1:0] pow_scaled;
+
+  assign beat_pow_sum = BEAT_POW_W'(square_q[0]) + BEAT_POW_W'(square_q[1])
+                      + BEAT_POW_W'(square_q[2]) + BEAT_POW_W'(square_q[3])
+                      + BEAT_POW_W'(square_q[4]) + BEAT_POW_W'(square_q[5])
+                      + BEAT_POW_W'(square_q[6]) + BEAT_POW_W'(square_q[7]);
+
+  assign pow_fraction_unused = beat_pow_sum[POW_DROP-1:0];
+
+  always_ff @(posedge clk) begin
+    beat_pow_q <= beat_pow_sum[BEAT_POW_W-1:POW_DROP];
+  end
+
+  // A block starts after the settle time and runs while no request is open.
+  assign measuring  = valid_q[2] && settle_q == '0 && !cond_radio_gain_req;
+  assign block_end  = measuring && block_q == '1;
+  assign pow_next   = pow_acc_q + POW_ACC_W'(beat_pow_q);
+  assign pow_scaled = pow_next[POW_ACC_W-1:POW_SHIFT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_q     <= '0;
+      pow_acc_q   <= '0;
+      pow_level_q <= '0;
+      pow_ready_q <= 1'b0;
+    end else begin
+      pow_ready_q <= 1'b0;
+      if (!measuring) begin
+        block_q   <= '0;
+        pow_acc_q <= '0;
+      end else if (block_end) begin
+        block_q     <= '0;
+        pow_acc_q   <= '0;
+        pow_ready_q <= 1'b1;
+        pow_level_q <= pow_scaled[LEVEL_W] ? '1 : pow_scaled[LEVEL_W-1:0];
+      end else begin
+        block_q   <= block_q + 1'b1;
+        pow_acc_q <= pow_next;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Gain-step handshake
+  // ==========================================================================
+
+  logic step_acked;
+
+  assign step_acked = cond_radio_gain_req && radio_cond_gain_ack;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cond_radio_gain_req  <= 1'b0;
+      cond_radio_gain_down <= 1'b0;
+      cond_regs_gain_step  <= 1'b0;
+      settle_q             <= '0;
+    end else begin
+      cond_regs_gain_step <= step_acked;
+
+      if (step_acked) begin
+        cond_radio_gain_req <= 1'b0;
+      end else if (!cond_radio_gain_req && pow_ready_q && cfg.gain_step_enable
+                   && ctrl_cond_gain_allow && settle_q == '0) begin
+        if (pow_level_q > cfg.gain_high) begin
+          cond_radio_gain_req  <= 1'b1;
+          cond_radio_gain_down <= 1'b1;
+        end else if (pow_level_q < cfg.gain_low) begin
+          cond_radio_gain_req  <= 1'b1;
+          cond_radio_gain_down <= 1'b0;
+        end
+      end
+
+      if (step_acked) settle_q <= cfg.gain_settle;
+      else if (settle_q != '0) settle_q <= settle_q - 1'b1;
+    end
+  end
 
 endmodule

@@ -1,0 +1,94 @@
+// ============================================================================
+// amr_frame_detect_checker.sv : frame detector assertions
+// ============================================================================
+
+module amr_frame_detect_checker
+  import amr_pkg::*;
+  import amr_det_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input logic      cond_det_valid,
+    input logic      det_ctrl_valid,
+    input det_sync_t det_ctrl_sync,
+    input logic      peak_valid,
+    input logic      lag_armed
+);
+
+  // ==========================================================================
+  // Report spacing
+  // ==========================================================================
+
+  // Two syncs are at least a segment apart, and a report is one cycle long.
+  localparam int unsigned MIN_GAP = PERIOD_BEATS;
+
+  logic [7:0] since_report_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_report_q <= '1;
+    end else if (det_ctrl_valid) begin
+      since_report_q <= '0;
+    end else if (since_report_q != '1) begin
+      since_report_q <= since_report_q + 1'b1;
+    end
+  end
+
+  a_report_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    det_ctrl_valid |-> since_report_q >= 8'(MIN_GAP))
+  else $error("amr_frame_detect: two reports within %0d cycles", MIN_GAP);
+
+  a_report_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) det_ctrl_valid |=> !det_ctrl_valid)
+  else $error("amr_frame_detect: report longer than one cycle");
+
+  // ==========================================================================
+  // Peaks and arming
+  // ==========================================================================
+
+  // The peak window makes two peaks at least one side of the window apart.
+  a_peak_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) peak_valid |=> !peak_valid [* PEAK_SIDE])
+  else $error("amr_frame_detect: peaks closer than %0d beats", PEAK_SIDE + 1);
+
+  a_report_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) det_ctrl_valid |-> $past(lag_armed))
+  else $error("amr_frame_detect: report without a plateau");
+
+  // ==========================================================================
+  // Known values
+  // ==========================================================================
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {det_ctrl_valid, peak_valid, lag_armed}
+  ))
+  else $error("amr_frame_detect: control unknown");
+
+  a_sync_known :
+  assert property (@(posedge clk) disable iff (!rst_n) det_ctrl_valid |-> !$isunknown(
+      det_ctrl_sync
+  ))
+  else $error("amr_frame_detect: report fields unknown");
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !det_ctrl_valid)
+  else $error("amr_frame_detect: report during reset");
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_report :
+  cover property (@(posedge clk) disable iff (!rst_n) det_ctrl_valid);
+
+  c_lane7_end :
+  cover property (@(posedge clk) disable iff (!rst_n) det_ctrl_valid && det_ctrl_sync.lane == '0);
+
+  c_input_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) lag_armed && !cond_det_valid);
+
+endmodule
+
+bind amr_frame_detect amr_frame_detect_checker u_checker (.*);

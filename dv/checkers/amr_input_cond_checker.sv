@@ -1,0 +1,115 @@
+// ============================================================================
+// amr_input_cond_checker.sv : input conditioning assertions
+// ============================================================================
+
+module amr_input_cond_checker
+  import amr_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input cfg_cond_t                cfg,
+    input logic                     ctrl_cond_gain_allow,
+    input logic                     cond_radio_gain_req,
+    input logic                     cond_radio_gain_down,
+    input logic                     radio_cond_gain_ack,
+    input logic                     cond_dp_valid,
+    input sample_beat_t             cond_dp_beat,
+    input logic         [LANES-1:0] cond_regs_sat,
+    input logic                     cond_regs_gain_step
+);
+
+  // ==========================================================================
+  // Gain-step handshake
+  // ==========================================================================
+
+  logic [15:0] settle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (cond_radio_gain_req && radio_cond_gain_ack) begin
+      settle_q <= cfg.gain_settle;
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cond_radio_gain_req && !radio_cond_gain_ack |=> cond_radio_gain_req && $stable(
+      cond_radio_gain_down
+  ))
+  else $error("amr_input_cond: request dropped or direction changed before the acknowledge");
+
+  a_req_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cond_radio_gain_req && radio_cond_gain_ack |=> !cond_radio_gain_req)
+  else $error("amr_input_cond: request held after its acknowledge");
+
+  a_settle :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      cond_radio_gain_req
+  ) |-> $past(
+      settle_q
+  ) == '0)
+  else $error("amr_input_cond: request inside the settle time");
+
+  a_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      cond_radio_gain_req
+  ) |-> $past(
+      ctrl_cond_gain_allow && cfg.gain_step_enable
+  ))
+  else $error("amr_input_cond: request while not allowed");
+
+  a_step_event :
+  assert property (@(posedge clk) disable iff (!rst_n) cond_regs_gain_step == $past(
+      cond_radio_gain_req && radio_cond_gain_ack
+  ))
+  else $error("amr_input_cond: gain-step event does not match an acknowledged request");
+
+  // ==========================================================================
+  // Stream
+  // ==========================================================================
+
+  a_valid_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) cond_dp_valid |=> cond_dp_valid)
+  else $error("amr_input_cond: valid dropped");
+
+  a_unc_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) cond_dp_valid |-> cond_dp_beat.unc == '0)
+  else $error("amr_input_cond: unc set");
+
+  a_sat_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cond_regs_sat == (cond_dp_valid ? cond_dp_beat.sat : '0))
+  else $error("amr_input_cond: saturation events do not match the flags");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {cond_dp_valid, cond_radio_gain_req, cond_radio_gain_down, cond_regs_sat, cond_regs_gain_step}
+  ))
+  else $error("amr_input_cond: control unknown");
+
+  a_beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) cond_dp_valid |-> !$isunknown(cond_dp_beat))
+  else $error("amr_input_cond: valid beat unknown");
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_step_down :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cond_radio_gain_req && cond_radio_gain_down && radio_cond_gain_ack);
+
+  c_step_up :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cond_radio_gain_req && !cond_radio_gain_down && radio_cond_gain_ack);
+
+  c_lone_ack :
+  cover property (@(posedge clk) disable iff (!rst_n) !cond_radio_gain_req && radio_cond_gain_ack);
+
+endmodule
+
+bind amr_input_cond amr_input_cond_checker u_checker (.*);

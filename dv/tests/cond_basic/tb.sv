@@ -1,0 +1,534 @@
+// ============================================================================
+// tb.sv : input conditioning against a model, with the gain-step handshake
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+interface cond_tb_if
+  import amr_pkg::*;
+(
+    input logic clk
+);
+  logic                                rst_n;
+  cfg_cond_t                           cfg;
+  logic         [LANES-1:0][ADC_W-1:0] adc_i;
+  logic         [LANES-1:0][ADC_W-1:0] adc_q;
+  logic         [LANES-1:0]            ovr;
+  logic                                freeze;
+  logic                                allow;
+  logic                                req;
+  logic                                down;
+  logic                                ack;
+  logic                                valid;
+  sample_beat_t                        beat;
+  logic         [LANES-1:0]            sat_events;
+  logic                                step_event;
+endinterface
+
+package cond_tb_pkg;
+  import amr_pkg::*;
+
+  localparam real PI = 3.14159265358979323846;
+  localparam int LATENCY = 5;
+
+  function automatic real rand_unit();
+    return ($urandom() + 0.5) / 4294967296.0;
+  endfunction
+
+  function automatic real rand_gauss();
+    return $sqrt(-2.0 * $ln(rand_unit())) * $cos(2.0 * PI * rand_unit());
+  endfunction
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+
+  // One input beat with the settings that act on it
+  typedef struct {
+    int i[LANES];
+    int q[LANES];
+    bit ovr[LANES];
+    bit dc_update;
+    bit dc_enable;
+    int dc_shift;
+    int gain;
+  } cond_in_t;
+
+  // DC estimate in output units (code x 16), exact real arithmetic
+  class cond_model;
+    real dc_re;
+    real dc_im;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      dc_re = 0.0;
+      dc_im = 0.0;
+    endfunction
+
+    static function int round_half_up(real value);
+      return int'($floor(value + 0.5));
+    endfunction
+
+    // Expected output of one lane rail, its gain saturation, and the margin
+    // of the real value from a rounding or saturation boundary
+    static function void gain_stage(real value, int gain, output int out, output bit sat);
+      real scaled = value * gain / 256.0;
+      out = round_half_up(scaled);
+      sat = 0;
+      if (out > 32767) begin
+        out = 32767;
+        sat = 1;
+      end
+      if (out < -32768) begin
+        out = -32768;
+        sat = 1;
+      end
+    endfunction
+
+    // The beat is corrected with the estimate formed before it, then the
+    // estimate takes the beat's lane mean.
+    function void step(cond_in_t in, output real re_in[LANES], output real im_in[LANES]);
+      real mean_re = 0.0;
+      real mean_im = 0.0;
+      for (int l = 0; l < LANES; l++) begin
+        re_in[l] = 16.0 * in.i[l] - round_half_up(dc_re);
+        im_in[l] = 16.0 * in.q[l] - round_half_up(dc_im);
+        mean_re += 16.0 * in.i[l] / LANES;
+        mean_im += 16.0 * in.q[l] / LANES;
+      end
+      if (!in.dc_enable) begin
+        dc_re = 0.0;
+        dc_im = 0.0;
+      end else if (in.dc_update) begin
+        dc_re += (mean_re - dc_re) / (2.0 ** in.dc_shift);
+        dc_im += (mean_im - dc_im) / (2.0 ** in.dc_shift);
+      end
+    endfunction
+  endclass
+
+endpackage
+
+module tb;
+  import amr_pkg::*;
+  import cond_tb_pkg::*;
+
+  // ==========================================================================
+  // Clock, interface and design
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  always #1.111 clk = ~clk;
+
+  cond_tb_if vif (.clk(clk));
+
+  amr_input_cond u_dut (
+      .clk                 (clk),
+      .rst_n               (vif.rst_n),
+      .cfg                 (vif.cfg),
+      .adc_cond_i          (vif.adc_i),
+      .adc_cond_q          (vif.adc_q),
+      .adc_cond_ovr        (vif.ovr),
+      .ctrl_cond_dc_freeze (vif.freeze),
+      .ctrl_cond_gain_allow(vif.allow),
+      .cond_radio_gain_req (vif.req),
+      .cond_radio_gain_down(vif.down),
+      .radio_cond_gain_ack (vif.ack),
+      .cond_dp_valid       (vif.valid),
+      .cond_dp_beat        (vif.beat),
+      .cond_regs_sat       (vif.sat_events),
+      .cond_regs_gain_step (vif.step_event)
+  );
+
+  initial begin
+    #3000000;
+    $fatal(1, "watchdog: the test did not finish");
+  end
+
+  // ==========================================================================
+  // Stimulus state
+  // ==========================================================================
+
+  real       amp;
+  real       dc_in_re;
+  real       dc_in_im;
+  real       extreme_rate;
+  real       ovr_rate;
+  real       radio_gain;
+  int        ack_delay;
+  int        lone_ack_rate;
+  longint    cycle;
+  int        errors;
+  int        checked;
+  int        exact_phase;
+  int        settle_skip;
+  int        steps_down;
+  int        steps_up;
+  int        step_events;
+  int        wrong_dir;
+  longint    cycles_since_reset;
+  longint    first_valid;
+  int        sat_seen;
+
+  cond_model model;
+  cond_in_t  pending            [$];
+  longint    iter;
+  bit        edge_freeze        [longint];
+  bit        edge_enable        [longint];
+  int        edge_shift         [longint];
+  int        edge_gain          [longint];
+  longint    out_beat;
+
+  // ==========================================================================
+  // Per-cycle driver, radio and checker (all on the falling edge)
+  // ==========================================================================
+
+  // Inputs set here are sampled at the next rising edge. What the design
+  // shows here was registered at the last rising edge.
+  task automatic drive_beat();
+    cond_in_t in;
+    for (int l = 0; l < LANES; l++) begin
+      real re = dc_in_re + amp * radio_gain * rand_gauss();
+      real im = dc_in_im + amp * radio_gain * rand_gauss();
+      int  ci;
+      int  cq;
+      if (rand_unit() < extreme_rate) re = (rand_unit() < 0.5) ? 5000.0 : -5000.0;
+      if (rand_unit() < extreme_rate) im = (rand_unit() < 0.5) ? 5000.0 : -5000.0;
+      ci = cond_model::round_half_up(re);
+      cq = cond_model::round_half_up(im);
+      if (ci > 2047) ci = 2047;
+      if (ci < -2048) ci = -2048;
+      if (cq > 2047) cq = 2047;
+      if (cq < -2048) cq = -2048;
+      in.i[l]   = ci;
+      in.q[l]   = cq;
+      in.ovr[l] = rand_unit() < ovr_rate;
+      vif.adc_i[l] <= ADC_W'(ci);
+      vif.adc_q[l] <= ADC_W'(cq);
+      vif.ovr[l]   <= in.ovr[l];
+    end
+    pending.push_back(in);
+  endtask
+
+  // Settings as the design saw them at the rising edge that ends cycle j.
+  // Beat k, presented in cycle k, enters the DC estimate at the edge that
+  // ends cycle k + 3 and meets the gain at the edge that ends cycle k + 4.
+  function automatic void log_edge();
+    edge_freeze[iter] = vif.freeze;
+    edge_enable[iter] = vif.cfg.dc_enable;
+    edge_shift[iter]  = vif.cfg.dc_shift;
+    edge_gain[iter]   = vif.cfg.gain;
+  endfunction
+
+  function automatic void check_output();
+    cond_in_t in;
+    real      re_in[LANES];
+    real      im_in[LANES];
+    if (!vif.valid) return;
+    if (first_valid < 0) first_valid = cycles_since_reset;
+    if (pending.size() == 0) begin
+      $error("output beat with no input beat behind it");
+      errors++;
+      return;
+    end
+    in           = pending.pop_front();
+    in.dc_update = !edge_freeze[out_beat+3];
+    in.dc_enable = edge_enable[out_beat+3];
+    in.dc_shift  = edge_shift[out_beat+3];
+    in.gain      = edge_gain[out_beat+4];
+    out_beat++;
+    model.step(in, re_in, im_in);
+    if (settle_skip > 0) begin
+      settle_skip--;
+      return;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      int  exp_re;
+      int  exp_im;
+      bit  sat_re;
+      bit  sat_im;
+      bit  sat_adc;
+      real tol;
+      int  got_re = int'(vif.beat.sample[l].re);
+      int  got_im = int'(vif.beat.sample[l].im);
+      cond_model::gain_stage(re_in[l], in.gain, exp_re, sat_re);
+      cond_model::gain_stage(im_in[l], in.gain, exp_im, sat_im);
+      sat_adc = in.ovr[l] || in.i[l] == 2047 || in.i[l] == -2048 || in.q[l] == 2047
+              || in.q[l] == -2048;
+      // The real estimate and the design's 16 fraction bits may round the
+      // estimate to neighbouring units, so the DC phases allow one unit at
+      // the input of the gain.
+      tol = exact_phase ? 0.0 : in.gain / 256.0 + 1.0;
+      checked++;
+      if ($abs(got_re - exp_re) > tol || $abs(got_im - exp_im) > tol) begin
+        errors++;
+        if (errors < 10)
+          $error(
+              "lane %0d: got (%0d, %0d), expected (%0d, %0d)", l, got_re, got_im, exp_re, exp_im
+          );
+      end
+      if (exact_phase && vif.beat.sat[l] != (sat_adc || sat_re || sat_im)) begin
+        errors++;
+        if (errors < 10)
+          $error(
+              "lane %0d: sat %0b, expected %0b", l, vif.beat.sat[l], sat_adc || sat_re || sat_im
+          );
+      end
+      if (!exact_phase && sat_adc && !vif.beat.sat[l]) begin
+        errors++;
+        $error("lane %0d: converter saturation not flagged", l);
+      end
+      if (vif.beat.sat[l]) sat_seen++;
+    end
+  endfunction
+
+  // Radio: acknowledges after a random delay and applies the step, and
+  // sends stray acknowledges that must be ignored
+  task automatic radio();
+    vif.ack <= 1'b0;
+    if (vif.step_event) step_events++;
+    if (vif.req) begin
+      if (ack_delay < 0) ack_delay = $urandom_range(30);
+      if (ack_delay == 0) begin
+        vif.ack <= 1'b1;
+        ack_delay = -1;
+        if (vif.down) begin
+          steps_down++;
+          if (amp * radio_gain * amp * radio_gain / 1024.0 <= vif.cfg.gain_high) wrong_dir++;
+          radio_gain = radio_gain / 2.0;
+        end else begin
+          steps_up++;
+          if (amp * radio_gain * amp * radio_gain / 1024.0 >= vif.cfg.gain_low) wrong_dir++;
+          radio_gain = radio_gain * 2.0;
+        end
+      end else begin
+        ack_delay--;
+      end
+    end else if (lone_ack_rate > 0 && $urandom_range(lone_ack_rate) == 0) begin
+      vif.ack <= 1'b1;
+    end
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      cycle++;
+      cycles_since_reset++;
+      iter++;
+      log_edge();
+      check_output();
+      radio();
+      drive_beat();
+    end
+  endtask
+
+  task automatic reset_dut(int cycles);
+    @(negedge clk);
+    vif.rst_n <= 1'b0;
+    repeat (cycles) @(negedge clk);
+    vif.rst_n <= 1'b1;
+    pending.delete();
+    edge_freeze.delete();
+    edge_enable.delete();
+    edge_shift.delete();
+    edge_gain.delete();
+    model.reset();
+    ack_delay          = -1;
+    cycles_since_reset = 0;
+    first_valid        = -1;
+    iter               = 0;
+    out_beat           = 0;
+    drive_beat();
+  endtask
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  initial begin
+    cfg_cond_t cfg;
+    int        req_seen;
+
+    model                = new();
+    amp                  = 300.0;
+    dc_in_re             = 0.0;
+    dc_in_im             = 0.0;
+    extreme_rate         = 0.002;
+    ovr_rate             = 0.001;
+    radio_gain           = 1.0;
+    ack_delay            = -1;
+    lone_ack_rate        = 0;
+    errors               = 0;
+    checked              = 0;
+    exact_phase          = 1;
+    settle_skip          = 0;
+    sat_seen             = 0;
+
+    cfg                  = '0;
+    cfg.gain             = 12'd256;
+    cfg.dc_shift         = 4'd6;
+    cfg.dc_enable        = 1'b0;
+    cfg.gain_step_enable = 1'b0;
+    cfg.gain_high        = 12'd516;
+    cfg.gain_low         = 12'd64;
+    cfg.gain_settle      = 16'd300;
+    vif.cfg              = cfg;
+    vif.freeze           = 1'b0;
+    vif.allow            = 1'b0;
+    vif.ack              = 1'b0;
+    vif.adc_i            = '0;
+    vif.adc_q            = '0;
+    vif.ovr              = '0;
+    vif.rst_n            = 1'b1;
+    #0.1 vif.rst_n = 1'b0;
+    reset_dut(3);
+
+    // Unit gain, no DC removal: exact, with converter flags
+    run(300);
+    if (first_valid != LATENCY) begin
+      errors++;
+      $error("valid after %0d cycles, expected %0d", first_valid, LATENCY);
+    end
+    $display("unit gain: %0d lanes checked, %0d errors", checked, errors);
+
+    // Gain above one saturates, gain below one rounds
+    amp = 900.0;
+    vif.cfg.gain = 12'd700;
+    settle_skip = 8;
+    run(300);
+    vif.cfg.gain = 12'd77;
+    settle_skip  = 8;
+    run(200);
+    vif.cfg.gain = 12'd4095;
+    amp = 40.0;
+    settle_skip = 8;
+    run(200);
+    $display("gain: %0d lanes checked, %0d errors, %0d saturated", checked, errors, sat_seen);
+
+    // DC removal converges from the converter offset
+    exact_phase       = 0;
+    extreme_rate      = 0.0;
+    ovr_rate          = 0.0;
+    amp               = 200.0;
+    dc_in_re          = 300.0;
+    dc_in_im          = -200.0;
+    vif.cfg.gain      = 12'd256;
+    vif.cfg.dc_enable = 1'b1;
+    settle_skip       = 8;
+    run(1500);
+    check_dc(0.0, 0.0, "converged");
+
+    // Frozen: a new offset passes through
+    vif.freeze = 1'b1;
+    dc_in_re   = 500.0;
+    dc_in_im   = 100.0;
+    run(800);
+    check_dc(500.0 - model.dc_re / 16.0, 100.0 - model.dc_im / 16.0, "frozen");
+    vif.freeze = 1'b0;
+    run(1500);
+    check_dc(0.0, 0.0, "released");
+    $display("DC removal: %0d lanes checked, %0d errors", checked, errors);
+
+    // Gain steps: the radio applies 6 dB per step, from far above the window
+    // and then from far below it, with stray acknowledges in between
+    vif.cfg.dc_shift         = 4'd12;
+    vif.cfg.gain_step_enable = 1'b1;
+    vif.allow                = 1'b1;
+    dc_in_re                 = 0.0;
+    dc_in_im                 = 0.0;
+    lone_ack_rate            = 50;
+    amp                      = 2000.0;
+    run(4000);
+    amp        = 90.0;
+    radio_gain = 1.0;
+    run(4000);
+    $display("gain steps: %0d down, %0d up, %0d events, %0d against the power", steps_down,
+             steps_up, step_events, wrong_dir);
+    if (steps_down != 2 || steps_up != 2 || step_events != steps_down + steps_up || wrong_dir != 0) begin
+      errors++;
+      $error("gain steps do not match the power sequence");
+    end
+
+    // Not allowed: no request however far off the power is
+    vif.allow  = 1'b0;
+    amp        = 1400.0;
+    radio_gain = 1.0;
+    req_seen   = 0;
+    repeat (2000) begin
+      run(1);
+      if (vif.req) req_seen++;
+    end
+    if (req_seen != 0) begin
+      errors++;
+      $error("request while not allowed");
+    end
+    vif.allow = 1'b1;
+    repeat (900) begin
+      run(1);
+      if (vif.req) req_seen++;
+    end
+    if (req_seen == 0) begin
+      errors++;
+      $error("no request after the allow returned");
+    end
+
+    // Reset in mid-traffic, with a request open, and an exact restart
+    radio_gain = 1.0;
+    amp        = 2000.0;
+    ack_delay  = 1000;
+    wait_req();
+    exact_phase              = 1;
+    vif.cfg.dc_enable        = 1'b0;
+    vif.cfg.gain_step_enable = 1'b0;
+    lone_ack_rate            = 0;
+    extreme_rate             = 0.002;
+    ovr_rate                 = 0.001;
+    amp                      = 300.0;
+    radio_gain               = 1.0;
+    reset_dut(2);
+    if (vif.req) begin
+      errors++;
+      $error("request survived the reset");
+    end
+    run(200);
+    if (first_valid != LATENCY) begin
+      errors++;
+      $error("valid after %0d cycles from reset, expected %0d", first_valid, LATENCY);
+    end
+
+    $display("%0d lanes checked, %0d errors", checked, errors);
+    if (errors == 0 && checked > 10000) $display("TEST PASSED");
+    else $error("TEST FAILED");
+    $finish;
+  end
+
+  task automatic wait_req();
+    while (!vif.req) run(1);
+  endtask
+
+  // Mean of the output over 512 beats against the expected residual offset.
+  // With a rail rms of 200 codes the mean of 4,096 samples has a spread of
+  // 3 codes, so 12 codes is the bound.
+  task automatic check_dc(real want_re, real want_im, string what);
+    real sum_re = 0.0;
+    real sum_im = 0.0;
+    repeat (512) begin
+      run(1);
+      for (int l = 0; l < LANES; l++) begin
+        sum_re += vif.beat.sample[l].re / 16.0;
+        sum_im += vif.beat.sample[l].im / 16.0;
+      end
+    end
+    sum_re /= 512.0 * LANES;
+    sum_im /= 512.0 * LANES;
+    $display("%s: output offset (%.2f, %.2f) codes, expected (%.2f, %.2f)", what, sum_re, sum_im,
+             want_re, want_im);
+    if ($abs(sum_re - want_re) > 12.0 || $abs(sum_im - want_im) > 12.0) begin
+      errors++;
+      $error("%s: DC not as expected", what);
+    end
+  endtask
+
+endmodule

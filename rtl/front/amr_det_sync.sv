@@ -1,0 +1,460 @@
+// ============================================================================
+// amr_det_sync.sv : peak chain, coarse offset and sync decision
+// ============================================================================
+
+module amr_det_sync
+  import amr_pkg::*;
+  import amr_det_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  advance,
+    input  logic                                  lag_armed,
+    input  logic                                  peak_valid,
+    input  det_peak_t                             peak,
+    input  logic      [  LANES-1:0][METRIC_W-1:0] metric_lanes,
+    input  logic      [  LANES-1:0][METRIC_W-1:0] pair_lanes,
+    input  logic      [CYCLE_W-1:0]               metric_index,
+    output logic                                  det_valid,
+    output det_sync_t                             det_sync
+);
+
+  // ==========================================================================
+  // Widths and constants
+  // ==========================================================================
+
+  localparam int unsigned CHAIN_W = 4;
+  localparam int unsigned SPACE_W = CYCLE_W + LANE_W;
+  localparam int unsigned PROD_W = 2 * XC_W;
+  localparam int unsigned CORDIC_W = 18;
+  localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned DISCARD_W = 6;
+  localparam int unsigned DIFF_W = COARSE_W + 2;
+
+  localparam logic [SPACE_W-1:0] SPACE_EXACT = SPACE_W'(SYNC_SEG_LEN);
+  localparam logic [SPACE_W-1:0] SPACE_LOW = SPACE_W'(SYNC_SEG_LEN - 2);
+  localparam logic [SPACE_W-1:0] SPACE_HIGH = SPACE_W'(SYNC_SEG_LEN + 2);
+  // A chain restarts once it holds 15 peaks, which bounds the phase sums.
+  localparam logic [CHAIN_W-1:0] CHAIN_MAX = '1;
+  localparam logic [CHAIN_W-1:0] CHAIN_MIN = CHAIN_W'(6);
+  localparam int unsigned HOLDOFF_W = 10;
+
+  // After a sync, the decaying period sum and the pair's own tones 8m (a
+  // weaker copy of the segment) can form a chain of their own. For the
+  // length of the pair after a report, a chain must reach 3/8 of the level
+  // of the reported sync.
+  localparam logic [HOLDOFF_W-1:0] HOLDOFF_BEATS = HOLDOFF_W'(640);
+
+  // Results of requests issued before a chain restart come back within this
+  // many cycles and are dropped. A new chain issues its first request later.
+  localparam logic [DISCARD_W-1:0] DISCARD_CYCLES = DISCARD_W'(40);
+
+  // Eight subcarriers in COARSE_FRAC units, the alias step of the lag-256 phase
+  localparam logic signed [DIFF_W-1:0] ALIAS_STEP = DIFF_W'(8 << COARSE_FRAC);
+  localparam logic signed [DIFF_W-1:0] HALF_ALIAS = DIFF_W'(4 << COARSE_FRAC);
+
+  // End test. The pair that follows a sync starts with a known prefix. Its
+  // correlation 128 samples after the sync end has a median of 1.5e5 at
+  // 10 dB SNR, against a noise mean of 3,744 and 6,055 where the sync goes
+  // on. 2^16 (256 in metric units) passes alone, and half of that passes
+  // when the metric one period after the peak is below 7/16 of the level.
+  localparam int unsigned END_NUM = 7;
+  localparam int unsigned END_SHIFT = 4;
+  localparam logic [METRIC_W-1:0] PAIR_HIGH = METRIC_W'(256);
+  localparam logic [METRIC_W-1:0] PAIR_LOW = METRIC_W'(128);
+
+  typedef struct packed {
+    logic signed [ACC_W-1:0] re;
+    logic signed [ACC_W-1:0] im;
+  } acc_t;
+
+  typedef struct packed {
+    logic signed [PROD_W-1:0] re;
+    logic signed [PROD_W-1:0] im;
+  } prod_t;
+
+  typedef struct packed {
+    logic signed [CORDIC_W-1:0] re;
+    logic signed [CORDIC_W-1:0] im;
+  } vec_t;
+
+  typedef struct packed {
+    logic [CYCLE_W-1:0]         target;
+    logic [LANE_W-1:0]          lane;
+    logic [CYCLE_W-1:0]         end_stamp;
+    logic [LANE_W-1:0]          end_lane;
+    logic [METRIC_W-1:0]        level;
+    logic [CHAIN_W-1:0]         chain;
+    logic                       coarse_ok;
+    logic signed [COARSE_W-1:0] coarse;
+  } pend_t;
+
+  // x conj(y)
+  function automatic prod_t mul_conj(input xc_t x, input xc_t y);
+    prod_t p;
+    p.re = PROD_W'(x.re * y.re) + PROD_W'(x.im * y.im);
+    p.im = PROD_W'(x.im * y.re) - PROD_W'(x.re * y.im);
+    return p;
+  endfunction
+
+  // Right shift that brings both parts into the CORDIC input range
+  function automatic logic [SHIFT_W-1:0] fit_shift(input acc_t v);
+    logic [  ACC_W-1:0] span;
+    logic [SHIFT_W-1:0] shift;
+    span  = unsigned'((v.re[ACC_W-1] ? ~v.re : v.re) | (v.im[ACC_W-1] ? ~v.im : v.im));
+    shift = '0;
+    for (int unsigned b = CORDIC_W - 1; b < ACC_W; b++) begin
+      if (span[b]) shift = SHIFT_W'(b - CORDIC_W + 2);
+    end
+    return shift;
+  endfunction
+
+  // ==========================================================================
+  // Chain
+  // ==========================================================================
+
+  logic                prev_valid_q;
+  logic [ CYCLE_W-1:0] prev_index_q;
+  logic [  LANE_W-1:0] prev_lane_q;
+  xc_t                 prev_head_q;
+  xc_t                 prev_tail_q;
+  logic [ CHAIN_W-1:0] chain_q;
+  logic [METRIC_W-1:0] level_q;
+  logic [ SPACE_W-1:0] spacing;
+  logic                link;
+  logic                exact;
+  logic [ CHAIN_W-1:0] chain_next;
+  logic [METRIC_W-1:0] level_next;
+  logic                end_pass;
+
+  assign spacing    = {peak.index - prev_index_q, LANE_W'(0)} + SPACE_W'(peak.lane)
+                    - SPACE_W'(prev_lane_q);
+  assign link       = prev_valid_q && spacing >= SPACE_LOW && spacing <= SPACE_HIGH
+                    && chain_q != CHAIN_MAX;
+  assign exact = link && spacing == SPACE_EXACT;
+  assign chain_next = link ? chain_q + 1'b1 : CHAIN_W'(1);
+  assign level_next = link ? METRIC_W'(({1'b0, level_q} + {1'b0, peak.metric}) >> 1) : peak.metric;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q <= 1'b0;
+      prev_index_q <= '0;
+      prev_lane_q  <= '0;
+      chain_q      <= '0;
+      level_q      <= '0;
+    end else if (peak_valid) begin
+      prev_valid_q <= 1'b1;
+      prev_index_q <= peak.index;
+      prev_lane_q  <= peak.lane;
+      chain_q      <= chain_next;
+      level_q      <= level_next;
+    end else if (end_pass) begin
+      prev_valid_q <= 1'b0;
+      chain_q      <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (peak_valid) begin
+      prev_head_q <= peak.head;
+      prev_tail_q <= peak.tail;
+    end
+  end
+
+  // ==========================================================================
+  // Phase sums
+  // ==========================================================================
+
+  // The lag-256 sum pairs each half with the same half one period earlier,
+  // and the lag-128 sum pairs the tail with the head of the same period.
+  logic  acc_event_q;
+  logic  acc_restart_q;
+  logic  acc_exact_q;
+  prod_t prod_head_q;
+  prod_t prod_tail_q;
+  prod_t prod_split_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_event_q <= 1'b0;
+    end else begin
+      acc_event_q <= peak_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (peak_valid) begin
+      acc_restart_q <= !link;
+      acc_exact_q   <= exact;
+      prod_head_q   <= mul_conj(peak.head, prev_head_q);
+      prod_tail_q   <= mul_conj(peak.tail, prev_tail_q);
+      prod_split_q  <= mul_conj(peak.tail, peak.head);
+    end
+  end
+
+  logic sum_event_q;
+  logic sum_restart_q;
+  logic sum_exact_q;
+  acc_t lag_inc_q;
+  acc_t split_inc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_event_q <= 1'b0;
+    end else begin
+      sum_event_q <= acc_event_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acc_event_q) begin
+      sum_restart_q  <= acc_restart_q;
+      sum_exact_q    <= acc_exact_q;
+      lag_inc_q.re   <= ACC_W'(prod_head_q.re) + ACC_W'(prod_tail_q.re);
+      lag_inc_q.im   <= ACC_W'(prod_head_q.im) + ACC_W'(prod_tail_q.im);
+      split_inc_q.re <= ACC_W'(prod_split_q.re);
+      split_inc_q.im <= ACC_W'(prod_split_q.im);
+    end
+  end
+
+  acc_t lag_sum_q;
+  acc_t split_sum_q;
+  logic pairs_q;
+  logic norm_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pairs_q      <= 1'b0;
+      norm_event_q <= 1'b0;
+    end else begin
+      norm_event_q <= 1'b0;
+      if (sum_event_q) begin
+        pairs_q      <= !sum_restart_q && (pairs_q || sum_exact_q);
+        norm_event_q <= !sum_restart_q && (pairs_q || sum_exact_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_event_q) begin
+      if (sum_restart_q) begin
+        lag_sum_q   <= '0;
+        split_sum_q <= split_inc_q;
+      end else begin
+        if (sum_exact_q) begin
+          lag_sum_q.re <= lag_sum_q.re + lag_inc_q.re;
+          lag_sum_q.im <= lag_sum_q.im + lag_inc_q.im;
+        end
+        split_sum_q.re <= split_sum_q.re + split_inc_q.re;
+        split_sum_q.im <= split_sum_q.im + split_inc_q.im;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Normalization and angle requests
+  // ==========================================================================
+
+  logic                       shift_event_q;
+  logic        [ SHIFT_W-1:0] lag_shift_q;
+  logic        [ SHIFT_W-1:0] split_shift_q;
+  acc_t                       lag_hold_q;
+  acc_t                       split_hold_q;
+  logic                       issue_lag_q;
+  logic                       issue_split_q;
+  vec_t                       lag_vec_q;
+  vec_t                       split_vec_q;
+  logic                       cordic_in_valid;
+  logic signed [CORDIC_W-1:0] cordic_in_x;
+  logic signed [CORDIC_W-1:0] cordic_in_y;
+  logic                       cordic_out_valid;
+  logic        [  CORDIC_W:0] cordic_mag_unused;
+  logic signed [ ANGLE_W-1:0] cordic_out_angle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_event_q <= 1'b0;
+      issue_lag_q   <= 1'b0;
+      issue_split_q <= 1'b0;
+    end else begin
+      shift_event_q <= norm_event_q;
+      issue_lag_q   <= shift_event_q;
+      issue_split_q <= issue_lag_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (norm_event_q) begin
+      lag_shift_q   <= fit_shift(lag_sum_q);
+      split_shift_q <= fit_shift(split_sum_q);
+      lag_hold_q    <= lag_sum_q;
+      split_hold_q  <= split_sum_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (shift_event_q) begin
+      lag_vec_q.re   <= CORDIC_W'(lag_hold_q.re >>> lag_shift_q);
+      lag_vec_q.im   <= CORDIC_W'(lag_hold_q.im >>> lag_shift_q);
+      split_vec_q.re <= CORDIC_W'(split_hold_q.re >>> split_shift_q);
+      split_vec_q.im <= CORDIC_W'(split_hold_q.im >>> split_shift_q);
+    end
+  end
+
+  // The lag-256 vector goes in first and the lag-128 vector one cycle later.
+  assign cordic_in_valid = issue_lag_q || issue_split_q;
+  assign cordic_in_x     = issue_lag_q ? lag_vec_q.re : split_vec_q.re;
+  assign cordic_in_y     = issue_lag_q ? lag_vec_q.im : split_vec_q.im;
+
+  amr_cordic_vec #(
+      .IN_W (CORDIC_W),
+      .ANG_W(ANGLE_W)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cordic_in_valid),
+      .in_x     (cordic_in_x),
+      .in_y     (cordic_in_y),
+      .out_valid(cordic_out_valid),
+      .out_mag  (cordic_mag_unused),
+      .out_angle(cordic_out_angle)
+  );
+
+  // ==========================================================================
+  // Coarse offset
+  // ==========================================================================
+
+  // The lag-256 angle gives the offset modulo 8 subcarriers and the lag-128
+  // angle, though noisier, picks the branch. Only the side that keeps the
+  // result inside the acquisition range is tried.
+  logic                        second_q;
+  logic        [DISCARD_W-1:0] discard_q;
+  logic signed [  ANGLE_W-1:0] lag_angle_q;
+  logic signed [    ANGLE_W:0] lag_round;
+  logic signed [    ANGLE_W:0] split_round;
+  logic signed [ COARSE_W-1:0] eps_lag;
+  logic signed [   DIFF_W-1:0] eps_split;
+  logic signed [   DIFF_W-1:0] eps_wide;
+  logic signed [   DIFF_W-1:0] eps_diff;
+  logic signed [ COARSE_W-1:0] coarse_q;
+  logic                        coarse_valid_q;
+  logic                        chain_restart;
+
+  assign chain_restart = peak_valid && !link;
+  assign lag_round     = (ANGLE_W + 1)'(lag_angle_q) + (ANGLE_W + 1)'(16);
+  assign split_round   = (ANGLE_W + 1)'(cordic_out_angle) + (ANGLE_W + 1)'(8);
+  assign eps_lag       = COARSE_W'(lag_round >>> 5);
+  assign eps_split     = DIFF_W'(split_round >>> 4);
+  assign eps_wide      = DIFF_W'(eps_lag);
+  assign eps_diff      = eps_split - eps_wide;
+
+  always_ff @(posedge clk) begin
+    if (cordic_out_valid && !second_q) begin
+      lag_angle_q <= cordic_out_angle;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_q       <= 1'b0;
+      discard_q      <= '0;
+      coarse_valid_q <= 1'b0;
+      coarse_q       <= '0;
+    end else begin
+      if (cordic_out_valid) second_q <= !second_q;
+
+      if (chain_restart) discard_q <= DISCARD_CYCLES;
+      else if (discard_q != '0) discard_q <= discard_q - 1'b1;
+
+      if (chain_restart || end_pass) begin
+        coarse_valid_q <= 1'b0;
+      end else if (cordic_out_valid && second_q && discard_q == '0) begin
+        coarse_valid_q <= 1'b1;
+        if (eps_lag > 0 && eps_diff < -HALF_ALIAS) coarse_q <= COARSE_W'(eps_wide - ALIAS_STEP);
+        else if (eps_lag < 0 && eps_diff > HALF_ALIAS) coarse_q <= COARSE_W'(eps_wide + ALIAS_STEP);
+        else coarse_q <= eps_lag;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // End test
+  // ==========================================================================
+
+  // Each peak is checked one period later. The last peak of the sync is
+  // followed by the pair, and its coarse offset is the one formed from the
+  // peaks before it, which is ready by then.
+  logic                           pend_valid_q;
+  pend_t                          pend_q;
+  logic                           check;
+  logic  [          METRIC_W-1:0] metric_next;
+  logic  [METRIC_W+END_SHIFT-1:0] next_scaled;
+  logic  [METRIC_W+END_SHIFT-1:0] level_scaled;
+  logic                           level_strong;
+  logic  [          METRIC_W-1:0] pair_next;
+  logic                           end_shape;
+  logic  [         HOLDOFF_W-1:0] holdoff_q;
+  logic  [          METRIC_W-1:0] last_level_q;
+
+  assign check = pend_valid_q && advance && metric_index == pend_q.target;
+  assign metric_next = metric_lanes[pend_q.lane];
+  assign next_scaled = {metric_next, END_SHIFT'(0)};
+  assign level_scaled = (METRIC_W + END_SHIFT)'(pend_q.level * END_NUM);
+  assign level_strong = {pend_q.level, 3'b0} >= (METRIC_W + 3)'(last_level_q * 3);
+  assign pair_next = pair_lanes[pend_q.lane];
+  assign end_shape    = pair_next >= PAIR_HIGH || (pair_next >= PAIR_LOW && next_scaled < level_scaled);
+  assign end_pass     = check && lag_armed && end_shape && pend_q.chain >= CHAIN_MIN
+                      && pend_q.coarse_ok && (holdoff_q == '0 || level_strong);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holdoff_q    <= '0;
+      last_level_q <= '0;
+    end else if (end_pass) begin
+      holdoff_q    <= HOLDOFF_BEATS;
+      last_level_q <= pend_q.level;
+    end else if (advance && holdoff_q != '0) begin
+      holdoff_q <= holdoff_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q <= 1'b0;
+      pend_q       <= '0;
+    end else if (peak_valid) begin
+      pend_valid_q     <= 1'b1;
+      pend_q.target    <= peak.index + CYCLE_W'(PERIOD_BEATS);
+      pend_q.lane      <= peak.lane;
+      pend_q.end_stamp <= peak.end_stamp;
+      pend_q.end_lane  <= peak.end_lane;
+      pend_q.level     <= level_next;
+      pend_q.chain     <= chain_next;
+      pend_q.coarse_ok <= link && coarse_valid_q;
+      pend_q.coarse    <= coarse_q;
+    end else if (check) begin
+      pend_valid_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Report
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_valid <= 1'b0;
+      det_sync  <= '0;
+    end else begin
+      det_valid <= end_pass;
+      if (end_pass) begin
+        det_sync.cycle  <= pend_q.end_stamp;
+        det_sync.lane   <= pend_q.end_lane;
+        det_sync.coarse <= pend_q.coarse;
+        det_sync.metric <= pend_q.level;
+      end
+    end
+  end
+
+endmodule
