@@ -255,6 +255,15 @@ follows. Gain steps are requested from the radio only while the frame
 controller allows them (in search, and outside training, CE and header
 windows), with a settle time after each acknowledged step.
 
+The conditioned stream leaves 5 cycles after the converter beat. The DC
+estimate is rounded half up before it is subtracted, and ``dc_enable`` low
+holds it at zero. The power figure for gain steps is the mean of I^2 + Q^2
+of the raw converter codes over 2,048 samples, in units of 2,048 code^2,
+saturated to 12 bits, so a full-scale sine reads 2,048. A step down is
+requested above ``gain_high`` and a step up below ``gain_low``. A new
+measurement starts after each settle time. The allow signal gates only the
+raising of a request, and an open request stays open if it falls.
+
 5.2 Frame detector
 ------------------
 
@@ -271,6 +280,20 @@ The detector also reports the coarse offset eps_c in subcarriers (signed,
 the detector resolves the branch over the whole range below 4.5
 subcarriers. The coarse error budget is 0.25 subcarrier at 10 dB SNR with
 image rejection down to 6 dB and any fractional offset.
+
+The detector reports the sync 39 cycles after the beat that holds the sync
+end was at its input (38 cycles when the sync end is in lane 0), and
+reports are at least 32 cycles apart. The coarse offset is a signed 12-bit
+value with 8 fractional bits. The metric is the peak level of the
+cross-correlation chain (the squared sign correlation over 256), near 500
+at 10 dB SNR and near 2,300 without noise. A sync is reported only when the
+known start of the pair's prefix follows it, and for 640 beats after a
+report a new chain must reach 3/8 of the reported level, because the pair's
+tones at multiples of 8 carry a weak copy of the sync segment.
+
+SNR is the mean power of a data symbol over the noise power in the same
+2,048-bin band at the converter. The sync symbol carries 70 tones at the
+unit power of every other tone, so it arrives 12 dB below a data symbol.
 
 At 10 dB SNR the detector must find at least 198 of 200 preambles and report
 none in 200 noise-only slots.
