@@ -22,8 +22,8 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 
 lint:
-	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(RTL_LIST) --top-module $(TOP)
-	slang -f $(RTL_LIST) --top $(TOP) -Weverything -Wno-unused-but-set-variable -q
+	verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/common/macros.f -f $(RTL_LIST) --top-module $(TOP)
+	slang -f rtl/common/macros.f -f $(RTL_LIST) --top $(TOP) -Weverything -Wno-unused-but-set-variable -q
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -57,3 +57,21 @@ ci: lint test elab mutants
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Synthesis, layout and equivalence (release steps, outside CI)
+# ----------------------------------------------------------------------------
+
+include syn/flow.mk
+include tools/synth.mk
+
+.PHONY: synth pnr eqcheck
+
+synth:
+	@$(SYNTH_CMD)
+
+pnr:
+	@$(PNR_CMD)
+
+eqcheck:
+	@$(EQCHECK_CMD)

@@ -1,5 +1,4 @@
 -f rtl/common.f
-rtl/common/amr_seq_pkg.sv
 -f rtl/front_a.f
 -f rtl/front_b.f
 -f rtl/fft.f

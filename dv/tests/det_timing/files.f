@@ -1,5 +1,5 @@
+-f rtl/common/macros.f
 -f rtl/common.f
-rtl/common/amr_seq_pkg.sv
 -f rtl/front_a.f
 dv/checkers/amr_frame_detect_checker.sv
 dv/tests/det_common/amr_det_tb_if.sv

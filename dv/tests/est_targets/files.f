@@ -1,3 +1,4 @@
+-f rtl/common/macros.f
 -f rtl/common.f
 rtl/fft/amr_fft_twiddle_pkg.sv
 rtl/fft/amr_fft_delay.sv

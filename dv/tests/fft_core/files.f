@@ -1,3 +1,4 @@
+-f rtl/common/macros.f
 -f rtl/common.f
 -f rtl/fft.f
 dv/tests/fft_common/amr_fft_tb_pkg.sv

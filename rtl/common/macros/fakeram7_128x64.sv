@@ -1,0 +1,31 @@
+// ============================================================================
+// fakeram7_128x64.sv : simulation model of the 128 x 64 SRAM macro
+// ============================================================================
+
+module fakeram7_128x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 6:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  amr_macro_sp_model #(
+      .DEPTH(128),
+      .WIDTH(64),
+      .NAME ("fakeram7_128x64")
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+  task automatic flip_bit(input int unsigned word_index, input int unsigned bit_index);
+    u_model.flip_bit(word_index, bit_index);
+  endtask
+
+endmodule
