@@ -21,9 +21,12 @@ all: lint test elab
 # Lint
 # ----------------------------------------------------------------------------
 
+# slang runs its default warning set as errors. Its pedantic groups (sign
+# conversion, operand-width mismatch, useless casts) stay off, because the
+# arithmetic widens and narrows operands on purpose with explicit casts.
 lint:
 	verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/common/macros.f -f $(RTL_LIST) --top-module $(TOP)
-	slang -f rtl/common/macros.f -f $(RTL_LIST) --top $(TOP) -Weverything -Wno-unused-but-set-variable -q
+	slang -f rtl/common/macros.f -f $(RTL_LIST) --top $(TOP) -Werror -q
 
 # ----------------------------------------------------------------------------
 # Tests
