@@ -13,7 +13,7 @@ SEED      ?= 1
 PYTHON    ?= python3
 TESTS     ?=
 
-.PHONY: all lint test elab ci sim-one sim-elab mutants clean
+.PHONY: all lint test elab ci sim-one sim-elab mutants formal clean
 
 all: lint test elab
 
@@ -41,6 +41,13 @@ sim-one:
 
 sim-elab:
 	$(SIM_ELAB_CMD)
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+
+formal:
+	bash formal/run.sh
 
 # ----------------------------------------------------------------------------
 # Mutants: one-line faults of dv/mutants/mutants.tsv, each run on a copy

@@ -48,35 +48,295 @@ module amr_frame_ctrl
     output logic                        ctrl_regs_watchdog
 );
 
-  assign ctrl_det_cycle         = '0;
-  assign ctrl_est_start         = 1'b0;
-  assign ctrl_est_lower_half    = 1'b0;
-  assign ctrl_est_coarse        = '0;
-  assign ctrl_dly_slot_start    = 1'b0;
-  assign ctrl_dly_slot_cycle    = '0;
-  assign ctrl_dly_desc          = '0;
-  assign ctrl_dly_phase         = '0;
-  assign ctrl_corr_arm          = 1'b0;
-  assign ctrl_corr_keep         = 1'b0;
-  assign ctrl_corr_set          = '0;
-  assign ctrl_corr_set_id       = '0;
-  assign ctrl_cond_dc_freeze    = 1'b0;
-  assign ctrl_cond_gain_allow   = 1'b0;
-  assign ctrl_eq_loop_clear     = 1'b0;
-  assign ctrl_dmp_verdict_valid = 1'b0;
-  assign ctrl_dmp_verdict       = '0;
-  assign ctrl_regs_sf_boundary  = 1'b0;
-  assign ctrl_regs_apply_now    = 1'b0;
-  assign ctrl_regs_state        = ST_SEARCH;
-  assign ctrl_regs_sf_seq       = '0;
-  assign ctrl_regs_est          = '0;
-  assign ctrl_regs_sync_found   = 1'b0;
-  assign ctrl_regs_est_done     = 1'b0;
-  assign ctrl_regs_est_rejected = 1'b0;
-  assign ctrl_regs_hdr_ok       = 1'b0;
-  assign ctrl_regs_hdr_fail     = 1'b0;
-  assign ctrl_regs_slip         = 1'b0;
-  assign ctrl_regs_lock_lost    = 1'b0;
-  assign ctrl_regs_watchdog     = 1'b0;
+  localparam logic [CYCLE_W-1:0] EST_MIN_CYCLES = CYCLE_W'(2 * WIN_CYCLES);
+
+  ctrl_state_e               state_q;
+  logic                      state_lose_lock;
+  logic                      state_has_set_q;
+  logic                      state_lock_lost_q;
+  logic                      state_watchdog_q;
+
+  // ==========================================================================
+  // Timebase and detections
+  // ==========================================================================
+
+  logic        [CYCLE_W-1:0] cycle_q;
+  logic                      det_valid_q;
+  det_sync_t                 det_sync_q;
+  logic                      det_hold_c;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + CYCLE_W'(1'b1);
+    end
+  end
+
+  // A sync reported while the state passes through LOST is kept until SEARCH.
+  assign det_hold_c = det_valid_q && (state_q == ST_LOST || state_lose_lock);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_valid_q <= 1'b0;
+      det_sync_q  <= '0;
+    end else begin
+      det_valid_q <= det_ctrl_valid | det_hold_c;
+      if (det_ctrl_valid) begin
+        det_sync_q <= det_ctrl_sync;
+      end
+    end
+  end
+
+  assign ctrl_det_cycle = cycle_q;
+
+  // ==========================================================================
+  // Schedule
+  // ==========================================================================
+
+  logic signed [COARSE_W-1:0] mid_coarse_q;
+  logic                       sched_est_start;
+  logic                       sched_est_far;
+  logic                       sched_state_acquire;
+  logic                       sched_state_confirm;
+  logic                       sched_state_retime;
+  logic                       sched_state_far;
+  logic                       sched_state_miss;
+  logic                       sched_slip_taken;
+  logic                       sched_sf_boundary;
+  logic        [SF_SEQ_W-1:0] sched_sf_seq;
+  logic                       sched_hdr_copy_valid;
+  logic        [SF_SEQ_W-1:0] sched_hdr_copy_sf_seq;
+  logic        [N_DATA_W-1:0] sched_hdr_copy_n_data;
+  logic        [         5:0] sched_hdr_copy_mod_mask;
+  logic                       sched_dc_freeze;
+  logic                       sched_gain_block;
+  logic                       eq_slip_valid_q;
+  logic signed [         1:0] eq_slip_q;
+
+  amr_ctrl_sched u_sched (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg                    (cfg),
+      .cycle                  (cycle_q),
+      .state                  (state_q),
+      .state_lose_lock        (state_lose_lock),
+      .det_sched_valid        (det_valid_q & ~det_hold_c),
+      .det_sched_sync         (det_sync_q),
+      .est_sched_mid_coarse   (mid_coarse_q),
+      .eq_sched_slip_valid    (eq_slip_valid_q),
+      .eq_sched_slip          (eq_slip_q),
+      .sched_dly_slot_start   (ctrl_dly_slot_start),
+      .sched_dly_slot_cycle   (ctrl_dly_slot_cycle),
+      .sched_dly_phase        (ctrl_dly_phase),
+      .sched_dly_desc         (ctrl_dly_desc),
+      .sched_est_start        (sched_est_start),
+      .sched_est_lower_half   (ctrl_est_lower_half),
+      .sched_est_coarse       (ctrl_est_coarse),
+      .sched_est_far          (sched_est_far),
+      .sched_state_acquire    (sched_state_acquire),
+      .sched_state_confirm    (sched_state_confirm),
+      .sched_state_retime     (sched_state_retime),
+      .sched_state_far        (sched_state_far),
+      .sched_state_miss       (sched_state_miss),
+      .sched_slip_taken       (sched_slip_taken),
+      .sched_sf_boundary      (sched_sf_boundary),
+      .sched_sf_seq           (sched_sf_seq),
+      .sched_hdr_copy_valid   (sched_hdr_copy_valid),
+      .sched_hdr_copy_sf_seq  (sched_hdr_copy_sf_seq),
+      .sched_hdr_copy_n_data  (sched_hdr_copy_n_data),
+      .sched_hdr_copy_mod_mask(sched_hdr_copy_mod_mask),
+      .sched_dc_freeze        (sched_dc_freeze),
+      .sched_gain_block       (sched_gain_block)
+  );
+
+  assign ctrl_est_start = sched_est_start;
+
+  // ==========================================================================
+  // Estimates and corrector arming
+  // ==========================================================================
+
+  // A result that arrives before the latest capture could have ended belongs
+  // to a capture that the latest one replaced, and is only counted.
+  logic                      capture_open_q;
+  logic                      capture_far_q;
+  logic        [CYCLE_W-1:0] capture_start_q;
+  logic        [CYCLE_W-1:0] capture_age_c;
+  logic                      est_take_c;
+  logic                      est_reject_c;
+  logic                      est_valid_q;
+  logic                      est_pass_q;
+  logic                      est_far_q;
+  logic        [        1:0] set_id_q;
+  logic signed [    EPS_W:0] eps_round_c;
+
+  always_comb begin
+    capture_age_c = cycle_q - capture_start_q;
+    est_take_c    = est_ctrl_valid && capture_open_q && capture_age_c >= EST_MIN_CYCLES;
+    est_reject_c  = |est_ctrl_result.reject;
+    eps_round_c   = (EPS_W + 1)'(est_ctrl_result.eps_hat) + (EPS_W + 1)'(8);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_open_q     <= 1'b0;
+      capture_far_q      <= 1'b0;
+      capture_start_q    <= '0;
+      est_valid_q        <= 1'b0;
+      est_pass_q         <= 1'b0;
+      est_far_q          <= 1'b0;
+      set_id_q           <= '0;
+      mid_coarse_q       <= '0;
+      ctrl_corr_arm      <= 1'b0;
+      ctrl_corr_keep     <= 1'b0;
+      ctrl_corr_set      <= '0;
+      ctrl_corr_set_id   <= '0;
+      ctrl_eq_loop_clear <= 1'b0;
+    end else begin
+      if (sched_est_start) begin
+        capture_open_q  <= 1'b1;
+        capture_far_q   <= sched_est_far;
+        capture_start_q <= cycle_q;
+      end else if (est_take_c || state_q == ST_SEARCH || state_q == ST_LOST) begin
+        capture_open_q <= 1'b0;
+      end
+
+      est_valid_q        <= est_take_c;
+      est_pass_q         <= !est_reject_c;
+      est_far_q          <= capture_far_q;
+      ctrl_corr_arm      <= est_take_c;
+      ctrl_eq_loop_clear <= est_take_c & !est_reject_c;
+      if (est_take_c) begin
+        ctrl_corr_keep <= est_reject_c;
+        ctrl_corr_set  <= est_ctrl_result.set;
+        if (!est_reject_c) begin
+          set_id_q         <= set_id_q + 2'd1;
+          ctrl_corr_set_id <= set_id_q + 2'd1;
+          mid_coarse_q     <= COARSE_W'(signed'(eps_round_c[EPS_W:EPS_FRAC-COARSE_FRAC]));
+        end else begin
+          ctrl_corr_set_id <= set_id_q;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Header
+  // ==========================================================================
+
+  logic [SF_SEQ_W-1:0] acquire_sf_q;
+  logic [SF_SEQ_W-1:0] verdict_age_c;
+  logic                verdict_current_c;
+
+  amr_ctrl_header u_header (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sched_hdr_copy_valid   (sched_hdr_copy_valid),
+      .sched_hdr_copy_sf_seq  (sched_hdr_copy_sf_seq),
+      .sched_hdr_copy_n_data  (sched_hdr_copy_n_data),
+      .sched_hdr_copy_mod_mask(sched_hdr_copy_mod_mask),
+      .dmp_hdr_valid          (dmp_ctrl_hdr_valid),
+      .dmp_hdr_beat           (dmp_ctrl_hdr),
+      .hdr_dmp_verdict_valid  (ctrl_dmp_verdict_valid),
+      .hdr_dmp_verdict        (ctrl_dmp_verdict)
+  );
+
+  // Only a header of the acquired superframe or a later one ends ACQUIRE.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acquire_sf_q <= '0;
+    end else if (state_q != ST_ACQUIRE) begin
+      acquire_sf_q <= sched_sf_seq;
+    end
+  end
+
+  assign verdict_age_c     = ctrl_dmp_verdict.sf_seq - acquire_sf_q;
+  assign verdict_current_c = !verdict_age_c[SF_SEQ_W-1];
+
+  // ==========================================================================
+  // States
+  // ==========================================================================
+
+  logic eq_valid_q;
+  logic eq_evm_loss_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_valid_q      <= 1'b0;
+      eq_evm_loss_q   <= 1'b0;
+      eq_slip_valid_q <= 1'b0;
+      eq_slip_q       <= '0;
+    end else begin
+      eq_valid_q      <= eq_ctrl_valid;
+      eq_evm_loss_q   <= eq_ctrl_status.evm_loss;
+      eq_slip_valid_q <= eq_ctrl_valid && eq_ctrl_status.slip != 2'sd0;
+      eq_slip_q       <= eq_ctrl_status.slip;
+    end
+  end
+
+  amr_ctrl_state u_state (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .sched_state_acquire  (sched_state_acquire),
+      .sched_state_confirm  (sched_state_confirm),
+      .sched_state_retime   (sched_state_retime),
+      .sched_state_far      (sched_state_far),
+      .sched_state_miss     (sched_state_miss),
+      .sched_state_est_valid(est_valid_q),
+      .sched_state_est_pass (est_pass_q),
+      .sched_state_est_far  (est_far_q),
+      .hdr_state_valid      (ctrl_dmp_verdict_valid),
+      .hdr_state_ok         (ctrl_dmp_verdict.ok),
+      .hdr_state_current    (verdict_current_c),
+      .eq_state_valid       (eq_valid_q),
+      .eq_state_evm_loss    (eq_evm_loss_q),
+      .state_q              (state_q),
+      .state_lose_lock      (state_lose_lock),
+      .state_has_set_q      (state_has_set_q),
+      .state_lock_lost_q    (state_lock_lost_q),
+      .state_watchdog_q     (state_watchdog_q)
+  );
+
+  // ==========================================================================
+  // Front-end controls, status and events
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_cond_dc_freeze    <= 1'b0;
+      ctrl_cond_gain_allow   <= 1'b0;
+      ctrl_regs_est          <= '0;
+      ctrl_regs_sync_found   <= 1'b0;
+      ctrl_regs_est_done     <= 1'b0;
+      ctrl_regs_est_rejected <= 1'b0;
+      ctrl_regs_hdr_ok       <= 1'b0;
+      ctrl_regs_hdr_fail     <= 1'b0;
+    end else begin
+      ctrl_cond_dc_freeze    <= sched_dc_freeze && state_q != ST_SEARCH;
+      ctrl_cond_gain_allow   <= state_q == ST_SEARCH || !sched_gain_block;
+      ctrl_regs_sync_found   <= det_ctrl_valid;
+      ctrl_regs_est_done     <= est_ctrl_valid;
+      ctrl_regs_est_rejected <= est_ctrl_valid && est_reject_c;
+      ctrl_regs_hdr_ok       <= ctrl_dmp_verdict_valid && ctrl_dmp_verdict.ok;
+      ctrl_regs_hdr_fail     <= ctrl_dmp_verdict_valid && !ctrl_dmp_verdict.ok;
+      if (est_ctrl_valid) begin
+        ctrl_regs_est <= est_ctrl_result;
+      end
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{eq_ctrl_status.desc, eq_ctrl_status.evm, eq_ctrl_status.evm_erase,
+                           eq_ctrl_status.pilots_short, eq_ctrl_status.slope, state_has_set_q,
+                           eps_round_c[EPS_FRAC-COARSE_FRAC-1:0]};
+
+  assign ctrl_regs_sf_boundary = sched_sf_boundary;
+  assign ctrl_regs_apply_now = !cfg.enable || state_q == ST_SEARCH;
+  assign ctrl_regs_state = state_q;
+  assign ctrl_regs_sf_seq = sched_sf_seq;
+  assign ctrl_regs_slip = sched_slip_taken;
+  assign ctrl_regs_lock_lost = state_lock_lost_q;
+  assign ctrl_regs_watchdog = state_watchdog_q;
 
 endmodule

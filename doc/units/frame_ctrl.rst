@@ -1,0 +1,290 @@
+..
+   ===========================================================================
+   frame_ctrl.rst : amr_frame_ctrl microarchitecture
+   ===========================================================================
+
+=============================
+Frame controller
+=============================
+
+1. Design
+=========
+
+``amr_frame_ctrl`` keeps the input-side timebase of the receiver. It owns the
+free-running cycle counter that stamps every conditioned beat, turns each
+detected or predicted sync into the slots of a superframe, and issues the
+delay-line markers, the estimator captures and the corrector arming for
+those slots. It also combines and checks the header and runs the lock
+states. The unit is split into four modules, listed in the next table.
+
+=====================  ======================================================
+Module                 Content
+=====================  ======================================================
+``amr_frame_ctrl``     Cycle counter, detection register, estimate
+                       attribution and arming, events, front-end controls
+``amr_ctrl_sched``     Slot schedule, markers, captures, sync prediction,
+                       slip
+``amr_ctrl_state``     Lock states, loss counters, watchdog
+``amr_ctrl_header``    Descrambling, combining, CRC-16 and field check
+=====================  ======================================================
+
+All control flops are reset by the data-path reset, so a soft reset returns
+the unit to SEARCH with the cycle counter at zero.
+
+2. Timebase and schedule
+========================
+
+2.1 Slots
+---------
+
+Sample index s of lane l in the beat with stamp c is 8c + l, modulo 2^19.
+The schedule holds the nominal first sample P of the current slot and steps
+through the slot map of the specification. It creates the next slot in the
+cycle whose stamp is floor(P_next / 8), where P_next = P + 2,304. The pair
+takes two slots, a midamble pair follows data symbols 64, 128 and so on when
+more follow, and the slot after the last data symbol is the next sync. A
+superframe whose sync is detected is created from its sync end E instead,
+with P = E for its pair.
+
+The fields of each descriptor are set as given in the next table.
+
+================  ==========================================================
+Field             Value
+================  ==========================================================
+sf_seq            Local count, 0 for the first superframe after reset
+slot_type         PAIR, PAIR2, CE, HDR or DATA. SYNC slots get no marker.
+midamble          Set on both slots of a midamble pair
+lower_half        Set on odd midambles (the first, third and so on)
+data_index        DATA: the symbol number. Midamble: the number of the next
+                  data symbol. Preamble pair, CE and HDR: 0.
+last_data         Set on data symbol N_data - 1
+erase             Set on a PAIR2 marker created while a slip waits
+cfg_n_data        N_data copied when the superframe is created
+cfg_mod_mask      Modulation mask copied when the superframe is created
+coef_id           0, stamped by the corrector
+est_rejected      0, stamped by the corrector
+================  ==========================================================
+
+N_data, the modulation mask and the back-off are copied from the active
+configuration in the cycle the superframe is created. An N_data of 0 is
+taken as 1 and one above 1,024 as 1,024.
+
+2.2 Markers
+-----------
+
+A slot's marker carries stamp floor((P - b) / 8) and phase (P - b) mod 8,
+with b the back-off of the superframe. It is issued 96 cycles after the
+stamp floor(P / 8) of the slot's nominal start. The lag exists because a
+sync is reported up to 48 cycles after its end, and the pair marker of a
+newly detected superframe must not be overtaken by a marker of the
+schedule it replaces. At a rebase, a waiting marker whose stamp lies before
+the new pair's stamp is issued at once, so that the slot drains. One at or
+after that stamp is dropped, and so is the first marker of a predicted
+superframe that the rebase replaces.
+
+Markers therefore leave in increasing stamp order, at most 128 cycles after
+their stamp, with at most five outstanding. As a guard, a marker whose
+stamp is not above the last one issued, or that is more than 1,100 cycles
+old, is dropped.
+
+2.3 Captures
+------------
+
+The capture of every pair, preamble or midamble, is started in the cycle
+whose stamp is floor((P + 512) / 8) - 4, which is P / 8 + 60 rounded down.
+``ctrl_est_lower_half`` follows the pair's ``lower_half``. The coarse offset
+is the detector's for a detected or confirmed preamble. For a midamble, and
+for a predicted preamble whose sync was not confirmed before the capture,
+it is the last accepted eps_hat rounded to the coarse format
+((eps_hat + 8) >> 4). The estimator then reads its bins at the integer
+part, and its offset check compares against the full estimate rather than
+an integer, which a fractional offset near 0.5 would otherwise fail.
+
+3. Syncs and estimates
+======================
+
+3.1 Sync prediction
+-------------------
+
+When the schedule enters the sync slot after the last data symbol, it
+predicts the next pair at P_sync + 2,304 and opens a confirmation window,
+which closes 96 cycles after the predicted pair's stamp. A detection is
+handled by the rules of the next table.
+
+=====================================  ======================================
+Detection                              Action
+=====================================  ======================================
+In SEARCH, enabled                     New superframe from E, ACQUIRE
+Window open, within 2 samples          Confirmed, predicted timing kept
+Window open, within 256 samples        Rebase to E. The predicted superframe
+                                       keeps its number when none of its
+                                       markers has left.
+Otherwise, in ACQUIRE, TRACK or        Rebase to E (far-off sync)
+HOLDOVER
+Disabled                               Ignored
+=====================================  ======================================
+
+A window that closes without a detection counts a missing sync. A
+detection that arrives while the state passes through LOST is held until
+SEARCH and then acquired.
+
+3.2 Estimates
+-------------
+
+A capture stays open until its result arrives. A result that arrives less
+than 512 cycles after the latest capture start cannot be that capture's,
+so it belongs to one the latest start replaced, and it is only counted.
+Results in SEARCH or LOST are also only counted.
+
+An accepted result is armed in the next cycle: ``ctrl_corr_arm`` with the
+set, ``ctrl_corr_keep`` set when any reject bit is set, and
+``ctrl_corr_set_id``. The set id counts up by one for every set that is not
+kept, and a kept set repeats the current id. ``ctrl_eq_loop_clear`` pulses
+with every arm that is not kept. A rejected first estimate is still armed
+with keep, so the corrector marks the symbols already scheduled as
+``est_rejected``.
+
+4. States
+=========
+
+The states change as given in the next table. A count limit of 0 disables
+its rule.
+
+=====================================  ======================================
+Event                                  Effect
+=====================================  ======================================
+Detection in SEARCH                    ACQUIRE
+Accepted estimate rejected, no         LOST
+earlier passing estimate since
+SEARCH
+Passing estimate of a far-off sync     ACQUIRE, ``lock_lost`` pulse
+in TRACK or HOLDOVER
+Header passes in ACQUIRE, for the      TRACK
+acquired superframe or a later one
+Missing sync                           HOLDOVER, or LOST when holdover_max
+                                       superframes have already been missing
+Confirmed or re-timed sync in          TRACK, or ACQUIRE when no header has
+HOLDOVER                               passed since the acquisition
+hdr_fail_max failed headers in a row   LOST
+evm_loss_count symbols with            LOST
+``evm_loss`` in a row
+watchdog cycles without progress       LOST, ``watchdog`` pulse
+``cfg.enable`` low                     LOST
+LOST                                   SEARCH in the next cycle
+=====================================  ======================================
+
+Progress is a confirmed, re-timed or far-off sync, a passing estimate or a
+passing header. Every entry into LOST pulses ``ctrl_regs_lock_lost``. A
+loss of lock therefore reaches SEARCH two cycles after its cause, inside
+the bound of 16 cycles.
+
+5. Slip
+=======
+
+A status with a non-zero ``slip`` in ACQUIRE, TRACK or HOLDOVER is taken
+when no slip waits and none was applied in the last 2,304 cycles, and
+``ctrl_regs_slip`` pulses. A slip of +1 means that the far end's symbols
+now arrive one sample later. The next slot created that is not a PAIR2
+starts at P + slip, and every later slot and the predicted sync move with
+it. A PAIR2 marker created while the slip waits carries ``erase``, because
+the pair cannot be split. Symbols already marked before the slip was taken
+are in flight with the old timing, and the equalizer's EVM check erases
+them. Reports in the 2,304 cycles after a move come from such symbols and
+are ignored.
+
+6. Header check
+===============
+
+The header check is a five-stage pipeline, with the verdict valid five
+cycles after the last LLR beat. The stages are given in the next table.
+
+=======  ===================================================================
+Stage    Work
+=======  ===================================================================
+1        Tone d = index + lane, scrambler bit HDR_SCR[d], signed LLR negated
+         where the bit is 1, zero for erased lanes and d >= 1,024
+2        Sixteen copies summed in 64 accumulators of 10 bits, cleared by
+         the first beat
+3        Bit i is 0 when its sum is positive and 1 otherwise, W[63 - i] =
+         bit i
+4        CRC-16 over W[63:16], lookup of the superframe's N_data and mask
+5        Verdict: CRC, N_data - 1 in W[63:54], modulation W[53:51] allowed
+         by the mask (codes 6 and 7 never are)
+=======  ===================================================================
+
+The N_data and mask copies are kept for the last four superframes,
+indexed by the low bits of sf_seq, because the header of a superframe is
+checked after up to two later ones have been created.
+
+7. Front-end controls and events
+================================
+
+``ctrl_cond_dc_freeze`` is high while the input-side slot is PAIR or PAIR2
+outside SEARCH. ``ctrl_cond_gain_allow`` is high in SEARCH, and otherwise
+outside PAIR, PAIR2, CE and HDR slots. Both are registered and follow the
+slot start by two cycles. ``ctrl_regs_sf_boundary`` pulses when the
+schedule enters a sync slot and when a detection creates a superframe.
+``ctrl_regs_apply_now`` is high while disabled or in SEARCH.
+``ctrl_regs_sync_found`` pulses for every detection, ``ctrl_regs_est_done``
+for every result and ``ctrl_regs_est_rejected`` for every rejected result.
+
+8. Verification
+===============
+
+The tests are listed in the next table. Every test runs with
+the checker ``amr_frame_ctrl_checker`` bound in, from a random two-state
+start, on seeds 1 to 3.
+
+=================  =========================================================
+Test               Checks
+=================  =========================================================
+``ctrl_sched``     Four superframes with N_data 1, 64, 65 and 130 in random
+                   order and a random back-off. Every marker (stamp, phase,
+                   descriptor) and every capture (cycle, half, coarse) is
+                   compared with the slot map, as are the front-end controls
+                   and the boundary count.
+``ctrl_header``    60 headers with random fields, amplitude, noise and up to
+                   30 % erasures, bit errors and field mismatches. Verdict
+                   and latency against a model with its own table CRC.
+``ctrl_recovery``  Rejected first estimate, holdover to LOST, a sync up to
+                   one prefix off, a far-off sync, EVM loss, watchdog, reset
+                   in mid-traffic with a sync in the first cycle after it,
+                   header failures, a rejected estimate while tracking, a
+                   sync reported while the state passes through LOST, the
+                   two-sample tolerance, and slips inside and outside a
+                   pair.
+=================  =========================================================
+
+The proofs in ``formal/`` are run by ``formal/run.sh``, which fails unless
+every one passes. They are listed in the next table.
+
+================  ===========  =======  ======================================
+Proof             Mode         Depth    Design and property
+================  ===========  =======  ======================================
+``ctrl_return``   k-induction  24       ``amr_ctrl_state``: bounded return to
+                                        SEARCH
+``obuf_order``    bounded      12       ``amr_out_buffer``: exactly the
+                                        accepted symbols leave, whole and in
+                                        order
+================  ===========  =======  ======================================
+
+``ctrl_return`` runs ``amr_ctrl_state`` with every input free, a fixed
+configuration and a watchdog limit of at most 12 cycles. It proves that a
+loss of lock reaches SEARCH within 16 cycles, that LOST lasts one cycle,
+that a disabled controller is in SEARCH or LOST, that only the five named
+states occur, and that the watchdog fires within its limit. The checker
+asserts the same properties as concurrent SVA in simulation, together with
+the marker order, the 1,100-cycle marker deadline, at most eight
+outstanding markers and a verdict within eight cycles of the last header
+beat.
+
+``obuf_order`` feeds ``amr_out_buffer`` tagged symbols of one to three
+beats with random gaps and a random TREADY, and holds the soft reset low.
+A stand-in for the RAM wrapper keeps only the two words a slot uses with
+such symbols and the bits the proof reads. The proof checks that every
+packet starts with its first beat, carries its symbol's beats in order and
+ends with TLAST on the last, that the first beats follow the order in which
+the buffer accepted its symbols with none lost or repeated, and that TVALID
+and the beat hold until the handshake. Cover runs reach a full buffer in 5
+cycles and a reused slot in 6, well inside the depth. Deeper runs grow too
+slowly for the regression.

@@ -1,0 +1,77 @@
+..
+   ===========================================================================
+   regs.rst : amr_regs microarchitecture
+   ===========================================================================
+
+=============================
+Register block
+=============================
+
+1. Design
+=========
+
+``amr_regs`` is the APB4 slave of the block. It holds the staged and the
+active configuration, the control register, the 32-bit event counters, the
+error log and the interrupt registers, and it reads the controller's
+status. It runs on ``clk`` with the synchronized ``rst_n`` and is not
+cleared by the soft reset. The register map is section 5 of the interface
+specification. The unit is split into the modules of the next table.
+
+=======================  ==================================================
+Module                   Content
+=======================  ==================================================
+``amr_regs``             APB decode, configuration, status, interrupts
+``amr_regs_counters``    Nineteen saturating counters
+``amr_regs_log``         Pending event bits and the 16-entry log FIFO
+=======================  ==================================================
+
+2. APB timing
+=============
+
+PREADY is low while ``rst_n`` is asserted and high from the first cycle
+after it, so every access completes in its first access cycle. Read data
+and the error are registered in the setup phase, so the access phase
+drives PRDATA from a flop. A read has its side effect, the log pop, and a
+write its effect at the end of the access phase. PRDATA is zero outside
+access phases.
+
+3. Configuration
+================
+
+A write goes to the staged copy, which is what a read returns. The active
+copy, ``regs_cfg``, takes the staged copy at every ``ctrl_regs_sf_boundary``
+pulse and in every cycle that ``ctrl_regs_apply_now`` is high. The enable
+bit of ``regs_cfg`` comes straight from CTRL and is not staged, so that
+disabling takes effect at once. The soft reset bit is a level and holds
+until software clears it.
+
+The reset values of the configuration are given with the register map.
+Those of the detector and the input conditioning are the values proposed in
+their unit notes. The others were chosen from the specification and are to
+be confirmed by the unit designers.
+
+4. Counters, log and interrupts
+===============================
+
+The event inputs are registered once. Each counter adds its event's step
+(the number of saturated lanes for SAT, otherwise 1) and saturates at
+0xFFFF_FFFF. The log takes the event types listed in the register map. An
+event sets its type's pending bit, and the lowest pending type is written
+to the log in the next cycle with the status sf_seq of that cycle, so one
+entry is written a cycle. The interrupt status bit of an event is set one
+cycle after the event input.
+
+5. Verification
+===============
+
+``regs_apb`` checks every register against a model typed from the
+register map and against the C header, which it reads through a DPI-C file
+(``dv/tests/regs_apb/regs_header.c``) that includes
+``sw/amr_ofdm_rx_regs.h``. It covers reset values, reads and writes with
+random strobes, read-only and unmapped addresses with PSLVERR, shadowing at
+the boundary and at once with ``apply_now``, a boundary in the cycle of a
+write, status fields, counters with random events, a clear meeting an
+event, saturation, the log with overflow, interrupts with W1C meeting an
+event, and ``rst_n`` in the access phase followed by an access in the first
+cycle after it. The checker ``amr_regs_checker`` asserts the APB4 rules and
+the interrupt level.

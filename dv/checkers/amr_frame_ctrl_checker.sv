@@ -1,0 +1,151 @@
+// ============================================================================
+// amr_frame_ctrl_checker.sv : marker order, bounded return and arming rules
+// ============================================================================
+
+module amr_frame_ctrl_checker
+  import amr_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input cfg_ctrl_t                 cfg,
+    input logic        [CYCLE_W-1:0] ctrl_det_cycle,
+    input logic                      ctrl_dly_slot_start,
+    input logic        [CYCLE_W-1:0] ctrl_dly_slot_cycle,
+    input logic                      ctrl_est_start,
+    input logic                      est_ctrl_valid,
+    input logic                      ctrl_corr_arm,
+    input logic                      ctrl_dmp_verdict_valid,
+    input logic                      dmp_ctrl_hdr_valid,
+    input logic                      dmp_hdr_last,
+    input ctrl_state_e               ctrl_regs_state,
+    input logic                      lose_lock,
+    input logic                      progress,
+    input logic                      watchdog
+);
+
+  localparam int unsigned OUTSTANDING_MAX = 8;
+  localparam int unsigned MARKER_LATE_MAX = 1100;
+  localparam int unsigned RETURN_BOUND = 16;
+  localparam int unsigned VERDICT_BOUND = 8;
+
+  // ==========================================================================
+  // Marker order, outstanding count and lateness
+  // ==========================================================================
+
+  logic [CYCLE_W-1:0] last_stamp;
+  logic               any_marker;
+  logic [CYCLE_W-1:0] open_stamp  [$];
+  int                 outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_marker <= 1'b0;
+      open_stamp.delete();
+    end else begin
+      // A marker stays outstanding until its output cycle, stamp + 1,152.
+      while (open_stamp.size() > 0
+             && CYCLE_W'(ctrl_det_cycle - open_stamp[0]) == CYCLE_W'(DELAY_CYCLES)) begin
+        void'(open_stamp.pop_front());
+      end
+      if (ctrl_dly_slot_start) begin
+        open_stamp.push_back(ctrl_dly_slot_cycle);
+        last_stamp <= ctrl_dly_slot_cycle;
+        any_marker <= 1'b1;
+      end
+    end
+  end
+
+  assign outstanding = open_stamp.size();
+
+  a_marker_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_dly_slot_start && any_marker |-> signed'(CYCLE_W'(ctrl_dly_slot_cycle - last_stamp)) > 0);
+
+  a_marker_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_dly_slot_start |->
+      signed'(CYCLE_W'(ctrl_det_cycle - ctrl_dly_slot_cycle)) <= signed'(17'(MARKER_LATE_MAX)));
+
+  a_marker_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= OUTSTANDING_MAX);
+
+  // ==========================================================================
+  // States
+  // ==========================================================================
+
+  a_lost_to_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_regs_state == ST_LOST |=> ctrl_regs_state == ST_SEARCH);
+
+  a_bounded_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lose_lock |-> ##[1:RETURN_BOUND] ctrl_regs_state == ST_SEARCH);
+
+  a_disabled_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !cfg.enable [* 2] |-> !ctrl_dly_slot_start && !ctrl_est_start
+                          && ctrl_regs_state inside {ST_SEARCH, ST_LOST});
+
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_regs_state inside {ST_SEARCH, ST_ACQUIRE, ST_TRACK, ST_HOLDOVER, ST_LOST});
+
+  // Cycles without progress outside SEARCH stay within the watchdog limit
+  logic [24:0] idle_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_cycles <= '0;
+    end else if (ctrl_regs_state inside {ST_SEARCH, ST_LOST} || progress) begin
+      idle_cycles <= '0;
+    end else begin
+      idle_cycles <= idle_cycles + 25'd1;
+    end
+  end
+
+  a_watchdog_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n) watchdog && $stable(
+      cfg.watchdog
+  ) |-> $past(
+      idle_cycles
+  ) + 25'd1 >= 25'(cfg.watchdog));
+
+  a_watchdog_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.watchdog != '0 && $stable(
+      cfg.watchdog
+  ) |-> idle_cycles <= 25'(cfg.watchdog));
+
+  // ==========================================================================
+  // Estimates and headers
+  // ==========================================================================
+
+  a_arm_after_result :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_corr_arm |-> $past(est_ctrl_valid));
+
+  a_verdict_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmp_ctrl_hdr_valid && dmp_hdr_last |-> ##[1:VERDICT_BOUND] ctrl_dmp_verdict_valid);
+
+  c_return :
+  cover property (@(posedge clk) disable iff (!rst_n) lose_lock ##[1:$] ctrl_regs_state == ST_SEARCH);
+
+endmodule
+
+bind amr_frame_ctrl amr_frame_ctrl_checker u_amr_frame_ctrl_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .cfg                   (cfg),
+    .ctrl_det_cycle        (ctrl_det_cycle),
+    .ctrl_dly_slot_start   (ctrl_dly_slot_start),
+    .ctrl_dly_slot_cycle   (ctrl_dly_slot_cycle),
+    .ctrl_est_start        (ctrl_est_start),
+    .est_ctrl_valid        (est_ctrl_valid),
+    .ctrl_corr_arm         (ctrl_corr_arm),
+    .ctrl_dmp_verdict_valid(ctrl_dmp_verdict_valid),
+    .dmp_ctrl_hdr_valid    (dmp_ctrl_hdr_valid),
+    .dmp_hdr_last          (dmp_ctrl_hdr.last),
+    .ctrl_regs_state       (ctrl_regs_state),
+    .lose_lock             (u_state.state_lose_lock),
+    .progress              (u_state.progress_c),
+    .watchdog              (ctrl_regs_watchdog)
+);

@@ -1,0 +1,591 @@
+// ============================================================================
+// tb.sv : frame-controller recovery from lost and shifted timing
+// ============================================================================
+
+module tb;
+  import amr_pkg::*;
+  import ctrl_env_pkg::*;
+
+  localparam int unsigned TIMEOUT_CYCLES = 200_000;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  ctrl_if vif (.clk(clk));
+
+  amr_frame_ctrl dut (
+      .clk                   (clk),
+      .rst_n                 (vif.rst_n),
+      .cfg                   (vif.cfg),
+      .ctrl_det_cycle        (vif.cycle),
+      .det_ctrl_valid        (vif.det_valid),
+      .det_ctrl_sync         (vif.det_sync),
+      .ctrl_est_start        (vif.est_start),
+      .ctrl_est_lower_half   (vif.est_lower_half),
+      .ctrl_est_coarse       (vif.est_coarse),
+      .est_ctrl_valid        (vif.est_valid),
+      .est_ctrl_result       (vif.est_result),
+      .ctrl_dly_slot_start   (vif.slot_start),
+      .ctrl_dly_slot_cycle   (vif.slot_cycle),
+      .ctrl_dly_phase        (vif.slot_phase),
+      .ctrl_dly_desc         (vif.slot_desc),
+      .ctrl_corr_arm         (vif.corr_arm),
+      .ctrl_corr_keep        (vif.corr_keep),
+      .ctrl_corr_set         (vif.corr_set),
+      .ctrl_corr_set_id      (vif.corr_set_id),
+      .ctrl_cond_dc_freeze   (vif.dc_freeze),
+      .ctrl_cond_gain_allow  (vif.gain_allow),
+      .ctrl_eq_loop_clear    (vif.loop_clear),
+      .eq_ctrl_valid         (vif.eq_valid),
+      .eq_ctrl_status        (vif.eq_status),
+      .dmp_ctrl_hdr_valid    (vif.hdr_valid),
+      .dmp_ctrl_hdr          (vif.hdr),
+      .ctrl_dmp_verdict_valid(vif.verdict_valid),
+      .ctrl_dmp_verdict      (vif.verdict),
+      .ctrl_regs_sf_boundary (vif.sf_boundary),
+      .ctrl_regs_apply_now   (vif.apply_now),
+      .ctrl_regs_state       (vif.state),
+      .ctrl_regs_sf_seq      (vif.sf_seq),
+      .ctrl_regs_est         (vif.regs_est),
+      .ctrl_regs_sync_found  (vif.ev_sync_found),
+      .ctrl_regs_est_done    (vif.ev_est_done),
+      .ctrl_regs_est_rejected(vif.ev_est_rejected),
+      .ctrl_regs_hdr_ok      (vif.ev_hdr_ok),
+      .ctrl_regs_hdr_fail    (vif.ev_hdr_fail),
+      .ctrl_regs_slip        (vif.ev_slip),
+      .ctrl_regs_lock_lost   (vif.ev_lock_lost),
+      .ctrl_regs_watchdog    (vif.ev_watchdog)
+  );
+
+  ctrl_env env;
+  localparam int unsigned N_DATA = 3;
+  localparam int unsigned SF_CYCLES = 288 * (5 + N_DATA);
+  localparam longint SF_SAMPLES = 8 * SF_CYCLES;
+
+  longint now = 0;
+  int errors = 0;
+  int eq_loss_run = 0;
+  bit eq_send = 0;
+  bit eq_loss = 0;
+  logic signed [1:0] eq_slip = 0;
+  longint det_cycles[$];
+  longint arm_pass_cycles[$];
+  longint hdr_ok_cycles[$];
+  longint watchdog_cycles[$];
+  longint lock_lost_cycles[$];
+
+  typedef struct {
+    longint cycle;
+    ctrl_state_e state;
+  } state_change_t;
+  state_change_t trace[$];
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic void fail(string text);
+    $error("%s", text);
+    errors++;
+  endfunction
+
+  task automatic start_scenario(string name, int holdover_max = 2, int watchdog = 500_000);
+    $display("---- %s", name);
+    vif.rst_n = 1'b0;
+    vif.cfg = '0;
+    vif.cfg.enable = 1'b1;
+    vif.cfg.n_data = N_DATA_W'(N_DATA);
+    vif.cfg.mod_mask = 6'h3F;
+    vif.cfg.backoff = 8'd16;
+    vif.cfg.holdover_max = 4'(holdover_max);
+    vif.cfg.hdr_fail_max = 4'd3;
+    vif.cfg.evm_loss_count = 8'd5;
+    vif.cfg.watchdog = 24'(watchdog);
+    vif.eq_valid = 1'b0;
+    vif.eq_status = '0;
+    vif.det_valid = 1'b0;
+    vif.est_valid = 1'b0;
+    vif.hdr_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    vif.rst_n = 1'b1;
+    @(negedge clk);
+    env = new(vif);
+    now = vif.cycle;
+    trace.delete();
+    det_cycles.delete();
+    arm_pass_cycles.delete();
+    hdr_ok_cycles.delete();
+    watchdog_cycles.delete();
+    lock_lost_cycles.delete();
+    trace.push_back('{now, vif.state});
+  endtask
+
+  // One cycle: record, drive, then advance to the next falling edge
+  task automatic step();
+    if (vif.cycle != CYCLE_W'(now)) fail($sformatf("timebase %0d at %0d", vif.cycle, now));
+    env.now = now;
+    env.monitor();
+    if (vif.state != trace[$].state) trace.push_back('{now, vif.state});
+    if (vif.det_valid) det_cycles.push_back(now);
+    if (vif.corr_arm && !vif.corr_keep) arm_pass_cycles.push_back(now);
+    if (vif.ev_hdr_ok) hdr_ok_cycles.push_back(now);
+    if (vif.ev_watchdog) watchdog_cycles.push_back(now);
+    if (vif.ev_lock_lost) lock_lost_cycles.push_back(now);
+    env.drive();
+    vif.eq_valid = eq_send;
+    vif.eq_status = '0;
+    vif.eq_status.evm_loss = eq_loss;
+    vif.eq_status.slip = eq_slip;
+    eq_send = 0;
+    eq_loss = 0;
+    eq_slip = 0;
+    @(negedge clk);
+    now++;
+  endtask
+
+  task automatic run_to(longint cycle);
+    while (now < cycle) step();
+  endtask
+
+  function automatic longint first_state_cycle(ctrl_state_e s, longint after = 0);
+    foreach (trace[i]) if (trace[i].state == s && trace[i].cycle >= after) return trace[i].cycle;
+    return -1;
+  endfunction
+
+  function automatic int count_state(ctrl_state_e s);
+    int n = 0;
+    foreach (trace[i]) if (trace[i].state == s) n++;
+    return n;
+  endfunction
+
+  // Markers of one superframe from the layout
+  function automatic void expect_sf(longint e, int sf_seq, ref marker_t m[$]);
+    slot_t slots[$];
+    void'(superframe_slots(e, N_DATA, slots));
+    expected_for(slots, 16, sf_seq, N_DATA, 6'h3F, m);
+  endfunction
+
+  function automatic void check_sf_markers(int sf_seq, marker_t expected[$], string label);
+    marker_t seen[$];
+    foreach (env.markers[i])
+    if (env.markers[i].desc.sf_seq == sf_seq) seen.push_back(env.markers[i]);
+    if (seen.size() != expected.size()) begin
+      fail($sformatf(
+           "%s: %0d markers of superframe %0d, expected %0d",
+           label,
+           seen.size(),
+           sf_seq,
+           expected.size()
+           ));
+      return;
+    end
+    foreach (seen[i]) begin
+      if (seen[i].stamp != (expected[i].stamp & 16'hFFFF) || seen[i].phase != expected[i].phase
+          || seen[i].desc != expected[i].desc) begin
+        fail($sformatf(
+             "%s: marker %0d of superframe %0d is %0d/%0d %p, expected %0d/%0d %p",
+             label,
+             i,
+             sf_seq,
+             seen[i].stamp,
+             seen[i].phase,
+             seen[i].desc,
+             expected[i].stamp & 16'hFFFF,
+             expected[i].phase,
+             expected[i].desc
+             ));
+        return;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  // A rejected first estimate returns to SEARCH; the next preamble is taken
+  task automatic rejected_first();
+    longint e0 = 8 * 200 + 3;
+    longint reply;
+    longint search_at;
+    start_scenario("rejected first estimate");
+    env.add_sync(e0, 30, 100);
+    env.add_sync(e0 + SF_SAMPLES, 20, 100);
+    env.add_sync(e0 + 2 * SF_SAMPLES, 20, 100);
+    env.add_sync(e0 + 3 * SF_SAMPLES, 20, 100);
+    env.reject_q.push_back(1);
+    run_to(floor_div8(e0) + 2 * SF_CYCLES + 3000);
+    reply = -1;
+    search_at = first_state_cycle(ST_SEARCH, floor_div8(e0) + 60);
+    if (env.keeps != 1 || env.lock_losts != 1) begin
+      fail($sformatf("keeps %0d, locks lost %0d", env.keeps, env.lock_losts));
+    end
+    if (lock_lost_cycles.size() == 0 || search_at < 0 || search_at - lock_lost_cycles[0] > 16) begin
+      fail("no bounded return to SEARCH after the rejected estimate");
+    end
+    foreach (env.marker_issue_cycle[i]) begin
+      if (env.marker_issue_cycle[i] > search_at && env.markers[i].desc.sf_seq == 0) begin
+        fail("marker of the abandoned superframe issued after SEARCH");
+      end
+    end
+    if (vif.state != ST_TRACK || env.hdr_oks == 0) begin
+      fail($sformatf("second preamble not acquired, state %s", vif.state.name()));
+    end
+  endtask
+
+  // A missing sync enters HOLDOVER, and after holdover_max more LOST, SEARCH
+  task automatic holdover();
+    longint e0 = 8 * 300 + 5;
+    longint miss;
+    longint lost;
+    marker_t expected[$];
+    start_scenario("holdover", 2);
+    env.add_sync(e0, 40, -50);
+    env.add_sync(e0 + SF_SAMPLES, 40, -50);
+    run_to(floor_div8(e0) + 6 * SF_CYCLES);
+    miss = first_state_cycle(ST_HOLDOVER);
+    lost = first_state_cycle(ST_LOST);
+    if (miss < 0 || miss > floor_div8(e0) + 2 * SF_CYCLES + 100)
+      fail($sformatf("HOLDOVER at %0d", miss));
+    if (lost < 0 || lost != miss + 2 * SF_CYCLES)
+      fail($sformatf("LOST at %0d, HOLDOVER at %0d", lost, miss));
+    if (first_state_cycle(ST_SEARCH, lost) != lost + 1) fail("no SEARCH after LOST");
+    // Timing is carried forward through the holdover
+    expect_sf(e0 + 2 * SF_SAMPLES, 2, expected);
+    check_sf_markers(2, expected, "holdover");
+  endtask
+
+  // One missing sync enters HOLDOVER, the next confirmed one returns to TRACK
+  task automatic holdover_return();
+    longint e0 = 8 * 310 + 6;
+    longint back;
+    marker_t expected[$];
+    start_scenario("holdover and return");
+    env.add_sync(e0, 30, 0);
+    env.add_sync(e0 + SF_SAMPLES, 30, 0);
+    env.add_sync(e0 + 3 * SF_SAMPLES, 30, 0);
+    env.add_sync(e0 + 4 * SF_SAMPLES, 30, 0);
+    run_to(floor_div8(e0) + 4 * SF_CYCLES + 500);
+    back = first_state_cycle(ST_TRACK, first_state_cycle(ST_HOLDOVER));
+    if (first_state_cycle(
+            ST_HOLDOVER
+        ) < 0 || back < 0 || back > floor_div8(
+            e0
+        ) + 3 * SF_CYCLES + 100) begin
+      fail("no return from HOLDOVER to TRACK");
+    end
+    expect_sf(e0 + 3 * SF_SAMPLES, 3, expected);
+    check_sf_markers(3, expected, "after holdover");
+    if (env.lock_losts != 0 || vif.state != ST_TRACK) fail("lock lost in a short holdover");
+  endtask
+
+  // N_DATA of 0 acts as 1, and one above 1,024 as 1,024
+  task automatic n_data_limits();
+    longint e0 = 8 * 320 + 1;
+    marker_t expected[$];
+    marker_t seen[$];
+    start_scenario("N_DATA limits");
+    vif.cfg.n_data = '0;
+    env.add_sync(e0, 30, 0);
+    env.add_sync(e0 + 6 * 2304, 30, 0);
+    run_to(floor_div8(e0) + 100);
+    vif.cfg.n_data = 11'd2000;
+    run_to(floor_div8(e0) + 6 * 288 + 6 * 288);
+    begin
+      slot_t slots[$];
+      void'(superframe_slots(e0, 1, slots));
+      expected_for(slots, 16, 0, 1, 6'h3F, expected);
+      check_sf_markers(0, expected, "N_DATA 0");
+    end
+    foreach (env.markers[i]) if (env.markers[i].desc.sf_seq == 1) seen.push_back(env.markers[i]);
+    if (seen.size() < 4) fail("no markers for N_DATA above the limit");
+    foreach (seen[i]) if (seen[i].desc.cfg_n_data != 11'd1024) fail("N_DATA not limited to 1,024");
+  endtask
+
+  // A sync within one prefix of its prediction re-times its superframe
+  task automatic prefix_off(int sign);
+    longint e0 = 8 * 250 + 1;
+    longint e2;
+    int offset;
+    marker_t expected[$];
+    start_scenario("sync one prefix off");
+    offset = sign * int'($urandom_range(3, 256));
+    e2 = e0 + 2 * SF_SAMPLES + offset;
+    env.add_sync(e0, 25, 0);
+    env.add_sync(e0 + SF_SAMPLES, 25, 0);
+    env.add_sync(e2, $urandom_range(8, 48), 0);
+    env.add_sync(e2 + SF_SAMPLES, 25, 0);
+    env.add_sync(e2 + 2 * SF_SAMPLES, 25, 0);
+    env.add_sync(e2 + 3 * SF_SAMPLES, 25, 0);
+    run_to(floor_div8(e2) + SF_CYCLES + 3000);
+    expect_sf(e2, 2, expected);
+    check_sf_markers(2, expected, $sformatf("offset %0d", offset));
+    expected.delete();
+    expect_sf(e2 + SF_SAMPLES, 3, expected);
+    check_sf_markers(3, expected, $sformatf("offset %0d", offset));
+    if (env.lock_losts != 0 || vif.state != ST_TRACK || count_state(ST_HOLDOVER) != 0) begin
+      fail($sformatf(
+           "offset %0d: locks lost %0d, state %s", offset, env.lock_losts, vif.state.name()));
+    end
+  endtask
+
+  // A sync far from the prediction with a passing estimate drops lock
+  task automatic far_sync();
+    longint e0 = 8 * 260 + 6;
+    longint ef;
+    marker_t expected[$];
+    marker_t old_seen[$];
+    start_scenario("far-off sync");
+    ef = e0 + SF_SAMPLES + 4 * 2304 + $urandom_range(300, 1500);
+    env.add_sync(e0, 25, 0);
+    env.add_sync(e0 + SF_SAMPLES, 25, 0);
+    env.add_sync(ef, 30, 0);
+    env.add_sync(ef + SF_SAMPLES, 30, 0);
+    env.add_sync(ef + 2 * SF_SAMPLES, 30, 0);
+    env.add_sync(ef + 3 * SF_SAMPLES, 30, 0);
+    env.add_sync(ef + 4 * SF_SAMPLES, 30, 0);
+    run_to(floor_div8(ef) + 2 * SF_CYCLES + 3000);
+    if (env.lock_losts != 1 || lock_lost_cycles.size() != 1) fail("lock not dropped once");
+    else if (first_state_cycle(ST_ACQUIRE, lock_lost_cycles[0]) < 0)
+      fail("no ACQUIRE after the drop");
+    if (vif.state != ST_TRACK) fail($sformatf("state %s after the far sync", vif.state.name()));
+    expect_sf(ef, 2, expected);
+    check_sf_markers(2, expected, "far sync");
+    foreach (env.markers[i])
+      if (env.markers[i].desc.sf_seq == 1) old_seen.push_back(env.markers[i]);
+    foreach (old_seen[i]) begin
+      if (signed'(16'(old_seen[i].stamp - floor_div8(ef - 16))) >= 0) begin
+        fail("an old marker overtook the new pair");
+      end
+    end
+  endtask
+
+  // Pilot EVM over the loss threshold for evm_loss_count symbols in a row
+  task automatic evm_loss();
+    longint e0 = 8 * 210;
+    longint t;
+    start_scenario("EVM loss");
+    for (int k = 0; k < 6; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
+    run_to(floor_div8(e0) + 2 * SF_CYCLES);
+    if (vif.state != ST_TRACK) fail("not tracking before the EVM test");
+    // Four losses, a good symbol, then five losses
+    for (int i = 0; i < 10; i++) begin
+      eq_send = 1;
+      eq_loss = i != 4;
+      step();
+      repeat (20) step();
+      if (i < 9 && vif.state != ST_TRACK) fail($sformatf("lock lost after %0d symbols", i + 1));
+    end
+    t = now;
+    run_to(now + 5);
+    if (env.lock_losts != 1 || first_state_cycle(ST_SEARCH, t - 22) < 0)
+      fail("EVM loss did not return to SEARCH");
+  endtask
+
+  // Watchdog expiry without progress
+  task automatic watchdog();
+    longint e0 = 8 * 220 + 2;
+    longint last_progress;
+    start_scenario("watchdog", 15, 1500);
+    env.add_sync(e0, 20, 0);
+    run_to(floor_div8(e0) + 8 * SF_CYCLES);
+    if (watchdog_cycles.size() != 1) begin
+      fail($sformatf("%0d watchdog events", watchdog_cycles.size()));
+      return;
+    end
+    last_progress = 0;
+    foreach (det_cycles[i]) if (det_cycles[i] < watchdog_cycles[0]) last_progress = det_cycles[i];
+    foreach (arm_pass_cycles[i])
+      if (arm_pass_cycles[i] < watchdog_cycles[0] && arm_pass_cycles[i] > last_progress)
+        last_progress = arm_pass_cycles[i];
+    foreach (hdr_ok_cycles[i])
+      if (hdr_ok_cycles[i] < watchdog_cycles[0] && hdr_ok_cycles[i] > last_progress)
+        last_progress = hdr_ok_cycles[i];
+    if (watchdog_cycles[0] - last_progress < 1500 || watchdog_cycles[0] - last_progress > 1505) begin
+      fail($sformatf(
+           "watchdog %0d cycles after the last progress", watchdog_cycles[0] - last_progress));
+    end
+    if (first_state_cycle(ST_SEARCH, watchdog_cycles[0] - 2) < 0)
+      fail("watchdog did not return to SEARCH");
+  endtask
+
+  // Reset in mid-traffic, and a sync reported in the first cycle after it
+  task automatic reset_mid_traffic();
+    longint e0 = 8 * 240 + 4;
+    longint e_new;
+    marker_t expected[$];
+    start_scenario("reset in mid-traffic");
+    for (int k = 0; k < 3; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
+    run_to(floor_div8(e0) + SF_CYCLES + $urandom_range(0, SF_CYCLES));
+    vif.rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    if (vif.state != ST_SEARCH || vif.slot_start || vif.est_start) fail("outputs active in reset");
+    vif.rst_n = 1'b1;
+    env = new(vif);
+    trace.delete();
+    now = vif.cycle;
+    trace.push_back('{now, vif.state});
+    // The counter restarts at zero, so this sync's stamp wraps below it
+    e_new = now * 8 - 8 * 30 + 5;
+    env.add_sync(e_new, 30, 0);
+    for (int k = 1; k < 5; k++) env.add_sync(e_new + k * SF_SAMPLES, 30, 0);
+    if (env.sync_q[0].report_cycle != now) fail("sync not placed in the first cycle");
+    run_to(now + 2 * SF_CYCLES + 2500);
+    expect_sf(e_new, 0, expected);
+    check_sf_markers(0, expected, "after reset");
+    if (vif.state != ST_TRACK) fail($sformatf("state %s after reset", vif.state.name()));
+  endtask
+
+  // Header failures in a row lose lock
+  task automatic header_failures();
+    longint e0 = 8 * 230 + 7;
+    start_scenario("header failures");
+    for (int k = 0; k < 8; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
+    env.hdr_corrupt_q = '{0, 1, 1, 0, 1, 1, 1};
+    run_to(floor_div8(e0) + 8 * SF_CYCLES);
+    if (env.hdr_fails < 5 || env.lock_losts != 1 || lock_lost_cycles.size() != 1) begin
+      fail($sformatf("header fails %0d, locks lost %0d", env.hdr_fails, env.lock_losts));
+    end
+  endtask
+
+  // A rejected estimate while tracking keeps the lock and the older set
+  task automatic rejected_in_track();
+    longint e0 = 8 * 290 + 1;
+    start_scenario("rejected estimate while tracking");
+    for (int k = 0; k < 4; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
+    env.reject_q = '{0, 0, 1, 0};
+    run_to(floor_div8(e0) + 4 * SF_CYCLES - 200);
+    if (env.keeps != 1 || env.arms != 4) fail($sformatf("%0d arms, %0d kept", env.arms, env.keeps));
+    if (env.lock_losts != 0 || vif.state != ST_TRACK) fail("lock lost on a rejected estimate");
+  endtask
+
+  // A preamble reported while the state passes through LOST is acquired
+  task automatic sync_during_loss(int lag);
+    longint e0 = 8 * 300 + 3;
+    longint t;
+    longint e_new;
+    start_scenario($sformatf("sync %0d cycles after an EVM loss", lag));
+    for (int k = 0; k < 3; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
+    run_to(floor_div8(e0) + 2 * SF_CYCLES + 600);
+    if (vif.state != ST_TRACK) fail("not tracking before the loss");
+    for (int i = 0; i < 4; i++) begin
+      eq_send = 1;
+      eq_loss = 1;
+      step();
+    end
+    t = now;
+    // The fifth loss is sent in cycle t, the sync reported in cycle t + lag
+    e_new = 8 * (t + lag - 24) + 5;
+    env.sync_q.delete();
+    env.add_sync(e_new, 24, 0);
+    env.add_sync(e_new + SF_SAMPLES, 24, 0);
+    env.add_sync(e_new + 2 * SF_SAMPLES, 24, 0);
+    eq_send = 1;
+    eq_loss = 1;
+    run_to(floor_div8(e_new) + 2 * SF_CYCLES + 500);
+    if (env.lock_losts != 1 || first_state_cycle(ST_SEARCH, t) < 0) fail("no return to SEARCH");
+    if (first_state_cycle(ST_ACQUIRE, t) < 0 || vif.state != ST_TRACK) begin
+      fail($sformatf("sync during the loss not acquired, state %s", vif.state.name()));
+    end
+  endtask
+
+  // Syncs two samples off keep the predicted timing, three samples re-time
+  task automatic tolerance();
+    longint e0 = 8 * 280 + 2;
+    longint e4;
+    marker_t expected[$];
+    start_scenario("confirmation tolerance");
+    env.add_sync(e0, 25, 0);
+    env.add_sync(e0 + SF_SAMPLES + 2, 25, 0);
+    env.add_sync(e0 + 2 * SF_SAMPLES - 2, 25, 0);
+    e4 = e0 + 3 * SF_SAMPLES + 3;
+    env.add_sync(e4, 25, 0);
+    env.add_sync(e4 + SF_SAMPLES, 25, 0);
+    run_to(floor_div8(e4) + SF_CYCLES + 2000);
+    for (int k = 1; k < 3; k++) begin
+      expected.delete();
+      expect_sf(e0 + k * SF_SAMPLES, k, expected);
+      check_sf_markers(k, expected, "within two samples");
+    end
+    expected.delete();
+    expect_sf(e4, 3, expected);
+    check_sf_markers(3, expected, "three samples off");
+    if (env.lock_losts != 0 || count_state(ST_HOLDOVER) != 0)
+      fail("lock disturbed by small offsets");
+  endtask
+
+  // A one-sample slip moves the next single-slot boundary and the timebase
+  task automatic slip(bit in_pair);
+    longint e0 = 8 * 270 + 7;
+    longint report;
+    longint shift_from;
+    marker_t expected[$];
+    marker_t seen[$];
+    start_scenario(in_pair ? "slip inside a pair" : "slip");
+    env.add_sync(e0, 20, 0);
+    env.add_sync(e0 + SF_SAMPLES, 20, 0);
+    env.add_sync(e0 + 2 * SF_SAMPLES + 1, 20, 0);
+    env.add_sync(e0 + 3 * SF_SAMPLES + 1, 20, 0);
+    if (in_pair) report = floor_div8(e0) + SF_CYCLES + $urandom_range(0, 280);
+    else report = floor_div8(e0) + SF_CYCLES + $urandom_range(0, SF_CYCLES - 300);
+    run_to(report);
+    eq_send = 1;
+    eq_slip = 2'sd1;
+    step();
+    run_to(floor_div8(e0) + 4 * SF_CYCLES);
+    if (env.slips != 1) fail($sformatf("%0d slips taken", env.slips));
+    // Slots created from two cycles after the report move by one sample
+    expect_sf(e0 + SF_SAMPLES, 1, expected);
+    shift_from = -1;
+    foreach (expected[i]) begin
+      longint p = 8 * expected[i].stamp + expected[i].phase + 16;
+      if (shift_from < 0 && floor_div8(p) >= report + 2) begin
+        if (expected[i].desc.slot_type == SLOT_PAIR2) expected[i].desc.erase = 1;
+        else shift_from = i;
+      end
+      if (shift_from >= 0) begin
+        longint start = p + 1 - 16;
+        expected[i].stamp = floor_div8(start);
+        expected[i].phase = int'(start - 8 * floor_div8(start));
+      end
+    end
+    check_sf_markers(1, expected, "slip");
+    expected.delete();
+    expect_sf(e0 + 2 * SF_SAMPLES + 1, 2, expected);
+    check_sf_markers(2, expected, "after slip");
+    if (env.lock_losts != 0 || vif.state != ST_TRACK) fail("lock lost around the slip");
+  endtask
+
+  initial begin
+    vif.rst_n = 1'b0;
+    vif.cfg   = '0;
+    rejected_first();
+    holdover();
+    holdover_return();
+    n_data_limits();
+    prefix_off(1);
+    prefix_off(-1);
+    far_sync();
+    evm_loss();
+    watchdog();
+    reset_mid_traffic();
+    header_failures();
+    rejected_in_track();
+    sync_during_loss(0);
+    sync_during_loss(1);
+    sync_during_loss(2);
+    tolerance();
+    slip(1);
+    slip(0);
+    errors += env.errors;
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (400_000) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+endmodule

@@ -1,0 +1,25 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : run every proof in formal/ and fail unless each one passes
+# ============================================================================
+set -uo pipefail
+
+here="$(cd "$(dirname "$0")" && pwd)"
+out="${here}/../build/formal"
+mkdir -p "${out}"
+cd "${here}"
+
+# An undecided proof counts as a failure, like a counterexample.
+status=0
+for job in *.sby; do
+  name="${job%.sby}"
+  rm -rf "${out:?}/${name}"
+  if sby -f "${job}" -d "${out}/${name}" > "${out}/${name}.log" 2>&1 \
+     && grep -q "DONE (PASS" "${out}/${name}.log"; then
+    echo "PASS  ${name}"
+  else
+    echo "FAIL  ${name}  (build/formal/${name}.log)"
+    status=1
+  fi
+done
+exit "${status}"
