@@ -333,8 +333,17 @@ set that the frame controller arms is taken at the first delayed slot start
 whose type is neither PAIR nor PAIR2. An armed set marked ``keep`` leaves the
 coefficients and step as they were and marks the descriptors of the
 superframe ``est_rejected``. Taking a new estimator set clears the
-tracker's delta. A tracker delta is taken at the next delayed DATA slot
-start. After reset the coefficients are the identity and the step is zero.
+tracker's delta and drops a pending one, because that delta was formed
+under the old estimate. A tracker delta is taken at the next delayed DATA
+slot start. An arm in the cycle of a take waits for the next boundary. The
+corrector stamps ``coef_id`` and ``est_rejected`` on every beat. After
+reset the coefficients are the identity and the step is zero. The phase
+stays continuous across every change of step.
+
+A change of the delay line's lane p at a slot start skips or repeats the
+samples between the old and the new lane. They fall between the previous
+window's last beat and the new slot's prefix, so no window loses or repeats
+a sample.
 
 5.5 Symbol aligner
 ------------------
@@ -345,6 +354,11 @@ window, and for the pair a second window directly after the first. SYNC
 and NONE slots give no window. The timing back-off is applied by the frame
 controller when it marks the slot start, so a window begins back-off
 samples before the nominal symbol start.
+
+A slot start that arrives while a window is open lets that window finish
+all 256 beats, flags it and cancels a pending T2 window. A slot start during
+an earlier slot's prefix replaces that slot. The FFT never sees a window
+shorter than 256 beats.
 
 5.6 FFT
 -------
@@ -375,6 +389,15 @@ SECDED. The 56 pilots are held in flops. Each tone is written within 14
 cycles of arrival, or forwarded. An uncorrectable word marks its tone as
 bad until it is rewritten.
 
+The smoother is (1 2 2 2 1) / 8 across tones, (1 2 1) / 4 next to DC and
+the band edges, and none on the edge tones. The noise variance is the mean
+squared residual of the 5-tap smoother over 1,112 tones, divided by 46/64
+to account for the smoother's own share. A midamble refresh uses the T1
+window's values, and T2 supplies only its flags. The stream to the
+equalizer carries the exponent difference e_sym - e_CE, and its descriptor
+``erase`` bit is set for a flagged or overflowed symbol and while no valid
+CE is stored.
+
 5.8 Equalizer and tracker
 -------------------------
 
@@ -391,18 +414,34 @@ the erasure threshold is erased. A second-order loop on the common phase
 error gives the NCO delta that the corrector takes at the next data slot.
 The pilot phase slope reveals a one-sample slip (2 pi / N per tone).
 
+The EVM is measured after the common phase is removed. The loop delta is
+-(e 2^-kp + I) in 2^-32 turns per sample, where e is the common phase
+error in 2^-32 turns and the integrator I adds e 2^-ki per data symbol. It
+holds on erased symbols, and a delta is sent once per data symbol. The
+default gains (kp 15, ki 20) give a proportional gain of about 0.07 per
+symbol, because a step change of f moves the phase by 2,304 f per slot and
+the loop sees its own result about five slots later. The slope is given in
+2^-16 turns per 20 tones, and a slope beyond ±320 reports a slip, +1
+meaning the window is one sample late.
+
 5.9 Demapper and output buffer
 ------------------------------
 
 The demapper computes the LLRs of section 4.4 for DATA symbols with the
 modulation of the superframe's header, and sends the LLRs of the HDR symbol
-to the frame controller instead of the output. A data symbol of a
-superframe whose header failed is dropped and counted.
+to the frame controller instead of the output, with the scrambler still on.
+The frame controller answers within 8 cycles of the header's last LLR beat,
+with the local ``sf_seq`` of that header. A data symbol of a superframe
+whose header failed is dropped and counted, and all drops are counted by
+the output buffer. LLRs round half away from zero. Symbols of a superframe
+whose estimate was rejected are not erased for that reason alone and carry
+only the ``est_rejected`` bit.
 
 The output buffer holds four symbols. A symbol that cannot be taken whole
 when its first beat arrives is dropped whole and counted. No partial symbol
 ever leaves, TVALID is never withdrawn before its handshake, and symbols
-leave in the order they arrived.
+leave in the order they arrived. Each symbol is stored whole before it is
+sent.
 
 6. IQ and offset estimation
 ===========================
