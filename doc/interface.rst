@@ -62,7 +62,8 @@ handshake.
 
 TUSER carries one erasure bit per LLR and the symbol information, as given
 in the next table. The symbol fields are the same on every beat of a
-packet.
+packet, except ``truncated``, which is set on the erased beats that close a
+packet cut short by a soft reset.
 
 ========  ==============  ====================================================
 Bits      Field           Meaning
@@ -98,7 +99,9 @@ other step for the programmed settle time.
 ============
 
 The APB4 port follows the AMBA APB protocol version 2.0 with PREADY and
-PSLVERR. Register accesses complete in the cycle after PENABLE is asserted.
+PSLVERR. Out of reset the port has no wait states, so an access completes
+in its first access phase. PREADY is low while the register block is in
+reset, and an access whose setup phase fell in reset waits until it ends.
 Accesses are 32-bit, and byte strobes apply to writes of read-write
 registers.
 

@@ -569,12 +569,35 @@ dropped, and starts an acquisition from it. An unconfirmed prediction enters HOL
 which lasts at most ``holdover_max`` superframes before LOST. From any
 state, loss of lock reaches SEARCH within 16 cycles.
 
+A sync within two samples of its prediction keeps the predicted timing,
+not the detector's position. The confirmation window closes 96 cycles after
+the predicted pair start. A re-timed superframe keeps its sequence number
+while none of its markers has been issued. Estimator results that arrive
+less than 512 cycles after the latest capture start are counted but not
+applied. A rejected estimate after an earlier valid one keeps the old set
+and the current state. A limit of zero disables the header-failure,
+EVM-loss and watchdog rules. A header bit whose copies sum to zero decides
+1. The loop-clear pulse is sent when a new set is armed.
+
+Slot markers are issued 96 cycles after the slot's nominal start, so a
+marker is at most 128 cycles behind its stamp and at most five are
+outstanding. At a re-timing, a waiting marker is issued if its stamp is
+earlier than the new pair's, and dropped otherwise.
+
+For a midamble the capture uses the last accepted total offset rounded to
+the coarse format, so that the estimator's offset check compares like with
+like. A one-sample slip (+1 meaning the symbols arrive one sample late)
+moves the window at the next slot that is not PAIR2, and further slip
+reports are ignored for 2,304 cycles.
+
 7.2 Configuration copies
 ------------------------
 
 The configuration that shapes a superframe (N_data and the modulation mask)
 is copied into each slot descriptor when the input-side schedule creates
-it. Register writes take effect at the next superframe boundary, or at once
+it, together with the back-off. N_data of 0 acts as 1, and above 1,024 as
+1,024. The superframe-boundary pulse for the register shadow comes at the
+entry to the sync slot, or at a detection that creates a superframe. Register writes take effect at the next superframe boundary, or at once
 while the receiver is disabled or in SEARCH.
 
 8. Errors and recovery
