@@ -2,6 +2,8 @@
 """Draw one-line RTL faults into dv/mutants/mutants.tsv and run them."""
 
 import argparse
+import concurrent.futures
+import os
 import csv
 import pathlib
 import re
@@ -168,16 +170,17 @@ def run_one(row):
     return "survived"
 
 
-def run(selected):
+def run(selected, jobs):
     rows = load(TABLE)
     enabled = {name for name, unit in units().items() if unit["enabled"] == "yes"}
+    chosen = [row for row in rows
+              if row["unit"] in enabled and (not selected or row["id"] in selected)]
     results = []
-    for row in rows:
-        if row["unit"] not in enabled or (selected and row["id"] not in selected):
-            continue
-        outcome = run_one(row)
-        results.append((row, outcome))
-        print(f"{row['id']}  {row['unit']:12s} {outcome:14s} {row['file']}:{row['line']}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, outcome in zip(chosen, pool.map(run_one, chosen)):
+            results.append((row, outcome))
+            print(f"{row['id']}  {row['unit']:12s} {outcome:14s} {row['file']}:{row['line']}",
+                  flush=True)
     waived = [r for r, o in results if o.startswith("survived") and r["note"].startswith("waived:")]
     survivors = [r for r, o in results if o.startswith("survived") and r not in waived]
     broken = [r for r, o in results if o in ("does not build", "line gone",
@@ -197,11 +200,13 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("unit")
     draw_parser.add_argument("--more", choices=["control", "data"])
-    sub.add_parser("run").add_argument("ids", nargs="*")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.cmd == "draw":
         return draw(args.unit, args.more)
-    return run(set(args.ids))
+    return run(set(args.ids), args.jobs)
 
 
 if __name__ == "__main__":
