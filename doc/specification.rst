@@ -140,6 +140,11 @@ copies of each bit. The header passes when the CRC matches, N_data equals
 the copy of the configuration that the superframe's descriptors carry, and
 the modulation's bit is set in the descriptor's modulation mask.
 
+The header symbol is not erased when its window is flagged or overflowed,
+or when its CE symbol was flagged, because the CRC protects it. It is then
+equalized with the last stored channel estimate. Before the first CE
+symbol is stored after a reset, the header is erased and fails.
+
 3.4 Constellations
 ------------------
 
@@ -248,21 +253,32 @@ interface specification.
 
 A sample is marked ``sat`` when its overrange bit is set, when I or Q is at
 the most negative or most positive code, or when the gain stage saturates.
-The DC offset of each rail is tracked by a first-order IIR with coefficient
-2^-dc_shift and subtracted. The IIR holds its value while the frame
-controller marks a training window. A digital gain with 8 fractional bits
+The DC offset of each rail is estimated and subtracted. In search the
+estimate is tracked by a first-order IIR with coefficient 2^-dc_shift. In
+every other state the IIR holds, and each sync report of the detector loads
+the estimate with the mean of 1,792 consecutive samples (seven sync periods)
+taken inside the sync slot. The sync repeats every 256 samples and has no DC
+tone, so it does not bias the mean. A digital gain with 8 fractional bits
 follows. Gain steps are requested from the radio only while the frame
 controller allows them (in search, and outside training, CE and header
 windows), with a settle time after each acknowledged step.
 
-The conditioned stream leaves 5 cycles after the converter beat. The DC
-estimate is rounded half up before it is subtracted, and ``dc_enable`` low
-holds it at zero. The power figure for gain steps is the mean of I^2 + Q^2
-of the raw converter codes over 2,048 samples, in units of 2,048 code^2,
-saturated to 12 bits, so a full-scale sine reads 2,048. A step down is
-requested above ``gain_high`` and a step up below ``gain_low``. A new
-measurement starts after each settle time. The allow signal gates only the
-raising of a request, and an open request stays open if it falls.
+The conditioned stream leaves 5 cycles after the converter beat. The
+measurement window holds the 224 conditioned beats that left from 290 to 67
+cycles before the cycle of the report, which leaves at least 36 beats of
+the sync slot before the window and 27 after it. The mean is taken of the
+converter codes before correction. The loaded estimate first corrects the
+beat that leaves 4 cycles after the report. A report less than 290 cycles
+after the conditioned stream becomes valid loads nothing. The DC estimate
+is rounded half up before it is subtracted, and ``dc_enable`` low holds it
+at zero.
+
+The power figure for gain steps is the mean of I^2 + Q^2 of the raw
+converter codes over 2,048 samples, in units of 2,048 code^2, saturated to
+12 bits, so a full-scale sine reads 2,048. A step down is requested above
+``gain_high`` and a step up below ``gain_low``. A new measurement starts
+after each settle time. The allow signal gates only the raising of a
+request, and an open request stays open if it falls.
 
 5.2 Frame detector
 ------------------
@@ -412,7 +428,11 @@ The pilot EVM of a symbol is the mean of \|y_p - P_p\|^2 over valid pilots,
 as an unsigned fraction with 16 fractional bits. A symbol whose EVM exceeds
 the erasure threshold is erased. A second-order loop on the common phase
 error gives the NCO delta that the corrector takes at the next data slot.
-The pilot phase slope reveals a one-sample slip (2 pi / N per tone).
+The pilot phase slope reveals a one-sample slip (2 pi / N per tone). A
+slip of +1 means that the far end's symbols arrive one sample later than
+the window assumes, which gives a negative slope. A slip found in a symbol
+is applied only while the input-side schedule is still creating the slots
+of that symbol's superframe. A later superframe is timed from its own sync.
 
 The EVM is measured after the common phase is removed. The loop delta is
 -(e 2^-kp + I) in 2^-32 turns per sample, where e is the common phase
@@ -612,10 +632,11 @@ Event                                  Action
 Estimate rejected                      Previous coefficients and step kept,
                                        superframe flagged. With no earlier
                                        valid set, back to SEARCH.
-Saturated sample, uncorrectable word   Every symbol whose window holds one is
-                                       erased. A flagged CE symbol erases the
-                                       superframe's data until the next
-                                       unflagged CE symbol is stored.
+Saturated sample, uncorrectable word   Every data symbol whose window holds
+                                       one is erased. A flagged CE symbol
+                                       erases the superframe's data until the
+                                       next unflagged CE symbol is stored.
+                                       The header is kept (section 3.3).
 Correctable word                       Corrected and counted.
 Uncorrectable channel-store word       The tone's LLRs erased until the word
                                        is rewritten. Such a pilot is left out
@@ -646,5 +667,12 @@ no transfer: PREADY and TVALID stay low.
 
 A soft reset that finds a symbol partly sent lets the output buffer finish
 it, with every remaining LLR erased and TLAST on its last beat, and counts
-the symbol as dropped. A packet cut short by ``rst_n`` is recognized by the
+the symbol as dropped.
+
+The superframe count seen at the ports (TUSER sf_seq and STATUS.SF_SEQ)
+restarts at 0 only after ``rst_n``. After a soft reset it continues from
+one above the last number given before it, so packets stay in order across
+the reset. The descriptors inside the data path count from 0 again, and
+the block adds the difference at the ports. A packet keeps the number of
+its first beat. A packet cut short by ``rst_n`` is recognized by the
 next beat's first-beat bit.

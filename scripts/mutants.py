@@ -147,7 +147,11 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+        # A line moved by later edits is found again by its text, once
+        places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return "line gone"
+        index = places[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
 

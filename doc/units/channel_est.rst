@@ -117,9 +117,12 @@ changes:
 - the symbol information is repeated on every beat;
 - ``info.exponent`` holds e_sym - e_CE in two's complement, saturated to
   -8 to 7;
-- ``info.desc.erase`` is set when the symbol was flagged or overflowed,
-  when its descriptor asked for erasure, or when no unflagged CE symbol
-  has been stored since the last flagged one.
+- ``info.desc.erase`` is set on a data symbol when the symbol was flagged
+  or overflowed, when its descriptor asked for erasure, or when no
+  unflagged CE symbol has been stored since the last flagged one. On a
+  header it is set only when the descriptor asks for erasure or when no CE
+  symbol has been stored since reset, so a header after a flagged CE is
+  equalized with the previous estimate.
 
 The pilot bits are recomputed from k, so the CE and pair streams need no
 pilot bits from the FFT.
@@ -161,8 +164,9 @@ symbol. It runs, with the symbols back to back:
 - two bits flipped in the top pilot's flop word, two in a data word and
   one in another data word, through the macro model's bit-flip task;
 - an upper-half refresh that rewrites the broken pilot;
-- a flagged CE, whose header and data must come out erased, then a clean
-  superframe with a new channel.
+- a flagged CE, whose data must come out erased while its header is
+  equalized with the previous estimate, then a clean superframe with a new
+  channel, a flagged header (not erased) and a flagged data symbol.
 
 The checker asserts that input symbols are 280 contiguous beats, that a
 bank is never written and read in one cycle, that the refresh pass and

@@ -73,11 +73,13 @@ evm_erase        EVM above ``cfg.evm_erase`` and not short
 evm_loss         EVM above ``cfg.evm_loss`` and not short
 erase            channel-stream erase, short or evm_erase
 phase removed    theta, or 0 when short
-slip             +1 when the slope exceeds 320, -1 below -320, else 0
+slip             +1 when the slope is below -320, -1 above 320, else 0
 ===============  ============================================================
 
 A one-sample slip turns neighbouring pilots by 20 / 2,048 turn, 640 in the
-slope's units, and a window one sample late gives a positive slope.
+slope's units. A window one sample early gives a negative slope and a slip
+of +1, which means that the far end's symbols now arrive one sample later,
+as the frame controller counts it.
 ``eq_ctrl_valid`` pulses once per header and data symbol, 48 cycles after
 its last pilot enters.
 

@@ -182,15 +182,19 @@ the bound of 16 cycles.
 =======
 
 A status with a non-zero ``slip`` in ACQUIRE, TRACK or HOLDOVER is taken
-when no slip waits and none was applied in the last 2,304 cycles, and
-``ctrl_regs_slip`` pulses. A slip of +1 means that the far end's symbols
-now arrive one sample later. The next slot created that is not a PAIR2
-starts at P + slip, and every later slot and the predicted sync move with
-it. A PAIR2 marker created while the slip waits carries ``erase``, because
-the pair cannot be split. Symbols already marked before the slip was taken
-are in flight with the old timing, and the equalizer's EVM check erases
-them. Reports in the 2,304 cycles after a move come from such symbols and
-are ignored.
+when no slip waits, none was applied in the last 2,304 cycles and its
+descriptor's sf_seq is that of the schedule's current superframe, and
+``ctrl_regs_slip`` pulses. A report from an older superframe comes from a
+symbol whose superframe has no slots left to create, or from the cut-off
+symbols of a far end that restarted, so it is ignored. The next superframe
+takes its timing from its own sync. A slip of +1 means that the far end's
+symbols now arrive one sample later. The next slot created that is not a
+PAIR2 starts at P + slip, and every later slot and the predicted sync move
+with it. A PAIR2 marker created while the slip waits carries ``erase``,
+because the pair cannot be split. Symbols already marked before the slip was
+taken are in flight with the old timing, and the equalizer's EVM check
+erases them. Reports in the 2,304 cycles after a move come from such symbols
+and are ignored.
 
 6. Header check
 ===============
@@ -219,10 +223,10 @@ checked after up to two later ones have been created.
 7. Front-end controls and events
 ================================
 
-``ctrl_cond_dc_freeze`` is high while the input-side slot is PAIR or PAIR2
-outside SEARCH. ``ctrl_cond_gain_allow`` is high in SEARCH, and otherwise
-outside PAIR, PAIR2, CE and HDR slots. Both are registered and follow the
-slot start by two cycles. ``ctrl_regs_sf_boundary`` pulses when the
+``ctrl_cond_dc_freeze`` is high in every state but SEARCH, because the DC
+estimate then comes from each sync slot. ``ctrl_cond_gain_allow`` is high
+in SEARCH, and otherwise outside PAIR, PAIR2, CE and HDR slots. It is
+registered and follows the slot start by two cycles. ``ctrl_regs_sf_boundary`` pulses when the
 schedule enters a sync slot and when a detection creates a superframe.
 ``ctrl_regs_apply_now`` is high while disabled or in SEARCH.
 ``ctrl_regs_sync_found`` pulses for every detection, ``ctrl_regs_est_done``
@@ -251,8 +255,8 @@ Test               Checks
                    in mid-traffic with a sync in the first cycle after it,
                    header failures, a rejected estimate while tracking, a
                    sync reported while the state passes through LOST, the
-                   two-sample tolerance, and slips inside and outside a
-                   pair.
+                   two-sample tolerance, slips inside and outside a pair,
+                   and a slip reported by an older superframe.
 =================  =========================================================
 
 The proofs in ``formal/`` are run by ``formal/run.sh``, which fails unless

@@ -13,9 +13,10 @@ Input conditioning
 ``amr_input_cond`` takes eight complex 12-bit converter samples and their
 overrange bits on every cycle and delivers the conditioned beat to the
 detector, the estimator and the delay line. Each sample is flagged, has the
-DC estimate of its rail removed and is scaled by the digital gain. A
-separate path measures the input power over blocks and asks the radio for
-gain steps. The unit has no backpressure: a beat is taken on every cycle out
+DC estimate of its rail removed and is scaled by the digital gain. In
+search the estimate follows a slow IIR, and each sync report of the detector
+loads it with the mean of a window inside the sync slot. A separate path
+measures the input power over blocks and asks the radio for gain steps. The unit has no backpressure: a beat is taken on every cycle out
 of reset.
 
 The pipeline has five stages, given in the next table.
@@ -42,7 +43,8 @@ cfg                     in     cfg_cond_t      Gain, DC and gain-step settings
 adc_cond_i              in     8 x 12          I codes, lane 0 earliest
 adc_cond_q              in     8 x 12          Q codes
 adc_cond_ovr            in     8               Converter overrange per lane
-ctrl_cond_dc_freeze     in     1               Hold the DC estimate
+ctrl_cond_dc_freeze     in     1               Hold the IIR (high outside SEARCH)
+det_cond_sync_valid     in     1               Sync report, loads the window mean
 ctrl_cond_gain_allow    in     1               Gain steps may be requested
 cond_radio_gain_req     out    1               Gain-step request
 cond_radio_gain_down    out    1               Direction, 1 = lower the gain
@@ -68,19 +70,74 @@ always 0 here.
 --------------
 
 With ``dc_enable`` set, each rail keeps an estimate dc in output units with
-16 fraction bits. The lane mean m of a beat (twice the sum of its eight
-codes) updates it as
+16 fraction bits. Each beat is corrected with the estimate formed from the
+beats before it, rounded half up to whole output units. With ``dc_enable``
+clear the estimate is held at zero and nothing is subtracted.
+
+While ``ctrl_cond_dc_freeze`` is low, the lane mean m of a beat (twice the
+sum of its eight codes) updates the estimate as
 
    dc = dc - dc / 2^dc_shift + m / 2^dc_shift,
 
-with arithmetic shifts. Each beat is corrected with the estimate formed
-from the beats before it, rounded half up to whole output units. The beat
-presented in cycle k enters the estimate at the clock edge that ends cycle
-k + 3, and ``ctrl_cond_dc_freeze`` and ``dc_enable`` are sampled at that
-edge. While frozen the estimate holds. With ``dc_enable`` clear the estimate
-is held at zero and nothing is subtracted.
+with arithmetic shifts. The beat presented in cycle k enters the estimate at
+the clock edge that ends cycle k + 3, and ``ctrl_cond_dc_freeze`` and
+``dc_enable`` are sampled at that edge. While frozen the IIR holds.
 
-3.3 Gain and saturation
+A report on ``det_cond_sync_valid`` loads the estimate with the window mean
+of section 3.3, whether or not the IIR is frozen, and takes the place of
+that cycle's IIR update. The beat presented in cycle k is then the last one
+corrected with the old estimate when the report is sampled at the edge that
+ends cycle k + 3.
+
+3.3 Sync-slot window
+--------------------
+
+The window holds 224 beats (1,792 samples, seven periods of the sync
+segment). The sync has no DC tone and repeats every 256 samples, so its
+samples sum to zero over the window and only the offset and noise remain. At
+a report in cycle c the window holds the converter beats that leave the unit
+in cycles c - 290 to c - 67. The detector reports 38 or 39 cycles after the
+sync end is at its input, so at least 36 beats of the sync slot lie before
+the window and 27 after it. The early margin covers echoes within the
+prefix, and the late margin covers a late timing decision.
+
+The lane sums of stage 2 pass through a 64-beat delay and then a 224-beat
+delay. A running sum adds the output of the first and subtracts the output
+of the second. The steps and their cycles are given in the next table.
+
+=============  ==============================================================
+Cycles         Work
+=============  ==============================================================
+64             Delay of the stage-2 lane sums
+1              Difference of the entering and leaving lane sums (16 bits)
+1              Running sum (23 bits)
+4              Multiply by 2^12 / 7, one add per stage
+=============  ==============================================================
+
+The mean in output units with 16 fraction bits is sum x 2^12 / 7. The
+factor 1/7 is formed as (1/8)(1 + 2^-3)(1 + 2^-6)(1 + 2^-12)(1 + 2^-24)
+with truncating shifts, and the result is below the exact mean by less than
+2^-13 output units. Only a window of converter minimum codes can fall
+below the 32-bit range, and it is clamped.
+
+After reset the delays hold no valid data. Entries not yet written are
+replaced by zero, and a report loads nothing until 293 beats have entered
+the delays, which is 290 cycles after ``cond_dp_valid`` rises.
+
+3.4 Memories
+------------
+
+The memories are listed in the next table. Both are written and read on
+every cycle, and each reads the word after the one being written.
+
+==============  =====  =====  ====================================
+Instance        Depth  Width  Implementation
+==============  =====  =====  ====================================
+u_lead_ram      64     30     Flops in the 1R1W wrapper
+u_window_ram    224    30     1R1W register-file macro
+==============  =====  =====  ====================================
+
+3.5 Gain and saturation
 -----------------------
 
 The difference is multiplied by ``gain`` (8 fraction bits, 256 = 1.0),
@@ -125,7 +182,7 @@ next table.
 Field               Reset     Meaning
 ==================  ========  ===================================================
 gain                256       Digital gain, 8 fraction bits
-dc_shift            12        IIR coefficient 2^-dc_shift
+dc_shift            12        IIR coefficient 2^-dc_shift, used in search
 dc_enable           1         DC removal on
 gain_step_enable    0         Gain-step requests off
 gain_high           516       P above this lowers the gain (rail rms 727, -9 dBFS)
@@ -133,16 +190,18 @@ gain_low            64        P below this raises the gain (rail rms 256, -18 dB
 gain_settle         1,024     Cycles after each acknowledged step
 ==================  ========  ===================================================
 
-With ``dc_shift`` at 12 the estimate has a time constant of 4,096 beats
-(9.1 us) and a residual spread of about 2 codes on a signal of -12 dBFS.
+With ``dc_shift`` at 12 the IIR has a time constant of 4,096 beats (9.1 us)
+and a residual spread of about 2 codes on a signal of -12 dBFS. That spread
+lands on the data tone nearest DC after derotation, which is why the
+estimate is loaded from the sync slot once the receiver leaves search.
 
 6. Implementation
 =================
 
 Synthesis of the unit alone at the slow corner (ASAP7, regular threshold,
-2,222 ps) gives 12,110 cells, of which 1,633 are registers, and an area of
-1,787 um^2. The clock is met by the layout estimate. Layout has not been
-run.
+2,222 ps) gave 12,110 cells, of which 1,633 are registers, and an area of
+1,787 um^2, before the sync-slot window was added. Synthesis has not been
+rerun with the window. Layout has not been run.
 
 7. Verification
 ===============
@@ -160,6 +219,9 @@ Samples with DC removal on            Within one estimate unit times the
                                       gain, plus one output step, of the
                                       model's real-valued estimate
 DC convergence, freeze, release       Residual offset within 12 codes of the model
+Sync-slot window, three reports       Loaded estimate within 0.001 output units of
+(lane 0 and other lanes, in search    the model's window mean, samples as above,
+and frozen), offset up to 40 codes    residual offset within 12 codes
 Gain steps, radio applying 6 dB       2 steps down from far above, 2 up from far
 per step                              below, direction always right, one event per
                                       acknowledge, stray acknowledges ignored
@@ -171,4 +233,10 @@ Reset with a request open             Request cleared, valid again after 5 cycle
 
 The checker asserts the handshake rules, the settle time, the allow gate,
 one gain-step event per acknowledged request, a valid that never falls, the
-``sat`` events and known outputs.
+``sat`` events, known outputs and reports at least 32 cycles apart. It
+covers a report in search and a report while frozen.
+
+With a carrier offset the sync tones no longer sum to zero over the window.
+For an offset eps in subcarriers the leak scales with the magnitude of
+sin(7 pi eps / 8), so it vanishes at multiples of 8/7 subcarrier and is
+largest halfway between them.

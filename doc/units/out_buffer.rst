@@ -61,7 +61,9 @@ cycle.
 
 ``rst_n`` clears every slot and the output register at once, so TVALID
 falls and a packet may end without TLAST. The next packet starts with the
-first-beat bit set.
+first-beat bit set. TVALID is also gated by ``rst_n``, so it is low in
+reset even when the reset was already low at power-up and no reset edge
+has cleared the output register yet.
 
 While ``soft_rst`` is high nothing is taken from the demapper, every slot,
 the queue and any read in flight are discarded, and each discarded
@@ -82,7 +84,9 @@ symbols are taken from the first cycle after ``soft_rst`` falls.
 ===============
 
 The ``obuf_stream`` test runs the phases of the next table from random
-initial state on seeds 1 to 4.
+initial state on seeds 1 to 4. ``rst_n`` is low from time zero with no
+falling edge, so TVALID must be low before the first clock edge clears the
+random state.
 
 ==============================  ============================================
 Phase                           Check

@@ -8,6 +8,8 @@ module amr_input_cond_checker
     input logic                     clk,
     input logic                     rst_n,
     input cfg_cond_t                cfg,
+    input logic                     ctrl_cond_dc_freeze,
+    input logic                     det_cond_sync_valid,
     input logic                     ctrl_cond_gain_allow,
     input logic                     cond_radio_gain_req,
     input logic                     cond_radio_gain_down,
@@ -96,8 +98,31 @@ module amr_input_cond_checker
   else $error("amr_input_cond: valid beat unknown");
 
   // ==========================================================================
+  // Sync reports
+  // ==========================================================================
+
+  a_report_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    det_cond_sync_valid |=> !det_cond_sync_valid [* 31])
+  else $error("amr_input_cond: sync reports closer than 32 cycles");
+
+  a_report_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {det_cond_sync_valid, ctrl_cond_dc_freeze}
+  ))
+  else $error("amr_input_cond: sync report or freeze unknown");
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
+
+  c_report_frozen :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    det_cond_sync_valid && ctrl_cond_dc_freeze && cfg.dc_enable);
+
+  c_report_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    det_cond_sync_valid && !ctrl_cond_dc_freeze && cfg.dc_enable);
 
   c_step_down :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -437,10 +437,15 @@ class amr_model_rx;
     amr_model_est       pending;
     real                eps_c;
 
-    // DC from the sync slot
+    // DC from seven sync periods, placed in the slot as the conditioning
+    // places its window relative to the detector's report
     dc = c_make(0.0, 0.0);
-    for (longint n = sync; n < sync + N_SLOT; n++) acc = c_add(acc, raw(n));
-    dc = c_scale(acc, 1.0 / N_SLOT);
+    begin
+      longint lane = (sync + N_SLOT) % 8;
+      longint first = (lane == 0) ? sync + 288 : sync + 296 - lane;
+      for (longint n = first; n < first + 1792; n++) acc = c_add(acc, raw(n));
+    end
+    dc = c_scale(acc, 1.0 / 1792.0);
 
     // Preamble estimate, taken at the CE slot
     eps_c = coarse(sync);

@@ -120,6 +120,7 @@ module amr_channel_est
   slot_type_e              slot;
   logic                    sym_bad;
   logic                    ce_valid_q;
+  logic                    ce_stored_q;
   logic       [ EXP_W-1:0] ce_exp_q;
   logic       [       7:0] backoff_q;
 
@@ -132,11 +133,12 @@ module amr_channel_est
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      info_q     <= '0;
-      beat_q     <= '0;
-      ce_valid_q <= 1'b0;
-      ce_exp_q   <= '0;
-      backoff_q  <= '0;
+      info_q      <= '0;
+      beat_q      <= '0;
+      ce_valid_q  <= 1'b0;
+      ce_stored_q <= 1'b0;
+      ce_exp_q    <= '0;
+      backoff_q   <= '0;
     end else if (fft_ch_valid) begin
       info_q <= info;
       beat_q <= beat;
@@ -146,7 +148,8 @@ module amr_channel_est
       if (fft_ch_beat.first && slot == SLOT_CE) begin
         ce_valid_q <= !sym_bad;
         if (!sym_bad) begin
-          ce_exp_q <= info.exponent;
+          ce_stored_q <= 1'b1;
+          ce_exp_q    <= info.exponent;
         end
       end
     end
@@ -848,6 +851,8 @@ module amr_channel_est
 
   // Symbol fields on every beat: erase for a flagged symbol or a lost
   // channel, and the exponent relative to the stored estimate.
+  // The header is erased only before the first stored estimate, because its
+  // CRC protects it and a flagged CE leaves the previous estimate in place.
   always_comb begin
     sym_exp_diff = $signed({1'b0, info.exponent}) - $signed({1'b0, ce_exp_q});
     look_in      = fft_ch_beat;
@@ -855,7 +860,11 @@ module amr_channel_est
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
       look_in.pilot[l] = is_pilot(fft_ch_beat.k[l]);
     end
-    look_in.info.desc.erase = sym_bad || !ce_valid_q;
+    if (slot == SLOT_HDR) begin
+      look_in.info.desc.erase = info.desc.erase || !ce_stored_q;
+    end else begin
+      look_in.info.desc.erase = sym_bad || !ce_valid_q;
+    end
     look_in.info.exponent         = (sym_exp_diff > 5'sd7) ? 4'd7 :
         (sym_exp_diff < -5'sd8) ? 4'h8 : 4'(sym_exp_diff);
     look_in_valid = fft_ch_valid && (slot == SLOT_HDR || slot == SLOT_DATA);

@@ -515,9 +515,11 @@ module amr_equalizer
     evm_erase = !short && (evm_q > cfg.evm_erase);
     evm_loss  = !short && (evm_q > cfg.evm_loss);
     erase     = hold_side_q.desc.erase || short || evm_erase;
+    // A negative slope means a window one sample early, so the far end's
+    // symbols arrive one sample later, which the schedule counts as +1.
     slip      = '0;
-    if (!short && slope_q > SLIP_LIMIT) slip = 2'sd1;
-    if (!short && slope_q < -SLIP_LIMIT) slip = -2'sd1;
+    if (!short && slope_q < -SLIP_LIMIT) slip = 2'sd1;
+    if (!short && slope_q > SLIP_LIMIT) slip = -2'sd1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -338,7 +338,9 @@ module amr_out_buffer
     end
   end
 
-  assign m_axis_tvalid = out_valid_q;
+  // Gated by the reset, like PREADY, so that TVALID is low in reset even
+  // before a reset edge has cleared the flop.
+  assign m_axis_tvalid = out_valid_q && rst_n;
   assign m_axis_tdata  = out_beat_q.data;
   assign m_axis_tuser  = out_beat_q.user;
   assign m_axis_tlast  = out_beat_q.last;

@@ -36,7 +36,6 @@ module amr_ctrl_sched
     output logic        [SF_SEQ_W-1:0] sched_hdr_copy_sf_seq,
     output logic        [N_DATA_W-1:0] sched_hdr_copy_n_data,
     output logic        [         5:0] sched_hdr_copy_mod_mask,
-    output logic                       sched_dc_freeze,
     output logic                       sched_gain_block
 );
 
@@ -558,7 +557,6 @@ module amr_ctrl_sched
       sched_hdr_copy_sf_seq   <= '0;
       sched_hdr_copy_n_data   <= '0;
       sched_hdr_copy_mod_mask <= '0;
-      sched_dc_freeze         <= 1'b0;
       sched_gain_block        <= 1'b0;
     end else begin
       sched_hdr_copy_valid <= create_c && create_new_sf_c;
@@ -567,7 +565,6 @@ module amr_ctrl_sched
         sched_hdr_copy_n_data   <= create_n_data_c;
         sched_hdr_copy_mod_mask <= create_mod_mask_c;
       end
-      sched_dc_freeze <= run_q && (slot_type_q == SLOT_PAIR || slot_type_q == SLOT_PAIR2);
       sched_gain_block <= run_q && (slot_type_q == SLOT_PAIR || slot_type_q == SLOT_PAIR2
                                     || slot_type_q == SLOT_CE || slot_type_q == SLOT_HDR);
     end

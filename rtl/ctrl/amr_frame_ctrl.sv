@@ -109,7 +109,6 @@ module amr_frame_ctrl
   logic        [SF_SEQ_W-1:0] sched_hdr_copy_sf_seq;
   logic        [N_DATA_W-1:0] sched_hdr_copy_n_data;
   logic        [         5:0] sched_hdr_copy_mod_mask;
-  logic                       sched_dc_freeze;
   logic                       sched_gain_block;
   logic                       eq_slip_valid_q;
   logic signed [         1:0] eq_slip_q;
@@ -146,7 +145,6 @@ module amr_frame_ctrl
       .sched_hdr_copy_sf_seq  (sched_hdr_copy_sf_seq),
       .sched_hdr_copy_n_data  (sched_hdr_copy_n_data),
       .sched_hdr_copy_mod_mask(sched_hdr_copy_mod_mask),
-      .sched_dc_freeze        (sched_dc_freeze),
       .sched_gain_block       (sched_gain_block)
   );
 
@@ -259,6 +257,11 @@ module amr_frame_ctrl
 
   logic eq_valid_q;
   logic eq_evm_loss_q;
+  logic eq_slip_current;
+
+  // A slip seen in a superframe that the schedule has already left is
+  // ignored, because the new superframe is timed from its own sync.
+  assign eq_slip_current = eq_ctrl_status.desc.sf_seq == sched_sf_seq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,7 +272,7 @@ module amr_frame_ctrl
     end else begin
       eq_valid_q      <= eq_ctrl_valid;
       eq_evm_loss_q   <= eq_ctrl_status.evm_loss;
-      eq_slip_valid_q <= eq_ctrl_valid && eq_ctrl_status.slip != 2'sd0;
+      eq_slip_valid_q <= eq_ctrl_valid && eq_ctrl_status.slip != 2'sd0 && eq_slip_current;
       eq_slip_q       <= eq_ctrl_status.slip;
     end
   end
@@ -313,7 +316,7 @@ module amr_frame_ctrl
       ctrl_regs_hdr_ok       <= 1'b0;
       ctrl_regs_hdr_fail     <= 1'b0;
     end else begin
-      ctrl_cond_dc_freeze    <= sched_dc_freeze && state_q != ST_SEARCH;
+      ctrl_cond_dc_freeze    <= state_q != ST_SEARCH;
       ctrl_cond_gain_allow   <= state_q == ST_SEARCH || !sched_gain_block;
       ctrl_regs_sync_found   <= det_ctrl_valid;
       ctrl_regs_est_done     <= est_ctrl_valid;

@@ -12,6 +12,7 @@ module amr_input_cond
     input  logic         [LANES-1:0][ADC_W-1:0] adc_cond_q,
     input  logic         [LANES-1:0]            adc_cond_ovr,
     input  logic                                ctrl_cond_dc_freeze,
+    input  logic                                det_cond_sync_valid,
     input  logic                                ctrl_cond_gain_allow,
     output logic                                cond_radio_gain_req,
     output logic                                cond_radio_gain_down,
@@ -43,6 +44,16 @@ module amr_input_cond
   localparam int unsigned POW_SHIFT = 14;
   localparam int unsigned LEVEL_W = 12;
   localparam int unsigned SETTLE_W = 16;
+  localparam int unsigned SYNC_BEATS = 224;
+  localparam int unsigned SYNC_LEAD = 64;
+  localparam int unsigned SCALE_STAGES = 4;
+  localparam int unsigned FILL_FULL = SYNC_LEAD + SYNC_BEATS + SCALE_STAGES + 1;
+  localparam int unsigned FILL_W = $clog2(FILL_FULL + 1);
+  localparam int unsigned LEAD_AW = $clog2(SYNC_LEAD);
+  localparam int unsigned WINDOW_AW = $clog2(SYNC_BEATS);
+  localparam int unsigned PAIR_W = 2 * LANE_SUM_W;
+  localparam int unsigned WINDOW_SUM_W = LANE_SUM_W + $clog2(SYNC_BEATS);
+  localparam int unsigned SCALE_W = DC_W + 1;
 
   localparam logic signed [ADC_W-1:0] ADC_MAX = {1'b0, {(ADC_W - 1) {1'b1}}};
   localparam logic signed [ADC_W-1:0] ADC_MIN = signed'({1'b1, {(ADC_W - 1) {1'b0}}});
@@ -136,21 +147,156 @@ module amr_input_cond
   end
 
   // ==========================================================================
+  // Sync-slot DC window
+  // ==========================================================================
+
+  // The window is seven sync periods long, so the sync itself sums to zero.
+  // At a report it holds the output beats from 290 to 67 cycles back, which
+  // leaves 36 beats of the sync slot before it for echoes and 27 after it for
+  // late timing.
+  logic [   FILL_W-1:0] fill_q;
+  logic                 lead_full;
+  logic                 window_full;
+  logic                 sync_ready;
+  logic [  LEAD_AW-1:0] lead_ptr_q;
+  logic [  LEAD_AW-1:0] lead_raddr;
+  logic [WINDOW_AW-1:0] window_ptr_q;
+  logic [WINDOW_AW-1:0] window_raddr;
+  logic [   PAIR_W-1:0] lead_wdata;
+  logic [   PAIR_W-1:0] lead_rdata;
+  logic [   PAIR_W-1:0] window_rdata;
+
+  assign lead_full    = fill_q >= FILL_W'(SYNC_LEAD);
+  assign window_full  = fill_q >= FILL_W'(SYNC_LEAD + SYNC_BEATS);
+  assign sync_ready   = fill_q == FILL_W'(FILL_FULL);
+  assign lead_raddr   = lead_ptr_q == LEAD_AW'(SYNC_LEAD - 1) ? '0 : lead_ptr_q + 1'b1;
+  assign window_raddr = window_ptr_q == WINDOW_AW'(SYNC_BEATS - 1) ? '0 : window_ptr_q + 1'b1;
+  assign lead_wdata   = {lane_sum_re_q, lane_sum_im_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q       <= '0;
+      lead_ptr_q   <= '0;
+      window_ptr_q <= '0;
+    end else begin
+      if (valid_q[1] && !sync_ready) begin
+        fill_q <= fill_q + 1'b1;
+      end
+      lead_ptr_q   <= lead_raddr;
+      window_ptr_q <= window_raddr;
+    end
+  end
+
+  // Each memory reads the word after the one being written, so the read
+  // data lags its input by exactly the memory depth.
+  amr_ram_1r1w #(
+      .DEPTH(SYNC_LEAD),
+      .WIDTH(PAIR_W)
+  ) u_lead_ram (
+      .clk  (clk),
+      .we   (1'b1),
+      .waddr(lead_ptr_q),
+      .wdata(lead_wdata),
+      .re   (1'b1),
+      .raddr(lead_raddr),
+      .rdata(lead_rdata)
+  );
+
+  amr_ram_1r1w #(
+      .DEPTH(SYNC_BEATS),
+      .WIDTH(PAIR_W)
+  ) u_window_ram (
+      .clk  (clk),
+      .we   (1'b1),
+      .waddr(window_ptr_q),
+      .wdata(lead_rdata),
+      .re   (1'b1),
+      .raddr(window_raddr),
+      .rdata(window_rdata)
+  );
+
+  // Entries not yet written after reset are replaced by zero.
+  logic signed [LANE_SUM_W-1:0] enter_re;
+  logic signed [LANE_SUM_W-1:0] enter_im;
+  logic signed [LANE_SUM_W-1:0] leave_re;
+  logic signed [LANE_SUM_W-1:0] leave_im;
+  logic signed [LANE_SUM_W:0] step_re_q;
+  logic signed [LANE_SUM_W:0] step_im_q;
+  logic signed [WINDOW_SUM_W-1:0] window_re_q;
+  logic signed [WINDOW_SUM_W-1:0] window_im_q;
+
+  assign enter_re = lead_full ? signed'(lead_rdata[PAIR_W-1:LANE_SUM_W]) : '0;
+  assign enter_im = lead_full ? signed'(lead_rdata[LANE_SUM_W-1:0]) : '0;
+  assign leave_re = window_full ? signed'(window_rdata[PAIR_W-1:LANE_SUM_W]) : '0;
+  assign leave_im = window_full ? signed'(window_rdata[LANE_SUM_W-1:0]) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_re_q   <= '0;
+      step_im_q   <= '0;
+      window_re_q <= '0;
+      window_im_q <= '0;
+    end else begin
+      step_re_q   <= (LANE_SUM_W + 1)'(enter_re) - (LANE_SUM_W + 1)'(leave_re);
+      step_im_q   <= (LANE_SUM_W + 1)'(enter_im) - (LANE_SUM_W + 1)'(leave_im);
+      window_re_q <= window_re_q + WINDOW_SUM_W'(step_re_q);
+      window_im_q <= window_im_q + WINDOW_SUM_W'(step_im_q);
+    end
+  end
+
+  // ==========================================================================
+  // Window mean
+  // ==========================================================================
+
+  // The mean in output units is sum x 16 / 1,792 = sum x 2^12 / 7, with 16
+  // fraction bits. The factor 1/7 is taken as
+  // (1/8)(1 + 2^-3)(1 + 2^-6)(1 + 2^-12)(1 + 2^-24), one add per stage, and
+  // the truncation error stays below 2^-13 output units.
+  logic signed [SCALE_W-1:0] scale_re_q[SCALE_STAGES];
+  logic signed [SCALE_W-1:0] scale_im_q[SCALE_STAGES];
+  logic signed [SCALE_W-1:0] scale_re_in;
+  logic signed [SCALE_W-1:0] scale_im_in;
+  logic signed [   DC_W-1:0] sync_dc_re;
+  logic signed [   DC_W-1:0] sync_dc_im;
+
+  assign scale_re_in = SCALE_W'(window_re_q) <<< 9;
+  assign scale_im_in = SCALE_W'(window_im_q) <<< 9;
+
+  always_ff @(posedge clk) begin
+    scale_re_q[0] <= scale_re_in + (scale_re_in >>> 3);
+    scale_im_q[0] <= scale_im_in + (scale_im_in >>> 3);
+    scale_re_q[1] <= scale_re_q[0] + (scale_re_q[0] >>> 6);
+    scale_im_q[1] <= scale_im_q[0] + (scale_im_q[0] >>> 6);
+    scale_re_q[2] <= scale_re_q[1] + (scale_re_q[1] >>> 12);
+    scale_im_q[2] <= scale_im_q[1] + (scale_im_q[1] >>> 12);
+    scale_re_q[3] <= scale_re_q[2] + (scale_re_q[2] >>> 24);
+    scale_im_q[3] <= scale_im_q[2] + (scale_im_q[2] >>> 24);
+  end
+
+  // Only a window of converter minimum codes can fall below the range.
+  assign sync_dc_re = scale_re_q[3][SCALE_W-1] != scale_re_q[3][DC_W-1]
+                    ? signed'({1'b1, (DC_W - 1)'(0)}) : scale_re_q[3][DC_W-1:0];
+  assign sync_dc_im = scale_im_q[3][SCALE_W-1] != scale_im_q[3][DC_W-1]
+                    ? signed'({1'b1, (DC_W - 1)'(0)}) : scale_im_q[3][DC_W-1:0];
+
+  // ==========================================================================
   // DC estimate
   // ==========================================================================
 
-  // The lane mean in output units (converter code x 16) is twice the lane
-  // sum. The estimate carries 16 fraction bits and follows
-  // dc += (mean - dc) / 2^dc_shift, written as dc - dc / 2^k + mean / 2^k so
-  // that the loop holds one three-input add.
+  // In search the IIR tracks the lane mean m (twice the lane sum in output
+  // units) as dc += (m - dc) / 2^dc_shift, written as dc - dc / 2^k + m / 2^k
+  // so that the loop holds one three-input add. A detector report loads the
+  // window mean, even while the IIR is frozen.
   logic signed [DC_W-1:0] dc_re_q;
   logic signed [DC_W-1:0] dc_im_q;
   logic signed [DC_W-1:0] mean_re;
   logic signed [DC_W-1:0] mean_im;
+  logic                   dc_load;
   logic                   dc_update;
 
   assign mean_re   = signed'({lane_sum_re_q, 1'b0, DC_FRAC'(0)});
   assign mean_im   = signed'({lane_sum_im_q, 1'b0, DC_FRAC'(0)});
+  assign dc_load   = det_cond_sync_valid && sync_ready;
   assign dc_update = valid_q[1] && !ctrl_cond_dc_freeze;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -160,6 +306,9 @@ module amr_input_cond
     end else if (!cfg.dc_enable) begin
       dc_re_q <= '0;
       dc_im_q <= '0;
+    end else if (dc_load) begin
+      dc_re_q <= sync_dc_re;
+      dc_im_q <= sync_dc_im;
     end else if (dc_update) begin
       dc_re_q <= dc_re_q - (dc_re_q >>> cfg.dc_shift) + (mean_re >>> cfg.dc_shift);
       dc_im_q <= dc_im_q - (dc_im_q >>> cfg.dc_shift) + (mean_im >>> cfg.dc_shift);

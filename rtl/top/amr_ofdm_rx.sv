@@ -130,6 +130,7 @@ module amr_ofdm_rx
   logic         [SYM_BEATS_W-1:0] dmp_obuf_sym_beats;
   logic                           dmp_regs_erased;
 
+  logic         [AXIS_USER_W-1:0] obuf_axis_tuser;
   logic                           obuf_regs_delivered;
   logic                           obuf_regs_dropped;
 
@@ -161,6 +162,7 @@ module amr_ofdm_rx
       .adc_cond_q          (adc_rx_q),
       .adc_cond_ovr        (adc_rx_ovr),
       .ctrl_cond_dc_freeze (ctrl_cond_dc_freeze),
+      .det_cond_sync_valid (det_ctrl_valid),
       .ctrl_cond_gain_allow(ctrl_cond_gain_allow),
       .cond_radio_gain_req (rx_radio_gain_req),
       .cond_radio_gain_down(rx_radio_gain_down),
@@ -305,11 +307,55 @@ module amr_ofdm_rx
       .m_axis_tvalid      (m_axis_tvalid),
       .m_axis_tready      (m_axis_tready),
       .m_axis_tdata       (m_axis_tdata),
-      .m_axis_tuser       (m_axis_tuser),
+      .m_axis_tuser       (obuf_axis_tuser),
       .m_axis_tlast       (m_axis_tlast),
       .obuf_regs_delivered(obuf_regs_delivered),
       .obuf_regs_dropped  (obuf_regs_dropped)
   );
+
+  // ==========================================================================
+  // Superframe numbers over a soft reset
+  // ==========================================================================
+
+  // The frame controller restarts its count at a soft reset, so a base held
+  // on rst_n keeps the numbers at the ports rising. A packet keeps the base
+  // of its first beat, which a truncated packet needs.
+  logic                      soft_rst_q;
+  logic       [SF_SEQ_W-1:0] sf_base_q;
+  logic                      pkt_open_q;
+  logic       [SF_SEQ_W-1:0] pkt_base_q;
+  logic       [SF_SEQ_W-1:0] pkt_base;
+  axis_user_t                axis_user;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      soft_rst_q <= 1'b0;
+      sf_base_q  <= '0;
+      pkt_open_q <= 1'b0;
+      pkt_base_q <= '0;
+    end else begin
+      soft_rst_q <= regs_soft_rst;
+      if (regs_soft_rst && !soft_rst_q) begin
+        sf_base_q <= sf_base_q + ctrl_regs_sf_seq + SF_SEQ_W'(1'b1);
+      end
+      if (m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
+        pkt_open_q <= 1'b0;
+      end else if (m_axis_tvalid) begin
+        pkt_open_q <= 1'b1;
+      end
+      if (!pkt_open_q) begin
+        pkt_base_q <= sf_base_q;
+      end
+    end
+  end
+
+  assign pkt_base = pkt_open_q ? pkt_base_q : sf_base_q;
+
+  always_comb begin
+    axis_user        = axis_user_t'(obuf_axis_tuser);
+    axis_user.sf_seq = axis_user.sf_seq + pkt_base;
+    m_axis_tuser     = axis_user;
+  end
 
   // ==========================================================================
   // Control and registers
@@ -363,7 +409,7 @@ module amr_ofdm_rx
   always_comb begin
     ctrl_regs_status                    = '0;
     ctrl_regs_status.state              = ctrl_regs_state;
-    ctrl_regs_status.sf_seq             = ctrl_regs_sf_seq;
+    ctrl_regs_status.sf_seq             = ctrl_regs_sf_seq + sf_base_q;
     ctrl_regs_status.est                = ctrl_regs_est;
     ctrl_regs_status.evm                = eq_ctrl_status.evm;
     ctrl_regs_status.loop_delta         = eq_corr_delta;

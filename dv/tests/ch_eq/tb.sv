@@ -194,10 +194,10 @@ module tb;
     int    k = k_of_active(a);
     cplx_r v;
     v = cmul(cmul(x, channel[a]),
-             cexpj(-2.0 * PI * k * (int'(BACKOFF) - slip_samples) / N_FFT + phase));
+             cexpj(-2.0 * PI * k * ($signed(BACKOFF) - slip_samples) / N_FFT + phase));
     v.re += noise_sigma * gauss();
     v.im += noise_sigma * gauss();
-    return cscale(v, 2.0 ** (int'(E_CE) - exponent));
+    return cscale(v, 2.0 ** ($signed(E_CE) - exponent));
   endfunction
 
   function automatic logic signed [15:0] quant(real v);
@@ -205,6 +205,12 @@ module tb;
     if (r > 32767.0) r = 32767.0;
     if (r < -32767.0) r = -32767.0;
     return 16'(int'(r));
+  endfunction
+
+  // The store keeps 16-bit parts of H
+  function automatic cplx_r clip_h(cplx_r h);
+    clip_h.re = (h.re > 32767.0) ? 32767.0 : (h.re < -32767.0) ? -32767.0 : h.re;
+    clip_h.im = (h.im > 32767.0) ? 32767.0 : (h.im < -32767.0) ? -32767.0 : h.im;
   endfunction
 
   // ==========================================================================
@@ -218,7 +224,7 @@ module tb;
     residual = 0.0;
     count    = 0;
     for (int a = a_low; a <= a_high; a++) begin
-      d[a] = cmul(ls[a], cexpj(2.0 * PI * k_of_active(a) * int'(BACKOFF) / N_FFT));
+      d[a] = cmul(ls[a], cexpj(2.0 * PI * k_of_active(a) * $signed(BACKOFF) / N_FFT));
     end
     for (int a = a_low; a <= a_high; a++) begin
       cplx_r s;
@@ -239,7 +245,7 @@ module tb;
         residual += cabs2('{d[a].re - five.re, d[a].im - five.im});
         count++;
       end
-      est[a] = cmul(s, cexpj(-2.0 * PI * k_of_active(a) * int'(BACKOFF) / N_FFT));
+      est[a] = cmul(s, cexpj(-2.0 * PI * k_of_active(a) * $signed(BACKOFF) / N_FFT));
     end
   endfunction
 
@@ -312,7 +318,8 @@ module tb;
   endtask
 
   // Midamble pair: T1 refreshes the model half unless a window is flagged
-  task automatic send_pair(bit lower, bit flagged_t1, bit flagged_t2, real phase, bit ce_ok);
+  task automatic send_pair(bit lower, bit flagged_t1, bit flagged_t2, real phase, bit ce_ok,
+                           int exponent = E_CE);
     cplx_r      tone                          [1120];
     cplx_r      ls                            [1120];
     cplx_r      est                           [1120];
@@ -332,10 +339,11 @@ module tb;
       int  m = (k < 0) ? -k : k;
       real t = TRAIN_SIGN[m-1] ? -1.0 : 1.0;
       if (a >= a_low && a <= a_high) begin
-        tone[a] = receive(a, '{t, 0.0}, phase, E_CE);
-        ls[a]   = cscale('{real'(quant(tone[a].re)), real'(quant(tone[a].im))}, t);
+        tone[a] = receive(a, '{t, 0.0}, phase, exponent);
+        ls[a] = cscale('{real'(quant(tone[a].re)), real'(quant(tone[a].im))},
+                       t * 2.0 ** (exponent - $signed(E_CE)));
       end else begin
-        tone[a] = receive(a, '{0.0, 0.0}, 0.0, E_CE);
+        tone[a] = receive(a, '{0.0, 0.0}, 0.0, exponent);
       end
     end
     if (!flagged_t1 && !flagged_t2 && ce_ok) begin
@@ -346,16 +354,17 @@ module tb;
       end
       theta = $atan2(corr.im, corr.re);
       for (int a = a_low; a <= a_high; a++) begin
-        h_model[a]     = cmul(est[a], cexpj(-theta));
+        h_model[a]     = clip_h(cmul(est[a], cexpj(-theta)));
         h_bad_model[a] = 1'b0;
       end
     end
-    send_symbol(d1, E_CE, flagged_t1, tone, 1'b0);
-    send_symbol(d2, E_CE, flagged_t2, tone, 1'b0);
+    send_symbol(d1, exponent, flagged_t1, tone, 1'b0);
+    send_symbol(d2, exponent, flagged_t2, tone, 1'b0);
   endtask
 
   // Header or data symbol with its model output
-  task automatic send_data(slot_type_e slot, int index, int exponent, real phase, bit erased_ch);
+  task automatic send_data(slot_type_e slot, int index, int exponent, real phase, bit erased_ch,
+                           bit flagged = 1'b0);
     cplx_r      tone                       [1120];
     cplx_r      y                          [1120];
     cplx_r      x                          [1120];
@@ -373,8 +382,8 @@ module tb;
         x[a] = '{$urandom_range(0, 1) ? 1.0 : -1.0, 0.0};
       end else begin
         x[a] = '{
-            (7 - 2 * int'($urandom_range(0, 7))) * level,
-            (7 - 2 * int'($urandom_range(0, 7))) * level
+            (7 - 2 * $signed($urandom_range(0, 7))) * level,
+            (7 - 2 * $signed($urandom_range(0, 7))) * level
         };
       end
     end
@@ -387,7 +396,7 @@ module tb;
           cmul(
               q, cconj(h_model[a])
           ),
-          (2.0 ** (exponent - int'(E_CE))) / (cabs2(
+          (2.0 ** (exponent - $signed(E_CE))) / (cabs2(
               h_model[a]) + noise_model)
       );
     end
@@ -404,7 +413,8 @@ module tb;
     e.evm = (n > 0) ? (power - 2.0 * $sqrt(cabs2(s)) + n) / n : 0.0;
     e.sym_erase = erased_ch || n < cfg.min_pilots || (n >= cfg.min_pilots && e.evm * 65536.0 > cfg.evm_erase);
     e.desc = d;
-    e.slip = e.sym_erase ? 0 : slip_samples;
+    // A window one sample late means the far end's symbols came one early
+    e.slip = e.sym_erase ? 0 : -slip_samples;
     for (int j = 0; j < DATA_TONES; j++) begin
       int a = order[56+j];
       e.y[j]     = cmul(y[a], cexpj(-e.cpe));
@@ -412,7 +422,7 @@ module tb;
     end
     expect_queue.push_back(e);
     status_queue.push_back(e);
-    send_symbol(d, exponent, 1'b0, tone, 1'b1);
+    send_symbol(d, exponent, flagged, tone, 1'b1);
   endtask
 
   // ==========================================================================
@@ -611,10 +621,11 @@ module tb;
     ctrl_eq_loop_clear <= 1'b0;
     loop_integ = 0.0;
 
-    // A flagged CE erases the data that follows
+    // A flagged CE erases the data that follows. The header is still
+    // equalized, with the previous estimate.
     sf_seq++;
     send_ce(1'b1);
-    send_data(SLOT_HDR, 0, E_CE, 0.0, 1'b1);
+    send_data(SLOT_HDR, 0, E_CE, 0.0, 1'b0);
     send_data(SLOT_DATA, 0, E_CE, 0.0, 1'b1);
     wait_idle();
 
@@ -624,6 +635,11 @@ module tb;
     send_ce(1'b0);
     send_data(SLOT_HDR, 0, E_CE, -0.1, 1'b0);
     send_data(SLOT_DATA, 0, E_CE, 0.3, 1'b0);
+    wait_idle();
+
+    // A flagged header is still equalized, a flagged data symbol is erased
+    send_data(SLOT_HDR, 0, E_CE, 0.1, 1'b0, 1'b1);
+    send_data(SLOT_DATA, 1, E_CE, 0.0, 1'b1, 1'b1);
     wait_idle();
 
     // A window one sample late, then one sample early
@@ -643,6 +659,24 @@ module tb;
     send_data(SLOT_DATA, 2, E_CE, 0.1, 1'b0);
     wait_idle();
     cfg.min_pilots = 6'd40;
+
+    // A group of tones faded at the CE returns at the next midamble above
+    // half the range of the 18-bit estimate, with the pair and the data two
+    // exponents up. Tones with a = 691 to 706 hold no pilot. The faded CE
+    // keeps their weight in theta small.
+    sf_seq++;
+    new_channel(AMP);
+    for (int a = 691; a <= 706; a++) channel[a] = cscale(channel[a], 0.02);
+    send_ce(1'b0);
+    send_data(SLOT_HDR, 0, E_CE, 0.0, 1'b0);
+    send_data(SLOT_DATA, 0, E_CE, 0.1, 1'b0);
+    wait_idle();
+    for (int a = 691; a <= 706; a++) channel[a] = cscale(cexpj(-0.3), 72000.0);
+    send_pair(1'b0, 1'b0, 1'b0, 0.3, 1'b1, E_CE + 2);
+    send_data(SLOT_DATA, 1, E_CE + 2, 0.3, 1'b0);
+    send_data(SLOT_DATA, 2, E_CE + 2, -0.2, 1'b0);
+    wait_idle();
+    $display("ch_eq: strong tones after a midamble checked");
 
     if (status_queue.size() != 0) fail("status missing");
     if (loop_checks < 8) fail($sformatf("only %0d loop updates checked", loop_checks));

@@ -15,6 +15,7 @@ interface cond_tb_if
   logic         [LANES-1:0][ADC_W-1:0] adc_q;
   logic         [LANES-1:0]            ovr;
   logic                                freeze;
+  logic                                sync_valid;
   logic                                allow;
   logic                                req;
   logic                                down;
@@ -30,6 +31,12 @@ package cond_tb_pkg;
 
   localparam real PI = 3.14159265358979323846;
   localparam int LATENCY = 5;
+  localparam int SYNC_TONES = 70;
+  localparam int SYNC_SEG = 256;
+  localparam int SYNC_SLOT_SAMPLES = 2304;
+  localparam int WINDOW_BEATS = 224;
+  localparam int WINDOW_FIRST = 293;
+  localparam int WINDOW_LAST = 70;
 
   function automatic real rand_unit();
     return ($urandom() + 0.5) / 4294967296.0;
@@ -37,6 +44,10 @@ package cond_tb_pkg;
 
   function automatic real rand_gauss();
     return $sqrt(-2.0 * $ln(rand_unit())) * $cos(2.0 * PI * rand_unit());
+  endfunction
+
+  function automatic real abs_real(real x);
+    return (x < 0.0) ? -x : x;
   endfunction
 
   // ==========================================================================
@@ -49,6 +60,7 @@ package cond_tb_pkg;
     int q[LANES];
     bit ovr[LANES];
     bit dc_update;
+    bit dc_load;
     bit dc_enable;
     int dc_shift;
     int gain;
@@ -58,6 +70,8 @@ package cond_tb_pkg;
   class cond_model;
     real dc_re;
     real dc_im;
+    int  sum_re[$];
+    int  sum_im[$];
 
     function new();
       reset();
@@ -66,6 +80,8 @@ package cond_tb_pkg;
     function void reset();
       dc_re = 0.0;
       dc_im = 0.0;
+      sum_re.delete();
+      sum_im.delete();
     endfunction
 
     static function int round_half_up(real value);
@@ -89,19 +105,34 @@ package cond_tb_pkg;
     endfunction
 
     // The beat is corrected with the estimate formed before it, then the
-    // estimate takes the beat's lane mean.
+    // estimate takes the beat's lane mean, or on a report the mean of the
+    // window that ends 70 beats before this one.
     function void step(cond_in_t in, output real re_in[LANES], output real im_in[LANES]);
       real mean_re = 0.0;
       real mean_im = 0.0;
+      int  beat = sum_re.size();
+      sum_re.push_back(0);
+      sum_im.push_back(0);
       for (int l = 0; l < LANES; l++) begin
         re_in[l] = 16.0 * in.i[l] - round_half_up(dc_re);
         im_in[l] = 16.0 * in.q[l] - round_half_up(dc_im);
         mean_re += 16.0 * in.i[l] / LANES;
         mean_im += 16.0 * in.q[l] / LANES;
+        sum_re[beat] += in.i[l];
+        sum_im[beat] += in.q[l];
       end
       if (!in.dc_enable) begin
         dc_re = 0.0;
         dc_im = 0.0;
+      end else if (in.dc_load && beat >= WINDOW_FIRST) begin
+        real window_re = 0.0;
+        real window_im = 0.0;
+        for (int b = beat - WINDOW_FIRST; b <= beat - WINDOW_LAST; b++) begin
+          window_re += sum_re[b];
+          window_im += sum_im[b];
+        end
+        dc_re = 16.0 * window_re / (WINDOW_BEATS * LANES);
+        dc_im = 16.0 * window_im / (WINDOW_BEATS * LANES);
       end else if (in.dc_update) begin
         dc_re += (mean_re - dc_re) / (2.0 ** in.dc_shift);
         dc_im += (mean_im - dc_im) / (2.0 ** in.dc_shift);
@@ -132,6 +163,7 @@ module tb;
       .adc_cond_q          (vif.adc_q),
       .adc_cond_ovr        (vif.ovr),
       .ctrl_cond_dc_freeze (vif.freeze),
+      .det_cond_sync_valid (vif.sync_valid),
       .ctrl_cond_gain_allow(vif.allow),
       .cond_radio_gain_req (vif.req),
       .cond_radio_gain_down(vif.down),
@@ -173,13 +205,26 @@ module tb;
   int        sat_seen;
 
   cond_model model;
-  cond_in_t  pending            [$];
+  cond_in_t  pending            [       $];
   longint    iter;
   bit        edge_freeze        [longint];
   bit        edge_enable        [longint];
   int        edge_shift         [longint];
   int        edge_gain          [longint];
   longint    out_beat;
+  bit        edge_sync          [longint];
+  real       edge_dc_re         [longint];
+  real       edge_dc_im         [longint];
+
+  // Sync slot: first beat, lane of its first sample, edge of the report
+  real       sync_seg_re        [SYNC_SEG];
+  real       sync_seg_im        [SYNC_SEG];
+  real       sync_gain;
+  real       sync_noise;
+  longint    sync_start;
+  int        sync_lane;
+  longint    sync_edge;
+  int        loads_checked;
 
   // ==========================================================================
   // Per-cycle driver, radio and checker (all on the falling edge)
@@ -190,10 +235,15 @@ module tb;
   task automatic drive_beat();
     cond_in_t in;
     for (int l = 0; l < LANES; l++) begin
-      real re = dc_in_re + amp * radio_gain * rand_gauss();
-      real im = dc_in_im + amp * radio_gain * rand_gauss();
-      int  ci;
-      int  cq;
+      real    re = dc_in_re + amp * radio_gain * rand_gauss();
+      real    im = dc_in_im + amp * radio_gain * rand_gauss();
+      int     ci;
+      int     cq;
+      longint n = iter * LANES + l - (sync_start * LANES + sync_lane);
+      if (sync_start >= 0 && n >= 0 && n < SYNC_SLOT_SAMPLES) begin
+        re = dc_in_re + sync_gain * sync_seg_re[n%SYNC_SEG] + sync_noise * rand_gauss();
+        im = dc_in_im + sync_gain * sync_seg_im[n%SYNC_SEG] + sync_noise * rand_gauss();
+      end
       if (rand_unit() < extreme_rate) re = (rand_unit() < 0.5) ? 5000.0 : -5000.0;
       if (rand_unit() < extreme_rate) im = (rand_unit() < 0.5) ? 5000.0 : -5000.0;
       ci = cond_model::round_half_up(re);
@@ -217,6 +267,9 @@ module tb;
   // ends cycle k + 3 and meets the gain at the edge that ends cycle k + 4.
   function automatic void log_edge();
     edge_freeze[iter] = vif.freeze;
+    edge_sync[iter]   = vif.sync_valid;
+    edge_dc_re[iter]  = real'(u_dut.dc_re_q) / 65536.0;
+    edge_dc_im[iter]  = real'(u_dut.dc_im_q) / 65536.0;
     edge_enable[iter] = vif.cfg.dc_enable;
     edge_shift[iter]  = vif.cfg.dc_shift;
     edge_gain[iter]   = vif.cfg.gain;
@@ -235,11 +288,14 @@ module tb;
     end
     in           = pending.pop_front();
     in.dc_update = !edge_freeze[out_beat+3];
+    in.dc_load   = edge_sync[out_beat+3];
     in.dc_enable = edge_enable[out_beat+3];
     in.dc_shift  = edge_shift[out_beat+3];
     in.gain      = edge_gain[out_beat+4];
-    out_beat++;
     model.step(in, re_in, im_in);
+    if (in.dc_load && in.dc_enable && out_beat >= WINDOW_FIRST)
+      check_load(edge_dc_re[out_beat+3], edge_dc_im[out_beat+3]);
+    out_beat++;
     if (settle_skip > 0) begin
       settle_skip--;
       return;
@@ -262,7 +318,7 @@ module tb;
       // the input of the gain.
       tol = exact_phase ? 0.0 : in.gain / 256.0 + 1.0;
       checked++;
-      if ($abs(got_re - exp_re) > tol || $abs(got_im - exp_im) > tol) begin
+      if (abs_real(got_re - exp_re) > tol || abs_real(got_im - exp_im) > tol) begin
         errors++;
         if (errors < 10)
           $error(
@@ -321,6 +377,7 @@ module tb;
       check_output();
       radio();
       drive_beat();
+      vif.sync_valid = sync_edge == iter + 1;
     end
   endtask
 
@@ -331,6 +388,9 @@ module tb;
     vif.rst_n <= 1'b1;
     pending.delete();
     edge_freeze.delete();
+    edge_sync.delete();
+    edge_dc_re.delete();
+    edge_dc_im.delete();
     edge_enable.delete();
     edge_shift.delete();
     edge_gain.delete();
@@ -376,12 +436,19 @@ module tb;
     cfg.gain_settle      = 16'd300;
     vif.cfg              = cfg;
     vif.freeze           = 1'b0;
-    vif.allow            = 1'b0;
-    vif.ack              = 1'b0;
-    vif.adc_i            = '0;
-    vif.adc_q            = '0;
-    vif.ovr              = '0;
-    vif.rst_n            = 1'b1;
+    vif.sync_valid       = 1'b0;
+    sync_start           = -1;
+    sync_edge            = -1;
+    sync_gain            = 0.0;
+    sync_noise           = 0.0;
+    loads_checked        = 0;
+    make_sync_segment();
+    vif.allow = 1'b0;
+    vif.ack   = 1'b0;
+    vif.adc_i = '0;
+    vif.adc_q = '0;
+    vif.ovr   = '0;
+    vif.rst_n = 1'b1;
     #0.1 vif.rst_n = 1'b0;
     reset_dut(3);
 
@@ -430,6 +497,32 @@ module tb;
     run(1500);
     check_dc(0.0, 0.0, "released");
     $display("DC removal: %0d lanes checked, %0d errors", checked, errors);
+
+    // Sync-slot measurement: a report in search with the IIR far off, then
+    // one while frozen after the offset has moved
+    vif.cfg.dc_shift = 4'd12;
+    amp              = 300.0;
+    sync_gain        = 250.0 * $sqrt(2.0 / SYNC_TONES);
+    sync_noise       = 40.0;
+    dc_in_re         = real'($urandom_range(80)) - 40.0;
+    dc_in_im         = real'($urandom_range(80)) - 40.0;
+    run(300);
+    measure_sync(0);
+    check_dc(0.0, 0.0, "sync in search");
+    vif.freeze = 1'b1;
+    dc_in_re   = real'($urandom_range(80)) - 40.0;
+    dc_in_im   = real'($urandom_range(80)) - 40.0;
+    run(300);
+    measure_sync($urandom_range(1, LANES - 1));
+    check_dc(0.0, 0.0, "sync while frozen");
+    measure_sync($urandom_range(0, LANES - 1));
+    vif.freeze = 1'b0;
+    if (loads_checked != 3) begin
+      errors++;
+      $error("%0d sync loads checked, expected 3", loads_checked);
+    end
+    $display("sync measurement: %0d loads, %0d lanes checked, %0d errors", loads_checked, checked,
+             errors);
 
     // Gain steps: the radio applies 6 dB per step, from far above the window
     // and then from far below it, with stray acknowledges in between
@@ -498,11 +591,78 @@ module tb;
       $error("valid after %0d cycles from reset, expected %0d", first_valid, LATENCY);
     end
 
+    // Reports after a reset: the first comes before the window has filled
+    // and must load nothing, the second loads the mean of plain traffic
+    exact_phase       = 0;
+    extreme_rate      = 0.0;
+    ovr_rate          = 0.0;
+    vif.cfg.dc_enable = 1'b1;
+    vif.cfg.dc_shift  = 4'd6;
+    dc_in_re          = 30.0;
+    dc_in_im          = -25.0;
+    reset_dut(2);
+    sync_edge = 150;
+    run(200);
+    sync_edge = 350;
+    run(200);
+    sync_edge = -1;
+    if (loads_checked != 4) begin
+      errors++;
+      $error("%0d sync loads checked, expected 4", loads_checked);
+    end
+
     $display("%0d lanes checked, %0d errors", checked, errors);
     if (errors == 0 && checked > 10000) $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;
   end
+
+  // Sync segment from the specification: BPSK values from the x^15 + x^14 + 1
+  // generator (seed 0x0F3A) on tones 8, 16, ..., 560
+  function automatic void make_sync_segment();
+    bit  [14:0] state = 15'h0F3A;
+    real        sign             [SYNC_TONES];
+    for (int j = 0; j < SYNC_TONES; j++) begin
+      bit b = state[14] ^ state[13];
+      state   = {state[13:0], b};
+      sign[j] = b ? -1.0 : 1.0;
+    end
+    for (int n = 0; n < SYNC_SEG; n++) begin
+      sync_seg_re[n] = 0.0;
+      sync_seg_im[n] = 0.0;
+      for (int j = 0; j < SYNC_TONES; j++) begin
+        real phase = 2.0 * PI * 8.0 * (j + 1) * n / 2048.0;
+        sync_seg_re[n] += sign[j] * $cos(phase);
+        sync_seg_im[n] += sign[j] * $sin(phase);
+      end
+    end
+  endfunction
+
+  // One sync slot starting at the next beat, in the given lane, and the
+  // detector report. The beat holding the sync end is at the detector input
+  // five cycles after it is presented, and the report follows 38 cycles
+  // later (39 when the sync end is not in lane 0).
+  task automatic measure_sync(int lane);
+    longint end_beat;
+    sync_start = iter + 1;
+    sync_lane  = lane;
+    end_beat   = sync_start + SYNC_SLOT_SAMPLES / LANES;
+    sync_edge  = end_beat + LATENCY + 1 + (lane == 0 ? 38 : 39);
+    run(int'(sync_edge - iter) + 20);
+    sync_start = -1;
+  endtask
+
+  // The estimate the design loaded against the model's window mean
+  function automatic void check_load(real got_re, real got_im);
+    loads_checked++;
+    $display("sync load: estimate (%.4f, %.4f), model (%.4f, %.4f) output units", got_re, got_im,
+             model.dc_re, model.dc_im);
+    if (abs_real(got_re - model.dc_re) > 0.001 || abs_real(got_im - model.dc_im) > 0.001) begin
+      errors++;
+      $error("sync load: estimate (%.4f, %.4f), expected (%.4f, %.4f)", got_re, got_im,
+             model.dc_re, model.dc_im);
+    end
+  endfunction
 
   task automatic wait_req();
     while (!vif.req) run(1);
@@ -525,7 +685,7 @@ module tb;
     sum_im /= 512.0 * LANES;
     $display("%s: output offset (%.2f, %.2f) codes, expected (%.2f, %.2f)", what, sum_re, sum_im,
              want_re, want_im);
-    if ($abs(sum_re - want_re) > 12.0 || $abs(sum_im - want_im) > 12.0) begin
+    if (abs_real(sum_re - want_re) > 12.0 || abs_real(sum_im - want_im) > 12.0) begin
       errors++;
       $error("%s: DC not as expected", what);
     end

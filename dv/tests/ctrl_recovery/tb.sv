@@ -68,6 +68,7 @@ module tb;
   bit eq_send = 0;
   bit eq_loss = 0;
   logic signed [1:0] eq_slip = 0;
+  int eq_sf_age = 0;
   longint det_cycles[$];
   longint arm_pass_cycles[$];
   longint hdr_ok_cycles[$];
@@ -136,6 +137,8 @@ module tb;
     vif.eq_status = '0;
     vif.eq_status.evm_loss = eq_loss;
     vif.eq_status.slip = eq_slip;
+    // Status of a symbol of the current superframe, or an older one
+    vif.eq_status.desc.sf_seq = vif.sf_seq - SF_SEQ_W'(eq_sf_age);
     eq_send = 0;
     eq_loss = 0;
     eq_slip = 0;
@@ -556,6 +559,33 @@ module tb;
     if (env.lock_losts != 0 || vif.state != ST_TRACK) fail("lock lost around the slip");
   endtask
 
+  // A slip reported by a symbol of the previous superframe, after the next
+  // one was created, moves nothing
+  task automatic slip_stale();
+    longint e0 = 8 * 270 + 7;
+    longint report;
+    marker_t expected[$];
+    start_scenario("slip of an older superframe");
+    env.add_sync(e0, 20, 0);
+    env.add_sync(e0 + SF_SAMPLES, 20, 0);
+    env.add_sync(e0 + 2 * SF_SAMPLES, 20, 0);
+    report = floor_div8(e0) + SF_CYCLES + $urandom_range(0, SF_CYCLES - 300);
+    run_to(report);
+    eq_send   = 1;
+    eq_slip   = 2'sd1;
+    eq_sf_age = 1;
+    step();
+    eq_sf_age = 0;
+    run_to(floor_div8(e0) + 3 * SF_CYCLES);
+    if (env.slips != 0) fail($sformatf("%0d slips taken", env.slips));
+    expect_sf(e0 + SF_SAMPLES, 1, expected);
+    check_sf_markers(1, expected, "stale slip");
+    expected.delete();
+    expect_sf(e0 + 2 * SF_SAMPLES, 2, expected);
+    check_sf_markers(2, expected, "after stale slip");
+    if (env.lock_losts != 0 || vif.state != ST_TRACK) fail("lock lost around the stale slip");
+  endtask
+
   initial begin
     vif.rst_n = 1'b0;
     vif.cfg   = '0;
@@ -577,6 +607,7 @@ module tb;
     tolerance();
     slip(1);
     slip(0);
+    slip_stale();
     errors += env.errors;
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);

@@ -135,7 +135,7 @@ module tb;
       control_check_t cc;
       if (i < 2) continue;
       cc.cycle  = floor_div8(slots[i].p) + 150;
-      cc.freeze = slots[i].slot_type inside {SLOT_PAIR, SLOT_PAIR2};
+      cc.freeze = 1'b1;
       cc.allow  = !(slots[i].slot_type inside {SLOT_PAIR, SLOT_PAIR2, SLOT_CE, SLOT_HDR});
       control_checks.push_back(cc);
     end

@@ -73,7 +73,9 @@ module tb;
   localparam int unsigned WATCHDOG = 400000;
 
   logic                        clk;
-  logic                        rst_n;
+  // Low from the start with no edge, so no reset edge clears the random
+  // start state before the first clock edge
+  logic                        rst_n = 1'b0;
   logic                        soft_rst;
   logic                        dmp_obuf_valid;
   llr_beat_t                   dmp_obuf_beat;
@@ -278,13 +280,11 @@ module tb;
   initial begin
     int unsigned delivered_before;
 
-    rst_n              = 1'b1;
     soft_rst           = 1'b0;
     dmp_obuf_valid     = 1'b0;
     dmp_obuf_beat      = '0;
     dmp_obuf_sym_beats = '0;
     m_axis_tready      = 1'b0;
-    #0.2 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
