@@ -28,7 +28,10 @@ package amr_test_pkg;
       sc.build();
 
       env.start(sc);
-      env.monitor.mode = READY_STALLS;
+      // Only the forced stall is long. Random long stalls on top of it ask
+      // for more than the four symbols that the output buffer holds, and
+      // would drop symbols of the superframes that must arrive whole.
+      env.monitor.mode = READY_RANDOM;
       env.monitor.ready_percent = 95;
       env.power_on_reset();
       env.configure();
