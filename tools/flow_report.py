@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+# ============================================================================
+# flow_report.py : one line of figures for a block layout run
+# ============================================================================
+
+import json
+import re
+import sys
+from pathlib import Path
+
+
+def read(path):
+    try:
+        return Path(path).read_text()
+    except OSError:
+        return ""
+
+
+def metrics(path):
+    try:
+        return json.loads(Path(path).read_text())
+    except (OSError, ValueError):
+        return {}
+
+
+def main():
+    run_dir = Path(sys.argv[1])
+    unit = sys.argv[2]
+    logs = run_dir / "logs" / "asap7" / unit / "base"
+    figures = {"unit": unit}
+
+    # Synthesis estimate
+    found = re.search(r"FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+);"
+                      r".*?(met|missed) (?:with|by) (-?\d+) ps",
+                      read(run_dir / "syn" / "synth.log"))
+    if found:
+        slack = int(found.group(5))
+        figures["synth_cells"] = int(found.group(1))
+        figures["synth_area_um2"] = float(found.group(3))
+        figures["synth_slack_ps"] = slack if found.group(4) == "met" else -abs(slack)
+
+    # Layout
+    final = metrics(logs / "6_report.json")
+    route = metrics(logs / "5_2_route.json")
+    figures["layout_cells"] = final.get("finish__design__instance__count__stdcell")
+    figures["layout_area_um2"] = final.get("finish__design__instance__area")
+    figures["die_area_um2"] = final.get("finish__design__die__area")
+    figures["drc"] = route.get("detailedroute__route__drc_errors")
+
+    corners = read(run_dir / "corner_report.log")
+    for corner, setup, hold in re.findall(r"^corner (\w+) setup (\S+) hold (\S+)$", corners, re.M):
+        figures[f"setup_{corner}_ps"] = float(setup)
+        figures[f"hold_{corner}_ps"] = float(hold)
+    open_nets = re.search(r"^open nets (\d+)$", corners, re.M)
+    figures["routed"] = bool(open_nets) and int(open_nets.group(1)) == 0
+
+    # Equivalence: only exit 0 passes
+    exit_code = read(run_dir / "eq" / "exit_code").strip()
+    figures["eqcheck"] = {"0": "pass", "": "not run"}.get(exit_code, f"fail (exit {exit_code})")
+
+    times = read(run_dir / "times").split()
+    if len(times) >= 2:
+        figures["run_time_s"] = int(times[-1]) - int(times[0])
+
+    # Sign-off: all nets routed, no router violation, no negative slack,
+    # equivalence proved
+    slacks = [value for key, value in figures.items() if key.startswith(("setup_", "hold_"))]
+    figures["signed_off"] = (figures["routed"] and figures["drc"] == 0 and len(slacks) == 4
+                             and min(slacks) >= 0 and figures["eqcheck"] == "pass")
+
+    (run_dir / "summary.json").write_text(json.dumps(figures, indent=1) + "\n")
+    print(" ".join(f"{key}={value}" for key, value in figures.items()))
+    return 0 if figures["signed_off"] else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,114 @@
+# ============================================================================
+# synth.mk : commands of synthesis, layout and equivalence
+# ============================================================================
+
+# UNIT names the block, SYNTH_DIR and PNR_DIR its build folders. The
+# libraries and file lists come from syn/flow.mk.
+UNIT          ?= amr_ofdm_rx
+SYNTH_DIR      = $(BUILD)/synth/$(UNIT)
+PNR_DIR        = $(BUILD)/pnr/$(UNIT)
+PNR_NETLIST    = $(CURDIR)/$(PNR_DIR)/syn/$(UNIT).v
+PNR_RESULTS    = $(PNR_DIR)/results/asap7/$(UNIT)/base
+FLOW_HOME     ?= /opt/orfs/flow
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+SYNTH_ENV      = SYN_TOP=$(UNIT) \
+                 SYN_SDC=syn/amr_block.sdc \
+                 SYN_CELL_LIBS="$(SLOW_CELL_LIBS)" \
+                 SYN_MACRO_LIBS="$(MACRO_LIBS)" \
+                 SYN_DONT_USE="$(DONT_USE_CELLS)" \
+                 SYN_THREADS=$(JOBS) \
+                 SYN_LISTS="$(call unit_lists,$(UNIT))" \
+                 SYN_PARAMETERS="$(UNIT_PARAMETERS.$(UNIT))"
+
+# $(1) is the output folder. FLOW-040 carries the cells, area and slack by
+# the layout estimate, which is the figure reported.
+synth_run      = mkdir -p $(1) && \
+                 $(SYNTH_ENV) SYN_OUT=$(1) gatesyn tools/synth.tcl > $(1)/synth.log 2>&1; \
+                 status=$$?; \
+                 grep -E '^(ERROR|Warning)' $(1)/synth.log | grep -v 'SV-003/cell-text' | head -20; \
+                 grep -h '\[FLOW-040\]' $(1)/synth.log | sed 's/^Note: \[FLOW-040\] /$(UNIT): /'; \
+                 exit $$status
+
+SYNTH_CMD      = $(call synth_run,$(SYNTH_DIR))
+
+# ============================================================================
+# Layout
+# ============================================================================
+
+# The stock flow takes the netlist of the run in place of its own synthesis.
+LAYOUT_CMD     = $(MAKE) -C $(FLOW_HOME) \
+                   DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+                   WORK_HOME=$(CURDIR)/$(PNR_DIR) \
+                   OPENROAD_EXE=$$(command -v laypnr) \
+                   UNIT=$(UNIT) \
+                   SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+                   NUM_CORES=$(JOBS) \
+                   > $(PNR_DIR)/layout.log 2>&1
+
+# Slack at both corners and open nets, on the routed database
+CORNER_CMD     = WC_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" \
+                 BC_LIBS="$(FAST_CELL_LIBS) $(MACRO_LIBS)" \
+                 LAYOUT_ODB=$(PNR_RESULTS)/6_final.odb \
+                 LAYOUT_SDC=$(PNR_RESULTS)/6_final.sdc \
+                 LAYOUT_SPEF=$(PNR_RESULTS)/6_final.spef \
+                 laypnr -exit -no_init pnr/corner_report.tcl > $(PNR_DIR)/corner_report.log 2>&1 && \
+                 grep -E '^(corner|open nets)' $(PNR_DIR)/corner_report.log
+
+PNR_CMD        = rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR) && \
+                 date +%s > $(PNR_DIR)/times && \
+                 ( $(call synth_run,$(PNR_DIR)/syn) ) && \
+                 $(LAYOUT_CMD) && \
+                 $(CORNER_CMD) && \
+                 ( $(EQUIV_CMD) ) ; \
+                 status=$$?; \
+                 date +%s >> $(PNR_DIR)/times; \
+                 $(PYTHON) tools/flow_report.py $(PNR_DIR) $(UNIT) && exit $$status
+
+# ============================================================================
+# Equivalence
+# ============================================================================
+
+# eqcheck refuses inputs in its working folder and paths through links, so
+# it runs in eq/ of the real build folder with its inputs in eq/in/. The
+# registers are compared free, because the netlist names them apart from
+# the reference.
+EQ_DIR         = $(PNR_DIR)/eq
+EQ_BUDGET     ?= 3600
+
+define EQCHECK_JOB
+input_paths:
+  - ['in/ref.v']
+  - ['in/final.v']
+verilog_design1_top: '$(UNIT)'
+verilog_design2_top: '$(UNIT)'
+liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(SLOW_CELL_LIBS) $(MACRO_LIBS),'$(lib)'))]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: $(EQ_BUDGET)
+threads: $(JOBS)
+report_json: 'eqcheck.json'
+log_file: 'eqcheck.log'
+endef
+export EQCHECK_JOB
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
+
+EQUIV_CMD    = rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in && \
+                 cp $(PNR_DIR)/syn/$(UNIT).ref.v $(EQ_DIR)/in/ref.v && \
+                 cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/final.v && \
+                 cp -r $(PNR_DIR)/syn/stages $(EQ_DIR)/in/stages && \
+                 echo "$$EQCHECK_JOB" > $(EQ_DIR)/job.yaml && \
+                 (cd $(EQ_DIR) && eqcheck --config job.yaml > eqcheck.out 2>&1); \
+                 status=$$?; \
+                 grep -h 'Verdict' $(EQ_DIR)/eqcheck.out; \
+                 echo $$status > $(EQ_DIR)/exit_code; \
+                 exit $$status
