@@ -75,7 +75,7 @@ clean:
 include syn/flow.mk
 include tools/synth.mk
 
-.PHONY: synth pnr eqcheck
+.PHONY: synth pnr equiv
 
 synth:
 	@$(SYNTH_CMD)

@@ -1,0 +1,55 @@
+# ============================================================================
+# corner_report.tcl : routed slack of one block at both corners
+# ============================================================================
+
+# ============================================================================
+# Load
+# ============================================================================
+
+define_corners WC BC
+foreach lib $::env(WC_LIBS) {
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(BC_LIBS) {
+  read_liberty -corner BC $lib
+}
+
+read_db $::env(LAYOUT_ODB)
+read_sdc $::env(LAYOUT_SDC)
+read_spef -corner WC $::env(LAYOUT_SPEF)
+read_spef -corner BC $::env(LAYOUT_SPEF)
+set_propagated_clock [all_clocks]
+
+# ============================================================================
+# Report
+# ============================================================================
+
+foreach corner {WC BC} {
+  puts [format "corner %s setup %.1f hold %.1f" $corner \
+          [worst_slack -corner $corner -max] [worst_slack -corner $corner -min]]
+}
+
+foreach corner {WC BC} {
+  foreach delay {max min} {
+    puts "=== worst $delay path at $corner"
+    report_checks -corner $corner -path_delay $delay -format full_clock_expanded \
+      -fields {fanout} -digits 1
+  }
+}
+
+# ============================================================================
+# Routing
+# ============================================================================
+
+# A signal net with two or more pins and no wire is left open.
+set open_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr open_nets
+  }
+}
+puts "open nets $open_nets"

@@ -1,0 +1,87 @@
+# ============================================================================
+# flow.mk : libraries and file lists of synthesis and layout
+# ============================================================================
+
+# ============================================================================
+# Libraries
+# ============================================================================
+
+ASAP7_DIR      ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR  := $(ASAP7_DIR)/lib/NLDM
+
+# Slow corner, regular threshold voltage
+SLOW_CELL_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+# Fast corner, for the corner report of the layout
+FAST_CELL_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_FF_nldm_211120.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz
+
+# Memory macros
+MACROS         := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+                  fakeram7_128x64 fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 \
+                  fakeram7_64x28 fakeram_256x128 fakeram_256x64 fakeram_512x8 \
+                  fakeram_32x46 fakeram_64x20 fakeram_64x22 fakeregfile_128x64 \
+                  fakeregfile_64x64 fakeregfile_32x46
+MACRO_LIBS     := $(foreach macro,$(MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
+
+# The same cells that the layout leaves out
+DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# ============================================================================
+# Blocks
+# ============================================================================
+
+# The file lists of a block, read after the common blocks. A block that is
+# not named here is read from every list.
+ALL_LISTS                    := rtl/front_a.f rtl/front_b.f rtl/est.f rtl/fft.f \
+                                rtl/back.f rtl/ctrl.f
+
+UNIT_LISTS.amr_ofdm_rx        := rtl/amr_ofdm_rx.f
+UNIT_LISTS.amr_input_cond     := rtl/front_a.f
+UNIT_LISTS.amr_frame_detect   := rtl/front_a.f
+UNIT_LISTS.amr_det_lag        := rtl/front_a.f
+UNIT_LISTS.amr_det_xcorr      := rtl/front_a.f
+UNIT_LISTS.amr_det_peak       := rtl/front_a.f
+UNIT_LISTS.amr_det_sync       := rtl/front_a.f
+UNIT_LISTS.amr_delay_line     := rtl/front_b.f
+UNIT_LISTS.amr_corrector      := rtl/front_b.f
+UNIT_LISTS.amr_corr_matrix    := rtl/front_b.f
+UNIT_LISTS.amr_corr_nco       := rtl/front_b.f
+UNIT_LISTS.amr_corr_rotate    := rtl/front_b.f
+UNIT_LISTS.amr_symbol_align   := rtl/front_b.f
+UNIT_LISTS.amr_iq_estimator   := rtl/fft.f rtl/est.f
+UNIT_LISTS.amr_est_capture    := rtl/est.f
+UNIT_LISTS.amr_est_bins       := rtl/est.f
+UNIT_LISTS.amr_est_ratio_lane := rtl/est.f
+UNIT_LISTS.amr_est_post       := rtl/est.f
+UNIT_LISTS.amr_fft            := rtl/fft.f
+UNIT_LISTS.amr_fft_core       := rtl/fft.f
+UNIT_LISTS.amr_fft_butterfly  := rtl/fft.f
+UNIT_LISTS.amr_fft_rotate     := rtl/fft.f
+UNIT_LISTS.amr_fft_dft8       := rtl/fft.f
+UNIT_LISTS.amr_fft_obuf       := rtl/fft.f
+UNIT_LISTS.amr_fft_order      := rtl/fft.f
+UNIT_LISTS.amr_channel_est    := rtl/back.f
+UNIT_LISTS.amr_ch_delay       := rtl/back.f
+UNIT_LISTS.amr_ch_smooth      := rtl/back.f
+UNIT_LISTS.amr_ch_store       := rtl/back.f
+UNIT_LISTS.amr_equalizer      := rtl/back.f
+UNIT_LISTS.amr_eq_tone        := rtl/back.f
+UNIT_LISTS.amr_demapper       := rtl/back.f
+UNIT_LISTS.amr_dmp_llr        := rtl/back.f
+UNIT_LISTS.amr_dmp_pack       := rtl/back.f
+UNIT_LISTS.amr_out_buffer     := rtl/back.f
+UNIT_LISTS.amr_frame_ctrl     := rtl/ctrl.f
+UNIT_LISTS.amr_regs           := rtl/ctrl.f
+
+# A block laid out at a reduced size names its top parameters as
+# UNIT_PARAMETERS.<module> := NAME=VALUE ...
+
+unit_lists = rtl/common.f $(or $(UNIT_LISTS.$(1)),$(ALL_LISTS))
