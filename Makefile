@@ -43,6 +43,15 @@ sim-elab:
 	$(SIM_ELAB_CMD)
 
 # ----------------------------------------------------------------------------
+# Coverage: line and branch coverage of rtl/ from every test folder
+# ----------------------------------------------------------------------------
+
+.PHONY: coverage
+
+coverage:
+	$(PYTHON) scripts/coverage.py --jobs $(JOBS) $(TESTS)
+
+# ----------------------------------------------------------------------------
 # Formal proofs
 # ----------------------------------------------------------------------------
 
@@ -83,5 +92,5 @@ synth:
 pnr:
 	@$(PNR_CMD)
 
-eqcheck:
-	@$(EQCHECK_CMD)
+equiv:
+	@$(EQUIV_CMD)
