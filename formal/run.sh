@@ -13,8 +13,22 @@ cd "${here}"
 status=0
 for job in *.sby; do
   name="${job%.sby}"
+  rm -rf "${out:?}/${name}" "${out:?}/${name}"_*
+  # Every task of the file must end in a pass
+  if sby -f "${job}" --prefix "${out}/${name}" > "${out}/${name}.log" 2>&1 \
+     && grep -q "DONE (PASS" "${out}/${name}.log" \
+     && ! grep "DONE (" "${out}/${name}.log" | grep -vq "DONE (PASS"; then
+    echo "PASS  ${name}"
+  else
+    echo "FAIL  ${name}  (build/formal/${name}.log)"
+    status=1
+  fi
+done
+# Equivalence proofs of mutants
+for job in *.eqy; do
+  name="${job%.eqy}"
   rm -rf "${out:?}/${name}"
-  if sby -f "${job}" -d "${out}/${name}" > "${out}/${name}.log" 2>&1 \
+  if eqy -f "${job}" -d "${out}/${name}" > "${out}/${name}.log" 2>&1 \
      && grep -q "DONE (PASS" "${out}/${name}.log"; then
     echo "PASS  ${name}"
   else

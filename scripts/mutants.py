@@ -185,12 +185,16 @@ def run(selected, jobs):
             results.append((row, outcome))
             print(f"{row['id']}  {row['unit']:12s} {outcome:14s} {row['file']}:{row['line']}",
                   flush=True)
+    # An equivalent mutant's proof is run by the formal target
+    proved = [r for r, o in results if o.startswith("survived") and r["note"].startswith("equivalent:")]
     waived = [r for r, o in results if o.startswith("survived") and r["note"].startswith("waived:")]
-    survivors = [r for r, o in results if o.startswith("survived") and r not in waived]
+    survivors = [r for r, o in results
+                 if o.startswith("survived") and r not in waived and r not in proved]
     broken = [r for r, o in results if o in ("does not build", "line gone",
                                              "not in the test's file list")]
     killed = sum(1 for _, o in results if o == "killed")
-    print(f"mutants: {killed} killed, {len(survivors)} survived, {len(waived)} waived, "
+    print(f"mutants: {killed} killed, {len(survivors)} survived, {len(proved)} proved equivalent, "
+          f"{len(waived)} waived, "
           f"{len(broken)} not applicable, {len(rows) - len(results)} not run (not selected or unit not enabled)")
     if len(waived) > 2:
         print("more than two waivers")

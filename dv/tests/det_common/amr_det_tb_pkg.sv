@@ -54,6 +54,10 @@ package amr_det_tb_pkg;
     return c_make($cos(2.0 * PI * turns), $sin(2.0 * PI * turns));
   endfunction
 
+  function automatic real abs_real(real x);
+    return (x < 0.0) ? -x : x;
+  endfunction
+
   // ==========================================================================
   // Random numbers
   // ==========================================================================
@@ -405,9 +409,9 @@ package amr_det_tb_pkg;
             sample_end - expect_end[hit],
             expect_end[hit]
         );
-      if ($abs(coarse - expect_eps[hit]) > worst_coarse)
-        worst_coarse = $abs(coarse - expect_eps[hit]);
-      if ($abs(coarse - expect_eps[hit]) > 0.25) begin
+      if (abs_real(coarse - expect_eps[hit]) > worst_coarse)
+        worst_coarse = abs_real(coarse - expect_eps[hit]);
+      if (abs_real(coarse - expect_eps[hit]) > 0.25) begin
         coarse_over++;
         $display("  coarse %.3f against %.3f", coarse, expect_eps[hit]);
       end

@@ -45,6 +45,7 @@ module tb;
 
   // Offsets at both ends of the range and 0.49 beside integer steps
   real offsets[] = '{4.49, -4.49, 2.49, 2.51, -0.49, 0.51, -3.49, 3.51, 1.49, -1.51, 0.0};
+  real loud_offsets[] = '{1.0, -3.3, 2.7, -1.3};
 
   initial begin
     det_stimulus   stim;
@@ -52,6 +53,10 @@ module tb;
     det_env        env;
     det_scene      scene;
     longint        reset_beat;
+    det_stimulus   loud_stim;
+    det_scoreboard loud_board;
+    det_env        loud_env;
+    det_scene      loud_scene;
 
     cfg.threshold   = 16'h2666;
     cfg.plateau_min = 8'd48;
@@ -139,8 +144,37 @@ module tb;
              board.missed, board.false_alarm, board.late);
     $display("worst coarse error %.3f subcarrier, worst latency %0d cycles", board.worst_coarse,
              board.worst_latency);
+
+    // Strong preambles with the sync above half scale and the plateau
+    // threshold raised to 0.75. The converter clips the data slots. Offsets
+    // away from even subcarriers rotate each segment against the one before.
+    loud_stim = new();
+    loud_board = new(48);
+    loud_scene = new();
+    loud_scene.snr_db = 30.0;
+    loud_scene.image_free();
+    foreach (loud_offsets[i]) begin
+      loud_scene.eps      = loud_offsets[i];
+      loud_scene.phase0   = rand_unit();
+      loud_scene.level_db = rand_range(2.0, 4.0);
+      loud_stim.add_preamble(loud_scene, 1, 2 * SLOT, $urandom_range(255));
+      loud_board.expect_sync(loud_stim.sync_end[$], loud_scene.eps, 1'b1);
+    end
+    loud_stim.pad();
+    cfg.threshold = 16'hC000;
+    loud_env = new(vif, loud_stim, loud_board);
+    loud_env.reset_at = 0;
+    loud_env.reset_len = 5;
+    loud_env.run();
+    loud_board.finish();
+    $display("loud preambles: found %0d, exact %0d, missed %0d, false %0d, late %0d",
+             loud_board.found, loud_board.exact, loud_board.missed, loud_board.false_alarm,
+             loud_board.late);
+
     if (board.missed == 0 && board.false_alarm == 0 && board.late == 0 &&
-        board.exact == board.found && board.coarse_over == 0) begin
+        board.exact == board.found && board.coarse_over == 0 &&
+        loud_board.missed == 0 && loud_board.false_alarm == 0 && loud_board.late == 0 &&
+        loud_board.exact == loud_board.found && loud_board.coarse_over == 0) begin
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED");

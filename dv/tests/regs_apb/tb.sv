@@ -630,6 +630,32 @@ module tb;
     penable = 1'b0;
     expect_reg('h008, 0, "control after reset");
     check_cfg(0, "after reset in traffic");
+
+    // Setup inside reset, access in the first cycle after it
+    write_reg('h080, 'h01020304);
+    rst_n  = 1'b0;
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = 12'h080;
+    repeat (2) @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    model.reset();
+    begin
+      int waits = 0;
+      @(posedge clk);
+      while (!pready) begin
+        @(posedge clk);
+        if (++waits > 50) fail("PREADY stuck low after reset");
+      end
+    end
+    if (prdata !== model.value['h080] || pslverr !== 1'b0)
+      fail($sformatf("access begun in reset read %08h, PSLVERR %0d", prdata, pslverr));
+    checks++;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    check_cfg(0, "after an access begun in reset");
   endtask
 
   initial begin
