@@ -47,7 +47,7 @@ A row whose test does not exist yet says so.
      - high
      - Pilots in flops in the FFT output buffer and the channel store, each
        tone written within 14 cycles or forwarded.
-     - ``fft_stream`` (budget), ``ch_eq`` (CE then header)
+     - ``fft_path`` (budget), ``ch_eq`` (CE then header)
    * - DR-4
      - A midamble pair has no pilots, so its common phase error enters the
        refreshed half and the halves disagree afterwards.
@@ -66,8 +66,10 @@ A row whose test does not exist yet says so.
        slip in the pilot slope and leaves the timebase one sample off.
      - high
      - Slip also detected from the pair's slope, no refresh in the slip
-       interval, window and input timebase both moved, symbols erased.
-     - not yet covered
+       interval, window and input timebase both moved, symbols erased. The
+       detection from the pair's slope is not built yet.
+     - ``ctrl_recovery`` (window and timebase moved), pair slope not yet
+       covered
    * - DR-7
      - An uncorrectable channel-store word on a pilot still feeds every
        pilot statistic and turns every tone by 0.055 rad, unflagged.
@@ -122,7 +124,7 @@ A row whose test does not exist yet says so.
      - high
      - Not built. The pilot phase slope is to be removed as a per-tone ramp
        and the window shifted near half a sample. Listed as a known issue.
-     - not yet covered
+     - ``top_drift`` (fails, known issue)
    * - SR-3
      - After a flagged CE symbol, midambles align each half to the corrupted
        stored half, so the halves keep opposite phase errors.
@@ -134,9 +136,9 @@ A row whose test does not exist yet says so.
      - A slip found late is corrected again in the next, intact superframe,
        whose symbols are then erased.
      - medium
-     - Not built. The sample offset is to travel in the descriptor and a
-       later confirmed sync cancels the correction for its superframe.
-     - not yet covered
+     - A slip report counts only for the superframe that measured it, so a
+       superframe timed from its own sync is never moved by an older slip.
+     - ``top_slip_late``, ``ctrl_recovery`` (stale slip)
    * - SR-5
      - A multipath timing change of a few samples between superframes drops
        lock and discards good symbols in flight.
@@ -149,4 +151,4 @@ A row whose test does not exist yet says so.
        same k mod 8 bank of the output buffer.
      - high
      - Output buffer banked by (k + floor(k / 256)) mod 8.
-     - ``fft_stream`` (write conflicts asserted)
+     - ``fft_path`` (bank conflicts asserted)
