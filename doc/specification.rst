@@ -234,7 +234,8 @@ this with at least 6 cycles to spare at the pair.
 The demapper computes max-log LLRs in the unit-power constellation,
 L = (min |y - s|^2 over points with the bit set - min |y - s|^2 over points
 with the bit clear) / sigma^2, where y is the equalized tone and sigma^2 its
-noise variance after equalization. A positive LLR favours bit 0. The output
+noise variance after equalization, sigma_n^2 \|H\|^2 / (\|H\|^2 +
+sigma_n^2)^2 for a channel H and a noise variance sigma_n^2. A positive LLR favours bit 0. The output
 is round(L x llr_scale / 16) saturated to -31 to +31, in 6-bit two's
 complement. The value -32 is never sent.
 
@@ -405,8 +406,10 @@ SECDED. The 56 pilots are held in flops. Each tone is written within 14
 cycles of arrival, or forwarded. An uncorrectable word marks its tone as
 bad until it is rewritten.
 
-The smoother is (1 2 2 2 1) / 8 across tones, (1 2 1) / 4 next to DC and
-the band edges, and none on the edge tones. The noise variance is the mean
+Each half is smoothed on its own. The smoother is (1 2 2 2 1) / 8 across
+tones, (1 2 1) / 4 on k = ±2 and ±559, and none on the edge tones ±1 and
+±560. A refreshed half goes through the same smoother and leaves the noise
+variance as the CE symbol set it. The noise variance is the mean
 squared residual of the 5-tap smoother over 1,112 tones, divided by 46/64
 to account for the smoother's own share. A midamble refresh uses the T1
 window's values, and T2 supplies only its flags. The stream to the

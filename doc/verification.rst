@@ -74,7 +74,8 @@ ppm x 10^-6 x its middle sample, by a phase ramp on its tones.
 
 The receiver takes the symbol positions from the transmitter and follows
 the specification. The choices it makes where the specification leaves
-room are listed in the next table. Each is a choice of the model only and
+room, and the rules it takes from the specification where an earlier model
+made its own choice, are listed in the next table. A choice of the model
 does not bind the design.
 
 =========================  =================================================
@@ -90,24 +91,40 @@ Fixed point                Four passes from beta_0, each computing alpha_i
                            from beta_i, then beta_(i+1) = rho alpha_i*. The
                            final pair is (alpha_3, beta_4), whose ratio is
                            exactly rho.
-Coefficient swap           Preamble set from the CE window start, midamble
-                           set from the first data window after the pair,
-                           NCO phase continuous across each swap
-Channel estimate           Least squares from the CE symbol, back-off ramp
-                           removed, 9-tone moving average over the active
-                           tones, ramp put back
-Noise variance             Mean of \|H_LS - H_smooth\|^2 over the active
-                           tones, scaled by 9/8
-Midamble refresh           Mean of the two windows' LS values, rotated onto
-                           the stored half, skipped when a window holds a
-                           saturated sample
+Coefficient swap           Preamble set from the CE slot start, midamble
+                           set from the start of the first data slot after
+                           the pair, NCO phase continuous across each swap
+Midamble capture offset    Last accepted total offset, rounded to 1/256
+                           subcarrier
+Channel estimate           Least squares H = Y C from the CE symbol. With
+                           the back-off ramp removed, each half is smoothed
+                           on its own by (1 2 2 2 1) / 8, by (1 2 1) / 4 on
+                           k = ±2 and ±559, and not on k = ±1 and ±560.
+                           The ramp is then put back.
+Noise variance             Mean of \|H_LS - H_5tap\|^2 over the 1,112 tones
+                           from k = 3 to 558 in each half, divided by 46/64.
+                           A midamble does not change it.
+Midamble refresh           LS values of the T1 window on the populated half,
+                           rotated by -arg(sum H_pair H_stored*) and then
+                           smoothed like the CE. Skipped when either window
+                           holds a saturated sample.
 Equalizer                  MMSE, common phase error from all 56 pilots,
                            no residual-offset loop
+Pilot EVM                  Mean of \|y_p - P_p\|^2 after the common phase
+                           is removed. A data symbol above 0.125 is erased.
 Noise after equalization   sigma^2 \|H\|^2 / (\|H\|^2 + sigma^2)^2 per tone
 est_rejected               Set on every data symbol of a superframe whose
                            preamble estimate was rejected, and on the data
                            symbols after a rejected midamble estimate
 =========================  =================================================
+
+The channel estimate, noise variance, midamble refresh, pilot EVM erasure,
+coefficient swap point and midamble capture offset follow the
+specification since this revision. The model had used a 9-tone moving
+average with a 9/8 noise scale, the mean of both pair windows for the
+refresh, a swap at the window start and the preamble's coarse offset for
+every midamble. The smoother no longer shortens at the band edge, which
+had biased the estimate of the outermost data tones.
 
 The model uses the reset values of the register map. The estimator
 thresholds are read with 16 fractional bits for im_beta_max (0.9375),
@@ -130,8 +147,8 @@ Residual image, 18 cases, Hamming window (worst)     57.1 dB
 Residual image at fractional offsets of 0.05 (worst) 57.7 dB
 MSE of beta-hat, psi 15 degrees, eta 15 %, 40 dB     -57.5 dB
 MSE of beta-hat, psi 15 degrees, eta 15 %, 20 dB     -46.4 dB
-1024-QAM EVM at 32 dB SNR, 10.3 dB image, 2.3 sc     -33.9 dB
-EVM with an ideal channel (converter only)           -63.1 dB
+1024-QAM EVM at 32 dB SNR, 10.3 dB image, 2.3 sc     -33.6 dB
+EVM with an ideal channel (converter only)           -62.5 dB
 Spread at 10 dB SNR, 6 dB image, offset 0.45 (worst) 0.051
 ===================================================  ==================
 
@@ -242,12 +259,11 @@ Counters                 At the end, SYM_DELIVERED equals the whole
 =======================  ===================================================
 
 The sign margin of 8 keeps decisions that noise can move between the model
-and the design out of the sign check. The magnitude tolerance allows for a
-different smoother and noise estimator in the design, which scale every LLR
-of a symbol by the same factor, and for rounding. Symbols are not compared
-when a saturated sample lies within one prefix of either edge of the
-model's window, because the design's window may start elsewhere, nor within
-ten slots after a slip.
+and the design out of the sign check. The magnitude tolerance allows for
+the design's fixed-point channel store, noise variance and rounding.
+Symbols are not compared when a saturated sample lies within one prefix of
+either edge of the model's window, because the design's window may start
+elsewhere, nor within ten slots after a slip.
 
 4. Port checks
 ==============
@@ -350,8 +366,8 @@ top_slip_late   A slip in the last data symbol of a       SR-4
                 delivered complete and correct.
 ==============  ========================================  ==================
 
-The tests top_drift and top_slip_late cover features that are not built
-(review cases SR-2 and SR-4) and are expected to fail until they are.
+The test top_drift covers a feature that is not built (review case SR-2)
+and is expected to fail until it is.
 The FFT output banking (SR-6), the estimator deadline (DR-1), the pilot
 flop arrays (DR-3) and the channel-store faults (DR-7) are not visible at
 the ports and are covered by the unit tests named in the review record.
@@ -390,6 +406,13 @@ assumed as stated by the testbench.
   symbol fields that must hold over a packet.
 * A rejected midamble estimate is taken to set est_rejected on the data
   symbols that follow it in the superframe.
+* The smoother is taken to run on each half of the band separately, with
+  k = ±1 and ±560 as the edge tones and k = ±2 and ±559 next to them. This
+  is the only reading that leaves 1,112 tones for the 5-tap residual.
+* A midamble refresh is taken to pass through the same smoother as the CE
+  symbol and to leave the noise variance as the CE symbol set it.
+* The noise variance after equalization is taken as the variance of the
+  noise term of the MMSE output, sigma^2 \|H\|^2 / (\|H\|^2 + sigma^2)^2.
 * A read in the first cycle after rst_n is taken to be held off with
   PREADY low until the register block leaves reset, and then to return the
   register value.

@@ -17,8 +17,8 @@ class amr_model_rx_cfg;
   int  min_tones     = 64;
   int  llr_scale     = 16;
   int  slip_guard    = 10;
-  int  smooth_half   = 4;
   bit  smooth_enable = 1;
+  real evm_erase     = 0.125;
 endclass
 
 class amr_model_est;
@@ -85,6 +85,9 @@ class amr_model_rx;
   cplx_r              h[int];
   real                sigma2;
 
+  // Last accepted total offset, in the coarse format
+  real                last_eps;
+
   function new(amr_model_stream st, amr_model_rx_cfg cfg = null);
     this.st  = st;
     this.cfg = cfg;
@@ -99,6 +102,7 @@ class amr_model_rx;
     nco_phase0 = 0.0;
     nco_origin = 0;
     dc = c_make(0.0, 0.0);
+    last_eps = 0.0;
   endfunction
 
   // ==========================================================================
@@ -271,53 +275,75 @@ class amr_model_rx;
   // Channel estimate
   // ==========================================================================
 
-  // LS estimate from the CE symbol. The noise is the spread of the LS values
-  // about their smoothed curve, taken with the back-off ramp removed.
+  // Tones of one half, i = 0 at the tone nearest DC
+  static function int half_k(bit upper, int i);
+    return upper ? i + 1 : -(i + 1);
+  endfunction
+
+  // Ramp of the back-off, removed before smoothing and put back after it
+  function cplx_r ramp(int k);
+    return c_expj(-2.0 * PI * k * cfg.backoff / N_FFT);
+  endfunction
+
+  // Smooth one half of hl in place and return the squared 5-tap residual.
+  // Each half is smoothed on its own, because DC and the band edge both end
+  // the run of tones.
+  function real smooth_half(bit upper, ref cplx_r hl[int]);
+    cplx_r flat[K_MAX], out[K_MAX];
+    real   resid = 0.0;
+
+    foreach (flat[i]) flat[i] = c_mul(hl[half_k(upper, i)], c_conj(ramp(half_k(upper, i))));
+
+    foreach (flat[i]) begin
+      if (i == 0 || i == K_MAX - 1) begin
+        out[i] = flat[i];
+      end else if (i == 1 || i == K_MAX - 2) begin
+        out[i] = c_scale(c_add(c_add(flat[i-1], flat[i+1]), c_scale(flat[i], 2.0)), 0.25);
+      end else begin
+        cplx_r inner = c_add(c_add(flat[i-1], flat[i]), flat[i+1]);
+        out[i] = c_scale(c_add(c_add(flat[i-2], flat[i+2]), c_scale(inner, 2.0)), 0.125);
+        resid += c_abs2(c_sub(flat[i], out[i]));
+      end
+    end
+
+    if (cfg.smooth_enable)
+      foreach (out[i]) hl[half_k(upper, i)] = c_mul(out[i], ramp(half_k(upper, i)));
+    return resid;
+  endfunction
+
+  // LS estimate from the CE symbol, smoothed per half. The noise variance
+  // is the mean 5-tap residual over 1,112 tones, over the residual's own
+  // share 46/64 of white noise.
   function void channel_from_ce(amr_model_symbol s);
     cplx_r y[];
-    cplx_r flat[N_ACTIVE], smooth[N_ACTIVE];
-    real acc = 0.0;
-    int  w = cfg.smooth_half;
+    real   resid;
     fft_corrected(win_start(s), y);
     h.delete();
     foreach (amr_model_seq::active_k[a]) begin
       int k = amr_model_seq::active_k[a];
       h[k] = c_scale(y[bin_of(k)], amr_model_seq::ce_value(a));
-      flat[a] = c_mul(h[k], c_expj(2.0 * PI * k * cfg.backoff / N_FFT));
     end
-    foreach (flat[a]) begin
-      int lo = (a - w < 0) ? 0 : a - w;
-      int hi = (a + w > N_ACTIVE - 1) ? N_ACTIVE - 1 : a + w;
-      smooth[a] = c_make(0.0, 0.0);
-      for (int i = lo; i <= hi; i++) smooth[a] = c_add(smooth[a], flat[i]);
-      smooth[a] = c_scale(smooth[a], 1.0 / (hi - lo + 1));
-      acc += c_abs2(c_sub(flat[a], smooth[a]));
-    end
-    sigma2 = acc / N_ACTIVE * (2 * w + 1) / (2 * w);
-    if (sigma2 < 1.0e-3) sigma2 = 1.0e-3;
-    if (cfg.smooth_enable)
-      foreach (amr_model_seq::active_k[a]) begin
-        int k = amr_model_seq::active_k[a];
-        h[k] = c_mul(smooth[a], c_expj(-2.0 * PI * k * cfg.backoff / N_FFT));
-      end
+    resid  = smooth_half(0, h);
+    resid += smooth_half(1, h);
+    sigma2 = resid / (2 * (K_MAX - 4)) / (46.0 / 64.0);
   endfunction
 
-  // Midamble refresh of the populated half, aligned to the stored phase
+  // Midamble refresh of the populated half from T1 alone, rotated onto the
+  // stored half and then smoothed like the CE. The noise variance stays.
   function void refresh(amr_model_symbol s);
-    cplx_r y1[], y2[];
+    cplx_r y1[];
     cplx_r hp[int];
     cplx_r acc = c_make(0.0, 0.0), rot;
-    longint w1 = win_start(s, 0);
-    fft_corrected(w1, y1);
-    fft_corrected(w1 + N_FFT, y2);
+    fft_corrected(win_start(s, 0), y1);
     for (int kk = 1; kk <= K_MAX; kk++) begin
       int k = s.lower_half ? -kk : kk;
-      hp[k] = c_scale(c_add(y1[bin_of(k)], y2[bin_of(k)]),
-                      0.5 * amr_model_seq::train_value(k, s.lower_half));
-      acc = c_add(acc, c_mul(hp[k], c_conj(h[k])));
+      hp[k] = c_scale(y1[bin_of(k)], amr_model_seq::train_value(k, s.lower_half));
+      acc   = c_add(acc, c_mul(hp[k], c_conj(h[k])));
     end
     rot = c_expj(-c_arg(acc));
-    foreach (hp[k]) h[k] = c_mul(hp[k], rot);
+    foreach (hp[k]) hp[k] = c_mul(hp[k], rot);
+    void'(smooth_half(!s.lower_half, hp));
+    foreach (hp[k]) h[k] = hp[k];
   endfunction
 
   // ==========================================================================
@@ -399,6 +425,7 @@ class amr_model_rx;
       r.dont_care = 1;
 
     equalize(s, r.eq, var_eq, r.pilot_evm);
+    if (r.pilot_evm > cfg.evm_erase) r.erased = 1;
     r.llr   = new[m * N_DATA_TONE];
     r.llr_q = new[m * N_DATA_TONE];
     foreach (r.eq[d]) begin
@@ -411,6 +438,10 @@ class amr_model_rx;
     end
     r.evm_db = db10(err / N_DATA_TONE);
     return r;
+  endfunction
+
+  static function real coarse_format(real eps);
+    return round_int(eps * 256.0) / 256.0;
   endfunction
 
   function int quantize(real l);
@@ -457,7 +488,10 @@ class amr_model_rx;
       return res;
     end
     res.acquired = 1;
-    if (!e.rejected) swap(win_start(sf.sym[2]), e);
+    if (!e.rejected) begin
+      swap(win_start(sf.sym[2]) - N_CP, e);
+      last_eps = coarse_format(e.eps_hat);
+    end
 
     channel_from_ce(sf.sym[2]);
     res.sigma2 = sigma2;
@@ -469,14 +503,15 @@ class amr_model_rx;
     for (int i = 4; i < sf.sym.size(); i++) begin
       amr_model_symbol s = sf.sym[i];
       if (s.kind == KIND_PAIR) begin
-        e = estimate(s, eps_c);
+        e = estimate(s, last_eps);
         res.est.push_back(e);
         if (!st.sat_in(win_start(s), 2 * N_FFT)) refresh(s);
         pending = e.rejected ? null : e;
         if (e.rejected) res.est_rejected = 1;
       end else begin
         if (pending != null) begin
-          swap(win_start(s), pending);
+          swap(win_start(s) - N_CP, pending);
+          last_eps = coarse_format(pending.eps_hat);
           pending = null;
         end
         res.sym.push_back(data_symbol(s, res, sf_index));

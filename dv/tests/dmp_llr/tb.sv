@@ -39,7 +39,7 @@ package dmp_llr_pkg;
   endfunction
 
   function automatic real snr_value(logic [SNR_W-1:0] snr);
-    return (16.0 + snr[3:0]) * (2.0 ** (int'(snr[7:4]) - 8));
+    return (16.0 + snr[3:0]) * (2.0 ** ($signed({1'b0, snr[7:4]}) - 8));
   endfunction
 
   function automatic int round_away(real value);
