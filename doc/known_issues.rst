@@ -24,6 +24,16 @@ The tests and targets below fail at this commit. A listed test stays in
        offset between the radios accumulates a timing error across a
        superframe (review case SR-2). At 1 ppm the model's own 256-QAM EVM
        falls from -40.6 dB to -11.4 dB over 128 symbols.
+   * - ``top_e2e``
+     - At 1024-QAM and 40 dB SNR the hard decisions agree with the model's,
+       but LLR magnitudes leave the tolerance on a fixed pattern of tones
+       that repeats in every symbol of a superframe (design over model 0.47
+       to 0.97). The design's noise weighting carries an extra 15k to 60k
+       of noise variance per superframe. The cause is not found yet.
+   * - ``top_stall``
+     - Two single 64-QAM LLRs leave the tolerance, the design about ten
+       units above the model, under 334 Hz of phase noise. The cause is not
+       found yet.
 
 2. Features not yet built
 =========================
