@@ -72,7 +72,7 @@ mutants:
 elab:
 	$(ELAB_CMD)
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 clean:
 	rm -rf $(BUILD)

@@ -53,7 +53,7 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
 
     make ci
 
-`make ci` runs `make lint`, `make test`, `make elab` and `make mutants`.
+`make ci` runs `make lint`, `make test`, `make elab`, `make mutants` and `make formal`.
 `make formal` runs the proofs. The tool-specific commands are in `tools/`.
 
 ## Measured results
