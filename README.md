@@ -68,5 +68,18 @@ Each figure names the make target that measured it and the test inside it.
 | Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`) | 200 of 200, none |
 | FFT quantization noise at -12 dBFS RMS | `make test` (`fft_core`) | 70.4 dB below the signal |
 | NCO error power | `make test` (`corr_basic`) | -67.1 dB |
+| Whole design at the slow corner, 450 MHz | `make synth` | 919,644 cells, 198,030 um2, +69 ps estimated setup slack |
+| Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>` | all routed, no router violation, no negative setup or hold slack, each netlist proved equal to its RTL (smallest setup slack 95 ps) |
 
-Open items are listed in `doc/known_issues.rst`.
+`make pnr UNIT=<module>` lays out one block from one configuration
+(`pnr/config.mk`) and one constraint file (`syn/amr_block.sdc`). The input
+conditioning, delay line, symbol aligner, output buffer, frame controller
+and registers are laid out whole. The frame detector, corrector, estimator,
+FFT, channel estimator, equalizer and demapper are above 40,000 cells and
+are laid out as their submodules, listed in `doc/implementation.rst`, which
+also gives every figure and the limits of these runs.
+
+The following are not met at this commit: the sample-clock drift test and
+two top-level LLR magnitude checks fail, and the equalized 1024-QAM EVM has
+not been compared with the model at the top level. These and the other
+open items are listed in `doc/known_issues.rst`.
