@@ -30,6 +30,10 @@ The tests and targets below fail at this commit. A listed test stays in
        that repeats in every symbol of a superframe (design over model 0.47
        to 0.97). The design's noise weighting carries an extra 15k to 60k
        of noise variance per superframe. The cause is not found yet.
+   * - 1024-QAM EVM target
+     - The target of an equalized 1024-QAM EVM at 32 dB SNR within 0.5 dB
+       of the model is not measured yet. No test reads the equalizer output
+       at the top level. The model alone gives -33.6 dB (``model_self``).
    * - ``top_stall``
      - Two single 64-QAM LLRs leave the tolerance, the design about ten
        units above the model, under 334 Hz of phase noise. The cause is not
