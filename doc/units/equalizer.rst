@@ -39,14 +39,19 @@ formats on the output stream are given in the next table.
 Field          Format
 =============  ===============================================================
 tone           Q2.13, saturated to +-32,767
-snr            1 / sigma_eq^2 = (16 + bits 3 to 0) x 2^(bits 7 to 4 - 8)
+snr            1 / sigma_eq^2 = (16 + bits 3 to 0) x 2^(bits 7 to 4 - 2)
 erase          ``h_bad`` of the tone, or the symbol erased
 first, last    first and last data beat (266 beats a symbol)
 sym_erase      the symbol is erased
 =============  ===============================================================
 
-The weight is |H|^2 / sigma^2, the SNR of the tone after equalization. It
-saturates at 3,968 and reads 1/16 when the SNR is lower than that.
+The weight is 1 / sigma_eq^2 = x + 2 + 1 / x with x = |H|^2 / sigma^2,
+which is section 4.4's (|H|^2 + sigma^2)^2 / (sigma^2 |H|^2). A third
+``amr_recip`` gives 1 / |H|^2, so 1 / x is sigma^2 times it. The two terms
+are added in fixed point with 8 fractional bits, and the mantissa is
+truncated to five bits. The field spans 4 to 253,952 (54 dB). The weight is
+never below 4, and a larger one saturates. A zero noise variance gives the
+largest weight, and a zero channel gives 4.
 
 3. Pilot statistics
 ===================
@@ -115,8 +120,9 @@ A data tone therefore leaves 71 cycles after it enters, and the output
 has a 14-cycle gap at the start of every symbol, where the pilots were.
 Every pipeline stage holds at most one 16 x 18 multiply or one add of up
 to 40 bits, and the 35-bit sums of the complex product are split at bit 18
-with a registered carry. Synthesis at the slow corner meets 2,222 ps with
-13 ps to spare by the layout estimate, on the SNR product.
+with a registered carry. Synthesis at the slow corner met 2,222 ps with
+13 ps to spare by the layout estimate, on the SNR product. The weight path
+with its 1 / x term has not been synthesized since.
 
 6. Verification
 ===============
@@ -128,6 +134,8 @@ also checks:
 
 - the erase bits and the symbol erase, including a symbol over the EVM
   threshold and one with too few pilots;
+- the SNR weight of every checked tone, within -12 % and +6 % of the
+  model's 1 / sigma_eq^2 limited to the field's range;
 - the slip for a window one sample late and one sample early;
 - the loop delta of every data symbol against the model's loop, and the
   clear.

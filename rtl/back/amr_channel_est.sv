@@ -328,9 +328,9 @@ module amr_channel_est
   logic [TONES_PER_BEAT-1:0][31:0] noise_im_sq_q;
   logic [TONES_PER_BEAT-1:0][31:0] noise_lane_q;
   logic [               1:0][32:0] noise_pair_q;
-  logic [               3:0]       noise_side_valid_q;
-  logic [               3:0]       noise_side_first_q;
-  logic [               3:0]       noise_side_last_q;
+  logic [               2:0]       noise_side_valid_q;
+  logic [               2:0]       noise_side_first_q;
+  logic [               2:0]       noise_side_last_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
@@ -365,12 +365,12 @@ module amr_channel_est
       noise_prod_q_valid <= 1'b0;
       noise_var_q        <= '0;
     end else begin
-      noise_side_valid_q <= {noise_side_valid_q[2:0], smooth_valid && smooth_side.kind == PASS_CE};
-      noise_side_first_q <= {noise_side_first_q[2:0], smooth_side.first};
-      noise_side_last_q  <= {noise_side_last_q[2:0], smooth_side.last};
-      noise_beat_valid_q <= noise_side_valid_q[3];
-      noise_beat_last_q  <= noise_side_last_q[3];
-      noise_beat_first_q <= noise_side_first_q[3];
+      noise_side_valid_q <= {noise_side_valid_q[1:0], smooth_valid && smooth_side.kind == PASS_CE};
+      noise_side_first_q <= {noise_side_first_q[1:0], smooth_side.first};
+      noise_side_last_q  <= {noise_side_last_q[1:0], smooth_side.last};
+      noise_beat_valid_q <= noise_side_valid_q[2];
+      noise_beat_last_q  <= noise_side_last_q[2];
+      noise_beat_first_q <= noise_side_first_q[2];
       if (noise_beat_valid_q) begin
         noise_acc_q <= (noise_beat_first_q ? '0 : noise_acc_q) + noise_beat_q;
       end

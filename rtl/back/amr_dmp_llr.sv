@@ -183,7 +183,7 @@ module amr_dmp_llr
     end
   end
 
-  // LLR = D x mant x 2^(exp + snr_exp - 24 - inv_shift), D with X_FRAC bits
+  // LLR = D x mant x 2^(exp + snr_exp - 18 - inv_shift), D with X_FRAC bits
   always_ff @(posedge clk) begin
     near_re_s4     <= nearest_level(x_re_s3, axis_bits(mod_s3));
     near_im_s4     <= nearest_level(x_im_s3, axis_bits(mod_s3));
@@ -191,7 +191,7 @@ module amr_dmp_llr
     x_im_s4        <= x_im_s3;
     bits_s4        <= axis_bits(mod_s3);
     weight_mant_s4 <= weight_mant;
-    shift_s4       <= SHIFT_W'(6'd24 + 6'(inv_shift(mod_s3)) - 6'(snr_exp_s3) - 6'(weight_exp));
+    shift_s4       <= SHIFT_W'(6'd18 + 6'(inv_shift(mod_s3)) - 6'(snr_exp_s3) - 6'(weight_exp));
     mod_s4         <= mod_s3;
   end
 

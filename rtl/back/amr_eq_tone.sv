@@ -26,6 +26,13 @@ module amr_eq_tone
   localparam int unsigned RECIP_LATENCY = 7;
   localparam int unsigned G_W = 18;
   localparam int unsigned PROD_W = TONE_W + G_W + 1;
+
+  // The weight is summed in fixed point with 8 fractional bits, saturated
+  // to 32 bits, and sent as (16 + f) x 2^(e - 2).
+  localparam int unsigned FIX_FRAC = 8;
+  localparam int unsigned FIX_W = 32;
+  localparam int unsigned WEIGHT_W = FIX_W + 2;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_TWO = WEIGHT_W'(2 << FIX_FRAC);
   localparam logic signed [PROD_W+8:0] Y_MAX = (PROD_W + 9)'((1 << (TONE_W - 1)) - 1);
 
   // ==========================================================================
@@ -98,6 +105,9 @@ module amr_eq_tone
   logic               noise_recip_valid;
   logic [RECIP_W-1:0] noise_mant;
   logic [        5:0] noise_shift;
+  logic               power_recip_valid;
+  logic [RECIP_W-1:0] power_recip_mant;
+  logic [        5:0] power_recip_shift;
 
   amr_recip #(
       .IN_W (32),
@@ -125,6 +135,19 @@ module amr_eq_tone
       .out_shift(noise_shift)
   );
 
+  amr_recip #(
+      .IN_W (32),
+      .OUT_W(RECIP_W)
+  ) u_power_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (den_valid_s4),
+      .in_x     (power_s4),
+      .out_valid(power_recip_valid),
+      .out_mant (power_recip_mant),
+      .out_shift(power_recip_shift)
+  );
+
   // Operands wait for the reciprocals. The stage 2 values are two stages
   // ahead of the denominator.
   localparam int unsigned OP_DELAY = RECIP_LATENCY + 2;
@@ -133,23 +156,27 @@ module amr_eq_tone
   cplx_t       [     OP_DELAY-1:0]       h_dly_q;
   logic signed [     OP_DELAY-1:0][ 3:0] exp_dly_q;
   logic        [RECIP_LATENCY-1:0][31:0] power_dly_q;
+  logic        [RECIP_LATENCY-1:0][31:0] noise_dly_q;
 
   always_ff @(posedge clk) begin
     y_dly_q     <= {y_dly_q[OP_DELAY-2:0], y_s2};
     h_dly_q     <= {h_dly_q[OP_DELAY-2:0], h_s2};
     exp_dly_q   <= {exp_dly_q[OP_DELAY-2:0], exp_s2};
     power_dly_q <= {power_dly_q[RECIP_LATENCY-2:0], power_s4};
+    noise_dly_q <= {noise_dly_q[RECIP_LATENCY-2:0], noise_s4};
   end
 
   cplx_t              y_r;
   cplx_t              h_r;
   logic signed [ 3:0] exp_r;
   logic        [31:0] power_r;
+  logic        [31:0] noise_r;
 
   assign y_r     = y_dly_q[OP_DELAY-1];
   assign h_r     = h_dly_q[OP_DELAY-1];
   assign exp_r   = exp_dly_q[OP_DELAY-1];
   assign power_r = power_dly_q[RECIP_LATENCY-1];
+  assign noise_r = noise_dly_q[RECIP_LATENCY-1];
 
   // ==========================================================================
   // Stage 5: conj(H) times the reciprocal mantissa
@@ -165,9 +192,15 @@ module amr_eq_tone
   logic        [             4:0] power_exp_s5;
   logic        [     RECIP_W-1:0] noise_mant_s5;
   logic        [             5:0] noise_shift_s5;
+  logic        [            15:0] noise_val_mant_s5;
+  logic        [             4:0] noise_val_exp_s5;
+  logic                           noise_zero_s5;
+  logic        [     RECIP_W-1:0] power_recip_mant_s5;
+  logic        [             5:0] power_recip_shift_s5;
 
   always_ff @(posedge clk) begin
     logic [4:0] msb;
+    logic [4:0] noise_msb;
     g_re_s5      <= $signed(h_r.re) * $signed({1'b0, den_mant});
     g_im_s5      <= -($signed(h_r.im) * $signed({1'b0, den_mant}));
     g_drop_s5    <= (den_shift + 6'd2) >> 1;
@@ -183,6 +216,16 @@ module amr_eq_tone
     power_mant_s5  <= 16'(power_r >> ((msb > 5'd15) ? msb - 5'd15 : 5'd0));
     noise_mant_s5  <= noise_mant;
     noise_shift_s5 <= noise_shift;
+
+    noise_msb = '0;
+    for (int unsigned i = 0; i < 32; i++) begin
+      if (noise_r[i]) noise_msb = 5'(i);
+    end
+    noise_val_exp_s5     <= (noise_msb > 5'd15) ? noise_msb - 5'd15 : '0;
+    noise_val_mant_s5    <= 16'(noise_r >> ((noise_msb > 5'd15) ? noise_msb - 5'd15 : 5'd0));
+    noise_zero_s5        <= noise_r == '0;
+    power_recip_mant_s5  <= power_recip_mant;
+    power_recip_shift_s5 <= power_recip_shift;
   end
 
   // ==========================================================================
@@ -196,6 +239,9 @@ module amr_eq_tone
   cplx_t                 y_s6;
   logic        [   33:0] snr_prod_s6;
   logic signed [    7:0] snr_exp_s6;
+  logic        [   33:0] inv_prod_s6;
+  logic signed [    7:0] inv_exp_s6;
+  logic                  noise_zero_s6;
 
   always_ff @(posedge clk) begin
     g_re_s6 <= G_W'(g_re_s5 >>> g_drop_s5);
@@ -206,41 +252,51 @@ module amr_eq_tone
     snr_prod_s6 <= power_mant_s5 * noise_mant_s5;
     // value = prod x 2^(power_exp - 17 - noise_shift)
     snr_exp_s6 <= $signed({3'b0, power_exp_s5}) - 8'sd17 - $signed({2'b0, noise_shift_s5});
+    inv_prod_s6 <= noise_val_mant_s5 * power_recip_mant_s5;
+    inv_exp_s6 <= 8'(noise_val_exp_s5) - 8'sd17 - 8'(power_recip_shift_s5);
+    noise_zero_s6 <= noise_zero_s5;
   end
 
   // ==========================================================================
-  // Stage 7: complex products, SNR float
+  // Stage 7: complex products, weight terms in fixed point
   // ==========================================================================
+
+  // The weight is 1 / sigma_eq^2 = x + 2 + 1 / x with x = |H|^2 / sigma^2.
+  function automatic logic [FIX_W-1:0] to_fixed(input logic [33:0] product,
+                                                input logic signed [7:0] exponent);
+    logic signed [       8:0] shift;
+    logic        [FIX_W+33:0] wide;
+    shift = 9'(exponent) + 9'sd8;
+    wide  = (FIX_W + 34)'(product);
+    if (shift >= 9'sd0) begin
+      if (shift > 9'(FIX_W)) return (product == '0) ? '0 : '1;
+      wide = wide << shift;
+    end else begin
+      if (shift < -9'sd34) return '0;
+      wide = wide >> (-shift);
+    end
+    return (wide[FIX_W+33:FIX_W] != '0) ? '1 : FIX_W'(wide);
+  endfunction
 
   logic signed [PROD_W-1:0] p_rr_s7;
   logic signed [PROD_W-1:0] p_ii_s7;
   logic signed [PROD_W-1:0] p_ri_s7;
   logic signed [PROD_W-1:0] p_ir_s7;
   logic signed [       7:0] out_shift_s7;
-  logic        [ SNR_W-1:0] snr_s7;
+  logic        [ FIX_W-1:0] snr_fix_s7;
+  logic        [ FIX_W-1:0] inv_fix_s7;
 
   always_ff @(posedge clk) begin
-    logic        [5:0] msb;
-    logic signed [8:0] exponent;
     p_rr_s7      <= $signed(y_s6.re) * g_re_s6;
     p_ii_s7      <= $signed(y_s6.im) * g_neg_s6;
     p_ri_s7      <= $signed(y_s6.re) * g_im_s6;
     p_ir_s7      <= $signed(y_s6.im) * g_re_s6;
     out_shift_s7 <= out_shift_s6;
 
-    // (16 + f) x 2^(e - 8) with the top five bits of the product
-    msb = '0;
-    for (int unsigned i = 0; i < 34; i++) begin
-      if (snr_prod_s6[i]) msb = 6'(i);
-    end
-    exponent = $signed({3'b0, msb}) + 9'(snr_exp_s6) + 9'sd4;
-    if (snr_prod_s6 == '0 || exponent < 0 || msb < 6'd4) begin
-      snr_s7 <= '0;
-    end else if (exponent > 9'sd15) begin
-      snr_s7 <= '1;
-    end else begin
-      snr_s7 <= {4'(exponent), 4'(snr_prod_s6 >> (msb - 6'd4))};
-    end
+    // A zero noise variance gives the largest weight and a zero channel the
+    // least, which the reciprocals of zero would not.
+    snr_fix_s7   <= noise_zero_s6 ? '1 : to_fixed(snr_prod_s6, snr_exp_s6);
+    inv_fix_s7   <= (noise_zero_s6 || snr_prod_s6 == '0) ? '0 : to_fixed(inv_prod_s6, inv_exp_s6);
   end
 
   // ==========================================================================
@@ -259,7 +315,7 @@ module amr_eq_tone
   logic signed [HIGH_W-1:0] high_ri_s8;
   logic signed [HIGH_W-1:0] high_ir_s8;
   logic signed [       7:0] out_shift_s8;
-  logic        [ SNR_W-1:0] snr_s8;
+  logic        [   FIX_W:0] weight_sum_s8;
 
   always_ff @(posedge clk) begin
     low_re_s8    <= {1'b0, p_rr_s7[LOW_W-1:0]} + {1'b0, p_ii_s7[LOW_W-1:0]};
@@ -269,13 +325,13 @@ module amr_eq_tone
     high_ri_s8   <= p_ri_s7[PROD_W-1:LOW_W];
     high_ir_s8   <= p_ir_s7[PROD_W-1:LOW_W];
     out_shift_s8 <= out_shift_s7;
-    snr_s8       <= snr_s7;
+    weight_sum_s8 <= {1'b0, snr_fix_s7} + {1'b0, inv_fix_s7};
   end
 
-  logic signed [ PROD_W:0] sum_re_s9;
-  logic signed [ PROD_W:0] sum_im_s9;
-  logic signed [      7:0] out_shift_s9;
-  logic        [SNR_W-1:0] snr_s9;
+  logic signed [    PROD_W:0] sum_re_s9;
+  logic signed [    PROD_W:0] sum_im_s9;
+  logic signed [         7:0] out_shift_s9;
+  logic        [WEIGHT_W-1:0] weight_s9;
 
   always_ff @(posedge clk) begin
     logic signed [HIGH_W:0] high_re;
@@ -287,7 +343,7 @@ module amr_eq_tone
     sum_re_s9    <= {high_re, low_re_s8[LOW_W-1:0]};
     sum_im_s9    <= {high_im, low_im_s8[LOW_W-1:0]};
     out_shift_s9 <= out_shift_s8;
-    snr_s9       <= snr_s8;
+    weight_s9    <= WEIGHT_W'(weight_sum_s8) + WEIGHT_TWO;
   end
 
   function automatic logic signed [TONE_W-1:0] scale(input logic signed [PROD_W:0] value,
@@ -303,13 +359,26 @@ module amr_eq_tone
     return TONE_W'(wide);
   endfunction
 
+  // (16 + f) x 2^(e - 2) from the top five bits. A weight that rounds below
+  // 4 is sent as 4, the least that the MMSE output can have.
+  function automatic logic [SNR_W-1:0] encode_weight(input logic [WEIGHT_W-1:0] weight);
+    logic [5:0] msb;
+    msb = '0;
+    for (int unsigned i = 0; i < WEIGHT_W; i++) begin
+      if (weight[i]) msb = 6'(i);
+    end
+    if (msb < 6'(FIX_FRAC + 2)) return '0;
+    if (msb > 6'(FIX_FRAC + 17)) return '1;
+    return {4'(msb - 6'(FIX_FRAC + 2)), 4'(weight >> (msb - 6'd4))};
+  endfunction
+
   always_ff @(posedge clk) begin
     out_y.re <= scale(sum_re_s9, out_shift_s9);
     out_y.im <= scale(sum_im_s9, out_shift_s9);
-    out_snr  <= snr_s9;
+    out_snr  <= encode_weight(weight_s9);
   end
 
   logic unused_valid;
-  assign unused_valid = ^{den_recip_valid, noise_recip_valid};
+  assign unused_valid = ^{den_recip_valid, noise_recip_valid, power_recip_valid};
 
 endmodule

@@ -153,6 +153,7 @@ module tb;
   typedef struct {
     int         slip;
     cplx_r      y[DATA_TONES];
+    real        weight[DATA_TONES];
     bit         erase[DATA_TONES];
     bit         sym_erase;
     real        evm;
@@ -417,8 +418,10 @@ module tb;
     e.slip = e.sym_erase ? 0 : -slip_samples;
     for (int j = 0; j < DATA_TONES; j++) begin
       int a = order[56+j];
-      e.y[j]     = cmul(y[a], cexpj(-e.cpe));
-      e.erase[j] = e.sym_erase || h_bad_model[a];
+      e.y[j]      = cmul(y[a], cexpj(-e.cpe));
+      e.erase[j]  = e.sym_erase || h_bad_model[a];
+      // 1 / sigma_eq^2 of the MMSE output
+      e.weight[j] = (cabs2(h_model[a]) + noise_model) ** 2 / (noise_model * cabs2(h_model[a]));
     end
     expect_queue.push_back(e);
     status_queue.push_back(e);
@@ -466,6 +469,7 @@ module tb;
                  ));
           end
           if (!e.sym_erase && !e.erase[j]) begin
+            check_weight(j, eq_dmp_beat.snr[l], e.weight[j]);
             if (diff > worst_diff) worst_diff = diff;
             err_power += diff * diff;
             ref_power += cabs2(e.y[j]);
@@ -492,6 +496,23 @@ module tb;
       end
     end
   end
+
+  // SNR weight field, (16 + f) x 2^(e - 2), from 4 up to 253,952. The field
+  // truncates to five bits, and the estimates of sigma^2 differ slightly.
+  real worst_weight = 0.0;
+  real top_weight = 0.0;
+
+  function automatic void check_weight(int j, logic [SNR_W-1:0] field, real expected);
+    real seen = (16.0 + field[3:0]) * (2.0 ** (int'(field[7:4]) - 2));
+    real bound = (expected > 253952.0) ? 253952.0 : ((expected < 4.0) ? 4.0 : expected);
+    real ratio = seen / bound;
+    if ($abs(ratio - 1.0) > worst_weight) worst_weight = $abs(ratio - 1.0);
+    if (expected > top_weight) top_weight = expected;
+    if (ratio < 0.88 || ratio > 1.06) begin
+      fail($sformatf("symbol %0d tone %0d: weight %f, expected %f", symbols_checked, j, seen,
+                     expected));
+    end
+  endfunction
 
   // Residual offset loop, in 2^-32 turns
   real loop_integ = 0.0;
@@ -682,6 +703,8 @@ module tb;
     if (loop_checks < 8) fail($sformatf("only %0d loop updates checked", loop_checks));
     $display("ch_eq: %0d symbols, worst error %f, error power %.1f dB below the signal",
              symbols_checked, worst_diff, 10.0 * $log10(ref_power / (err_power + 1.0e-30)));
+    $display("ch_eq: worst SNR weight error %.1f%%, largest weight %.0f", 100.0 * worst_weight,
+             top_weight);
     if (errors == 0) $display("TEST PASSED");
     else $error("ch_eq: %0d errors", errors);
     $finish;

@@ -39,7 +39,7 @@ package dmp_llr_pkg;
   endfunction
 
   function automatic real snr_value(logic [SNR_W-1:0] snr);
-    return (16.0 + snr[3:0]) * (2.0 ** ($signed({1'b0, snr[7:4]}) - 8));
+    return (16.0 + snr[3:0]) * (2.0 ** ($signed({1'b0, snr[7:4]}) - 2));
   endfunction
 
   function automatic int round_away(real value);
@@ -98,7 +98,7 @@ package dmp_llr_pkg;
     bit                                erase          [DATA_TONES];
 
     constraint c_mod {modulation inside {[MOD_BPSK : MOD_QAM1024]};}
-    constraint c_snr {snr_exp_base inside {[2 : 13]};}
+    constraint c_snr {snr_exp_base inside {[0 : 13]};}
     constraint c_flags {
       sym_erase dist {
         1 := 1,
