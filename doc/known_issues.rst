@@ -26,18 +26,25 @@ The tests and targets below fail at this commit. A listed test stays in
        falls from -40.6 dB to -11.4 dB over 128 symbols.
    * - ``top_e2e``
      - At 1024-QAM and 40 dB SNR the hard decisions agree with the model's,
-       but LLR magnitudes leave the tolerance on a fixed pattern of tones
-       that repeats in every symbol of a superframe (design over model 0.47
-       to 0.97). The design's noise weighting carries an extra 15k to 60k
-       of noise variance per superframe. The cause is not found yet.
+       but single LLRs in 65 symbols of the third superframe differ from
+       the model by 6 to 12 units in both directions, beyond the tolerance
+       of 4 plus a quarter of the model's value. At the weights of strong
+       tones a difference of 0.8 % in the equalized value moves an LLR that
+       far. The model has no residual-offset loop, while the design runs
+       the loop of the specification, which is the likeliest cause. Not
+       proven.
    * - 1024-QAM EVM target
      - The target of an equalized 1024-QAM EVM at 32 dB SNR within 0.5 dB
        of the model is not measured yet. No test reads the equalizer output
        at the top level. The model alone gives -33.6 dB (``model_self``).
    * - ``top_stall``
-     - Two single 64-QAM LLRs leave the tolerance, the design about ten
-       units above the model, under 334 Hz of phase noise. The cause is not
-       found yet.
+     - Two single 64-QAM LLRs are about ten units above the model under
+       334 Hz of phase noise, with hard decisions in agreement. The same
+       cause as ``top_e2e`` is suspected. Not proven.
+   * - Runs of the coverage build
+     - Nine tests fail in the coverage build, whose random stream acts as a
+       new seed. They are listed with their reasons in
+       ``dv/tests/known_fail_coverage.list``.
 
 2. Features not yet built
 =========================
