@@ -1,3 +1,3 @@
 rtl/common/amr_cordic_rot.sv
-dv/checkers/amr_cordic_rot_checker.sv
+dv/checkers/amr_latency_checker.sv
 dv/tests/common_cordic_rot/tb.sv

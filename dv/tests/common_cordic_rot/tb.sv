@@ -224,3 +224,6 @@ module tb;
   end
 
 endmodule
+
+// Valid latency assertions
+bind amr_cordic_rot amr_latency_checker #(.LATENCY(LATENCY)) u_checker (.*);

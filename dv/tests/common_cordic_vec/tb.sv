@@ -235,3 +235,6 @@ module tb;
   end
 
 endmodule
+
+// Valid latency assertions
+bind amr_cordic_vec amr_latency_checker #(.LATENCY(LATENCY)) u_checker (.*);

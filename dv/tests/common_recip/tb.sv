@@ -211,3 +211,6 @@ module tb;
   end
 
 endmodule
+
+// Valid latency assertions
+bind amr_recip amr_latency_checker #(.LATENCY(LATENCY)) u_checker (.*);

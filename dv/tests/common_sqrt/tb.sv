@@ -203,3 +203,6 @@ module tb;
   end
 
 endmodule
+
+// Valid latency assertions
+bind amr_sqrt amr_latency_checker #(.LATENCY(LATENCY)) u_checker (.*);

@@ -5,6 +5,7 @@ rtl/ctrl/amr_ctrl_state.sv
 rtl/ctrl/amr_ctrl_sched.sv
 rtl/ctrl/amr_frame_ctrl.sv
 dv/checkers/amr_frame_ctrl_checker.sv
++incdir+dv/tests/ctrl_common
 dv/tests/ctrl_sched/ctrl_if.sv
 dv/tests/ctrl_sched/ctrl_env.sv
 dv/tests/ctrl_sched/tb.sv

@@ -10,6 +10,7 @@ rtl/fft/amr_fft_core.sv
 +incdir+dv/model
 dv/model/amr_model_pkg.sv
 dv/checkers/amr_iq_estimator_checker.sv
++incdir+dv/tests/est_common
 dv/tests/est_common/amr_est_if.sv
 dv/tests/est_common/amr_est_tb_pkg.sv
 dv/tests/est_targets/tb.sv

@@ -1,9 +1,11 @@
 // ============================================================================
-// amr_cordic_rot_checker.sv : valid pipeline assertions for amr_cordic_rot
+// amr_latency_checker.sv : fixed-latency valid pipeline assertions
 // ============================================================================
 
-module amr_cordic_rot_checker #(
-    parameter int unsigned LATENCY = 23
+// Each block's testbench binds this checker, not this file, because a bind
+// whose target is not compiled is an error in some tools.
+module amr_latency_checker #(
+    parameter int unsigned LATENCY = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,12 +26,10 @@ module amr_cordic_rot_checker #(
 
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == accepted_q[LATENCY-1])
-  else $error("amr_cordic_rot: out_valid is not in_valid delayed by %0d cycles", LATENCY);
+  else $error("%m: out_valid is not in_valid delayed by %0d cycles", LATENCY);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_valid, out_valid}))
-  else $error("amr_cordic_rot: valid unknown");
+  else $error("%m: valid unknown");
 
 endmodule
-
-bind amr_cordic_rot amr_cordic_rot_checker #(.LATENCY(LATENCY)) u_checker (.*);
