@@ -72,7 +72,7 @@ mutants:
 elab:
 	$(ELAB_CMD)
 
-ci: lint test elab mutants formal
+ci: lint test elab mutants formal coverage
 
 clean:
 	rm -rf $(BUILD)

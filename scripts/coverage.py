@@ -1,0 +1,621 @@
+#!/usr/bin/env python3
+# ============================================================================
+# coverage.py : line and branch coverage of the RTL
+# ============================================================================
+"""Build every test folder with Verilator, run it on its first seed, merge
+the coverage and report line and branch coverage of rtl/ per unit."""
+
+import argparse
+import collections
+import concurrent.futures
+import fnmatch
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TESTS = ROOT / "dv" / "tests"
+BUILD = ROOT / "build" / "coverage"
+WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
+KNOWN_FAIL = TESTS / "known_fail.list"
+# Tests that fail only under the coverage build, and cover points that no
+# passing run reaches, each listed there with its reason
+KNOWN_COVERAGE = TESTS / "known_fail_coverage.list"
+PASS_MARK = "TEST PASSED"
+THRESHOLD = 90.0
+
+# Simulation models of the memory macros are not design RTL.
+EXCLUDED_DIRS = ("rtl/common/macros/",)
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert",
+    "--coverage-line", "--coverage-user",
+    "-Wno-fatal", "--top-module", "tb", "-o", "Vtb",
+]
+
+# ----------------------------------------------------------------------------
+# Units, by file name
+# ----------------------------------------------------------------------------
+
+UNITS = [
+    ("input_cond",    r"amr_input_cond"),
+    ("frame_detect",  r"amr_det_|amr_frame_detect"),
+    ("delay_line",    r"amr_delay_line|amr_dly_"),
+    ("iq_estimator",  r"amr_est_|amr_iq_estimator"),
+    ("corrector",     r"amr_corr"),
+    ("symbol_align",  r"amr_symbol_align"),
+    ("fft",           r"amr_fft"),
+    ("channel_est",   r"amr_ch_|amr_channel_est"),
+    ("equalizer",     r"amr_eq_|amr_equalizer"),
+    ("demapper",      r"amr_dmp_|amr_demapper"),
+    ("out_buffer",    r"amr_out_buffer"),
+    ("frame_ctrl",    r"amr_ctrl_|amr_frame_ctrl"),
+    ("regs",          r"amr_regs"),
+    ("top",           r"rtl/top/"),
+    ("common",        r"rtl/common/"),
+]
+
+
+def unit_of(path):
+    for name, pattern in UNITS:
+        if re.search(pattern, path):
+            return name
+    return "other"
+
+
+# ----------------------------------------------------------------------------
+# Test folders
+# ----------------------------------------------------------------------------
+
+def read_list(path):
+    names = set()
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                names.add(line.split()[0])
+    return names
+
+
+def first_seed(test):
+    path = TESTS / test / "seeds"
+    if path.exists():
+        seeds = path.read_text().split()
+        if seeds:
+            return int(seeds[0])
+    return 1
+
+
+def list_sources(file_list, seen=None):
+    """Expand a file list, nested lists included, into its source paths."""
+    seen = seen if seen is not None else set()
+    sources = []
+    for raw in (ROOT / file_list).read_text().splitlines():
+        line = raw.split("//", 1)[0].strip()
+        if not line or line.startswith("+"):
+            continue
+        words = line.split()
+        if words[0] == "-f" and len(words) > 1 and words[1] not in seen:
+            seen.add(words[1])
+            sources += list_sources(words[1], seen)
+        elif not words[0].startswith("-"):
+            sources.append(words[0])
+    return sources
+
+
+def has_rtl(test):
+    return any(s.startswith("rtl/") for s in list_sources(f"dv/tests/{test}/files.f"))
+
+
+# ----------------------------------------------------------------------------
+# Shared top-level build
+# ----------------------------------------------------------------------------
+
+# Top-level tests differ only in their test.sv, which holds amr_test_pkg. They
+# are built once, with each package renamed and the test chosen by +TEST,
+# because one build of the whole design takes most of the target's time.
+TB_FILE = "dv/tb/tb.sv"
+TB_CALL = "amr_test_pkg::amr_test::run(env);"
+
+
+def own_test_file(test):
+    return f"dv/tests/{test}/test.sv"
+
+
+def shared_lines(test):
+    path = TESTS / test / "files.f"
+    lines = [line.strip() for line in path.read_text().splitlines() if line.strip()]
+    if own_test_file(test) not in lines or TB_FILE not in lines:
+        return None
+    return tuple(line if line != own_test_file(test) else "TEST" for line in lines)
+
+
+def group_tests(tests):
+    """Tests that can share one build, and the rest."""
+    groups = collections.defaultdict(list)
+    for test in tests:
+        key = shared_lines(test)
+        if key and TB_CALL in (ROOT / TB_FILE).read_text():
+            groups[key].append(test)
+    shared = max(groups.values(), key=len, default=[])
+    if len(shared) < 2:
+        return [], list(tests)
+    return sorted(shared), [t for t in tests if t not in shared]
+
+
+def write_shared_sources(tests, folder):
+    source = folder / "src"
+    source.mkdir(parents=True)
+    packages = []
+    for test in tests:
+        text = (ROOT / own_test_file(test)).read_text()
+        path = source / f"{test}_test.sv"
+        path.write_text(re.sub(r"\bamr_test_pkg\b", f"amr_test_{test}_pkg", text))
+        packages.append(str(path))
+
+    calls = ["    string test_name;",
+             '    if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no +TEST given");',
+             "    case (test_name)"]
+    calls += [f'      "{test}": amr_test_{test}_pkg::amr_test::run(env);' for test in tests]
+    calls += ['      default: $fatal(1, "unknown test %s", test_name);', "    endcase"]
+    tb_text = (ROOT / TB_FILE).read_text()
+    lines = tb_text.splitlines()
+    index = next(i for i, line in enumerate(lines) if TB_CALL in line)
+    # The call follows the block's declarations, so test_name can be declared
+    # in its place.
+    body = lines[:index] + calls + lines[index + 1:]
+    tb_path = source / "tb.sv"
+    tb_path.write_text("\n".join(body) + "\n")
+
+    listing = []
+    for line in shared_lines(tests[0]):
+        if line == "TEST":
+            listing += packages
+        elif line == TB_FILE:
+            listing.append(str(tb_path))
+        else:
+            listing.append(line)
+    (folder / "files.f").write_text("\n".join(listing) + "\n")
+    return folder / "files.f"
+
+
+# ----------------------------------------------------------------------------
+# Build and run
+# ----------------------------------------------------------------------------
+
+def build(name, file_list, build_jobs, timeout):
+    """Verilate and compile one file list into build/coverage/NAME/obj."""
+    folder = BUILD / name
+    log = folder / "build.log"
+    start = time.time()
+    command = ["verilator", *VERILATOR_FLAGS, "--build-jobs", str(build_jobs),
+               "--Mdir", str(folder / "obj"), "-f", str(file_list)]
+    try:
+        proc = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, timeout=timeout, start_new_session=True)
+        log.write_text(proc.stdout)
+        built = proc.returncode == 0
+    except subprocess.TimeoutExpired as exc:
+        log.write_text((exc.stdout or b"").decode(errors="replace") + "\nbuild time-out\n")
+        built = False
+    warnings = sum(1 for line in log.read_text().splitlines() if line.startswith("%Warning"))
+    return built, time.time() - start, warnings
+
+
+def run(test, binary, seed, timeout, extra=()):
+    folder = BUILD / test
+    folder.mkdir(parents=True, exist_ok=True)
+    data = folder / "coverage.dat"
+    data.unlink(missing_ok=True)
+    (folder / "failed.dat").unlink(missing_ok=True)
+    # Random initial state from the seed, as the simulator does for the dut.
+    # The run goes on after an error, as in the simulator, so that a failing
+    # test still writes its data for diagnosis.
+    command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+               "+verilator+error+limit+1000", f"+verilator+coverage+file+{data}", *extra]
+    start = time.time()
+    try:
+        proc = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, timeout=timeout)
+        out, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        out = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
+        code = -1
+    (folder / "run.log").write_text(out)
+    errors = re.search(r"^(\[\d+\] )?%(Error|Fatal)", out, re.MULTILINE)
+    ok = code == 0 and PASS_MARK in out and not errors and data.exists()
+    if not ok and data.exists():
+        data.rename(folder / "failed.dat")
+    return ok, time.time() - start
+
+
+def own_build(test, seed, build_jobs, timeout):
+    folder = BUILD / test
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    built, build_time, warnings = build(test, f"dv/tests/{test}/files.f", build_jobs, timeout)
+    if not built:
+        return [(test, "BUILD", build_time, 0.0, warnings)]
+    ok, run_time = run(test, folder / "obj" / "Vtb", seed, timeout)
+    return [(test, "PASS" if ok else "FAIL", build_time, run_time, warnings)]
+
+
+def shared_build(tests, build_jobs, run_pool, timeout):
+    name = "top_shared"
+    folder = BUILD / name
+    shutil.rmtree(folder, ignore_errors=True)
+    for test in tests:
+        shutil.rmtree(BUILD / test, ignore_errors=True)
+    folder.mkdir(parents=True)
+    file_list = write_shared_sources(tests, folder)
+    built, build_time, warnings = build(name, file_list, build_jobs, timeout)
+    if not built:
+        return [(test, "BUILD", build_time, 0.0, warnings) for test in tests]
+    futures = {test: run_pool.submit(run, test, folder / "obj" / "Vtb", first_seed(test), timeout,
+                                     [f"+TEST={test}"]) for test in tests}
+    results = []
+    for test in tests:
+        ok, run_time = futures[test].result()
+        results.append((test, "PASS" if ok else "FAIL", build_time, run_time, warnings))
+    return results
+
+
+# ----------------------------------------------------------------------------
+# Coverage data
+# ----------------------------------------------------------------------------
+
+def parse_key(key):
+    fields = {}
+    for part in key.split("\x01"):
+        if part:
+            name, value = part.split("\x02", 1) if "\x02" in part else (part[0], part[1:])
+            fields[name] = value
+    return fields
+
+
+def read_points(path):
+    """Coverage points of a .dat file as (fields, count)."""
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for line in path.read_text(errors="replace").splitlines():
+        match = pattern.match(line)
+        if match:
+            points.append((parse_key(match.group(1)), int(match.group(2))))
+    return points
+
+
+def expand_lines(spec, fallback):
+    lines = set()
+    for part in (spec or "").split(","):
+        part = part.strip()
+        if not part:
+            continue
+        if "-" in part:
+            low, high = part.split("-", 1)
+            lines.update(range(int(low), int(high) + 1))
+        else:
+            lines.add(int(part))
+    return lines or {fallback}
+
+
+def relative(path):
+    path = path.replace("\\", "/")
+    root = str(ROOT) + "/"
+    return path[len(root):] if path.startswith(root) else path
+
+
+def in_scope(path):
+    return path.startswith("rtl/") and not path.startswith(EXCLUDED_DIRS)
+
+
+# ----------------------------------------------------------------------------
+# Waivers: file pattern, line, range or "return", reason
+# ----------------------------------------------------------------------------
+
+# A point whose first statement is a return, as in "if (x) return y;", a case
+# item "A: return y;" or an if-begin block that opens with a return, is
+# matched by the line field "return".
+RETURN_POINT = re.compile(r"(\)|:|\belse)\s*return\b")
+
+
+def load_waivers():
+    waivers, errors = [], []
+    if not WAIVERS.exists():
+        return waivers, errors
+    for number, raw in enumerate(WAIVERS.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        words = line.split(None, 2)
+        if len(words) < 3 or not re.fullmatch(r"\d+(-\d+)?|return", words[1]):
+            errors.append(f"{WAIVERS.name}:{number}: needs file, line, range or return, and a reason")
+            continue
+        low, _, high = words[1].partition("-")
+        waiver = {"file": words[0], "span": words[1], "reason": words[2], "used": 0,
+                  "return": words[1] == "return"}
+        if not waiver["return"]:
+            waiver["low"], waiver["high"] = int(low), int(high or low)
+        waivers.append(waiver)
+    return waivers, errors
+
+
+SOURCES = {}
+
+
+def source_line(path, number):
+    if path not in SOURCES:
+        try:
+            SOURCES[path] = (ROOT / path).read_text().splitlines()
+        except OSError:
+            SOURCES[path] = []
+    lines = SOURCES[path]
+    return lines[number - 1] if 0 < number <= len(lines) else ""
+
+
+def is_return_point(path, fields):
+    # The else of a one-line "if (x) return y;" has no lines of its own and
+    # is counted.
+    if fields.get("o") not in ("if", "elsif", "else", "case") or not fields.get("S"):
+        return False
+    line = int(fields.get("l", "0") or 0)
+    for number in sorted(expand_lines(fields.get("S"), line) | {line}):
+        text = source_line(path, number).split("//", 1)[0].strip()
+        if text.startswith("return") or RETURN_POINT.search(text):
+            return True
+        if not text.endswith("begin"):
+            return False
+    return False
+
+
+def waiver_for(waivers, path, lines, fields=None):
+    for waiver in waivers:
+        if not fnmatch.fnmatch(path, waiver["file"]):
+            continue
+        if waiver["return"]:
+            if fields and is_return_point(path, fields):
+                return waiver
+        elif any(waiver["low"] <= n <= waiver["high"] for n in lines):
+            return waiver
+    return None
+
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def analyse(points, waivers):
+    """Fold instance points onto source lines and branches of the RTL."""
+    line_hits = collections.defaultdict(int)
+    branch_hits = collections.defaultdict(int)
+    user_hits = collections.defaultdict(int)
+    for fields, count in points:
+        path = relative(fields.get("f", ""))
+        page = fields.get("page", "")
+        line = int(fields.get("l", "0") or 0)
+        if page.startswith("v_user") or page.startswith("v_covergroup"):
+            name = fields.get("o", "") or f"{path}:{line}"
+            user_hits[(path, line, fields.get("h", ""), name)] += count
+            continue
+        if not in_scope(path):
+            continue
+        waiver = waiver_for([w for w in waivers if w["return"]], path, [], fields)
+        if waiver:
+            waiver["used"] += 1
+            continue
+        if page.startswith("v_branch"):
+            key = (path, line, fields.get("n", ""), fields.get("o", ""))
+            branch_hits[key] += count
+        elif page.startswith("v_line"):
+            for number in expand_lines(fields.get("S"), line):
+                line_hits[(path, number)] += count
+
+    stats = collections.defaultdict(lambda: [0, 0, 0, 0])
+    missed_lines = collections.defaultdict(list)
+    missed_branches = collections.defaultdict(list)
+    for (path, number), count in sorted(line_hits.items()):
+        waiver = waiver_for([w for w in waivers if not w["return"]], path, [number])
+        if waiver:
+            waiver["used"] += 1
+            continue
+        entry = stats[path]
+        entry[1] += 1
+        if count:
+            entry[0] += 1
+        else:
+            missed_lines[path].append(number)
+    for (path, number, column, kind), count in sorted(branch_hits.items()):
+        waiver = waiver_for([w for w in waivers if not w["return"]], path, [number])
+        if waiver:
+            waiver["used"] += 1
+            continue
+        entry = stats[path]
+        entry[3] += 1
+        if count:
+            entry[2] += 1
+        else:
+            missed_branches[path].append(f"{number}:{kind}")
+    return stats, missed_lines, missed_branches, user_hits
+
+
+def ranges(numbers):
+    out, start, last = [], None, None
+    for number in sorted(set(numbers)):
+        if start is None:
+            start = last = number
+        elif number == last + 1:
+            last = number
+        else:
+            out.append(f"{start}" if start == last else f"{start}-{last}")
+            start = last = number
+    if start is not None:
+        out.append(f"{start}" if start == last else f"{start}-{last}")
+    return ",".join(out)
+
+
+def report(stats, missed_lines, missed_branches, user_hits, waivers, text):
+    units = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for path, entry in stats.items():
+        for index in range(4):
+            units[unit_of(path)][index] += entry[index]
+    total = [sum(e[i] for e in stats.values()) for i in range(4)]
+
+    text.append("")
+    text.append(f"{'Unit':16s} {'Lines':>15s} {'%':>6s} {'Branches':>15s} {'%':>6s}")
+    for name, _ in UNITS + [("other", "")]:
+        if name not in units:
+            continue
+        e = units[name]
+        text.append(f"{name:16s} {e[0]:>7d}/{e[1]:<7d} {percent(e[0], e[1]):6.1f} "
+                    f"{e[2]:>7d}/{e[3]:<7d} {percent(e[2], e[3]):6.1f}")
+    text.append(f"{'total':16s} {total[0]:>7d}/{total[1]:<7d} {percent(total[0], total[1]):6.1f} "
+                f"{total[2]:>7d}/{total[3]:<7d} {percent(total[2], total[3]):6.1f}")
+
+    detail = ["Per file: lines hit/total, branches hit/total, missed lines and branches", ""]
+    for path in sorted(stats):
+        e = stats[path]
+        detail.append(f"{path}  lines {e[0]}/{e[1]}  branches {e[2]}/{e[3]}")
+        if missed_lines.get(path):
+            detail.append(f"    missed lines    {ranges(missed_lines[path])}")
+        if missed_branches.get(path):
+            detail.append(f"    missed branches {' '.join(missed_branches[path])}")
+    (BUILD / "uncovered.txt").write_text("\n".join(detail) + "\n")
+
+    text.append("")
+    text.append(f"Exclusions ({WAIVERS.relative_to(ROOT)}):")
+    for waiver in waivers:
+        flag = f"  ({waiver['used']} points)" if waiver["used"] else "  (matches no point)"
+        text.append(f"  {waiver['file']}:{waiver['span']}  {waiver['reason']}{flag}")
+    if not waivers:
+        text.append("  none")
+
+    text.append("")
+    text.append("Cover points (hits over all tests):")
+    names = collections.defaultdict(int)
+    # Every cover property of the bound checkers is listed, hit or not, as a
+    # checker that no passing test reaches writes no point.
+    for checker in sorted((ROOT / "dv" / "checkers").glob("*.sv")):
+        source = checker.read_text()
+        for match in re.finditer(r"(\w+)\s*:\s*cover\s+property", source):
+            line = source.count("\n", 0, match.end(0) - 1) + 1
+            names[(relative(str(checker)), line, match.group(1))] += 0
+    for (path, line, _, name), count in user_hits.items():
+        if path.startswith("dv/checkers/") or path.startswith("rtl/"):
+            names[(path, line, name)] += count
+    unhit = []
+    for (path, line, name), count in sorted(names.items()):
+        text.append(f"  {count:>9d}  {name}  ({path}:{line})")
+        if count == 0:
+            unhit.append(name)
+    return total, unhit
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--timeout", type=int, default=1500)
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge and report the data of the last run")
+    parser.add_argument("--with-failed", action="store_true",
+                        help="also merge the data of failed runs, for diagnosis only")
+    parser.add_argument("tests", nargs="*")
+    args = parser.parse_args()
+
+    found = sorted(p.parent.name for p in TESTS.glob("*/files.f"))
+    tests = args.tests or found
+    missing = [t for t in tests if t not in found]
+    if missing:
+        print("unknown tests: " + " ".join(missing))
+        return 2
+    known_coverage = read_list(KNOWN_COVERAGE)
+    known = read_list(KNOWN_FAIL) | {n for n in known_coverage if not n.startswith("cover:")}
+    known_unhit = {n[len("cover:"):] for n in known_coverage if n.startswith("cover:")}
+    waivers, errors = load_waivers()
+    for error in errors:
+        print(error)
+
+    failed = []
+    if not args.report_only:
+        BUILD.mkdir(parents=True, exist_ok=True)
+        skipped = [t for t in tests if not has_rtl(t)]
+        runs = [t for t in tests if t not in skipped]
+        for test in skipped:
+            print(f"{'SKIP':10s} {test}  (no RTL in its file list)")
+
+        shared, alone = group_tests(runs)
+        runs_pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = []
+            # The shared top-level build is the longest, so it starts first.
+            if shared:
+                futures.append(pool.submit(shared_build, shared, args.jobs, runs_pool, args.timeout))
+            futures += [pool.submit(own_build, t, first_seed(t), 1, args.timeout) for t in alone]
+            for future in concurrent.futures.as_completed(futures):
+                for test, status, build_time, run_time, warnings in future.result():
+                    if status != "PASS":
+                        tag = "KNOWN-" + status if test in known else status
+                        if test not in known:
+                            failed.append(test)
+                    else:
+                        tag = status
+                    print(f"{tag:10s} {test:18s} build {build_time:5.0f} s  run {run_time:6.0f} s  "
+                          f"warnings {warnings}", flush=True)
+        runs_pool.shutdown()
+
+    names = ["coverage.dat", "failed.dat"] if args.with_failed else ["coverage.dat"]
+    data = sorted(p for name in names for p in BUILD.glob(f"*/{name}")
+                  if not args.tests or p.parent.name in tests)
+    if not data:
+        print("no coverage data")
+        return 1
+    merged = BUILD / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)],
+                   cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+
+    text = [f"Merged {len(data)} runs into {merged.relative_to(ROOT)}"]
+    stats, missed_lines, missed_branches, user_hits = analyse(read_points(merged), waivers)
+    total, unhit = report(stats, missed_lines, missed_branches, user_hits, waivers, text)
+    text.append("")
+    text.append(f"Uncovered lines and branches per file: {(BUILD / 'uncovered.txt').relative_to(ROOT)}")
+    (BUILD / "report.txt").write_text("\n".join(text) + "\n")
+    print("\n".join(text))
+
+    line_pct, branch_pct = percent(total[0], total[1]), percent(total[2], total[3])
+    verdict = []
+    if failed:
+        verdict.append(f"{len(failed)} tests failed or did not build: {' '.join(sorted(failed))}")
+    if errors:
+        verdict.append("exclusions without file, line or reason")
+    if line_pct < THRESHOLD:
+        verdict.append(f"line coverage {line_pct:.1f} % is below {THRESHOLD:.0f} %")
+    if branch_pct < THRESHOLD:
+        verdict.append(f"branch coverage {branch_pct:.1f} % is below {THRESHOLD:.0f} %")
+    listed = [name for name in unhit if name in known_unhit]
+    if listed:
+        print(f"{len(listed)} cover points not hit, listed as known issues: {' '.join(listed)}")
+    unlisted = [name for name in unhit if name not in known_unhit]
+    if unlisted:
+        verdict.append(f"{len(unlisted)} cover points not hit: {' '.join(unlisted)}")
+    if args.with_failed:
+        verdict.append("data of failed runs merged, figures are for diagnosis only")
+    print("")
+    if verdict:
+        for line in verdict:
+            print("COVERAGE FAILED: " + line)
+        return 1
+    print(f"COVERAGE PASSED: lines {line_pct:.1f} %, branches {branch_pct:.1f} %")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

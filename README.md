@@ -53,7 +53,8 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
 
     make ci
 
-`make ci` runs `make lint`, `make test`, `make elab`, `make mutants` and `make formal`.
+`make ci` runs `make lint`, `make test`, `make elab`, `make mutants`, `make formal`
+and `make coverage` (line and branch coverage, see `doc/coverage.rst`).
 `make formal` runs the proofs. The tool-specific commands are in `tools/`.
 
 ## Measured results
