@@ -55,7 +55,7 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
 
 `make ci` runs `make lint`, `make test`, `make elab`, `make mutants`, `make formal`
 and `make coverage` (line and branch coverage, see `doc/coverage.rst`).
-`make formal` runs the proofs. The tool-specific commands are in `tools/`.
+The tool-specific commands are in `tools/`.
 
 ## Measured results
 
@@ -69,6 +69,8 @@ Each figure names the make target that measured it and the test inside it.
 | Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`) | 200 of 200, none |
 | FFT quantization noise at -12 dBFS RMS | `make test` (`fft_core`) | 70.4 dB below the signal |
 | NCO error power | `make test` (`corr_basic`) | -67.1 dB |
+| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` | 99.4 % of lines, 96.2 % of branches |
+| One-line RTL faults of the mutant table | `make mutants` | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
 | Whole design at the slow corner, 450 MHz | `make synth` | 919,644 cells, 198,030 um2, +69 ps estimated setup slack |
 | Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>` | all routed, no router violation, no negative setup or hold slack, each netlist proved equal to its RTL (smallest setup slack 95 ps) |
 
