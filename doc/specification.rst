@@ -472,6 +472,13 @@ sent.
 6.1 Impairment model
 --------------------
 
+The training scheme, the per-tone ratio and the time-domain correction
+follow "A Very Simple Algorithm of Sequential IQ Imbalance and Carrier
+Frequency Offset Compensation in Coherent Optical OFDM", sections 2 and 3,
+written here in one sign convention. That paper's equation 1 drops a
+conjugate and its equation 10 has the wrong sign on the imaginary part, so
+the equations below replace them.
+
 The converter output is r(n) = alpha z(n) + beta z*(n) with
 z(n) = y(n) exp(j 2 pi eps n / N), where y is the received signal, eps the
 carrier offset in subcarriers, alpha = cos psi + j eta sin psi and
