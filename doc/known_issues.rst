@@ -126,3 +126,13 @@ None of them fails a test at this commit.
        whole-design synthesis.
    * - Channel store area
      - The store uses 40 small single-port macros.
+   * - File size
+     - ``amr_channel_est.sv`` holds about 920 lines, and
+       ``amr_equalizer.sv`` and ``amr_est_post.sv`` about 700, past the
+       house limit of about 600 lines of logic a file. They are not split
+       yet.
+   * - Timing of late changes
+     - The synthesis and layout figures were taken before the last changes
+       to the input conditioning (sync-slot DC window) and the equalizer
+       (full SNR weight, with one more reciprocal per lane). Those paths
+       have not been timed since.
