@@ -8,6 +8,7 @@ rtl/common/amr_ram_sp.sv
 rtl/common/amr_ram_1r1w.sv
 rtl/common/amr_secded_enc.sv
 rtl/common/amr_secded_dec.sv
+rtl/common/amr_cordic_pkg.sv
 rtl/common/amr_cordic_vec.sv
 rtl/common/amr_cordic_rot.sv
 rtl/common/amr_recip.sv

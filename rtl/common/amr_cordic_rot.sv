@@ -2,7 +2,9 @@
 // amr_cordic_rot.sv : pipelined CORDIC, vector rotation
 // ============================================================================
 
-module amr_cordic_rot #(
+module amr_cordic_rot
+  import amr_cordic_pkg::*;
+#(
     parameter int unsigned IN_W  = 18,
     parameter int unsigned ANG_W = 16
 ) (
@@ -32,24 +34,7 @@ module amr_cordic_rot #(
   localparam int unsigned PROD_W = XY_W + GAIN_W;
   localparam int unsigned LATENCY = ITER + 3;
 
-  localparam real PI = 3.14159265358979323846;
-
-  function automatic logic signed [Z_W-1:0] atan_step(input int unsigned i);
-    real turns;
-    turns = $atan(2.0 ** (-1.0 * real'(i))) / (2.0 * PI);
-    return $signed(Z_W'(unsigned'($rtoi(turns * (2.0 ** Z_W) + 0.5))));
-  endfunction
-
-  function automatic logic [GAIN_W-1:0] inv_gain();
-    real gain;
-    gain = 1.0;
-    for (int unsigned i = 0; i < ITER; i++) begin
-      gain = gain * $sqrt(1.0 + 2.0 ** (-2.0 * real'(i)));
-    end
-    return GAIN_W'(unsigned'($rtoi((2.0 ** GAIN_W) / gain + 0.5)));
-  endfunction
-
-  localparam logic [GAIN_W-1:0] INV_GAIN = inv_gain();
+  localparam logic [GAIN_W-1:0] INV_GAIN = GAIN_W'(cordic_inv_gain(ITER, GAIN_W));
 
   // ==========================================================================
   // Valid pipeline
@@ -100,7 +85,7 @@ module amr_cordic_rot #(
   // ==========================================================================
 
   for (genvar i = 0; i < ITER; i++) begin : g_iter
-    localparam logic signed [Z_W-1:0] ATAN = atan_step(i);
+    localparam logic signed [Z_W-1:0] ATAN = $signed(Z_W'(cordic_atan_step(i, Z_W)));
 
     always_ff @(posedge clk) begin
       if (valid_q[i]) begin

@@ -6,6 +6,7 @@ rtl/common/amr_ram_sp_macro.sv
 rtl/common/amr_ram_1r1w.sv
 rtl/common/amr_ram_rf_macro.sv
 -f rtl/common/macros.f
+rtl/common/amr_cordic_pkg.sv
 rtl/common/amr_cordic_rot.sv
 rtl/common/amr_cordic_vec.sv
 rtl/common/amr_recip.sv

@@ -1,3 +1,4 @@
+rtl/common/amr_cordic_pkg.sv
 rtl/common/amr_cordic_vec.sv
 dv/checkers/amr_latency_checker.sv
 dv/tests/common_cordic_vec/tb.sv
