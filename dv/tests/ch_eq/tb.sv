@@ -503,10 +503,11 @@ module tb;
   real top_weight = 0.0;
 
   function automatic void check_weight(int j, logic [SNR_W-1:0] field, real expected);
-    real seen = (16.0 + field[3:0]) * (2.0 ** (int'(field[7:4]) - 2));
+    real seen = (16.0 + field[3:0]) * (2.0 ** ($signed({1'b0, field[7:4]}) - 2));
     real bound = (expected > 253952.0) ? 253952.0 : ((expected < 4.0) ? 4.0 : expected);
     real ratio = seen / bound;
-    if ($abs(ratio - 1.0) > worst_weight) worst_weight = $abs(ratio - 1.0);
+    real spread = (ratio > 1.0) ? ratio - 1.0 : 1.0 - ratio;
+    if (spread > worst_weight) worst_weight = spread;
     if (expected > top_weight) top_weight = expected;
     if (ratio < 0.88 || ratio > 1.06) begin
       fail($sformatf("symbol %0d tone %0d: weight %f, expected %f", symbols_checked, j, seen,
