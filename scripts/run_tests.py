@@ -40,7 +40,10 @@ def run_one(test, seed, timeout):
                               text=True, timeout=timeout)
         out, code = proc.stdout, proc.returncode
     except subprocess.TimeoutExpired as exc:
-        out, code = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n", -1
+        partial = exc.stdout or b""
+        if isinstance(partial, bytes):
+            partial = partial.decode(errors="replace")
+        out, code = partial + "\nwall-clock time-out\n", -1
     ok = code == 0 and PASS_MARK in out
     post = TESTS / test / "post.py"
     if ok and post.exists():
