@@ -148,7 +148,8 @@ Offset      Name            Access  Reset         Content
 0x084       LIMITS          RW      0x00001032    Loss-of-lock limits
 0x088       WATCHDOG        RW      0x00100000    Watchdog limit
 0x090       EQ_EVM          RW      0x40002000    EVM thresholds
-0x094       EQ_LOOP         RW      0x010A0428    Pilots and loop gains
+0x094       EQ_LOOP         RW      0x01140F28    Pilots and loop gains
+0x098       EQ_TIMING       RW      0x00000411    Sample-clock timing loop
 0x0A0       DMP             RW      0x00000010    LLR scale
 0x0C0       EST_EPS         RO      0x00000000    Last estimate, offsets
 0x0C4       EST_BETA_RE     RO      0x00000000    Last estimate, Re beta
@@ -239,6 +240,9 @@ EQ_LOOP         5:0      MIN_PILOTS        40        Minimum valid pilots
 EQ_LOOP         12:8     LOOP_KP           15        Loop proportional gain
 EQ_LOOP         20:16    LOOP_KI           20        Loop integral gain
 EQ_LOOP         24       SMOOTH_ENABLE     1         Channel smoothing on
+EQ_TIMING       0        TIMING_ENABLE     1         Timing loop and ramp on
+EQ_TIMING       7:4      TIMING_KT         1         Timing gain shift
+EQ_TIMING       11:8     TIMING_KR         4         Rate gain shift
 DMP             7:0      LLR_SCALE         16        LLR scale, 4 fraction bits
 ==============  =======  ================  ========  ===========================
 

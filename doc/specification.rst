@@ -197,6 +197,12 @@ cfg_mod_mask      Copy of the allowed modulations
 coef_id           Coefficient set in use, stamped by the corrector
 est_rejected      The superframe's estimate was rejected
 backoff           Timing back-off of the slot's window, in samples
+slot_num          Input-side slot count modulo 256 (a pair counts two)
+win_offset        Window position in whole samples relative to the
+                  superframe's CE window, signed, positive later
+epoch             Count modulo 4 of slip moves, advanced at each one
+prefix_short      The prefix is one beat short (lane wrap of a move)
+lock_first        First superframe of a lock acquired from SEARCH
 ================  ====================================================
 
 4.3 FFT windows and tones
@@ -465,6 +471,100 @@ when its first beat arrives is dropped whole and counted. No partial symbol
 ever leaves, TVALID is never withdrawn before its handshake, and symbols
 leave in the order they arrived. Each symbol is stored whole before it is
 sent.
+
+5.10 Sample-clock timing
+------------------------
+
+The far end's converter clock differs from the local one by a relative
+offset delta of up to ±20 ppm, independent of the carrier offset. A
+positive delta is a fast far-end clock. Its symbols then arrive earlier
+by 2,304 delta samples a slot, so the timing moves by
+r = -2,304 delta samples a slot (-0.046 at +20 ppm). Timing is tracked in
+the equalizer, applied there as a per-tone phase ramp, and carried to the
+input side, where whole-sample moves of the windows keep the ramp small.
+
+Sign convention. A timing tau means that the far end's symbol arrives tau
+samples later than the reference window. A window taken w samples later
+than the reference holds the symbol delayed by tau - w, so tone k carries
+exp(-j 2 pi k (tau - w) / N), and a slope of -2 pi / N per tone is one
+sample late. The reference of a superframe is its CE window (w = 0). A
+window's w is the descriptor's ``win_offset``.
+
+Loop state. The equalizer holds tau (signed, 24 bits, 16 fractional bits,
+in samples), the rate r (signed, 20 bits, 22 fractional bits, in samples a
+slot) and the slot number n of its last update. The state is published as
+``timing_t`` after every update, with the superframe number of the symbol.
+
+================  ========================================================
+Event             Action on the loop state
+================  ========================================================
+CE symbol         tau = 0, n = the CE's slot_num; r is kept. A CE marked
+                  ``lock_first`` also clears r.
+HDR or DATA       Predict, measure, update, as below.
+Other slots       No change.
+================  ========================================================
+
+For each HDR or DATA symbol with slot number s, the loop predicts
+tau_p = tau + r d with d = (s - n) mod 256, rounded to the format of tau.
+Every pilot is rotated by exp(+j 2 pi k (tau_p - w) / N) before any pilot
+statistic is formed, so the common phase error, the pilot EVM and both
+slopes below are measured after the predicted ramp is removed.
+
+Two slopes are measured on the valid pilots. The coarse slope is the angle
+of the sum of z_i z_(i-1)* over neighbouring pilots, 20 tones apart (the
+slope of section 5.8). The fine residual is
+
+   e = -(N / (4 pi)) A / B,
+   A = sum over k of k Im(z_k z_-k*),  B = sum over k of k^2 Re(z_k z_-k*),
+
+over the 28 positive pilot tones k whose mirror -k is also valid, where
+z_k is the pilot after the sign of its known value is removed. When B is
+not positive, e is 0. A coarse slope beyond ±320 (half a sample) is a slip
+of ±1 (section 5.8). The update is then
+
+   slip of s1 = ±1:   tau = tau_p + s1,                r unchanged
+   no slip:           tau = tau_p + e 2^-timing_kt,    r = r + e 2^-timing_kr
+
+with the shifts of register EQ_TIMING (1 and 4 after reset), and n = s.
+The loop holds (no update, n unchanged) on an erased symbol (descriptor
+erase, too few valid pilots, or pilot EVM over the erasure threshold).
+
+Data tones. Every data tone k of the symbol is rotated by
+exp(+j 2 pi k (tau - w) / N) exp(-j theta) with the updated tau and the
+common phase error theta, on the rotator that removes the common phase.
+The angle is formed incrementally across each beat's four tones.
+``timing_enable`` low forces tau, r and the ramp to zero.
+
+Window moves. The frame controller keeps one input-side timing accumulator
+A (signed, 16 fractional bits, in samples relative to the grid of the
+acquisition sync) and the current whole-sample window position W. When a
+slot is created, A advances by r. When a ``timing_t`` arrives for slot s of
+superframe f, A is set to W_CE(f) + tau + r (c - s), where W_CE(f) is the
+position of f's CE window and c the slot now being created. A single-slot
+slot (SYNC, CE, HDR or DATA, never PAIR2 and not PAIR) that finds
+A - W > 5/8 moves W up by one sample, and one that finds A - W < -5/8 moves
+it down by one. A PAIR slot and its PAIR2 share one position. A move erases
+nothing and counts no slip. A is never reset while lock is held, and is
+cleared with r at an acquisition from SEARCH. The next sync is predicted at
+the grid position plus W. Every window's ``win_offset`` is its W minus the
+W of its superframe's CE slot.
+
+When a move of -1 wraps the delay line's lane from 0 to 7, the slot start is
+marked one cycle later with ``prefix_short`` set, and the aligner drops one
+prefix beat fewer, so the previous window keeps its last beat and the new
+window starts at its intended sample.
+
+Midamble refresh. Before the half-band phase alignment and the slip check,
+the channel estimator rotates each tone of a midamble pair by
+exp(+j 2 pi k (tau_p - w) / N), with tau_p predicted from the published
+loop state for the PAIR's slot number and w the pair's ``win_offset``, so
+both halves stay in the CE symbol's reference.
+
+Estimator. The step between T1 and T2 of r 2,048 / 2,304 samples biases
+the fractional offset by -b r / 2,304 subcarrier, where b is the mean bin
+of the populated half with the coarse offset (+280.5 + m_c for the upper
+half, -280.5 + m_c for the lower). The estimator adds b r / 2,304 to
+eps_f, with r of the latest published loop state.
 
 6. IQ and offset estimation
 ===========================

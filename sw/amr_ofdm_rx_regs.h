@@ -184,6 +184,16 @@
 #define AMR_RX_EQ_LOOP_SMOOTH_ENABLE_SHIFT           24u
 #define AMR_RX_EQ_LOOP_SMOOTH_ENABLE_MASK            0x01000000u
 
+/* EQ_TIMING */
+#define AMR_RX_EQ_TIMING_OFFSET                      0x098u
+#define AMR_RX_EQ_TIMING_RESET                       0x00000411u
+#define AMR_RX_EQ_TIMING_TIMING_ENABLE_SHIFT         0u
+#define AMR_RX_EQ_TIMING_TIMING_ENABLE_MASK          0x00000001u
+#define AMR_RX_EQ_TIMING_TIMING_KT_SHIFT             4u
+#define AMR_RX_EQ_TIMING_TIMING_KT_MASK              0x000000F0u
+#define AMR_RX_EQ_TIMING_TIMING_KR_SHIFT             8u
+#define AMR_RX_EQ_TIMING_TIMING_KR_MASK              0x00000F00u
+
 /* DMP */
 #define AMR_RX_DMP_OFFSET                            0x0A0u
 #define AMR_RX_DMP_RESET                             0x00000010u

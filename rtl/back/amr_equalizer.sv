@@ -690,7 +690,7 @@ module amr_equalizer
   end
 
   logic unused_signals;
-  assign unused_signals = ^{cfg.smooth_enable, slope_valid, slope_unused_mag, rot_unused_valid,
+  assign unused_signals = ^{cfg.smooth_enable, cfg.timing_enable, cfg.timing_kt, cfg.timing_kr, slope_valid, slope_unused_mag, rot_unused_valid,
                             tones.info.overflow, tones.info.flagged};
 
 endmodule

@@ -67,6 +67,15 @@ package amr_pkg;
   localparam int unsigned CORE_W = 24;
   localparam int unsigned CORE_SHIFT = 3;
 
+  // Sample-clock timing
+  localparam int unsigned SLOT_NUM_W = 8;
+  localparam int unsigned WIN_OFS_W = 8;
+  localparam int unsigned EPOCH_W = 2;
+  localparam int unsigned TAU_W = 24;
+  localparam int unsigned TAU_FRAC = 16;
+  localparam int unsigned RATE_W = 20;
+  localparam int unsigned RATE_FRAC = 22;
+
   // SECDED code width: Hamming check bits plus one overall parity bit
   function automatic int unsigned secded_code_w(input int unsigned data_w);
     int unsigned parity;
@@ -135,18 +144,23 @@ package amr_pkg;
   // Created by the input-side schedule; coef_id and est_rejected are
   // stamped by the corrector from its active set.
   typedef struct packed {
-    logic [SF_SEQ_W-1:0]   sf_seq;
-    slot_type_e            slot_type;
-    logic                  midamble;
-    logic                  lower_half;
-    logic [DATA_IDX_W-1:0] data_index;
-    logic                  last_data;
-    logic                  erase;
-    logic [N_DATA_W-1:0]   cfg_n_data;
-    logic [5:0]            cfg_mod_mask;
-    logic [1:0]            coef_id;
-    logic                  est_rejected;
-    logic [7:0]            backoff;
+    logic [SF_SEQ_W-1:0]         sf_seq;
+    slot_type_e                  slot_type;
+    logic                        midamble;
+    logic                        lower_half;
+    logic [DATA_IDX_W-1:0]       data_index;
+    logic                        last_data;
+    logic                        erase;
+    logic [N_DATA_W-1:0]         cfg_n_data;
+    logic [5:0]                  cfg_mod_mask;
+    logic [1:0]                  coef_id;
+    logic                        est_rejected;
+    logic [7:0]                  backoff;
+    logic [SLOT_NUM_W-1:0]       slot_num;
+    logic signed [WIN_OFS_W-1:0] win_offset;
+    logic [EPOCH_W-1:0]          epoch;
+    logic                        prefix_short;
+    logic                        lock_first;
   } slot_desc_t;
 
   typedef struct packed {
@@ -239,6 +253,21 @@ package amr_pkg;
     logic [SF_SEQ_W-1:0] sf_seq;
     logic [N_DATA_W-1:0] n_data;
   } hdr_verdict_t;
+
+  // Timing loop state after its latest update, in the reference of the
+  // CE window of superframe sf_seq
+  typedef struct packed {
+    logic                     valid;
+    logic [SF_SEQ_W-1:0]      sf_seq;
+    logic [SLOT_NUM_W-1:0]    slot_num;
+    logic signed [TAU_W-1:0]  tau;
+    logic signed [RATE_W-1:0] rate;
+  } timing_t;
+
+  typedef struct packed {
+    slot_desc_t        desc;
+    logic signed [1:0] slip;
+  } ch_status_t;
 
   typedef struct packed {
     slot_desc_t         desc;
@@ -341,6 +370,9 @@ package amr_pkg;
     logic [4:0]       loop_kp;
     logic [4:0]       loop_ki;
     logic             smooth_enable;
+    logic             timing_enable;
+    logic [3:0]       timing_kt;
+    logic [3:0]       timing_kr;
   } cfg_eq_t;
 
   typedef struct packed {logic [7:0] llr_scale;} cfg_dmp_t;

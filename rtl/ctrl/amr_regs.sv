@@ -53,6 +53,7 @@ module amr_regs
   localparam logic [11:0] A_WATCHDOG = 12'h088;
   localparam logic [11:0] A_EQ_EVM = 12'h090;
   localparam logic [11:0] A_EQ_LOOP = 12'h094;
+  localparam logic [11:0] A_EQ_TIMING = 12'h098;
   localparam logic [11:0] A_DMP = 12'h0A0;
   localparam logic [11:0] A_EST_EPS = 12'h0C0;
   localparam logic [11:0] A_EST_BETA_RE = 12'h0C4;
@@ -134,6 +135,9 @@ module amr_regs
     value.eq.loop_kp          = 5'd15;
     value.eq.loop_ki          = 5'd20;
     value.eq.smooth_enable    = 1'b1;
+    value.eq.timing_enable    = 1'b1;
+    value.eq.timing_kt        = 4'd1;
+    value.eq.timing_kr        = 4'd4;
     value.dmp.llr_scale       = 8'd16;
     return value;
   endfunction
@@ -266,6 +270,10 @@ module amr_regs
         staged_q.eq.loop_kp,
         2'd0,
         staged_q.eq.min_pilots
+      };
+      A_EQ_TIMING:
+      read_mux_c = {
+        20'd0, staged_q.eq.timing_kr, staged_q.eq.timing_kt, 3'd0, staged_q.eq.timing_enable
       };
       A_DMP: read_mux_c = {24'd0, staged_q.dmp.llr_scale};
       A_EST_EPS: begin
@@ -405,6 +413,11 @@ module amr_regs
           staged_q.eq.loop_kp       <= write_word_c[12:8];
           staged_q.eq.loop_ki       <= write_word_c[20:16];
           staged_q.eq.smooth_enable <= write_word_c[24];
+        end
+        A_EQ_TIMING: begin
+          staged_q.eq.timing_enable <= write_word_c[0];
+          staged_q.eq.timing_kt     <= write_word_c[7:4];
+          staged_q.eq.timing_kr     <= write_word_c[11:8];
         end
         A_DMP:         staged_q.dmp.llr_scale <= write_word_c[7:0];
         default:       ;

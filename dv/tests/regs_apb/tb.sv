@@ -108,6 +108,7 @@ module tb;
       '{"WATCHDOG", 'h088, 'h00100000, 'h00FFFFFF, K_CONFIG},
       '{"EQ_EVM", 'h090, 'h40002000, 'hFFFFFFFF, K_CONFIG},
       '{"EQ_LOOP", 'h094, 'h01140F28, 'h011F1F3F, K_CONFIG},
+      '{"EQ_TIMING", 'h098, 'h00000411, 'h00000FF1, K_CONFIG},
       '{"DMP", 'h0A0, 'h00000010, 'h000000FF, K_CONFIG},
       '{"EST_EPS", 'h0C0, 0, 'hFFFFFFFF, K_STATUS},
       '{"EST_BETA_RE", 'h0C4, 0, 'hFFFFFFFF, K_STATUS},
@@ -185,6 +186,10 @@ module tb;
       c.eq.loop_kp = v[12:8];
       c.eq.loop_ki = v[20:16];
       c.eq.smooth_enable = v[24];
+      v = staged_active['h098];
+      c.eq.timing_enable = v[0];
+      c.eq.timing_kt = v[7:4];
+      c.eq.timing_kr = v[11:8];
       c.dmp.llr_scale = 8'(staged_active['h0A0]);
       c.ctrl.enable = enable;
       return c;
