@@ -232,8 +232,15 @@ module tb;
 
   // Inputs set here are sampled at the next rising edge. What the design
   // shows here was registered at the last rising edge.
+  // The lanes are gathered and written with one assignment each. Verilator
+  // keeps one pending update for an indexed nonblocking write to an
+  // interface signal in a loop it does not unroll, so a write per lane left
+  // only the last lane set.
   task automatic drive_beat();
-    cond_in_t in;
+    cond_in_t                        in;
+    logic     [LANES-1:0][ADC_W-1:0] adc_i;
+    logic     [LANES-1:0][ADC_W-1:0] adc_q;
+    logic     [LANES-1:0]            ovr;
     for (int l = 0; l < LANES; l++) begin
       real    re = dc_in_re + amp * radio_gain * rand_gauss();
       real    im = dc_in_im + amp * radio_gain * rand_gauss();
@@ -255,10 +262,13 @@ module tb;
       in.i[l]   = ci;
       in.q[l]   = cq;
       in.ovr[l] = rand_unit() < ovr_rate;
-      vif.adc_i[l] <= ADC_W'(ci);
-      vif.adc_q[l] <= ADC_W'(cq);
-      vif.ovr[l]   <= in.ovr[l];
+      adc_i[l]  = ADC_W'(ci);
+      adc_q[l]  = ADC_W'(cq);
+      ovr[l]    = in.ovr[l];
     end
+    vif.adc_i <= adc_i;
+    vif.adc_q <= adc_q;
+    vif.ovr   <= ovr;
     pending.push_back(in);
   endtask
 
@@ -343,12 +353,12 @@ module tb;
   // Radio: acknowledges after a random delay and applies the step, and
   // sends stray acknowledges that must be ignored
   task automatic radio();
-    vif.ack <= 1'b0;
+    logic ack = 1'b0;
     if (vif.step_event) step_events++;
     if (vif.req) begin
       if (ack_delay < 0) ack_delay = $urandom_range(30);
       if (ack_delay == 0) begin
-        vif.ack <= 1'b1;
+        ack       = 1'b1;
         ack_delay = -1;
         if (vif.down) begin
           steps_down++;
@@ -363,8 +373,9 @@ module tb;
         ack_delay--;
       end
     end else if (lone_ack_rate > 0 && $urandom_range(lone_ack_rate) == 0) begin
-      vif.ack <= 1'b1;
+      ack = 1'b1;
     end
+    vif.ack <= ack;
   endtask
 
   task automatic run(int cycles);
