@@ -300,7 +300,7 @@ module tb;
   endtask
 
   // Flip one or two bits of the word holding lanes 2w and 2w + 1 of the beat
-  // written in this cycle, which is read back 1,147 cycles later.
+  // written at the next edge, which is read back 1,147 cycles later.
   task automatic inject(int unsigned word, int unsigned count, int unsigned stamp);
     int unsigned ptr;
     int unsigned first_bit;
@@ -315,6 +315,9 @@ module tb;
     end
   endtask
 
+  // Stimulus changes on the falling edge, where the counter already holds
+  // the stamp that the next rising edge gives the driven beat. A marker is
+  // then seen in exactly the cycle it was planned for, in every simulator.
   task automatic run_epoch(int unsigned cycles, bit with_faults);
     int unsigned start_wait;
     int unsigned now;
@@ -324,11 +327,11 @@ module tb;
     model.restart();
     repeat (start_wait) begin
       random_beat();
-      @(posedge clk);
+      @(negedge clk);
     end
     cond_dly_valid <= 1'b1;
     now = ctrl_dly_cycle;
-    plan.build(now + 1 + ($urandom % 2 == 0 ? 0 : DELAY_CYCLES + 40), now);
+    plan.build(now + ($urandom % 2 == 0 ? 0 : DELAY_CYCLES + 40), now - 1);
     next_marker = 0;
     fault_beats = 0;
     for (int unsigned t = 0; t < cycles; t++) begin
@@ -350,14 +353,13 @@ module tb;
       end
 
       // Faults on written beats that will still be read in this epoch
-      // The first valid beat always gets a single flip. The loop reads the
-      // counter before the edge updates it, so at t = 2 the beat being
-      // written is the first valid one.
-      if (with_faults && (t == 2 || (t > 20 && t + DELAY_CYCLES + 20 < cycles && ($urandom % 40) == 0))) begin
+      // The first valid beat always gets a single flip. It is presented at
+      // t = 0 and written at the edge that ends t = 1.
+      if (with_faults && (t == 1 || (t > 20 && t + DELAY_CYCLES + 20 < cycles && ($urandom % 40) == 0))) begin
         int unsigned kind;
         int unsigned word;
         int unsigned written;
-        kind = t == 2 ? 1 : 1 + $urandom % 2;
+        kind = t == 1 ? 1 : 1 + $urandom % 2;
         word = $urandom % WORDS;
         written = (stamp_now + STAMPS - 1) % STAMPS;
         if ((written + STAMPS - model.first_valid) % STAMPS < STAMPS / 2) begin
@@ -367,7 +369,7 @@ module tb;
           fault_beats++;
         end
       end
-      @(posedge clk);
+      @(negedge clk);
     end
     ctrl_dly_slot_start <= 1'b0;
     $display("epoch: %0d markers issued, %0d faults", next_marker, fault_beats);
@@ -388,7 +390,7 @@ module tb;
     ctrl_dly_slot_cycle = '0;
     ctrl_dly_phase = '0;
     ctrl_dly_desc = '0;
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
     rst_n <= 1'b1;
     checking = 1;
 
@@ -397,7 +399,7 @@ module tb;
     for (int unsigned e = 1; e < EPOCHS; e++) begin
       rst_n <= 1'b0;
       cond_dly_valid <= 1'b0;
-      repeat (1 + $urandom % 3) @(posedge clk);
+      repeat (1 + $urandom % 3) @(negedge clk);
       rst_n <= 1'b1;
       run_epoch(6000 + $urandom % 2000, e == EPOCHS - 1);
     end
