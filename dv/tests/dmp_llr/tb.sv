@@ -381,9 +381,13 @@ module tb;
     repeat (14) @(posedge clk);
   endtask
 
+  // Locals of this block are declared automatic, so that their initial
+  // values are taken again in every superframe. A plain declaration here is
+  // static and is set once, which left every superframe with the first
+  // one's modulation and verdict in the coverage build.
   initial begin
-    dmp_symbol sym;
-    int        scales[6] = '{1, 4, 16, 40, 100, 255};
+    automatic dmp_symbol sym;
+    automatic int        scales[6] = '{1, 4, 16, 40, 100, 255};
 
     rst_n                  = 1'b0;
     eq_dmp_valid           = 1'b0;
@@ -396,9 +400,9 @@ module tb;
     repeat (3) @(posedge clk);
 
     for (int sf = 0; sf < SUPERFRAMES; sf++) begin
-      mod_e modulation = mod_e'(sf % 6);
-      bit   ok = (sf % 5) != 3;
-      int   data_symbols = 1 + $urandom_range(0, 1);
+      automatic mod_e modulation = mod_e'(sf % 6);
+      automatic bit   ok = (sf % 5) != 3;
+      automatic int   data_symbols = 1 + $urandom_range(0, 1);
       cfg.llr_scale <= 8'(scales[$urandom_range(0, 5)]);
       @(posedge clk);
 
