@@ -336,13 +336,18 @@ module tb;
     fault_beats = 0;
     for (int unsigned t = 0; t < cycles; t++) begin
       int unsigned stamp_now;
+      bit          issue_now;
       stamp_now = ctrl_dly_cycle;
       random_beat();
-      ctrl_dly_slot_start <= 1'b0;
-      if (next_marker < plan.items.size() &&
-          ((stamp_now - plan.items[next_marker].issue) % STAMPS) < STAMPS / 2) begin
+
+      // One write of the strobe per cycle, because the coverage build
+      // applies two nonblocking writes to one signal in one time step in
+      // source order.
+      issue_now = next_marker < plan.items.size() &&
+          ((stamp_now - plan.items[next_marker].issue) % STAMPS) < STAMPS / 2;
+      ctrl_dly_slot_start <= issue_now;
+      if (issue_now) begin
         marker_item m = plan.items[next_marker];
-        ctrl_dly_slot_start <= 1'b1;
         ctrl_dly_slot_cycle <= CYCLE_W'(m.stamp);
         ctrl_dly_phase      <= m.phase;
         ctrl_dly_desc       <= m.desc;
