@@ -184,7 +184,22 @@ module tb;
   // Driver
   // ==========================================================================
 
-  bit abort = 1'b0;
+  bit                          abort = 1'b0;
+  logic                        next_valid = 1'b0;
+  llr_beat_t                   next_beat = '0;
+  logic      [SYM_BEATS_W-1:0] next_sym_beats = '0;
+
+  // The tasks set the next beat after a rising edge and this process applies
+  // it on the falling edge, with valid low where no beat was set. Tasks do
+  // not write the inputs with nonblocking assignments, because the coverage
+  // build applies two such writes to one signal in one time step in source
+  // order, so a low written after a high could win.
+  always @(negedge clk) begin
+    dmp_obuf_valid     = next_valid;
+    dmp_obuf_beat      = next_beat;
+    dmp_obuf_sym_beats = next_sym_beats;
+    next_valid         = 1'b0;
+  end
 
   task automatic send(obuf_symbol sym, int unsigned gap_percent);
     if (!sym.marker) sent.push_back(sym);
@@ -192,19 +207,27 @@ module tb;
     for (int unsigned b = 0; b < sym.beat.size(); b++) begin
       while ($urandom_range(1, 100) <= gap_percent) @(posedge clk);
       if (abort) break;
-      dmp_obuf_valid     <= 1'b1;
-      dmp_obuf_beat      <= sym.beat[b];
-      dmp_obuf_sym_beats <= (b == 0) ? SYM_BEATS_W'(sym.beats) : SYM_BEATS_W'($urandom());
+      next_valid     = 1'b1;
+      next_beat      = sym.beat[b];
+      next_sym_beats = (b == 0) ? SYM_BEATS_W'(sym.beats) : SYM_BEATS_W'($urandom());
       @(posedge clk);
-      dmp_obuf_valid <= 1'b0;
     end
-    dmp_obuf_valid <= 1'b0;
   endtask
 
-  function automatic obuf_symbol make(bit allow_marker = 1'b1);
+  // A fixed choice switches off the weights of its field first. The coverage
+  // build's solver settles a dist on one drawn value before it solves, so
+  // an equality on the same field fails whenever the draw differs.
+  function automatic obuf_symbol make(bit allow_marker = 1'b1, int length_sel = -1);
     obuf_symbol sym = new();
     sym.tag = next_tag++;
-    if (!sym.randomize() with {allow_marker == 0 -> marker == 0;}) $fatal(1, "randomize failed");
+    if (!allow_marker) sym.c_marker.constraint_mode(0);
+    if (length_sel >= 0) sym.c_beats.constraint_mode(0);
+    if (!sym.randomize() with {
+          !allow_marker -> marker == 0;
+          length_sel >= 0 -> beats_sel == length_sel;
+        }) begin
+      $fatal(1, "randomize failed");
+    end
     return sym;
   endfunction
 
@@ -221,13 +244,7 @@ module tb;
     for (int unsigned g = 0; g < groups; g++) begin
       obuf_symbol first_sym = make(1'b0);
       for (int unsigned n = 0; n < 3; n++) begin
-        obuf_symbol sym = make(1'b0);
-        if (!sym.randomize() with {
-              beats_sel == first_sym.beats_sel;
-              marker == 0;
-            }) begin
-          $fatal(1, "randomize failed");
-        end
+        obuf_symbol sym = make(1'b0, first_sym.beats_sel);
         fork
           send(sym, 17);
           repeat (280) @(posedge clk);
@@ -280,11 +297,9 @@ module tb;
   initial begin
     int unsigned delivered_before;
 
-    soft_rst           = 1'b0;
-    dmp_obuf_valid     = 1'b0;
-    dmp_obuf_beat      = '0;
-    dmp_obuf_sym_beats = '0;
-    m_axis_tready      = 1'b0;
+    soft_rst       = 1'b0;
+    dmp_obuf_valid = 1'b0;
+    m_axis_tready  = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -368,9 +383,9 @@ module tb;
     sent.delete();
     clear_counts();
     ready_percent = 100;
-    traffic(8, 5, 20);
+    traffic_slotted(3);
     drain();
-    if (skipped != 0 || delivered != 8 - markers) fail("traffic after the full reset incomplete");
+    if (skipped != 0 || delivered != 9) fail("traffic after the full reset incomplete");
     account("full reset");
 
     if (errors == 0) $display("TEST PASSED");
