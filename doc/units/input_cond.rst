@@ -117,8 +117,9 @@ Cycles         Work
 The mean in output units with 16 fraction bits is sum x 2^12 / 7. The
 factor 1/7 is formed as (1/8)(1 + 2^-3)(1 + 2^-6)(1 + 2^-12)(1 + 2^-24)
 with truncating shifts, and the result is below the exact mean by less than
-2^-13 output units. Only a window of converter minimum codes can fall
-below the 32-bit range, and it is clamped.
+2^-13 output units. Every stage fits in 32 bits. A window of converter
+minimum codes gives exactly -2^31, and the largest positive window stays
+below 2^31.
 
 After reset the delays hold no valid data. Entries not yet written are
 replaced by zero, and a report loads nothing until 293 beats have entered
@@ -208,7 +209,7 @@ rerun with the window. Layout has not been run.
 
 ``cond_basic`` runs the unit from a random initial state against a model
 written from this note. The results on seeds 1 to 3 are given in the next
-table.
+table. The test also passes in the coverage build on seed 1.
 
 ====================================  ================================================
 Check                                 Result
@@ -229,6 +230,9 @@ Allow low                             No request in 2,000 cycles, request after
                                       the allow returns
 Reset with a request open             Request cleared, valid again after 5 cycles,
                                       first beats exact
+Converter at its minimum code for     Report loads exactly -32,768 output units,
+600 cycles, a report, then gain       power figure saturates, step down requested
+steps enabled
 ====================================  ================================================
 
 The checker asserts the handshake rules, the settle time, the allow gate,

@@ -53,7 +53,6 @@ module amr_input_cond
   localparam int unsigned WINDOW_AW = $clog2(SYNC_BEATS);
   localparam int unsigned PAIR_W = 2 * LANE_SUM_W;
   localparam int unsigned WINDOW_SUM_W = LANE_SUM_W + $clog2(SYNC_BEATS);
-  localparam int unsigned SCALE_W = DC_W + 1;
 
   localparam logic signed [ADC_W-1:0] ADC_MAX = {1'b0, {(ADC_W - 1) {1'b1}}};
   localparam logic signed [ADC_W-1:0] ADC_MIN = signed'({1'b1, {(ADC_W - 1) {1'b0}}});
@@ -251,16 +250,18 @@ module amr_input_cond
   // The mean in output units is sum x 16 / 1,792 = sum x 2^12 / 7, with 16
   // fraction bits. The factor 1/7 is taken as
   // (1/8)(1 + 2^-3)(1 + 2^-6)(1 + 2^-12)(1 + 2^-24), one add per stage, and
-  // the truncation error stays below 2^-13 output units.
-  logic signed [SCALE_W-1:0] scale_re_q[SCALE_STAGES];
-  logic signed [SCALE_W-1:0] scale_im_q[SCALE_STAGES];
-  logic signed [SCALE_W-1:0] scale_re_in;
-  logic signed [SCALE_W-1:0] scale_im_in;
-  logic signed [   DC_W-1:0] sync_dc_re;
-  logic signed [   DC_W-1:0] sync_dc_im;
+  // the truncation error stays below 2^-13 output units. Every stage fits in
+  // 32 bits, because a window of converter minimum codes ends at exactly
+  // -2^31 and the largest positive window stays below 2^31.
+  logic signed [DC_W-1:0] scale_re_q  [SCALE_STAGES];
+  logic signed [DC_W-1:0] scale_im_q  [SCALE_STAGES];
+  logic signed [DC_W-1:0] scale_re_in;
+  logic signed [DC_W-1:0] scale_im_in;
+  logic signed [DC_W-1:0] sync_dc_re;
+  logic signed [DC_W-1:0] sync_dc_im;
 
-  assign scale_re_in = SCALE_W'(window_re_q) <<< 9;
-  assign scale_im_in = SCALE_W'(window_im_q) <<< 9;
+  assign scale_re_in = DC_W'(window_re_q) <<< 9;
+  assign scale_im_in = DC_W'(window_im_q) <<< 9;
 
   always_ff @(posedge clk) begin
     scale_re_q[0] <= scale_re_in + (scale_re_in >>> 3);
@@ -273,11 +274,8 @@ module amr_input_cond
     scale_im_q[3] <= scale_im_q[2] + (scale_im_q[2] >>> 24);
   end
 
-  // Only a window of converter minimum codes can fall below the range.
-  assign sync_dc_re = scale_re_q[3][SCALE_W-1] != scale_re_q[3][DC_W-1]
-                    ? signed'({1'b1, (DC_W - 1)'(0)}) : scale_re_q[3][DC_W-1:0];
-  assign sync_dc_im = scale_im_q[3][SCALE_W-1] != scale_im_q[3][DC_W-1]
-                    ? signed'({1'b1, (DC_W - 1)'(0)}) : scale_im_q[3][DC_W-1:0];
+  assign sync_dc_re = scale_re_q[3];
+  assign sync_dc_im = scale_im_q[3];
 
   // ==========================================================================
   // DC estimate
