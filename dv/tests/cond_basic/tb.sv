@@ -203,6 +203,7 @@ module tb;
   longint    cycles_since_reset;
   longint    first_valid;
   int        sat_seen;
+  bit        pin_low;
 
   cond_model model;
   cond_in_t  pending            [       $];
@@ -253,6 +254,10 @@ module tb;
       end
       if (rand_unit() < extreme_rate) re = (rand_unit() < 0.5) ? 5000.0 : -5000.0;
       if (rand_unit() < extreme_rate) im = (rand_unit() < 0.5) ? 5000.0 : -5000.0;
+      if (pin_low) begin
+        re = -5000.0;
+        im = -5000.0;
+      end
       ci = cond_model::round_half_up(re);
       cq = cond_model::round_half_up(im);
       if (ci > 2047) ci = 2047;
@@ -436,6 +441,7 @@ module tb;
     exact_phase          = 1;
     settle_skip          = 0;
     sat_seen             = 0;
+    pin_low              = 0;
 
     cfg                  = '0;
     cfg.gain             = 12'd256;
@@ -620,6 +626,27 @@ module tb;
     if (loads_checked != 4) begin
       errors++;
       $error("%0d sync loads checked, expected 4", loads_checked);
+    end
+
+    // Converter held at its most negative code. A report loads the most
+    // negative window mean, and the saturated power figure asks for less
+    // gain once steps are enabled.
+    ack_delay = 100000;
+    pin_low   = 1;
+    run(600);
+    sync_edge = iter + 2;
+    run(40);
+    sync_edge                = -1;
+    vif.cfg.gain_step_enable = 1'b1;
+    run(300);
+    pin_low = 0;
+    if (loads_checked != 5) begin
+      errors++;
+      $error("%0d sync loads checked, expected 5", loads_checked);
+    end
+    if (!vif.req || !vif.down) begin
+      errors++;
+      $error("no step down with the converter at its negative rail");
     end
 
     $display("%0d lanes checked, %0d errors", checked, errors);
