@@ -265,7 +265,11 @@ estimate is tracked by a first-order IIR with coefficient 2^-dc_shift. In
 every other state the IIR holds, and each sync report of the detector loads
 the estimate with the mean of 1,792 consecutive samples (seven sync periods)
 taken inside the sync slot. The sync repeats every 256 samples and has no DC
-tone, so it does not bias the mean. A digital gain with 8 fractional bits
+tone, so without a carrier offset it does not bias the mean. A carrier
+offset of eps subcarriers leaves part of the sync in the mean, roughly in
+proportion to \|sin(7 pi eps / 8)\|, which vanishes at multiples of 8/7
+subcarrier and is largest halfway between them. The residual lands on the
+tones nearest DC after derotation. A digital gain with 8 fractional bits
 follows. Gain steps are requested from the radio only while the frame
 controller allows them (in search, and outside training, CE and header
 windows), with a settle time after each acknowledged step.
