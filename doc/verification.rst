@@ -55,8 +55,8 @@ Class                    Function
 2.2 Channel
 -----------
 
-The channel applies, per converter sample n, in this order: multipath taps,
-the converter gain, AWGN, the carrier offset and phase noise
+The channel applies, per converter sample n, in this order: the far-end
+sample clock, multipath taps, the converter gain, AWGN, the carrier offset and phase noise
 (z = y exp(j (2 pi eps n / N + phi(n)))), the IQ imbalance r = alpha z +
 beta z* of section 6.1 of the specification, the DC offset, an optional
 gain burst and the converter. The SNR is the mean power of a data symbol
@@ -65,9 +65,21 @@ is the RMS of one rail of a data symbol below converter full scale and is
 16 dB unless a test sets it. A sample is marked saturated when the
 converter value lies outside -2,048 to 2,047.
 
-A slip repeats one sample, so that every later sample arrives one sample
-late. A sample-clock offset is applied as a fractional delay of each symbol,
-ppm x 10^-6 x its middle sample, by a phase ramp on its tones.
+A sample-clock offset delta (``ppm`` x 10^-6) resamples the transmitted
+waveform, so that local sample n takes the far-end waveform at
+n (1 + delta). A positive delta is a fast far-end clock, as in section 5.10
+of the specification, and a symbol sent at sample m arrives at
+m / (1 + delta). The interpolator is a 64-tap windowed sinc with a Kaiser
+window (beta 20), evaluated at each output sample's own fractional
+position. The window is tabulated at 16,384 points over half its length
+and interpolated linearly. The test ``model_channel`` measures the error
+floor of the resampler against the exactly delayed signal for random tones
+on the 1,120 active tones. The floor is -163.4 dB at ±20 ppm and at random
+positions, far below the -40 dB EVM of 1024-QAM at 40 dB SNR. Without an
+offset the waveform is passed through unchanged.
+
+A slip repeats one sample of the resampled stream, so that every later
+sample arrives one sample late.
 
 2.3 Receiver
 ------------

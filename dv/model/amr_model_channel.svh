@@ -70,9 +70,14 @@ class amr_model_channel;
     return gain() ** 2 * N_ACTIVE / $pow(10.0, snr / 10.0);
   endfunction
 
-  // Timing drift at a sample, in samples
-  function real drift_at(longint n);
-    return ppm * 1.0e-6 * n;
+  // Far-end sample m is taken at local time m / (1 + delta), so a positive
+  // ppm is a fast far-end clock whose symbols arrive early
+  function real clock_ratio();
+    return 1.0 + ppm * 1.0e-6;
+  endfunction
+
+  function real rx_time(real pos);
+    return pos / clock_ratio();
   endfunction
 
   function void set_taps(int delays[$], cplx_r gains[$]);
@@ -84,17 +89,91 @@ class amr_model_channel;
   endfunction
 
   // ==========================================================================
+  // Resampler
+  // ==========================================================================
+
+  localparam int INTERP_TAPS = 64;
+  localparam int INTERP_HALF = INTERP_TAPS / 2;
+  localparam real KAISER_BETA = 20.0;
+  localparam int WINDOW_STEPS = 16384;
+
+  static real window_table[];
+
+  static function real bessel_i0(real x);
+    real sum = 1.0, term = 1.0;
+    for (int m = 1; m < 200 && term > 1.0e-18 * sum; m++) begin
+      term *= (x / (2.0 * m)) ** 2;
+      sum += term;
+    end
+    return sum;
+  endfunction
+
+  // Kaiser window over |d| <= INTERP_HALF, tabulated once
+  static function void build_window();
+    real norm = bessel_i0(KAISER_BETA);
+    window_table = new[WINDOW_STEPS + 2];
+    for (int i = 0; i <= WINDOW_STEPS; i++) begin
+      real u = real'(i) / WINDOW_STEPS;
+      window_table[i] = bessel_i0(KAISER_BETA * $sqrt(1.0 - u * u)) / norm;
+    end
+    window_table[WINDOW_STEPS+1] = window_table[WINDOW_STEPS];
+  endfunction
+
+  static function real window_at(real d);
+    real u = r_abs(d) / INTERP_HALF * WINDOW_STEPS;
+    int  i = int'($floor(u));
+    real f = u - i;
+    if (i >= WINDOW_STEPS) return window_table[WINDOW_STEPS];
+    return window_table[i] + f * (window_table[i+1] - window_table[i]);
+  endfunction
+
+  // Band-limited value of x at the real position t. Samples outside x are
+  // zero. The sinc numerator sin(pi (k - f)) only changes sign with k, so
+  // one sine serves every tap. It is taken from the nearer of f and 1 - f,
+  // because a position just below an integer would otherwise lose most of
+  // the precision of its near tap.
+  static function cplx_r interpolate(ref cplx_r x[], input real t);
+    longint base = longint'($floor(t));
+    real    f = t - base;
+    real    s = $sin(PI * ((f > 0.5) ? 1.0 - f : f)) / PI;
+    cplx_r  acc = c_make(0.0, 0.0);
+    if (window_table.size() == 0) build_window();
+    if (f == 0.0) return (base >= 0 && base < x.size()) ? x[base] : acc;
+    for (int k = 1 - INTERP_HALF; k <= INTERP_HALF; k++) begin
+      longint m = base + k;
+      real    d = k - f;
+      real    h;
+      if (m < 0 || m >= x.size()) continue;
+      h = ((k % 2 != 0) ? s : -s) / d * window_at(d);
+      acc.re += h * x[m].re;
+      acc.im += h * x[m].im;
+    end
+    return acc;
+  endfunction
+
+  // Local sample n takes the far-end waveform at n (1 + delta)
+  function void resample(ref cplx_r tx[], ref cplx_r rx[]);
+    real ratio = clock_ratio();
+    rx = new[tx.size()];
+    foreach (rx[n]) rx[n] = interpolate(tx, n * ratio);
+  endfunction
+
+  // ==========================================================================
   // Stream through the channel
   // ==========================================================================
 
-  function void apply(const ref cplx_r tx[], ref int adc_i[], ref int adc_q[], ref bit ovr[]);
+  function void apply(ref cplx_r tx_far[], ref int adc_i[], ref int adc_q[], ref bit ovr[]);
     amr_rng rng = new(seed);
+    cplx_r  tx[];
     cplx_r a = alpha(), b = beta();
     real    g = gain();
     real    nv;
     real    pn = 0.0;
     real    pn_sigma = $sqrt(2.0 * PI * pn_linewidth / SAMPLE_RATE);
-    longint total = tx.size();
+    longint total = tx_far.size();
+
+    if (ppm != 0.0) resample(tx_far, tx);
+    else tx = tx_far;
 
     adc_i = new[total];
     adc_q = new[total];
@@ -166,11 +245,20 @@ class amr_model_stream;
     sf.push_back(s);
   endfunction
 
-  // Position in the received stream of a transmitted sample
+  // Position in the received stream of a transmitted sample, to the
+  // nearest sample under a sample-clock offset
   function longint rx_pos(longint pos);
-    if (channel.slip_at >= 0 && pos + channel.slip_dir >= channel.slip_at)
-      return pos + channel.slip_dir;
-    return pos;
+    longint n = (channel.ppm != 0.0) ? longint'(channel.rx_time(pos)) : pos;
+    if (channel.slip_at >= 0 && n + channel.slip_dir >= channel.slip_at)
+      return n + channel.slip_dir;
+    return n;
+  endfunction
+
+  // The same without rounding
+  function real rx_time(longint pos);
+    real t = channel.rx_time(pos);
+    if (channel.slip_at >= 0 && pos + channel.slip_dir >= channel.slip_at) t += channel.slip_dir;
+    return t;
   endfunction
 
   function void render();
@@ -180,7 +268,7 @@ class amr_model_stream;
       foreach (sf[i].sym[j]) begin
         amr_model_symbol s = sf[i].sym[j];
         cplx_r           x                [];
-        amr_model_tx::synth(s, channel.drift_at(s.start + s.n_slots * N_SLOT / 2), x);
+        amr_model_tx::synth(s, 0.0, x);
         foreach (x[m]) tx[s.start+m] = x[m];
       end
     end
