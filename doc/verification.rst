@@ -323,6 +323,11 @@ model_fft       Forward and inverse transforms of sizes 2,048, 256 and 8 on
                 random, single-tone and impulse vectors, written to the
                 simulation folder and compared with numpy.fft by post.py
                 (relative error below 10^-12)
+model_channel   Resampler error floor against the exactly delayed signal
+                at random positions and over whole streams at ±20 ppm and
+                1,000 ppm (limit -80 dB), and the arrival of a late
+                symbol at ±20 ppm found by correlation where the stream's
+                received position puts it
 model_self      Ideal channel recovers every bit for all six modulations.
                 Residual image at least 35 dB in the 18 cases of 2.4, no
                 estimate rejected, offset within 0.01 subcarrier. Reports
