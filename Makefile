@@ -13,7 +13,7 @@ SEED      ?= 1
 PYTHON    ?= python3
 TESTS     ?=
 
-.PHONY: all lint test elab ci sim-one sim-elab mutants formal clean
+.PHONY: all lint test test-long elab ci sim-one sim-elab mutants formal clean
 
 all: lint test elab
 
@@ -34,6 +34,10 @@ lint:
 
 test:
 	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) $(TESTS)
+
+# Full-length scenario runs that stay outside CI
+test-long:
+	$(PYTHON) scripts/run_tests.py --long --jobs $(JOBS) --timeout 1800
 
 sim-one:
 	@mkdir -p $(BUILD)/sim/$(TEST)

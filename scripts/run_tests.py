@@ -61,11 +61,19 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--long", action="store_true",
+                        help="run the tests of long.list, which are left out by default")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
 
     found = sorted(p.parent.name for p in TESTS.glob("*/files.f"))
-    tests = args.tests or found
+    long_runs = read_list(TESTS / "long.list")
+    if args.tests:
+        tests = args.tests
+    elif args.long:
+        tests = [t for t in found if t in long_runs]
+    else:
+        tests = [t for t in found if t not in long_runs]
     missing = [t for t in tests if t not in found]
     if missing:
         print("unknown tests: " + " ".join(missing))

@@ -184,3 +184,445 @@ class amr_tb_scenario;
     end
   endfunction
 endclass
+
+// ============================================================================
+// Slot timing log
+// ============================================================================
+
+// Filled by the bound amr_slot_timing_checker
+typedef struct {
+  longint     cycle;
+  int         stamp;
+  int         phase;
+  int         sf_seq;
+  slot_type_e slot_type;
+  bit         midamble;
+  int         data_index;
+  int         slot_num;
+  int         win_offset;
+  int         epoch;
+  bit         prefix_short;
+  bit         lock_first;
+  bit         erase;
+} amr_tb_slot_mark;
+
+typedef struct {
+  longint     cycle;
+  int         sf_seq;
+  slot_type_e slot_type;
+  int         data_index;
+  int         win_offset;
+  bit         flagged;
+} amr_tb_window_mark;
+
+typedef struct {
+  longint     cycle;
+  int         sf_seq;
+  slot_type_e slot_type;
+  int         data_index;
+  int         evm;
+  bit         evm_erase;
+  int         slip;
+  int         slope;
+} amr_tb_eq_mark;
+
+class amr_tb_llr_packet;
+  localparam int ERASED = 99;
+  longint cycle;
+  int     sf_seq;
+  int     data_index;
+  int     modulation;
+  bit     sym_erased;
+  bit     truncated;
+  int     llr        [$];
+endclass
+
+class amr_tb_timing_log;
+  static amr_tb_slot_mark   marks       [$];
+  static amr_tb_window_mark windows     [$];
+  static amr_tb_eq_mark     eq          [$];
+  static bit                keep_packets     = 0;
+  static amr_tb_llr_packet  packets     [$];
+endclass
+
+// Registers that the scenario tests set beyond the common configuration
+localparam logic [11:0] SCN_REG_LIMITS = 12'h084;
+localparam logic [11:0] SCN_REG_EQ_EVM = 12'h090;
+localparam logic [11:0] SCN_REG_EQ_TIMING = 12'h098;
+localparam int SCN_EVENT_SYNC_FOUND = 2;
+localparam int SCN_EVENT_CH_REFRESH_SKIPPED = 10;
+
+// ============================================================================
+// Window moves against the true arrival times
+// ============================================================================
+
+// Input-side slot starts are checked against the rules of sample-clock
+// timing. A move is a slot start one sample off the previous one's grid.
+class amr_tb_timing_check;
+  amr_tb_scenario sc;
+  string          failures         [$];
+
+  // Results
+  int             moves_up;
+  int             moves_down;
+  int             wraps;
+  int             wraps_after_pair;
+  int             deferred;
+  int             retimes;
+  int             offset_errors;
+  int             flagged_windows;
+  int             eq_slips;
+  real            max_error;
+  int             marks_judged;
+
+  // Limit on the distance between a window and the true arrival, in samples
+  real            error_limit           = 1.25;
+
+  localparam int POSITION_MOD = 1 << (CYCLE_W + LANE_W);
+
+  function new(amr_tb_scenario sc);
+    this.sc = sc;
+  endfunction
+
+  function void fail(string msg);
+    if (failures.size() < 20) failures.push_back(msg);
+    else if (failures.size() == 20) failures.push_back("further timing failures not listed");
+  endfunction
+
+  static function int position(amr_tb_slot_mark m);
+    return m.stamp * LANES + m.phase;
+  endfunction
+
+  static function int wrap_diff(int a, int b);
+    int d = (a - b) % POSITION_MOD;
+    if (d < 0) d += POSITION_MOD;
+    if (d >= POSITION_MOD / 2) d -= POSITION_MOD;
+    return d;
+  endfunction
+
+  static function bit single(slot_type_e t);
+    return t inside {SLOT_SYNC, SLOT_CE, SLOT_HDR, SLOT_DATA};
+  endfunction
+
+  // Superframe index of a local sf_seq, counted from the first mark seen
+  function int sf_index(int sf_seq, int first_seq);
+    return (sf_seq - first_seq) & 8'hFF;
+  endfunction
+
+  function void run();
+    amr_tb_slot_mark m, prev;
+    bit  have_prev = 0;
+    int  first_seq = -1;
+    int  sync_pos            [int];
+    int  ce_pos              [int];
+    int  ce_slot             [int];
+    real anchor = 0.0;
+    bit  anchored = 0;
+    real e_before_prev = 0.0;
+
+    foreach (amr_tb_timing_log::marks[i]) begin
+      int p, dev = 0, expected, sf, slot;
+      bit sync_implied;
+      real truth, e;
+      m = amr_tb_timing_log::marks[i];
+      p = position(m);
+      if (first_seq < 0) first_seq = m.sf_seq;
+      sf = sf_index(m.sf_seq, first_seq);
+      if (m.slot_type == SLOT_SYNC) sync_pos[sf] = p;
+
+      // Spacing from the previous slot start. Where the sync slot has no
+      // start of its own, the pair's start carries the sync's move.
+      sync_implied = m.slot_type == SLOT_PAIR && !m.midamble && prev.slot_type != SLOT_SYNC;
+      if (have_prev && !(m.lock_first && m.sf_seq != prev.sf_seq)) begin
+        expected = N_SLOT;
+        if (prev.slot_type == SLOT_PAIR && m.slot_type != SLOT_PAIR2) expected = 2 * N_SLOT;
+        if (sync_implied) expected += N_SLOT;
+        dev = wrap_diff(p - position(prev), expected);
+        if (dev == 1) moves_up++;
+        if (dev == -1) moves_down++;
+        if (dev > 1 || dev < -1) begin
+          retimes++;
+          fail($sformatf(
+               "slot start of %s (sf_seq %0d) %0d samples off the previous grid",
+               m.slot_type.name(),
+               m.sf_seq,
+               dev
+               ));
+        end
+        if (dev != 0 && !single(m.slot_type) && !sync_implied)
+          fail($sformatf("window move of %0d on %s (sf_seq %0d)", dev, m.slot_type.name(), m.sf_seq
+               ));
+        if (dev == -1 && (position(prev) % LANES) == 0) begin
+          wraps++;
+          if (prev.slot_type inside {SLOT_PAIR, SLOT_PAIR2}) wraps_after_pair++;
+          if (!m.prefix_short)
+            fail($sformatf(
+                 "lane wrap on %s (sf_seq %0d) without prefix_short", m.slot_type.name(), m.sf_seq
+                 ));
+        end else if (m.prefix_short)
+          fail($sformatf(
+               "prefix_short on %s (sf_seq %0d) without a lane wrap", m.slot_type.name(), m.sf_seq
+               ));
+
+        // A crossing inside a pair must wait for the slot after it
+        if (dev != 0 && prev.slot_type inside {SLOT_PAIR, SLOT_PAIR2} &&
+            (dev > 0 ? e_before_prev > 0.675 : e_before_prev < -0.675))
+          deferred++;
+      end
+
+      // Window offset against the CE slot of the same superframe
+      if (m.slot_type == SLOT_CE) begin
+        ce_pos[sf]  = p;
+        ce_slot[sf] = m.slot_num;
+        if (m.win_offset != 0)
+          fail($sformatf("CE slot (sf_seq %0d) with win_offset %0d", m.sf_seq, m.win_offset));
+      end else if (ce_pos.exists(sf) && m.slot_type != SLOT_SYNC) begin
+        int d = wrap_diff(p, ce_pos[sf]);
+        int n = (d >= 0) ? (d + N_SLOT / 2) / N_SLOT : -((-d + N_SLOT / 2) / N_SLOT);
+        if (d - n * N_SLOT != m.win_offset) begin
+          offset_errors++;
+          fail($sformatf(
+               "%s %0d (sf_seq %0d): win_offset %0d, slot start %0d samples off the CE grid",
+               m.slot_type.name(),
+               m.data_index,
+               m.sf_seq,
+               m.win_offset,
+               d - n * N_SLOT
+               ));
+        end
+        if (((m.slot_num - ce_slot[sf]) & 8'hFF) != (n & 8'hFF))
+          fail($sformatf(
+               "%s %0d (sf_seq %0d): slot_num %0d, %0d slots after CE slot_num %0d",
+               m.slot_type.name(),
+               m.data_index,
+               m.sf_seq,
+               m.slot_num,
+               n,
+               ce_slot[sf]
+               ));
+      end
+
+      // Distance from the true arrival of the slot
+      slot = -1;
+      if (sf < sc.stream.sf.size()) begin
+        if (sync_pos.exists(sf)) slot = (wrap_diff(p, sync_pos[sf]) + N_SLOT / 2) / N_SLOT;
+        else if (ce_pos.exists(sf)) slot = 3 + (wrap_diff(p, ce_pos[sf]) + N_SLOT / 2) / N_SLOT;
+      end
+      if (slot >= 0) begin
+        truth = sc.stream.rx_time(sc.stream.sf[sf].start + longint'(slot) * N_SLOT);
+        if (!anchored) begin
+          anchor   = $floor(truth - p + 0.5);
+          anchored = 1;
+        end
+        e = truth - p - anchor;
+        e = e - POSITION_MOD * $floor(e / POSITION_MOD + 0.5);
+        if (r_abs(e) > max_error) max_error = r_abs(e);
+        marks_judged++;
+        if (r_abs(e) > error_limit)
+          fail($sformatf(
+               "%s %0d (sf_seq %0d): window %.2f samples from the true arrival",
+               m.slot_type.name(),
+               m.data_index,
+               m.sf_seq,
+               e
+               ));
+        // The distance the next slot would have without a move
+        e_before_prev = e;
+      end
+      prev = m;
+      have_prev = 1;
+    end
+
+    foreach (amr_tb_timing_log::windows[i])
+    if (amr_tb_timing_log::windows[i].flagged) flagged_windows++;
+    foreach (amr_tb_timing_log::eq[i]) if (amr_tb_timing_log::eq[i].slip != 0) eq_slips++;
+  endfunction
+
+  // Moves expected from the true drift between the first and last slot start
+  function real true_shift();
+    longint first = sc.stream.sf[0].start;
+    amr_model_superframe last = sc.stream.sf[sc.stream.sf.size()-1];
+    longint final_ = last.start + longint'(last.slots() - 1) * N_SLOT;
+    return (sc.stream.rx_time(final_) - sc.stream.rx_time(first)) - (final_ - first);
+  endfunction
+
+  function string summary();
+    return $sformatf(
+        "timing: %0d slot starts, %0d moves up, %0d down, %0d lane wraps (%0d after a pair), %0d deferred past a pair, %0d re-times, true drift %.2f samples, largest window error %.2f, %0d flagged windows, %0d slips from the equalizer",
+        amr_tb_timing_log::marks.size(),
+        moves_up,
+        moves_down,
+        wraps,
+        wraps_after_pair,
+        deferred,
+        retimes,
+        true_shift(),
+        max_error,
+        flagged_windows,
+        eq_slips
+    );
+  endfunction
+endclass
+
+// ============================================================================
+// Common checks of the scenario tests
+// ============================================================================
+
+typedef class amr_tb_env;
+
+class amr_tb_scenario_checks;
+
+  static task count(amr_tb_env env, int event_index, output int unsigned value);
+    logic [31:0] data;
+    env.apb.read(count_addr(event_index), data);
+    value = data;
+  endtask
+
+  static task expect_count(amr_tb_env env, int event_index, string name, int unsigned low,
+                           int unsigned high);
+    int unsigned value;
+    count(env, event_index, value);
+    $display("counter %s: %0d", name, value);
+    if (value < low || value > high)
+      env.sb.fail($sformatf("counter %s is %0d, expected %0d to %0d", name, value, low, high));
+  endtask
+
+  // Window moves follow the drift, never on a pair, no window flagged, no
+  // slip and no re-time
+  // A slip adds one move of its own direction (slip_dir), which the count
+  // of moves against the drift allows for.
+  static function amr_tb_timing_check timing(amr_tb_env env, bit flags_allowed = 0);
+    amr_tb_timing_check tc = new(env.sc);
+    real                shift;
+    int net, slip = 0, against;
+    if (env.sc.channel.slip_at >= 0) tc.error_limit += 1.0;
+    tc.run();
+    $display("%s", tc.summary());
+    foreach (tc.failures[i]) env.sb.fail(tc.failures[i]);
+    if (env.sc.channel.slip_at >= 0) slip = env.sc.channel.slip_dir;
+    shift = tc.true_shift() + slip;
+    net   = tc.moves_up - tc.moves_down;
+    if (tc.marks_judged == 0) env.sb.fail("timing: no slot start was seen");
+    if (r_abs(net - shift) > 1.5)
+      env.sb.fail($sformatf(
+                  "timing: net window moves %0d for a true drift of %.2f samples", net, shift));
+    against = (tc.true_shift() < 0.0) ? tc.moves_up - (slip > 0) : tc.moves_down - (slip < 0);
+    if (r_abs(tc.true_shift()) > 0.5 && against > 0)
+      env.sb.fail($sformatf("timing: %0d moves against the drift", against));
+    if (!flags_allowed && tc.flagged_windows > 0)
+      env.sb.fail($sformatf(
+                  "timing: %0d FFT windows flagged without a saturated sample", tc.flagged_windows
+                  ));
+    if (tc.eq_slips > 0)
+      env.sb.fail($sformatf("timing: %0d slips reported by the equalizer", tc.eq_slips));
+    return tc;
+  endfunction
+
+  // Every delivered symbol that is not erased agrees with the model's
+  // confident signs, also where the scoreboard compares nothing (around a
+  // slip), so that no wrong LLR leaves untagged. Packets are matched to
+  // superframes by sf_seq from the first one seen.
+  static function void no_untagged_errors(amr_tb_env env, int margin = 8);
+    int first_seq = -1, judged = 0, erased = 0;
+    foreach (amr_tb_timing_log::packets[i]) begin
+      amr_tb_llr_packet    p = amr_tb_timing_log::packets[i];
+      amr_model_sym_result r;
+      int sf, wrong = 0, first_wrong = -1;
+      if (first_seq < 0) first_seq = p.sf_seq;
+      sf = (p.sf_seq - first_seq) & 8'hFF;
+      if (p.sym_erased || p.truncated) begin
+        erased++;
+        continue;
+      end
+      if (sf >= env.sc.rx.result.size() || p.data_index >= env.sc.rx.result[sf].sym.size())
+        continue;
+      r = env.sc.rx.result[sf].sym[p.data_index];
+      judged++;
+      foreach (r.llr_q[j]) begin
+        int v = p.llr[j];
+        if (v == amr_tb_llr_packet::ERASED) continue;
+        if (r.llr_q[j] > margin && v <= 0 || r.llr_q[j] < -margin && v >= 0) begin
+          if (wrong++ == 0) first_wrong = j;
+        end
+      end
+      if (wrong)
+        env.sb.fail($sformatf(
+                    "superframe %0d symbol %0d left untagged with %0d confident LLR signs against the model, first LLR %0d",
+                    sf,
+                    p.data_index,
+                    wrong,
+                    first_wrong
+                    ));
+    end
+    $display("untagged check: %0d packets judged, %0d erased", judged, erased);
+  endfunction
+
+  // Every data slot that the input-side schedule created leaves once or is
+  // counted as dropped, including the slots of a superframe carried forward
+  // in holdover
+  static task framed_count(amr_tb_env env);
+    int unsigned delivered, dropped;
+    int    framed = 0;
+    int    per_seq    [int];
+    string line = "";
+    foreach (amr_tb_timing_log::marks[i]) begin
+      amr_tb_slot_mark m = amr_tb_timing_log::marks[i];
+      if (m.slot_type != SLOT_DATA) continue;
+      if (!per_seq.exists(m.sf_seq)) per_seq[m.sf_seq] = 0;
+      per_seq[m.sf_seq]++;
+      framed++;
+    end
+    foreach (per_seq[q]) line = {line, $sformatf(" %0d:%0d", q, per_seq[q])};
+    count(env, EVENT_SYM_DELIVERED, delivered);
+    count(env, EVENT_SYM_DROPPED, dropped);
+    $display("framed data slots %0d (by sf_seq%s), delivered %0d, dropped %0d", framed, line,
+             delivered, dropped);
+    if (framed != delivered + dropped)
+      env.sb.fail($sformatf(
+                  "%0d data slots framed, %0d delivered and %0d counted as dropped",
+                  framed,
+                  delivered,
+                  dropped
+                  ));
+  endtask
+
+  // Pilot EVM of the design against the model over the first symbols after
+  // each midamble, and over all data symbols
+  static function void pilot_evm(amr_tb_env env, int after_midamble = 10, real limit_db = 0.5);
+    real design_sum[int], model_sum[int];
+    int count_[int];
+    int first_seq = -1;
+    foreach (amr_tb_timing_log::eq[i]) begin
+      amr_tb_eq_mark      e = amr_tb_timing_log::eq[i];
+      amr_model_sf_result r;
+      int sf, group;
+      if (e.slot_type != SLOT_DATA) continue;
+      if (first_seq < 0) first_seq = e.sf_seq;
+      sf = (e.sf_seq - first_seq) & 8'hFF;
+      if (sf >= env.sc.rx.result.size()) continue;
+      r = env.sc.rx.result[sf];
+      if (e.data_index >= r.sym.size() || r.sym[e.data_index].erased || e.evm_erase) continue;
+      group = (e.data_index % 64 < after_midamble && e.data_index >= 64) ? e.data_index / 64 : 0;
+      if (!design_sum.exists(group)) begin
+        design_sum[group] = 0.0;
+        model_sum[group] = 0.0;
+        count_[group] = 0;
+      end
+      design_sum[group] += e.evm / 65536.0;
+      model_sum[group] += r.sym[e.data_index].pilot_evm;
+      count_[group]++;
+    end
+    foreach (count_[g]) begin
+      real design_db = db10(design_sum[g] / count_[g]);
+      real model_db = db10(model_sum[g] / count_[g]);
+      string what = g ? $sformatf(
+          "first %0d data symbols after midamble %0d", after_midamble, g
+      ) : "other data symbols";
+      $display("pilot EVM, %s: design %.2f dB, model %.2f dB over %0d symbols", what, design_db,
+               model_db, count_[g]);
+      if (g && r_abs(design_db - model_db) > limit_db)
+        env.sb.fail($sformatf(
+                    "pilot EVM of the %s %.2f dB, model %.2f dB", what, design_db, model_db));
+    end
+  endfunction
+endclass
