@@ -375,16 +375,15 @@ top_stall       Four superframes, N_data 66. TREADY low   Output buffer,
                 midamble, drops allowed there only. A
                 saturated midamble in the third, which
                 must not refresh the channel.
-top_drift       Two 256-QAM superframes, N_data 130,      SR-2
-                1 ppm sample-clock offset, hard
-                decisions equal to the sent bits.
+top_drift       1024-QAM over one superframe of 1,024     SR-2, DR-13,
+                data symbols at +20 ppm, 32 dB SNR,       DR-16
+                with image, offset, multipath, phase
+                noise and DC. See section 5.4.
 top_slip_late   A slip in the last data symbol of a       SR-4
                 superframe. The next two superframes are
                 delivered complete and correct.
 ==============  ========================================  ==================
 
-The test top_drift covers a feature that is not built (review case SR-2)
-and is expected to fail until it is.
 The FFT output banking (SR-6), the estimator deadline (DR-1), the pilot
 flop arrays (DR-3) and the channel-store faults (DR-7) are not visible at
 the ports and are covered by the unit tests named in the review record.
@@ -406,6 +405,94 @@ c_erased_symbol           top_recovery, top_stall
 c_rejected_estimate       top_recovery, top_stall
 c_gain_step               top_reset
 ========================  ==================================================
+
+5.4 Sample-clock and recovery scenarios
+---------------------------------------
+
+These tests follow the rules of sample-clock timing (section 5.10 of the
+specification) and the recovery rules. Besides the scoreboard, they read
+counters over APB at the end and use the monitor ``amr_slot_timing_checker``,
+which is bound to the top level and logs every input-side slot start with
+its descriptor, every FFT window with its flagged bit, the equalizer's
+status of every header and data symbol, and, where a test asks, every
+delivered packet. From that log the timing check finds each window move
+as a slot start one sample off the grid of the previous one and requires
+the following:
+
+* no move on a PAIR or PAIR2 slot, and no other step of the grid while
+  the lock is held,
+* ``win_offset`` equal to the slot start's distance from the grid of its
+  superframe's CE slot, and ``slot_num`` counting the slots from it,
+* ``prefix_short`` set exactly on the moves of -1 that wrap the lane,
+* every window within 1.25 samples of the true arrival of its slot (2.25
+  with a slip), with the integer offset taken from the first slot seen,
+* net moves within 1.5 of the true drift over the run (plus a slip), and
+  no move against the drift,
+* no FFT window flagged and no slip reported by the equalizer where no
+  sample is saturated and no slip is sent.
+
+The untagged check requires every delivered symbol that is not erased to
+agree with the model's confident signs, also near a slip, where the
+scoreboard compares nothing. The framed count requires the data slots that
+the input-side schedule created for the superframes sent to equal the
+delivered and the dropped counts.
+
+The tests are listed in the next table. The tests marked long run only in
+``make test-long`` and not in CI (file dv/tests/long.list), because each
+takes one to three minutes of one core.
+
+========================  =============================================  ==========
+Test                      Stimulus and checks                            Covers
+========================  =============================================  ==========
+top_drift                 One superframe of 1,024 1024-QAM data          DR-13,
+                          symbols at +20 ppm and 32 dB SNR, 10.3 dB      DR-16
+                          image, offset 1.1 to 1.45 or -2.1 to -3.45,
+                          two echoes, phase noise, DC. Scoreboard,
+                          timing check, no slip, no erased symbol, no
+                          refresh skipped, pilot EVM of the first ten
+                          data symbols after each midamble within
+                          0.5 dB of the model.
+top_drift_m20 (long)      The same at -20 ppm                            DR-16
+top_drift_p1 (long)       The same at +1 ppm
+top_drift_short           48 superframes of N_data 1 at +20 ppm back     DR-15
+                          to back. No lock lost, one sync found a
+                          superframe, timing check.
+top_drift_short2          44 superframes of N_data 2 at -20 ppm          DR-15
+top_drift_pair2 (long)    One superframe of N_data 1,024 with a move     DR-14
+                          due every 22.5 slots, so that one falls due
+                          inside a midamble pair. Timing check, no
+                          refresh skipped, and at least one such move
+                          seen and taken at the slot after the pair.
+top_drift_wrap (long)     30 superframes of N_data 65 at +20 ppm. At     DR-13
+                          least one lane-wrapping move on the slot
+                          after a pair, nothing flagged or erased.
+top_drift_slip            A slip in data symbol 40 of a superframe of    Slip rule
+                          N_data 130 at +20 ppm. One slip counted, 1
+                          to 12 symbols erased, untagged check.
+top_slip_points           1024-QAM, a slip in data symbol 5, 21, 47 or   Slip rule
+                          70 by seed, pilot-EVM erasure and EVM loss
+                          off. One slip, untagged check.
+top_slip_midamble         A slip in the last data slot before the        DR-6
+                          first midamble. One slip, one refresh
+                          skipped, untagged check.
+top_slip_midamble_prefix  A slip inside that midamble's prefix           DR-6
+top_far_sync_stall        A far end that restarts after 20 of 40 data    DR-5,
+                          symbols, its new sync 1,000 samples off the    counts
+                          old grid, with TREADY low for six slots
+                          across the restart. One lock lost, framed
+                          count.
+top_retime_close          A new sync 1,832 to 1,928 samples after a      Output
+                          cut, so that its T1 window follows the last    buffer
+                          old window closely. One lock lost, framed      guard
+                          count, later superframes whole.
+top_reset_gain            The scenario of top_reset with a gain-step     Gain
+                          level below the signal, so a step down is      steps,
+                          requested at each sync. No request inside a    resets
+                          delivered superframe's sync slot.
+top_two_path              Two paths 240 samples apart (the prefix less   Timing
+                          the back-off), the later 6 dB stronger. No     on the
+                          symbol erased, LLRs against the model.         first path
+========================  =============================================  ==========
 
 6. Open points
 ==============

@@ -1,5 +1,5 @@
 // ============================================================================
-// test.sv : 1 ppm sample-clock offset over a long superframe
+// test.sv : 1024-QAM over a full superframe at +20 ppm
 // ============================================================================
 
 package amr_test_pkg;
@@ -7,30 +7,42 @@ package amr_test_pkg;
   import amr_model_pkg::*;
   import amr_tb_pkg::*;
 
+  localparam real PPM = 20.0;
+
   class amr_test;
     static task run(amr_tb_env env);
-      amr_tb_scenario sc = new(env.seed);
+      amr_tb_scenario     sc = new(env.seed);
+      amr_tb_timing_check tc;
 
-      // 256-QAM at 40 dB has no bit errors without the drift
-      sc.n_data = 130;
+      sc.n_data = 1024;
       if (!sc.imp.randomize() with {
-            snr_db == 40;
-            n_echo == 0;
-            pn_linewidth_hz == 0;
+            snr_db == 32;
+            irr_decidb == 103;
+            eps_milli inside {[1100 : 1450], [-3450 : -2100]};
+            n_echo == 2;
+            pn_linewidth_hz inside {[100 : 300]};
+            dc_re inside {[10 : 40]};
+            dc_im inside {[-40 : -10]};
           })
         $fatal(1, "impairment constraints failed");
       sc.imp.apply(sc.channel);
-      sc.channel.ppm = 1.0;
-      void'(sc.add_sf(MOD_QAM256));
-      void'(sc.add_sf(MOD_QAM256));
+      sc.channel.ppm = PPM;
+      void'(sc.add_sf(MOD_QAM1024));
       sc.build();
 
       env.start(sc);
-      env.sb.hard_check = 1;
       env.power_on_reset();
       env.configure();
       env.play();
       env.drain();
+
+      // Drift alone erases nothing and takes no slip
+      amr_tb_scenario_checks::expect_count(env, EVENT_SLIP, "SLIP", 0, 0);
+      amr_tb_scenario_checks::expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
+      amr_tb_scenario_checks::expect_count(env, SCN_EVENT_CH_REFRESH_SKIPPED, "CH_REFRESH_SKIPPED",
+                                           0, 0);
+      tc = amr_tb_scenario_checks::timing(env);
+      amr_tb_scenario_checks::pilot_evm(env);
     endtask
   endclass
 endpackage

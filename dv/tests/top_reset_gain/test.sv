@@ -1,0 +1,105 @@
+// ============================================================================
+// test.sv : resets in traffic with gain-step requests forced at the sync
+// ============================================================================
+
+package amr_test_pkg;
+  import amr_pkg::*;
+  import amr_model_pkg::*;
+  import amr_tb_pkg::*;
+
+  // GAIN_HIGH below the level of the signal and GAIN_LOW at zero, so that a
+  // step down is requested whenever steps are allowed and a sync arrives
+  localparam logic [31:0] LEVELS = 32'h0002_0000;
+  localparam logic [11:0] REG_COND_LEVEL = 12'h044;
+
+  class amr_test;
+    // No request may rise inside the sync slot of a delivered superframe,
+    // where the DC estimate is measured
+    static function void sync_window_check(amr_tb_env env);
+      foreach (env.radio.request_cycle[r]) begin
+        longint request = env.radio.request_cycle[r];
+        int     nearest = 0;
+        foreach (env.sc.stream.sf[i])
+        if (env.driver.cycle_of(env.sc.stream.sf[i].start) <= request) nearest = i;
+        $display("gain step %0d requested %0d cycles after the sync of superframe %0d", r,
+                 request - env.driver.cycle_of(env.sc.stream.sf[nearest].start), nearest);
+      end
+      foreach (env.sc.stream.sf[i]) begin
+        longint from, to;
+        if (!env.sb.delivered.exists(i)) continue;
+        from = env.driver.cycle_of(env.sc.stream.sf[i].sym[0].start);
+        to   = env.driver.cycle_of(env.sc.stream.sf[i].sym[1].start) + 64;
+        foreach (env.radio.request_cycle[r])
+        if (env.radio.request_cycle[r] >= from && env.radio.request_cycle[r] <= to)
+          env.sb.fail($sformatf(
+                      "gain step requested at cycle %0d inside the sync slot of superframe %0d",
+                      env.radio.request_cycle[r],
+                      i
+                      ));
+      end
+    endfunction
+
+    static task run(amr_tb_env env);
+      amr_tb_scenario      sc = new(env.seed);
+      amr_model_superframe sf                 [6];
+      amr_tb_packet        cut_packet;
+      longint              limit;
+
+      // Six superframes, the second cut by rst_n and the fourth by a soft reset
+      sc.n_data = 6;
+      if (!sc.imp.randomize() with {
+            snr_db == 35;
+            eps_milli inside {[-3000 : 3000]};
+            dc_re inside {[20 : 40]};
+            dc_im inside {[20 : 40]};
+          })
+        $fatal(1, "impairment constraints failed");
+      sc.imp.apply(sc.channel);
+      foreach (sf[i]) sf[i] = sc.add_sf(MOD_QAM64, (i == 1 || i == 3) ? EXPECT_ANY : EXPECT_ALL);
+      sc.build();
+
+      env.start(sc);
+      env.exact_drops = 0;
+      env.sb.seq_strict = 0;
+      env.gain_steps = 1;
+      env.power_on_reset();
+      env.configure();
+      env.apb.write(REG_COND_LEVEL, LEVELS);
+      fork
+        env.play();
+      join_none
+      wait (env.driver.start_cycle >= 0);
+
+      // rst_n during the data of superframe 1
+      env.clock.wait_until(env.driver.cycle_of(sf[1].data_symbol(2).start));
+      $display("test: rst_n at cycle %0d", env.clock.cycle);
+      env.pulse_rst_n();
+      env.apb.write(REG_COND_LEVEL, LEVELS);
+
+      // Soft reset while a packet of superframe 3 is half sent
+      env.clock.wait_until(env.driver.cycle_of(sf[3].data_symbol(1).start));
+      limit = env.clock.cycle + 4 * N_SLOT / LANES;
+      while (env.clock.cycle < limit && (env.monitor.open == null || env.monitor.open.data.size() < 8))
+        @(posedge env.vif.clk);
+      cut_packet = env.monitor.open;
+      if (cut_packet == null) env.sb.fail("no packet in flight for the soft reset");
+      $display("test: soft reset at cycle %0d", env.clock.cycle);
+      env.soft_reset();
+
+      wait (!env.driver.playing);
+      env.drain();
+
+      if (cut_packet != null) begin
+        axis_user_t u = cut_packet.info(cut_packet.user.size() - 1);
+        if (env.monitor.open == cut_packet || !u.truncated)
+          env.sb.fail($sformatf(
+                      "packet open at the soft reset ended with %0d beats, truncated %0d",
+                      cut_packet.data.size(),
+                      u.truncated
+                      ));
+      end
+      if (env.radio.request_cycle.size() == 0) env.sb.fail("no gain step was requested");
+      sync_window_check(env);
+    endtask
+  endclass
+endpackage
