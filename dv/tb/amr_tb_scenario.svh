@@ -274,6 +274,7 @@ class amr_tb_timing_check;
   int             eq_slips;
   real            max_error;
   int             marks_judged;
+  int             debug_count;
 
   // Limit on the distance between a window and the true arrival, in samples
   real            error_limit           = 1.25;
@@ -311,21 +312,29 @@ class amr_tb_timing_check;
 
   function void run();
     amr_tb_slot_mark m, prev;
-    bit  have_prev = 0;
-    int  first_seq = -1;
-    int  sync_pos            [int];
-    int  ce_pos              [int];
-    int  ce_slot             [int];
-    real anchor = 0.0;
-    bit  anchored = 0;
-    real e_before_prev = 0.0;
+    bit have_prev = 0;
+    int first_seq = -1;
+    longint p = 0, prev_p = 0;
+    longint sync_pos            [int];
+    longint ce_pos              [int];
+    int     ce_slot             [int];
+    real    anchor = 0.0;
+    bit     anchored = 0;
+    real    e_before_prev = 0.0;
 
     foreach (amr_tb_timing_log::marks[i]) begin
-      int p, dev = 0, expected, sf, slot;
+      int dev = 0, expected, sf, slot;
       bit sync_implied;
       real truth, e;
       m = amr_tb_timing_log::marks[i];
-      p = position(m);
+
+      // The stamps wrap, so positions are unwrapped with the cycle of each
+      // start, which follows its stamp at a nearly fixed distance
+      if (!have_prev) p = position(m);
+      else begin
+        longint step = (m.cycle - prev.cycle) * LANES;
+        p += step + wrap_diff(position(m) - position(prev), int'(step % POSITION_MOD));
+      end
       if (first_seq < 0) first_seq = m.sf_seq;
       sf = sf_index(m.sf_seq, first_seq);
       if (m.slot_type == SLOT_SYNC) sync_pos[sf] = p;
@@ -337,7 +346,7 @@ class amr_tb_timing_check;
         expected = N_SLOT;
         if (prev.slot_type == SLOT_PAIR && m.slot_type != SLOT_PAIR2) expected = 2 * N_SLOT;
         if (sync_implied) expected += N_SLOT;
-        dev = wrap_diff(p - position(prev), expected);
+        dev = int'(p - prev_p) - expected;
         if (dev == 1) moves_up++;
         if (dev == -1) moves_down++;
         if (dev > 1 || dev < -1) begin
@@ -352,7 +361,7 @@ class amr_tb_timing_check;
         if (dev != 0 && !single(m.slot_type) && !sync_implied)
           fail($sformatf("window move of %0d on %s (sf_seq %0d)", dev, m.slot_type.name(), m.sf_seq
                ));
-        if (dev == -1 && (position(prev) % LANES) == 0) begin
+        if (dev == -1 && prev.phase == 0) begin
           wraps++;
           if (prev.slot_type inside {SLOT_PAIR, SLOT_PAIR2}) wraps_after_pair++;
           if (!m.prefix_short)
@@ -377,8 +386,8 @@ class amr_tb_timing_check;
         if (m.win_offset != 0)
           fail($sformatf("CE slot (sf_seq %0d) with win_offset %0d", m.sf_seq, m.win_offset));
       end else if (ce_pos.exists(sf) && m.slot_type != SLOT_SYNC) begin
-        int d = wrap_diff(p, ce_pos[sf]);
-        int n = (d >= 0) ? (d + N_SLOT / 2) / N_SLOT : -((-d + N_SLOT / 2) / N_SLOT);
+        longint d = p - ce_pos[sf];
+        longint n = (d >= 0) ? (d + N_SLOT / 2) / N_SLOT : -((-d + N_SLOT / 2) / N_SLOT);
         if (d - n * N_SLOT != m.win_offset) begin
           offset_errors++;
           fail($sformatf(
@@ -402,11 +411,12 @@ class amr_tb_timing_check;
                ));
       end
 
-      // Distance from the true arrival of the slot
+      // Distance from the true arrival of the slot, with the integer offset
+      // between stamps and stream samples taken from the first slot judged
       slot = -1;
       if (sf < sc.stream.sf.size()) begin
-        if (sync_pos.exists(sf)) slot = (wrap_diff(p, sync_pos[sf]) + N_SLOT / 2) / N_SLOT;
-        else if (ce_pos.exists(sf)) slot = 3 + (wrap_diff(p, ce_pos[sf]) + N_SLOT / 2) / N_SLOT;
+        if (sync_pos.exists(sf)) slot = int'((p - sync_pos[sf] + N_SLOT / 2) / N_SLOT);
+        else if (ce_pos.exists(sf)) slot = 3 + int'((p - ce_pos[sf] + N_SLOT / 2) / N_SLOT);
       end
       if (slot >= 0) begin
         truth = sc.stream.rx_time(sc.stream.sf[sf].start + longint'(slot) * N_SLOT);
@@ -415,7 +425,6 @@ class amr_tb_timing_check;
           anchored = 1;
         end
         e = truth - p - anchor;
-        e = e - POSITION_MOD * $floor(e / POSITION_MOD + 0.5);
         if (r_abs(e) > max_error) max_error = r_abs(e);
         marks_judged++;
         if (r_abs(e) > error_limit)
@@ -426,10 +435,10 @@ class amr_tb_timing_check;
                m.sf_seq,
                e
                ));
-        // The distance the next slot would have without a move
         e_before_prev = e;
       end
       prev = m;
+      prev_p = p;
       have_prev = 1;
     end
 
