@@ -537,22 +537,43 @@ The angle is formed incrementally across each beat's four tones.
 
 Window moves. The frame controller keeps one input-side timing accumulator
 A (signed, 16 fractional bits, in samples relative to the grid of the
-acquisition sync) and the current whole-sample window position W. When a
-slot is created, A advances by r. When a ``timing_t`` arrives for slot s of
-superframe f, A is set to W_CE(f) + tau + r (c - s), where W_CE(f) is the
-position of f's CE window and c the slot now being created. A single-slot
-slot (SYNC, CE, HDR or DATA, never PAIR2 and not PAIR) that finds
-A - W > 5/8 moves W up by one sample, and one that finds A - W < -5/8 moves
-it down by one. A PAIR slot and its PAIR2 share one position. A move erases
-nothing and counts no slip. A is never reset while lock is held, and is
-cleared with r at an acquisition from SEARCH. The next sync is predicted at
-the grid position plus W. Every window's ``win_offset`` is its W minus the
-W of its superframe's CE slot.
+acquisition sync) and the current whole-sample window position W. Slots
+are numbered as they are created: the pair of an acquisition from SEARCH
+is slot 0, and every later slot, SYNC included, is one more, modulo 256.
+This number is the descriptor's ``slot_num``. When a slot is created, A
+advances by r rounded half up to 16 fractional bits. When a ``timing_t``
+arrives for slot s of superframe f, A is set to W_CE(f) + tau + r (c - s),
+where W_CE(f) is the position of f's CE window and c the number of the
+latest slot created, with r (c - s) rounded half up to 16 fractional bits,
+and the advance is taken from its r. A report takes effect within four
+cycles of its arrival, and a slot created in that interval uses the
+previous value.
+
+Only SYNC, HDR and DATA slots move. Such a slot that finds A - W > 5/8
+after its own advance moves W up by one sample, and one that finds
+A - W < -5/8 moves it down by one. A PAIR slot, its PAIR2 and the CE slot
+after a preamble pair keep the position of the slot before them, so a
+superframe's W_CE is already known when its pair is created and the
+preamble pair and CE carry a ``win_offset`` of 0. A move erases nothing and
+counts no slip. A is never reset while lock is held, and is cleared with r
+and W at an acquisition from SEARCH. A re-timed or far-off sync moves the
+grid to the detected sync and keeps A - W and r. The next sync is predicted
+at the grid position plus W, and the estimator's capture follows the
+pair's position. Every window's ``win_offset`` is its W minus the W of its
+superframe's CE slot.
+
+The CE positions of the four latest superframes are held. A report is
+dropped when its superframe's position is no longer held, when lock is not
+held, or when it is for a slot created before the latest slip move. A
+report that arrives while a slip waits is held until the move and then
+judged by the same rule. A slip moves W and A together, so A - W is kept
+(section 7.1).
 
 When a move of -1 wraps the delay line's lane from 0 to 7, the slot start is
 marked one cycle later with ``prefix_short`` set, and the aligner drops one
 prefix beat fewer, so the previous window keeps its last beat and the new
-window starts at its intended sample.
+window starts at its intended sample. Only SYNC, HDR and DATA slots move,
+so a short prefix is always 31 beats.
 
 Midamble refresh. Before the half-band phase alignment and the slip check,
 the channel estimator rotates each tone of a midamble pair by
@@ -716,9 +737,18 @@ earlier than the new pair's, and dropped otherwise.
 
 For a midamble the capture uses the last accepted total offset rounded to
 the coarse format, so that the estimator's offset check compares like with
-like. A one-sample slip (+1 meaning the symbols arrive one sample late)
-moves the window at the next slot that is not PAIR2, and further slip
-reports are ignored for 2,304 cycles.
+like.
+
+A one-sample slip (+1 meaning the symbols arrive one sample late) is
+reported by the equalizer in ``eq_status_t`` or by the channel estimator in
+``ch_status_t`` for a midamble pair. A report is taken when its symbol's
+``epoch`` is the current epoch and its ``sf_seq`` is that of the superframe
+still being created, lock is held and no slip waits. The equalizer's report
+wins when both arrive in one cycle. The slip moves W and A by its sign at
+the next SYNC, HDR or DATA slot created, in place of any move of the
+accumulator at that slot, and the epoch advances there. Slots created while
+the slip waits carry ``erase``. A report from an earlier epoch was measured
+before the move, so one slip moves the window once.
 
 7.2 Configuration copies
 ------------------------

@@ -14,8 +14,11 @@ module amr_ctrl_sched
     input  logic                       det_sched_valid,
     input  det_sync_t                  det_sched_sync,
     input  logic signed [COARSE_W-1:0] est_sched_mid_coarse,
-    input  logic                       eq_sched_slip_valid,
-    input  logic signed [         1:0] eq_sched_slip,
+    input  timing_t                    eq_sched_timing,
+    input  logic                       eq_sched_valid,
+    input  eq_status_t                 eq_sched_status,
+    input  logic                       ch_sched_valid,
+    input  ch_status_t                 ch_sched_status,
     output logic                       sched_dly_slot_start,
     output logic        [ CYCLE_W-1:0] sched_dly_slot_cycle,
     output logic        [  LANE_W-1:0] sched_dly_phase,
@@ -36,7 +39,9 @@ module amr_ctrl_sched
     output logic        [SF_SEQ_W-1:0] sched_hdr_copy_sf_seq,
     output logic        [N_DATA_W-1:0] sched_hdr_copy_n_data,
     output logic        [         5:0] sched_hdr_copy_mod_mask,
-    output logic                       sched_gain_block
+    output logic                       sched_gain_block,
+    output logic                       sched_sym_framed,
+    output logic                       sched_sym_abandoned
 );
 
   localparam int unsigned SAMPLE_IDX_W = CYCLE_W + LANE_W;
@@ -59,7 +64,6 @@ module amr_ctrl_sched
 
   localparam logic [SAMPLE_IDX_W-1:0] CONFIRM_TOL = SAMPLE_IDX_W'(2);
   localparam logic [SAMPLE_IDX_W-1:0] RETIME_TOL = SAMPLE_IDX_W'(CP_LEN);
-  localparam logic [11:0] SLIP_BLANK_CYCLES = 12'd2304;
 
   function automatic logic reached(input logic [CYCLE_W-1:0] now, input logic [CYCLE_W-1:0] target);
     logic [CYCLE_W-1:0] diff;
@@ -117,9 +121,12 @@ module amr_ctrl_sched
   logic        [     CYCLE_W-1:0] confirm_due_q;
   logic        [SAMPLE_IDX_W-1:0] predicted_e_q;
 
-  logic                           slip_pending_q;
-  logic signed [             1:0] slip_dir_q;
-  logic        [            11:0] slip_blank_q;
+  logic signed [             1:0] timing_move;
+  logic        [  SLOT_NUM_W-1:0] timing_slot_num;
+  logic signed [   WIN_OFS_W-1:0] timing_win_offset;
+  logic        [     EPOCH_W-1:0] timing_epoch;
+  logic                           timing_lock_first;
+  logic                           timing_erase;
 
   // ==========================================================================
   // Next slot
@@ -131,7 +138,6 @@ module amr_ctrl_sched
   logic        [  DATA_IDX_W-1:0] next_index_c;
   logic        [SAMPLE_IDX_W-1:0] next_p_c;
   logic                           next_new_sf_c;
-  logic                           next_slip_c;
   logic                           last_data_c;
 
   always_comb begin
@@ -173,11 +179,9 @@ module amr_ctrl_sched
       end
     endcase
 
-    // A pending slip moves the next single-slot boundary; the pair's inner
-    // boundary keeps its phase so that T1 and T2 stay contiguous.
-    next_slip_c = slip_pending_q && next_type_c != SLOT_PAIR2;
-    next_p_c    = slot_p_q + SLOT_STEP
-                + (next_slip_c ? unsigned'(SAMPLE_IDX_W'(slip_dir_q)) : '0);
+    // Window moves, from the timing accumulator or a slip, shift this slot
+    // and every later one.
+    next_p_c = slot_p_q + SLOT_STEP + unsigned'(SAMPLE_IDX_W'(timing_move));
   end
 
   // ==========================================================================
@@ -233,6 +237,8 @@ module amr_ctrl_sched
   logic       [             5:0] create_mod_mask_c;
   logic       [             7:0] create_backoff_c;
   logic       [SAMPLE_IDX_W-1:0] create_start_c;
+  logic                          create_short_c;
+  logic       [     CYCLE_W-1:0] create_stamp_c;
   slot_desc_t                    create_desc_c;
 
   always_comb begin
@@ -270,6 +276,12 @@ module amr_ctrl_sched
 
     create_start_c = create_p_c - SAMPLE_IDX_W'(create_backoff_c);
 
+    // A move of -1 that wraps the lane from 0 to 7 would mark the slot on
+    // the previous window's last beat. The marker goes one beat later
+    // instead, and the aligner drops one prefix beat fewer.
+    create_short_c = !rebase_c && timing_move == -2'sd1 && create_start_c[LANE_W-1:0] == '1;
+    create_stamp_c = create_start_c[SAMPLE_IDX_W-1:LANE_W] + CYCLE_W'(create_short_c);
+
     create_desc_c = '0;
     create_desc_c.sf_seq = create_sf_seq_c;
     create_desc_c.slot_type = create_type_c;
@@ -278,9 +290,15 @@ module amr_ctrl_sched
     create_desc_c.data_index = create_index_c;
     create_desc_c.last_data       = create_type_c == SLOT_DATA
                                   && N_DATA_W'(create_index_c) + N_DATA_W'(1'b1) == create_n_data_c;
-    create_desc_c.erase = !rebase_c && slip_pending_q && !next_slip_c;
+    create_desc_c.erase = timing_erase;
     create_desc_c.cfg_n_data = create_n_data_c;
     create_desc_c.cfg_mod_mask = create_mod_mask_c;
+    create_desc_c.backoff = create_backoff_c;
+    create_desc_c.slot_num = timing_slot_num;
+    create_desc_c.win_offset = timing_win_offset;
+    create_desc_c.epoch = timing_epoch;
+    create_desc_c.prefix_short = create_short_c;
+    create_desc_c.lock_first = timing_lock_first;
   end
 
   // ==========================================================================
@@ -290,6 +308,7 @@ module amr_ctrl_sched
   logic               issue_due_c;
   logic               issue_force_c;
   logic               issue_c;
+  logic               discard_c;
   logic               issue_in_order_c;
   logic               issue_in_time_c;
   logic [CYCLE_W-1:0] stamp_gap_c;
@@ -299,7 +318,7 @@ module amr_ctrl_sched
   always_comb begin
     stamp_gap_c      = marker_stamp_q - last_stamp_q;
     stamp_age_c      = cycle - marker_stamp_q;
-    overtake_gap_c   = marker_stamp_q - create_start_c[SAMPLE_IDX_W-1:LANE_W];
+    overtake_gap_c   = marker_stamp_q - create_stamp_c;
     issue_in_order_c = !issued_any_q || (!stamp_gap_c[CYCLE_W-1] && stamp_gap_c != '0);
     issue_in_time_c  = stamp_age_c[CYCLE_W-1] || stamp_age_c <= MARKER_LATE_MAX;
 
@@ -315,7 +334,8 @@ module amr_ctrl_sched
       issue_force_c = marker_pending_q && bound_c;
     end
 
-    issue_c = !stop_c && (issue_due_c || issue_force_c) && issue_in_order_c && issue_in_time_c;
+    issue_c   = !stop_c && (issue_due_c || issue_force_c) && issue_in_order_c && issue_in_time_c;
+    discard_c = marker_pending_q && !issue_c && (stop_c || create_c || issue_due_c);
   end
 
   // ==========================================================================
@@ -390,7 +410,7 @@ module amr_ctrl_sched
         marker_pending_q <= 1'b0;
       end else if (create_c && create_type_c != SLOT_SYNC) begin
         marker_pending_q <= 1'b1;
-        marker_stamp_q   <= create_start_c[SAMPLE_IDX_W-1:LANE_W];
+        marker_stamp_q   <= create_stamp_c;
         marker_phase_q   <= create_start_c[LANE_W-1:0];
         marker_due_q     <= create_p_c[SAMPLE_IDX_W-1:LANE_W] + MARKER_LAG;
         marker_desc_q    <= create_desc_c;
@@ -401,6 +421,18 @@ module amr_ctrl_sched
         last_stamp_q <= marker_stamp_q;
         issued_any_q <= 1'b1;
       end
+    end
+  end
+
+  // Every DATA slot created is framed, and one whose marker is never issued
+  // is abandoned.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_sym_framed    <= 1'b0;
+      sched_sym_abandoned <= 1'b0;
+    end else begin
+      sched_sym_framed    <= create_c && create_type_c == SLOT_DATA;
+      sched_sym_abandoned <= discard_c && marker_desc_q.slot_type == SLOT_DATA;
     end
   end
 
@@ -509,39 +541,35 @@ module amr_ctrl_sched
   end
 
   // ==========================================================================
-  // Slip
+  // Timing accumulator and slips
   // ==========================================================================
 
-  logic slip_take_c;
-
-  always_comb begin
-    slip_take_c = eq_sched_slip_valid && eq_sched_slip != 2'sd0 && run_q && !stop_c
-                && !slip_pending_q && slip_blank_q == '0
-                && (state == ST_ACQUIRE || state == ST_TRACK || state == ST_HOLDOVER);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slip_pending_q   <= 1'b0;
-      slip_dir_q       <= '0;
-      slip_blank_q     <= '0;
-      sched_slip_taken <= 1'b0;
-    end else begin
-      sched_slip_taken <= slip_take_c;
-      if (slip_blank_q != '0) begin
-        slip_blank_q <= slip_blank_q - 12'd1;
-      end
-      if (stop_c || rebase_c) begin
-        slip_pending_q <= 1'b0;
-      end else if (slip_take_c) begin
-        slip_pending_q <= 1'b1;
-        slip_dir_q     <= eq_sched_slip;
-      end else if (create_c && next_slip_c) begin
-        slip_pending_q <= 1'b0;
-        slip_blank_q   <= SLIP_BLANK_CYCLES;
-      end
-    end
-  end
+  amr_ctrl_timing u_timing (
+      .clk(clk),
+      .rst_n(rst_n),
+      .locked(run_q && (state == ST_ACQUIRE || state == ST_TRACK || state == ST_HOLDOVER)),
+      .stop(stop_c),
+      .create(create_c),
+      .create_type(create_type_c),
+      .create_midamble(create_mid_c),
+      .create_rebase(rebase_c),
+      .create_acquire(det_search_c),
+      .create_new_sf(create_new_sf_c),
+      .create_sf_seq(create_sf_seq_c),
+      .current_sf_seq(sf_seq_q),
+      .eq_timing(eq_sched_timing),
+      .eq_status_valid(eq_sched_valid),
+      .eq_status(eq_sched_status),
+      .ch_status_valid(ch_sched_valid),
+      .ch_status(ch_sched_status),
+      .timing_move(timing_move),
+      .timing_slot_num(timing_slot_num),
+      .timing_win_offset(timing_win_offset),
+      .timing_epoch(timing_epoch),
+      .timing_lock_first(timing_lock_first),
+      .timing_erase(timing_erase),
+      .timing_slip_taken(sched_slip_taken)
+  );
 
   // ==========================================================================
   // Outputs
@@ -565,8 +593,7 @@ module amr_ctrl_sched
         sched_hdr_copy_n_data   <= create_n_data_c;
         sched_hdr_copy_mod_mask <= create_mod_mask_c;
       end
-      sched_gain_block <= run_q && (slot_type_q == SLOT_PAIR || slot_type_q == SLOT_PAIR2
-                                    || slot_type_q == SLOT_CE || slot_type_q == SLOT_HDR);
+      sched_gain_block <= run_q && slot_type_q != SLOT_DATA;
     end
   end
 

@@ -5,50 +5,67 @@
 module amr_frame_ctrl
   import amr_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  cfg_ctrl_t                   cfg,
-    output logic         [ CYCLE_W-1:0] ctrl_det_cycle,
-    input  logic                        det_ctrl_valid,
-    input  det_sync_t                   det_ctrl_sync,
-    output logic                        ctrl_est_start,
-    output logic                        ctrl_est_lower_half,
-    output logic signed  [COARSE_W-1:0] ctrl_est_coarse,
-    input  logic                        est_ctrl_valid,
-    input  est_result_t                 est_ctrl_result,
-    output logic                        ctrl_dly_slot_start,
-    output logic         [ CYCLE_W-1:0] ctrl_dly_slot_cycle,
-    output logic         [  LANE_W-1:0] ctrl_dly_phase,
-    output slot_desc_t                  ctrl_dly_desc,
-    output logic                        ctrl_corr_arm,
-    output logic                        ctrl_corr_keep,
-    output coef_set_t                   ctrl_corr_set,
-    output logic         [         1:0] ctrl_corr_set_id,
-    output logic                        ctrl_cond_dc_freeze,
-    output logic                        ctrl_cond_gain_allow,
-    output logic                        ctrl_eq_loop_clear,
-    input  logic                        eq_ctrl_valid,
-    input  eq_status_t                  eq_ctrl_status,
-    input  logic                        dmp_ctrl_hdr_valid,
-    input  hdr_llr_t                    dmp_ctrl_hdr,
-    output logic                        ctrl_dmp_verdict_valid,
-    output hdr_verdict_t                ctrl_dmp_verdict,
-    output logic                        ctrl_regs_sf_boundary,
-    output logic                        ctrl_regs_apply_now,
-    output ctrl_state_e                 ctrl_regs_state,
-    output logic         [SF_SEQ_W-1:0] ctrl_regs_sf_seq,
-    output est_result_t                 ctrl_regs_est,
-    output logic                        ctrl_regs_sync_found,
-    output logic                        ctrl_regs_est_done,
-    output logic                        ctrl_regs_est_rejected,
-    output logic                        ctrl_regs_hdr_ok,
-    output logic                        ctrl_regs_hdr_fail,
-    output logic                        ctrl_regs_slip,
-    output logic                        ctrl_regs_lock_lost,
-    output logic                        ctrl_regs_watchdog
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           rst_full_n,
+    input  logic                           regs_ctrl_soft_rst,
+    input  cfg_ctrl_t                      cfg,
+    output logic         [    CYCLE_W-1:0] ctrl_det_cycle,
+    input  logic                           det_ctrl_valid,
+    input  det_sync_t                      det_ctrl_sync,
+    output logic                           ctrl_est_start,
+    output logic                           ctrl_est_lower_half,
+    output logic signed  [   COARSE_W-1:0] ctrl_est_coarse,
+    input  logic                           est_ctrl_valid,
+    input  est_result_t                    est_ctrl_result,
+    output logic                           ctrl_dly_slot_start,
+    output logic         [    CYCLE_W-1:0] ctrl_dly_slot_cycle,
+    output logic         [     LANE_W-1:0] ctrl_dly_phase,
+    output slot_desc_t                     ctrl_dly_desc,
+    output logic                           ctrl_corr_arm,
+    output logic                           ctrl_corr_keep,
+    output coef_set_t                      ctrl_corr_set,
+    output logic         [            1:0] ctrl_corr_set_id,
+    output logic                           ctrl_cond_dc_freeze,
+    output logic                           ctrl_cond_gain_allow,
+    output logic                           ctrl_eq_loop_clear,
+    input  logic                           eq_ctrl_valid,
+    input  eq_status_t                     eq_ctrl_status,
+    input  timing_t                        eq_ctrl_timing,
+    input  logic                           ch_ctrl_valid,
+    input  ch_status_t                     ch_ctrl_status,
+    input  logic                           dmp_ctrl_hdr_valid,
+    input  hdr_llr_t                       dmp_ctrl_hdr,
+    output logic                           ctrl_dmp_verdict_valid,
+    output hdr_verdict_t                   ctrl_dmp_verdict,
+    output logic                           ctrl_regs_sf_boundary,
+    output logic                           ctrl_regs_apply_now,
+    output ctrl_state_e                    ctrl_regs_state,
+    output logic         [   SF_SEQ_W-1:0] ctrl_regs_sf_seq,
+    output est_result_t                    ctrl_regs_est,
+    output logic                           ctrl_regs_sync_found,
+    output logic                           ctrl_regs_est_done,
+    output logic                           ctrl_regs_est_rejected,
+    output logic                           ctrl_regs_hdr_ok,
+    output logic                           ctrl_regs_hdr_fail,
+    output logic                           ctrl_regs_slip,
+    output logic                           ctrl_regs_lock_lost,
+    output logic                           ctrl_regs_watchdog,
+    input  logic                           dly_ctrl_sym_dropped,
+    input  logic                           align_ctrl_sym_dropped,
+    input  logic                           dmp_ctrl_sym_valid,
+    input  logic                           dmp_ctrl_sym_first,
+    input  logic                           obuf_ctrl_sym_dropped,
+    input  logic                           axis_ctrl_tvalid,
+    input  logic                           axis_ctrl_tready,
+    input  logic                           axis_ctrl_tlast,
+    input  logic         [AXIS_USER_W-1:0] obuf_ctrl_tuser,
+    output logic         [AXIS_USER_W-1:0] ctrl_axis_tuser,
+    output logic                           ctrl_regs_sym_dropped
 );
 
   localparam logic [CYCLE_W-1:0] EST_MIN_CYCLES = CYCLE_W'(2 * WIN_CYCLES);
+  localparam int unsigned GAIN_HOLD_W = 10;
 
   ctrl_state_e               state_q;
   logic                      state_lose_lock;
@@ -110,8 +127,8 @@ module amr_frame_ctrl
   logic        [N_DATA_W-1:0] sched_hdr_copy_n_data;
   logic        [         5:0] sched_hdr_copy_mod_mask;
   logic                       sched_gain_block;
-  logic                       eq_slip_valid_q;
-  logic signed [         1:0] eq_slip_q;
+  logic                       sched_sym_framed;
+  logic                       sched_sym_abandoned;
 
   amr_ctrl_sched u_sched (
       .clk                    (clk),
@@ -123,8 +140,11 @@ module amr_frame_ctrl
       .det_sched_valid        (det_valid_q & ~det_hold_c),
       .det_sched_sync         (det_sync_q),
       .est_sched_mid_coarse   (mid_coarse_q),
-      .eq_sched_slip_valid    (eq_slip_valid_q),
-      .eq_sched_slip          (eq_slip_q),
+      .eq_sched_timing        (eq_ctrl_timing),
+      .eq_sched_valid         (eq_ctrl_valid),
+      .eq_sched_status        (eq_ctrl_status),
+      .ch_sched_valid         (ch_ctrl_valid),
+      .ch_sched_status        (ch_ctrl_status),
       .sched_dly_slot_start   (ctrl_dly_slot_start),
       .sched_dly_slot_cycle   (ctrl_dly_slot_cycle),
       .sched_dly_phase        (ctrl_dly_phase),
@@ -145,7 +165,9 @@ module amr_frame_ctrl
       .sched_hdr_copy_sf_seq  (sched_hdr_copy_sf_seq),
       .sched_hdr_copy_n_data  (sched_hdr_copy_n_data),
       .sched_hdr_copy_mod_mask(sched_hdr_copy_mod_mask),
-      .sched_gain_block       (sched_gain_block)
+      .sched_gain_block       (sched_gain_block),
+      .sched_sym_framed       (sched_sym_framed),
+      .sched_sym_abandoned    (sched_sym_abandoned)
   );
 
   assign ctrl_est_start = sched_est_start;
@@ -257,23 +279,14 @@ module amr_frame_ctrl
 
   logic eq_valid_q;
   logic eq_evm_loss_q;
-  logic eq_slip_current;
-
-  // A slip seen in a superframe that the schedule has already left is
-  // ignored, because the new superframe is timed from its own sync.
-  assign eq_slip_current = eq_ctrl_status.desc.sf_seq == sched_sf_seq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eq_valid_q      <= 1'b0;
-      eq_evm_loss_q   <= 1'b0;
-      eq_slip_valid_q <= 1'b0;
-      eq_slip_q       <= '0;
+      eq_valid_q    <= 1'b0;
+      eq_evm_loss_q <= 1'b0;
     end else begin
-      eq_valid_q      <= eq_ctrl_valid;
-      eq_evm_loss_q   <= eq_ctrl_status.evm_loss;
-      eq_slip_valid_q <= eq_ctrl_valid && eq_ctrl_status.slip != 2'sd0 && eq_slip_current;
-      eq_slip_q       <= eq_ctrl_status.slip;
+      eq_valid_q    <= eq_ctrl_valid;
+      eq_evm_loss_q <= eq_ctrl_status.evm_loss;
     end
   end
 
@@ -305,6 +318,24 @@ module amr_frame_ctrl
   // Front-end controls, status and events
   // ==========================================================================
 
+  // Gain steps stay blocked from a sync report until the training pair has
+  // left the estimator's capture, which ends at most two slots later. A
+  // step before the report cannot be stopped, and lands in the sync slot's
+  // first beats, which the DC measurement leaves out.
+  localparam logic [GAIN_HOLD_W-1:0] GAIN_HOLD_CYCLES = GAIN_HOLD_W'(2 * SLOT_CYCLES);
+
+  logic [GAIN_HOLD_W-1:0] gain_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_hold_q <= '0;
+    end else if (det_ctrl_valid) begin
+      gain_hold_q <= GAIN_HOLD_CYCLES;
+    end else if (gain_hold_q != '0) begin
+      gain_hold_q <= gain_hold_q - GAIN_HOLD_W'(1'b1);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_cond_dc_freeze    <= 1'b0;
@@ -316,13 +347,14 @@ module amr_frame_ctrl
       ctrl_regs_hdr_ok       <= 1'b0;
       ctrl_regs_hdr_fail     <= 1'b0;
     end else begin
-      ctrl_cond_dc_freeze    <= state_q != ST_SEARCH;
-      ctrl_cond_gain_allow   <= state_q == ST_SEARCH || !sched_gain_block;
-      ctrl_regs_sync_found   <= det_ctrl_valid;
-      ctrl_regs_est_done     <= est_ctrl_valid;
+      ctrl_cond_dc_freeze <= state_q != ST_SEARCH;
+      ctrl_cond_gain_allow   <= (state_q == ST_SEARCH || !sched_gain_block) && !det_ctrl_valid
+                             && gain_hold_q == '0;
+      ctrl_regs_sync_found <= det_ctrl_valid;
+      ctrl_regs_est_done <= est_ctrl_valid;
       ctrl_regs_est_rejected <= est_ctrl_valid && est_reject_c;
-      ctrl_regs_hdr_ok       <= ctrl_dmp_verdict_valid && ctrl_dmp_verdict.ok;
-      ctrl_regs_hdr_fail     <= ctrl_dmp_verdict_valid && !ctrl_dmp_verdict.ok;
+      ctrl_regs_hdr_ok <= ctrl_dmp_verdict_valid && ctrl_dmp_verdict.ok;
+      ctrl_regs_hdr_fail <= ctrl_dmp_verdict_valid && !ctrl_dmp_verdict.ok;
       if (est_ctrl_valid) begin
         ctrl_regs_est <= est_ctrl_result;
       end
@@ -337,9 +369,33 @@ module amr_frame_ctrl
   assign ctrl_regs_sf_boundary = sched_sf_boundary;
   assign ctrl_regs_apply_now = !cfg.enable || state_q == ST_SEARCH;
   assign ctrl_regs_state = state_q;
-  assign ctrl_regs_sf_seq = sched_sf_seq;
   assign ctrl_regs_slip = sched_slip_taken;
   assign ctrl_regs_lock_lost = state_lock_lost_q;
   assign ctrl_regs_watchdog = state_watchdog_q;
+
+  // ==========================================================================
+  // Numbers and drops kept over a soft reset
+  // ==========================================================================
+
+  amr_ctrl_account u_account (
+      .clk                (clk),
+      .rst_n              (rst_full_n),
+      .soft_rst           (regs_ctrl_soft_rst),
+      .sched_sf_seq       (sched_sf_seq),
+      .sched_sym_framed   (sched_sym_framed),
+      .sched_sym_abandoned(sched_sym_abandoned),
+      .dly_sym_dropped    (dly_ctrl_sym_dropped),
+      .align_sym_dropped  (align_ctrl_sym_dropped),
+      .dmp_sym_valid      (dmp_ctrl_sym_valid),
+      .dmp_sym_first      (dmp_ctrl_sym_first),
+      .obuf_sym_dropped   (obuf_ctrl_sym_dropped),
+      .axis_tvalid        (axis_ctrl_tvalid),
+      .axis_tready        (axis_ctrl_tready),
+      .axis_tlast         (axis_ctrl_tlast),
+      .obuf_axis_tuser    (obuf_ctrl_tuser),
+      .account_axis_tuser (ctrl_axis_tuser),
+      .account_sf_seq     (ctrl_regs_sf_seq),
+      .account_sym_dropped(ctrl_regs_sym_dropped)
+  );
 
 endmodule

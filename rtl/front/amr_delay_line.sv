@@ -17,7 +17,8 @@ module amr_delay_line
     output logic                       dly_corr_valid,
     output slot_beat_t                 dly_corr_beat,
     output logic                       dly_regs_corrected,
-    output logic                       dly_regs_uncorrectable
+    output logic                       dly_regs_uncorrectable,
+    output logic                       dly_ctrl_sym_dropped
 );
 
   // ==========================================================================
@@ -82,6 +83,7 @@ module amr_delay_line
   slot_desc_t                 head_desc;
   logic                       head_hit;
   logic                       head_stale;
+  logic                       queue_full;
   logic                       hit_q;
   logic         [ LANE_W-1:0] hit_phase_q;
   slot_desc_t                 hit_desc_q;
@@ -229,7 +231,8 @@ module amr_delay_line
       .head_valid(head_valid),
       .head_cycle(head_cycle),
       .head_phase(head_phase),
-      .head_desc (head_desc)
+      .head_desc (head_desc),
+      .full      (queue_full)
   );
 
   // A marker matches one cycle before the realignment of its beat. A marker
@@ -246,6 +249,22 @@ module amr_delay_line
   assign match_distance = match_stamp_q - head_cycle;
   assign head_hit = head_valid && match_distance == '0;
   assign head_stale = head_valid && match_distance != '0 && !match_distance[CYCLE_W-1];
+
+  // A DATA marker that is popped stale, refused by a full queue or matched
+  // before the output is valid marks no slot start.
+  logic push_refused;
+
+  assign push_refused = ctrl_dly_slot_start && head_valid && !head_hit && !head_stale && queue_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dly_ctrl_sym_dropped <= 1'b0;
+    end else begin
+      dly_ctrl_sym_dropped <= (head_stale && head_desc.slot_type == SLOT_DATA)
+                            || (push_refused && ctrl_dly_desc.slot_type == SLOT_DATA)
+                            || (hit_q && !mux_valid_q && hit_desc_q.slot_type == SLOT_DATA);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -17,7 +17,8 @@ module amr_dly_marker_queue
     output logic                     head_valid,
     output logic       [CYCLE_W-1:0] head_cycle,
     output logic       [ LANE_W-1:0] head_phase,
-    output slot_desc_t               head_desc
+    output slot_desc_t               head_desc,
+    output logic                     full
 );
 
   localparam int unsigned INDEX_W = $clog2(DEPTH);
@@ -35,7 +36,6 @@ module amr_dly_marker_queue
   logic    [COUNT_W-1:0] count_q;
   logic                  do_push;
   logic                  do_pop;
-  logic                  full;
 
   assign full       = count_q == COUNT_W'(DEPTH);
   assign head_valid = count_q != '0;

@@ -10,7 +10,8 @@ module amr_symbol_align
     input  logic       corr_align_valid,
     input  slot_beat_t corr_align_beat,
     output logic       align_fft_valid,
-    output win_beat_t  align_fft_beat
+    output win_beat_t  align_fft_beat,
+    output logic       align_ctrl_sym_dropped
 );
 
   localparam int unsigned PREFIX_W = $clog2(PAIR_CP_CYCLES);
@@ -24,6 +25,7 @@ module amr_symbol_align
   logic       in_start;
   logic       in_opens;
   logic       in_flag;
+  logic       in_short;
 
   assign in_type = corr_align_beat.desc.slot_type;
 
@@ -32,6 +34,7 @@ module amr_symbol_align
   assign in_opens = in_type == SLOT_PAIR || in_type == SLOT_CE || in_type == SLOT_HDR ||
       in_type == SLOT_DATA;
   assign in_flag = (|corr_align_beat.beat.sat) || (|corr_align_beat.beat.unc);
+  assign in_short = corr_align_beat.desc.prefix_short;
 
   // ==========================================================================
   // Prefix count
@@ -40,10 +43,14 @@ module amr_symbol_align
   logic                      prefix_active_q;
   logic       [PREFIX_W-1:0] prefix_count_q;
   logic                      prefix_pair_q;
+  logic                      prefix_short_q;
   slot_desc_t                prefix_desc_q;
+  logic                      prefix_last;
   logic                      prefix_done;
 
-  assign prefix_done = corr_align_valid && prefix_active_q && prefix_count_q == '0 && !in_start;
+  // A short prefix, marked one beat late, ends one count early.
+  assign prefix_last = prefix_count_q == PREFIX_W'(prefix_short_q);
+  assign prefix_done = corr_align_valid && prefix_active_q && prefix_last && !in_start;
 
   // A new slot start replaces a slot still in its prefix.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -51,6 +58,7 @@ module amr_symbol_align
       prefix_active_q <= 1'b0;
       prefix_count_q  <= '0;
       prefix_pair_q   <= 1'b0;
+      prefix_short_q  <= 1'b0;
       prefix_desc_q   <= '0;
     end else if (corr_align_valid) begin
       if (in_start) begin
@@ -58,9 +66,10 @@ module amr_symbol_align
         prefix_count_q  <= in_type == SLOT_PAIR ? PREFIX_W'(PAIR_CP_CYCLES - 1) :
                                                   PREFIX_W'(CP_CYCLES - 1);
         prefix_pair_q <= in_type == SLOT_PAIR;
+        prefix_short_q <= in_short;
         prefix_desc_q <= corr_align_beat.desc;
       end else if (prefix_active_q) begin
-        if (prefix_count_q == '0) begin
+        if (prefix_last) begin
           prefix_active_q <= 1'b0;
         end else begin
           prefix_count_q <= prefix_count_q - PREFIX_W'(1'b1);
@@ -134,6 +143,28 @@ module amr_symbol_align
         win_active_q <= 1'b0;
         win_second_q <= 1'b0;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Lost data symbols
+  // ==========================================================================
+
+  // A DATA slot gives no window when a later slot start replaces it in its
+  // prefix, or when its prefix ends inside an earlier window.
+  logic lost_replaced;
+  logic lost_blocked;
+
+  assign lost_replaced = in_start && prefix_active_q && !prefix_last;
+  assign lost_blocked  = corr_align_valid && prefix_active_q && prefix_last
+                       && (in_start || win_active_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_ctrl_sym_dropped <= 1'b0;
+    end else begin
+      align_ctrl_sym_dropped <= (lost_replaced || lost_blocked)
+                              && prefix_desc_q.slot_type == SLOT_DATA;
     end
   end
 

@@ -120,6 +120,9 @@ module amr_ofdm_rx
   logic         [      NCO_W-1:0] eq_corr_delta;
   logic                           eq_ctrl_valid;
   eq_status_t                     eq_ctrl_status;
+  timing_t                        eq_ctrl_timing;
+  logic                           ch_ctrl_valid;
+  ch_status_t                     ch_ctrl_status;
 
   logic                           ctrl_dmp_verdict_valid;
   hdr_verdict_t                   ctrl_dmp_verdict;
@@ -149,6 +152,9 @@ module amr_ofdm_rx
   logic                           ctrl_regs_slip;
   logic                           ctrl_regs_lock_lost;
   logic                           ctrl_regs_watchdog;
+  logic                           ctrl_regs_sym_dropped;
+  logic                           dly_ctrl_sym_dropped;
+  logic                           align_ctrl_sym_dropped;
 
   // ==========================================================================
   // Front end
@@ -210,7 +216,8 @@ module amr_ofdm_rx
       .dly_corr_valid        (dly_corr_valid),
       .dly_corr_beat         (dly_corr_beat),
       .dly_regs_corrected    (dly_regs_corrected),
-      .dly_regs_uncorrectable(dly_regs_uncorrectable)
+      .dly_regs_uncorrectable(dly_regs_uncorrectable),
+      .dly_ctrl_sym_dropped  (dly_ctrl_sym_dropped)
   );
 
   amr_corrector u_corrector (
@@ -229,12 +236,13 @@ module amr_ofdm_rx
   );
 
   amr_symbol_align u_symbol_align (
-      .clk             (clk),
-      .rst_n           (dp_rst_n),
-      .corr_align_valid(corr_align_valid),
-      .corr_align_beat (corr_align_beat),
-      .align_fft_valid (align_fft_valid),
-      .align_fft_beat  (align_fft_beat)
+      .clk                   (clk),
+      .rst_n                 (dp_rst_n),
+      .corr_align_valid      (corr_align_valid),
+      .corr_align_beat       (corr_align_beat),
+      .align_fft_valid       (align_fft_valid),
+      .align_fft_beat        (align_fft_beat),
+      .align_ctrl_sym_dropped(align_ctrl_sym_dropped)
   );
 
   // ==========================================================================
@@ -314,56 +322,20 @@ module amr_ofdm_rx
   );
 
   // ==========================================================================
-  // Superframe numbers over a soft reset
-  // ==========================================================================
-
-  // The frame controller restarts its count at a soft reset, so a base held
-  // on rst_n keeps the numbers at the ports rising. A packet keeps the base
-  // of its first beat, which a truncated packet needs.
-  logic                      soft_rst_q;
-  logic       [SF_SEQ_W-1:0] sf_base_q;
-  logic                      pkt_open_q;
-  logic       [SF_SEQ_W-1:0] pkt_base_q;
-  logic       [SF_SEQ_W-1:0] pkt_base;
-  axis_user_t                axis_user;
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      soft_rst_q <= 1'b0;
-      sf_base_q  <= '0;
-      pkt_open_q <= 1'b0;
-      pkt_base_q <= '0;
-    end else begin
-      soft_rst_q <= regs_soft_rst;
-      if (regs_soft_rst && !soft_rst_q) begin
-        sf_base_q <= sf_base_q + ctrl_regs_sf_seq + SF_SEQ_W'(1'b1);
-      end
-      if (m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
-        pkt_open_q <= 1'b0;
-      end else if (m_axis_tvalid) begin
-        pkt_open_q <= 1'b1;
-      end
-      if (!pkt_open_q) begin
-        pkt_base_q <= sf_base_q;
-      end
-    end
-  end
-
-  assign pkt_base = pkt_open_q ? pkt_base_q : sf_base_q;
-
-  always_comb begin
-    axis_user        = axis_user_t'(obuf_axis_tuser);
-    axis_user.sf_seq = axis_user.sf_seq + pkt_base;
-    m_axis_tuser     = axis_user;
-  end
-
-  // ==========================================================================
   // Control and registers
   // ==========================================================================
+
+  // The equalizer's timing report and the channel estimator's slip report
+  // are tied off until those units publish them.
+  assign eq_ctrl_timing = '0;
+  assign ch_ctrl_valid  = 1'b0;
+  assign ch_ctrl_status = '0;
 
   amr_frame_ctrl u_frame_ctrl (
       .clk                   (clk),
       .rst_n                 (dp_rst_n),
+      .rst_full_n            (rst_sync_n),
+      .regs_ctrl_soft_rst    (regs_soft_rst),
       .cfg                   (regs_cfg.ctrl),
       .ctrl_det_cycle        (ctrl_det_cycle),
       .det_ctrl_valid        (det_ctrl_valid),
@@ -386,6 +358,9 @@ module amr_ofdm_rx
       .ctrl_eq_loop_clear    (ctrl_eq_loop_clear),
       .eq_ctrl_valid         (eq_ctrl_valid),
       .eq_ctrl_status        (eq_ctrl_status),
+      .eq_ctrl_timing        (eq_ctrl_timing),
+      .ch_ctrl_valid         (ch_ctrl_valid),
+      .ch_ctrl_status        (ch_ctrl_status),
       .dmp_ctrl_hdr_valid    (dmp_ctrl_hdr_valid),
       .dmp_ctrl_hdr          (dmp_ctrl_hdr),
       .ctrl_dmp_verdict_valid(ctrl_dmp_verdict_valid),
@@ -402,14 +377,25 @@ module amr_ofdm_rx
       .ctrl_regs_hdr_fail    (ctrl_regs_hdr_fail),
       .ctrl_regs_slip        (ctrl_regs_slip),
       .ctrl_regs_lock_lost   (ctrl_regs_lock_lost),
-      .ctrl_regs_watchdog    (ctrl_regs_watchdog)
+      .ctrl_regs_watchdog    (ctrl_regs_watchdog),
+      .dly_ctrl_sym_dropped  (dly_ctrl_sym_dropped),
+      .align_ctrl_sym_dropped(align_ctrl_sym_dropped),
+      .dmp_ctrl_sym_valid    (dmp_obuf_valid),
+      .dmp_ctrl_sym_first    (dmp_obuf_beat.user.first),
+      .obuf_ctrl_sym_dropped (obuf_regs_dropped),
+      .axis_ctrl_tvalid      (m_axis_tvalid),
+      .axis_ctrl_tready      (m_axis_tready),
+      .axis_ctrl_tlast       (m_axis_tlast),
+      .obuf_ctrl_tuser       (obuf_axis_tuser),
+      .ctrl_axis_tuser       (m_axis_tuser),
+      .ctrl_regs_sym_dropped (ctrl_regs_sym_dropped)
   );
 
   // Status and events
   always_comb begin
     ctrl_regs_status                    = '0;
     ctrl_regs_status.state              = ctrl_regs_state;
-    ctrl_regs_status.sf_seq             = ctrl_regs_sf_seq + sf_base_q;
+    ctrl_regs_status.sf_seq             = ctrl_regs_sf_seq;
     ctrl_regs_status.est                = ctrl_regs_est;
     ctrl_regs_status.evm                = eq_ctrl_status.evm;
     ctrl_regs_status.loop_delta         = eq_corr_delta;
@@ -431,7 +417,7 @@ module amr_ofdm_rx
     unit_regs_events.hdr_fail           = ctrl_regs_hdr_fail;
     unit_regs_events.slip               = ctrl_regs_slip;
     unit_regs_events.sym_delivered      = obuf_regs_delivered;
-    unit_regs_events.sym_dropped        = obuf_regs_dropped;
+    unit_regs_events.sym_dropped        = ctrl_regs_sym_dropped;
     unit_regs_events.lock_lost          = ctrl_regs_lock_lost;
     unit_regs_events.watchdog           = ctrl_regs_watchdog;
   end

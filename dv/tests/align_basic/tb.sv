@@ -20,14 +20,16 @@ module tb;
   slot_beat_t corr_align_beat;
   logic       align_fft_valid;
   win_beat_t  align_fft_beat;
+  logic       align_ctrl_sym_dropped;
 
   amr_symbol_align u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .corr_align_valid(corr_align_valid),
       .corr_align_beat (corr_align_beat),
-      .align_fft_valid (align_fft_valid),
-      .align_fft_beat  (align_fft_beat)
+      .align_fft_valid       (align_fft_valid),
+      .align_fft_beat        (align_fft_beat),
+      .align_ctrl_sym_dropped(align_ctrl_sym_dropped)
   );
 
   initial begin
@@ -53,7 +55,8 @@ module tb;
         2 := 1,
         3 := 1,
         4 := 1,
-        5 := 2
+        5 := 2,
+        6 := 2
       };
     }
   endclass
@@ -95,6 +98,12 @@ module tb;
             default: ;
           endcase
           s.desc.slot_type = s.kind;
+
+          // A lane wrap marks the slot one beat late with a short prefix.
+          s.desc.prefix_short = s.oddity == 6 && s.kind inside {SLOT_HDR, SLOT_DATA};
+          if (s.desc.prefix_short && items.size() > 0) begin
+            items[$].gap = SLOT_CYCLES;
+          end
           items.push_back(s);
         end
       end
@@ -131,6 +140,8 @@ module tb;
     int unsigned dropped;
     int unsigned replaced;
     int unsigned flagged;
+    int unsigned short_prefix;
+    int unsigned data_lost;
 
     function bit start_in(int first, int last);
       for (int i = first; i <= last && i < beats.size(); i++) begin
@@ -178,13 +189,17 @@ module tb;
         slot_desc_t second;
         if (!beats[s].start || !(beats[s].kind inside {SLOT_PAIR, SLOT_CE, SLOT_HDR, SLOT_DATA}))
           continue;
-        first = s + (beats[s].kind == SLOT_PAIR ? PAIR_CP_CYCLES : CP_CYCLES);
+        first = s + (beats[s].kind == SLOT_PAIR ? PAIR_CP_CYCLES : CP_CYCLES)
+              - int'(beats[s].desc.prefix_short);
+        if (beats[s].desc.prefix_short) short_prefix++;
         if (start_in(s + 1, first)) begin
           replaced++;
+          if (beats[s].kind == SLOT_DATA) data_lost++;
           continue;
         end
         if (first <= busy_until) begin
           dropped++;
+          if (beats[s].kind == SLOT_DATA) data_lost++;
           continue;
         end
         retime = start_in(first + 1, first + WIN_CYCLES - 1);
@@ -211,7 +226,10 @@ module tb;
   int unsigned errors;
   int unsigned checked;
 
+  int unsigned lost_pulses;
+
   always @(posedge clk) begin
+    if (rst_n && align_ctrl_sym_dropped) lost_pulses++;
     if (rst_n && align_fft_valid) begin
       out_beat_t o;
       o.sample = align_fft_beat.sample;
@@ -224,9 +242,14 @@ module tb;
   end
 
   // Beats fed before the reset that have had time to leave must match
-  function void compare_epoch(int unsigned fed);
+  function void compare_epoch(int unsigned fed, bit full);
     int unsigned due;
+    model.data_lost = 0;
     model.build();
+    if (full && lost_pulses != model.data_lost) begin
+      $error("%0d lost DATA windows reported, %0d expected", lost_pulses, model.data_lost);
+      errors++;
+    end
     due = 0;
     foreach (model.expected[i]) begin
       if (model.expected[i].index + 2 < fed) due++;
@@ -299,6 +322,7 @@ module tb;
     plan.build();
     model.beats.delete();
     observed.delete();
+    lost_pulses = 0;
     stop = cut_short ? 3000 + $urandom % 4000 : '1;
     foreach (plan.items[s]) begin
       for (int unsigned c = 0; c < plan.items[s].gap; c++) begin
@@ -331,7 +355,7 @@ module tb;
       run_epoch(cut);
       corr_align_valid <= 1'b0;
       @(posedge clk);
-      compare_epoch(model.beats.size());
+      compare_epoch(model.beats.size(), !cut);
       rst_n <= 1'b0;
       repeat (1 + $urandom % 3) @(posedge clk);
       rst_n <= 1'b1;
@@ -339,10 +363,10 @@ module tb;
 
     $display("checked %0d window beats", checked);
     foreach (model.windows[k]) $display("%s windows %0d", k.name(), model.windows[k]);
-    $display("retimed %0d, dropped %0d, replaced %0d, flagged %0d", model.retimed, model.dropped,
-             model.replaced, model.flagged);
+    $display("retimed %0d, dropped %0d, replaced %0d, flagged %0d, short prefixes %0d",
+             model.retimed, model.dropped, model.replaced, model.flagged, model.short_prefix);
     if (errors == 0 && checked > 20000 && model.retimed > 0 && model.dropped > 0 &&
-        model.replaced > 0) begin
+        model.replaced > 0 && model.short_prefix > 0) begin
       $display("TEST PASSED");
     end else begin
       $error("%0d errors", errors);

@@ -10,6 +10,8 @@ ctrl_if vif (.clk(clk));
 amr_frame_ctrl dut (
     .clk                   (clk),
     .rst_n                 (vif.rst_n),
+    .rst_full_n            (vif.rst_n),
+    .regs_ctrl_soft_rst    (1'b0),
     .cfg                   (vif.cfg),
     .ctrl_det_cycle        (vif.cycle),
     .det_ctrl_valid        (vif.det_valid),
@@ -32,6 +34,9 @@ amr_frame_ctrl dut (
     .ctrl_eq_loop_clear    (vif.loop_clear),
     .eq_ctrl_valid         (vif.eq_valid),
     .eq_ctrl_status        (vif.eq_status),
+    .eq_ctrl_timing        (vif.eq_timing),
+    .ch_ctrl_valid         (vif.ch_valid),
+    .ch_ctrl_status        (vif.ch_status),
     .dmp_ctrl_hdr_valid    (vif.hdr_valid),
     .dmp_ctrl_hdr          (vif.hdr),
     .ctrl_dmp_verdict_valid(vif.verdict_valid),
@@ -48,5 +53,16 @@ amr_frame_ctrl dut (
     .ctrl_regs_hdr_fail    (vif.ev_hdr_fail),
     .ctrl_regs_slip        (vif.ev_slip),
     .ctrl_regs_lock_lost   (vif.ev_lock_lost),
-    .ctrl_regs_watchdog    (vif.ev_watchdog)
+    .ctrl_regs_watchdog    (vif.ev_watchdog),
+    .dly_ctrl_sym_dropped  (1'b0),
+    .align_ctrl_sym_dropped(1'b0),
+    .dmp_ctrl_sym_valid    (1'b0),
+    .dmp_ctrl_sym_first    (1'b0),
+    .obuf_ctrl_sym_dropped (1'b0),
+    .axis_ctrl_tvalid      (1'b0),
+    .axis_ctrl_tready      (1'b0),
+    .axis_ctrl_tlast       (1'b0),
+    .obuf_ctrl_tuser       ('0),
+    .ctrl_axis_tuser       (),
+    .ctrl_regs_sym_dropped (vif.ev_sym_dropped)
 );

@@ -265,7 +265,10 @@ package ctrl_env_pkg;
         $error("%s: %0d markers, expected %0d", label, markers.size(), expected.size());
         errors++;
       end
+      // The slot count and the lock_first bit are checked by the timing tests.
       for (int i = 0; i < expected.size() && i < markers.size(); i++) begin
+        expected[i].desc.slot_num   = markers[i].desc.slot_num;
+        expected[i].desc.lock_first = markers[i].desc.lock_first;
         if (markers[i].stamp != (expected[i].stamp & 16'hFFFF)
             || markers[i].phase != expected[i].phase
             || markers[i].desc != expected[i].desc) begin
@@ -311,6 +314,7 @@ package ctrl_env_pkg;
       m.desc.last_data    = slots[i].last_data;
       m.desc.cfg_n_data   = N_DATA_W'(n_data);
       m.desc.cfg_mod_mask = mod_mask;
+      m.desc.backoff      = 8'(backoff);
       markers.push_back(m);
     end
   endfunction

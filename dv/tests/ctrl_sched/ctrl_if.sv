@@ -30,6 +30,9 @@ interface ctrl_if (
   logic                        loop_clear;
   logic                        eq_valid;
   eq_status_t                  eq_status;
+  timing_t                     eq_timing;
+  logic                        ch_valid;
+  ch_status_t                  ch_status;
   logic                        hdr_valid;
   hdr_llr_t                    hdr;
   logic                        verdict_valid;
@@ -47,4 +50,5 @@ interface ctrl_if (
   logic                        ev_slip;
   logic                        ev_lock_lost;
   logic                        ev_watchdog;
+  logic                        ev_sym_dropped;
 endinterface

@@ -31,6 +31,7 @@ module tb;
     automatic int n_list[4] = '{1, 64, 65, 130};
     int backoff;
     longint e;
+    longint first_report;
     slot_t slots[$];
     marker_t expected_markers[$];
     capture_t expected_captures[$];
@@ -44,6 +45,9 @@ module tb;
     vif.cfg       = '0;
     vif.eq_valid  = 1'b0;
     vif.eq_status = '0;
+    vif.eq_timing = '0;
+    vif.ch_valid = 1'b0;
+    vif.ch_status = '0;
     n_list.shuffle();
     backoff = $urandom_range(0, 100);
 
@@ -57,6 +61,7 @@ module tb;
       sf_start.push_back(e);
       sf_n.push_back(n_list[k]);
       env.add_sync(e, $urandom_range(8, 48), coarse);
+      if (k == 0) first_report = env.sync_q[0].report_cycle;
       coarse_list.push_back(coarse);
       next_e = superframe_slots(e, n_list[k], sf_slots);
       expected_for(sf_slots, backoff, k, n_list[k], 6'h3F, expected_markers);
@@ -90,9 +95,21 @@ module tb;
       if (i < 2) continue;
       cc.cycle  = floor_div8(slots[i].p) + 150;
       cc.freeze = 1'b1;
-      cc.allow  = !(slots[i].slot_type inside {SLOT_PAIR, SLOT_PAIR2, SLOT_CE, SLOT_HDR});
+      cc.allow  = slots[i].slot_type == SLOT_DATA;
       control_checks.push_back(cc);
     end
+
+    // Gain steps are blocked in every sync slot while locked, and from the
+    // cycle after the first sync report
+    for (int k = 1; k < sf_start.size(); k++) begin
+      control_check_t cc;
+      cc.cycle  = floor_div8(sf_start[k] - SLOT) + 150;
+      cc.freeze = 1'b1;
+      cc.allow  = 1'b0;
+      control_checks.push_back(cc);
+    end
+    control_checks.push_back('{first_report + 3, 1'b1, 1'b0});
+    control_checks.sort() with (item.cycle);
 
     vif.cfg.enable         = 1'b1;
     vif.cfg.n_data         = N_DATA_W'(sf_n[0]);

@@ -1,0 +1,274 @@
+// ============================================================================
+// tb.sv : frame-controller window moves under sample-clock drift
+// ============================================================================
+
+module tb;
+  import amr_pkg::*;
+  import ctrl_env_pkg::*;
+
+  localparam int unsigned TIMEOUT_CYCLES = 2_000_000;
+  localparam real RATE_MAX = 0.046;
+  localparam int unsigned REPORT_LAG = 1700;
+
+  `include "amr_ctrl_tb_harness.svh"
+
+  ctrl_env env;
+  longint now = 0;
+  int errors = 0;
+
+  // ==========================================================================
+  // Far end and equalizer stand-in
+  // ==========================================================================
+
+  // Slot j of the lock has its grid position e0 + 2,304 j. The far end's
+  // symbols arrive phase + rate j samples later than that.
+  longint e0;
+  real rate;
+  real phase;
+  int backoff;
+
+  typedef struct {
+    longint when;
+    timing_t report;
+  } report_job_t;
+  report_job_t report_q[$];
+
+  // Window position minus grid position of each superframe's CE slot
+  int ce_offset[int];
+
+  int retimes;
+  int far_drops;
+  int moves_after_pair;
+  int wraps;
+
+  function automatic real true_timing(longint j);
+    return phase + rate * real'(j);
+  endfunction
+
+  function automatic void fail(string text);
+    $error("%s", text);
+    errors++;
+  endfunction
+
+  function automatic longint round_real(real x);
+    return longint'($floor(x + 0.5));
+  endfunction
+
+  // ==========================================================================
+  // Scenario
+  // ==========================================================================
+
+  task automatic run_scenario(string name, real rate_in, int n_list[$], int repeats,
+                              bit zero_phase = 0);
+    int n_seq[$];
+    longint j;
+    longint sync_j[$];
+    longint end_cycle;
+    longint state_cycle;
+    ctrl_state_e end_state;
+    int checked;
+    int last_sf;
+    longint last_j;
+    int last_pos;
+    int last_stamp;
+    int last_dir;
+    bit have_last;
+
+    $display("---- %s, rate %0.4f samples a slot", name, rate_in);
+    rate    = rate_in;
+    phase   = zero_phase ? 0.0 : (int'($urandom_range(0, 999)) - 500) / 1000.0;
+    backoff = $urandom_range(0, 64);
+    e0      = 8 * 300 + $urandom_range(0, 7);
+    for (int k = 0; k < repeats; k++) begin
+      foreach (n_list[i]) n_seq.push_back(n_list[i]);
+    end
+
+    vif.rst_n = 1'b0;
+    vif.cfg = '0;
+    vif.cfg.enable = 1'b1;
+    vif.cfg.n_data = N_DATA_W'(n_seq[0]);
+    vif.cfg.mod_mask = 6'h3F;
+    vif.cfg.backoff = 8'(backoff);
+    vif.cfg.holdover_max = 4'd2;
+    vif.cfg.hdr_fail_max = 4'd3;
+    vif.cfg.evm_loss_count = 8'd16;
+    vif.cfg.watchdog = 24'd500_000;
+    vif.eq_valid = 1'b0;
+    vif.eq_status = '0;
+    vif.eq_timing = '0;
+    vif.ch_valid = 1'b0;
+    vif.ch_status = '0;
+    vif.det_valid = 1'b0;
+    vif.est_valid = 1'b0;
+    vif.hdr_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    vif.rst_n = 1'b1;
+    @(negedge clk);
+    env = new(vif);
+    now = vif.cycle;
+    report_q.delete();
+    ce_offset.delete();
+    retimes = 0;
+    far_drops = 0;
+
+    // Syncs where the drifting far end sends them
+    j = 0;
+    foreach (n_seq[k]) begin
+      slot_t slots[$];
+      longint e = e0 + 2304 * j + round_real(true_timing(j));
+      sync_j.push_back(j);
+      env.add_sync(e, $urandom_range(8, 40), 0);
+      void'(superframe_slots(0, n_seq[k], slots));
+      j += slots.size() + 1;
+    end
+    state_cycle = (e0 + 2304 * j) / 8 + 50;
+    end_cycle = state_cycle + 2500;
+
+    checked = 0;
+    have_last = 0;
+    last_dir = 0;
+    while (now < end_cycle) begin
+      if (vif.cycle != CYCLE_W'(now)) fail($sformatf("timebase %0d at %0d", vif.cycle, now));
+      env.now = now;
+      env.monitor();
+      if (dut.u_sched.det_retime_c) retimes++;
+      if (dut.u_sched.det_far_c) far_drops++;
+
+      // Each new marker: position, flags and a later timing report
+      while (checked < env.markers.size()) begin
+        marker_t m = env.markers[checked];
+        longint stamp_full;
+        longint start;
+        longint p;
+        longint mj;
+        int pos;
+        int sf;
+        stamp_full = m.stamp + 65536 * ((now - m.stamp + 32768) / 65536);
+        start = 8 * stamp_full + m.phase - (m.desc.prefix_short ? 8 : 0);
+        p = start + backoff;
+        mj = round_real(real'(p - e0) / 2304.0);
+        pos = int'(p - e0 - 2304 * mj);
+        sf = m.desc.sf_seq;
+
+        if (m.desc.slot_num != SLOT_NUM_W'(mj)) begin
+          fail($sformatf("slot %0d carries slot_num %0d", mj, m.desc.slot_num));
+        end
+        if (m.desc.lock_first != (sf == 0)) fail($sformatf("slot %0d lock_first wrong", mj));
+        if (m.desc.epoch != 0 || m.desc.erase) fail($sformatf("slot %0d epoch or erase set", mj));
+        if ($abs(real'(pos) - true_timing(mj)) > 1.0) begin
+          fail($sformatf("slot %0d at %0d, far end at %0.3f", mj, pos, true_timing(mj)));
+        end
+        if (m.desc.slot_type == SLOT_CE) ce_offset[sf] = pos;
+        if (m.desc.slot_type == SLOT_PAIR && !m.desc.midamble) ce_offset[sf] = pos;
+        if (!ce_offset.exists(sf) || m.desc.win_offset != WIN_OFS_W'(pos - ce_offset[sf])) begin
+          fail($sformatf("slot %0d win_offset %0d at position %0d", mj, m.desc.win_offset, pos));
+        end
+
+        // Moves: only SYNC, HDR and DATA slots move, never in both directions
+        if (have_last) begin
+          int step = pos - last_pos;
+          if (step != 0) begin
+            if (m.desc.slot_type inside {SLOT_PAIR, SLOT_PAIR2, SLOT_CE} && sf == last_sf
+                && mj == last_j + 1) begin
+              fail($sformatf("%s slot %0d moved by %0d", m.desc.slot_type.name(), mj, step));
+            end
+            if ($abs(step) > (mj - last_j)) fail($sformatf("slot %0d moved by %0d", mj, step));
+            if (last_dir != 0 && (step > 0) != (last_dir > 0)) begin
+              fail($sformatf("slot %0d moved back by %0d", mj, step));
+            end
+            last_dir = step;
+            $display("slot %0d %s moved by %0d to %0d, far end %0.3f", mj,
+                     m.desc.slot_type.name(), step, pos, true_timing(mj));
+            if (mj == last_j + 1 && env.markers[checked-1].desc.slot_type == SLOT_PAIR2) begin
+              moves_after_pair++;
+            end
+          end
+          if (m.desc.prefix_short) wraps++;
+          if (mj == last_j + 1 && int'(stamp_full) - last_stamp < 288) begin
+            fail($sformatf("slot %0d marked %0d cycles after the previous one", mj,
+                           int'(stamp_full) - last_stamp));
+          end
+        end
+        if (m.desc.prefix_short != (m.phase == 7 && have_last && mj == last_j + 1
+                                    && pos - last_pos == -1)) begin
+          fail($sformatf("slot %0d prefix_short %0d at lane %0d", mj, m.desc.prefix_short,
+                         m.phase));
+        end
+        if (m.desc.prefix_short && stamp_full != (start + 8) / 8) begin
+          fail($sformatf("slot %0d short prefix marked at the wrong beat", mj));
+        end
+        have_last  = 1;
+        last_sf    = sf;
+        last_j     = mj;
+        last_pos   = pos;
+        last_stamp = int'(start / 8);
+
+        // The equalizer reports the far end's timing against the CE window.
+        if (m.desc.slot_type inside {SLOT_HDR, SLOT_DATA} && ce_offset.exists(sf)) begin
+          report_job_t r;
+          r.when = now + REPORT_LAG + $urandom_range(0, 40);
+          r.report = '0;
+          r.report.valid = 1'b1;
+          r.report.sf_seq = m.desc.sf_seq;
+          r.report.slot_num = m.desc.slot_num;
+          r.report.tau = TAU_W'(round_real((true_timing(mj) - ce_offset[sf]) * 65536.0));
+          r.report.rate = RATE_W'(round_real(rate * 4194304.0));
+          report_q.push_back(r);
+        end
+        checked++;
+      end
+
+      env.drive();
+      vif.eq_timing = '0;
+      if (report_q.size() > 0 && report_q[0].when <= now) begin
+        vif.eq_timing = report_q[0].report;
+        void'(report_q.pop_front());
+      end
+      for (int k = 0; k + 1 < sync_j.size(); k++) begin
+        if (now == (e0 + 2304 * sync_j[k]) / 8 + 100) vif.cfg.n_data = N_DATA_W'(n_seq[k+1]);
+      end
+      if (now == state_cycle) end_state = vif.state;
+      @(negedge clk);
+      now++;
+    end
+
+    if (retimes != 0 || far_drops != 0 || env.lock_losts != 0 || env.slips != 0) begin
+      fail($sformatf("%0d re-timed and %0d far syncs, %0d locks lost, %0d slips", retimes,
+                     far_drops, env.lock_losts, env.slips));
+    end
+    if (env.hdr_oks != n_seq.size() || end_state != ST_TRACK) begin
+      fail($sformatf("%0d of %0d headers passed, state %s", env.hdr_oks, n_seq.size(),
+                     end_state.name()));
+    end
+    if ($abs(real'(last_pos) - true_timing(last_j)) > 1.0) fail("timing lost by the end");
+    $display("%0d markers, last slot %0d at %0d, far end %0.3f", checked, last_j, last_pos,
+             true_timing(last_j));
+  endtask
+
+  initial begin
+    automatic int short_list[$] = '{1, 2};
+    automatic int long_list[$] = '{130};
+    moves_after_pair = 0;
+    wraps = 0;
+    run_scenario("short superframes, fast far clock", -RATE_MAX, short_list, 20);
+    run_scenario("short superframes, slow far clock", RATE_MAX, short_list, 20);
+    run_scenario("midambles, fast far clock", -RATE_MAX, long_list, 2);
+    run_scenario("midambles, slow far clock", RATE_MAX, long_list, 2);
+
+    // The third move falls due on the first midamble's PAIR2 (slot 69) and
+    // must wait for the DATA slot after it.
+    run_scenario("move due on a PAIR2", -2.625 / 68.6, long_list, 1, 1);
+    if (moves_after_pair == 0) fail("no move fell due on a pair");
+    if (wraps == 0) fail("no lane wrap was reached");
+    $display("%0d lane wraps, %0d moves right after a pair", wraps, moves_after_pair);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (TIMEOUT_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+endmodule
