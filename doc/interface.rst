@@ -286,7 +286,7 @@ Number  Name                 Log   Source
 13      HDR_FAIL             yes   Header failed
 14      SLIP                 yes   One-sample slip taken
 15      SYM_DELIVERED        no    Symbol delivered
-16      SYM_DROPPED          yes   Symbol dropped
+16      SYM_DROPPED          yes   Symbol dropped or DATA slot abandoned
 17      LOCK_LOST            yes   Lock lost
 18      WATCHDOG             yes   Watchdog expired
 ======  ===================  ====  ===========================================

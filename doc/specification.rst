@@ -337,7 +337,14 @@ samples it marks (the pair's start is known only after the detector has seen
 the end of the sync). The output in cycle c + 1,152 holds input samples
 8c + p to 8c + p + 7, so that lane 0 of the output holds the slot's first
 sample, and the slot start and descriptor are marked on that output cycle.
-The lane p is taken at each slot start and holds until the next.
+The lane p is taken at each slot start and holds until the next. A marker
+with ``prefix_short`` set carries the stamp one above the beat of the
+slot's first sample (section 5.10), so its output cycle holds the slot's
+samples 8 to 15.
+
+A marker whose output cycle has already passed, or that finds eight
+markers waiting, is dropped. A dropped DATA marker is reported to the frame
+controller as an abandoned slot (section 8).
 
 5.4 Corrector and derotator
 ---------------------------
@@ -372,16 +379,19 @@ a sample.
 ------------------
 
 From each delayed slot start, the aligner drops the prefix (32 cycles for a
-single-slot symbol, 64 for the pair) and emits the next 256 cycles as an FFT
-window, and for the pair a second window directly after the first. SYNC
+single-slot symbol, 64 for the pair, one fewer when the descriptor has
+``prefix_short`` set) and emits the next 256 cycles as an FFT window, and
+for the pair a second window directly after the first. SYNC
 and NONE slots give no window. The timing back-off is applied by the frame
 controller when it marks the slot start, so a window begins back-off
 samples before the nominal symbol start.
 
 A slot start that arrives while a window is open lets that window finish
 all 256 beats, flags it and cancels a pending T2 window. A slot start during
-an earlier slot's prefix replaces that slot. The FFT never sees a window
-shorter than 256 beats.
+an earlier slot's prefix replaces that slot, and a prefix that ends while an
+earlier window is still open gives no window. The FFT never sees a window
+shorter than 256 beats. A DATA slot that gives no window for either reason
+is reported to the frame controller as abandoned (section 8).
 
 5.6 FFT
 -------
@@ -715,10 +725,11 @@ confirmed within two samples of its prediction keeps the timing. A sync
 further off but within one prefix (256 samples) of its prediction, with a
 passing estimate, times its own superframe, while the slots already
 scheduled drain on their own descriptors. A sync more than one prefix off
-with a passing estimate drops lock at once, counts the symbols in flight as
-dropped, and starts an acquisition from it. An unconfirmed prediction enters HOLDOVER,
-which lasts at most ``holdover_max`` superframes before LOST. From any
-state, loss of lock reaches SEARCH within 16 cycles.
+with a passing estimate drops lock at once and starts an acquisition from
+it. The old superframe's symbols in flight either leave or are counted as
+dropped (section 8). An unconfirmed prediction enters HOLDOVER, which lasts
+at most ``holdover_max`` superframes before LOST. From any state, loss of
+lock reaches SEARCH within 16 cycles.
 
 A sync within two samples of its prediction keeps the predicted timing,
 not the detector's position. The confirmation window closes 96 cycles after
@@ -757,8 +768,19 @@ The configuration that shapes a superframe (N_data and the modulation mask)
 is copied into each slot descriptor when the input-side schedule creates
 it, together with the back-off. N_data of 0 acts as 1, and above 1,024 as
 1,024. The superframe-boundary pulse for the register shadow comes at the
-entry to the sync slot, or at a detection that creates a superframe. Register writes take effect at the next superframe boundary, or at once
+entry to the sync slot, or at a detection that creates a superframe.
+Register writes take effect at the next superframe boundary, or at once
 while the receiver is disabled or in SEARCH.
+
+7.3 Gain steps
+--------------
+
+The frame controller allows gain-step requests in SEARCH and, while lock
+is held, only inside DATA slots. A sync report blocks them in any state
+from the next cycle for 576 cycles, which covers the capture of the pair
+that follows it. A request raised before the report stays open (section
+5.1), and its step lands in the first beats of the sync slot, which the DC
+measurement leaves out as long as the radio acknowledges within 36 cycles.
 
 8. Errors and recovery
 ======================
@@ -795,7 +817,20 @@ One-sample slip                        Window moved by one sample at the next
                                        erased.
 Output buffer full                     The symbol dropped whole and counted.
 Watchdog                               Back to SEARCH.
+DATA slot abandoned                    Counted as a dropped symbol.
 =====================================  =======================================
+
+A DATA slot that the schedule has created counts as framed. It either
+leaves as a packet, is dropped by the output buffer, or is abandoned, and
+every abandoned slot adds one to the dropped count (SYM_DROPPED). A slot is
+abandoned when its marker is never issued (lock dropped for a far-off sync,
+EVM loss, the watchdog, header failures or a disable, or a rebase that
+replaces it), when the delay line drops its marker, or when the aligner
+gives it no window (section 5.5). The drops of abandoned slots share the
+event with the output buffer's and are spread one a cycle, so the count
+can lag its cause by a few cycles. With no symbol in flight, the number of
+DATA slots framed since ``rst_n`` equals SYM_DELIVERED plus SYM_DROPPED
+read over the same interval.
 
 9. Resets
 =========
@@ -808,6 +843,12 @@ no transfer: PREADY and TVALID stay low.
 A soft reset that finds a symbol partly sent lets the output buffer finish
 it, with every remaining LLR erased and TLAST on its last beat, and counts
 the symbol as dropped.
+
+Every DATA slot framed before a soft reset whose symbol has not reached
+the output buffer when the reset bit is set is counted as dropped, and so
+is every symbol held in the output buffer other than the one being
+finished. The count of framed symbols in flight is held on ``rst_n``, so
+the equation of section 8 stays exact across soft resets.
 
 The superframe count seen at the ports (TUSER sf_seq and STATUS.SF_SEQ)
 restarts at 0 only after ``rst_n``. After a soft reset it continues from

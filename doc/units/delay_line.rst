@@ -42,6 +42,7 @@ dly_corr_valid           out    1               Output beat valid
 dly_corr_beat            out    slot_beat_t     Realigned beat, slot start, descriptor
 dly_regs_corrected       out    1               A beat held a corrected word
 dly_regs_uncorrectable   out    1               A beat held an uncorrectable word
+dly_ctrl_sym_dropped     out    1               A DATA marker marked no slot
 =======================  =====  ==============  ================================
 
 The descriptor field of the output holds the last marked descriptor on the
@@ -110,6 +111,11 @@ caught by the bound checker.
 
 A marker whose beat falls before the line has filled still sets p, but no
 slot start is shown.
+
+A DATA marker lost in any of these three ways pulses
+``dly_ctrl_sym_dropped`` once, so the frame controller counts its symbol as
+dropped. A marker with ``prefix_short`` set needs nothing special here,
+because its stamp already lies one beat after the slot's first sample.
 
 6. Phase change at a slot start
 ===============================

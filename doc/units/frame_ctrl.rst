@@ -14,22 +14,27 @@ Frame controller
 free-running cycle counter that stamps every conditioned beat, turns each
 detected or predicted sync into the slots of a superframe, and issues the
 delay-line markers, the estimator captures and the corrector arming for
-those slots. It also combines and checks the header and runs the lock
-states. The unit is split into four modules, listed in the next table.
+those slots. It also combines and checks the header, runs the lock states
+and accounts for every data symbol it frames. The unit is split into six
+modules, listed in the next table.
 
 =====================  ======================================================
 Module                 Content
 =====================  ======================================================
 ``amr_frame_ctrl``     Cycle counter, detection register, estimate
                        attribution and arming, events, front-end controls
-``amr_ctrl_sched``     Slot schedule, markers, captures, sync prediction,
-                       slip
+``amr_ctrl_sched``     Slot schedule, markers, captures, sync prediction
+``amr_ctrl_timing``    Timing accumulator, window moves, slot numbers, slips
 ``amr_ctrl_state``     Lock states, loss counters, watchdog
 ``amr_ctrl_header``    Descrambling, combining, CRC-16 and field check
+``amr_ctrl_account``   Superframe-number base and symbol drops over soft
+                       resets
 =====================  ======================================================
 
-All control flops are reset by the data-path reset, so a soft reset returns
-the unit to SEARCH with the cycle counter at zero.
+All control flops except those of ``amr_ctrl_account`` are reset by the
+data-path reset, so a soft reset returns the unit to SEARCH with the cycle
+counter at zero. ``amr_ctrl_account`` is reset by ``rst_full_n`` only and
+sees the soft-reset bit itself.
 
 2. Timebase and schedule
 ========================
@@ -58,11 +63,17 @@ lower_half        Set on odd midambles (the first, third and so on)
 data_index        DATA: the symbol number. Midamble: the number of the next
                   data symbol. Preamble pair, CE and HDR: 0.
 last_data         Set on data symbol N_data - 1
-erase             Set on a PAIR2 marker created while a slip waits
+erase             Set on a slot created while a slip waits
 cfg_n_data        N_data copied when the superframe is created
 cfg_mod_mask      Modulation mask copied when the superframe is created
 coef_id           0, stamped by the corrector
 est_rejected      0, stamped by the corrector
+backoff           Back-off copied when the superframe is created
+slot_num          Slot count since the acquisition from SEARCH, modulo 256
+win_offset        W of the slot minus W of the superframe's pair
+epoch             Slip moves since the acquisition, modulo 4
+prefix_short      Set on a slot whose -1 move wraps the lane from 0 to 7
+lock_first        Set on every slot of the superframe acquired from SEARCH
 ================  ==========================================================
 
 N_data, the modulation mask and the back-off are copied from the active
@@ -73,7 +84,8 @@ taken as 1 and one above 1,024 as 1,024.
 -----------
 
 A slot's marker carries stamp floor((P - b) / 8) and phase (P - b) mod 8,
-with b the back-off of the superframe. It is issued 96 cycles after the
+with b the back-off of the superframe. A slot with ``prefix_short`` set
+carries a stamp one higher. It is issued 96 cycles after the
 stamp floor(P / 8) of the slot's nominal start. The lag exists because a
 sync is reported up to 48 cycles after its end, and the pair marker of a
 newly detected superframe must not be overtaken by a marker of the
@@ -99,6 +111,28 @@ it is the last accepted eps_hat rounded to the coarse format
 ((eps_hat + 8) >> 4). The estimator then reads its bins at the integer
 part, and its offset check compares against the full estimate rather than
 an integer, which a fractional offset near 0.5 would otherwise fail.
+
+2.4 Timing accumulator
+----------------------
+
+``amr_ctrl_timing`` holds the difference D = A - W (24 bits, 16 fractional)
+rather than A, because only D and W relative to a CE window are used. W is
+a 16-bit count that wraps. D + r is registered every cycle, and the move
+of a slot being created is taken from that register, so a report or slot
+that changed D in the cycle before is seen one slot later. The same
+create cycle writes D + r minus the move, formed from the live D.
+
+A report passes three steps. The first registers it. The second looks up
+the superframe's CE position, forms r (c - s) and W_CE - W + tau. The third
+adds them into D and takes r rounded to 16 fractional bits as the new
+advance. A slot created during the second or third step changes W or c,
+so the second step is repeated. A report waits in the third step while a
+slip waits and is then dropped if its slot number lies before the slip's
+move, which is tracked for 63 slots after each move.
+
+The CE positions of four superframes are held, indexed by the low bits of
+sf_seq with the whole number as a tag. An acquisition from SEARCH clears
+D, W, r, the slot count, the epoch and the table.
 
 3. Syncs and estimates
 ======================
@@ -181,20 +215,19 @@ the bound of 16 cycles.
 5. Slip
 =======
 
-A status with a non-zero ``slip`` in ACQUIRE, TRACK or HOLDOVER is taken
-when no slip waits, none was applied in the last 2,304 cycles and its
-descriptor's sf_seq is that of the schedule's current superframe, and
-``ctrl_regs_slip`` pulses. A report from an older superframe comes from a
-symbol whose superframe has no slots left to create, or from the cut-off
-symbols of a far end that restarted, so it is ignored. The next superframe
-takes its timing from its own sync. A slip of +1 means that the far end's
-symbols now arrive one sample later. The next slot created that is not a
-PAIR2 starts at P + slip, and every later slot and the predicted sync move
-with it. A PAIR2 marker created while the slip waits carries ``erase``,
-because the pair cannot be split. Symbols already marked before the slip was
-taken are in flight with the old timing, and the equalizer's EVM check
-erases them. Reports in the 2,304 cycles after a move come from such symbols
-and are ignored.
+A status from the equalizer or the channel estimator with a non-zero
+``slip`` in ACQUIRE, TRACK or HOLDOVER is taken when no slip waits, its
+descriptor's epoch is the current epoch and its sf_seq is that of the
+schedule's current superframe, and ``ctrl_regs_slip`` pulses. The
+equalizer's report is taken first when both arrive together. A report
+from an older superframe comes from a symbol whose superframe has no slots
+left to create, or from the cut-off symbols of a far end that restarted,
+so it is ignored. A slip of +1 means that the far end's symbols now arrive
+one sample later. The next SYNC, HDR or DATA slot created starts at
+P + slip, in place of any accumulator move there, and every later slot and
+the predicted sync move with it. The epoch advances at that slot. Slots
+created while the slip waits carry ``erase``. Symbols marked before the
+move carry the old epoch, and their reports are ignored.
 
 6. Header check
 ===============
@@ -225,14 +258,36 @@ checked after up to two later ones have been created.
 
 ``ctrl_cond_dc_freeze`` is high in every state but SEARCH, because the DC
 estimate then comes from each sync slot. ``ctrl_cond_gain_allow`` is high
-in SEARCH, and otherwise outside PAIR, PAIR2, CE and HDR slots. It is
-registered and follows the slot start by two cycles. ``ctrl_regs_sf_boundary`` pulses when the
+in SEARCH, and otherwise inside DATA slots only. It is registered and
+follows the slot start by two cycles. A sync report pulls it low in the
+next cycle and holds it low for 576 cycles. ``ctrl_regs_sf_boundary`` pulses when the
 schedule enters a sync slot and when a detection creates a superframe.
 ``ctrl_regs_apply_now`` is high while disabled or in SEARCH.
 ``ctrl_regs_sync_found`` pulses for every detection, ``ctrl_regs_est_done``
 for every result and ``ctrl_regs_est_rejected`` for every rejected result.
 
-8. Verification
+8. Symbol accounting
+====================
+
+The schedule pulses ``sched_sym_framed`` for every DATA slot it creates and
+``sched_sym_abandoned`` for every DATA marker that leaves the pending
+register without being issued (lock lost, disable, a rebase that replaces
+it, or an order or age guard). The delay line and the aligner report DATA
+slots that give no window. ``amr_ctrl_account`` keeps the count of framed
+symbols that have not reached the output buffer (the first beat of a
+symbol at the buffer's input, as the buffer itself counts it). Lost slots
+leave that count and join a queue of drops, and a soft reset moves the
+whole count into the queue. The queue sends one drop a cycle on
+``ctrl_regs_sym_dropped`` in cycles without a drop from the output buffer,
+which passes through, so the SYM_DROPPED counter sees at most one event a
+cycle.
+
+The superframe-number base that keeps TUSER sf_seq and STATUS.SF_SEQ rising
+across a soft reset is held here too. It adds the schedule's count plus one
+at each rise of the soft-reset bit, and a packet keeps the base of its
+first beat.
+
+9. Verification
 ===============
 
 The tests are listed in the next table. Every test runs with
@@ -246,7 +301,18 @@ Test               Checks
                    order and a random back-off. Every marker (stamp, phase,
                    descriptor) and every capture (cycle, half, coarse) is
                    compared with the slot map, as are the front-end controls
-                   and the boundary count.
+                   (gain steps blocked in sync slots and just after a sync
+                   report) and the boundary count.
+``ctrl_timing``    A far end drifting by -0.046 and +0.046 sample a slot,
+                   with an ideal equalizer stand-in that reports its timing
+                   1,700 cycles after each HDR and DATA marker. 40 short
+                   superframes (N_data 1 and 2) and two with midambles (N_data
+                   130) each way, and one rate whose third move falls due on
+                   a midamble's PAIR2. Every marker stays within one sample
+                   of the far end, never moves on PAIR, PAIR2 or CE, never
+                   moves back, and carries the right slot_num, win_offset,
+                   lock_first and prefix_short (a lane wrap is required).
+                   No sync is re-timed and no lock is lost.
 ``ctrl_header``    60 headers with random fields, amplitude, noise and up to
                    30 % erasures, bit errors and field mismatches. Verdict
                    and latency against a model with its own table CRC.
@@ -256,7 +322,9 @@ Test               Checks
                    header failures, a rejected estimate while tracking, a
                    sync reported while the state passes through LOST, the
                    two-sample tolerance, slips inside and outside a pair,
-                   and a slip reported by an older superframe.
+                   a slip reported by an older superframe, and an EVM loss
+                   beside a DATA slot whose marker waits, which must count
+                   one drop.
 =================  =========================================================
 
 The proofs in ``formal/`` are run by ``formal/run.sh``, which fails unless

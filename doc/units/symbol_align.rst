@@ -22,14 +22,15 @@ input beats one for one, so a gap in the valid stream pauses the window.
 
 The ports are listed in the next table.
 
-==================  =====  ============  ========================================
-Port                Dir    Type          Description
-==================  =====  ============  ========================================
-corr_align_valid    in     1             Input beat valid
-corr_align_beat     in     slot_beat_t   Corrected beat, slot start, descriptor
-align_fft_valid     out    1             Window beat valid
-align_fft_beat      out    win_beat_t    Window beat with first, last, flagged
-==================  =====  ============  ========================================
+======================  =====  ============  ========================================
+Port                    Dir    Type          Description
+======================  =====  ============  ========================================
+corr_align_valid        in     1             Input beat valid
+corr_align_beat         in     slot_beat_t   Corrected beat, slot start, descriptor
+align_fft_valid         out    1             Window beat valid
+align_fft_beat          out    win_beat_t    Window beat with first, last, flagged
+align_ctrl_sym_dropped  out    1             A DATA slot gave no window
+======================  =====  ============  ========================================
 
 Every beat of a window carries the window's descriptor, so the FFT may take
 it from the first beat. ``flagged`` is only set on the last beat.
@@ -49,6 +50,11 @@ PAIR        64            T1 on beats 64 to 319, T2 on beats 320 to 575
 PAIR2       none          No window, the start is ignored
 SYNC, NONE  none          No window
 ==========  ============  ===============================================
+
+A slot whose descriptor has ``prefix_short`` set was marked one beat
+after its first sample, so its prefix is one beat shorter (31 beats) and
+its window starts where it would have without the wrap. Only HDR and DATA
+slots are marked so by the frame controller.
 
 T2 carries the PAIR descriptor with its type changed to PAIR2. A window is
 flagged when any sample in it has ``sat`` or ``unc`` set. The windows of
@@ -70,10 +76,13 @@ PAIR2 start is ignored in every case.
    would open after its prefix still counts as prefix here.
 3. A window that would open while another is still running is not sent.
 
-With the frame controller's schedule only rule 1 occurs. A one-sample slip
-that moves a slot start one cycle early puts it on the last beat of the
-previous window, which is then flagged. That symbol lies in the slip
-interval, which is erased anyway. A re-timed sync within one prefix of its
+A DATA slot that loses its window by rule 2 or 3 pulses
+``align_ctrl_sym_dropped`` once, and the frame controller counts it as
+dropped.
+
+With the frame controller's schedule only rule 1 occurs. A one-sample
+slip or window move of -1 that wraps the lane is marked one beat late with
+a short prefix, so it never lands on the previous window's last beat. A re-timed sync within one prefix of its
 prediction is a SYNC start, so it can flag the last data window but never
 opens a window of its own. Rules 2 and 3 need a start less than 256 beats
 after a single-slot start, or less than 544 after a pair start, and cost
@@ -91,7 +100,9 @@ cut by reset is not completed, because the FFT is reset with it.
 
 The test ``align_basic`` runs superframes of every slot type with
 midambles, and adds now and then a start 40 to 270 beats early, a start
-within a prefix, a one-beat slip either way and an orphan PAIR2. It also
+within a prefix, a one-beat slip either way, an orphan PAIR2 and a short
+prefix. It counts the lost-DATA pulses against the model in every epoch
+not cut by reset. It also
 pauses the valid stream and resets once in mid-traffic, from random
 initial state. The model works on the list of input beats and derives the
 windows from the rules above, and the test requires that each rule fires.

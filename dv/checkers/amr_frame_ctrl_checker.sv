@@ -11,6 +11,8 @@ module amr_frame_ctrl_checker
     input logic        [CYCLE_W-1:0] ctrl_det_cycle,
     input logic                      ctrl_dly_slot_start,
     input logic        [CYCLE_W-1:0] ctrl_dly_slot_cycle,
+    input logic        [ LANE_W-1:0] ctrl_dly_phase,
+    input slot_desc_t                ctrl_dly_desc,
     input logic                      ctrl_est_start,
     input logic                      est_ctrl_valid,
     input logic                      ctrl_corr_arm,
@@ -68,6 +70,55 @@ module amr_frame_ctrl_checker
 
   a_marker_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= OUTSTANDING_MAX);
+
+  // ==========================================================================
+  // Window moves
+  // ==========================================================================
+
+  // The previous marker's slot, and its first beat before a short prefix
+  slot_desc_t         prev_desc;
+  logic [CYCLE_W-1:0] prev_first;
+  logic               any_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_prev <= 1'b0;
+    end else if (ctrl_dly_slot_start) begin
+      any_prev   <= 1'b1;
+      prev_desc  <= ctrl_dly_desc;
+      prev_first <= ctrl_dly_slot_cycle - CYCLE_W'(ctrl_dly_desc.prefix_short);
+    end
+  end
+
+  a_short_prefix_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_dly_slot_start && ctrl_dly_desc.prefix_short |->
+      ctrl_dly_phase == '1 && ctrl_dly_desc.slot_type inside {SLOT_HDR, SLOT_DATA});
+
+  // A slot directly after the previous marked one never starts inside its
+  // window, which ends 287 beats after that slot's first sample.
+  a_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_dly_slot_start && any_prev
+      && ctrl_dly_desc.slot_num == prev_desc.slot_num + SLOT_NUM_W'(1)
+      && ctrl_dly_desc.sf_seq == prev_desc.sf_seq
+    |-> CYCLE_W'(ctrl_dly_slot_cycle - prev_first) >= CYCLE_W'(SLOT_CYCLES));
+
+  a_pair_shares_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_dly_slot_start && any_prev && ctrl_dly_desc.slot_type == SLOT_PAIR2
+      && prev_desc.slot_type == SLOT_PAIR
+    |-> ctrl_dly_desc.win_offset == prev_desc.win_offset
+        && CYCLE_W'(ctrl_dly_slot_cycle - prev_first) == CYCLE_W'(SLOT_CYCLES));
+
+  c_short_prefix :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ctrl_dly_slot_start && ctrl_dly_desc.prefix_short);
+
+  c_window_move :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ctrl_dly_slot_start && any_prev && ctrl_dly_desc.sf_seq == prev_desc.sf_seq
+      && ctrl_dly_desc.win_offset != prev_desc.win_offset);
 
   // ==========================================================================
   // States
@@ -138,6 +189,8 @@ bind amr_frame_ctrl amr_frame_ctrl_checker u_amr_frame_ctrl_checker (
     .ctrl_det_cycle        (ctrl_det_cycle),
     .ctrl_dly_slot_start   (ctrl_dly_slot_start),
     .ctrl_dly_slot_cycle   (ctrl_dly_slot_cycle),
+    .ctrl_dly_phase        (ctrl_dly_phase),
+    .ctrl_dly_desc         (ctrl_dly_desc),
     .ctrl_est_start        (ctrl_est_start),
     .est_ctrl_valid        (est_ctrl_valid),
     .ctrl_corr_arm         (ctrl_corr_arm),

@@ -33,8 +33,11 @@ module amr_ctrl_account
 
   // The schedule restarts its count at a soft reset, so a base held on the
   // full reset keeps the numbers at the ports rising. A packet keeps the
-  // base of its first beat, which a truncated packet needs.
+  // base of its first beat, which a truncated packet needs. The schedule is
+  // already in reset in the cycle the bit rises, so its last number is
+  // taken from a copy held while the bit is low.
   logic                      soft_rst_q;
+  logic       [SF_SEQ_W-1:0] sf_last_q;
   logic       [SF_SEQ_W-1:0] sf_base_q;
   logic                      pkt_open_q;
   logic       [SF_SEQ_W-1:0] pkt_base_q;
@@ -44,13 +47,17 @@ module amr_ctrl_account
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       soft_rst_q <= 1'b0;
+      sf_last_q  <= '0;
       sf_base_q  <= '0;
       pkt_open_q <= 1'b0;
       pkt_base_q <= '0;
     end else begin
       soft_rst_q <= soft_rst;
+      if (!soft_rst) begin
+        sf_last_q <= sched_sf_seq;
+      end
       if (soft_rst && !soft_rst_q) begin
-        sf_base_q <= sf_base_q + sched_sf_seq + SF_SEQ_W'(1'b1);
+        sf_base_q <= sf_base_q + sf_last_q + SF_SEQ_W'(1'b1);
       end
       if (axis_tvalid && axis_tready && axis_tlast) begin
         pkt_open_q <= 1'b0;

@@ -178,11 +178,11 @@ module amr_ctrl_sched
         next_new_sf_c = 1'b1;
       end
     endcase
-
-    // Window moves, from the timing accumulator or a slip, shift this slot
-    // and every later one.
-    next_p_c = slot_p_q + SLOT_STEP + unsigned'(SAMPLE_IDX_W'(timing_move));
   end
+
+  // Window moves, from the timing accumulator or a slip, shift this slot and
+  // every later one.
+  assign next_p_c = slot_p_q + SLOT_STEP + unsigned'(SAMPLE_IDX_W'(timing_move));
 
   // ==========================================================================
   // Detection classes
@@ -249,14 +249,12 @@ module amr_ctrl_sched
       create_mid_c    = 1'b0;
       create_lower_c  = 1'b0;
       create_index_c  = '0;
-      create_p_c      = det_e_c;
       create_new_sf_c = !reuse_c;
     end else begin
       create_type_c   = next_type_c;
       create_mid_c    = next_mid_c;
       create_lower_c  = next_lower_c;
       create_index_c  = next_index_c;
-      create_p_c      = next_p_c;
       create_new_sf_c = next_new_sf_c;
     end
 
@@ -273,7 +271,11 @@ module amr_ctrl_sched
       create_mod_mask_c = mod_mask_q;
       create_backoff_c  = backoff_q;
     end
+  end
 
+  // Position and marker stamp
+  always_comb begin
+    create_p_c     = rebase_c ? det_e_c : next_p_c;
     create_start_c = create_p_c - SAMPLE_IDX_W'(create_backoff_c);
 
     // A move of -1 that wraps the lane from 0 to 7 would mark the slot on
@@ -281,7 +283,10 @@ module amr_ctrl_sched
     // instead, and the aligner drops one prefix beat fewer.
     create_short_c = !rebase_c && timing_move == -2'sd1 && create_start_c[LANE_W-1:0] == '1;
     create_stamp_c = create_start_c[SAMPLE_IDX_W-1:LANE_W] + CYCLE_W'(create_short_c);
+  end
 
+  // Descriptor
+  always_comb begin
     create_desc_c = '0;
     create_desc_c.sf_seq = create_sf_seq_c;
     create_desc_c.slot_type = create_type_c;

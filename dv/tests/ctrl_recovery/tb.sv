@@ -23,6 +23,11 @@ module tb;
   bit eq_loss = 0;
   logic signed [1:0] eq_slip = 0;
   int eq_sf_age = 0;
+  int eq_epoch = 0;
+  bit ch_send = 0;
+  logic signed [1:0] ch_slip = 0;
+  int ch_epoch = 0;
+  int sym_drops = 0;
   longint det_cycles[$];
   longint arm_pass_cycles[$];
   longint hdr_ok_cycles[$];
@@ -75,6 +80,7 @@ module tb;
     hdr_ok_cycles.delete();
     watchdog_cycles.delete();
     lock_lost_cycles.delete();
+    sym_drops = 0;
     trace.push_back('{now, vif.state});
   endtask
 
@@ -89,6 +95,7 @@ module tb;
     if (vif.ev_hdr_ok) hdr_ok_cycles.push_back(now);
     if (vif.ev_watchdog) watchdog_cycles.push_back(now);
     if (vif.ev_lock_lost) lock_lost_cycles.push_back(now);
+    if (vif.ev_sym_dropped) sym_drops++;
     env.drive();
     vif.eq_valid = eq_send;
     vif.eq_status = '0;
@@ -96,6 +103,14 @@ module tb;
     vif.eq_status.slip = eq_slip;
     // Status of a symbol of the current superframe, or an older one
     vif.eq_status.desc.sf_seq = vif.sf_seq - SF_SEQ_W'(eq_sf_age);
+    vif.eq_status.desc.epoch = EPOCH_W'(eq_epoch);
+    vif.ch_valid = ch_send;
+    vif.ch_status = '0;
+    vif.ch_status.slip = ch_slip;
+    vif.ch_status.desc.sf_seq = vif.sf_seq;
+    vif.ch_status.desc.epoch = EPOCH_W'(ch_epoch);
+    ch_send = 0;
+    ch_slip = 0;
     eq_send = 0;
     eq_loss = 0;
     eq_slip = 0;
@@ -554,6 +569,102 @@ module tb;
     if (env.lock_losts != 0 || vif.state != ST_TRACK) fail("lock lost around the stale slip");
   endtask
 
+  // Lock lost while a DATA slot's marker waits: the slot was framed and never
+  // leaves, so it is counted as dropped.
+  task automatic loss_beside_data();
+    longint e0 = 8 * 210;
+    longint p;
+    marker_t seen[$];
+    int data_seen;
+    start_scenario("EVM loss beside a DATA slot");
+    for (int k = 0; k < 6; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
+    p = e0 + 2 * SF_SAMPLES + 5 * 2304;
+    run_to(floor_div8(p) + 10);
+    if (vif.state != ST_TRACK) fail("not tracking before the loss");
+    for (int i = 0; i < 5; i++) begin
+      eq_send = 1;
+      eq_loss = 1;
+      step();
+    end
+    run_to(now + 200);
+    if (env.lock_losts != 1) fail("EVM loss did not drop lock");
+    data_seen = 0;
+    foreach (env.markers[i]) begin
+      if (env.markers[i].desc.sf_seq == 2 && env.markers[i].desc.slot_type == SLOT_DATA) data_seen++;
+    end
+    if (data_seen != 1 || sym_drops != 1) begin
+      fail($sformatf("%0d DATA markers of the cut superframe and %0d drops, expected 1 and 1",
+                     data_seen, sym_drops));
+    end
+  endtask
+
+  // A midamble slip from the channel estimator moves the window and starts
+  // epoch 1. A report of epoch 0 after the move is ignored, and one of
+  // epoch 1 moves again.
+  task automatic slip_epochs();
+    longint e0 = 8 * 270 + 3;
+    longint sf1;
+    int hdr_epoch;
+    int hdr_offset;
+    int d0_epoch;
+    int d0_offset;
+    int d1_epoch;
+    int d1_offset;
+    int sf2_epoch;
+    start_scenario("slips and epochs");
+    env.add_sync(e0, 20, 0);
+    env.add_sync(e0 + SF_SAMPLES, 20, 0);
+    env.add_sync(e0 + 2 * SF_SAMPLES + 2, 20, 0);
+    env.add_sync(e0 + 3 * SF_SAMPLES + 2, 20, 0);
+    sf1 = floor_div8(e0) + SF_CYCLES;
+    run_to(sf1 + 100);
+    ch_send = 1;
+    ch_slip = 2'sd1;
+    ch_epoch = 0;
+    step();
+    run_to(sf1 + 1000);
+    eq_send = 1;
+    eq_slip = 2'sd1;
+    eq_epoch = 0;
+    step();
+    run_to(sf1 + 1020);
+    if (env.slips != 1) fail($sformatf("%0d slips after the stale report", env.slips));
+    run_to(sf1 + 1200);
+    eq_send = 1;
+    eq_slip = 2'sd1;
+    eq_epoch = 1;
+    step();
+    eq_epoch = 0;
+    run_to(floor_div8(e0) + 3 * SF_CYCLES + 200);
+    if (env.slips != 2) fail($sformatf("%0d slips taken, expected 2", env.slips));
+    hdr_epoch = -1;
+    d0_epoch = -1;
+    d1_epoch = -1;
+    sf2_epoch = -1;
+    foreach (env.markers[i]) begin
+      slot_desc_t d = env.markers[i].desc;
+      if (d.sf_seq == 1 && d.slot_type == SLOT_HDR) begin
+        hdr_epoch  = d.epoch;
+        hdr_offset = d.win_offset;
+      end
+      if (d.sf_seq == 1 && d.slot_type == SLOT_DATA && d.data_index == 0) begin
+        d0_epoch  = d.epoch;
+        d0_offset = d.win_offset;
+      end
+      if (d.sf_seq == 1 && d.slot_type == SLOT_DATA && d.data_index == 1) begin
+        d1_epoch  = d.epoch;
+        d1_offset = d.win_offset;
+      end
+      if (d.sf_seq == 2 && d.slot_type == SLOT_PAIR) sf2_epoch = d.epoch;
+    end
+    if (hdr_epoch != 1 || hdr_offset != 1 || d0_epoch != 1 || d0_offset != 1 || d1_epoch != 2
+        || d1_offset != 2 || sf2_epoch != 2) begin
+      fail($sformatf("HDR %0d/%0d, D0 %0d/%0d, D1 %0d/%0d (epoch/offset), next pair epoch %0d",
+                     hdr_epoch, hdr_offset, d0_epoch, d0_offset, d1_epoch, d1_offset, sf2_epoch));
+    end
+    if (env.lock_losts != 0 || vif.state != ST_TRACK) fail("lock lost around the slips");
+  endtask
+
   initial begin
     vif.rst_n = 1'b0;
     vif.cfg   = '0;
@@ -565,6 +676,7 @@ module tb;
     prefix_off(-1);
     far_sync();
     evm_loss();
+    loss_beside_data();
     watchdog();
     reset_mid_traffic();
     header_failures();
@@ -576,6 +688,7 @@ module tb;
     slip(1);
     slip(0);
     slip_stale();
+    slip_epochs();
     errors += env.errors;
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);

@@ -40,14 +40,22 @@ module tb;
     int coarse_list[$];
     int eps_list[$];
 
-    env           = new(vif);
-    vif.rst_n     = 1'b0;
-    vif.cfg       = '0;
-    vif.eq_valid  = 1'b0;
-    vif.eq_status = '0;
-    vif.eq_timing = '0;
-    vif.ch_valid = 1'b0;
-    vif.ch_status = '0;
+    // Every input is idle from the start, so a simulator that starts the
+    // testbench from random values sees no stray report after the reset.
+    env            = new(vif);
+    vif.rst_n      = 1'b0;
+    vif.cfg        = '0;
+    vif.det_valid  = 1'b0;
+    vif.det_sync   = '0;
+    vif.est_valid  = 1'b0;
+    vif.est_result = '0;
+    vif.hdr_valid  = 1'b0;
+    vif.hdr        = '0;
+    vif.eq_valid   = 1'b0;
+    vif.eq_status  = '0;
+    vif.eq_timing  = '0;
+    vif.ch_valid   = 1'b0;
+    vif.ch_status  = '0;
     n_list.shuffle();
     backoff = $urandom_range(0, 100);
 
