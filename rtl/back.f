@@ -3,6 +3,11 @@ rtl/back/amr_ch_smooth.sv
 rtl/back/amr_ch_store.sv
 rtl/back/amr_channel_est.sv
 rtl/back/amr_eq_tone.sv
+rtl/back/amr_eq_ramp.sv
+rtl/back/amr_eq_fine.sv
+rtl/back/amr_eq_pilot.sv
+rtl/back/amr_eq_track.sv
+rtl/back/amr_eq_rotate.sv
 rtl/back/amr_equalizer.sv
 rtl/back/amr_dmp_llr.sv
 rtl/back/amr_dmp_pack.sv

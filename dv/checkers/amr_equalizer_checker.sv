@@ -1,22 +1,22 @@
 // ============================================================================
-// amr_equalizer_checker.sv : equalizer stream and result timing rules
+// amr_equalizer_checker.sv : equalizer stream, loop and erasure rules
 // ============================================================================
 
 module amr_equalizer_checker
   import amr_pkg::*;
 (
-    input logic     clk,
-    input logic     rst_n,
-    input logic     ch_eq_valid,
-    input ch_beat_t ch_eq_beat,
-    input logic     eq_dmp_valid,
-    input eq_beat_t eq_dmp_beat,
-    input logic     eq_ctrl_valid,
-    input logic     result_write,
-    input logic     result_parity,
-    input logic     wait_valid,
-    input logic     wait_first,
-    input logic     wait_parity
+    input logic       clk,
+    input logic       rst_n,
+    input cfg_eq_t    cfg,
+    input logic       ch_eq_valid,
+    input ch_beat_t   ch_eq_beat,
+    input logic       ch_eq_status_valid,
+    input ch_status_t ch_eq_status,
+    input logic       eq_dmp_valid,
+    input eq_beat_t   eq_dmp_beat,
+    input logic       eq_ctrl_valid,
+    input eq_status_t eq_ctrl_status,
+    input timing_t    eq_timing
 );
 
   // ==========================================================================
@@ -51,19 +51,129 @@ module amr_equalizer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       eq_dmp_valid && eq_dmp_beat.sym_erase |-> eq_dmp_beat.erase == '1);
 
+  // A bad channel word always erases its tone
+  a_bad_word_known :
+  assert property (@(posedge clk) disable iff (!rst_n) ch_eq_valid |-> !$isunknown(
+      ch_eq_beat.h_bad
+  ));
+
   // ==========================================================================
-  // Results before data
+  // Slip erasure by window epoch
   // ==========================================================================
 
+  // Each decision is queued with whether a slip had been reported for its
+  // superframe and epoch, and the symbol must leave erased if so.
+  logic                slip_seen_q;
+  logic [SF_SEQ_W-1:0] slip_sf_q;
+  logic [ EPOCH_W-1:0] slip_epoch_q;
+  logic                must_erase;
+  bit                  must_erase_queue[$];
+
+  assign must_erase = eq_ctrl_status.slip != '0 || (slip_seen_q &&
+      eq_ctrl_status.desc.sf_seq == slip_sf_q && eq_ctrl_status.desc.epoch == slip_epoch_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_seen_q  <= 1'b0;
+      slip_sf_q    <= '0;
+      slip_epoch_q <= '0;
+    end else if (ch_eq_status_valid && ch_eq_status.slip != '0) begin
+      slip_seen_q  <= 1'b1;
+      slip_sf_q    <= ch_eq_status.desc.sf_seq;
+      slip_epoch_q <= ch_eq_status.desc.epoch;
+    end else if (eq_ctrl_valid && eq_ctrl_status.slip != '0) begin
+      slip_seen_q  <= 1'b1;
+      slip_sf_q    <= eq_ctrl_status.desc.sf_seq;
+      slip_epoch_q <= eq_ctrl_status.desc.epoch;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      must_erase_queue.delete();
+    end else begin
+      if (eq_ctrl_valid) begin
+        must_erase_queue.push_back(must_erase);
+      end
+      if (eq_dmp_valid && eq_dmp_beat.first) begin
+        if (must_erase_queue.size() == 0) begin
+          $error("%m: data symbol left without a decision");
+        end else if (must_erase_queue.pop_front() && !eq_dmp_beat.sym_erase) begin
+          $error("%m: symbol of a slipped epoch left unerased");
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Timing loop publication
+  // ==========================================================================
+
+  a_slip_published :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eq_ctrl_valid && eq_ctrl_status.slip != '0 |-> eq_timing.valid);
+
+  a_timing_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eq_timing.valid && !cfg.timing_enable |-> eq_timing.tau == '0 && eq_timing.rate == '0);
+
+  a_timing_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(eq_timing.valid));
+
+  c_status :
+  cover property (@(posedge clk) disable iff (!rst_n) eq_ctrl_valid);
+
+  c_slip :
+  cover property (@(posedge clk) disable iff (!rst_n) eq_ctrl_valid && eq_ctrl_status.slip != '0);
+
+endmodule
+
+// ============================================================================
+// Tracker: one prediction at a time, never under a decision
+// ============================================================================
+
+module amr_eq_track_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       sym_start,
+    input logic       result_valid,
+    input logic [4:0] pred_valid_q
+);
+
+  a_one_prediction :
+  assert property (@(posedge clk) disable iff (!rst_n) sym_start |-> pred_valid_q == '0);
+
+  a_decision_after_prediction :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> pred_valid_q == '0);
+
+endmodule
+
+// ============================================================================
+// Rotation: results before data, tone steps within the table
+// ============================================================================
+
+module amr_eq_rotate_checker
+  import amr_pkg::*;
+(
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      apply_valid,
+    input logic                                      apply_parity,
+    input logic                                      wait_valid,
+    input logic                                      wait_first,
+    input logic                                      wait_parity,
+    input logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] wait_k
+);
+
   // The first data beat of a symbol leaves the wait line only after its
-  // own symbol's pilot results were written.
+  // own symbol's results were written.
   logic [1:0] written_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
     end else begin
-      if (result_write) written_q[result_parity] <= 1'b1;
+      if (apply_valid) written_q[apply_parity] <= 1'b1;
       if (wait_valid && wait_first) written_q[wait_parity] <= 1'b0;
     end
   end
@@ -72,28 +182,87 @@ module amr_equalizer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       wait_valid && wait_first |-> written_q[wait_parity]);
 
-  // A bad channel word always erases its tone
-  a_bad_word_erased :
-  assert property (@(posedge clk) disable iff (!rst_n) ch_eq_valid |-> !$isunknown(
-      ch_eq_beat.h_bad
-  ));
+  // The ramp adds one to seven steps per tone
+  logic signed [TONE_IDX_W-1:0] k_last_q;
+  logic                         steps_ok;
 
-  c_status :
-  cover property (@(posedge clk) disable iff (!rst_n) eq_ctrl_valid);
+  always_comb begin
+    logic signed [TONE_IDX_W:0] previous;
+    logic signed [TONE_IDX_W:0] gap;
+    steps_ok = 1'b1;
+    previous = wait_first ? -(TONE_IDX_W + 1)'(561) : (TONE_IDX_W + 1)'(k_last_q);
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      gap      = $signed({wait_k[l][TONE_IDX_W-1], wait_k[l]}) - previous;
+      steps_ok = steps_ok && gap >= 1 && gap <= 7;
+      previous = $signed({wait_k[l][TONE_IDX_W-1], wait_k[l]});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k_last_q <= '0;
+    end else if (wait_valid) begin
+      k_last_q <= $signed(wait_k[TONES_PER_BEAT-1]);
+    end
+  end
+
+  a_ramp_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_valid |-> steps_ok);
 
 endmodule
 
-bind amr_equalizer amr_equalizer_checker u_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .ch_eq_valid  (ch_eq_valid),
-    .ch_eq_beat   (ch_eq_beat),
-    .eq_dmp_valid (eq_dmp_valid),
-    .eq_dmp_beat  (eq_dmp_beat),
-    .eq_ctrl_valid(eq_ctrl_valid),
-    .result_write (evm_valid_q),
-    .result_parity(hold_side_q.parity),
-    .wait_valid   (wait_valid),
-    .wait_first   (wait_out.side.first),
-    .wait_parity  (wait_out.side.parity)
+// ============================================================================
+// Fine residual: each positive pilot meets its own mirror
+// ============================================================================
+
+module amr_eq_fine_checker
+  import amr_pkg::*;
+(
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      in_valid,
+    input logic [               3:0]                 in_beat,
+    input logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] in_k
 );
+
+  logic [PILOT_BEATS/2-1:0][TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] neg_k_q;
+  logic                                                         mirrors_ok;
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_beat < 4'(PILOT_BEATS / 2)) begin
+      neg_k_q[in_beat[2:0]] <= in_k;
+    end
+  end
+
+  always_comb begin
+    logic [2:0] mirror;
+    mirror     = 3'(4'(PILOT_BEATS - 1) - in_beat);
+    mirrors_ok = 1'b1;
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      mirrors_ok = mirrors_ok &&
+          in_k[l] == TONE_IDX_W'(-$signed(neg_k_q[mirror][TONES_PER_BEAT-1-l]));
+    end
+  end
+
+  a_mirror_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_beat >= 4'(PILOT_BEATS / 2) |-> mirrors_ok);
+
+endmodule
+
+bind amr_equalizer amr_equalizer_checker u_checker (.*);
+
+bind amr_eq_track amr_eq_track_checker u_checker (.*);
+
+bind amr_eq_rotate amr_eq_rotate_checker u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .apply_valid (apply_valid),
+    .apply_parity(apply_parity),
+    .wait_valid  (wait_valid),
+    .wait_first  (wait_out.first),
+    .wait_parity (wait_out.parity),
+    .wait_k      (wait_out.k)
+);
+
+bind amr_eq_fine amr_eq_fine_checker u_checker (.*);

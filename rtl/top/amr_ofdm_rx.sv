@@ -120,6 +120,7 @@ module amr_ofdm_rx
   logic         [      NCO_W-1:0] eq_corr_delta;
   logic                           eq_ctrl_valid;
   eq_status_t                     eq_ctrl_status;
+  timing_t                        eq_timing;
 
   logic                           ctrl_dmp_verdict_valid;
   hdr_verdict_t                   ctrl_dmp_verdict;
@@ -270,14 +271,20 @@ module amr_ofdm_rx
       .cfg                (regs_cfg.eq),
       .ch_eq_valid        (ch_eq_valid),
       .ch_eq_beat         (ch_eq_beat),
+      .ch_eq_status_valid (1'b0),
+      .ch_eq_status       ('0),
       .ctrl_eq_loop_clear (ctrl_eq_loop_clear),
       .eq_dmp_valid       (eq_dmp_valid),
       .eq_dmp_beat        (eq_dmp_beat),
       .eq_corr_delta_valid(eq_corr_delta_valid),
       .eq_corr_delta      (eq_corr_delta),
       .eq_ctrl_valid      (eq_ctrl_valid),
-      .eq_ctrl_status     (eq_ctrl_status)
+      .eq_ctrl_status     (eq_ctrl_status),
+      .eq_timing          (eq_timing)
   );
+
+  logic unused_eq_timing;
+  assign unused_eq_timing = ^eq_timing;
 
   amr_demapper u_demapper (
       .clk                   (clk),
