@@ -436,7 +436,7 @@ than ``min_pilots`` the symbol is erased and the loop holds.
 The pilot EVM of a symbol is the mean of \|y_p - P_p\|^2 over valid pilots,
 as an unsigned fraction with 16 fractional bits. A symbol whose EVM exceeds
 the erasure threshold is erased. A second-order loop on the common phase
-error gives the NCO delta that the corrector takes at the next data slot.
+error gives the NCO delta that the corrector takes at a later data slot.
 The pilot phase slope reveals a one-sample slip (2 pi / N per tone). A
 slip of +1 means that the far end's symbols arrive one sample later than
 the window assumes, which gives a negative slope. A slip found in a symbol
@@ -451,7 +451,31 @@ default gains (kp 15, ki 20) give a proportional gain of about 0.07 per
 symbol, because a step change of f moves the phase by 2,304 f per slot and
 the loop sees its own result about five slots later. The slope is given in
 2^-16 turns per 20 tones, and a slope beyond ±320 reports a slip, +1
-meaning the window is one sample late.
+meaning the window is one sample late. Every pilot statistic of this
+section is taken after the predicted timing ramp of section 5.10 is
+removed.
+
+The delta formed from a data symbol reaches the corrector 723 cycles after
+the delayed start of that symbol's slot, which is between the starts of
+the second and the third slot after it. The corrector takes the newest
+delta at each delayed DATA slot start (section 5.4). Counting delayed slot
+positions with a pair as two, the DATA slot at position q therefore runs
+with the delta of the latest data symbol at position q - 3 or earlier.
+Inside a run of data symbols the delta of data symbol j applies from data
+symbol j + 3. Across a midamble the first data symbol after the pair takes
+the delta of the last one before it, and a new estimator set taken there
+clears it instead.
+
+Slip erasure. A slip found in a symbol's pilots erases that symbol, and
+every later header or data symbol with the same ``sf_seq`` and ``epoch``
+is erased by that rule alone, whatever its pilot EVM. A slip that the
+channel estimator reports for a midamble pair erases every later header
+or data symbol with the pair's ``sf_seq`` and ``epoch`` in the same way.
+The frame controller advances the epoch when it moves the window, so the
+erasure ends at the move. A symbol erased by this rule reports no slip of
+its own and holds both loops. The rule is applied when the symbol's pilot
+results are decided, so a report must arrive before that point for the
+symbol to be covered.
 
 5.9 Demapper and output buffer
 ------------------------------
@@ -494,6 +518,12 @@ Loop state. The equalizer holds tau (signed, 24 bits, 16 fractional bits,
 in samples), the rate r (signed, 20 bits, 22 fractional bits, in samples a
 slot) and the slot number n of its last update. The state is published as
 ``timing_t`` after every update, with the superframe number of the symbol.
+The widths cover 1024-QAM over the longest superframe of 1,059 slots. At
+±20 ppm tau reaches about ±49 samples against a range of ±128. The rate
+spans ±0.125 samples a slot, and its step of 2^-22 sample, summed over
+1,059 slots, moves tone 560 by at most 4.3e-4 rad. The step of tau turns
+tone 560 by 2.6e-5 rad, both far below the 0.03 rad that the outer
+1024-QAM points tolerate.
 
 ================  ========================================================
 Event             Action on the loop state
@@ -504,8 +534,15 @@ HDR or DATA       Predict, measure, update, as below.
 Other slots       No change.
 ================  ========================================================
 
+The channel estimator passes no CE symbol on. The equalizer applies the
+CE event when the first HDR or DATA symbol of a new ``sf_seq`` arrives,
+with n = s - 1 for a header with slot number s and
+n = s - 2 - j - 2 floor(j / 64) for data symbol j, both modulo 256, which
+is the CE's slot number under the slot map of section 3.1.
+
 For each HDR or DATA symbol with slot number s, the loop predicts
-tau_p = tau + r d with d = (s - n) mod 256, rounded to the format of tau.
+tau_p = tau + r d with d = (s - n) mod 256, rounded half up to the format
+of tau.
 Every pilot is rotated by exp(+j 2 pi k (tau_p - w) / N) before any pilot
 statistic is formed, so the common phase error, the pilot EVM and both
 slopes below are measured after the predicted ramp is removed.
@@ -519,21 +556,36 @@ slope of section 5.8). The fine residual is
 
 over the 28 positive pilot tones k whose mirror -k is also valid, where
 z_k is the pilot after the sign of its known value is removed. When B is
-not positive, e is 0. A coarse slope beyond ±320 (half a sample) is a slip
-of ±1 (section 5.8). The update is then
+not positive, e is 0. The residual e is limited to ±1 sample and rounded
+to 22 fractional bits. A coarse slope beyond ±320 (half a sample) is a
+slip of ±1 (section 5.8). The update is then
 
    slip of s1 = ±1:   tau = tau_p + s1,                r unchanged
    no slip:           tau = tau_p + e 2^-timing_kt,    r = r + e 2^-timing_kr
 
 with the shifts of register EQ_TIMING (1 and 4 after reset), and n = s.
-The loop holds (no update, n unchanged) on an erased symbol (descriptor
-erase, too few valid pilots, or pilot EVM over the erasure threshold).
+Both shifted terms are rounded down to the format of their sum, and tau
+and r saturate at their ranges. The loop holds (no update, n unchanged)
+on an erased symbol (descriptor erase, too few valid pilots, pilot EVM
+over the erasure threshold, or the slip erasure of section 5.8). A slip
+is applied even when the pilot EVM erases its symbol, because a
+one-sample slip alone lifts the EVM to about 0.8. A slip that the channel
+estimator reports for a midamble pair adds its ±1 to tau when the report
+arrives, leaves r and n as they are, and is published like an update.
+
+``eq_timing.valid`` is asserted for one cycle with each publication, in the
+cycle that the symbol's ``eq_ctrl_valid`` is asserted. The other fields
+hold the last published state. A slip found in the pilots is therefore
+seen by the frame controller together with a tau that already includes
+it. The CE event is not published.
 
 Data tones. Every data tone k of the symbol is rotated by
 exp(+j 2 pi k (tau - w) / N) exp(-j theta) with the updated tau and the
 common phase error theta, on the rotator that removes the common phase.
-The angle is formed incrementally across each beat's four tones.
-``timing_enable`` low forces tau, r and the ramp to zero.
+A held symbol uses tau_p. The angle is formed incrementally across each
+beat's four tones in 2^-27 turns, which is exact for tau in 2^-16 samples,
+and is rounded to 2^-16 turns at the rotator. ``timing_enable`` low forces
+tau, r and the ramp to zero.
 
 Window moves. The frame controller keeps one input-side timing accumulator
 A (signed, 16 fractional bits, in samples relative to the grid of the

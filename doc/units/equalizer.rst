@@ -10,20 +10,40 @@ Equalizer and tracker
 1. Design
 =========
 
-``amr_equalizer`` equalizes every tone of a header or data symbol, measures
-the symbol's common phase error and pilot EVM from its 56 pilots, removes
-the phase from the data tones and passes only the data tones on. Pilots
-come first, so the data tones wait in a fixed delay until their symbol's
-results are known. The unit is split into the modules of the next table.
+``amr_equalizer`` equalizes every tone of a header or data symbol, removes
+the predicted timing ramp from the 56 pilots, measures the common phase
+error, pilot EVM, coarse slope and fine timing residual from them, updates
+the timing and residual-offset loops, and rotates the data tones by the
+updated ramp and the common phase. Only the data tones are passed on.
+Pilots come first, so the data tones wait in a fixed delay until their
+symbol's results are known. The unit is split into the modules of the next
+table.
 
 =====================  ======================================================
 Module                 Content
 =====================  ======================================================
-``amr_equalizer``      Pilot statistics, decisions, loop, phase removal
+``amr_equalizer``      Input, tone equalization, symbol decisions, slip
+                       erasure, status
 ``amr_eq_tone``        MMSE equalization and SNR weight of one tone
-``amr_ch_delay``       Wait line for the data tones (shared with the
-                       channel estimator)
+``amr_eq_pilot``       Pilot ramp removal, phase, slope, EVM
+``amr_eq_fine``        Fine timing residual from mirror pilot pairs
+``amr_eq_track``       Timing loop, ramp set-up, residual offset loop
+``amr_eq_rotate``      Wait line, result sets, data-tone rotation
+``amr_eq_ramp``        Per-tone ramp angles, four tones a beat
+``amr_ch_delay``       Wait line memory (shared with the channel estimator)
 =====================  ======================================================
+
+The ports added for sample-clock timing are given in the next table. The
+other ports are described in the interface specification.
+
+======================  =====  ================================================
+Port                    Dir    Use
+======================  =====  ================================================
+``ch_eq_status_valid``  in     Pair report of the channel estimator
+``ch_eq_status``        in     ``ch_status_t``: pair descriptor and slip
+``eq_timing``           out    ``timing_t``: published loop state, ``valid``
+                               asserted for one cycle per publication
+======================  =====  ================================================
 
 2. Equalization
 ===============
@@ -53,20 +73,54 @@ truncated to five bits. The field spans 4 to 253,952 (54 dB). The weight is
 never below 4, and a larger one saturates. A zero noise variance gives the
 largest weight, and a zero channel gives 4.
 
-3. Pilot statistics
+3. Timing ramps
+===============
+
+Ramp angles are held in 2^-27 turns, so the step per tone, (tau - w) / N
+turns, is tau - w itself in its 2^-16 sample units and every angle k (tau
+- w) / N is exact modulo one turn. ``amr_eq_ramp`` forms the four angles
+of a beat from the previous tone's angle plus a multiple of the step, taken
+from a table of one to seven steps that the tracker fills once per symbol.
+No tone index is multiplied. Pilots are evenly spaced, so pilot lane l is
+l + 1 steps of 20 tones past the previous beat's last pilot, starting from
+k = -570. Data tones step by their index difference (one, or two across a
+pilot or DC), starting from k = -561. The start angles -570 x step and
+-561 x step are formed as two constant products of three terms each and
+one add. The angle is rounded to 2^-16 turns at the rotator.
+
+The tracker predicts tau_p in four stages after a symbol's first beat
+enters and has the pilot ramp ready eight cycles later, well before the
+first pilot leaves the tone equalizers. The pilots pass one
+``amr_cordic_rot`` per lane with the ramp angle, after their known sign is
+taken off.
+
+4. Pilot statistics
 ===================
 
 Pilot p is valid when its channel word is good and the symbol is not
-erased on the channel stream. With z_p = y_p P_p over the valid pilots,
-the unit forms S = sum z_p, E = sum |z_p|^2, the count n and the slope sum
-sum z_p z_(p-1)* over neighbouring valid pilots (20 tones apart, also
-across DC). Two ``amr_cordic_vec`` instances give the phase error
+erased on the channel stream. With z_p the pilot after sign and ramp
+removal, the unit forms S = sum z_p, E = sum |z_p|^2, the count n and the
+slope sum sum z_p z_(p-1)* over neighbouring valid pilots (20 tones apart,
+also across DC). Two ``amr_cordic_vec`` instances give the phase error
 theta = arg S and the slope, both in 2^-16 turns.
 
 The EVM is taken after the phase error is removed. Because theta is the
-angle of S, the sum over the valid pilots of |y_p e^(-j theta) - P_p|^2
+angle of S, the sum over the valid pilots of |z_p e^(-j theta) - 1|^2
 equals E - 2 |S| + n, so no second pass over the pilots is needed. The
 EVM is that sum times 2^16 / n, from a table, saturated to 0xFFFF.
+
+``amr_eq_fine`` keeps the seven negative pilot beats in flops. Positive
+beat 7 + j meets beat 6 - j with the lanes reversed, so each positive
+pilot k is paired with -k in the cycle it arrives. The pair product
+z_k z_-k* is cut to 16 bits with unit magnitude at 2^14, then k Im and
+k (k Re / 2^10) are summed into A and B. The reciprocal of B (``amr_recip``)
+and A aligned to B's leading one give A / B with 16 fractional bits, which
+a constant product turns into e = -(A / B) / 2 pi, because
+(N / 4 pi) x 2^-10 = 1 / 2 pi. The result has 22 fractional bits and is
+limited to one sample. Each multiply is at most 16 x 19 bits.
+
+5. Decisions and loops
+======================
 
 The decisions are given in the next table.
 
@@ -76,79 +130,112 @@ Result           Rule
 pilots_short     n below ``cfg.min_pilots``, or n = 0
 evm_erase        EVM above ``cfg.evm_erase`` and not short
 evm_loss         EVM above ``cfg.evm_loss`` and not short
-erase            channel-stream erase, short or evm_erase
+epoch erase      a slip was recorded for the symbol's sf_seq and epoch
+slip             +1 when the slope is below -320, -1 above 320, else 0,
+                 never when short or epoch-erased
+erase            channel-stream erase, short, evm_erase, epoch erase or
+                 a slip
 phase removed    theta, or 0 when short
-slip             +1 when the slope is below -320, -1 above 320, else 0
+timing update    not erased, or a slip
 ===============  ============================================================
+
+The slip record holds one superframe number and epoch. It is set by a slip
+found in the pilots or by a pair report with a non-zero slip, and cleared
+by the decision of a symbol outside that superframe and epoch.
 
 A one-sample slip turns neighbouring pilots by 20 / 2,048 turn, 640 in the
 slope's units. A window one sample early gives a negative slope and a slip
 of +1, which means that the far end's symbols now arrive one sample later,
 as the frame controller counts it.
-``eq_ctrl_valid`` pulses once per header and data symbol, 48 cycles after
-its last pilot enters.
 
-4. Phase loop
-=============
+The timing state is written by three sources: the rebase at the first
+symbol of a new superframe, the update at a symbol's decision, and a pair
+slip report. The update adds its step to the symbol's own prediction, and
+a pair report adds its sample to both the state and the prediction in
+flight, so a report is never lost against an update. The data-tone ramp
+is formed in three stages after the decision and written with the phase
+error and the erase bit into the result set of the symbol's parity.
 
-The loop error is theta in 2^-32 turns. Every data symbol that is not
-erased updates the integrator I by error x 2^-loop_ki and sets
+The residual-offset loop error is theta in 2^-32 turns. Every data symbol
+that is not erased updates the integrator I by error x 2^-loop_ki and sets
 ``eq_corr_delta`` to -(error x 2^-loop_kp + I), so a positive phase error
 lowers the NCO step. An erased data symbol holds both. ``eq_corr_delta_valid``
-pulses once per data symbol, held or not, with ``eq_ctrl_valid``.
+is asserted once per data symbol, held or not, with ``eq_ctrl_valid``.
 ``ctrl_eq_loop_clear`` clears I and leaves the delta as it is.
 
-5. Timing
+6. Timing
 =========
 
-The data tones leave the statistics 32 cycles after they are equalized,
-which leaves 3 cycles of margin after the results, and then pass one
-``amr_cordic_rot`` per lane. The results are held in two sets selected by
-symbol parity, so back-to-back symbols do not overwrite each other's. The
-delays are given in the next table.
+The data tones leave the tone equalizers into a 61-cycle wait line, then
+pass the ramp generator, the angle stage and one ``amr_cordic_rot`` per
+lane. The results are held in two sets selected by symbol parity, so
+back-to-back symbols do not overwrite each other's. The delays are given
+in the next table, counted from the cycle a beat enters.
 
-============================  ========
-Step                          Cycles
-============================  ========
-Tone equalization             17
-Wait line                     32
-Phase removal                 21
-Output register               1
-============================  ========
+=========================================  ========
+Step                                       Cycles
+=========================================  ========
+Decision after the last pilot enters       72
+``eq_ctrl_valid``, ``eq_timing.valid``     73
+Result set written                         76
+First data beat leaves the wait line       79
+Data tone at the output                    103
+=========================================  ========
 
-A data tone therefore leaves 71 cycles after it enters, and the output
-has a 14-cycle gap at the start of every symbol, where the pilots were.
-Every pipeline stage holds at most one 16 x 18 multiply or one add of up
-to 40 bits, and the 35-bit sums of the complex product are split at bit 18
-with a registered carry. Synthesis at the slow corner met 2,222 ps with
-13 ps to spare by the layout estimate, on the SNR product. The weight path
-with its 1 / x term has not been synthesized since.
+The output has a 14-cycle gap at the start of every symbol, where the
+pilots were. Every pipeline stage holds at most one 16 x 19 multiply, one
+add of up to 40 bits, or a constant product of three terms. The 35-bit sums
+of the complex product are split at bit 18 with a registered carry. The
+timing loop and the ramp paths have not been synthesized.
 
-6. Verification
+7. Verification
 ===============
 
 The ``ch_eq`` test described with the channel estimator compares every
-equalized data tone with the double-precision model. A tone passes within
-4e-3 plus 1 % of its magnitude, and the EVM within 10 % plus 2e-4. It
-also checks:
+equalized data tone with the double-precision model with the timing loop
+off. A tone passes within 4e-3 plus 1 % of its magnitude, and the EVM
+within 10 % plus 2e-4. It also checks the erase bits, the SNR weight, the
+slip for a window one sample late and one sample early, and the loop
+delta of every data symbol.
 
-- the erase bits and the symbol erase, including a symbol over the EVM
-  threshold and one with too few pilots;
-- the SNR weight of every checked tone, within -12 % and +6 % of the
-  model's 1 / sigma_eq^2 limited to the field's range;
-- the slip for a window one sample late and one sample early;
-- the loop delta of every data symbol against the model's loop, and the
-  clear.
+The ``eq_timing`` test drives the equalizer alone with header and data
+symbols whose pilots carry the far end's timing ramp against the window,
+a random common phase and noise (pilot SNR about 31 dB, data tones
+noiseless). The window follows the far end with the schedule's 5/8
+hysteresis, so ``win_offset`` changes by one sample at a time. A reference
+in the testbench computes the specification's prediction, slopes, fine
+residual, updates, holds and slip rules in double precision with the
+state in the specification's formats. The test runs:
 
-The checker asserts 266 beats per output symbol, no pilot on the output,
-erased tones on erased symbols, and that no data beat leaves the wait line
-before its symbol's results are written. The results on seeds 1 to 3
-are given in the next table.
+- a 140-symbol superframe with midambles at -0.046 samples a slot from a
+  zero rate, and a 70-symbol superframe that keeps the rate;
+- 100 symbols at +0.046 after a ``lock_first`` superframe;
+- holds on a descriptor erase, on too few valid pilots and on pilot EVM
+  over the threshold;
+- a slip found in the pilots and one reported for a midamble pair, each
+  followed by the window move two symbols later with a new epoch;
+- a slip with the EVM erasure threshold at 0xFFFF, where only the epoch
+  rule erases;
+- the loop switched off.
 
-======  =========  =====================  ==================================
-Seed    Symbols    Worst tone error       Error power below the signal
-======  =========  =====================  ==================================
-1       17         1.12e-3                76.1 dB
-2       17         0.79e-3                76.6 dB
-3       17         1.15e-3                76.6 dB
-======  =========  =====================  ==================================
+Every published state must match the reference within 1e-3 samples for
+tau and 1e-4 samples a slot for r, with the same slot and superframe, every
+data tone within 4e-3 plus 1.2 % of its magnitude, and every erase bit and
+slip exactly. In the superframe that keeps the rate, every data tone's
+phase against what was sent must stay within 0.03 rad. The results on
+seeds 1 and 2 are given in the next table.
+
+======  =========  ==========  ============  ==================  ============
+Seed    Symbols    States      Worst tau     Worst data phase    Worst tone
+======  =========  ==========  ============  ==================  ============
+1       465        448         4.6e-5        8.4e-3 rad          2.9e-4
+2       465        448         6.1e-5        1.3e-2 rad          2.9e-4
+======  =========  ==========  ============  ==================  ============
+
+The checkers assert 266 beats per output symbol, no pilot on the output,
+erased tones on erased symbols, that every symbol decided after a slip
+record of its superframe and epoch leaves erased, that a slip is published
+with its status, zero state while the loop is off, one prediction at a
+time, that no data beat leaves the wait line before its symbol's results
+are written, tone steps of one to seven in the data ramp, and that every
+positive pilot meets its own mirror.

@@ -8,7 +8,7 @@ module amr_eq_rotate
     parameter int unsigned RAMP_W = TAU_FRAC + FFT_LOG2,
     parameter int unsigned STEP_W = 3,
     parameter int unsigned ANG_W  = 16,
-    parameter int unsigned DELAY  = 66
+    parameter int unsigned DELAY  = 61
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,

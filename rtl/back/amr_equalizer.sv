@@ -36,7 +36,7 @@ module amr_equalizer
 
   // Data beats wait here until their symbol's pilot results and ramp are
   // known.
-  localparam int unsigned RESULT_DELAY = 66;
+  localparam int unsigned RESULT_DELAY = 61;
 
   // A one-sample slip turns the pilots by 20 / 2048 turn per pilot step,
   // 640 in the slope's units. Half of that decides.
