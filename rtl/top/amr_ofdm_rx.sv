@@ -278,13 +278,16 @@ module amr_ofdm_rx
       .cfg                (regs_cfg.eq),
       .ch_eq_valid        (ch_eq_valid),
       .ch_eq_beat         (ch_eq_beat),
+      .ch_eq_status_valid (ch_ctrl_valid),
+      .ch_eq_status       (ch_ctrl_status),
       .ctrl_eq_loop_clear (ctrl_eq_loop_clear),
       .eq_dmp_valid       (eq_dmp_valid),
       .eq_dmp_beat        (eq_dmp_beat),
       .eq_corr_delta_valid(eq_corr_delta_valid),
       .eq_corr_delta      (eq_corr_delta),
       .eq_ctrl_valid      (eq_ctrl_valid),
-      .eq_ctrl_status     (eq_ctrl_status)
+      .eq_ctrl_status     (eq_ctrl_status),
+      .eq_timing          (eq_ctrl_timing)
   );
 
   amr_demapper u_demapper (
@@ -325,9 +328,8 @@ module amr_ofdm_rx
   // Control and registers
   // ==========================================================================
 
-  // The equalizer's timing report and the channel estimator's slip report
-  // are tied off until those units publish them.
-  assign eq_ctrl_timing = '0;
+  // The channel estimator's slip report is tied off until that unit
+  // publishes it.
   assign ch_ctrl_valid  = 1'b0;
   assign ch_ctrl_status = '0;
 
