@@ -1,6 +1,12 @@
+rtl/back/amr_ch_pkg.sv
 rtl/back/amr_ch_delay.sv
 rtl/back/amr_ch_smooth.sv
 rtl/back/amr_ch_store.sv
+rtl/back/amr_ch_front.sv
+rtl/back/amr_ch_noise.sv
+rtl/back/amr_ch_refresh.sv
+rtl/back/amr_ch_align.sv
+rtl/back/amr_ch_lookup.sv
 rtl/back/amr_channel_est.sv
 rtl/back/amr_eq_tone.sv
 rtl/back/amr_equalizer.sv

@@ -20,10 +20,17 @@ arrived. The unit is split into the modules of the next table.
 =====================  ======================================================
 Module                 Content
 =====================  ======================================================
-``amr_channel_est``    Least squares, ramp rotations, noise, refresh, lookup
+``amr_channel_est``    Symbol tracking, ramp return, store write and read
+                       ports
+``amr_ch_front``       Least squares, ramp removal, smoother instance
 ``amr_ch_smooth``      Three-beat window and the frequency smoother
+``amr_ch_noise``       Noise variance from the smoother residual
+``amr_ch_refresh``     Midamble half store and refresh control
+``amr_ch_align``       Phase of a midamble half against the store
 ``amr_ch_store``       Banked data-tone memories, pilot flops, SECDED
+``amr_ch_lookup``      Lookup delay, store reads, output stream
 ``amr_ch_delay``       Fixed delay through a register-file ring
+``amr_ch_pkg``         Widths, side record and tone helpers
 =====================  ======================================================
 
 2. Estimation path

@@ -14,9 +14,7 @@ module amr_channel_est_checker
     input logic       [TONES_PER_BEAT-1:0] store_wr,
     input logic       [TONES_PER_BEAT-1:0] store_rd,
     input logic                            smooth_valid,
-    input logic                            refresh_rd,
-    input logic                            derot_valid,
-    input logic                            derot_expect
+    input logic                            refresh_rd
 );
 
   // ==========================================================================
@@ -60,9 +58,6 @@ module amr_channel_est_checker
   a_ramp_path_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(smooth_valid && refresh_rd));
 
-  a_rotator_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) derot_valid == derot_expect);
-
   a_output_known :
   assert property (@(posedge clk) disable iff (!rst_n) ch_eq_valid |-> !$isunknown(
       ch_eq_beat.tones
@@ -80,7 +75,5 @@ bind amr_channel_est amr_channel_est_checker u_checker (
     .store_wr    (st_wr_valid & ~st_pilot),
     .store_rd    (rd_valid & ~rd_pilot),
     .smooth_valid(smooth_valid),
-    .refresh_rd  (refresh_rd_q),
-    .derot_valid (derot_valid[0]),
-    .derot_expect(derot_side_valid_q)
+    .refresh_rd  (refresh_valid)
 );

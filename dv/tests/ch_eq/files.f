@@ -12,12 +12,19 @@ rtl/common/amr_cordic_vec.sv
 rtl/common/amr_recip.sv
 rtl/common/amr_secded_enc.sv
 rtl/common/amr_secded_dec.sv
+rtl/back/amr_ch_pkg.sv
 rtl/back/amr_ch_delay.sv
 rtl/back/amr_ch_smooth.sv
 rtl/back/amr_ch_store.sv
+rtl/back/amr_ch_front.sv
+rtl/back/amr_ch_noise.sv
+rtl/back/amr_ch_refresh.sv
+rtl/back/amr_ch_align.sv
+rtl/back/amr_ch_lookup.sv
 rtl/back/amr_channel_est.sv
 rtl/back/amr_eq_tone.sv
 rtl/back/amr_equalizer.sv
+dv/checkers/amr_ch_front_checker.sv
 dv/checkers/amr_channel_est_checker.sv
 dv/checkers/amr_equalizer_checker.sv
 dv/tests/ch_eq/tb.sv

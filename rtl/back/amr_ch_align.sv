@@ -1,0 +1,152 @@
+// ============================================================================
+// amr_ch_align.sv : phase of a midamble half against the store
+// ============================================================================
+
+module amr_ch_align
+  import amr_pkg::*;
+  import amr_ch_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             back_valid,
+    input  est_side_t                        back_side,
+    input  cplx_t       [TONES_PER_BEAT-1:0] back_h,
+    input  cplx_t       [TONES_PER_BEAT-1:0] rd_h,
+    input  logic        [TONES_PER_BEAT-1:0] rd_bad,
+    output logic                             theta_valid,
+    output logic signed [         ANG_W-1:0] theta
+);
+
+  localparam int unsigned PROD_DROP = 10;
+  localparam int unsigned PHASE_W = 34;
+
+  cplx_t       [        1:0][TONES_PER_BEAT-1:0] pair_h_q;
+  logic        [        1:0]                     pair_valid_q;
+  logic        [        1:0]                     pair_first_q;
+  logic        [        1:0]                     pair_last_q;
+  logic signed [PHASE_W-1:0]                     beat_re_q;
+  logic signed [PHASE_W-1:0]                     beat_im_q;
+  logic                                          beat_valid_q;
+  logic                                          beat_first_q;
+  logic                                          beat_last_q;
+  logic signed [PHASE_W-1:0]                     phase_re_q;
+  logic signed [PHASE_W-1:0]                     phase_im_q;
+  logic                                          phase_done_q;
+  logic                                          norm_valid_q;
+  logic signed [  EST_W-1:0]                     norm_re_q;
+  logic signed [  EST_W-1:0]                     norm_im_q;
+  logic        [    EST_W:0]                     theta_unused_mag;
+
+  always_ff @(posedge clk) begin
+    pair_h_q     <= {pair_h_q[0], back_h};
+    pair_first_q <= {pair_first_q[0], back_side.first};
+    pair_last_q  <= {pair_last_q[0], back_side.last};
+  end
+
+  // Products, lane terms, pair sums and the beat sum, one stage each
+  logic signed [TONES_PER_BEAT-1:0][       31:0] prod_rr_q;
+  logic signed [TONES_PER_BEAT-1:0][       31:0] prod_ii_q;
+  logic signed [TONES_PER_BEAT-1:0][       31:0] prod_ir_q;
+  logic signed [TONES_PER_BEAT-1:0][       31:0] prod_ri_q;
+  logic signed [TONES_PER_BEAT-1:0][PHASE_W-1:0] lane_re_q;
+  logic signed [TONES_PER_BEAT-1:0][PHASE_W-1:0] lane_im_q;
+  logic signed [               1:0][PHASE_W-1:0] half_re_q;
+  logic signed [               1:0][PHASE_W-1:0] half_im_q;
+  logic        [               2:0]              sum_valid_q;
+  logic        [               2:0]              sum_first_q;
+  logic        [               2:0]              sum_last_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      prod_rr_q[l] <= rd_bad[l] ? '0 : 32'($signed(pair_h_q[1][l].re) * $signed(rd_h[l].re));
+      prod_ii_q[l] <= rd_bad[l] ? '0 : 32'($signed(pair_h_q[1][l].im) * $signed(rd_h[l].im));
+      prod_ir_q[l] <= rd_bad[l] ? '0 : 32'($signed(pair_h_q[1][l].im) * $signed(rd_h[l].re));
+      prod_ri_q[l] <= rd_bad[l] ? '0 : 32'($signed(pair_h_q[1][l].re) * $signed(rd_h[l].im));
+      lane_re_q[l] <= (PHASE_W'($signed(
+          prod_rr_q[l]
+      )) + PHASE_W'($signed(
+          prod_ii_q[l]
+      ))) >>> PROD_DROP;
+      lane_im_q[l] <= (PHASE_W'($signed(
+          prod_ir_q[l]
+      )) - PHASE_W'($signed(
+          prod_ri_q[l]
+      ))) >>> PROD_DROP;
+    end
+    half_re_q[0] <= $signed(lane_re_q[0]) + $signed(lane_re_q[1]);
+    half_re_q[1] <= $signed(lane_re_q[2]) + $signed(lane_re_q[3]);
+    half_im_q[0] <= $signed(lane_im_q[0]) + $signed(lane_im_q[1]);
+    half_im_q[1] <= $signed(lane_im_q[2]) + $signed(lane_im_q[3]);
+    beat_re_q    <= $signed(half_re_q[0]) + $signed(half_re_q[1]);
+    beat_im_q    <= $signed(half_im_q[0]) + $signed(half_im_q[1]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid_q <= '0;
+      sum_valid_q  <= '0;
+      sum_first_q  <= '0;
+      sum_last_q   <= '0;
+      beat_valid_q <= 1'b0;
+      beat_first_q <= 1'b0;
+      beat_last_q  <= 1'b0;
+      phase_re_q   <= '0;
+      phase_im_q   <= '0;
+      phase_done_q <= 1'b0;
+      norm_valid_q <= 1'b0;
+      norm_re_q    <= '0;
+      norm_im_q    <= '0;
+    end else begin
+      pair_valid_q <= {pair_valid_q[0], back_valid && back_side.kind == PASS_PAIR};
+      sum_valid_q  <= {sum_valid_q[1:0], pair_valid_q[1]};
+      sum_first_q  <= {sum_first_q[1:0], pair_first_q[1]};
+      sum_last_q   <= {sum_last_q[1:0], pair_last_q[1]};
+      beat_valid_q <= sum_valid_q[2];
+      beat_first_q <= sum_first_q[2];
+      beat_last_q  <= sum_last_q[2];
+      if (beat_valid_q) begin
+        phase_re_q <= (beat_first_q ? '0 : phase_re_q) + beat_re_q;
+        phase_im_q <= (beat_first_q ? '0 : phase_im_q) + beat_im_q;
+      end
+      phase_done_q <= beat_valid_q && beat_last_q;
+
+      // Scale into the vectoring input, the angle does not depend on it
+      norm_valid_q <= phase_done_q;
+      if (phase_done_q) begin
+        logic [PHASE_W-1:0] magnitude;
+        int                 msb;
+        magnitude = (phase_re_q[PHASE_W-1] ? -phase_re_q : phase_re_q) |
+            (phase_im_q[PHASE_W-1] ? -phase_im_q : phase_im_q);
+        msb = 0;
+        for (int i = 0; i < PHASE_W; i++) begin
+          if (magnitude[i]) msb = i;
+        end
+        if (msb > EST_W - 3) begin
+          norm_re_q <= EST_W'(phase_re_q >>> (msb - (EST_W - 3)));
+          norm_im_q <= EST_W'(phase_im_q >>> (msb - (EST_W - 3)));
+        end else begin
+          norm_re_q <= EST_W'(phase_re_q);
+          norm_im_q <= EST_W'(phase_im_q);
+        end
+      end
+    end
+  end
+
+  amr_cordic_vec #(
+      .IN_W (EST_W),
+      .ANG_W(ANG_W)
+  ) u_theta (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (norm_valid_q),
+      .in_x     (norm_re_q),
+      .in_y     (norm_im_q),
+      .out_valid(theta_valid),
+      .out_mag  (theta_unused_mag),
+      .out_angle(theta)
+  );
+
+  logic unused_side;
+  assign unused_side = ^{back_side.active, back_side.k, back_side.pilot};
+
+endmodule

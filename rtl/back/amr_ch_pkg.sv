@@ -1,0 +1,94 @@
+// ============================================================================
+// amr_ch_pkg.sv : channel estimator widths, side record and helpers
+// ============================================================================
+
+package amr_ch_pkg;
+  import amr_pkg::*;
+
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+
+  localparam int unsigned EST_W = 18;
+  localparam int unsigned ROT_W = EST_W + 1;
+  localparam int unsigned ANG_W = 16;
+  localparam int unsigned ROT_LATENCY = EST_W + 5;
+  localparam int unsigned ERR_W = 16;
+  localparam int unsigned HALF_BEATS = TONE_BEATS / 2;
+  localparam int unsigned TEMP_AW = $clog2(HALF_BEATS);
+  localparam int unsigned BEAT_W = $clog2(TONE_BEATS);
+  localparam int unsigned PILOT_IDX_W = 6;
+
+  typedef logic signed [EST_W-1:0] est_t;
+  typedef logic signed [ROT_W-1:0] rot_t;
+
+  // ==========================================================================
+  // Side record of the estimation path
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    PASS_CE    = 2'd0,
+    PASS_PAIR  = 2'd1,
+    PASS_WRITE = 2'd2
+  } pass_e;
+
+  typedef struct packed {
+    pass_e                                     kind;
+    logic                                      first;
+    logic                                      last;
+    logic [TONE_IDX_W-1:0]                     active;
+    logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] k;
+    logic [TONES_PER_BEAT-1:0]                 pilot;
+  } est_side_t;
+
+  localparam int unsigned SIDE_W = $bits(est_side_t);
+
+  // ==========================================================================
+  // Saturation
+  // ==========================================================================
+
+  localparam logic signed [ROT_W+1:0] EST_MAX = (ROT_W + 2)'((1 << (EST_W - 1)) - 1);
+  localparam logic signed [ROT_W-1:0] TONE_MAX = ROT_W'((1 << (TONE_W - 1)) - 1);
+
+  function automatic est_t saturate_est(input logic signed [ROT_W+1:0] value);
+    if (value > EST_MAX) return est_t'(EST_MAX);
+    if (value < -EST_MAX) return est_t'(-EST_MAX);
+    return est_t'(value);
+  endfunction
+
+  function automatic logic signed [TONE_W-1:0] saturate_tone(input rot_t value);
+    if (value > TONE_MAX) return TONE_W'(TONE_MAX);
+    if (value < -TONE_MAX) return TONE_W'(-TONE_MAX);
+    return TONE_W'(value);
+  endfunction
+
+  // ==========================================================================
+  // Tone helpers
+  // ==========================================================================
+
+  // Pilot tones by |k|, a constant table built at elaboration
+  function automatic logic [1023:0] pilot_map();
+    logic [1023:0] map;
+    for (int m = 0; m < 1024; m++) begin
+      map[m] = (m >= 10) && (m <= 550) && ((m - 10) % 20 == 0);
+    end
+    return map;
+  endfunction
+
+  localparam logic [1023:0] PILOT_MAP = pilot_map();
+
+  function automatic logic is_pilot(input logic [TONE_IDX_W-1:0] k);
+    logic [9:0] magnitude;
+    magnitude = k[TONE_IDX_W-1] ? (~k[9:0] + 10'd1) : k[9:0];
+    return PILOT_MAP[magnitude];
+  endfunction
+
+  // Back-off ramp, k times the back-off over N turns
+  function automatic logic [ANG_W-1:0] ramp_angle(input logic [TONE_IDX_W-1:0] k,
+                                                  input logic [7:0] backoff);
+    logic signed [TONE_IDX_W+8:0] product;
+    product = $signed(k) * $signed({1'b0, backoff});
+    return ANG_W'(product <<< (ANG_W - FFT_LOG2));
+  endfunction
+
+endpackage

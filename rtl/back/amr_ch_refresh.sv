@@ -1,0 +1,184 @@
+// ============================================================================
+// amr_ch_refresh.sv : midamble half store and refresh control
+// ============================================================================
+
+module amr_ch_refresh
+  import amr_pkg::*;
+  import amr_ch_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             smooth_valid,
+    input  est_side_t                        smooth_side,
+    input  est_t        [TONES_PER_BEAT-1:0] smooth_re,
+    input  est_t        [TONES_PER_BEAT-1:0] smooth_im,
+    input  logic                             t1_first,
+    input  logic                             t2_first,
+    input  logic                             lower_half,
+    input  logic                             sym_bad,
+    input  logic                             ce_valid,
+    input  logic                             theta_valid,
+    input  logic signed [         ANG_W-1:0] theta,
+    output logic                             refresh_valid,
+    output est_side_t                        refresh_side,
+    output est_t        [TONES_PER_BEAT-1:0] refresh_re,
+    output est_t        [TONES_PER_BEAT-1:0] refresh_im,
+    output logic signed [         ANG_W-1:0] refresh_theta,
+    output logic                             lower,
+    output logic                             skipped
+);
+
+  localparam int unsigned TONE_BITS = 2 * EST_W + 1;
+  localparam int unsigned TEMP_W = TONES_PER_BEAT * TONE_BITS;
+
+  // ==========================================================================
+  // Temporary half store
+  // ==========================================================================
+
+  logic               temp_we;
+  logic               temp_re;
+  logic [TEMP_AW-1:0] temp_wr_addr;
+  logic [TEMP_AW-1:0] temp_rd_addr;
+  logic [ TEMP_W-1:0] temp_wdata;
+  logic [ TEMP_W-1:0] temp_rdata;
+
+  always_comb begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      temp_wdata[l*TONE_BITS+:TONE_BITS] = {smooth_side.pilot[l], smooth_re[l], smooth_im[l]};
+    end
+  end
+
+  assign temp_we = smooth_valid && smooth_side.kind == PASS_PAIR;
+  assign temp_wr_addr = TEMP_AW'((smooth_side.active >> 2) >= TONE_IDX_W'(HALF_BEATS) ?
+                                 (smooth_side.active >> 2) - TONE_IDX_W'(HALF_BEATS) :
+                                 (smooth_side.active >> 2));
+
+  amr_ram_sp #(
+      .DEPTH(HALF_BEATS),
+      .WIDTH(TEMP_W)
+  ) u_temp (
+      .clk  (clk),
+      .en   (temp_we || temp_re),
+      .we   (temp_we),
+      .addr (temp_we ? temp_wr_addr : temp_rd_addr),
+      .wdata(temp_wdata),
+      .rdata(temp_rdata)
+  );
+
+  // ==========================================================================
+  // Refresh control
+  // ==========================================================================
+
+  logic                      t1_bad_q;
+  logic                      lower_q;
+  logic                      pair_seen_q;
+  logic                      theta_ready_q;
+  logic signed [  ANG_W-1:0] theta_q;
+  logic                      refresh_armed_q;
+  logic                      refresh_run_q;
+  logic        [TEMP_AW-1:0] refresh_addr_q;
+  logic                      refresh_rd_q;
+  logic        [TEMP_AW-1:0] refresh_rd_addr_q;
+  logic                      refresh_last_q;
+  logic                      skip_pulse_q;
+  logic                      refresh_ok;
+
+  assign refresh_ok = pair_seen_q && !t1_bad_q && !sym_bad && ce_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t1_bad_q        <= 1'b0;
+      lower_q         <= 1'b0;
+      pair_seen_q     <= 1'b0;
+      theta_ready_q   <= 1'b0;
+      theta_q         <= '0;
+      refresh_armed_q <= 1'b0;
+      refresh_run_q   <= 1'b0;
+      refresh_addr_q  <= '0;
+      skip_pulse_q    <= 1'b0;
+    end else begin
+      skip_pulse_q <= 1'b0;
+
+      // T1 of a midamble
+      if (t1_first) begin
+        t1_bad_q        <= sym_bad;
+        lower_q         <= lower_half;
+        pair_seen_q     <= 1'b1;
+        theta_ready_q   <= 1'b0;
+        refresh_armed_q <= 1'b0;
+      end
+
+      // T2 decides
+      if (t2_first) begin
+        pair_seen_q     <= 1'b0;
+        refresh_armed_q <= refresh_ok;
+        skip_pulse_q    <= pair_seen_q && ce_valid && !refresh_ok;
+      end
+
+      if (theta_valid) begin
+        theta_ready_q <= 1'b1;
+        theta_q       <= theta;
+      end
+
+      // Second pass, one temporary word a cycle
+      if (refresh_armed_q && theta_ready_q && !refresh_run_q) begin
+        refresh_run_q   <= 1'b1;
+        refresh_addr_q  <= '0;
+        refresh_armed_q <= 1'b0;
+      end else if (refresh_run_q) begin
+        refresh_addr_q <= refresh_addr_q + TEMP_AW'(1);
+        if (refresh_addr_q == TEMP_AW'(HALF_BEATS - 1)) begin
+          refresh_run_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign temp_re      = refresh_run_q;
+  assign temp_rd_addr = refresh_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_rd_q <= 1'b0;
+    end else begin
+      refresh_rd_q <= refresh_run_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    refresh_rd_addr_q <= refresh_addr_q;
+    refresh_last_q    <= refresh_addr_q == TEMP_AW'(HALF_BEATS - 1);
+  end
+
+  // ==========================================================================
+  // Read words to the ramp return
+  // ==========================================================================
+
+  always_comb begin
+    logic [TONE_IDX_W-1:0] base;
+    logic [TONE_IDX_W-1:0] active;
+    base = TONE_IDX_W'(refresh_rd_addr_q) * TONE_IDX_W'(TONES_PER_BEAT) +
+        (lower_q ? '0 : TONE_IDX_W'(ACTIVE_MAX));
+    refresh_side.kind = PASS_WRITE;
+    refresh_side.first = refresh_rd_addr_q == '0;
+    refresh_side.last = refresh_last_q;
+    refresh_side.active = base;
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      active = base + TONE_IDX_W'(l);
+      refresh_side.k[l]     = (active < TONE_IDX_W'(ACTIVE_MAX)) ? active - TONE_IDX_W'(ACTIVE_MAX) :
+          active - TONE_IDX_W'(ACTIVE_MAX - 1);
+      refresh_side.pilot[l] = temp_rdata[l*TONE_BITS+2*EST_W];
+      refresh_re[l] = temp_rdata[l*TONE_BITS+EST_W+:EST_W];
+      refresh_im[l] = temp_rdata[l*TONE_BITS+:EST_W];
+    end
+  end
+
+  assign refresh_valid = refresh_rd_q;
+  assign refresh_theta = theta_q;
+  assign lower         = lower_q;
+  assign skipped       = skip_pulse_q;
+
+  logic unused_side;
+  assign unused_side = ^{smooth_side.first, smooth_side.last, smooth_side.k};
+
+endmodule
