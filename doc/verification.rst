@@ -108,8 +108,19 @@ Midamble refresh           LS values of the T1 window on the populated half,
                            rotated by -arg(sum H_pair H_stored*) and then
                            smoothed like the CE. Skipped when either window
                            holds a saturated sample.
-Equalizer                  MMSE, common phase error from all 56 pilots,
-                           no residual-offset loop
+Equalizer                  MMSE, common phase error from all 56 pilots
+Residual-offset loop       Section 5.8 in double precision, integrator
+                           added before the delta is formed. A DATA slot
+                           takes the newest delta that reached the
+                           corrector 698 cycles after its symbol's
+                           delayed slot start, normally that of the data
+                           symbol three slots earlier. An erased symbol
+                           sends the held delta again.
+Loop clear                 A passing estimate is armed 575 cycles after the
+                           last T2 sample and clears the integrator and
+                           the held delta. Symbols that the loop finishes
+                           later update the cleared loop. A rejected
+                           estimate clears nothing.
 Pilot EVM                  Mean of \|y_p - P_p\|^2 after the common phase
                            is removed. A data symbol above 0.125 is erased.
 Noise after equalization   sigma^2 \|H\|^2 / (\|H\|^2 + sigma^2)^2 per tone
@@ -126,12 +137,23 @@ refresh, a swap at the window start and the preamble's coarse offset for
 every midamble. The smoother no longer shortens at the band edge, which
 had biased the estimate of the outermost data tones.
 
-The model uses the reset values of the register map. The estimator
-thresholds are read with 16 fractional bits for im_beta_max (0.9375),
-image_max (0.5) and spread_max (0.03125), and with 8 fractional bits for
-offset_max (0.375 subcarrier). The window is off, weak_shift is 4,
-smoothing is on, the back-off is 16 samples and the LLR scale is 16, which
-gives unit scaling.
+The model uses the reset values of the configuration fields in the
+interface specification: im_beta_max 0.9375, image_max 0.5 and spread_max
+0.25, offset_max 0.375 subcarrier, the Hamming window on, weak_shift 4,
+smoothing on, a back-off of 16 samples, loop gains kp 15 and ki 20, and an
+LLR scale of 16, which gives unit scaling. Until this revision the model
+ran with the window off and spread_max at 0.03125. The larger residual
+image of its unwindowed estimate raised its noise variance, so that its
+LLRs in the third superframe of ``top_e2e`` were 0.73 to 0.91 times the
+design's.
+
+The equalized EVM is given by ``amr_model_rx::evm_db(sf_index, k_limit)``,
+the mean of \|y_d - s_d\|^2 over the data tones of every data symbol of a
+superframe that is neither erased nor left out of the comparison, against
+the sent points s_d, with no gain normalization. A positive k_limit keeps
+the tones with \|k\| <= k_limit and a negative one the tones with
+\|k\| > -k_limit. ``tone_evm_db(sf_index, k)`` gives the same figure for
+one tone.
 
 2.4 Model figures
 -----------------
@@ -162,9 +184,8 @@ With a sample-clock offset of 1 ppm, the model shows the EVM of 256-QAM at
 40 dB falling from -40.6 dB on the first data symbol to -16.6 dB on symbol
 64 and -11.4 dB on symbol 128. The design does not correct the drift.
 
-Note that the spread at 10 dB SNR exceeds the reset value of spread_max, so
-with the reset configuration an estimate at the detector's lowest SNR is
-rejected about as often as it passes.
+The spread at 10 dB SNR (0.051) lies well below the reset value of
+spread_max (0.25).
 
 3. Testbench
 ============
@@ -313,8 +334,12 @@ model_fft       Forward and inverse transforms of sizes 2,048, 256 and 8 on
                 (relative error below 10^-12)
 model_self      Ideal channel recovers every bit for all six modulations.
                 Residual image at least 35 dB in the 18 cases of 2.4, no
-                estimate rejected, offset within 0.01 subcarrier. Reports
-                beta-hat MSE, 1024-QAM EVM and the effect of drift.
+                estimate rejected, offset within 0.01 subcarrier. An
+                offset error of 0.01 subcarrier is removed by the
+                residual-offset loop, every delta follows the loop
+                equation, and the common phase steps fit the three-slot
+                delay better than one slot less or more. Reports beta-hat
+                MSE, 1024-QAM EVM and the effect of drift.
 ==============  ============================================================
 
 5.2 Top-level tests

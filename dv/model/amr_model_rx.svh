@@ -9,16 +9,29 @@
 class amr_model_rx_cfg;
   int  backoff       = 16;
   int  weak_shift    = 4;
-  bit  window_enable = 0;
+  bit  window_enable = 1;
   real im_beta_max   = 0.9375;
   real image_max     = 0.5;
-  real spread_max    = 0.03125;
+  real spread_max    = 0.25;
   real offset_max    = 0.375;
   int  min_tones     = 64;
   int  llr_scale     = 16;
   int  slip_guard    = 10;
   bit  smooth_enable = 1;
   real evm_erase     = 0.125;
+  int  loop_kp       = 15;
+  int  loop_ki       = 20;
+
+  // Offset error added to every estimate, so that a self-test can watch
+  // the residual-offset loop remove it
+  real eps_bias      = 0.0;
+
+  // Latencies of the schedule that decide which symbols a loop delta and a
+  // loop clear reach. A data symbol's delta is pending at the corrector 698
+  // cycles after its delayed slot start, and a set is armed 575 cycles
+  // after the last T2 sample reaches the input.
+  int  loop_latency  = 698;
+  int  arm_latency   = 575;
 endclass
 
 class amr_model_est;
@@ -48,7 +61,18 @@ class amr_model_sym_result;
   int    bits[];
   real   evm_db;
   real   pilot_evm;
+  real   cpe;
+  real   loop_delta;
   cplx_r eq[];
+endclass
+
+// One data symbol's turn through the residual-offset loop
+class amr_model_loop_update;
+  longint at;
+  real    theta;
+  bit     erased;
+  bit     pending;
+  real    delta;
 endclass
 
 class amr_model_sf_result;
@@ -69,24 +93,35 @@ endclass
 // ============================================================================
 
 class amr_model_rx;
-  amr_model_rx_cfg    cfg;
-  amr_model_stream    st;
-  amr_model_sf_result result     [$];
+  localparam int LANES = 8;
+  localparam int DELAY_CYCLES = 1152;
+  localparam real TURN_UNITS = 4294967296.0;
+
+  amr_model_rx_cfg      cfg;
+  amr_model_stream      st;
+  amr_model_sf_result   result     [$];
 
   // Active coefficient set and NCO
-  bit                 set_valid;
-  real                set_c      [4];
-  real                nco_rad;
-  real                nco_phase0;
-  longint             nco_origin;
-  cplx_r              dc;
+  bit                   set_valid;
+  real                  set_c      [4];
+  real                  est_rad;
+  real                  nco_rad;
+  real                  nco_phase0;
+  longint               nco_origin;
+  cplx_r                dc;
+
+  // Residual-offset loop, in 2^-32 turns a sample
+  real                  loop_int;
+  real                  loop_out;
+  real                  corr_delta;
+  amr_model_loop_update history    [$];
 
   // Channel state
-  cplx_r              h[int];
-  real                sigma2;
+  cplx_r                h[int];
+  real                  sigma2;
 
   // Last accepted total offset, in the coarse format
-  real                last_eps;
+  real                  last_eps;
 
   function new(amr_model_stream st, amr_model_rx_cfg cfg = null);
     this.st  = st;
@@ -98,11 +133,16 @@ class amr_model_rx;
   function void reset();
     set_valid = 0;
     set_c = '{1.0, 0.0, 0.0, 1.0};
+    est_rad = 0.0;
     nco_rad = 0.0;
     nco_phase0 = 0.0;
     nco_origin = 0;
     dc = c_make(0.0, 0.0);
     last_eps = 0.0;
+    loop_int = 0.0;
+    loop_out = 0.0;
+    corr_delta = 0.0;
+    history.delete();
   endfunction
 
   // ==========================================================================
@@ -117,13 +157,22 @@ class amr_model_rx;
     return nco_phase0 + nco_rad * real'(n - nco_origin);
   endfunction
 
-  // Take a new set at sample n with a continuous NCO phase
-  function void swap(longint n, amr_model_est e);
+  // New step from sample n on, with a continuous NCO phase
+  function void retune(longint n);
     nco_phase0 = nco_at(n);
     nco_origin = n;
-    nco_rad = -2.0 * PI * e.eps_hat / N_FFT;
+    nco_rad = est_rad + 2.0 * PI * corr_delta / TURN_UNITS;
+  endfunction
+
+  // Take a new set at sample n. The tracker's delta was formed under the
+  // old estimate, so it is cleared and a pending one dropped.
+  function void swap(longint n, amr_model_est e);
+    est_rad = -2.0 * PI * e.eps_hat / N_FFT;
+    corr_delta = 0.0;
+    drop_pending(cycle_of(n) + DELAY_CYCLES);
     set_c = e.c;
     set_valid = 1;
+    retune(n);
   endfunction
 
   function void fft_raw(longint first, ref cplx_r x[]);
@@ -149,6 +198,68 @@ class amr_model_rx;
 
   function longint win_start(amr_model_symbol s, int which = 0);
     return st.rx_pos(s.window_nominal(which)) - cfg.backoff;
+  endfunction
+
+  // First sample of a slot on the delayed side, after the back-off
+  function longint slot_start(amr_model_symbol s);
+    return win_start(s) - ((s.kind == KIND_PAIR) ? 2 * N_CP : N_CP);
+  endfunction
+
+  static function longint cycle_of(longint n);
+    return (n >= 0) ? n / LANES : -((-n + LANES - 1) / LANES);
+  endfunction
+
+  // ==========================================================================
+  // Residual-offset loop
+  // ==========================================================================
+
+  // Update from a data symbol's common phase error theta. The integrator
+  // adds first, and an erased symbol sends the held delta again.
+  function void loop_step(amr_model_loop_update u);
+    if (!u.erased) begin
+      real e = u.theta / (2.0 * PI) * TURN_UNITS;
+      loop_int += e * $pow(2.0, -cfg.loop_ki);
+      loop_out = -(e * $pow(2.0, -cfg.loop_kp) + loop_int);
+    end
+    u.delta = loop_out;
+  endfunction
+
+  // A data symbol whose delayed slot starts in cycle t sends its delta,
+  // which is pending at the corrector from t + loop_latency
+  function void loop_measure(longint t, real theta, bit erased, ref real delta);
+    amr_model_loop_update u = new();
+    u.at = t + cfg.loop_latency;
+    u.theta = theta;
+    u.erased = erased;
+    u.pending = 1;
+    loop_step(u);
+    while (history.size() > 0 && !history[0].pending && history[0].at < u.at - 16 * N_SLOT / LANES)
+    void'(history.pop_front());
+    history.push_back(u);
+    delta = u.delta;
+  endfunction
+
+  // A new set armed in cycle t clears the integrator and the held delta.
+  // Symbols that the equalizer finishes after t update the cleared loop
+  // again, and their pending deltas are formed anew.
+  function void loop_clear(longint t);
+    loop_int = 0.0;
+    loop_out = 0.0;
+    foreach (history[i]) if (history[i].at > t) loop_step(history[i]);
+    while (history.size() > 0 && history[0].at <= t) void'(history.pop_front());
+  endfunction
+
+  // The corrector takes the newest delta pending at a DATA slot start
+  function void take_delta(longint t);
+    foreach (history[i])
+    if (history[i].pending && history[i].at <= t) begin
+      corr_delta = history[i].delta;
+      history[i].pending = 0;
+    end
+  endfunction
+
+  function void drop_pending(longint t);
+    foreach (history[i]) if (history[i].at <= t) history[i].pending = 0;
   endfunction
 
   // ==========================================================================
@@ -241,7 +352,7 @@ class amr_model_rx;
     e.eps_f = c_arg(moose) / (2.0 * PI);
     if (e.eps_f <= -0.5) e.eps_f += 1.0;
     e.m = round_int(eps_c - e.eps_f);
-    e.eps_hat = e.m + e.eps_f;
+    e.eps_hat = e.m + e.eps_f + cfg.eps_bias;
 
     // Coefficients
     begin
@@ -290,7 +401,7 @@ class amr_model_rx;
   // the run of tones.
   function real smooth_half(bit upper, ref cplx_r hl[int]);
     cplx_r flat[K_MAX], out[K_MAX];
-    real   resid = 0.0;
+    real resid = 0.0;
 
     foreach (flat[i]) flat[i] = c_mul(hl[half_k(upper, i)], c_conj(ramp(half_k(upper, i))));
 
@@ -316,14 +427,14 @@ class amr_model_rx;
   // share 46/64 of white noise.
   function void channel_from_ce(amr_model_symbol s);
     cplx_r y[];
-    real   resid;
+    real resid;
     fft_corrected(win_start(s), y);
     h.delete();
     foreach (amr_model_seq::active_k[a]) begin
       int k = amr_model_seq::active_k[a];
       h[k] = c_scale(y[bin_of(k)], amr_model_seq::ce_value(a));
     end
-    resid  = smooth_half(0, h);
+    resid = smooth_half(0, h);
     resid += smooth_half(1, h);
     sigma2 = resid / (2 * (K_MAX - 4)) / (46.0 / 64.0);
   endfunction
@@ -350,10 +461,10 @@ class amr_model_rx;
   // Equalization of a header or data symbol
   // ==========================================================================
 
-  // Returns the equalized data tones and their noise variance, pilots first
-  // used for the common phase error
-  function void equalize(amr_model_symbol s, ref cplx_r eq[], ref real var_eq[],
-                         ref real pilot_evm);
+  // Equalized data tones and their noise variance. The pilots give the
+  // common phase error theta, which is removed from the data tones.
+  function void equalize(amr_model_symbol s, ref cplx_r eq[], ref real var_eq[], ref real pilot_evm,
+                         ref real theta);
     cplx_r y[], yp[N_PILOT];
     cplx_r acc = c_make(0.0, 0.0), rot;
     fft_corrected(win_start(s), y);
@@ -363,7 +474,8 @@ class amr_model_rx;
       yp[p] = mmse(y[bin_of(k)], h[k]);
       acc   = c_add(acc, c_scale(yp[p], amr_model_seq::pilot_value(p)));
     end
-    rot = c_expj(-c_arg(acc));
+    theta = c_arg(acc);
+    rot = c_expj(-theta);
     pilot_evm = 0.0;
     foreach (yp[p])
     pilot_evm += c_abs2(c_sub(c_mul(yp[p], rot), c_make(amr_model_seq::pilot_value(p), 0.0)));
@@ -385,10 +497,10 @@ class amr_model_rx;
 
   function bit decode_header(amr_model_symbol s, amr_model_sf_result res);
     cplx_r eq[];
-    real var_eq[], pevm;
+    real var_eq[], pevm, theta;
     real        acc[64];
     bit  [63:0] w;
-    equalize(s, eq, var_eq, pevm);
+    equalize(s, eq, var_eq, pevm, theta);
     foreach (acc[i]) acc[i] = 0.0;
     for (int d = 0; d < N_DATA_TONE; d++) begin
       int hbit = (d < 1024) ? (d % 64) : 0;
@@ -424,8 +536,9 @@ class amr_model_rx;
         w < st.channel.slip_at + cfg.slip_guard * N_SLOT)
       r.dont_care = 1;
 
-    equalize(s, r.eq, var_eq, r.pilot_evm);
+    equalize(s, r.eq, var_eq, r.pilot_evm, r.cpe);
     if (r.pilot_evm > cfg.evm_erase) r.erased = 1;
+    loop_measure(cycle_of(slot_start(s)) + DELAY_CYCLES, r.cpe, r.erased, r.loop_delta);
     r.llr   = new[m * N_DATA_TONE];
     r.llr_q = new[m * N_DATA_TONE];
     foreach (r.eq[d]) begin
@@ -440,6 +553,11 @@ class amr_model_rx;
     return r;
   endfunction
 
+  // Cycle in which a set estimated from a pair is armed
+  function longint arm_cycle(amr_model_symbol s);
+    return cycle_of(win_start(s, 1) + N_FFT - 1) + cfg.arm_latency;
+  endfunction
+
   static function real coarse_format(real eps);
     return round_int(eps * 256.0) / 256.0;
   endfunction
@@ -449,6 +567,50 @@ class amr_model_rx;
     if (q > 31) q = 31;
     if (q < -31) q = -31;
     return q;
+  endfunction
+
+  // ==========================================================================
+  // EVM of the equalized data tones
+  // ==========================================================================
+
+  // Mean of |eq - sent point|^2 over the data tones of every data symbol of
+  // a superframe that is neither erased nor left out of the comparison.
+  // A positive k_limit keeps the tones with |k| <= k_limit, a negative one
+  // the tones with |k| > -k_limit, and zero keeps all. Returns 0 dB when
+  // no tone is counted.
+  function real evm_db(int sf_index, int k_limit = 0);
+    real sum = 0.0;
+    int  count = 0;
+    evm_sum(sf_index, k_limit, 0, sum, count);
+    return (count > 0) ? db10(sum / count) : 0.0;
+  endfunction
+
+  // The same for one data tone k over the same symbols
+  function real tone_evm_db(int sf_index, int k);
+    real sum = 0.0;
+    int  count = 0;
+    evm_sum(sf_index, 0, k, sum, count);
+    return (count > 0) ? db10(sum / count) : 0.0;
+  endfunction
+
+  function void evm_sum(int sf_index, int k_limit, int k_only, ref real sum, ref int count);
+    amr_model_sf_result res;
+    if (sf_index < 0 || sf_index >= result.size()) return;
+    res = result[sf_index];
+    foreach (res.sym[j]) begin
+      amr_model_sym_result r = res.sym[j];
+      int m = amr_model_seq::bits_of(r.modulation);
+      if (r.erased || r.dont_care) continue;
+      foreach (r.eq[d]) begin
+        int k = amr_model_seq::data_k[d];
+        int ak = (k < 0) ? -k : k;
+        if (k_only != 0 && k != k_only) continue;
+        if (k_limit > 0 && ak > k_limit) continue;
+        if (k_limit < 0 && ak <= -k_limit) continue;
+        sum += c_abs2(c_sub(r.eq[d], amr_model_seq::map_point(r.bits, m * d, m)));
+        count++;
+      end
+    end
   endfunction
 
   // ==========================================================================
@@ -478,7 +640,7 @@ class amr_model_rx;
     end
     dc = c_scale(acc, 1.0 / 1792.0);
 
-    // Preamble estimate, taken at the CE slot
+    // Preamble estimate, armed after the pair and taken at the CE slot
     eps_c = coarse(sync);
     e = estimate(sf.sym[1], eps_c);
     res.est.push_back(e);
@@ -489,7 +651,8 @@ class amr_model_rx;
     end
     res.acquired = 1;
     if (!e.rejected) begin
-      swap(win_start(sf.sym[2]) - N_CP, e);
+      loop_clear(arm_cycle(sf.sym[1]));
+      swap(slot_start(sf.sym[2]), e);
       last_eps = coarse_format(e.eps_hat);
     end
 
@@ -499,6 +662,8 @@ class amr_model_rx;
     res.header_ok = decode_header(sf.sym[3], res);
     if (!res.header_ok) return res;
 
+    // Data symbols. A midamble set is taken at the next DATA slot, and a
+    // loop delta at every other one.
     pending = null;
     for (int i = 4; i < sf.sym.size(); i++) begin
       amr_model_symbol s = sf.sym[i];
@@ -508,11 +673,15 @@ class amr_model_rx;
         if (!st.sat_in(win_start(s), 2 * N_FFT)) refresh(s);
         pending = e.rejected ? null : e;
         if (e.rejected) res.est_rejected = 1;
+        else loop_clear(arm_cycle(s));
       end else begin
         if (pending != null) begin
-          swap(win_start(s) - N_CP, pending);
+          swap(slot_start(s), pending);
           last_eps = coarse_format(pending.eps_hat);
-          pending = null;
+          pending  = null;
+        end else begin
+          take_delta(cycle_of(slot_start(s)) + DELAY_CYCLES);
+          retune(slot_start(s));
         end
         res.sym.push_back(data_symbol(s, res, sf_index));
       end

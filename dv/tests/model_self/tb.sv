@@ -231,12 +231,100 @@ module tb;
         );
   endtask
 
+  // ==========================================================================
+  // Residual-offset loop removes an offset error
+  // ==========================================================================
+
+  // An estimate 0.01 subcarrier too high needs a delta of +0.01 x 2^21 in
+  // 2^-32 turns a sample. Every delta must follow the loop equation from
+  // the common phase errors, and the steps of the common phase error must
+  // fit the delta of three symbols back, taken at the slot start 1,024
+  // samples after the centre of the previous window, better than a delay
+  // one slot shorter or longer.
+  task automatic loop_settles();
+    amr_model_channel    ch = new();
+    amr_model_superframe list                           [$];
+    amr_model_stream     st = new(ch);
+    amr_model_rx_cfg     cfg = new();
+    amr_model_rx         rx;
+    amr_model_sf_result  res;
+    real                 target = 0.01 * 2097152.0;
+    real                 unit = 2.0 * PI / 4294967296.0;
+    real worst = 0.0, deepest = 0.0;
+    real rms = 0.0, rms_early = 0.0, rms_late = 0.0;
+    int n;
+    ch.eps = 1.3;
+    ch.snr_db = 40.0;
+    ch.seed = 66;
+    list.push_back(make_sf(64, 4, 700));
+    st.add_gap(3 * N_SLOT);
+    foreach (list[i]) st.add(list[i]);
+    st.add_gap(N_SLOT);
+    st.render();
+    cfg.eps_bias = 0.01;
+    rx = new(st, cfg);
+    rx.run();
+    res = rx.result[0];
+    n   = res.sym.size();
+    for (int j = 5; j < n; j++) begin
+      real delta_old = res.sym[j-4].loop_delta;
+      real delta_new = res.sym[j-3].loop_delta;
+      real step = -unit * (1024.0 * (target - delta_old) + 1280.0 * (target - delta_new));
+      real seen = res.sym[j].cpe - res.sym[j-1].cpe;
+      worst = (r_abs(seen - step) > worst) ? r_abs(seen - step) : worst;
+      rms += (seen - step) ** 2 / (n - 5);
+      step = -unit * (1024.0 * (target - res.sym[j-3].loop_delta) + 1280.0 * (target - res.sym[j-2].loop_delta));
+      rms_early += (seen - step) ** 2 / (n - 5);
+      step = -unit * (1024.0 * (target - res.sym[j-5].loop_delta) + 1280.0 * (target - res.sym[j-4].loop_delta));
+      rms_late += (seen - step) ** 2 / (n - 5);
+      if (res.sym[j].cpe < deepest) deepest = res.sym[j].cpe;
+    end
+    $display(
+        "loop: RMS CPE step error %.4f rad, %.4f with the delay one slot shorter, %.4f one longer",
+        $sqrt(rms), $sqrt(rms_early), $sqrt(rms_late));
+    begin
+      real integ = 0.0, delta = 0.0;
+      foreach (res.sym[j]) begin
+        real e = res.sym[j].cpe / (2.0 * PI) * 4294967296.0;
+        if (!res.sym[j].erased) begin
+          integ += e / 1048576.0;
+          delta = -(e / 32768.0 + integ);
+        end
+        if (r_abs(res.sym[j].loop_delta - delta) > 1.0e-6 * (r_abs(delta) + 1.0))
+          fail($sformatf(
+               "loop: symbol %0d delta %.1f, loop equation gives %.1f",
+               j,
+               res.sym[j].loop_delta,
+               delta
+               ));
+      end
+    end
+    $display(
+        "loop: offset error 0.01, CPE down to %.3f rad and back to %.3f, delta %.0f (target %.0f), worst CPE step error %.4f rad",
+        deepest, res.sym[n-1].cpe, res.sym[n-1].loop_delta, target, worst);
+    if ($sqrt(rms) > 0.75 * $sqrt((rms_early < rms_late) ? rms_early : rms_late))
+      fail("loop: CPE steps do not single out a delay of three slots");
+    if (r_abs(res.sym[n-1].cpe) > 0.5 * r_abs(deepest))
+      fail($sformatf("loop: CPE %.3f rad at the end, %.3f at worst", res.sym[n-1].cpe, deepest));
+    foreach (res.sym[j])
+      if (res.sym[j].erased || bit_errors(res.sym[j]) != 0)
+        fail($sformatf(
+             "loop: symbol %0d erased %0d with %0d bit errors",
+             j,
+             res.sym[j].erased,
+             bit_errors(
+                 res.sym[j]
+             )
+             ));
+  endtask
+
   initial begin : main
     ideal();
     images();
     beta_mse(40.0);
     beta_mse(20.0);
     evm_1024();
+    loop_settles();
     spread_low_snr();
     drift();
     if (errors == 0) $display("TEST PASSED");
