@@ -151,6 +151,7 @@ class amr_tb_apb;
   amr_tb_clock clock;
   int          errors;
   int          max_wait = 16;
+  bit          busy;
 
   function new(amr_tb_vif vif);
     this.vif = vif;
@@ -172,6 +173,8 @@ class amr_tb_apb;
   task access (bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
                output bit slverr, input bit now = 0);
     int waited = 0;
+    while (busy) @(posedge vif.clk);
+    busy = 1;
     if (!now) @(posedge vif.clk);
     vif.s_apb_psel <= 1'b1;
     vif.s_apb_penable <= 1'b0;
@@ -193,6 +196,7 @@ class amr_tb_apb;
     rdata  = vif.s_apb_prdata;
     slverr = vif.s_apb_pslverr;
     idle();
+    busy = 0;
   endtask
 
   task write(logic [11:0] addr, logic [31:0] data, input bit now = 0);

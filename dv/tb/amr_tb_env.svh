@@ -10,6 +10,7 @@ class amr_tb_env;
   amr_tb_apb        apb;
   amr_tb_monitor    monitor;
   amr_tb_scoreboard sb;
+  amr_tb_evm        evm;
   amr_tb_scenario   sc;
   longint unsigned  seed;
   longint           watchdog_cycles;
@@ -17,7 +18,10 @@ class amr_tb_env;
   longint           reset_cycles    [$];
   int               drop_base;
   bit               exact_drops          = 1;
+  bit               exact_counts         = 1;
+  bit               end_disable          = 1;
   bit               gain_steps           = 0;
+  int               holdover_max         = 2;
 
   function new(amr_tb_vif vif);
     this.vif = vif;
@@ -50,8 +54,9 @@ class amr_tb_env;
   task start(amr_tb_scenario sc);
     this.sc = sc;
     sb = new(sc);
+    evm = new(sc, sb);
     sc.report();
-    watchdog_cycles = sc.cycles() + 40000;
+    watchdog_cycles = sc.cycles() + 40000 + settle_cycles();
     fork
       clock.run();
       radio.run();
@@ -146,27 +151,49 @@ class amr_tb_env;
   endtask
 
   // Every data symbol leaves once or is counted as dropped. Counters are
-  // cleared by rst_n only, so counts are taken from the last rst_n on. A
-  // header failure beyond the corrupted headers sent, such as a superframe
-  // carried forward in holdover after the stimulus ends, may add up to
-  // N_data drops.
+  // cleared by rst_n only, so counts are taken from the last rst_n on. Each
+  // header that the design checked, passed or failed, frames N_data data
+  // symbols, and each of them is delivered or dropped once the receiver has
+  // settled in SEARCH. A failed header beyond the corrupted ones sent, such as
+  // a superframe carried forward in holdover after the stimulus ends, also
+  // adds N_data drops to the lower bound's margin.
   task check_counters();
-    logic [31:0] delivered, dropped, hdr_fail, rejected;
+    logic [31:0] delivered, dropped, hdr_ok, hdr_fail, rejected;
     int packets = sb.complete_packets() - sb.count_base;
     int low = sb.expected_drops() - drop_base;
-    int extra, high;
+    int extra, high, framed, model_ok;
     apb.read(count_addr(EVENT_SYM_DELIVERED), delivered);
     apb.read(count_addr(EVENT_SYM_DROPPED), dropped);
+    apb.read(count_addr(EVENT_HDR_OK), hdr_ok);
     apb.read(count_addr(EVENT_HDR_FAIL), hdr_fail);
     apb.read(count_addr(EVENT_EST_REJECTED), rejected);
-    $display("counters: delivered %0d, dropped %0d, header failures %0d, rejected estimates %0d",
-             delivered, dropped, hdr_fail, rejected);
+    framed = sc.n_data * (int'(hdr_ok) + int'(hdr_fail));
+    model_ok = sb.headers_passed();
+    $display(
+        "counters: delivered %0d, dropped %0d, headers passed %0d, failed %0d, framed %0d, rejected estimates %0d",
+        delivered, dropped, hdr_ok, hdr_fail, framed, rejected);
     dump_counters();
-    extra = (int'(hdr_fail) > sb.corrupt_headers()) ? int'(hdr_fail) - sb.corrupt_headers() : 0;
-    high  = low + extra * sc.n_data;
+
     if (delivered != packets)
       sb.fail($sformatf(
               "delivered counter %0d, %0d whole packets seen since rst_n", delivered, packets));
+
+    // Exact count over the framed superframes
+    if (exact_counts && int'(delivered) + int'(dropped) != framed)
+      sb.fail($sformatf(
+              "delivered %0d plus dropped %0d is not the %0d data symbols of %0d checked headers",
+              delivered,
+              dropped,
+              framed,
+              hdr_ok + hdr_fail
+              ));
+    if (exact_counts && reset_cycles.size() == 0 && int'(hdr_ok) != model_ok)
+      sb.fail($sformatf("%0d headers passed, %0d superframes sent with a header that the model passes",
+                        hdr_ok, model_ok));
+
+    // Lower bound from the drops the scenario forces
+    extra = (int'(hdr_fail) > sb.corrupt_headers()) ? int'(hdr_fail) - sb.corrupt_headers() : 0;
+    high  = low + extra * sc.n_data;
     if (dropped < low || (exact_drops && dropped > high))
       sb.fail($sformatf(
               "dropped counter %0d, expected %0d to %0d since rst_n",
@@ -176,21 +203,66 @@ class amr_tb_env;
               ));
   endtask
 
+  // Longest wait for the receiver to fall back to SEARCH after the stimulus,
+  // through holdover and the loss of lock
+  function longint settle_cycles();
+    longint slots = 5 + sc.n_data + 2 * ((sc.n_data - 1) / MID_PERIOD);
+    return (holdover_max + 2) * slots * SLOT_CYCLES + 8000;
+  endfunction
+
+  // Wait until the receiver is back in SEARCH and its output has gone quiet,
+  // so that no framed symbol is still on its way
+  task settle();
+    logic [31:0] status;
+    longint      limit = clock.cycle + settle_cycles();
+    forever begin
+      apb.read(REG_STATUS, status);
+      if (status[2:0] == ST_SEARCH) break;
+      if (clock.cycle >= limit) begin
+        sb.fail($sformatf("receiver not back in SEARCH %0d cycles after the stimulus, state %0d",
+                          settle_cycles(), status[2:0]));
+        break;
+      end
+      clock.wait_cycles(SLOT_CYCLES);
+    end
+    quiet_output();
+  endtask
+
   // ==========================================================================
   // Stimulus and end of test
   // ==========================================================================
 
+  // The receiver is disabled half a slot after the last superframe, so that
+  // it frames no superframe of its own in holdover on the idle tail. Such a
+  // superframe fails its header and loses lock on pilot EVM part way
+  // through, and the counters then depend on where the test ends.
   task play();
-    driver.play(sc.stream);
+    fork
+      driver.play(sc.stream);
+      if (end_disable) disable_at_end();
+    join
   endtask
 
-  // Wait until the output has been quiet for a while
-  task drain(longint quiet = 3000);
+  task disable_at_end();
+    amr_model_superframe last = sc.stream.sf[sc.stream.sf.size()-1];
+    wait (driver.start_cycle >= 0);
+    clock.wait_until(driver.cycle_of(last.start + last.samples()) + SLOT_CYCLES / 2);
+    apb.write(REG_CTRL, 32'd0);
+  endtask
+
+  task quiet_output(longint quiet = 3000);
     longint limit = clock.cycle + 30000;
     while (clock.cycle < limit && (vif.m_axis_tvalid === 1'b1 || clock.cycle - monitor.last_beat_cycle < quiet))
       @(posedge vif.clk);
     clock.wait_cycles(2);
     while (monitor.done.size() > 0) sb.check_packet(monitor.done.pop_front());
+  endtask
+
+  // Wait until the output has been quiet for a while and the receiver has
+  // settled, then check the counters
+  task drain(longint quiet = 3000);
+    quiet_output(quiet);
+    settle();
     check_counters();
   endtask
 
@@ -212,6 +284,15 @@ class amr_tb_env;
     end
   endfunction
 
+  // The equalizer's descriptors count superframes from the last reset, so the
+  // figures are formed only in runs without one
+  function void evm_report();
+    if (reset_cycles.size() > 0) return;
+    if (evm.groups.size() == 0) evm.add_group("all superframes", 0, sc.stream.sf.size() - 1);
+    evm.collect();
+    evm.report();
+  endfunction
+
   function void report();
     $display("summary: %0d cycles, %0d beats, %0d packets, %0d gain steps, %0d scoreboard errors",
              clock.cycle, monitor.beats, sb.packets, radio.request_cycle.size(), sb.errors);
@@ -224,6 +305,7 @@ class amr_tb_env;
       sb.fail($sformatf("packet open at the end with %0d beats", monitor.open.data.size()));
     gain_window_check();
     sb.final_check();
+    evm_report();
     report();
     errors = sb.errors + apb.errors + radio.errors;
     if (errors == 0) $display("TEST PASSED");

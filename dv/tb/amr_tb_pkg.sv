@@ -10,6 +10,7 @@ package amr_tb_pkg;
   `include "amr_tb_scenario.svh"
   `include "amr_tb_agents.svh"
   `include "amr_tb_scoreboard.svh"
+  `include "amr_tb_evm.svh"
   `include "amr_tb_env.svh"
 
 endpackage

@@ -298,6 +298,12 @@ class amr_tb_scoreboard;
     return n;
   endfunction
 
+  function int headers_passed();
+    int n = 0;
+    foreach (sc.rx.result[i]) n += sc.rx.result[i].acquired && sc.rx.result[i].header_ok;
+    return n;
+  endfunction
+
   function int complete_packets();
     return whole_packets;
   endfunction
