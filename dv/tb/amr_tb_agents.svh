@@ -8,6 +8,10 @@ typedef virtual amr_tb_if amr_tb_vif;
 // Cycle count
 // ============================================================================
 
+// The count rises at each rising edge. Every testbench process drives and
+// waits on the falling edge, where the count is settled, so that no process
+// races the count or the design's flops. Monitors that sample on the rising
+// edge take the interface's own count instead.
 class amr_tb_clock;
   amr_tb_vif vif;
   longint    cycle;
@@ -25,11 +29,11 @@ class amr_tb_clock;
   endtask
 
   task wait_cycles(longint n);
-    repeat (n) @(posedge vif.clk);
+    repeat (n) @(negedge vif.clk);
   endtask
 
   task wait_until(longint c);
-    while (cycle < c) @(posedge vif.clk);
+    while (cycle < c) @(negedge vif.clk);
   endtask
 endclass
 
@@ -49,31 +53,31 @@ class amr_tb_driver;
   endfunction
 
   task idle();
-    vif.adc_rx_i   <= '0;
-    vif.adc_rx_q   <= '0;
-    vif.adc_rx_ovr <= '0;
+    vif.adc_rx_i   = '0;
+    vif.adc_rx_q   = '0;
+    vif.adc_rx_ovr = '0;
   endtask
 
   // Sample 8c + l of the stream goes to lane l in cycle start_cycle + c
   task play(amr_model_stream st);
     longint total = (st.length + LANES - 1) / LANES;
     playing = 1;
-    @(posedge vif.clk);
+    @(negedge vif.clk);
     start_cycle = clock.cycle + 1;
     for (longint c = 0; c < total; c++) begin
       for (int l = 0; l < LANES; l++) begin
         longint n = c * LANES + l;
         if (n < st.length) begin
-          vif.adc_rx_i[l]   <= ADC_W'(st.adc_i[n]);
-          vif.adc_rx_q[l]   <= ADC_W'(st.adc_q[n]);
-          vif.adc_rx_ovr[l] <= st.ovr[n];
+          vif.adc_rx_i[l]   = ADC_W'(st.adc_i[n]);
+          vif.adc_rx_q[l]   = ADC_W'(st.adc_q[n]);
+          vif.adc_rx_ovr[l] = st.ovr[n];
         end else begin
-          vif.adc_rx_i[l]   <= '0;
-          vif.adc_rx_q[l]   <= '0;
-          vif.adc_rx_ovr[l] <= 1'b0;
+          vif.adc_rx_i[l]   = '0;
+          vif.adc_rx_q[l]   = '0;
+          vif.adc_rx_ovr[l] = 1'b0;
         end
       end
-      @(posedge vif.clk);
+      @(negedge vif.clk);
     end
     idle();
     playing = 0;
@@ -110,9 +114,9 @@ class amr_tb_radio;
 
   task run();
     bit served = 0;
-    vif.radio_rx_gain_ack <= 1'b0;
+    vif.radio_rx_gain_ack = 1'b0;
     forever begin
-      @(posedge vif.clk);
+      @(negedge vif.clk);
       if (vif.rst_n !== 1'b1 || vif.rx_radio_gain_req !== 1'b1) begin
         served = 0;
         continue;
@@ -124,7 +128,7 @@ class amr_tb_radio;
         request_cycle.push_back(clock.cycle);
         request_down.push_back(down);
         repeat (delay) begin
-          @(posedge vif.clk);
+          @(negedge vif.clk);
           if (vif.rst_n !== 1'b1) break;
           if (vif.rx_radio_gain_req !== 1'b1 || vif.rx_radio_gain_down !== down) begin
             errors++;
@@ -133,9 +137,9 @@ class amr_tb_radio;
             break;
           end
         end
-        vif.radio_rx_gain_ack <= 1'b1;
-        @(posedge vif.clk);
-        vif.radio_rx_gain_ack <= 1'b0;
+        vif.radio_rx_gain_ack = 1'b1;
+        @(negedge vif.clk);
+        vif.radio_rx_gain_ack = 1'b0;
         served = 1;
       end
     end
@@ -158,32 +162,33 @@ class amr_tb_apb;
   endfunction
 
   task idle();
-    vif.s_apb_psel <= 1'b0;
-    vif.s_apb_penable <= 1'b0;
-    vif.s_apb_pwrite <= 1'b0;
-    vif.s_apb_paddr <= '0;
-    vif.s_apb_pwdata <= '0;
-    vif.s_apb_pstrb <= '0;
-    vif.s_apb_pprot <= '0;
+    vif.s_apb_psel    = 1'b0;
+    vif.s_apb_penable = 1'b0;
+    vif.s_apb_pwrite  = 1'b0;
+    vif.s_apb_paddr   = '0;
+    vif.s_apb_pwdata  = '0;
+    vif.s_apb_pstrb   = '0;
+    vif.s_apb_pprot   = '0;
   endtask
 
-  // The setup phase goes out after the next clock edge. With now set it goes
-  // out after the edge the caller has just seen, so that a test can place an
-  // access in the first cycle after a reset.
+  // The setup phase goes out on the next falling edge. With now set it goes
+  // out on the falling edge the caller has just seen, so that a test can
+  // place an access in the first cycle after a reset. PREADY and the read
+  // data are sampled on the rising edge that completes the access.
   task access (bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
                output bit slverr, input bit now = 0);
     int waited = 0;
-    while (busy) @(posedge vif.clk);
+    while (busy) @(negedge vif.clk);
     busy = 1;
-    if (!now) @(posedge vif.clk);
-    vif.s_apb_psel <= 1'b1;
-    vif.s_apb_penable <= 1'b0;
-    vif.s_apb_pwrite <= write;
-    vif.s_apb_paddr <= addr;
-    vif.s_apb_pwdata <= wdata;
-    vif.s_apb_pstrb <= write ? 4'hF : 4'h0;
-    @(posedge vif.clk);
-    vif.s_apb_penable <= 1'b1;
+    if (!now) @(negedge vif.clk);
+    vif.s_apb_psel    = 1'b1;
+    vif.s_apb_penable = 1'b0;
+    vif.s_apb_pwrite  = write;
+    vif.s_apb_paddr   = addr;
+    vif.s_apb_pwdata  = wdata;
+    vif.s_apb_pstrb   = write ? 4'hF : 4'h0;
+    @(negedge vif.clk);
+    vif.s_apb_penable = 1'b1;
     forever begin
       @(posedge vif.clk);
       if (vif.s_apb_pready === 1'b1) break;
@@ -195,6 +200,7 @@ class amr_tb_apb;
     end
     rdata  = vif.s_apb_prdata;
     slverr = vif.s_apb_pslverr;
+    @(negedge vif.clk);
     idle();
     busy = 0;
   endtask
@@ -306,25 +312,40 @@ class amr_tb_monitor;
   endfunction
 
   task run();
-    vif.m_axis_tready <= 1'b0;
+    vif.m_axis_tready = 1'b0;
+    fork
+      drive_ready();
+      collect();
+    join
+  endtask
+
+  task drive_ready();
+    forever begin
+      @(negedge vif.clk);
+      vif.m_axis_tready = next_ready();
+    end
+  endtask
+
+  // The interface count lags the class count by one on the rising edge
+  task collect();
     forever begin
       @(posedge vif.clk);
       if (vif.rst_n === 1'b1 && vif.m_axis_tvalid === 1'b1 && vif.m_axis_tready === 1'b1) begin
+        longint now = vif.cycle_q + 1;
         if (open == null) begin
           open = new();
-          open.first_cycle = clock.cycle;
+          open.first_cycle = now;
         end
         open.data.push_back(vif.m_axis_tdata);
         open.user.push_back(vif.m_axis_tuser);
         beats++;
-        last_beat_cycle = clock.cycle;
+        last_beat_cycle = now;
         if (vif.m_axis_tlast === 1'b1) begin
-          open.last_cycle = clock.cycle;
+          open.last_cycle = now;
           done.push_back(open);
           open = null;
         end
       end
-      vif.m_axis_tready <= next_ready();
     end
   endtask
 endclass

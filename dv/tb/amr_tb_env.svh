@@ -68,7 +68,7 @@ class amr_tb_env;
 
   task pump();
     forever begin
-      @(posedge vif.clk);
+      @(negedge vif.clk);
       while (monitor.done.size() > 0) sb.check_packet(monitor.done.pop_front());
     end
   endtask
@@ -88,23 +88,23 @@ class amr_tb_env;
   // state is cleared by the asynchronous reset and not by a clock edge
   task power_on_reset(int cycles = 8);
     #100ps;
-    vif.rst_n <= 1'b0;
+    vif.rst_n = 1'b0;
     clock.wait_cycles(cycles);
-    vif.rst_n <= 1'b1;
+    vif.rst_n = 1'b1;
   endtask
 
   // rst_n alone in mid-traffic, then an access in the first cycle after it
   task pulse_rst_n(int cycles = 5);
     logic [31:0] data;
-    @(posedge vif.clk);
-    vif.rst_n <= 1'b0;
+    @(negedge vif.clk);
+    vif.rst_n = 1'b0;
     reset_cycles.push_back(clock.cycle);
     monitor.cut();
     sb.note_reset(clock.cycle);
     sb.count_base = sb.complete_packets();
     drop_base = sb.expected_drops();
     clock.wait_cycles(cycles);
-    vif.rst_n <= 1'b1;
+    vif.rst_n = 1'b1;
     apb.read(REG_ID, data, 1);
     if (data !== ID_VALUE)
       sb.fail($sformatf("ID reads 0x%08h in the first cycle after rst_n", data));
@@ -253,7 +253,7 @@ class amr_tb_env;
   task quiet_output(longint quiet = 3000);
     longint limit = clock.cycle + 30000;
     while (clock.cycle < limit && (vif.m_axis_tvalid === 1'b1 || clock.cycle - monitor.last_beat_cycle < quiet))
-      @(posedge vif.clk);
+      @(negedge vif.clk);
     clock.wait_cycles(2);
     while (monitor.done.size() > 0) sb.check_packet(monitor.done.pop_front());
   endtask

@@ -35,6 +35,9 @@ class amr_tb_evm_group;
   int    first_sf;
   int    last_sf;
   real   limit_db;
+  int    first_index = 0;
+  int    last_index  = N_DATA_MAX - 1;
+  int    period      = 0;
   int    symbols;
   real   err_design;
   real   err_model;
@@ -42,6 +45,15 @@ class amr_tb_evm_group;
   real   dc_err_design;
   real   dc_err_model;
   int    dc_tones;
+
+  // With a period, the index range applies to data_index modulo the period,
+  // from the first period on (the symbols after each midamble)
+  function bit holds(int sf, int data_index);
+    int i = (period > 0) ? data_index % period : data_index;
+    if (sf < first_sf || sf > last_sf) return 0;
+    if (period > 0 && data_index < period) return 0;
+    return i >= first_index && i <= last_index;
+  endfunction
 
   function real design_db();
     return db10(err_design / tones);
@@ -60,10 +72,20 @@ class amr_tb_evm_group;
   endfunction
 endclass
 
+// Error sums of one compared symbol, for tests that group symbols themselves
+class amr_tb_evm_symbol;
+  int  sf;
+  int  data_index;
+  int  tones;
+  real err_design;
+  real err_model;
+endclass
+
 class amr_tb_evm;
   amr_tb_scenario   sc;
   amr_tb_scoreboard sb;
   amr_tb_evm_group  groups     [$];
+  amr_tb_evm_symbol compared   [$];
   int               data_of_k  [int];
   int               dc_limit         = 8;
   int               unmatched;
@@ -78,13 +100,15 @@ class amr_tb_evm;
   endfunction
 
   // A negative limit reports the group without checking it
-  function void add_group(string name, int first_sf, int last_sf, real limit_db = -1.0);
+  function amr_tb_evm_group add_group(string name, int first_sf, int last_sf,
+                                      real limit_db = -1.0);
     amr_tb_evm_group g = new();
     g.name = name;
     g.first_sf = first_sf;
     g.last_sf = last_sf;
     g.limit_db = limit_db;
     groups.push_back(g);
+    return g;
   endfunction
 
   // ==========================================================================
@@ -119,9 +143,10 @@ class amr_tb_evm;
       end
 
       m = amr_model_seq::bits_of(res.modulation);
-      foreach (groups[g]) begin
-        if (sf < groups[g].first_sf || sf > groups[g].last_sf) continue;
-        groups[g].symbols++;
+      begin
+        amr_tb_evm_symbol x = new();
+        x.sf = sf;
+        x.data_index = s.desc.data_index;
         foreach (s.k[t]) begin
           int    d;
           real   ed, em;
@@ -134,15 +159,23 @@ class amr_tb_evm;
           sent = amr_model_seq::map_point(r.bits, m * d, m);
           ed = c_abs2(c_sub(s.y[t], sent));
           em = c_abs2(c_sub(r.eq[d], sent));
-          groups[g].err_design += ed;
-          groups[g].err_model += em;
-          groups[g].tones++;
-          if (s.k[t] >= -dc_limit && s.k[t] <= dc_limit) begin
-            groups[g].dc_err_design += ed;
-            groups[g].dc_err_model += em;
-            groups[g].dc_tones++;
+          x.err_design += ed;
+          x.err_model += em;
+          x.tones++;
+          foreach (groups[g]) begin
+            if (!groups[g].holds(sf, x.data_index)) continue;
+            groups[g].err_design += ed;
+            groups[g].err_model += em;
+            groups[g].tones++;
+            if (s.k[t] >= -dc_limit && s.k[t] <= dc_limit) begin
+              groups[g].dc_err_design += ed;
+              groups[g].dc_err_model += em;
+              groups[g].dc_tones++;
+            end
           end
         end
+        compared.push_back(x);
+        foreach (groups[g]) if (groups[g].holds(sf, x.data_index)) groups[g].symbols++;
       end
     end
   endfunction
@@ -161,10 +194,10 @@ class amr_tb_evm;
         if (x.limit_db >= 0.0) sb.fail($sformatf("EVM group %s holds no compared symbol", x.name));
         continue;
       end
-      $display("evm: %s: %0d symbols, design %.2f dB, model %.2f dB, difference %+.2f dB", x.name,
+      $display("evm: %s: %0d symbols, design %.2f dB, model %.2f dB, difference %.2f dB", x.name,
                x.symbols, x.design_db(), x.model_db(), x.design_db() - x.model_db());
       if (x.dc_tones > 0)
-        $display("evm: %s: tones within +-%0d of DC, design %.2f dB, model %.2f dB, difference %+.2f dB",
+        $display("evm: %s: tones within +-%0d of DC, design %.2f dB, model %.2f dB, difference %.2f dB",
                  x.name, dc_limit, x.dc_design_db(), x.dc_model_db(),
                  x.dc_design_db() - x.dc_model_db());
       if (x.limit_db >= 0.0 && r_abs(x.design_db() - x.model_db()) > x.limit_db)

@@ -38,4 +38,9 @@ interface amr_tb_if
   logic [AXIS_USER_W-1:0]            m_axis_tuser;
   logic                              m_axis_tlast;
 
+  // Rising edges seen, for monitors that sample on the rising edge
+  longint                            cycle_q = 0;
+
+  always @(posedge clk) cycle_q <= cycle_q + 1;
+
 endinterface

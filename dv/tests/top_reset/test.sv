@@ -45,7 +45,7 @@ package amr_test_pkg;
       env.clock.wait_until(env.driver.cycle_of(sf[3].data_symbol(1).start));
       limit = env.clock.cycle + 4 * N_SLOT / LANES;
       while (env.clock.cycle < limit && (env.monitor.open == null || env.monitor.open.data.size() < 8))
-        @(posedge env.vif.clk);
+        @(negedge env.vif.clk);
       cut_packet = env.monitor.open;
       if (cut_packet == null) env.sb.fail("no packet in flight for the soft reset");
       $display("test: soft reset at cycle %0d", env.clock.cycle);
