@@ -190,14 +190,33 @@ Class                    Function
 ``amr_tb_monitor``       TREADY always, random, or random with long stalls,
                          plus stalls at fixed cycles. Collects packets.
 ``amr_tb_scoreboard``    Packets against the model
+``amr_tb_eq_monitor``    Bound to the design, records the equalizer's
+                         output tones without driving anything
+``amr_tb_evm``           Equalized EVM of design and model per group of
+                         superframes
 ``amr_tb_env``           Resets, configuration, watchdog and end of test
 =======================  ===================================================
 
 The design starts from random two-state values (file ``dut``), and
 ``rst_n`` falls before the first clock edge. The bound checker
-``amr_ofdm_rx_checker`` holds the port rules and invariants of section 5.
+``amr_ofdm_rx_checker`` holds the port rules and invariants of section 4.
 
-3.2 Expectations
+Every testbench process drives the ports and waits on the falling edge of
+``clk``, with blocking assignments, so the design samples each input on the
+rising edge that follows without a race between simulators. The stream
+monitor and the APB driver sample the outputs on the rising edge, before
+the design's flops update. The cycle count rises on each rising edge.
+
+3.2 End of a test
+-----------------
+
+The receiver is disabled (CTRL.ENABLE low) half a slot after the last
+superframe has been played, so that it frames no superframe of its own on
+the idle tail. The test then waits until the output has been quiet for
+3,000 cycles and STATUS.STATE reads SEARCH, and reads the counters. The
+wait is bounded by four superframes plus 8,000 cycles.
+
+3.3 Expectations
 ----------------
 
 Each superframe of a scenario is expected to deliver all its data symbols,
@@ -219,7 +238,7 @@ it. After the power-on reset the first superframe must carry sf_seq 0.
 A packet of a superframe that the far end cut short, whose data_index lies
 beyond the symbols sent, carries the new preamble and must be erased.
 
-3.3 Comparison
+3.4 Comparison
 --------------
 
 The checks applied to every packet are listed in the next table. LLR values
@@ -248,14 +267,17 @@ Gain steps               No request rises from 64 cycles into the pair to
                          the end of the header slot of a superframe that
                          delivered symbols
 Counters                 At the end, SYM_DELIVERED equals the whole
-                         packets seen since rst_n. SYM_DROPPED is at least
-                         the truncated packets, the symbols of superframes
-                         with a corrupted header and the symbols missing
-                         where drops are allowed. Each further header
-                         failure may add up to N_data, which allows for a
-                         superframe carried forward in holdover after the
-                         stimulus ends. Tests with resets or a far-end
-                         restart check the lower bound only.
+                         packets seen since rst_n, and SYM_DELIVERED plus
+                         SYM_DROPPED equals N_data times HDR_OK plus
+                         HDR_FAIL. In runs without a reset HDR_OK equals
+                         the superframes whose header the model passes.
+                         SYM_DROPPED is at least the truncated packets,
+                         the symbols of superframes with a corrupted
+                         header and the symbols missing where drops are
+                         allowed, and at most that plus N_data for each
+                         further header failure in runs without a reset
+                         or a far-end restart. top_recovery leaves out the
+                         exact count (section 7).
 =======================  ===================================================
 
 The sign margin of 8 keeps decisions that noise can move between the model
@@ -264,6 +286,25 @@ the design's fixed-point channel store, noise variance and rounding.
 Symbols are not compared when a saturated sample lies within one prefix of
 either edge of the model's window, because the design's window may start
 elsewhere, nor within ten slots after a slip.
+
+3.5 Equalized EVM
+-----------------
+
+The monitor bound to ``amr_ofdm_rx`` records every beat of the equalizer's
+output stream (``eq_dmp_valid``, ``eq_dmp_beat``) with its tone index and
+value in Q2.13. At the end of a run without a reset, each DATA symbol is
+matched to its superframe through the scoreboard's sf_seq assignment. A
+symbol is summed when neither the design nor the model erased it and the
+scoreboard compares it. Over its 1,064 data tones the EVM is
+
+   EVM = 10 log10( sum \|y - s\|^2 / number of tones )
+
+with s the sent unit-power point, for the design's tones y and the model's
+equalized tones alike, with no gain normalization. The tones with
+\|k\| <= 8 are also reported on their own. A test may add groups of
+superframes, optionally restricted to a range of data_index (modulo the
+midamble period for the symbols after each midamble), and check each
+group's two figures against a limit. The requirement's limit is 0.5 dB.
 
 4. Port checks
 ==============
@@ -364,6 +405,16 @@ top_drift       Two 256-QAM superframes, N_data 130,      SR-2
 top_slip_late   A slip in the last data symbol of a       SR-4
                 superframe. The next two superframes are
                 delivered complete and correct.
+top_evm         Six 1024-QAM superframes at 32 dB SNR,    Requirements'
+                N_data 32, image rejection 6 to 15 dB,    EVM target, DC
+                two or three echoes, 50 to 500 Hz phase   estimate with a
+                noise, DC of 15 to 40 codes per rail.     carrier offset
+                Superframes 0 and 1 at a drawn offset of
+                1 to 4 whole plus 0.05 to 0.45
+                subcarrier, 2 to 5 at 0.57, 1.71, 2.86
+                and 4.0 subcarriers with a drawn sign.
+                EVM of each part within 0.5 dB of the
+                model. Seeds 1, 2 and 3.
 ==============  ========================================  ==================
 
 The test top_drift covers a feature that is not built (review case SR-2)
@@ -390,7 +441,27 @@ c_rejected_estimate       top_recovery, top_stall
 c_gain_step               top_reset
 ========================  ==================================================
 
-6. Open points
+6. Measured EVM
+===============
+
+The figures in the next table were measured by ``make test`` (``top_evm``)
+against the model without the residual-offset loop. Each figure is the
+design's EVM, then the model's, over the part's compared symbols.
+
+====  ===================  ===================  ===================  ===================
+Seed  Drawn offset         Same, \|k\| <= 8     DC worst offsets     Same, \|k\| <= 8
+====  ===================  ===================  ===================  ===================
+1     -30.80 / -29.80 dB   -31.57 / -30.29 dB   -31.49 / -31.49 dB   -30.83 / -30.81 dB
+2     -32.29 / -32.29 dB   -30.58 / -30.61 dB   -32.35 / -32.32 dB   -29.18 / -29.16 dB
+3     -30.24 / -29.99 dB   -29.57 / -29.38 dB   -30.28 / -30.08 dB   -29.07 / -28.94 dB
+====  ===================  ===================  ===================  ===================
+
+At seed 1 (offset 4.31 subcarriers, 350 Hz of phase noise) the model is
+1.0 dB worse than the design, which misses the 0.5 dB limit, because the
+model has no residual-offset loop. The tones near DC lose no more than
+the rest of the band against the model at any of the worst offsets.
+
+7. Open points
 ==============
 
 The points in the next list are not settled by the specification and are
@@ -401,6 +472,11 @@ assumed as stated by the testbench.
 * The symbols in flight at a soft reset, other than a truncated one, may
   or may not be counted as dropped, so the dropped count is checked as a
   lower bound in tests with resets.
+* The data slots of a superframe whose header was counted and which are
+  never created, because lock is lost first (a far-end restart, or the
+  pilot EVM loss rule on a superframe carried forward in holdover), are
+  not counted as dropped by the design. The exact count is therefore left
+  out of top_recovery, and every test disables the receiver at its end.
 * The truncated bit cannot be the same on every beat of a packet, because
   earlier beats have left before the soft reset. It is excluded from the
   symbol fields that must hold over a packet.
