@@ -496,6 +496,24 @@ class amr_tb_scenario_checks;
       env.sb.fail($sformatf("counter %s is %0d, expected %0d to %0d", name, value, low, high));
   endtask
 
+  // Plays the stream and reads LOCK_LOST where the last superframe ends,
+  // before the missing next sync takes the lock away
+  static task play_counting_losses(amr_tb_env env, int unsigned expected_losses);
+    amr_model_superframe last = env.sc.stream.sf[env.sc.stream.sf.size()-1];
+    int unsigned         lost;
+    fork
+      env.play();
+    join_none
+    wait (env.driver.start_cycle >= 0);
+    env.clock.wait_until(env.driver.cycle_of(last.start + last.samples()));
+    count(env, EVENT_LOCK_LOST, lost);
+    $display("counter LOCK_LOST at the end of the last superframe: %0d", lost);
+    if (lost != expected_losses)
+      env.sb.fail($sformatf("LOCK_LOST is %0d at the end of the last superframe, expected %0d",
+                            lost, expected_losses));
+    wait (!env.driver.playing);
+  endtask
+
   // Window moves follow the drift, never on a pair, no window flagged, no
   // slip and no re-time
   // A slip adds one move of its own direction (slip_dir), which the count

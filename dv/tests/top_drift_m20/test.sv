@@ -13,6 +13,7 @@ package amr_test_pkg;
     static task run(amr_tb_env env);
       amr_tb_scenario     sc = new(env.seed);
       amr_tb_timing_check tc;
+      amr_tb_evm_group    after_midamble;
 
       sc.n_data = 1024;
       if (!sc.imp.randomize() with {
@@ -31,9 +32,19 @@ package amr_test_pkg;
       sc.build();
 
       env.start(sc);
+      void'(env.evm.add_group("all data symbols", 0, 0, 0.5));
+      after_midamble = env.evm.add_group("first ten data symbols after each midamble", 0, 0, 0.5);
+      after_midamble.first_index = 0;
+      after_midamble.last_index = 9;
+      after_midamble.period = 64;
+
+      // No holdover after the last superframe, which would take longer
+      // than the run itself
+      env.holdover_max = 0;
       env.power_on_reset();
       env.configure();
-      env.play();
+      env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+      amr_tb_scenario_checks::play_counting_losses(env, 0);
       env.drain();
 
       // Drift alone erases nothing and takes no slip

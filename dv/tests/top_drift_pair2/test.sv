@@ -30,9 +30,11 @@ package amr_test_pkg;
       sc.build();
 
       env.start(sc);
+      env.holdover_max = 0;
       env.power_on_reset();
       env.configure();
-      env.play();
+      env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+      amr_tb_scenario_checks::play_counting_losses(env, 0);
       env.drain();
 
       // No pair moves, no refresh is lost, nothing is erased

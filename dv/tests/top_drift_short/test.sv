@@ -28,14 +28,15 @@ package amr_test_pkg;
       sc.build();
 
       env.start(sc);
+      env.holdover_max = 0;
       env.power_on_reset();
       env.configure();
-      env.play();
+      env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+      amr_tb_scenario_checks::play_counting_losses(env, 0);
       env.drain();
 
       // The lock is held throughout, with one sync found a superframe
       amr_tb_scenario_checks::expect_count(env, EVENT_SLIP, "SLIP", 0, 0);
-      amr_tb_scenario_checks::expect_count(env, EVENT_LOCK_LOST, "LOCK_LOST", 0, 0);
       amr_tb_scenario_checks::expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
       amr_tb_scenario_checks::expect_count(env, SCN_EVENT_SYNC_FOUND, "SYNC_FOUND", SUPERFRAMES,
                                            SUPERFRAMES);

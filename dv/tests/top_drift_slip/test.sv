@@ -29,15 +29,16 @@ package amr_test_pkg;
 
       env.start(sc);
       amr_tb_timing_log::keep_packets = 1;
+      env.holdover_max = 0;
       env.power_on_reset();
       env.configure();
-      env.play();
+      env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+      amr_tb_scenario_checks::play_counting_losses(env, 0);
       env.drain();
 
       // Found once, the symbols up to the move erased, nothing wrong untagged
       amr_tb_scenario_checks::expect_count(env, EVENT_SLIP, "SLIP", 1, 1);
       amr_tb_scenario_checks::expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 1, 12);
-      amr_tb_scenario_checks::expect_count(env, EVENT_LOCK_LOST, "LOCK_LOST", 0, 0);
       amr_tb_scenario_checks::no_untagged_errors(env);
       tc = amr_tb_scenario_checks::timing(env);
     endtask

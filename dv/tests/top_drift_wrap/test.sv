@@ -31,9 +31,11 @@ package amr_test_pkg;
       sc.build();
 
       env.start(sc);
+      env.holdover_max = 0;
       env.power_on_reset();
       env.configure();
-      env.play();
+      env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+      amr_tb_scenario_checks::play_counting_losses(env, 0);
       env.drain();
 
       // A wrap keeps the earlier window whole, so nothing is flagged or lost
@@ -41,7 +43,6 @@ package amr_test_pkg;
       amr_tb_scenario_checks::expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
       amr_tb_scenario_checks::expect_count(env, SCN_EVENT_CH_REFRESH_SKIPPED, "CH_REFRESH_SKIPPED",
                                            0, 0);
-      amr_tb_scenario_checks::expect_count(env, EVENT_LOCK_LOST, "LOCK_LOST", 0, 0);
       tc = amr_tb_scenario_checks::timing(env);
       if (tc.wraps_after_pair == 0)
         env.sb.fail("no lane-wrapping move fell on the slot after a pair");

@@ -45,11 +45,14 @@ package amr_test_pkg;
       // superframe 1, across the restart
       env.monitor.stall_from.push_back(env.driver.cycle_of(sf[1].data_symbol(15).start) + 1700);
       env.monitor.stall_len.push_back(6 * SLOT_CYCLES);
+
+      // One loss of lock, at the far-off sync
+      env.clock.wait_until(env.driver.cycle_of(sf[3].start + sf[3].samples()));
+      amr_tb_scenario_checks::expect_count(env, EVENT_LOCK_LOST, "LOCK_LOST", 1, 1);
       wait (!env.driver.playing);
       env.drain();
 
       amr_tb_scenario_checks::framed_count(env);
-      amr_tb_scenario_checks::expect_count(env, EVENT_LOCK_LOST, "LOCK_LOST", 1, 1);
     endtask
   endclass
 endpackage

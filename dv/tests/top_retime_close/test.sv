@@ -39,11 +39,10 @@ package amr_test_pkg;
       env.sb.seq_strict = 0;
       env.power_on_reset();
       env.configure();
-      env.play();
+      amr_tb_scenario_checks::play_counting_losses(env, 1);
       env.drain();
 
       amr_tb_scenario_checks::framed_count(env);
-      amr_tb_scenario_checks::expect_count(env, EVENT_LOCK_LOST, "LOCK_LOST", 1, 1);
     endtask
   endclass
 endpackage

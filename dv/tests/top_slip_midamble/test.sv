@@ -30,18 +30,18 @@ package amr_test_pkg;
 
       env.start(sc);
       amr_tb_timing_log::keep_packets = 1;
+      env.holdover_max = 0;
       env.power_on_reset();
       env.configure();
       env.apb.write(SCN_REG_EQ_EVM, 32'hFFFF_FFFF);
-      env.apb.write(SCN_REG_LIMITS, 32'h0000_0032);
-      env.play();
+      env.apb.write(SCN_REG_LIMITS, 32'h0000_0030);
+      amr_tb_scenario_checks::play_counting_losses(env, 0);
       env.drain();
 
       // The pair in the slip interval refreshes nothing
       amr_tb_scenario_checks::expect_count(env, EVENT_SLIP, "SLIP", 1, 1);
       amr_tb_scenario_checks::expect_count(env, SCN_EVENT_CH_REFRESH_SKIPPED, "CH_REFRESH_SKIPPED",
                                            1, 1);
-      amr_tb_scenario_checks::expect_count(env, EVENT_LOCK_LOST, "LOCK_LOST", 0, 0);
       amr_tb_scenario_checks::no_untagged_errors(env);
     endtask
   endclass

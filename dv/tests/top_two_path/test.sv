@@ -32,8 +32,10 @@ package amr_test_pkg;
       sc.build();
 
       env.start(sc);
+      env.holdover_max = 0;
       env.power_on_reset();
       env.configure();
+      env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
       env.play();
       env.drain();
 
