@@ -507,6 +507,11 @@ the following:
 * no FFT window flagged and no slip reported by the equalizer where no
   sample is saturated and no slip is sent.
 
+Lock losses are read where the last superframe of the stream ends,
+because the missing next sync takes the lock away afterwards. The drift
+runs set HOLDOVER_MAX to 0, so that a run ends without carrying a full
+superframe forward.
+
 The untagged check requires every delivered symbol that is not erased to
 agree with the model's confident signs, also near a slip, where the
 scoreboard compares nothing. The framed count requires the data slots that
@@ -525,9 +530,10 @@ top_drift                 One superframe of 1,024 1024-QAM data          DR-13,
                           image, offset 1.1 to 1.45 or -2.1 to -3.45,
                           two echoes, phase noise, DC. Scoreboard,
                           timing check, no slip, no erased symbol, no
-                          refresh skipped, pilot EVM of the first ten
-                          data symbols after each midamble within
-                          0.5 dB of the model.
+                          refresh skipped, no lock lost. Equalized EVM
+                          of all data symbols and of the first ten
+                          after each midamble, and the pilot EVM of
+                          the latter, within 0.5 dB of the model.
 top_drift_m20 (long)      The same at -20 ppm                            DR-16
 top_drift_p1 (long)       The same at +1 ppm
 top_drift_short           48 superframes of N_data 1 at +20 ppm back     DR-15
