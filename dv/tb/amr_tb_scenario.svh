@@ -290,8 +290,10 @@ class amr_tb_timing_check;
     else if (failures.size() == 20) failures.push_back("further timing failures not listed");
   endfunction
 
+  // A slot start that wraps the lane is marked one cycle after its first
+  // sample (prefix_short)
   static function int position(amr_tb_slot_mark m);
-    return m.stamp * LANES + m.phase;
+    return m.stamp * LANES + m.phase - (m.prefix_short ? LANES : 0);
   endfunction
 
   static function int wrap_diff(int a, int b);
