@@ -8,13 +8,11 @@ module amr_fft_obuf_checker
     input logic                                      clk,
     input logic                                      rst_n,
     input logic                                      w1_valid_q,
-    input logic                                      w1_last_q,
+    input logic                                      w1_first_q,
+    input logic                                      write_keep,
+    input logic                                      drop_first,
     input logic                                      write_buf_q,
     input logic [               1:0]                 full_q,
-    input logic                                      busy_q,
-    input logic                                      issue_last,
-    input logic                                      next_buf,
-    input logic                                      info_valid,
     input logic                                      r1_valid_q,
     input logic                                      r1_buf_q,
     input logic [TONES_PER_BEAT-1:0]                 r1_pilot_q,
@@ -23,6 +21,9 @@ module amr_fft_obuf_checker
 
   // Read by the testbench so that a failed assertion also fails the test
   int unsigned failures = 0;
+
+  // Set by a test that breaks the window spacing rule on purpose
+  bit          allow_drop = 1'b0;
 
   function automatic logic [2:0] bank_of(input logic [TONE_IDX_W-1:0] k);
     return 3'((k + (k >> 8)) & 11'h7);
@@ -35,10 +36,28 @@ module amr_fft_obuf_checker
   // A buffer holding a symbol that has not been read completely is never
   // written.
   no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n) w1_valid_q |-> !full_q[write_buf_q])
+  assert property (@(posedge clk) disable iff (!rst_n) write_keep |-> !full_q[write_buf_q])
   else begin
     failures++;
     $error("buffer %0d written before its symbol was read", write_buf_q);
+  end
+
+  // Under the window spacing rule no result is ever dropped.
+  spacing_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_first |-> allow_drop)
+  else begin
+    failures++;
+    $error("window dropped: the window spacing rule was broken");
+  end
+
+  drop_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w1_valid_q && !w1_first_q |-> write_keep == $past(
+      write_keep
+  ))
+  else begin
+    failures++;
+    $error("a result was partly written");
   end
 
   read_owned :
@@ -50,18 +69,10 @@ module amr_fft_obuf_checker
 
   read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-    r1_valid_q && w1_valid_q |-> r1_buf_q != write_buf_q)
+    r1_valid_q && write_keep |-> r1_buf_q != write_buf_q)
   else begin
     failures++;
     $error("buffer %0d read and written in one cycle", r1_buf_q);
-  end
-
-  waiting_has_info :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (!busy_q || issue_last) && full_q[next_buf] |-> info_valid)
-  else begin
-    failures++;
-    $error("full buffer with no symbol information");
   end
 
   // ==========================================================================
@@ -91,13 +102,11 @@ bind amr_fft_obuf amr_fft_obuf_checker u_amr_fft_obuf_checker (
     .clk        (clk),
     .rst_n      (rst_n),
     .w1_valid_q (w1_valid_q),
-    .w1_last_q  (w1_last_q),
+    .w1_first_q (w1_first_q),
+    .write_keep (write_keep),
+    .drop_first (drop_first),
     .write_buf_q(write_buf_q),
     .full_q     (full_q),
-    .busy_q     (busy_q),
-    .issue_last (issue_last),
-    .next_buf   (next_buf),
-    .info_valid (info_valid),
     .r1_valid_q (r1_valid_q),
     .r1_buf_q   (r1_buf_q),
     .r1_pilot_q (r1_pilot_q),

@@ -11,7 +11,7 @@ module amr_iq_estimator_checker
     input logic                                  ctrl_est_start,
     input logic                                  est_ctrl_valid,
     input est_result_t                           est_ctrl_result,
-    input logic                                  pipe_rst_n,
+    input logic                                  pipe_flush,
     input logic                                  capture_core_valid,
     input logic                                  capture_core_first,
     input logic                                  core_bins_valid,
@@ -29,15 +29,21 @@ module amr_iq_estimator_checker
 
   int beats_q;
   int since_last_q;
+  int cut_since_q;
 
+  // A pair whose result is formed in the cycle of a new start still gives
+  // that result one cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beats_q      <= -1;
       since_last_q <= -1;
+      cut_since_q  <= -1;
     end else if (ctrl_est_start && cond_est_valid) begin
       beats_q      <= 1;
       since_last_q <= -1;
+      cut_since_q  <= since_last_q;
     end else begin
+      cut_since_q <= -1;
       if (beats_q > 0 && beats_q < PAIR_BEATS && cond_est_valid) begin
         beats_q <= beats_q + 1;
       end
@@ -56,7 +62,8 @@ module amr_iq_estimator_checker
   else $error("amr_iq_estimator: no result within %0d cycles of the last T2 beat", EST_DEADLINE);
 
   a_result_after_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) est_ctrl_valid |-> since_last_q >= 0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    est_ctrl_valid |-> since_last_q >= 0 || cut_since_q >= 0)
   else $error("amr_iq_estimator: result without a complete pair");
 
   a_single_pulse :
@@ -77,10 +84,15 @@ module amr_iq_estimator_checker
   // Transform feed and output order
   // ==========================================================================
 
-  // The first beat of a window reaches the core only after its reset ends.
-  a_feed_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_core_valid |-> pipe_rst_n)
-  else $error("amr_iq_estimator: core fed while held in reset");
+  // No beat reaches the core in the cycle of a flush.
+  a_feed_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_core_valid |-> !pipe_flush)
+  else $error("amr_iq_estimator: core fed in the cycle of a flush");
+
+  // A flush leaves the transform with no result in flight.
+  a_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_flush |=> !core_bins_valid)
+  else $error("amr_iq_estimator: result after a flush");
 
   a_window_start :
   assert property (@(posedge clk) disable iff (!rst_n) capture_core_first |-> capture_core_valid)
@@ -109,7 +121,7 @@ module amr_iq_estimator_checker
   // The store addresses bins by output cycle alone.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_order
     a_bin_order :
-    assert property (@(posedge clk) disable iff (!pipe_rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n)
         core_bins_valid |-> core_bins_k[lane] == {LANE_W'(lane), out_reversed})
     else
       $error(
@@ -120,7 +132,7 @@ module amr_iq_estimator_checker
   end
 
   a_window_end :
-  assert property (@(posedge clk) disable iff (!pipe_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n)
       core_bins_valid && core_bins_last |-> out_cycle == '1)
   else $error("amr_iq_estimator: core window end not on its 256th beat");
 
@@ -133,6 +145,7 @@ endmodule
 module amr_est_ratio_lane_checker (
     input logic       clk,
     input logic       rst_n,
+    input logic       flush,
     input logic       valid_s3,
     input logic       valid_s5,
     input logic       recip_valid,
@@ -145,6 +158,9 @@ module amr_est_ratio_lane_checker (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      launched_q <= 0;
+      queued_q   <= 0;
+    end else if (flush) begin
       launched_q <= 0;
       queued_q   <= 0;
     end else begin

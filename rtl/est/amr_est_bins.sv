@@ -10,6 +10,7 @@ module amr_est_bins
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
+    input  logic                     flush,
     input  logic       [        3:0] capture_bins_shift,
     input  logic                     capture_lower_half,
     input  logic       [        7:0] cfg_weak_shift,
@@ -104,6 +105,13 @@ module amr_est_bins
       valid_w1      <= 1'b0;
       window_w1     <= 1'b0;
       cycle_w1      <= '0;
+    end else if (flush) begin
+      started_q     <= 1'b0;
+      window_q      <= 1'b0;
+      window_done_q <= 1'b0;
+      valid_w1      <= 1'b0;
+      window_w1     <= 1'b0;
+      cycle_w1      <= '0;
     end else begin
       valid_w1 <= keep_bin;
       if (keep_bin) begin
@@ -126,6 +134,8 @@ module amr_est_bins
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bins_post_overflow <= 1'b0;
+    end else if (flush) begin
       bins_post_overflow <= 1'b0;
     end else if (keep_bin && core_bins_last && core_bins_overflow) begin
       bins_post_overflow <= 1'b1;
@@ -168,6 +178,9 @@ module amr_est_bins
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_w2  <= 1'b0;
+      window_w2 <= 1'b0;
+    end else if (flush) begin
       valid_w2  <= 1'b0;
       window_w2 <= 1'b0;
     end else begin
@@ -258,6 +271,13 @@ module amr_est_bins
       last_p4  <= 1'b0;
       valid_p5 <= 1'b0;
       last_p5  <= 1'b0;
+    end else if (flush) begin
+      valid_p3 <= 1'b0;
+      last_p3  <= 1'b0;
+      valid_p4 <= 1'b0;
+      last_p4  <= 1'b0;
+      valid_p5 <= 1'b0;
+      last_p5  <= 1'b0;
     end else begin
       valid_p3 <= t1_w2;
       last_p3  <= t1_w2 && cycle_w2 == '1;
@@ -307,6 +327,9 @@ module amr_est_bins
     if (!rst_n) begin
       power_sum_q   <= '0;
       power_ready_q <= 1'b0;
+    end else if (flush) begin
+      power_sum_q   <= '0;
+      power_ready_q <= 1'b0;
     end else if (valid_p5 && !power_ready_q) begin
       power_sum_q   <= power_sum_q + POWER_W'(power_p5);
       power_ready_q <= last_p5;
@@ -315,6 +338,8 @@ module amr_est_bins
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bins_lane_threshold <= '0;
+    end else if (flush) begin
       bins_lane_threshold <= '0;
     end else begin
       bins_lane_threshold <= cfg_weak_shift >= 8'(POWER_W) ? '0 : power_sum_q >> cfg_weak_shift;
@@ -339,6 +364,8 @@ module amr_est_bins
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t2_written_q <= '0;
+    end else if (flush) begin
+      t2_written_q <= '0;
     end else if (valid_w2 && window_w2) begin
       t2_written_q <= t2_written_q + 1'b1;
     end
@@ -346,6 +373,9 @@ module amr_est_bins
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      step_q     <= '0;
+      seq_done_q <= 1'b0;
+    end else if (flush) begin
       step_q     <= '0;
       seq_done_q <= 1'b0;
     end else if (issue) begin
@@ -364,6 +394,9 @@ module amr_est_bins
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_r1 <= 1'b0;
+      last_r1  <= 1'b0;
+    end else if (flush) begin
       valid_r1 <= 1'b0;
       last_r1  <= 1'b0;
     end else begin
@@ -394,6 +427,10 @@ module amr_est_bins
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bins_lane_valid <= 1'b0;
+      bins_lane_last  <= 1'b0;
+      bins_lane_used  <= '0;
+    end else if (flush) begin
       bins_lane_valid <= 1'b0;
       bins_lane_last  <= 1'b0;
       bins_lane_used  <= '0;

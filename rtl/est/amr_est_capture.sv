@@ -14,6 +14,7 @@ module amr_est_capture
     input  logic                        ctrl_est_start,
     input  logic                        ctrl_est_lower_half,
     input  logic signed  [COARSE_W-1:0] ctrl_est_coarse,
+    input  logic signed  [  RATE_W-1:0] eq_est_rate,
     output logic                        capture_restart,
     output logic                        capture_core_valid,
     output logic                        capture_core_first,
@@ -21,7 +22,8 @@ module amr_est_capture
     output logic         [         3:0] capture_bins_shift,
     output logic                        capture_post_flagged,
     output logic                        capture_lower_half,
-    output logic signed  [COARSE_W-1:0] capture_coarse
+    output logic signed  [COARSE_W-1:0] capture_coarse,
+    output logic signed  [  RATE_W-1:0] capture_rate
 );
 
   // ==========================================================================
@@ -66,9 +68,11 @@ module amr_est_capture
     if (!rst_n) begin
       capture_lower_half <= 1'b0;
       capture_coarse     <= '0;
+      capture_rate       <= '0;
     end else if (start) begin
       capture_lower_half <= ctrl_est_lower_half;
       capture_coarse     <= ctrl_est_coarse;
+      capture_rate       <= eq_est_rate;
     end
   end
 

@@ -12,6 +12,7 @@ module amr_est_ratio_lane
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
+    input  logic                        flush,
     input  logic                        bins_lane_valid,
     input  logic                        bins_lane_last,
     input  logic                        bins_lane_used,
@@ -74,6 +75,10 @@ module amr_est_ratio_lane
       valid_s1 <= 1'b0;
       last_s1  <= 1'b0;
       used_s1  <= 1'b0;
+    end else if (flush) begin
+      valid_s1 <= 1'b0;
+      last_s1  <= 1'b0;
+      used_s1  <= 1'b0;
     end else begin
       valid_s1 <= bins_lane_valid;
       last_s1  <= bins_lane_valid && bins_lane_last;
@@ -124,6 +129,10 @@ module amr_est_ratio_lane
       valid_s2 <= 1'b0;
       last_s2  <= 1'b0;
       used_s2  <= 1'b0;
+    end else if (flush) begin
+      valid_s2 <= 1'b0;
+      last_s2  <= 1'b0;
+      used_s2  <= 1'b0;
     end else begin
       valid_s2 <= valid_s1;
       last_s2  <= last_s1;
@@ -164,6 +173,10 @@ module amr_est_ratio_lane
       valid_s3 <= 1'b0;
       last_s3  <= 1'b0;
       used_s3  <= 1'b0;
+    end else if (flush) begin
+      valid_s3 <= 1'b0;
+      last_s3  <= 1'b0;
+      used_s3  <= 1'b0;
     end else begin
       valid_s3 <= valid_s2;
       last_s3  <= last_s2;
@@ -182,9 +195,15 @@ module amr_est_ratio_lane
     end
   end
 
-  logic              recip_valid;
-  logic [MANT_W-1:0] recip_mant;
-  logic [       5:0] recip_shift;
+  localparam int unsigned FLIGHT_W = 4;
+
+  logic                recip_out_valid;
+  logic                recip_valid;
+  logic [  MANT_W-1:0] recip_mant;
+  logic [         5:0] recip_shift;
+  logic [FLIGHT_W-1:0] in_flight_q;
+  logic [FLIGHT_W-1:0] in_flight_next;
+  logic [FLIGHT_W-1:0] stale_q;
 
   amr_recip #(
       .IN_W (PROD_W),
@@ -194,10 +213,29 @@ module amr_est_ratio_lane
       .rst_n    (rst_n),
       .in_valid (valid_s3),
       .in_x     (den_s3),
-      .out_valid(recip_valid),
+      .out_valid(recip_out_valid),
       .out_mant (recip_mant),
       .out_shift(recip_shift)
   );
+
+  // The reciprocal is not flushed. Requests still in it at a flush are
+  // counted, and their results are discarded as they come out.
+  assign in_flight_next = in_flight_q + FLIGHT_W'(valid_s3) - FLIGHT_W'(recip_out_valid);
+  assign recip_valid    = recip_out_valid && stale_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+      stale_q     <= '0;
+    end else begin
+      in_flight_q <= in_flight_next;
+      if (flush) begin
+        stale_q <= in_flight_next;
+      end else if (recip_out_valid && stale_q != '0) begin
+        stale_q <= stale_q - 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Stage 4 and 5: weak-tone test
@@ -221,6 +259,13 @@ module amr_est_ratio_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s4 <= 1'b0;
+      last_s4  <= 1'b0;
+      used_s4  <= 1'b0;
+      valid_s5 <= 1'b0;
+      last_s5  <= 1'b0;
+      used_s5  <= 1'b0;
+    end else if (flush) begin
       valid_s4 <= 1'b0;
       last_s4  <= 1'b0;
       used_s4  <= 1'b0;
@@ -265,6 +310,10 @@ module amr_est_ratio_lane
       lane_post_moose_re <= '0;
       lane_post_moose_im <= '0;
       lane_post_count    <= '0;
+    end else if (flush) begin
+      lane_post_moose_re <= '0;
+      lane_post_moose_im <= '0;
+      lane_post_count    <= '0;
     end else if (valid_s5 && used_s5) begin
       lane_post_moose_re <= lane_post_moose_re + ACC_W'(moose_re_s5);
       lane_post_moose_im <= lane_post_moose_im + ACC_W'(moose_im_s5);
@@ -292,6 +341,9 @@ module amr_est_ratio_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pending_wr_q <= '0;
+      pending_rd_q <= '0;
+    end else if (flush) begin
       pending_wr_q <= '0;
       pending_rd_q <= '0;
     end else begin
@@ -384,6 +436,10 @@ module amr_est_ratio_lane
       valid_r <= '0;
       last_r  <= '0;
       used_r  <= '0;
+    end else if (flush) begin
+      valid_r <= '0;
+      last_r  <= '0;
+      used_r  <= '0;
     end else begin
       valid_r <= {valid_r[RATIO_STAGES-2:0], recip_valid};
       last_r  <= {last_r[RATIO_STAGES-2:0], recip_valid && pending_head.last};
@@ -446,6 +502,9 @@ module amr_est_ratio_lane
     if (!rst_n) begin
       lane_post_rho_re <= '0;
       lane_post_rho_im <= '0;
+    end else if (flush) begin
+      lane_post_rho_re <= '0;
+      lane_post_rho_im <= '0;
     end else if (valid_r[3] && used_r[3]) begin
       lane_post_rho_re <= lane_post_rho_re + RHO_SUM_W'(rho_re_r4);
       lane_post_rho_im <= lane_post_rho_im + RHO_SUM_W'(rho_im_r4);
@@ -455,6 +514,8 @@ module amr_est_ratio_lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_post_rho_power <= '0;
+    end else if (flush) begin
+      lane_post_rho_power <= '0;
     end else if (valid_r[5] && used_r[5]) begin
       lane_post_rho_power <= lane_post_rho_power + rho_power_r6;
     end
@@ -462,6 +523,8 @@ module amr_est_ratio_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lane_post_done <= 1'b0;
+    end else if (flush) begin
       lane_post_done <= 1'b0;
     end else if (valid_r[5] && last_r[5]) begin
       lane_post_done <= 1'b1;

@@ -13,6 +13,7 @@ module amr_iq_estimator
     input  logic                        ctrl_est_start,
     input  logic                        ctrl_est_lower_half,
     input  logic signed  [COARSE_W-1:0] ctrl_est_coarse,
+    input  timing_t                     eq_est_timing,
     output logic                        est_ctrl_valid,
     output est_result_t                 est_ctrl_result
 );
@@ -21,6 +22,24 @@ module amr_iq_estimator
   localparam int unsigned RHO_SUM_W = 26;
   localparam int unsigned ACC_W = 32;
   localparam int unsigned COUNT_W = 10;
+
+  // ==========================================================================
+  // Loop rate
+  // ==========================================================================
+
+  // The rate of the latest published loop state, taken by each capture start
+  logic signed [RATE_W-1:0] rate_q;
+  logic                     timing_unused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_q <= '0;
+    end else if (eq_est_timing.valid) begin
+      rate_q <= eq_est_timing.rate;
+    end
+  end
+
+  assign timing_unused = ^{eq_est_timing.sf_seq, eq_est_timing.slot_num, eq_est_timing.tau};
 
   // ==========================================================================
   // Capture and window
@@ -34,6 +53,7 @@ module amr_iq_estimator
   logic                       capture_post_flagged;
   logic                       capture_lower_half;
   logic signed [COARSE_W-1:0] capture_coarse;
+  logic signed [  RATE_W-1:0] capture_rate;
 
   amr_est_capture u_capture (
       .clk                 (clk),
@@ -44,6 +64,7 @@ module amr_iq_estimator
       .ctrl_est_start      (ctrl_est_start),
       .ctrl_est_lower_half (ctrl_est_lower_half),
       .ctrl_est_coarse     (ctrl_est_coarse),
+      .eq_est_rate         (rate_q),
       .capture_restart     (capture_restart),
       .capture_core_valid  (capture_core_valid),
       .capture_core_first  (capture_core_first),
@@ -51,28 +72,20 @@ module amr_iq_estimator
       .capture_bins_shift  (capture_bins_shift),
       .capture_post_flagged(capture_post_flagged),
       .capture_lower_half  (capture_lower_half),
-      .capture_coarse      (capture_coarse)
+      .capture_coarse      (capture_coarse),
+      .capture_rate        (capture_rate)
   );
 
   // ==========================================================================
-  // Pipeline reset
+  // Pipeline flush
   // ==========================================================================
 
-  // Every start clears the transform and everything after it, so a start in
-  // mid-capture abandons the old pair. The capture stage holds the first beat
-  // long enough for this reset to be released before it reaches the core.
-  logic pipe_rst_request_n;
-  logic pipe_rst_n;
+  // Every start flushes the transform and everything after it, so a start
+  // in mid-capture abandons the old pair. The capture stage drops the older
+  // beats, and the new first beat reaches the core three cycles later.
+  logic pipe_flush;
 
-  assign pipe_rst_request_n = rst_n && !capture_restart;
-
-  amr_reset_sync #(
-      .STAGES(2)
-  ) u_pipe_reset (
-      .clk      (clk),
-      .rst_n_in (pipe_rst_request_n),
-      .rst_n_out(pipe_rst_n)
-  );
+  assign pipe_flush = capture_restart;
 
   // ==========================================================================
   // Transform
@@ -87,7 +100,8 @@ module amr_iq_estimator
 
   amr_fft_core u_fft_core (
       .clk         (clk),
-      .rst_n       (pipe_rst_n),
+      .rst_n       (rst_n),
+      .flush       (pipe_flush),
       .in_valid    (capture_core_valid),
       .in_first    (capture_core_first),
       .in_sample   (capture_core_sample),
@@ -124,7 +138,8 @@ module amr_iq_estimator
       .POWER_W(POWER_W)
   ) u_bins (
       .clk                (clk),
-      .rst_n              (pipe_rst_n),
+      .rst_n              (rst_n),
+      .flush              (pipe_flush),
       .capture_bins_shift (capture_bins_shift),
       .capture_lower_half (capture_lower_half),
       .cfg_weak_shift     (cfg.weak_shift),
@@ -165,7 +180,8 @@ module amr_iq_estimator
         .COUNT_W  (COUNT_W)
     ) u_lane (
         .clk                (clk),
-        .rst_n              (pipe_rst_n),
+        .rst_n              (rst_n),
+        .flush              (pipe_flush),
         .bins_lane_valid    (bins_lane_valid),
         .bins_lane_last     (bins_lane_last),
         .bins_lane_used     (bins_lane_used[lane]),
@@ -198,9 +214,12 @@ module amr_iq_estimator
       .COUNT_W  (COUNT_W)
   ) u_post (
       .clk                 (clk),
-      .rst_n               (pipe_rst_n),
+      .rst_n               (rst_n),
+      .flush               (pipe_flush),
       .cfg                 (cfg),
       .capture_coarse      (capture_coarse),
+      .capture_lower_half  (capture_lower_half),
+      .capture_rate        (capture_rate),
       .capture_post_flagged(capture_post_flagged),
       .bins_post_overflow  (bins_post_overflow),
       .lane_post_done      (lane_post_done),

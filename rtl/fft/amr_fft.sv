@@ -11,10 +11,11 @@ module amr_fft
     input  win_beat_t  align_fft_beat,
     output logic       fft_ch_valid,
     output tone_beat_t fft_ch_beat,
-    output logic       fft_regs_overflow
+    output logic       fft_regs_overflow,
+    output logic       fft_regs_dropped
 );
 
-  localparam int unsigned INFO_DEPTH = 4;
+  localparam int unsigned INFO_DEPTH = 2;
 
   typedef struct packed {
     slot_desc_t desc;
@@ -45,6 +46,7 @@ module amr_fft
   amr_fft_core u_core (
       .clk         (clk),
       .rst_n       (rst_n),
+      .flush       (1'b0),
       .in_valid    (align_fft_valid),
       .in_first    (align_fft_beat.first),
       .in_sample   (align_fft_beat.sample),
@@ -89,8 +91,9 @@ module amr_fft
       .count(info_count)
   );
 
-  // The spacing rules of the input windows keep the queue at two entries.
-  assign info_status_unused = info_full || (|info_count);
+  // Windows start at least 256 cycles apart, so the queue never holds more
+  // than one entry.
+  assign info_status_unused = info_full || info_empty || (|info_count);
 
   // ==========================================================================
   // Output buffer
@@ -105,13 +108,13 @@ module amr_fft
       .core_bin     (core_bin),
       .core_k       (core_k),
       .core_overflow(core_overflow),
-      .info_valid   (!info_empty),
       .info_desc    (info_out.desc),
       .info_flagged (info_out.flagged),
       .info_pop     (info_pop),
       .out_valid    (fft_ch_valid),
       .out_beat     (fft_ch_beat),
-      .out_overflow (fft_regs_overflow)
+      .out_overflow (fft_regs_overflow),
+      .out_dropped  (fft_regs_dropped)
   );
 
 endmodule

@@ -11,6 +11,7 @@ module amr_fft_butterfly
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  logic                       flush,
     input  logic                       in_first,
     input  logic                       in_flag,
     input  logic [LANES-1:0][IN_W-1:0] in_re,
@@ -61,6 +62,8 @@ module amr_fft_butterfly
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
+    end else if (flush) begin
+      count_q <= '0;
     end else begin
       count_q <= count + COUNT_W'(1);
     end
@@ -68,6 +71,9 @@ module amr_fft_butterfly
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      armed_q     <= 1'b0;
+      out_first_q <= 1'b0;
+    end else if (flush) begin
       armed_q     <= 1'b0;
       out_first_q <= 1'b0;
     end else begin

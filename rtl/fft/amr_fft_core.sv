@@ -7,6 +7,7 @@ module amr_fft_core
 (
     input  logic                                 clk,
     input  logic                                 rst_n,
+    input  logic                                 flush,
     input  logic                                 in_valid,
     input  logic                                 in_first,
     input  cplx_t      [LANES-1:0]               in_sample,
@@ -119,6 +120,8 @@ module amr_fft_core
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_s0 <= 1'b0;
+    end else if (flush) begin
+      first_s0 <= 1'b0;
     end else begin
       first_s0 <= in_valid && in_first;
     end
@@ -142,6 +145,7 @@ module amr_fft_core
   ) u_bf1 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_first (first_s0),
       .in_flag  (1'b0),
       .in_re    (re_s0),
@@ -159,6 +163,7 @@ module amr_fft_core
   ) u_bf2 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_first (bf1_first),
       .in_flag  (bf1_flag),
       .in_re    (bf1_re),
@@ -177,6 +182,7 @@ module amr_fft_core
   ) u_rot1 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_first (bf2_first),
       .in_flag  (bf2_flag),
       .in_re    (bf2_re),
@@ -194,6 +200,7 @@ module amr_fft_core
   ) u_bf3 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_first (rot1_first),
       .in_flag  (rot1_flag),
       .in_re    (rot1_re),
@@ -211,6 +218,7 @@ module amr_fft_core
   ) u_bf4 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_first (bf3_first),
       .in_flag  (bf3_flag),
       .in_re    (bf3_re),
@@ -229,6 +237,7 @@ module amr_fft_core
   ) u_rot2 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_first (bf4_first),
       .in_flag  (bf4_flag),
       .in_re    (bf4_re),
@@ -246,6 +255,7 @@ module amr_fft_core
   ) u_bf5 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_first (rot2_first),
       .in_flag  (rot2_flag),
       .in_re    (rot2_re),
@@ -263,6 +273,7 @@ module amr_fft_core
   ) u_bf6 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_first (bf5_first),
       .in_flag  (bf5_flag),
       .in_re    (bf5_re),
@@ -281,6 +292,7 @@ module amr_fft_core
   ) u_rot3 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_first (bf6_first),
       .in_flag  (bf6_flag),
       .in_re    (bf6_re),
@@ -298,6 +310,7 @@ module amr_fft_core
   ) u_bf7 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_first (rot3_first),
       .in_flag  (rot3_flag),
       .in_re    (rot3_re),
@@ -315,6 +328,7 @@ module amr_fft_core
   ) u_bf8 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_first (bf7_first),
       .in_flag  (bf7_flag),
       .in_re    (bf7_re),
@@ -337,6 +351,7 @@ module amr_fft_core
   ) u_rot4 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_first (bf8_first),
       .in_flag  (bf8_flag),
       .in_re    (bf8_re),
@@ -352,6 +367,7 @@ module amr_fft_core
   ) u_dft8 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_first (rot4_first),
       .in_flag  (rot4_flag),
       .in_re    (rot4_re),
@@ -370,6 +386,10 @@ module amr_fft_core
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      active_q   <= 1'b0;
+      count_q    <= '0;
+      overflow_q <= 1'b0;
+    end else if (flush) begin
       active_q   <= 1'b0;
       count_q    <= '0;
       overflow_q <= 1'b0;

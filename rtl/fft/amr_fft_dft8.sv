@@ -10,6 +10,7 @@ module amr_fft_dft8
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
+    input  logic                        flush,
     input  logic                        in_first,
     input  logic                        in_flag,
     input  logic [LANES-1:0][ IN_W-1:0] in_re,
@@ -71,6 +72,8 @@ module amr_fft_dft8
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_s1 <= 1'b0;
+    end else if (flush) begin
+      first_s1 <= 1'b0;
     end else begin
       first_s1 <= in_first;
     end
@@ -103,6 +106,7 @@ module amr_fft_dft8
   ) u_rotate (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_first (first_s1),
       .in_flag  (flag_s1),
       .in_re    (odd_re),
@@ -143,6 +147,8 @@ module amr_fft_dft8
   // that entry 1 of each half owes is folded into layer 3.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      first_s5 <= 1'b0;
+    end else if (flush) begin
       first_s5 <= 1'b0;
     end else begin
       first_s5 <= rot_first;
@@ -187,6 +193,8 @@ module amr_fft_dft8
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      first_s6 <= 1'b0;
+    end else if (flush) begin
       first_s6 <= 1'b0;
     end else begin
       first_s6 <= first_s5;

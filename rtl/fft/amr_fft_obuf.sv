@@ -13,13 +13,13 @@ module amr_fft_obuf
     input  cplx_wide_t [LANES-1:0]               core_bin,
     input  logic       [LANES-1:0][FFT_LOG2-1:0] core_k,
     input  logic                                 core_overflow,
-    input  logic                                 info_valid,
     input  slot_desc_t                           info_desc,
     input  logic                                 info_flagged,
     output logic                                 info_pop,
     output logic                                 out_valid,
     output tone_beat_t                           out_beat,
-    output logic                                 out_overflow
+    output logic                                 out_overflow,
+    output logic                                 out_dropped
 );
 
   // ==========================================================================
@@ -98,94 +98,102 @@ module amr_fft_obuf
   // ==========================================================================
 
   // Write side
-  logic                                               w1_valid_q;
-  logic                                               w1_first_q;
-  logic                                               w1_last_q;
-  logic                                               w1_overflow_q;
-  logic      [               7:0]                     w1_k1_q;
-  logic      [         LANES-1:0]                     w1_store_q;
-  logic      [         LANES-1:0][        ADDR_W-1:0] w1_addr_q;
-  word_t     [         LANES-1:0]                     w1_word_q;
-  logic      [         LANES-1:0][         EXP_W-1:0] w1_need_q;
-  logic      [         EXP_W-1:0]                     w1_need_max;
-  logic      [         EXP_W-1:0]                     exp_run_q;
-  logic      [         EXP_W-1:0]                     exp_next;
-  logic                                               write_buf_q;
+  logic                                                w1_valid_q;
+  logic                                                w1_first_q;
+  logic                                                w1_last_q;
+  logic                                                w1_overflow_q;
+  logic       [               7:0]                     w1_k1_q;
+  logic       [         LANES-1:0]                     w1_store_q;
+  logic       [         LANES-1:0][        ADDR_W-1:0] w1_addr_q;
+  word_t      [         LANES-1:0]                     w1_word_q;
+  logic       [         LANES-1:0][         EXP_W-1:0] w1_need_q;
+  logic       [         EXP_W-1:0]                     w1_need_max;
+  logic       [         EXP_W-1:0]                     exp_run_q;
+  logic       [         EXP_W-1:0]                     exp_next;
+  logic                                                write_buf_q;
 
-  logic      [       BUFFERS-1:0]                     full_q;
-  logic      [       BUFFERS-1:0][         EXP_W-1:0] exp_q;
-  logic      [       BUFFERS-1:0]                     overflow_q;
-  word_t     [       BUFFERS-1:0][TONES_PER_BEAT-1:0] pilot_read;
+  logic                                                drop_first;
+  logic                                                dropping_q;
+  logic                                                write_keep;
+  logic                                                write_last;
+  logic                                                drop_pulse_q;
 
-  logic      [         BANKS-1:0]                     bank_we;
-  logic      [         BANKS-1:0][        ADDR_W-1:0] bank_waddr;
-  word_t     [         BANKS-1:0]                     bank_wdata;
+  logic       [       BUFFERS-1:0]                     full_q;
+  logic       [       BUFFERS-1:0][         EXP_W-1:0] exp_q;
+  logic       [       BUFFERS-1:0]                     overflow_q;
+  slot_desc_t [       BUFFERS-1:0]                     desc_q;
+  logic       [       BUFFERS-1:0]                     flagged_q;
+  word_t      [       BUFFERS-1:0][TONES_PER_BEAT-1:0] pilot_read;
+
+  logic       [         BANKS-1:0]                     bank_we;
+  logic       [         BANKS-1:0][        ADDR_W-1:0] bank_waddr;
+  word_t      [         BANKS-1:0]                     bank_wdata;
 
   // Read side
-  logic                                               busy_q;
-  logic                                               read_buf_q;
-  sym_info_t                                          info_q;
-  logic                                               start;
-  logic                                               next_buf;
-  logic                                               issue;
-  logic                                               issue_last;
-  logic                                               issue_first;
-  logic                                               last_beat;
-  logic                                               finish_q;
-  sym_info_t                                          start_info;
+  logic                                                busy_q;
+  logic                                                read_buf_q;
+  sym_info_t                                           info_q;
+  logic                                                start;
+  logic                                                next_buf;
+  logic                                                issue;
+  logic                                                issue_last;
+  logic                                                issue_first;
+  logic                                                last_beat;
+  logic                                                finish_q;
+  sym_info_t                                           start_info;
 
-  logic      [TONES_PER_BEAT-1:0][    TONE_IDX_W-1:0] tone_k;
-  logic      [TONES_PER_BEAT-1:0]                     tone_pilot;
-  logic      [TONES_PER_BEAT-1:0][       PILOT_W-1:0] tone_pilot_index;
+  logic       [TONES_PER_BEAT-1:0][    TONE_IDX_W-1:0] tone_k;
+  logic       [TONES_PER_BEAT-1:0]                     tone_pilot;
+  logic       [TONES_PER_BEAT-1:0][       PILOT_W-1:0] tone_pilot_index;
 
-  logic                                               r1_valid_q;
-  logic                                               r1_first_q;
-  logic                                               r1_last_q;
-  logic                                               r1_buf_q;
-  sym_info_t                                          r1_info_q;
-  logic      [TONES_PER_BEAT-1:0][    TONE_IDX_W-1:0] r1_k_q;
-  logic      [TONES_PER_BEAT-1:0]                     r1_pilot_q;
-  logic      [TONES_PER_BEAT-1:0][       PILOT_W-1:0] r1_pilot_index_q;
+  logic                                                r1_valid_q;
+  logic                                                r1_first_q;
+  logic                                                r1_last_q;
+  logic                                                r1_buf_q;
+  sym_info_t                                           r1_info_q;
+  logic       [TONES_PER_BEAT-1:0][    TONE_IDX_W-1:0] r1_k_q;
+  logic       [TONES_PER_BEAT-1:0]                     r1_pilot_q;
+  logic       [TONES_PER_BEAT-1:0][       PILOT_W-1:0] r1_pilot_index_q;
 
-  logic      [         BANKS-1:0]                     bank_re;
-  logic      [         BANKS-1:0][        ADDR_W-1:0] bank_raddr;
-  word_t     [       BUFFERS-1:0][         BANKS-1:0] bank_rdata;
+  logic       [         BANKS-1:0]                     bank_re;
+  logic       [         BANKS-1:0][        ADDR_W-1:0] bank_raddr;
+  word_t      [       BUFFERS-1:0][         BANKS-1:0] bank_rdata;
 
-  logic                                               r2_valid_q;
-  logic                                               r2_first_q;
-  logic                                               r2_last_q;
-  logic                                               r2_buf_q;
-  sym_info_t                                          r2_info_q;
-  logic      [TONES_PER_BEAT-1:0][    TONE_IDX_W-1:0] r2_k_q;
-  logic      [TONES_PER_BEAT-1:0]                     r2_pilot_q;
-  word_t     [TONES_PER_BEAT-1:0]                     r2_pilot_word_q;
+  logic                                                r2_valid_q;
+  logic                                                r2_first_q;
+  logic                                                r2_last_q;
+  logic                                                r2_buf_q;
+  sym_info_t                                           r2_info_q;
+  logic       [TONES_PER_BEAT-1:0][    TONE_IDX_W-1:0] r2_k_q;
+  logic       [TONES_PER_BEAT-1:0]                     r2_pilot_q;
+  word_t      [TONES_PER_BEAT-1:0]                     r2_pilot_word_q;
 
-  logic                                               r3_valid_q;
-  logic                                               r3_first_q;
-  logic                                               r3_last_q;
-  sym_info_t                                          r3_info_q;
-  logic      [TONES_PER_BEAT-1:0][    TONE_IDX_W-1:0] r3_k_q;
-  logic      [TONES_PER_BEAT-1:0]                     r3_pilot_q;
-  word_t     [TONES_PER_BEAT-1:0]                     r3_word_q;
+  logic                                                r3_valid_q;
+  logic                                                r3_first_q;
+  logic                                                r3_last_q;
+  sym_info_t                                           r3_info_q;
+  logic       [TONES_PER_BEAT-1:0][    TONE_IDX_W-1:0] r3_k_q;
+  logic       [TONES_PER_BEAT-1:0]                     r3_pilot_q;
+  word_t      [TONES_PER_BEAT-1:0]                     r3_word_q;
 
-  logic                                               r4_valid_q;
-  logic                                               r4_first_q;
-  logic                                               r4_last_q;
-  sym_info_t                                          r4_info_q;
-  logic      [TONES_PER_BEAT-1:0][    TONE_IDX_W-1:0] r4_k_q;
-  logic      [TONES_PER_BEAT-1:0]                     r4_pilot_q;
-  logic      [          CORE_W:0]                     round_half;
-  logic      [TONES_PER_BEAT-1:0][          CORE_W:0] r4_re_q;
-  logic      [TONES_PER_BEAT-1:0][          CORE_W:0] r4_im_q;
+  logic                                                r4_valid_q;
+  logic                                                r4_first_q;
+  logic                                                r4_last_q;
+  sym_info_t                                           r4_info_q;
+  logic       [TONES_PER_BEAT-1:0][    TONE_IDX_W-1:0] r4_k_q;
+  logic       [TONES_PER_BEAT-1:0]                     r4_pilot_q;
+  logic       [          CORE_W:0]                     round_half;
+  logic       [TONES_PER_BEAT-1:0][          CORE_W:0] r4_re_q;
+  logic       [TONES_PER_BEAT-1:0][          CORE_W:0] r4_im_q;
 
-  logic                                               out_valid_q;
-  logic                                               out_first_q;
-  logic                                               out_last_q;
-  sym_info_t                                          out_info_q;
-  cplx_t     [TONES_PER_BEAT-1:0]                     out_tone_q;
-  logic      [TONES_PER_BEAT-1:0][    TONE_IDX_W-1:0] out_k_q;
-  logic      [TONES_PER_BEAT-1:0]                     out_pilot_q;
-  logic                                               overflow_pulse_q;
+  logic                                                out_valid_q;
+  logic                                                out_first_q;
+  logic                                                out_last_q;
+  sym_info_t                                           out_info_q;
+  cplx_t      [TONES_PER_BEAT-1:0]                     out_tone_q;
+  logic       [TONES_PER_BEAT-1:0][    TONE_IDX_W-1:0] out_k_q;
+  logic       [TONES_PER_BEAT-1:0]                     out_pilot_q;
+  logic                                                overflow_pulse_q;
 
   // ==========================================================================
   // Write stage 1: tone attributes and exponent need
@@ -223,6 +231,41 @@ module amr_fft_obuf
   end
 
   // ==========================================================================
+  // Overwrite guard
+  // ==========================================================================
+
+  // A result whose buffer still holds an unread symbol is dropped whole, so
+  // that a schedule that breaks the window spacing rule never corrupts the
+  // symbol being read. The decision is taken on the first beat and held.
+  assign drop_first = w1_first_q && full_q[write_buf_q];
+  assign write_keep = w1_valid_q && (w1_first_q ? !full_q[write_buf_q] : !dropping_q);
+  assign write_last = w1_last_q && write_keep;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropping_q   <= 1'b0;
+      drop_pulse_q <= 1'b0;
+    end else begin
+      drop_pulse_q <= drop_first;
+      if (w1_first_q) begin
+        dropping_q <= drop_first;
+      end
+    end
+  end
+
+  // The entry of a window is queued at its last input beat, 32 cycles before
+  // its first result, so the head of the queue always belongs to the result
+  // that starts.
+  assign info_pop = w1_first_q;
+
+  always_ff @(posedge clk) begin
+    if (w1_first_q && !drop_first) begin
+      desc_q[write_buf_q]    <= info_desc;
+      flagged_q[write_buf_q] <= info_flagged;
+    end
+  end
+
+  // ==========================================================================
   // Write stage 2: banks, pilots and block exponent
   // ==========================================================================
 
@@ -231,7 +274,7 @@ module amr_fft_obuf
     for (int b = 0; b < BANKS; b++) begin
       logic [BANK_W-1:0] lane;
       lane          = BANK_W'(b) - w1_k1_q[BANK_W-1:0];
-      bank_we[b]    = w1_valid_q && w1_store_q[lane];
+      bank_we[b]    = write_keep && w1_store_q[lane];
       bank_waddr[b] = w1_addr_q[lane];
       bank_wdata[b] = w1_word_q[lane];
     end
@@ -254,7 +297,7 @@ module amr_fft_obuf
 
     always_ff @(posedge clk) begin
       for (int p = 0; p < PILOT_TONES; p++) begin
-        if (w1_valid_q && write_buf_q == 1'(i) && w1_k1_q == pilot_k(p) [7:0]) begin
+        if (write_keep && write_buf_q == 1'(i) && w1_k1_q == pilot_k(p) [7:0]) begin
           pilot_q[p] <= w1_word_q[pilot_k(p) [FFT_LOG2-1-:3]];
         end
       end
@@ -275,11 +318,11 @@ module amr_fft_obuf
       overflow_q       <= '0;
       overflow_pulse_q <= 1'b0;
     end else begin
-      overflow_pulse_q <= w1_last_q && w1_overflow_q;
+      overflow_pulse_q <= write_last && w1_overflow_q;
       if (w1_valid_q) begin
         exp_run_q <= exp_next;
       end
-      if (w1_last_q) begin
+      if (write_last) begin
         exp_q[write_buf_q]      <= exp_next;
         overflow_q[write_buf_q] <= w1_overflow_q;
         write_buf_q             <= !write_buf_q;
@@ -297,7 +340,7 @@ module amr_fft_obuf
       full_q <= '0;
     end else begin
       for (int i = 0; i < BUFFERS; i++) begin
-        if (w1_last_q && write_buf_q == 1'(i)) begin
+        if (write_last && write_buf_q == 1'(i)) begin
           full_q[i] <= 1'b1;
         end else if (finish_q && r1_buf_q == 1'(i)) begin
           full_q[i] <= 1'b0;
@@ -310,8 +353,7 @@ module amr_fft_obuf
   // Memories
   // ==========================================================================
 
-  // A buffer is never written and read in the same cycle while the window
-  // spacing rules hold, and the write wins if they are broken.
+  // The guard keeps a buffer from being written while it is read.
   for (genvar i = 0; i < BUFFERS; i++) begin : g_buffer
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       logic              write;
@@ -340,33 +382,33 @@ module amr_fft_obuf
   // Read issue
   // ==========================================================================
 
-  assign start_info.desc     = info_desc;
+  assign start_info.desc     = desc_q[next_buf];
   assign start_info.exponent = exp_q[next_buf];
   assign start_info.overflow = overflow_q[next_buf];
-  assign start_info.flagged  = info_flagged;
+  assign start_info.flagged  = flagged_q[next_buf];
 
   // The beat counter and pointers describe the beat issued in this cycle,
   // and a symbol that starts now issues its first beat in the next one.
   assign issue_last          = busy_q && last_beat;
   assign next_buf            = read_buf_q ^ issue_last;
-  assign start               = (!busy_q || issue_last) && full_q[next_buf] && info_valid;
+  assign start               = (!busy_q || issue_last) && full_q[next_buf];
   assign issue               = busy_q;
-  assign info_pop            = start;
 
   amr_fft_order #(
       .BEAT_W (BEAT_W),
       .PILOT_W(PILOT_W)
   ) u_order (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .start             (start),
-      .start_pilots_first(info_desc.slot_type == SLOT_HDR || info_desc.slot_type == SLOT_DATA),
-      .step              (busy_q && !last_beat),
-      .last_beat         (last_beat),
-      .first_beat        (issue_first),
-      .tone_k            (tone_k),
-      .tone_pilot        (tone_pilot),
-      .tone_pilot_index  (tone_pilot_index)
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .start_pilots_first(start_info.desc.slot_type == SLOT_HDR
+                          || start_info.desc.slot_type == SLOT_DATA),
+      .step(busy_q && !last_beat),
+      .last_beat(last_beat),
+      .first_beat(issue_first),
+      .tone_k(tone_k),
+      .tone_pilot(tone_pilot),
+      .tone_pilot_index(tone_pilot_index)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -547,5 +589,6 @@ module amr_fft_obuf
   assign out_beat.last  = out_last_q;
   assign out_beat.info  = out_info_q;
   assign out_overflow   = overflow_pulse_q;
+  assign out_dropped    = drop_pulse_q;
 
 endmodule

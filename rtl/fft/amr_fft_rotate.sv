@@ -15,6 +15,7 @@ module amr_fft_rotate
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
+    input  logic                      flush,
     input  logic                      in_first,
     input  logic                      in_flag,
     input  logic [NUM-1:0][ IN_W-1:0] in_re,
@@ -76,6 +77,9 @@ module amr_fft_rotate
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      count_q <= '0;
+      first_q <= '0;
+    end else if (flush) begin
       count_q <= '0;
       first_q <= '0;
     end else begin

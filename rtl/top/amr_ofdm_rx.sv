@@ -106,6 +106,7 @@ module amr_ofdm_rx
   logic                           fft_ch_valid;
   tone_beat_t                     fft_ch_beat;
   logic                           fft_regs_overflow;
+  logic                           fft_regs_dropped;
 
   logic                           ch_eq_valid;
   ch_beat_t                       ch_eq_beat;
@@ -193,6 +194,7 @@ module amr_ofdm_rx
       .ctrl_est_start     (ctrl_est_start),
       .ctrl_est_lower_half(ctrl_est_lower_half),
       .ctrl_est_coarse    (ctrl_est_coarse),
+      .eq_est_timing      ('0),
       .est_ctrl_valid     (est_ctrl_valid),
       .est_ctrl_result    (est_ctrl_result)
   );
@@ -248,7 +250,8 @@ module amr_ofdm_rx
       .align_fft_beat   (align_fft_beat),
       .fft_ch_valid     (fft_ch_valid),
       .fft_ch_beat      (fft_ch_beat),
-      .fft_regs_overflow(fft_regs_overflow)
+      .fft_regs_overflow(fft_regs_overflow),
+      .fft_regs_dropped (fft_regs_dropped)
   );
 
   amr_channel_est u_channel_est (
@@ -431,7 +434,7 @@ module amr_ofdm_rx
     unit_regs_events.hdr_fail           = ctrl_regs_hdr_fail;
     unit_regs_events.slip               = ctrl_regs_slip;
     unit_regs_events.sym_delivered      = obuf_regs_delivered;
-    unit_regs_events.sym_dropped        = obuf_regs_dropped;
+    unit_regs_events.sym_dropped        = obuf_regs_dropped || fft_regs_dropped;
     unit_regs_events.lock_lost          = ctrl_regs_lock_lost;
     unit_regs_events.watchdog           = ctrl_regs_watchdog;
   end

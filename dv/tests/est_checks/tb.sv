@@ -9,6 +9,24 @@ module tb;
   import amr_est_tb_pkg::*;
 
   localparam longint WATCHDOG = 40_000;
+  localparam int COMB_DELAYS[$] = '{
+      0,
+      10,
+      20,
+      30,
+      40,
+      50,
+      60,
+      70,
+      80,
+      90,
+      100,
+      110,
+      120,
+      130,
+      140,
+      150
+  };
 
   `include "amr_est_tb_harness.svh"
 
@@ -71,6 +89,27 @@ module tb;
     env.thr = new();
     expect_reject(make_case("offset", 150, 20, 35, 450), " offset");
     expect_reject(make_case("offset", 150, 20, 35, -450), " offset");
+
+    // Sixteen equal paths 10 samples apart leave three narrow lobes in the
+    // band and deep notches between them. About 41 candidate tones reach the
+    // mean T1 power and about 76 reach half of it, on either side of the 64
+    // tones that the check needs.
+    env.thr = new();
+    env.thr.weak_shift = 0;
+    s = make_case("weak_tones, comb of 16 paths, weak_shift 0", 150, 20, 35, 100);
+    s.c.fixed_delays = COMB_DELAYS;
+    s.c.taps = COMB_DELAYS.size();
+    s.c.window_enable = 1'b0;
+    s.build();
+    expect_reject(s, " weak_tones");
+    env.thr = new();
+    env.thr.weak_shift = 1;
+    s = make_case("weak_tones, comb of 16 paths, weak_shift 1", 150, 20, 35, 100);
+    s.c.fixed_delays = COMB_DELAYS;
+    s.c.taps = COMB_DELAYS.size();
+    s.c.window_enable = 1'b0;
+    s.build();
+    expect_reject(s, "");
 
     // Default bounds accept again
     env.thr = new();

@@ -58,10 +58,11 @@ package amr_est_tb_pkg;
     rand int         backoff;
     rand int         taps;
     rand bit         window_enable;
-    real             eta                 = -1.0;
+    real             eta                     = -1.0;
     bit              saturate;
+    int              fixed_delays       [$];
     longint unsigned seed;
-    string           name                = "random";
+    string           name                    = "random";
 
     constraint c_range {
       irr_x10 inside {[60 : 250]};
@@ -153,11 +154,18 @@ package amr_est_tb_pkg;
       else channel.set_image_rejection(c.irr_db());
       channel.eps = c.eps();
       channel.snr_db = real'(c.snr_db);
-      delays.push_back(0);
-      gains.push_back(c_make(1.0, 0.0));
-      for (int t = 1; t < c.taps; t++) begin
-        delays.push_back(int'(rng.range(1, 40)));
-        gains.push_back(c_scale(rng.cgauss(1.0), 0.5));
+      if (c.fixed_delays.size() > 0) begin
+        foreach (c.fixed_delays[t]) begin
+          delays.push_back(c.fixed_delays[t]);
+          gains.push_back(c_make(1.0, 0.0));
+        end
+      end else begin
+        delays.push_back(0);
+        gains.push_back(c_make(1.0, 0.0));
+        for (int t = 1; t < c.taps; t++) begin
+          delays.push_back(int'(rng.range(1, 40)));
+          gains.push_back(c_scale(rng.cgauss(1.0), 0.5));
+        end
       end
       channel.set_taps(delays, gains);
       if (c.saturate) begin
@@ -360,8 +368,11 @@ package amr_est_tb_pkg;
     est_scoreboard     sb;
     longint            cycle;
     longint            t0_cycle;
+    longint            start_cycle;
     est_result_t       results      [$];
     longint            result_cycles[$];
+    int                cut_results;
+    int                late_results;
 
     localparam int TIMEOUT = 1200;
 
@@ -377,6 +388,7 @@ package amr_est_tb_pkg;
       vif.start <= 1'b0;
       vif.lower_half <= 1'b0;
       vif.coarse <= '0;
+      vif.timing <= '0;
       vif.beat <= '0;
       vif.cfg <= thr.to_cfg(1'b0);
       fork
@@ -427,10 +439,10 @@ package amr_est_tb_pkg;
     // beats after the start, as when the next start cuts the capture short.
     // With from_start set, the start beat goes out at once, so that right
     // after reset() it meets the first clock edge out of reset.
-    task drive(est_stimulus s, int stop_after = -1, bit from_start = 0);
+    task drive(est_stimulus s, int stop_after = -1, bit from_start = 0, bit skip_lead = 0);
       vif.cfg <= thr.to_cfg(s.c.window_enable);
       foreach (s.beats[b]) begin
-        if (from_start && b < s.start_beat) continue;
+        if ((from_start || skip_lead) && b < s.start_beat) continue;
         if (stop_after >= 0 && b > s.start_beat + stop_after) break;
         if (!from_start || b > s.start_beat) @(negedge vif.clk);
         vif.valid <= 1'b1;
@@ -438,16 +450,35 @@ package amr_est_tb_pkg;
         vif.start <= b == s.start_beat;
         vif.lower_half <= s.c.lower;
         vif.coarse <= s.coarse_q;
+        if (b == s.start_beat) start_cycle = cycle + 1;
         if (b == s.start_beat + 2 * WIN_CYCLES - 1) t0_cycle = cycle + 1;
       end
     endtask
 
+    // Drive a pair, to be cut by a start the given number of beats after
+    // its own. The next pair then runs with skip_lead set. Results that come
+    // out meanwhile are counted in cut_results.
+    task cut(est_stimulus s, int beats);
+      int driven = s.beats.size() - s.start_beat;
+      results.delete();
+      drive(s, (beats < driven) ? beats - 1 : driven - 1);
+      if (beats > driven) idle(beats - driven);
+      cut_results = results.size();
+    endtask
+
     // Run one pair to its result and check it against the model
-    task run_pair(est_stimulus s, output est_observed o, input bit from_start = 0);
+    task run_pair(est_stimulus s, output est_observed o, input bit from_start = 0,
+                  input bit skip_lead = 0);
       int waited = 0;
       results.delete();
       result_cycles.delete();
-      drive(s, -1, from_start);
+      drive(s, -1, from_start, skip_lead);
+      late_results = 0;
+      while (result_cycles.size() > 0 && result_cycles[0] <= start_cycle + 1) begin
+        void'(results.pop_front());
+        void'(result_cycles.pop_front());
+        late_results++;
+      end
       while (results.size() == 0 && waited < TIMEOUT) begin
         idle(1);
         waited++;

@@ -13,6 +13,7 @@ interface amr_fft_if
   logic       fft_ch_valid;
   tone_beat_t fft_ch_beat;
   logic       fft_regs_overflow;
+  logic       fft_regs_dropped;
 endinterface
 
 module tb;
@@ -43,7 +44,8 @@ module tb;
       .align_fft_beat   (bus.align_fft_beat),
       .fft_ch_valid     (bus.fft_ch_valid),
       .fft_ch_beat      (bus.fft_ch_beat),
-      .fft_regs_overflow(bus.fft_regs_overflow)
+      .fft_regs_overflow(bus.fft_regs_overflow),
+      .fft_regs_dropped (bus.fft_regs_dropped)
   );
 
   // ==========================================================================
@@ -136,6 +138,11 @@ module tb;
     int    errors;
     int    max_latency;
     int    min_latency;
+    int    dropped;
+    int    skipped;
+    bit    allow_skip;
+    bit    free_latency;
+    int    skipped_ids      [$];
 
     function new();
       min_latency = 1 << 30;
@@ -149,6 +156,15 @@ module tb;
     function void flush();
       pending.delete();
       expected.delete();
+    endfunction
+
+    // Windows that never leave while windows are allowed to be dropped
+    function void skip_rest();
+      while (expected.size() > 0) begin
+        skipped_ids.push_back(expected[0].win.id);
+        void'(expected.pop_front());
+        skipped++;
+      end
     endfunction
 
     function void started(input longint cycle);
@@ -255,6 +271,25 @@ module tb;
       window_of(SLOT_PAIR2, 0);
     endtask
 
+    // A preamble whose CE window starts the given number of cycles after
+    // the first beat of T2, then the header and a few data symbols
+    task close_ce(input int spacing);
+      idle(SLOT_CYCLES);
+      pair_slots();
+      idle(spacing - WIN);
+      window_of(SLOT_CE, 0);
+      single_slot(SLOT_HDR, 0);
+      for (int d = 0; d < 4; d++) single_slot(SLOT_DATA, d);
+      sf_seq++;
+    endtask
+
+    // Windows back to back, far closer than any schedule allows
+    task burst(input int windows);
+      idle(SLOT_CYCLES);
+      for (int d = 0; d < windows; d++) window_of(SLOT_DATA, d);
+      sf_seq++;
+    endtask
+
     task superframe(input int n_data);
       idle(SLOT_CYCLES);
       pair_slots();
@@ -338,6 +373,7 @@ module tb;
       sym_info_t info;
       if (vif.align_fft_valid && vif.align_fft_beat.first) board.started(cycle);
       if (vif.fft_regs_overflow) board.overflowed++;
+      if (vif.fft_regs_dropped) board.dropped++;
       if (vif.fft_ch_valid && vif.fft_ch_beat.first && vif.fft_ch_beat.info.overflow) begin
         board.overflow_symbols++;
       end
@@ -352,15 +388,25 @@ module tb;
           board.fail("symbol delivered with none expected");
           return;
         end
+        info = vif.fft_ch_beat.info;
+
+        // A dropped window is recognized by the next symbol's descriptor.
+        while (board.allow_skip && board.expected.size() > 1 &&
+               board.expected[0].desc != info.desc) begin
+          board.skipped_ids.push_back(board.expected[0].win.id);
+          void'(board.expected.pop_front());
+          board.skipped++;
+        end
         current = board.expected.pop_front();
         beat    = 0;
         latency = int'(cycle - current.start_cycle);
-        if (latency > board.max_latency) board.max_latency = latency;
-        if (latency < board.min_latency) board.min_latency = latency;
-        if (latency < LATENCY || latency > LATENCY + PAIR_LAG) begin
-          board.fail($sformatf("symbol %0d latency %0d", current.win.id, latency));
+        if (!board.free_latency) begin
+          if (latency > board.max_latency) board.max_latency = latency;
+          if (latency < board.min_latency) board.min_latency = latency;
+          if (latency < LATENCY || latency > LATENCY + PAIR_LAG) begin
+            board.fail($sformatf("symbol %0d latency %0d", current.win.id, latency));
+          end
         end
-        info = vif.fft_ch_beat.info;
         if (info.desc != current.desc)
           board.fail($sformatf("symbol %0d descriptor wrong", current.win.id));
         if (info.flagged != current.flagged)
@@ -413,6 +459,52 @@ module tb;
     if (cycle > WATCHDOG) $fatal(1, "watchdog expired at cycle %0d", cycle);
   end
 
+  // Runs one schedule that may break the spacing rule and checks that the
+  // windows that did not leave are exactly the ones counted as dropped
+  task automatic close_windows(input string name, input int expect_dropped, input int ce_spacing,
+                               input int burst_windows);
+    int dropped_before = board.dropped;
+    int skipped_before = board.skipped;
+    int delivered_before = board.delivered;
+    int first_id = drv.next_id;
+    board.allow_skip = 1'b1;
+    board.free_latency = (burst_windows > 0);
+    u_dut.u_obuf.u_amr_fft_obuf_checker.allow_drop = 1'b1;
+    if (burst_windows > 0) drv.burst(burst_windows);
+    else drv.close_ce(ce_spacing);
+    drv.idle(LATENCY + 2 * SLOT_CYCLES);
+    board.skip_rest();
+    $display("%s: %0d windows, %0d delivered, %0d dropped", name, drv.next_id - first_id,
+             board.delivered - delivered_before, board.dropped - dropped_before);
+    if (board.dropped - dropped_before != board.skipped - skipped_before) begin
+      board.fail($sformatf(
+                 "%s: %0d windows missing but %0d counted as dropped",
+                 name,
+                 board.skipped - skipped_before,
+                 board.dropped - dropped_before
+                 ));
+    end
+    if (expect_dropped >= 0 && board.dropped - dropped_before != expect_dropped) begin
+      board.fail($sformatf(
+                 "%s: %0d windows dropped, expected %0d",
+                 name,
+                 board.dropped - dropped_before,
+                 expect_dropped
+                 ));
+    end
+    if (expect_dropped < 0 && board.dropped == dropped_before) begin
+      board.fail($sformatf("%s: no window dropped", name));
+    end
+    if (ce_spacing > 0 && expect_dropped == 1 && board.skipped_ids.size() > 0 &&
+        board.skipped_ids[$] != first_id + 2) begin
+      board.fail($sformatf(
+                 "%s: window %0d dropped instead of the CE window", name, board.skipped_ids[$]));
+    end
+    board.allow_skip = 1'b0;
+    board.free_latency = 1'b0;
+    u_dut.u_obuf.u_amr_fft_obuf_checker.allow_drop = 1'b0;
+  endtask
+
   initial begin
     int before_reset;
     board = new();
@@ -453,11 +545,23 @@ module tb;
     drv.superframe(8);
     drv.idle(LATENCY + 2 * SLOT_CYCLES);
 
+    // Window spacing at the bound, one cycle inside it, and far inside it.
+    // The spacing rule allows the CE window 282 cycles after T2, not 281.
+    close_windows("CE 282 cycles after T2", 0, 282, 0);
+    close_windows("CE 281 cycles after T2", 1, 281, 0);
+    close_windows("windows back to back", -1, 0, 10);
+
+    // Traffic at the normal spacing afterwards
+    drv.superframe(8);
+    drv.idle(LATENCY + 2 * SLOT_CYCLES);
+
     if (board.expected.size() != 0 || board.pending.size() != 0) begin
       board.fail($sformatf("%0d symbols never left", board.expected.size()));
     end
-    $display("symbols delivered %0d (%0d before the reset), latency %0d to %0d, overflows %0d",
-             board.delivered, before_reset, board.min_latency, board.max_latency, board.overflowed);
+    $display(
+        "symbols delivered %0d (%0d before the reset), latency %0d to %0d, overflows %0d, dropped %0d",
+        board.delivered, before_reset, board.min_latency, board.max_latency, board.overflowed,
+        board.dropped);
     if (board.delivered < 150) board.fail("too few symbols delivered");
     if (u_dut.u_amr_fft_checker.failures + u_dut.u_obuf.u_amr_fft_obuf_checker.failures +
         u_dut.u_core.u_amr_fft_core_checker.failures != 0) begin
