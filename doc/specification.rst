@@ -230,9 +230,19 @@ is repeated on every beat of the symbol.
 
 The FFT output buffer has two symbol buffers. With s(i) the spacing in
 cycles between the first beats of windows i - 1 and i, and
-d(i) = max(0, d(i - 1) + 280 - s(i)) the read lag, a window is safe only
-if s(i + 1) + s(i + 2) >= 538 + d(i). The schedule of section 3.1 meets
+d(i) = max(0, d(i - 1) + 280 - s(i)) the read lag, symbol i has been read
+completely before window i + 2 needs its buffer if
+s(i + 1) + s(i + 2) >= 538 + d(i). The schedule of section 3.1 meets
 this with at least 6 cycles to spare at the pair.
+
+A window whose buffer still holds a symbol that has not been read
+completely is dropped whole. None of its tones leave, the symbols before
+and after it leave as usual, and the drop is counted and logged as a
+dropped symbol. The rule above decides exactly which windows are dropped
+when s and d are taken over the windows kept so far: window i + 2 is
+dropped when s(i + 1) + s(i + 2) < 538 + d(i). For example, with d = 0 at
+T1, a CE window 281 cycles after the first beat of T2 is dropped and one
+282 cycles after it is kept.
 
 4.4 Soft bits
 -------------
@@ -314,6 +324,16 @@ known start of the pair's prefix follows it, and for 640 beats after a
 report a new chain must reach 3/8 of the reported level, because the pair's
 tones at multiples of 8 carry a weak copy of the sync segment.
 
+The detector advances only on valid input beats. A cycle without a valid
+beat changes no state, and the report's stamp still names the beat that
+held the sync end.
+
+The reported sync end is that of the path whose sync correlation is
+strongest. When a later path is stronger than the first, the report
+follows the later path, and the first path then arrives up to 255 samples
+before the reported end. A channel whose strongest path lags the first
+by more than the back-off is not supported.
+
 SNR is the mean power of a data symbol over the noise power in the same
 2,048-bin band at the converter. The sync symbol carries 70 tones at the
 unit power of every other tone, so it arrives 12 dB below a data symbol.
@@ -388,8 +408,9 @@ shorter than 256 beats.
 
 The data-path FFT is a streaming 2,048-point transform at eight samples a
 cycle, followed by an output buffer that emits the active tones in the
-order of section 4.3. The estimator contains a second instance of the same
-core, without the output buffer.
+order of section 4.3 and drops a window that would overwrite a symbol not
+yet read. The estimator contains a second instance of the same core,
+without the output buffer.
 
 5.7 Channel estimator
 ---------------------
@@ -563,8 +584,14 @@ both halves stay in the CE symbol's reference.
 Estimator. The step between T1 and T2 of r 2,048 / 2,304 samples biases
 the fractional offset by -b r / 2,304 subcarrier, where b is the mean bin
 of the populated half with the coarse offset (+280.5 + m_c for the upper
-half, -280.5 + m_c for the lower). The estimator adds b r / 2,304 to
-eps_f, with r of the latest published loop state.
+half, -280.5 + m_c for the lower, m_c as in section 6.3). The estimator
+adds b r / 2,304 to eps_f and wraps the sum modulo one into [-0.5, 0.5)
+before m is formed, and the reported eps_frac is that sum. r is the rate
+of the latest loop state published with ``valid`` set before the cycle of
+the capture start, and 0 after either reset. At an acquisition from
+SEARCH it can still be the rate of the previous lock, because the
+equalizer clears r only at the first HDR or DATA symbol of the new lock.
+The residual-offset loop then removes the difference.
 
 6. IQ and offset estimation
 ===========================
@@ -600,10 +627,10 @@ flagged sample rejects the estimate.
 6.3 Estimator
 -------------
 
-With m_c the coarse offset rounded to an integer, each populated tone K is
-read at bin b = K + m_c and its mirror at -b. Only bins with
-12 <= \|b\| <= 550 are used, whatever m_c. The per-tone ratio combines both
-symbols,
+With m_c the coarse offset rounded to an integer, a half rounding up, each
+populated tone K is read at bin b = K + m_c and its mirror at -b. Only
+bins with 12 <= \|b\| <= 550 are used, whatever m_c. The per-tone ratio
+combines both symbols,
 
    rho_b = (R1(-b) R1(b) + R2(-b) R2(b)) / (\|R1(b)\|^2 + \|R2(b)\|^2),
 
@@ -626,7 +653,8 @@ Beta and alpha are found by four fixed-point passes:
    beta_(i+1) = rho alpha_i*
 
 with rho = beta_0. The fractional offset is
-eps_f = angle(sum over used b of R1*(b) R2(b)) / 2 pi, in [-0.5, 0.5). The
+eps_f = angle(sum over used b of R1*(b) R2(b)) / 2 pi, in [-0.5, 0.5),
+with the sample-clock term of section 5.10 added. The
 total offset is eps_hat = m + eps_f with m = round(eps_c - eps_f), where a
 half rounds up. The reported alpha is that of the fourth pass and beta is
 rho alpha*, so beta / alpha* equals rho exactly.
@@ -667,8 +695,9 @@ bits. An FFT overflow in either capture counts as a flagged window.
 
 The result is ready within 1,000 cycles of the cycle that holds the last T2
 sample. A capture start that arrives while an earlier pair is still being
-captured or computed abandons the earlier pair, which then gives no
-result.
+captured or computed abandons the earlier pair. A result of that pair
+formed in the cycle of the start still leaves in the next cycle, and none
+leaves later.
 
 7. Frame control
 ================

@@ -23,7 +23,8 @@ The core does not reorder.
 results into a double-buffered output buffer. The buffer emits the 1,120
 active tones of each symbol at four tones a cycle, in the order of the
 functional specification, section 4.3, with a block exponent per symbol.
-The IQ estimator contains a second core without the buffer.
+A result whose buffer still holds an unread symbol is dropped whole. The
+IQ estimator contains a second core without the buffer.
 
 The pipeline runs on every cycle and is never stalled. A window may follow
 the previous one directly or after any gap, and each stage restarts its
@@ -38,6 +39,7 @@ The core's ports are listed in the next table.
 ==============  =====  ==========  ============================================
 Port            Dir    Width       Description
 ==============  =====  ==========  ============================================
+flush           in     1           Clears the control state (estimator only)
 in_valid        in     1           High for the 256 beats of a window
 in_first        in     1           First beat of a window
 in_sample       in     8 x 32      Samples, lane 0 earliest (``cplx_t``)
@@ -51,7 +53,11 @@ out_overflow    out    1           A value saturated, valid with ``out_last``
 
 Windows must be 256 beats long and start at least 256 cycles apart. The
 core gives each window's first result beat exactly 287 cycles after its
-first input beat.
+first input beat. ``flush`` clears every first marker, sample counter and
+the output framing in one cycle, as ``rst_n`` does, and leaves the data
+registers and delay lines as they are. A result in flight is lost, and a
+window whose first beat comes after the flush is transformed as usual.
+The data path ties ``flush`` low.
 
 3. Arithmetic
 =============
@@ -129,6 +135,8 @@ fft_ch_beat            out    ``tone_beat_t``  Four tones with index and pilot
                                                bit, symbol information
 fft_regs_overflow      out    1                One-cycle pulse per overflowed
                                                symbol
+fft_regs_dropped       out    1                One-cycle pulse per dropped
+                                               window
 =====================  =====  ===============  ================================
 
 The symbol information (descriptor, exponent, overflow, flagged) is valid
@@ -170,7 +178,7 @@ Core delays 32 and 16     32 x 321, 16 x 337      15 register files (1R1W)
 Core delays 8 to 1        15 words                flops
 Output buffer banks       2 x 8 x 141 x 48        16 single-port RAMs
 Output buffer pilots      2 x 56 x 48             flops
-Symbol information        4 x 46                  flops
+Symbol information        2 x 46 queue, 2 x 46    flops
 ========================  ======================  =============================
 
 Each core delay line writes and reads every cycle, with the read two words
@@ -199,19 +207,31 @@ cycles, so two windows 256 cycles apart (the pair) delay the next reads by
 24 cycles, and the delay shrinks by 8 cycles in every 288-cycle slot after
 that.
 
-5.2 Window spacing
-------------------
+5.2 Window spacing and overwrite guard
+--------------------------------------
 
-A buffer is written only after the symbol it held has been read
-completely, and the checker asserts this. It holds when the window spacing
-s(i), the cycles between the first beats of windows i - 1 and i, satisfies
+A buffer can take a new result only after the symbol it held has been
+read completely. This holds when the window spacing s(i), the cycles
+between the first beats of windows i - 1 and i, satisfies
 s(i + 1) + s(i + 2) >= 538 + d(i) for every window i. Here
 d(i) = max(0, d(i - 1) + 280 - s(i)) is the read delay of symbol i. The
 aligner's schedule (288 between single-slot windows, 320 before T1, 256
-from T1 to T2) meets this with 6 cycles to spare at the pair. The bound is
-exact: in a trial with T2 and CE windows 281 cycles apart the checker
-fired, and at 282 it did not. A schedule that breaks the rule overwrites
-a symbol that is still being read.
+from T1 to T2) meets this with 6 cycles to spare at the pair.
+
+A schedule that breaks the rule would overwrite a symbol that is still
+being read, so the buffer guards itself. At the first beat of a result it
+checks the full flag of the buffer that the result would take. When that
+buffer still holds a symbol, the whole result is dropped: no bank or pilot
+register is written, the exponent, overflow flag and buffer pointer keep
+their values, the entry of the window is taken from the information queue
+and discarded, and ``fft_regs_dropped`` pulses once. The next result tries
+the same buffer again. The information queue is popped at the first beat
+of every result, kept or dropped, and a kept result copies its descriptor
+and flagged bit next to its exponent, so the read side never depends on
+the queue. The top level counts a drop as a dropped symbol.
+
+The decision needs no margin: with T2 and CE windows 282 cycles apart the
+CE result is kept, and at 281 it is dropped (fft_path).
 
 6. Reset
 ========
@@ -246,13 +266,23 @@ fft_path    Three superframes as the aligner sends them (sync slot, pair,
             reset in mid-superframe, then a window in the first cycle after
             reset and a further superframe. Every tone's order, index, pilot
             bit and value, and every symbol's descriptor, flagged bit,
-            overflow, exponent and latency are checked.
+            overflow, exponent and latency are checked. Then three
+            schedules that test the overwrite guard: a CE window 282 cycles
+            after T2 (nothing dropped), 281 cycles after T2 (exactly the CE
+            window dropped) and ten windows back to back (some dropped),
+            followed by normal traffic. The windows that do not leave must
+            be exactly those counted by ``fft_regs_dropped``, and the
+            others must leave intact and in order.
 ==========  ===================================================================
 
 Both tests start the design from random state and run on three seeds. The
-checkers assert window framing, the information queue, the no-overwrite
-rule of section 5.2, that the four data tones of a beat use different
-banks, and that the symbol information is held within a symbol.
+checkers assert window framing, the information queue, that no buffer is
+written while it holds an unread symbol, that a result is kept or dropped
+whole, that no result is dropped unless the test breaks the spacing rule
+on purpose, that the four data tones of a beat use different banks, and
+that the symbol information is held within a symbol. fft_path fails on
+the buffer without the guard, where the checker fires and tones of the
+symbols being read are corrupted.
 
 7.2 Measured results
 --------------------
@@ -274,7 +304,13 @@ Full-scale constants and tones                     all flagged as overflow
 Latency of amr_fft                                 550 to 574 cycles
 =================================================  ============================
 
-Synthesis of ``amr_fft`` at the slow corner met the 2.22 ns clock by its
+On seeds 1 to 3 of fft_path the guard dropped 4 of the 26 windows sent
+with the spacing rule broken (the CE window at 281 cycles and 3 of the 10
+back-to-back windows), and none of the others.
+
+The synthesis figures below predate the overwrite guard and the flush
+input and have not been repeated since. Synthesis of ``amr_fft`` at the
+slow corner met the 2.22 ns clock by its
 estimate of the layout, with about 0.7 ns to spare in a build for speed.
 It gives about 151,000 cells, 28,500 of them flip-flops, so layout must
 take the unit on its own or at reduced size. Both tests also run in

@@ -223,7 +223,8 @@ Test             Conditions                                      Result
                  integer steps, 6 dB image rejection, 15 dB SNR  1 to 6, all exact, worst coarse
                  (one at 10 dB), the next superframe, pairs and  error 0.099, latency 39
                  midambles at 25 to 40 dB, reset inside a sync,
-                 noise
+                 noise, three input cycles without a valid beat
+                 inside an armed sync
 ``det_stats``    200 preambles at 10 dB SNR, offsets to 4.49,    200 of 200 on each of seeds 1 to
                  image rejection 6 to 24.4 dB, then 200          10, all exact, no false report,
                  noise-only slots                                no report and no armed cycle in
@@ -233,6 +234,14 @@ Test             Conditions                                      Result
 Each preamble starts at a random sample, so the sync end falls in every
 lane. CI runs seeds 1 to 3 of each test.
 
+A third test, ``det_echo``, sends six preambles over two paths 240
+samples apart, the later one 6 dB stronger, at 15 dB SNR. 240 samples is
+the largest spacing that the default back-off of 16 samples leaves inside
+the 256-sample prefix. The expected sync end is that of the first path.
+The test fails on seeds 1 to 3: every sync is found with the right coarse
+offset, but its end is reported 240 samples late, on the stronger path.
+The same happened with the later path 8, 32, 96 and 160 samples behind.
+
 The checker asserts a one-cycle report, at least 32 cycles between reports,
 peaks at least 21 cycles apart, no report without the plateau, known
 outputs and no report in reset.
@@ -241,5 +250,17 @@ outputs and no report in reset.
 =========
 
 The timing is exact when the first path is the strongest. With a later path
-stronger than the first, the reported end follows the stronger path. The
-detector has not been run below 10 dB SNR in a regression test.
+stronger than the first, the reported end follows the stronger path, as
+the functional specification, section 5.2, states. Two obstacles stand
+in the way of timing on a weaker first path. The sync is periodic, so a
+path 240 samples early and one 16 samples late give the same peak pattern,
+and only the pair's prefix tells them apart. And the frame controller starts
+the capture of T1 60 cycles after the reported end, while the end test
+checks the last peak p only when the stream reaches p + 256. With the
+paths 240 samples apart that is 62 cycles after the first path's end, so
+a report that corrects the end then comes too late for the capture. A fix
+needs an end test that decides on the prefix correlation alone, 16 cycles
+earlier, or an earlier capture inside the pair's prefix. Both change the
+detector's latency or the frame controller's schedule, and neither has
+been made. The detector has not been run below 10 dB SNR in a
+regression test.

@@ -30,7 +30,7 @@ The unit is built from the modules in the next table, listed in
 =========================  ===================================================
 Module                     Content
 =========================  ===================================================
-amr_iq_estimator           Top, pipeline reset, result register
+amr_iq_estimator           Top, pipeline flush, loop rate, result register
 amr_est_capture            Start and beat count, window, level of T1, flags
 amr_fft_core               Streaming 2,048-point transform (FFT unit)
 amr_est_bins               Normalization, bin store, T1 power, pair sequencer
@@ -58,6 +58,7 @@ cond_est_beat         in     sample_beat  Eight samples with sat and unc
 ctrl_est_start        in     1            Beat is the first of T1
 ctrl_est_lower_half   in     1            The pair populates k = -1 to -560
 ctrl_est_coarse       in     12           eps_c, 8 fractional bits
+eq_est_timing         in     timing_t     Published loop state, rate used
 est_ctrl_valid        out    1            One-cycle pulse with a new result
 est_ctrl_result       out    est_result   Coefficients, step, offsets, checks
 ====================  =====  ===========  ====================================
@@ -66,7 +67,9 @@ est_ctrl_result       out    est_result   Coefficients, step, offsets, checks
 taken in the cycle in which both ``ctrl_est_start`` and
 ``cond_est_valid`` are high. A start without a valid beat is ignored. Only
 valid beats are counted into the windows. ``est_ctrl_result`` keeps the
-last result until the next ``est_ctrl_valid``.
+last result until the next ``est_ctrl_valid``. The rate of the latest
+``eq_est_timing`` with ``valid`` set is held, and each start takes the
+value held in its cycle.
 
 3. Operation
 ============
@@ -150,9 +153,18 @@ equals beta_0. D = \|alpha\|^2 - \|beta\|^2 goes through the reciprocal
 once more, and the four coefficients are formed with it.
 
 The offset is eps_f = angle(sum R1*(b) R2(b)) / 2 pi, taken by the CORDIC
-after the sum is shifted into 18 bits. It lies in [-0.5, 0.5). Then
-m = round(eps_c - eps_f), rounding halves up, eps_hat = m + eps_f and the
-NCO step is -eps_hat 2^21 computed from eps_f with 16 fractional bits.
+after the sum is shifted into 18 bits. The sample-clock term b r / 2,304
+of the functional specification, section 5.10, is added to the angle,
+and the sum wraps modulo one subcarrier into [-0.5, 0.5). The term is
+formed while the lanes run, in four pipeline stages from the start's half,
+coarse offset and rate. With b2 = 2b = +-561 + 2 m_c it is
+q r16 / 2^19 in 2^-16 subcarrier, where q = round(b2 7,282 / 2^8) stands
+for b2 2^8 / 9 and r16 is the rate rounded to 18 fractional bits and
+saturated to 16 bits. The error of the term is below 2e-5 subcarrier over
+the rate range of +-20 ppm. Then m = round(eps_c - eps_f), rounding halves
+up, eps_hat = m + eps_f and the NCO step is -eps_hat 2^21 computed from
+eps_f with 16 fractional bits. The wrap changes m by one and leaves
+eps_hat as it was.
 
 3.7 Checks
 ----------
@@ -240,16 +252,25 @@ flops and constants.
 ====================
 
 A start while an earlier capture, transform or computation is in progress
-abandons the earlier pair. It gives no result, and the new pair's result
-follows as usual. The core needs windows at least 256 cycles apart, so a
-start drives the transform, the bin store, the lanes and the post stage
-into reset through a reset synchronizer, and the capture stage drops the
-older beats still in its pipeline. The start beat reaches the core one
-cycle after that reset ends. The result register and the capture stage
-are cleared only by ``rst_n``.
+abandons the earlier pair. The core needs windows at least 256 cycles
+apart, so one cycle after a start a synchronous flush clears the control
+state of the transform, the bin store, the lanes and the post stage:
+counters, valid and first flags, the sequencer, the sums and the state
+machine. Data registers are not cleared. The capture stage drops the older
+beats still in its pipeline, so the core gets no beat in the cycle of the
+flush, and the start beat reaches it three cycles later.
 
-After ``rst_n`` the unit accepts a start in the first cycle. A reset in
-mid-pair gives no result for that pair.
+The common square root, reciprocal and CORDIC are not flushed. Each lane
+counts the requests in its reciprocal, and at a flush marks them stale, so
+that their results are discarded as they leave. The post stage is in its
+idle state when the results of the abandoned pair leave its blocks, at
+most 21 cycles after the flush, and ignores them. A result formed in the
+cycle of a start still leaves in the next cycle. Any later result of the
+abandoned pair is suppressed.
+
+``rst_n`` is the only reset of the unit. After it the unit accepts a start
+in the first cycle, and a reset in mid-pair gives no result for that
+pair.
 
 8. Verification
 ===============
@@ -273,13 +294,22 @@ Test          Content
 ============  ================================================================
 est_basic     Random pairs of both halves, with and without the window, a
               start in the first cycle after reset, a start in mid-pair and
-              a reset in mid-pair, ready cycle against t0 + 1,000
+              a reset in mid-pair, ready cycle against t0 + 1,000. A pair
+              cut by a start 1 to 1,080 beats after its own (23 points,
+              covering the capture, both transforms, the sequencer, the
+              lanes, the passes and the cycle of the result), each followed
+              by a pair that must match the model. No clock edge may see a
+              reset of the transform, bin store or post stage other than
+              ``rst_n``.
 est_targets   Residual image at 40 dB SNR for 6, 10.3 and 24.4 dB rejection
               with fractional offsets 0.05 and 0.45 and whole offsets 0, +4
-              and -4, without and with the window, MSE of beta-hat over
-              eight pairs, offset 0.49 beside a whole step, saturated
-              training at 6 dB rejection
-est_checks    Each of the im_beta, image, spread and offset checks alone
+              and -4, without and with the window, the same at +20 and
+              -20 ppm sample-clock offset with the rate given as the loop
+              holds it, MSE of beta-hat over eight pairs, offset 0.49 beside
+              a whole step, saturated training at 6 dB rejection
+est_checks    Each of the im_beta, image, spread and offset checks alone,
+              and weak_tones on a channel of 16 equal paths 10 samples
+              apart, rejected at weak_shift 0 and accepted at weak_shift 1
 ============  ================================================================
 
 A pair passes when every reject bit agrees with the model and, for an
@@ -288,9 +318,14 @@ eps_hat, eps_frac and the offset given by the NCO step within 1e-3
 subcarrier. The residual image is computed from the hardware's
 coefficients applied to alpha z + beta z* with the true alpha and beta.
 
+At +-20 ppm the hardware's eps_hat must also lie within 0.0025 subcarrier
+of the channel's true offset. Without the rate term it would be about
+0.0056 off.
+
 The bound checker ``amr_iq_estimator_checker`` asserts the deadline, a
-single result per completed pair, the core's bin order, no core input
-while its reset is held, and the order and depth of each lane's queue.
+single result per completed pair, the core's bin order, no core input in
+the cycle of a flush, no core result after it, and the order and depth of
+each lane's queue.
 
 8.2 Results
 -----------
@@ -317,6 +352,4 @@ into the mirror bins limits the model to the same value. The window lowers
 that leakage by about 20 dB. The weak-tone decision is taken on rounded
 powers, so a tone at the threshold can fall on the other side than in the
 model, which moves a coefficient by up to about 1e-3 (seen once in 24
-seeds of est_basic). The weak_tones check is not driven by any test,
-because no channel of the model leaves fewer than 64 tones above the
-threshold.
+seeds of est_basic).

@@ -447,6 +447,8 @@ package amr_det_tb_pkg;
     longint                             now;
     longint                             reset_at;
     int                                 reset_len;
+    longint                             gap_at;
+    int                                 gap_len;
     bit                                 quiet;
     int                                 reports;
 
@@ -459,6 +461,8 @@ package amr_det_tb_pkg;
       now        = 0;
       reset_at   = -1;
       reset_len  = 0;
+      gap_at     = -1;
+      gap_len    = 0;
       quiet      = 0;
       reports    = 0;
     endfunction
@@ -487,6 +491,13 @@ package amr_det_tb_pkg;
       longint beats = stim.code_i.size() / LANES;
       while (beat_pos < beats) begin
         step();
+        if (gap_at >= 0 && beat_pos == gap_at && gap_len > 0) begin
+          // Input valid low for a few cycles; no beat is taken
+          vif.rst_n <= 1'b1;
+          vif.valid <= 1'b0;
+          gap_len--;
+          continue;
+        end
         if (reset_at >= 0 && beat_pos >= reset_at && reset_len > 0) begin
           vif.rst_n <= 1'b0;
           vif.valid <= 1'b0;

@@ -118,6 +118,11 @@ module tb;
     env.reset_at = reset_beat;
     env.reset_len = 5;
 
+    // The input stalls for three cycles in the middle of the second sync,
+    // while the plateau is armed
+    env.gap_at = (stim.sync_end[1] - SLOT / 2) / LANES;
+    env.gap_len = 3;
+
     // Reset at the start, released with the first beat
     #0.1 vif.rst_n = 1'b0;
     repeat (4) @(posedge clk);

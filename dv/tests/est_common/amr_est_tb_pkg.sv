@@ -61,6 +61,7 @@ package amr_est_tb_pkg;
     real             eta                     = -1.0;
     bit              saturate;
     int              fixed_delays       [$];
+    real             ppm                     = 0.0;
     longint unsigned seed;
     string           name                    = "random";
 
@@ -96,9 +97,15 @@ package amr_est_tb_pkg;
       return real'(coarse_error_x1000) / 1000.0;
     endfunction
 
+    // Timing rate in samples a slot that the loop holds for this clock offset
+    function real rate();
+      return -2304.0 * ppm * 1.0e-6;
+    endfunction
+
     function string describe();
+      string drift = (ppm != 0.0) ? $sformatf(", %.0f ppm", ppm) : "";
       return $sformatf(
-          "%s: irr %.1f dB psi %.1f deg eps %.3f snr %0d dB %s half, backoff %0d, %0d taps, window %0d%s",
+          "%s: irr %.1f dB psi %.1f deg eps %.3f snr %0d dB %s half, backoff %0d, %0d taps, window %0d%s%s",
           name,
           irr_db(),
           psi_deg(),
@@ -108,7 +115,8 @@ package amr_est_tb_pkg;
           8 * backoff,
           taps,
           window_enable,
-          saturate ? ", saturated" : ""
+          saturate ? ", saturated" : "",
+          drift
       );
     endfunction
   endclass
@@ -153,6 +161,7 @@ package amr_est_tb_pkg;
       if (c.eta >= 0.0) channel.eta = c.eta;
       else channel.set_image_rejection(c.irr_db());
       channel.eps = c.eps();
+      channel.ppm = c.ppm;
       channel.snr_db = real'(c.snr_db);
       if (c.fixed_delays.size() > 0) begin
         foreach (c.fixed_delays[t]) begin
@@ -455,6 +464,17 @@ package amr_est_tb_pkg;
       end
     endtask
 
+    // One loop state with the given rate, as the equalizer publishes it
+    task publish_rate(real rate);
+      timing_t t = '0;
+      t.valid = 1'b1;
+      t.rate  = RATE_W'($rtoi(rate * real'(1 << RATE_FRAC) + (rate >= 0.0 ? 0.5 : -0.5)));
+      idle(1);
+      vif.timing <= t;
+      idle(1);
+      vif.timing <= '0;
+    endtask
+
     // Drive a pair, to be cut by a start the given number of beats after
     // its own. The next pair then runs with skip_lead set. Results that come
     // out meanwhile are counted in cut_results.
@@ -470,6 +490,7 @@ package amr_est_tb_pkg;
     task run_pair(est_stimulus s, output est_observed o, input bit from_start = 0,
                   input bit skip_lead = 0);
       int waited = 0;
+      if (s.c.ppm != 0.0) publish_rate(s.c.rate());
       results.delete();
       result_cycles.delete();
       drive(s, -1, from_start, skip_lead);
