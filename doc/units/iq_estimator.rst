@@ -35,7 +35,9 @@ amr_est_capture            Start and beat count, window, level of T1, flags
 amr_fft_core               Streaming 2,048-point transform (FFT unit)
 amr_est_bins               Normalization, bin store, T1 power, pair sequencer
 amr_est_ratio_lane         Per-tone ratio, square and Moose term, two of them
-amr_est_post               Mean, passes, coefficients, offset and checks
+amr_est_post               Sequence, mean, passes, coefficients, result
+amr_est_offset             Fractional offset, rate term, total offset
+amr_est_checks             Spread and offset tests, reject bits
 amr_est_table_pkg          Window, output-cycle map and pair schedule
 =========================  ===================================================
 

@@ -53,6 +53,15 @@ module amr_fft_checker
     $error("tone symbol not %0d contiguous beats", TONE_BEATS);
   end
 
+  // The framing bits of a beat are never raised without its valid.
+  tone_framing_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fft_ch_beat.first || fft_ch_beat.last |-> fft_ch_valid)
+  else begin
+    failures++;
+    $error("first or last raised without a tone beat");
+  end
+
   tone_info_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     fft_ch_valid && !fft_ch_beat.last |=> !fft_ch_valid || fft_ch_beat.first ||

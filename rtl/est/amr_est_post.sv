@@ -232,16 +232,14 @@ module amr_est_post
   logic signed [     PROD_W+1:0] det_q;
   logic signed [      VAL_W-1:0] coef_num_q      [4];
   logic signed [     COEF_W-1:0] coef_q          [4];
-  logic                          eps_ready_q;
-  logic signed [      ANG_W-1:0] eps_frac16_q;
-  logic signed [   EPS16_W-17:0] eps_whole_q;
-  logic signed [    EPS16_W-1:0] eps_hat16_q;
+  logic                          offset_ready;
+  logic signed [      ANG_W-1:0] offset_frac16;
+  logic signed [    EPS16_W-1:0] offset_hat16;
   logic signed [    EPS16_W-1:0] coarse16;
   logic        [    MOOSE_W-2:0] moose_level;
   logic        [            5:0] moose_msb;
   logic        [      COUNT_W:0] count_sum;
 
-  assign coarse16  = EPS16_W'(capture_coarse) <<< (16 - COARSE_FRAC);
   assign count_sum = (COUNT_W + 1)'(lane_post_count[0]) + (COUNT_W + 1)'(lane_post_count[1]);
 
   // One's complement stands in for the magnitude when finding the leading one.
@@ -351,7 +349,7 @@ module amr_est_post
         S_COEF_B: state_q <= S_COEF_C;
         S_COEF_C: state_q <= S_COEF_D;
         S_COEF_D: begin
-          if (eps_ready_q) begin
+          if (offset_ready) begin
             state_q <= S_EPS_A;
           end
         end
@@ -598,135 +596,67 @@ module amr_est_post
   end
 
   // ==========================================================================
-  // Offset
+  // Offset and checks
   // ==========================================================================
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eps_ready_q <= 1'b0;
-    end else if (flush) begin
-      eps_ready_q <= 1'b0;
-    end else if (cordic_valid && state_q != S_IDLE) begin
-      eps_ready_q <= 1'b1;
-    end
-  end
+  logic signed [EPS_W-1:0] eps_hat_round;
+  logic signed [EPS_W-1:0] eps_frac_round;
+  logic                    post_unused;
+  est_reject_t             reject;
 
-  // Sample-clock step between T1 and T2. b r / 2,304 is added to the angle
-  // with b = +-280.5 + m_c. With b2 = 2b, the term in 2^-16 subcarrier is
-  // b2 r22 / (9 2^15), formed as q r16 / 2^19 with q = b2 2^8 / 9 and
-  // r16 = r22 / 16. The factor 7,282 / 2^16 stands in for 1/9.
-  localparam int unsigned HALF_W = 12;
-  localparam int unsigned Q_W = 16;
-  localparam int unsigned RATE16_W = 16;
-  localparam int unsigned CORR_W = 14;
-  localparam int signed MEAN_BIN2 = 561;
-  localparam int signed NINTH = 7282;
+  amr_est_offset #(
+      .ANG_W  (ANG_W),
+      .EPS16_W(EPS16_W)
+  ) u_offset (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flush               (flush),
+      .post_offset_idle    (state_q == S_IDLE),
+      .post_offset_whole   (state_q == S_EPS_A),
+      .post_offset_sum     (state_q == S_EPS_B),
+      .cordic_valid        (cordic_valid),
+      .cordic_angle        (cordic_angle),
+      .capture_coarse      (capture_coarse),
+      .capture_lower_half  (capture_lower_half),
+      .capture_rate        (capture_rate),
+      .offset_post_ready   (offset_ready),
+      .offset_post_frac16  (offset_frac16),
+      .offset_post_hat16   (offset_hat16),
+      .offset_post_coarse16(coarse16)
+  );
 
-  logic signed [COARSE_W-COARSE_FRAC:0] coarse_whole;
-  logic signed [            HALF_W-1:0] mean_bin2;
-  logic signed [            HALF_W-1:0] mean_bin2_q;
-  logic signed [           HALF_W+14:0] mean_scaled;
-  logic signed [               Q_W-1:0] bias_factor_q;
-  logic signed [            RATE_W-3:0] rate_rounded;
-  logic signed [          RATE16_W-1:0] rate16_q;
-  logic signed [             2*Q_W-1:0] rate_prod_q;
-  logic signed [            CORR_W-1:0] rate_corr_q;
-
-  assign coarse_whole = (COARSE_W - COARSE_FRAC + 1)'(((COARSE_W + 1)'(capture_coarse)
-                        + (COARSE_W + 1)'(1 << (COARSE_FRAC - 1))) >>> COARSE_FRAC);
-  assign mean_bin2 = (capture_lower_half ? -HALF_W'(MEAN_BIN2) : HALF_W'(MEAN_BIN2))
-                   + (HALF_W'(coarse_whole) <<< 1);
-  assign mean_scaled = (HALF_W + 15)'(mean_bin2_q) * (HALF_W + 15)'(NINTH);
-  assign rate_rounded = (RATE_W - 2)'(((RATE_W + 1)'(capture_rate) + (RATE_W + 1)'(8)) >>> 4);
-
-  always_ff @(posedge clk) begin
-    mean_bin2_q   <= mean_bin2;
-    bias_factor_q <= Q_W'((mean_scaled + (HALF_W + 15)'(128)) >>> 8);
-    if (rate_rounded > (RATE_W - 2)'(16'sh7FFF)) begin
-      rate16_q <= 16'sh7FFF;
-    end else if (rate_rounded < -(RATE_W - 2)'(16'sh7FFF)) begin
-      rate16_q <= -16'sh7FFF;
-    end else begin
-      rate16_q <= RATE16_W'(rate_rounded);
-    end
-    rate_prod_q <= bias_factor_q * rate16_q;
-    rate_corr_q <= CORR_W'((rate_prod_q + (2 * Q_W)'(1 << 18)) >>> 19);
-  end
-
-  // The sum wraps modulo one subcarrier, which leaves eps_hat unchanged.
-  always_ff @(posedge clk) begin
-    if (cordic_valid) begin
-      eps_frac16_q <= cordic_angle + ANG_W'(rate_corr_q);
-    end
-  end
-
-  // m = round(eps_c - eps_f), eps_hat = m + eps_f, all with 16 fractional bits
-  always_ff @(posedge clk) begin
-    case (state_q)
-      S_EPS_A: begin
-        eps_whole_q <= (EPS16_W - 16)'((coarse16 - EPS16_W'(eps_frac16_q) + EPS16_W'(1 << 15)) >>> 16);
-      end
-      S_EPS_B: begin
-        eps_hat16_q <= {eps_whole_q, 16'd0} + EPS16_W'(eps_frac16_q);
-      end
-      default: begin
-      end
-    endcase
-  end
+  amr_est_checks #(
+      .COUNT_W    (COUNT_W),
+      .VAL_W      (VAL_W),
+      .PROD_W     (PROD_W),
+      .POWER_SUM_W(POWER_SUM_W),
+      .EPS16_W    (EPS16_W),
+      .MIN_TONES  (MIN_TONES)
+  ) u_checks (
+      .clk                    (clk),
+      .cfg                    (cfg),
+      .post_check_spread_unit (state_q == S_EPS_A),
+      .post_check_spread_limit(state_q == S_EPS_B),
+      .post_check_compare     (state_q == S_EPS_C),
+      .capture_post_flagged   (capture_post_flagged),
+      .bins_post_overflow     (bins_post_overflow),
+      .post_check_rho0_power  (rho0_power_q),
+      .post_check_count       (count_q),
+      .post_check_rho_power   (sum_rho_power_q),
+      .post_check_beta_im     (beta_im_q),
+      .post_check_beta_power  (beta_power_q),
+      .offset_check_coarse16  (coarse16),
+      .offset_check_hat16     (offset_hat16),
+      .check_post_reject      (reject)
+  );
 
   // ==========================================================================
-  // Checks and result
+  // Result
   // ==========================================================================
 
-  localparam int unsigned SPREAD_W = 24;
-  localparam int unsigned LIMIT_W = SPREAD_W + COUNT_W + 1;
-
-  logic        [SPREAD_W-1:0] spread_unit_q;
-  logic        [ LIMIT_W-1:0] spread_limit_q;
-  logic                       spread_fail_q;
-  logic        [ EPS16_W-1:0] offset_abs_q;
-  logic signed [ EPS16_W-1:0] offset_error;
-  logic signed [ EPS16_W-1:0] offset_error_neg;
-  logic        [   VAL_W+1:0] beta_im_abs;
-  logic signed [   EPS_W-1:0] eps_hat_round;
-  logic signed [   EPS_W-1:0] eps_frac_round;
-  logic                       post_unused;
-  est_reject_t                reject;
-
-  assign offset_error     = coarse16 - eps_hat16_q;
-  assign offset_error_neg = eps_hat16_q - coarse16;
-
-  // Spread test: sum |rho|^2 against n (spread_max + |beta0|^2), in Q.18
-  always_ff @(posedge clk) begin
-    case (state_q)
-      S_EPS_A: begin
-        spread_unit_q <= (SPREAD_W'(cfg.spread_max) << 2) + SPREAD_W'(rho0_power_q >> 10);
-      end
-      S_EPS_B: begin
-        spread_limit_q <= spread_unit_q * count_q;
-      end
-      S_EPS_C: begin
-        spread_fail_q <= LIMIT_W'(sum_rho_power_q) > spread_limit_q;
-        offset_abs_q  <= offset_error[EPS16_W-1] ? offset_error_neg : offset_error;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  assign beta_im_abs    = beta_im_q < 0 ? (VAL_W + 2)'(-beta_im_q) : (VAL_W + 2)'(beta_im_q);
-  assign eps_hat_round  = EPS_W'((eps_hat16_q + EPS16_W'(8)) >>> 4);
-  assign eps_frac_round = EPS_W'((EPS16_W'(eps_frac16_q) + EPS16_W'(8)) >>> 4);
-  assign post_unused    = ^{cfg.window_enable, cfg.weak_shift, cordic_mag};
-
-  always_comb begin
-    reject.im_beta    = (beta_im_abs << 2) > (VAL_W + 2)'(cfg.im_beta_max);
-    reject.image      = beta_power_q > ((PROD_W + 1)'(cfg.image_max) << 12);
-    reject.spread     = spread_fail_q;
-    reject.offset     = offset_abs_q > (EPS16_W'(cfg.offset_max) << 4);
-    reject.flagged    = capture_post_flagged || bins_post_overflow;
-    reject.weak_tones = count_q < (COUNT_W + 1)'(MIN_TONES);
-  end
+  assign eps_hat_round  = EPS_W'((offset_hat16 + EPS16_W'(8)) >>> 4);
+  assign eps_frac_round = EPS_W'((EPS16_W'(offset_frac16) + EPS16_W'(8)) >>> 4);
+  assign post_unused    = ^{cordic_mag};
 
   always_ff @(posedge clk) begin
     if (state_q == S_CHECK) begin
@@ -734,7 +664,7 @@ module amr_est_post
       post_result.set.c12      <= coef_q[1];
       post_result.set.c21      <= coef_q[2];
       post_result.set.c22      <= coef_q[3];
-      post_result.set.nco_step <= -(NCO_W'(eps_hat16_q) <<< 5);
+      post_result.set.nco_step <= -(NCO_W'(offset_hat16) <<< 5);
       post_result.eps_hat      <= eps_hat_round;
       post_result.eps_frac     <= eps_frac_round;
       post_result.beta_re      <= BETA_W'(beta_re_q) <<< (BETA_FRAC - FRAC);
