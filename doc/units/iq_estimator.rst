@@ -322,7 +322,9 @@ coefficients applied to alpha z + beta z* with the true alpha and beta.
 
 At +-20 ppm the hardware's eps_hat must also lie within 0.0025 subcarrier
 of the channel's true offset. Without the rate term it would be about
-0.0056 off.
+0.0056 off. The model's estimate does not take the rate yet, so the
+testbench adds the term of section 5.10 to it and takes the offset check
+again.
 
 The bound checker ``amr_iq_estimator_checker`` asserts the deadline, a
 single result per completed pair, the core's bin order, no core input in
@@ -339,11 +341,13 @@ next table.
 Figure                                      Measured             Test
 ==========================================  ===================  ============
 Result after the last T2 sample             570 cycles           est_basic
-Largest coefficient error against model     1.6e-4               est_basic
-Largest eps_hat error against model         1.2e-4 subcarrier    est_basic
+Largest coefficient error against model     7.6e-4               est_basic
+Largest eps_hat error against model         1.4e-4 subcarrier    est_basic
 Lowest residual image, window off           38.4 dB              est_targets
 Lowest residual image, window on            58.4 dB              est_targets
-beta-hat MSE against the model's            -0.16 to +0.09 dB    est_targets
+Lowest residual image at +-20 ppm           41.2 dB              est_targets
+eps_hat against true offset at +-20 ppm     within 0.0017        est_targets
+beta-hat MSE against the model's            -0.19 to +0.42 dB    est_targets
 eps_hat at 0.49 beside a whole step         within 1e-4          est_targets
 Saturated training at 6 dB rejection        rejected, flagged    est_targets
 ==========================================  ===================  ============

@@ -19,6 +19,8 @@ module tb;
   localparam real ETA_LIST[3] = '{-1.0, 0.15, -1.0};
   localparam int FRAC_LIST[2] = '{50, 450};
   localparam int WHOLE_LIST[3] = '{0, 4, -4};
+  localparam real PPM_LIST[2] = '{20.0, -20.0};
+  localparam real DRIFT_EPS_TOL = 0.0025;
 
   `include "amr_est_tb_harness.svh"
 
@@ -27,11 +29,13 @@ module tb;
   // ==========================================================================
 
   est_env env;
-  real    worst_image_db[2] = '{1000.0, 1000.0};
+  real    worst_image_db          [2] = '{1000.0, 1000.0};
+  real    worst_drift_db = 1000.0;
   bit     window;
 
   function automatic est_stimulus make_case(string name, real irr_db, real psi_deg, real eta,
-                                            int eps_int, int eps_frac_x1000, bit lower, int snr_db);
+                                            int eps_int, int eps_frac_x1000, bit lower, int snr_db,
+                                            real ppm = 0.0);
     est_case     c = new();
     est_stimulus s;
     if (!c.randomize() with {taps == 3;}) $fatal(1, "randomize failed");
@@ -43,6 +47,7 @@ module tb;
     c.psi_x10 = $rtoi(psi_deg * 10.0 + (psi_deg >= 0.0 ? 0.5 : -0.5));
     c.eta = eta;
     c.window_enable = window;
+    c.ppm = ppm;
     c.name = name;
     c.seed = $urandom();
     s = new(c, env.thr);
@@ -112,6 +117,52 @@ module tb;
     end
     window = 1'b0;
 
+    // The same targets with a sample-clock offset of +-20 ppm, the rate
+    // given to the estimator as the loop holds it
+    foreach (PPM_LIST[p]) begin
+      foreach (IRR_LIST[i]) begin
+        foreach (WHOLE_LIST[w]) begin
+          int frac;
+          frac = (n % 2 == 0) ? FRAC_LIST[w%2] : -FRAC_LIST[w%2];
+          s = make_case(
+              "drift",
+              IRR_LIST[i],
+              PSI_LIST[i],
+              ETA_LIST[i],
+              WHOLE_LIST[w],
+              frac,
+              1'(n % 2),
+              40,
+              PPM_LIST[p]
+          );
+          n++;
+          env.run_pair(s, o);
+          if (o.rejected()) begin
+            env.sb.fail($sformatf("%s: estimate rejected", s.c.describe()));
+            continue;
+          end
+          image_db = hw_image_db(s, o);
+          if (image_db < worst_drift_db) worst_drift_db = image_db;
+          $display("est_targets: %s: residual image %.1f dB, eps_hat %.4f for %.4f",
+                   s.c.describe(), image_db, o.eps_hat(), s.c.eps());
+          if (image_db < TARGET_IMAGE_DB) begin
+            env.sb.fail($sformatf(
+                        "%s: residual image %.1f dB, target %.1f dB",
+                        s.c.describe(),
+                        image_db,
+                        TARGET_IMAGE_DB
+                        ));
+          end
+
+          // Without the rate term the offset would be about 0.0056 off.
+          if (abs_real(o.eps_hat() - s.c.eps()) > DRIFT_EPS_TOL) begin
+            env.sb.fail($sformatf(
+                        "%s: eps_hat %.4f for %.4f", s.c.describe(), o.eps_hat(), s.c.eps()));
+          end
+        end
+      end
+    end
+
     // Mean square error of beta-hat over repeated pairs at one setting
     for (int p = 0; p < MSE_PAIRS; p++) begin
       s = make_case("beta mse", 10.3, 15.0, 0.15, 2, 300, 1'b0, 40);
@@ -155,8 +206,8 @@ module tb;
     if (!o.result.reject.flagged) env.sb.fail("saturated training symbol not rejected as flagged");
 
     $display(
-        "est_targets: worst residual image %.1f dB without the window, %.1f dB with it, over %0d pairs, latest ready %0d cycles",
-        worst_image_db[0], worst_image_db[1], n, env.sb.worst_ready);
+        "est_targets: worst residual image %.1f dB without the window, %.1f dB with it, %.1f dB at +-20 ppm, over %0d pairs, latest ready %0d cycles",
+        worst_image_db[0], worst_image_db[1], worst_drift_db, n, env.sb.worst_ready);
     if (env.sb.errors == 0) $display("TEST PASSED");
     else $error("est_targets: %0d errors", env.sb.errors);
     $finish;
