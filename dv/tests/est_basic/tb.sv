@@ -14,7 +14,8 @@ module tb;
   // Beats from a start to the start that cuts it: in the capture of T1 and
   // T2, while the transform gives T1 and T2, in the ratio lanes, in the
   // fixed-point passes, and around the result
-  localparam int CUTS[] = '{
+  localparam int NUM_CUTS = 23;
+  localparam int CUTS[NUM_CUTS] = '{
       1,
       2,
       3,
@@ -124,8 +125,7 @@ module tb;
         env.sb.pairs, env.sb.worst_coef, env.sb.worst_eps, env.sb.worst_ready);
     if (reset_splits != 0)
       env.sb.fail($sformatf("%0d clock edges with a reset other than rst_n", reset_splits));
-    if (env.sb.errors == 0 && env.sb.pairs == RANDOM_PAIRS + 3 + CUTS.size())
-      $display("TEST PASSED");
+    if (env.sb.errors == 0 && env.sb.pairs == RANDOM_PAIRS + 3 + NUM_CUTS) $display("TEST PASSED");
     else $error("est_basic: %0d errors", env.sb.errors);
     $finish;
   end

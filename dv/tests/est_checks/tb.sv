@@ -9,24 +9,8 @@ module tb;
   import amr_est_tb_pkg::*;
 
   localparam longint WATCHDOG = 40_000;
-  localparam int COMB_DELAYS[$] = '{
-      0,
-      10,
-      20,
-      30,
-      40,
-      50,
-      60,
-      70,
-      80,
-      90,
-      100,
-      110,
-      120,
-      130,
-      140,
-      150
-  };
+  localparam int COMB_PATHS = 16;
+  localparam int COMB_SPACING = 10;
 
   `include "amr_est_tb_harness.svh"
 
@@ -97,16 +81,16 @@ module tb;
     env.thr = new();
     env.thr.weak_shift = 0;
     s = make_case("weak_tones, comb of 16 paths, weak_shift 0", 150, 20, 35, 100);
-    s.c.fixed_delays = COMB_DELAYS;
-    s.c.taps = COMB_DELAYS.size();
+    for (int p = 0; p < COMB_PATHS; p++) s.c.fixed_delays.push_back(COMB_SPACING * p);
+    s.c.taps = COMB_PATHS;
     s.c.window_enable = 1'b0;
     s.build();
     expect_reject(s, " weak_tones");
     env.thr = new();
     env.thr.weak_shift = 1;
     s = make_case("weak_tones, comb of 16 paths, weak_shift 1", 150, 20, 35, 100);
-    s.c.fixed_delays = COMB_DELAYS;
-    s.c.taps = COMB_DELAYS.size();
+    for (int p = 0; p < COMB_PATHS; p++) s.c.fixed_delays.push_back(COMB_SPACING * p);
+    s.c.taps = COMB_PATHS;
     s.c.window_enable = 1'b0;
     s.build();
     expect_reject(s, "");
