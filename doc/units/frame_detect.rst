@@ -262,5 +262,15 @@ a report that corrects the end then comes too late for the capture. A fix
 needs an end test that decides on the prefix correlation alone, 16 cycles
 earlier, or an earlier capture inside the pair's prefix. Both change the
 detector's latency or the frame controller's schedule, and neither has
-been made. The detector has not been run below 10 dB SNR in a
-regression test.
+been made.
+
+A trial kept the strongest beat 9 to 159 samples after each chain peak as
+a possible earlier path and tested its pair correlation one period later,
+as the end test does. It reported the first path of ``det_echo`` within
+one sample in 5 of the 6 syncs of seed 1, where that correlation was about
+64 to 71 in metric units. In the single-path syncs of ``det_stats`` at
+10 dB, though, the same test saw noise up to 81 (76 at the 99th
+percentile), and one early report appeared in 200 preambles. A threshold
+cannot separate the two, so the trial was not kept.
+
+The detector has not been run below 10 dB SNR in a regression test.
