@@ -236,9 +236,10 @@ s(i + 1) + s(i + 2) >= 538 + d(i). The schedule of section 3.1 meets
 this with at least 6 cycles to spare at the pair.
 
 A window whose buffer still holds a symbol that has not been read
-completely is dropped whole. None of its tones leave, the symbols before
-and after it leave as usual, and the drop is counted and logged as a
-dropped symbol. The rule above decides exactly which windows are dropped
+completely is dropped whole. None of its tones leave, and the symbols
+before and after it leave as usual. A dropped DATA window is counted and
+logged as a dropped symbol, and a window of another slot type is dropped
+without a count. The rule above decides exactly which windows are dropped
 when s and d are taken over the windows kept so far: window i + 2 is
 dropped when s(i + 1) + s(i + 2) < 538 + d(i). For example, with d = 0 at
 T1, a CE window 281 cycles after the first beat of T2 is dropped and one

@@ -135,8 +135,8 @@ fft_ch_beat            out    ``tone_beat_t``  Four tones with index and pilot
                                                bit, symbol information
 fft_regs_overflow      out    1                One-cycle pulse per overflowed
                                                symbol
-fft_regs_dropped       out    1                One-cycle pulse per dropped
-                                               window
+fft_ctrl_sym_dropped   out    1                One-cycle pulse per dropped
+                                               DATA window
 =====================  =====  ===============  ================================
 
 The symbol information (descriptor, exponent, overflow, flagged) is valid
@@ -224,11 +224,12 @@ checks the full flag of the buffer that the result would take. When that
 buffer still holds a symbol, the whole result is dropped: no bank or pilot
 register is written, the exponent, overflow flag and buffer pointer keep
 their values, the entry of the window is taken from the information queue
-and discarded, and ``fft_regs_dropped`` pulses once. The next result tries
+and discarded, and for a DATA window ``fft_ctrl_sym_dropped`` pulses once,
+so that the frame controller counts a dropped symbol. The next result tries
 the same buffer again. The information queue is popped at the first beat
 of every result, kept or dropped, and a kept result copies its descriptor
 and flagged bit next to its exponent, so the read side never depends on
-the queue. The top level counts a drop as a dropped symbol.
+the queue.
 
 The decision needs no margin: with T2 and CE windows 282 cycles apart the
 CE result is kept, and at 281 it is dropped (fft_path).
@@ -271,7 +272,8 @@ fft_path    Three superframes as the aligner sends them (sync slot, pair,
             after T2 (nothing dropped), 281 cycles after T2 (exactly the CE
             window dropped) and ten windows back to back (some dropped),
             followed by normal traffic. The windows that do not leave must
-            be exactly those counted by ``fft_regs_dropped``, and the
+            be exactly those that the guard dropped, the DATA windows among
+            them exactly those counted by ``fft_ctrl_sym_dropped``, and the
             others must leave intact and in order.
 ==========  ===================================================================
 

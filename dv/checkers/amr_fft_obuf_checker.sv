@@ -22,8 +22,14 @@ module amr_fft_obuf_checker
   // Read by the testbench so that a failed assertion also fails the test
   int unsigned failures = 0;
 
-  // Set by a test that breaks the window spacing rule on purpose
+  // Set by a test that breaks the window spacing rule on purpose, and the
+  // count of dropped windows of every slot type that the test reads
   bit          allow_drop = 1'b0;
+  int unsigned drops = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && drop_first) drops++;
+  end
 
   function automatic logic [2:0] bank_of(input logic [TONE_IDX_W-1:0] k);
     return 3'((k + (k >> 8)) & 11'h7);

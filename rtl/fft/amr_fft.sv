@@ -12,7 +12,7 @@ module amr_fft
     output logic       fft_ch_valid,
     output tone_beat_t fft_ch_beat,
     output logic       fft_regs_overflow,
-    output logic       fft_regs_dropped
+    output logic       fft_ctrl_sym_dropped
 );
 
   localparam int unsigned INFO_DEPTH = 2;
@@ -100,21 +100,21 @@ module amr_fft
   // ==========================================================================
 
   amr_fft_obuf u_obuf (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .core_valid   (core_valid),
-      .core_first   (core_first),
-      .core_last    (core_last),
-      .core_bin     (core_bin),
-      .core_k       (core_k),
-      .core_overflow(core_overflow),
-      .info_desc    (info_out.desc),
-      .info_flagged (info_out.flagged),
-      .info_pop     (info_pop),
-      .out_valid    (fft_ch_valid),
-      .out_beat     (fft_ch_beat),
-      .out_overflow (fft_regs_overflow),
-      .out_dropped  (fft_regs_dropped)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .core_valid      (core_valid),
+      .core_first      (core_first),
+      .core_last       (core_last),
+      .core_bin        (core_bin),
+      .core_k          (core_k),
+      .core_overflow   (core_overflow),
+      .info_desc       (info_out.desc),
+      .info_flagged    (info_out.flagged),
+      .info_pop        (info_pop),
+      .out_valid       (fft_ch_valid),
+      .out_beat        (fft_ch_beat),
+      .out_overflow    (fft_regs_overflow),
+      .out_data_dropped(fft_ctrl_sym_dropped)
   );
 
 endmodule

@@ -19,7 +19,7 @@ module amr_fft_obuf
     output logic                                 out_valid,
     output tone_beat_t                           out_beat,
     output logic                                 out_overflow,
-    output logic                                 out_dropped
+    output logic                                 out_data_dropped
 );
 
   // ==========================================================================
@@ -246,7 +246,7 @@ module amr_fft_obuf
       dropping_q   <= 1'b0;
       drop_pulse_q <= 1'b0;
     end else begin
-      drop_pulse_q <= drop_first;
+      drop_pulse_q <= drop_first && info_desc.slot_type == SLOT_DATA;
       if (w1_first_q) begin
         dropping_q <= drop_first;
       end
@@ -581,14 +581,14 @@ module amr_fft_obuf
     end
   end
 
-  assign out_valid      = out_valid_q;
-  assign out_beat.tone  = out_tone_q;
-  assign out_beat.k     = out_k_q;
-  assign out_beat.pilot = out_pilot_q;
-  assign out_beat.first = out_first_q;
-  assign out_beat.last  = out_last_q;
-  assign out_beat.info  = out_info_q;
-  assign out_overflow   = overflow_pulse_q;
-  assign out_dropped    = drop_pulse_q;
+  assign out_valid        = out_valid_q;
+  assign out_beat.tone    = out_tone_q;
+  assign out_beat.k       = out_k_q;
+  assign out_beat.pilot   = out_pilot_q;
+  assign out_beat.first   = out_first_q;
+  assign out_beat.last    = out_last_q;
+  assign out_beat.info    = out_info_q;
+  assign out_overflow     = overflow_pulse_q;
+  assign out_data_dropped = drop_pulse_q;
 
 endmodule

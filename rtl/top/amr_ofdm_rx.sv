@@ -106,7 +106,7 @@ module amr_ofdm_rx
   logic                           fft_ch_valid;
   tone_beat_t                     fft_ch_beat;
   logic                           fft_regs_overflow;
-  logic                           fft_regs_dropped;
+  logic                           fft_ctrl_sym_dropped;
 
   logic                           ch_eq_valid;
   ch_beat_t                       ch_eq_beat;
@@ -244,14 +244,14 @@ module amr_ofdm_rx
   // ==========================================================================
 
   amr_fft u_fft (
-      .clk              (clk),
-      .rst_n            (dp_rst_n),
-      .align_fft_valid  (align_fft_valid),
-      .align_fft_beat   (align_fft_beat),
-      .fft_ch_valid     (fft_ch_valid),
-      .fft_ch_beat      (fft_ch_beat),
-      .fft_regs_overflow(fft_regs_overflow),
-      .fft_regs_dropped (fft_regs_dropped)
+      .clk                 (clk),
+      .rst_n               (dp_rst_n),
+      .align_fft_valid     (align_fft_valid),
+      .align_fft_beat      (align_fft_beat),
+      .fft_ch_valid        (fft_ch_valid),
+      .fft_ch_beat         (fft_ch_beat),
+      .fft_regs_overflow   (fft_regs_overflow),
+      .fft_ctrl_sym_dropped(fft_ctrl_sym_dropped)
   );
 
   amr_channel_est u_channel_est (
@@ -434,7 +434,7 @@ module amr_ofdm_rx
     unit_regs_events.hdr_fail           = ctrl_regs_hdr_fail;
     unit_regs_events.slip               = ctrl_regs_slip;
     unit_regs_events.sym_delivered      = obuf_regs_delivered;
-    unit_regs_events.sym_dropped        = obuf_regs_dropped || fft_regs_dropped;
+    unit_regs_events.sym_dropped        = obuf_regs_dropped || fft_ctrl_sym_dropped;
     unit_regs_events.lock_lost          = ctrl_regs_lock_lost;
     unit_regs_events.watchdog           = ctrl_regs_watchdog;
   end

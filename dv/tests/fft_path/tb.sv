@@ -13,7 +13,7 @@ interface amr_fft_if
   logic       fft_ch_valid;
   tone_beat_t fft_ch_beat;
   logic       fft_regs_overflow;
-  logic       fft_regs_dropped;
+  logic       fft_ctrl_sym_dropped;
 endinterface
 
 module tb;
@@ -38,14 +38,14 @@ module tb;
   amr_fft_if bus (.clk(clk));
 
   amr_fft u_dut (
-      .clk              (clk),
-      .rst_n            (bus.rst_n),
-      .align_fft_valid  (bus.align_fft_valid),
-      .align_fft_beat   (bus.align_fft_beat),
-      .fft_ch_valid     (bus.fft_ch_valid),
-      .fft_ch_beat      (bus.fft_ch_beat),
-      .fft_regs_overflow(bus.fft_regs_overflow),
-      .fft_regs_dropped (bus.fft_regs_dropped)
+      .clk                 (clk),
+      .rst_n               (bus.rst_n),
+      .align_fft_valid     (bus.align_fft_valid),
+      .align_fft_beat      (bus.align_fft_beat),
+      .fft_ch_valid        (bus.fft_ch_valid),
+      .fft_ch_beat         (bus.fft_ch_beat),
+      .fft_regs_overflow   (bus.fft_regs_overflow),
+      .fft_ctrl_sym_dropped(bus.fft_ctrl_sym_dropped)
   );
 
   // ==========================================================================
@@ -139,7 +139,9 @@ module tb;
     int    max_latency;
     int    min_latency;
     int    dropped;
+    int    data_dropped;
     int    skipped;
+    int    data_skipped;
     bit    allow_skip;
     bit    free_latency;
     int    skipped_ids      [$];
@@ -158,13 +160,16 @@ module tb;
       expected.delete();
     endfunction
 
+    function void skip_one();
+      skipped_ids.push_back(expected[0].win.id);
+      if (expected[0].desc.slot_type == SLOT_DATA) data_skipped++;
+      void'(expected.pop_front());
+      skipped++;
+    endfunction
+
     // Windows that never leave while windows are allowed to be dropped
     function void skip_rest();
-      while (expected.size() > 0) begin
-        skipped_ids.push_back(expected[0].win.id);
-        void'(expected.pop_front());
-        skipped++;
-      end
+      while (expected.size() > 0) skip_one();
     endfunction
 
     function void started(input longint cycle);
@@ -373,7 +378,7 @@ module tb;
       sym_info_t info;
       if (vif.align_fft_valid && vif.align_fft_beat.first) board.started(cycle);
       if (vif.fft_regs_overflow) board.overflowed++;
-      if (vif.fft_regs_dropped) board.dropped++;
+      if (vif.fft_ctrl_sym_dropped) board.data_dropped++;
       if (vif.fft_ch_valid && vif.fft_ch_beat.first && vif.fft_ch_beat.info.overflow) begin
         board.overflow_symbols++;
       end
@@ -393,9 +398,7 @@ module tb;
         // A dropped window is recognized by the next symbol's descriptor.
         while (board.allow_skip && board.expected.size() > 1 &&
                board.expected[0].desc != info.desc) begin
-          board.skipped_ids.push_back(board.expected[0].win.id);
-          void'(board.expected.pop_front());
-          board.skipped++;
+          board.skip_one();
         end
         current = board.expected.pop_front();
         beat    = 0;
@@ -460,11 +463,14 @@ module tb;
   end
 
   // Runs one schedule that may break the spacing rule and checks that the
-  // windows that did not leave are exactly the ones counted as dropped
+  // windows that did not leave are exactly the ones dropped, and that the
+  // DATA windows among them are exactly the ones counted at the port
   task automatic close_windows(input string name, input int expect_dropped, input int ce_spacing,
                                input int burst_windows);
     int dropped_before = board.dropped;
     int skipped_before = board.skipped;
+    int data_dropped_before = board.data_dropped;
+    int data_skipped_before = board.data_skipped;
     int delivered_before = board.delivered;
     int first_id = drv.next_id;
     board.allow_skip = 1'b1;
@@ -474,6 +480,15 @@ module tb;
     else drv.close_ce(ce_spacing);
     drv.idle(LATENCY + 2 * SLOT_CYCLES);
     board.skip_rest();
+    board.dropped = u_dut.u_obuf.u_amr_fft_obuf_checker.drops;
+    if (board.data_dropped - data_dropped_before != board.data_skipped - data_skipped_before) begin
+      board.fail($sformatf(
+                 "%s: %0d DATA windows missing but %0d counted",
+                 name,
+                 board.data_skipped - data_skipped_before,
+                 board.data_dropped - data_dropped_before
+                 ));
+    end
     $display("%s: %0d windows, %0d delivered, %0d dropped", name, drv.next_id - first_id,
              board.delivered - delivered_before, board.dropped - dropped_before);
     if (board.dropped - dropped_before != board.skipped - skipped_before) begin
