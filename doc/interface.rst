@@ -141,9 +141,9 @@ Offset      Name            Access  Reset         Content
 0x044       COND_LEVEL      RW      0x02040040    Gain-step levels
 0x048       COND_SETTLE     RW      0x00000400    Gain-step settle time
 0x050       DET             RW      0x00302666    Detector threshold and plateau
-0x060       EST_CTRL        RW      0x00000400    Window and weak-tone shift
+0x060       EST_CTRL        RW      0x00000401    Window and weak-tone shift
 0x064       EST_BETA        RW      0x8000F000    Beta checks
-0x068       EST_CHECK       RW      0x00600800    Spread and offset checks
+0x068       EST_CHECK       RW      0x06004000    Spread and offset checks
 0x080       FRAME           RW      0x103F0040    Superframe shape
 0x084       LIMITS          RW      0x00001032    Loss-of-lock limits
 0x088       WATCHDOG        RW      0x00100000    Watchdog limit

@@ -545,31 +545,35 @@ common phase error theta, on the rotator that removes the common phase.
 The angle is formed incrementally across each beat's four tones.
 ``timing_enable`` low forces tau, r and the ramp to zero.
 
-Window moves. The frame controller keeps one input-side timing accumulator
-A (signed, 16 fractional bits, in samples relative to the grid of the
-acquisition sync) and the current whole-sample window position W. Slots
-are numbered as they are created: the pair of an acquisition from SEARCH
-is slot 0, and every later slot, SYNC included, is one more, modulo 256.
-This number is the descriptor's ``slot_num``. When a slot is created, A
-advances by r rounded half up to 16 fractional bits. When a ``timing_t``
-arrives for slot s of superframe f, A is set to W_CE(f) + tau + r (c - s),
-where W_CE(f) is the position of f's CE window and c the number of the
-latest slot created, with r (c - s) rounded half up to 16 fractional bits,
-and the advance is taken from its r. A report takes effect within four
-cycles of its arrival, and a slot created in that interval uses the
-previous value.
+Window moves. The frame controller keeps one input-side timing accumulator A
+(signed, 16 fractional bits, in samples relative to the grid of the
+acquisition sync) and the current whole-sample window position W. A slot is
+created in the cycle whose stamp holds its nominal first sample at the
+input, and a pair created from a detected sync in the cycle after the
+report. Slots are numbered as they are created: the pair of an acquisition
+from SEARCH is slot 0, and every later slot, SYNC included, is one more,
+modulo 256. This number is the descriptor's ``slot_num``. When a slot is
+created, A advances by r rounded half up to 16 fractional bits. When a
+``timing_t`` arrives for slot s of superframe f, A is set to W_CE(f) + tau +
+r (c - s), where W_CE(f) is the position of f's CE window and c the number
+of the latest slot created, with r (c - s) rounded half up to 16 fractional
+bits, and the advance is taken from its r. A report takes effect within four
+cycles of its arrival, and a slot created in that interval uses the previous
+value.
 
-Only SYNC, HDR and DATA slots move. Such a slot that finds A - W > 5/8
-after its own advance moves W up by one sample, and one that finds
-A - W < -5/8 moves it down by one. A PAIR slot, its PAIR2 and the CE slot
-after a preamble pair keep the position of the slot before them, so a
-superframe's W_CE is already known when its pair is created and the
-preamble pair and CE carry a ``win_offset`` of 0. A move erases nothing and
-counts no slip. A is never reset while lock is held, and is cleared with r
-and W at an acquisition from SEARCH. A re-timed or far-off sync moves the
-grid to the detected sync and keeps A - W and r. The next sync is predicted
-at the grid position plus W, and the estimator's capture follows the
-pair's position. Every window's ``win_offset`` is its W minus the W of its
+Only SYNC, HDR and DATA slots move. Such a slot that finds A - W > 5/8 after
+its own advance moves W up by one sample, and one that finds A - W < -5/8
+moves it down by one. A PAIR slot, its PAIR2 and the CE slot after a
+preamble pair keep the position of the slot before them, so a superframe's
+W_CE is already known when its pair is created and the preamble pair and CE
+carry a ``win_offset`` of 0. A move erases nothing and counts no slip. A is
+never reset while lock is held, and is cleared with r and W at an
+acquisition from SEARCH. A re-timed or far-off sync moves the grid to the
+detected sync, and A - W restarts at 0 there while r is kept, because the
+residual against the old window says nothing about the new one. Only an
+acquisition from SEARCH sets ``lock_first``. The next sync is predicted at
+the grid position plus W, and the estimator's capture follows the pair's
+position. Every window's ``win_offset`` is its W minus the W of its
 superframe's CE slot.
 
 The CE positions of the four latest superframes are held. A report is
@@ -778,9 +782,15 @@ while the receiver is disabled or in SEARCH.
 The frame controller allows gain-step requests in SEARCH and, while lock
 is held, only inside DATA slots. A sync report blocks them in any state
 from the next cycle for 576 cycles, which covers the capture of the pair
-that follows it. A request raised before the report stays open (section
-5.1), and its step lands in the first beats of the sync slot, which the DC
-measurement leaves out as long as the radio acknowledges within 36 cycles.
+that follows it. A request raised at the end of a DATA slot lands in the
+first beats of the next slot, which for a sync slot the DC measurement
+leaves out as long as the radio acknowledges within 30 cycles.
+
+In SEARCH a step can land anywhere in a sync slot, because the sync is not
+known before its report. Such a step is not prevented. It biases only the
+DC estimate taken from that sync slot, because the block from the report
+keeps the pair free of steps, and the estimate is measured afresh in every
+sync slot while lock is held.
 
 8. Errors and recovery
 ======================
@@ -813,24 +823,24 @@ Pilot EVM over the loss threshold      After ``evm_loss_count`` symbols in a
                                        row, back to SEARCH.
 Sync more than a prefix off            Lock dropped, acquisition from it.
 One-sample slip                        Window moved by one sample at the next
-                                       single-slot boundary, symbols between
-                                       erased.
+                                       SYNC, HDR or DATA slot, symbols
+                                       between erased (section 7.1).
 Output buffer full                     The symbol dropped whole and counted.
 Watchdog                               Back to SEARCH.
 DATA slot abandoned                    Counted as a dropped symbol.
 =====================================  =======================================
 
-A DATA slot that the schedule has created counts as framed. It either
-leaves as a packet, is dropped by the output buffer, or is abandoned, and
-every abandoned slot adds one to the dropped count (SYM_DROPPED). A slot is
+A DATA slot that the schedule has created counts as framed. It either leaves
+as a packet, is dropped by the output buffer, or is abandoned, and every
+abandoned slot adds one to the dropped count (SYM_DROPPED). A slot is
 abandoned when its marker is never issued (lock dropped for a far-off sync,
 EVM loss, the watchdog, header failures or a disable, or a rebase that
-replaces it), when the delay line drops its marker, or when the aligner
-gives it no window (section 5.5). The drops of abandoned slots share the
-event with the output buffer's and are spread one a cycle, so the count
-can lag its cause by a few cycles. With no symbol in flight, the number of
-DATA slots framed since ``rst_n`` equals SYM_DELIVERED plus SYM_DROPPED
-read over the same interval.
+replaces it), when the delay line drops its marker, when the aligner gives
+it no window (section 5.5), or when the FFT output buffer drops its window.
+The drops of abandoned slots share the event with the output buffer's and
+are spread one a cycle, so the count can lag its cause by a few cycles. With
+no symbol in flight, the number of DATA slots framed since ``rst_n`` equals
+SYM_DELIVERED plus SYM_DROPPED read over the same interval.
 
 9. Resets
 =========

@@ -132,7 +132,8 @@ move, which is tracked for 63 slots after each move.
 
 The CE positions of four superframes are held, indexed by the low bits of
 sf_seq with the whole number as a tag. An acquisition from SEARCH clears
-D, W, r, the slot count, the epoch and the table.
+D, W, r, the slot count, the epoch and the table. A rebase while locked
+clears D only.
 
 3. Syncs and estimates
 ======================
@@ -273,7 +274,8 @@ The schedule pulses ``sched_sym_framed`` for every DATA slot it creates and
 ``sched_sym_abandoned`` for every DATA marker that leaves the pending
 register without being issued (lock lost, disable, a rebase that replaces
 it, or an order or age guard). The delay line and the aligner report DATA
-slots that give no window. ``amr_ctrl_account`` keeps the count of framed
+slots that give no window, and the FFT reports DATA windows its output
+buffer drops. ``amr_ctrl_account`` keeps the count of framed
 symbols that have not reached the output buffer (the first beat of a
 symbol at the buffer's input, as the buffer itself counts it). Lost slots
 leave that count and join a queue of drops, and a soft reset moves the
@@ -322,9 +324,15 @@ Test               Checks
                    header failures, a rejected estimate while tracking, a
                    sync reported while the state passes through LOST, the
                    two-sample tolerance, slips inside and outside a pair,
-                   a slip reported by an older superframe, and an EVM loss
+                   a slip reported by an older superframe, an EVM loss
                    beside a DATA slot whose marker waits, which must count
-                   one drop.
+                   one drop, and slips from both reporters across
+                   epochs.
+``ctrl_account``   ``amr_ctrl_account`` alone with stand-ins: random framed
+                   symbols that arrive, are lost by one of four reporters
+                   or are in flight at random soft resets, with random
+                   output-buffer drops. The drop count, STATUS sf_seq and
+                   the packet sf_seq are checked exactly.
 =================  =========================================================
 
 The proofs in ``formal/`` are run by ``formal/run.sh``, which fails unless

@@ -13,6 +13,7 @@ module amr_ctrl_account
     input  logic                   sched_sym_abandoned,
     input  logic                   dly_sym_dropped,
     input  logic                   align_sym_dropped,
+    input  logic                   fft_sym_dropped,
     input  logic                   dmp_sym_valid,
     input  logic                   dmp_sym_first,
     input  logic                   obuf_sym_dropped,
@@ -97,7 +98,7 @@ module amr_ctrl_account
   always_comb begin
     arrived_c = dmp_sym_valid && dmp_sym_first && !soft_rst;
     lost_c        = COUNT_W'(sched_sym_abandoned) + COUNT_W'(dly_sym_dropped)
-                  + COUNT_W'(align_sym_dropped);
+                  + COUNT_W'(align_sym_dropped) + COUNT_W'(fft_sym_dropped);
     flight_next_c = flight_q + COUNT_W'(sched_sym_framed) - COUNT_W'(arrived_c) - lost_c;
     emit_c = drops_q != '0 && !obuf_sym_dropped;
   end

@@ -233,6 +233,8 @@ module amr_ctrl_timing
       if (create && create_acquire) begin
         diff_q   <= '0;
         rate16_q <= '0;
+      end else if (create && create_rebase) begin
+        diff_q <= '0;
       end else if (create) begin
         diff_q <= diff_create_c;
       end else if (rep_apply_c) begin

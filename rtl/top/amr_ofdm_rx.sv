@@ -155,6 +155,7 @@ module amr_ofdm_rx
   logic                           ctrl_regs_sym_dropped;
   logic                           dly_ctrl_sym_dropped;
   logic                           align_ctrl_sym_dropped;
+  logic                           fft_ctrl_sym_dropped;
 
   // ==========================================================================
   // Front end
@@ -325,11 +326,12 @@ module amr_ofdm_rx
   // Control and registers
   // ==========================================================================
 
-  // The equalizer's timing report and the channel estimator's slip report
-  // are tied off until those units publish them.
-  assign eq_ctrl_timing = '0;
-  assign ch_ctrl_valid  = 1'b0;
-  assign ch_ctrl_status = '0;
+  // The equalizer's timing report, the channel estimator's slip report and
+  // the FFT's window drops are tied off until those units publish them.
+  assign eq_ctrl_timing       = '0;
+  assign ch_ctrl_valid        = 1'b0;
+  assign ch_ctrl_status       = '0;
+  assign fft_ctrl_sym_dropped = 1'b0;
 
   amr_frame_ctrl u_frame_ctrl (
       .clk                   (clk),
@@ -380,6 +382,7 @@ module amr_ofdm_rx
       .ctrl_regs_watchdog    (ctrl_regs_watchdog),
       .dly_ctrl_sym_dropped  (dly_ctrl_sym_dropped),
       .align_ctrl_sym_dropped(align_ctrl_sym_dropped),
+      .fft_ctrl_sym_dropped  (fft_ctrl_sym_dropped),
       .dmp_ctrl_sym_valid    (dmp_obuf_valid),
       .dmp_ctrl_sym_first    (dmp_obuf_beat.user.first),
       .obuf_ctrl_sym_dropped (obuf_regs_dropped),

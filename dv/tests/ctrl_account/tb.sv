@@ -42,6 +42,7 @@ module tb;
       .sched_sym_abandoned(sched_sym_abandoned),
       .dly_sym_dropped    (dly_sym_dropped),
       .align_sym_dropped  (align_sym_dropped),
+      .fft_sym_dropped    (1'b0),
       .dmp_sym_valid      (dmp_sym_valid),
       .dmp_sym_first      (dmp_sym_first),
       .obuf_sym_dropped   (obuf_sym_dropped),

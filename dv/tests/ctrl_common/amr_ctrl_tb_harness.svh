@@ -56,6 +56,7 @@ amr_frame_ctrl dut (
     .ctrl_regs_watchdog    (vif.ev_watchdog),
     .dly_ctrl_sym_dropped  (1'b0),
     .align_ctrl_sym_dropped(1'b0),
+    .fft_ctrl_sym_dropped  (1'b0),
     .dmp_ctrl_sym_valid    (1'b0),
     .dmp_ctrl_sym_first    (1'b0),
     .obuf_ctrl_sym_dropped (1'b0),
