@@ -445,8 +445,11 @@ of that symbol's superframe. A later superframe is timed from its own sync.
 
 The EVM is measured after the common phase is removed. The loop delta is
 -(e 2^-kp + I) in 2^-32 turns per sample, where e is the common phase
-error in 2^-32 turns and the integrator I adds e 2^-ki per data symbol. It
-holds on erased symbols, and a delta is sent once per data symbol. The
+error in 2^-32 turns and the integrator I adds e 2^-ki per data symbol
+before the delta is formed. It holds on erased symbols, and a delta is
+sent once per data symbol, the held one for an erased symbol. The
+loop-clear pulse of the frame controller zeroes both I and the held
+delta. The
 default gains (kp 15, ki 20) give a proportional gain of about 0.07 per
 symbol, because a step change of f moves the phase by 2,304 f per slot and
 the loop sees its own result about five slots later. The slope is given in

@@ -161,7 +161,7 @@ that is not erased updates the integrator I by error x 2^-loop_ki and sets
 ``eq_corr_delta`` to -(error x 2^-loop_kp + I), so a positive phase error
 lowers the NCO step. An erased data symbol holds both. ``eq_corr_delta_valid``
 is asserted once per data symbol, held or not, with ``eq_ctrl_valid``.
-``ctrl_eq_loop_clear`` clears I and leaves the delta as it is.
+``ctrl_eq_loop_clear`` clears I and the held delta.
 
 6. Timing
 =========

@@ -56,11 +56,12 @@ module amr_eq_fine
   // ==========================================================================
 
   // Pilot beat 7 + j holds k = 10 + 80 j to 70 + 80 j, whose mirrors are in
-  // beat 6 - j with the lanes reversed.
-  cplx_t [HALF_BEATS-1:0][TONES_PER_BEAT-1:0] neg_z_q;
-  logic  [HALF_BEATS-1:0][TONES_PER_BEAT-1:0] neg_ok_q;
-  logic                                       upper;
-  logic  [           2:0]                     mirror_beat;
+  // beat 6 - j with the lanes reversed. The store has eight entries so that
+  // the index of a lower beat, which is not used, stays inside it.
+  cplx_t [HALF_BEATS:0][TONES_PER_BEAT-1:0] neg_z_q;
+  logic  [HALF_BEATS:0][TONES_PER_BEAT-1:0] neg_ok_q;
+  logic                                     upper;
+  logic  [         2:0]                     mirror_beat;
 
   assign upper       = in_beat >= 4'(HALF_BEATS);
   assign mirror_beat = 3'(4'(PILOT_BEATS - 1) - in_beat);
@@ -73,8 +74,38 @@ module amr_eq_fine
   end
 
   // ==========================================================================
-  // Stage 1 to 3: pair products z_k z_-k*, cut to 16 bits
+  // Stage 0 to 3: mirror pairs, products z_k z_-k*, cut to 16 bits
   // ==========================================================================
+
+  // Stage 0: each positive pilot with its mirror
+  cplx_t [TONES_PER_BEAT-1:0]                 sel_z_q;
+  cplx_t [TONES_PER_BEAT-1:0]                 sel_mirror_q;
+  logic  [TONES_PER_BEAT-1:0]                 sel_ok_q;
+  logic  [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] sel_k_q;
+  logic                                       sel_valid_q;
+  logic                                       sel_first_q;
+  logic                                       sel_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid_q <= 1'b0;
+      sel_first_q <= 1'b0;
+      sel_last_q  <= 1'b0;
+    end else begin
+      sel_valid_q <= in_valid && upper;
+      sel_first_q <= in_beat == 4'(HALF_BEATS);
+      sel_last_q  <= in_beat == 4'(PILOT_BEATS - 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      sel_z_q[l]      <= in_z[l];
+      sel_mirror_q[l] <= neg_z_q[mirror_beat][TONES_PER_BEAT-1-l];
+      sel_ok_q[l]     <= in_ok[l] && neg_ok_q[mirror_beat][TONES_PER_BEAT-1-l];
+      sel_k_q[l]      <= in_k[l];
+    end
+  end
 
   typedef logic signed [PROD_W-1:0] prod_t;
 
@@ -98,9 +129,9 @@ module amr_eq_fine
       first_q <= '0;
       last_q  <= '0;
     end else begin
-      valid_q <= {valid_q[5:0], in_valid && upper};
-      first_q <= {first_q[5:0], in_beat == 4'(HALF_BEATS)};
-      last_q  <= {last_q[5:0], in_beat == 4'(PILOT_BEATS - 1)};
+      valid_q <= {valid_q[5:0], sel_valid_q};
+      first_q <= {first_q[5:0], sel_first_q};
+      last_q  <= {last_q[5:0], sel_last_q};
     end
   end
 
@@ -114,14 +145,12 @@ module amr_eq_fine
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      cplx_t mirror;
-      mirror = neg_z_q[mirror_beat][TONES_PER_BEAT-1-l];
-      rr_q[l] <= $signed(in_z[l].re) * $signed(mirror.re);
-      ii_q[l] <= $signed(in_z[l].im) * $signed(mirror.im);
-      ir_q[l] <= $signed(in_z[l].im) * $signed(mirror.re);
-      ri_q[l] <= $signed(in_z[l].re) * $signed(mirror.im);
-      pair_ok_q[0][l] <= in_ok[l] && neg_ok_q[mirror_beat][TONES_PER_BEAT-1-l];
-      k_q[0][l] <= in_k[l];
+      rr_q[l] <= $signed(sel_z_q[l].re) * $signed(sel_mirror_q[l].re);
+      ii_q[l] <= $signed(sel_z_q[l].im) * $signed(sel_mirror_q[l].im);
+      ir_q[l] <= $signed(sel_z_q[l].im) * $signed(sel_mirror_q[l].re);
+      ri_q[l] <= $signed(sel_z_q[l].re) * $signed(sel_mirror_q[l].im);
+      pair_ok_q[0][l] <= sel_ok_q[l];
+      k_q[0][l] <= sel_k_q[l];
 
       re_q[l] <= prod_t'($signed(rr_q[l])) + prod_t'($signed(ii_q[l]));
       im_q[l] <= prod_t'($signed(ir_q[l])) - prod_t'($signed(ri_q[l]));

@@ -61,15 +61,16 @@ module amr_eq_ramp
 
   // The start angle and the step table are taken with each beat, because
   // the caller may switch them to the next symbol's on the following beat.
+  // Entry 0 of the table is zero.
   logic [     RAMP_W-1:0]             base_q;
-  logic [(1<<STEP_W)-1:1][RAMP_W-1:0] step_q;
+  logic [(1<<STEP_W)-1:0][RAMP_W-1:0] step_q;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       index_q <= index;
       first_q <= in_first;
       base_q  <= base;
-      step_q  <= step;
+      step_q  <= {step, RAMP_W'(0)};
     end
   end
 
@@ -85,11 +86,7 @@ module amr_eq_ramp
 
   always_comb begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      if (index_q[l] == '0) begin
-        angle[l] = acc;
-      end else begin
-        angle[l] = acc + step_q[index_q[l]];
-      end
+      angle[l] = acc + step_q[index_q[l]];
     end
   end
 

@@ -402,8 +402,11 @@ module amr_eq_track
       eq_corr_delta_valid <= 1'b0;
     end else begin
       eq_corr_delta_valid <= result_valid && is_data;
+      // A clear also drops the held delta, which was formed under the
+      // estimate being replaced and would be sent again by an erased symbol.
       if (ctrl_eq_loop_clear) begin
-        integ_q <= '0;
+        integ_q       <= '0;
+        eq_corr_delta <= '0;
       end else if (loop_update) begin
         integ_q       <= integ_q + (error >>> cfg.loop_ki);
         eq_corr_delta <= -((error >>> cfg.loop_kp) + integ_q + (error >>> cfg.loop_ki));
