@@ -24,6 +24,7 @@ module amr_eq_track
     input  logic                                      result_erase,
     input  logic signed [            1:0]             result_slip,
     input  logic signed [      ANG_W-1:0]             result_cpe,
+    input  logic signed [      ANG_W-1:0]             loop_cpe,
     input  logic                                      ch_slip_valid,
     input  logic signed [            1:0]             ch_slip,
     input  logic                                      ctrl_eq_loop_clear,
@@ -386,14 +387,27 @@ module amr_eq_track
 
   // The phase error, in 2^-32 turns, drives a proportional and an integral
   // path. The delta is subtracted so that a positive error lowers the step.
-  logic signed [NCO_W-1:0] integ_q;
+  // The shifted terms are formed from the phase error while the EVM is
+  // finished, because it is settled two cycles before the decision.
   logic signed [NCO_W-1:0] error;
+  logic signed [NCO_W-1:0] integ_q;
+  logic signed [NCO_W-1:0] term_p_q;
+  logic signed [NCO_W-1:0] term_i_q;
+  logic signed [NCO_W-1:0] term_i_late_q;
+  logic signed [NCO_W-1:0] term_sum_neg_q;
   logic                    is_data;
   logic                    loop_update;
 
-  assign error       = $signed({result_cpe, 16'b0});
+  assign error       = $signed({loop_cpe, 16'b0});
   assign is_data     = result_desc.slot_type == SLOT_DATA;
   assign loop_update = result_valid && is_data && !result_erase;
+
+  always_ff @(posedge clk) begin
+    term_p_q       <= error >>> cfg.loop_kp;
+    term_i_q       <= error >>> cfg.loop_ki;
+    term_i_late_q  <= term_i_q;
+    term_sum_neg_q <= -(term_p_q + term_i_q);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -408,8 +422,8 @@ module amr_eq_track
         integ_q       <= '0;
         eq_corr_delta <= '0;
       end else if (loop_update) begin
-        integ_q       <= integ_q + (error >>> cfg.loop_ki);
-        eq_corr_delta <= -((error >>> cfg.loop_kp) + integ_q + (error >>> cfg.loop_ki));
+        integ_q       <= integ_q + term_i_late_q;
+        eq_corr_delta <= term_sum_neg_q - integ_q;
       end
     end
   end

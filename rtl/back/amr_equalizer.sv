@@ -146,6 +146,12 @@ module amr_equalizer
   // Tracking loops
   // ==========================================================================
 
+  logic                      stat_valid;
+  logic signed [  ANG_W-1:0] cpe_q;
+  logic signed [  ANG_W-1:0] slope_q;
+  logic        [  EVM_W-1:0] evm_q;
+  logic        [COUNT_W-1:0] count_q;
+
   typedef struct packed {
     logic       parity;
     slot_desc_t desc;
@@ -191,6 +197,7 @@ module amr_equalizer
       .result_erase       (erase),
       .result_slip        (result_slip),
       .result_cpe         (result_cpe),
+      .loop_cpe           (cpe_q),
       .ch_slip_valid      (ch_slip_valid),
       .ch_slip            (ch_eq_status.slip),
       .ctrl_eq_loop_clear (ctrl_eq_loop_clear),
@@ -210,12 +217,6 @@ module amr_equalizer
   // ==========================================================================
   // Pilot statistics
   // ==========================================================================
-
-  logic                      stat_valid;
-  logic signed [  ANG_W-1:0] cpe_q;
-  logic signed [  ANG_W-1:0] slope_q;
-  logic        [  EVM_W-1:0] evm_q;
-  logic        [COUNT_W-1:0] count_q;
 
   amr_eq_pilot #(
       .BEAT_W (BEAT_W),
