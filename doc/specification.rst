@@ -588,7 +588,8 @@ common phase error theta, on the rotator that removes the common phase.
 A held symbol uses tau_p. The angle is formed incrementally across each
 beat's four tones in 2^-27 turns, which is exact for tau in 2^-16 samples,
 and is rounded to 2^-16 turns at the rotator. ``timing_enable`` low forces
-tau, r and the ramp to zero.
+tau, r and the ramp to zero, and no state is published then, so that a zero
+tau never pulls the input-side accumulator back over a slip move.
 
 Window moves. The frame controller keeps one input-side timing accumulator
 A (signed, 16 fractional bits, in samples relative to the grid of the

@@ -216,7 +216,7 @@ state in the specification's formats. The test runs:
   followed by the window move two symbols later with a new epoch;
 - a slip with the EVM erasure threshold at 0xFFFF, where only the epoch
   rule erases;
-- the loop switched off.
+- the loop switched off, with no state published.
 
 Every published state must match the reference within 1e-3 samples for
 tau and 1e-4 samples a slot for r, with the same slot and superframe, every
@@ -235,7 +235,7 @@ Seed    Symbols    States      Worst tau     Worst data phase    Worst tone
 The checkers assert 266 beats per output symbol, no pilot on the output,
 erased tones on erased symbols, that every symbol decided after a slip
 record of its superframe and epoch leaves erased, that a slip is published
-with its status, zero state while the loop is off, one prediction at a
+with its status, no publication while the loop is off, one prediction at a
 time, that no data beat leaves the wait line before its symbol's results
 are written, tone steps of one to seven in the data ramp, and that every
 positive pilot meets its own mirror.

@@ -111,11 +111,10 @@ module amr_equalizer_checker
 
   a_slip_published :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eq_ctrl_valid && eq_ctrl_status.slip != '0 |-> eq_timing.valid);
+      eq_ctrl_valid && eq_ctrl_status.slip != '0 && cfg.timing_enable |-> eq_timing.valid);
 
   a_timing_off :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      eq_timing.valid && !cfg.timing_enable |-> eq_timing.tau == '0 && eq_timing.rate == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg.timing_enable |-> !eq_timing.valid);
 
   a_timing_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(eq_timing.valid));

@@ -200,7 +200,9 @@ module amr_eq_track
     end
   end
 
-  assign publish = update || (ch_slip_valid && ch_slip != '0);
+  // Nothing is published while the loop is off, because a zero tau would
+  // pull the frame controller's accumulator back over a slip move.
+  assign publish = cfg.timing_enable && (update || (ch_slip_valid && ch_slip != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

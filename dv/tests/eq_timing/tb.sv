@@ -214,7 +214,7 @@ module tb;
     t.slot    = ref_slot;
     t.tau     = ref_tau;
     t.rate    = ref_rate;
-    timing_queue.push_back(t);
+    if (cfg.timing_enable) timing_queue.push_back(t);
   endfunction
 
   // y: the equalized tones in active-tone order, as sent. Fills the
@@ -329,7 +329,7 @@ module tb;
       t.slot    = desc.slot_num;
       t.tau     = ref_tau;
       t.rate    = ref_rate;
-      timing_queue.push_back(t);
+      if (cfg.timing_enable) timing_queue.push_back(t);
     end
 
     // Data tones
