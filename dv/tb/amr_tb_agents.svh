@@ -65,18 +65,25 @@ class amr_tb_driver;
     @(negedge vif.clk);
     start_cycle = clock.cycle + 1;
     for (longint c = 0; c < total; c++) begin
+      logic [LANES-1:0][ADC_W-1:0] lane_i;
+      logic [LANES-1:0][ADC_W-1:0] lane_q;
+      logic [LANES-1:0]            lane_ovr;
+      lane_i   = '0;
+      lane_q   = '0;
+      lane_ovr = '0;
       for (int l = 0; l < LANES; l++) begin
         longint n = c * LANES + l;
         if (n < st.length) begin
-          vif.adc_rx_i[l]   = ADC_W'(st.adc_i[n]);
-          vif.adc_rx_q[l]   = ADC_W'(st.adc_q[n]);
-          vif.adc_rx_ovr[l] = st.ovr[n];
-        end else begin
-          vif.adc_rx_i[l]   = '0;
-          vif.adc_rx_q[l]   = '0;
-          vif.adc_rx_ovr[l] = 1'b0;
+          lane_i[l]   = ADC_W'(st.adc_i[n]);
+          lane_q[l]   = ADC_W'(st.adc_q[n]);
+          lane_ovr[l] = st.ovr[n];
         end
       end
+
+      // One write a port and cycle, which the coverage build needs
+      vif.adc_rx_i   = lane_i;
+      vif.adc_rx_q   = lane_q;
+      vif.adc_rx_ovr = lane_ovr;
       @(negedge vif.clk);
     end
     idle();

@@ -19,6 +19,7 @@ class amr_tb_env;
   int               drop_base;
   bit               exact_drops          = 1;
   bit               exact_counts         = 1;
+  bit               exact_headers        = 1;
   bit               end_disable          = 1;
   bit               gain_steps           = 0;
   int               holdover_max         = 2;
@@ -152,42 +153,47 @@ class amr_tb_env;
 
   // Every data symbol leaves once or is counted as dropped. Counters are
   // cleared by rst_n only, so counts are taken from the last rst_n on. Each
-  // header that the design checked, passed or failed, frames N_data data
-  // symbols, and each of them is delivered or dropped once the receiver has
-  // settled in SEARCH. A failed header beyond the corrupted ones sent, such as
-  // a superframe carried forward in holdover after the stimulus ends, also
-  // adds N_data drops to the lower bound's margin.
+  // DATA slot that the schedule creates is delivered or dropped once the
+  // receiver has settled. Without a lock lost part way through a superframe,
+  // each header that the design checked, passed or failed, frames exactly
+  // N_data of them. A failed header beyond the corrupted ones sent also adds
+  // N_data drops to the lower bound's margin.
   task check_counters();
     logic [31:0] delivered, dropped, hdr_ok, hdr_fail, rejected;
     int packets = sb.complete_packets() - sb.count_base;
     int low = sb.expected_drops() - drop_base;
-    int extra, high, framed, model_ok;
+    int extra, high, model_ok;
+    longint framed = amr_tb_count_probe::framed;
     apb.read(count_addr(EVENT_SYM_DELIVERED), delivered);
     apb.read(count_addr(EVENT_SYM_DROPPED), dropped);
     apb.read(count_addr(EVENT_HDR_OK), hdr_ok);
     apb.read(count_addr(EVENT_HDR_FAIL), hdr_fail);
     apb.read(count_addr(EVENT_EST_REJECTED), rejected);
-    framed = sc.n_data * (int'(hdr_ok) + int'(hdr_fail));
     model_ok = sb.headers_passed();
     $display(
-        "counters: delivered %0d, dropped %0d, headers passed %0d, failed %0d, framed %0d, rejected estimates %0d",
-        delivered, dropped, hdr_ok, hdr_fail, framed, rejected);
+        "counters: delivered %0d, dropped %0d, framed %0d, headers passed %0d, failed %0d, rejected estimates %0d",
+        delivered, dropped, framed, hdr_ok, hdr_fail, rejected);
     dump_counters();
 
     if (delivered != packets)
       sb.fail($sformatf(
               "delivered counter %0d, %0d whole packets seen since rst_n", delivered, packets));
 
-    // Exact count over the framed superframes
-    if (exact_counts && int'(delivered) + int'(dropped) != framed)
+    // Exact counts
+    if (exact_counts && longint'(delivered) + longint'(dropped) != framed)
       sb.fail($sformatf(
-              "delivered %0d plus dropped %0d is not the %0d data symbols of %0d checked headers",
+              "delivered %0d plus dropped %0d is not the %0d data slots framed since rst_n",
               delivered,
               dropped,
+              framed
+              ));
+    if (exact_headers && framed != longint'(sc.n_data) * (hdr_ok + hdr_fail))
+      sb.fail($sformatf(
+              "%0d data slots framed, not N_data times the %0d checked headers",
               framed,
               hdr_ok + hdr_fail
               ));
-    if (exact_counts && reset_cycles.size() == 0 && int'(hdr_ok) != model_ok)
+    if (exact_headers && reset_cycles.size() == 0 && int'(hdr_ok) != model_ok)
       sb.fail($sformatf("%0d headers passed, %0d superframes sent with a header that the model passes",
                         hdr_ok, model_ok));
 

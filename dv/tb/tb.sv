@@ -4,8 +4,9 @@
 
 `timescale 1ns / 1ps
 
-// Every top-level test gets the equalizer monitor without its own file list
+// Every top-level test gets the monitors without its own file list
 `include "amr_tb_eq_monitor.sv"
+`include "amr_tb_count_monitor.sv"
 
 module tb;
   import amr_pkg::*;

@@ -57,9 +57,9 @@ package amr_test_pkg;
       env.start(sc);
       env.exact_drops = 0;
 
-      // The data slots that a far-end restart abandons are counted nowhere
-      // yet, so the exact count is left out here
-      env.exact_counts = 0;
+      // The far-end restart loses lock part way through superframe 8, whose
+      // later data slots are never framed
+      env.exact_headers = 0;
       env.sb.seq_strict = 0;
       env.power_on_reset();
       env.configure();

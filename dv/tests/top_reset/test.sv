@@ -27,6 +27,10 @@ package amr_test_pkg;
 
       env.start(sc);
       env.exact_drops = 0;
+
+      // The soft reset cuts superframe 3 part way, so not every checked
+      // header frames N_data data slots
+      env.exact_headers = 0;
       env.sb.seq_strict = 0;
       env.gain_steps = 1;
       env.power_on_reset();
@@ -36,8 +40,13 @@ package amr_test_pkg;
       join_none
       wait (env.driver.start_cycle >= 0);
 
-      // rst_n during the data of superframe 1
+      // rst_n during the data of superframe 1, between packets and once
+      // superframe 0 has left whole, whatever the latency of the data path
       env.clock.wait_until(env.driver.cycle_of(sf[1].data_symbol(2).start));
+      limit = env.clock.cycle + 3 * SLOT_CYCLES;
+      while (env.clock.cycle < limit && (env.monitor.open != null ||
+             !env.sb.delivered.exists(0) || env.sb.delivered[0].size() < sc.n_data))
+        @(negedge env.vif.clk);
       $display("test: rst_n at cycle %0d", env.clock.cycle);
       env.pulse_rst_n();
 
