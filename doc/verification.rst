@@ -368,9 +368,10 @@ assertions on and from a random start state.
 Test            Stimulus and checks                       Covers
 ==============  ========================================  ==================
 top_smoke       Two 64-QAM superframes, N_data 4, mild    Chain end to end
-                impairments. All symbols delivered once,
-                in order, hard decisions equal to the
-                sent bits.
+                impairments, TREADY low for 40 cycles
+                inside the first packet. All symbols
+                delivered once, in order, hard decisions
+                equal to the sent bits.
 top_e2e         Three superframes, N_data 65, 10 dB       Requirements'
                 image, offset 2.3, three echoes, phase    targets, DR-2,
                 noise, random TREADY (92 %). 64-QAM at    DR-4, DR-9, DR-10,
@@ -378,8 +379,9 @@ top_e2e         Three superframes, N_data 65, 10 dB       Requirements'
                 at 40 dB against the model's confident
                 signs and magnitudes.
 top_reset       Six superframes, gain steps enabled.      Reset rules, DR-8,
-                rst_n alone during the                    gain-step windows
-                data of the second, the soft reset alone
+                rst_n alone during the data of the        gain-step windows
+                second, between packets once the first
+                has left whole, the soft reset alone
                 while a packet of the fourth is half
                 sent, each followed by an APB access in
                 the first cycle after it. The open
@@ -434,7 +436,7 @@ The cover points in the next table must be hit by the top-level tests.
 ========================  ==================================================
 Cover point               Hit by
 ========================  ==================================================
-c_stall_mid_packet        top_e2e, top_stall
+c_stall_mid_packet        top_smoke, top_stall
 c_truncated               top_reset
 c_erased_symbol           top_recovery, top_stall
 c_rejected_estimate       top_recovery, top_stall
