@@ -192,6 +192,12 @@ class amr_tb_evm;
   function void report();
     $display("evm: %0d equalized symbols seen, %0d of unknown superframe, %0d erased on one side only",
              amr_tb_eq_probe::symbols.size(), unmatched, erase_mismatch);
+
+    // The model's own figure over every symbol it compares, for reference
+    foreach (sc.rx.result[i])
+    if (sc.rx.result[i].header_ok)
+      $display("evm: superframe %0d, model alone %.2f dB, tones within +-%0d of DC %.2f dB", i,
+               sc.rx.evm_db(i), dc_limit, sc.rx.evm_db(i, dc_limit));
     foreach (groups[g]) begin
       amr_tb_evm_group x = groups[g];
       if (x.tones == 0) begin
