@@ -149,6 +149,26 @@ class amr_tb_env;
     end
     apb.read(REG_STATUS, value);
     $display("%s, state %0d, sf_seq %0d", line, value[2:0], value[15:8]);
+    dump_estimate();
+  endtask
+
+  // The design's last estimate beside the model's last one, for diagnosis
+  task dump_estimate();
+    logic [31:0] eps, beta_re, beta_im, reject;
+    amr_model_sf_result last = sc.rx.result[sc.rx.result.size()-1];
+    apb.read(REG_EST_EPS, eps);
+    apb.read(REG_EST_BETA_RE, beta_re);
+    apb.read(REG_EST_BETA_IM, beta_im);
+    apb.read(REG_EST_REJECT, reject);
+    $display("estimate: design eps_hat %.4f, eps_frac %.4f, beta (%.5f, %.5f), failed checks 0x%02h",
+             real'($signed(eps[15:0])) / 4096.0, real'($signed(eps[31:16])) / 4096.0,
+             real'($signed(beta_re[17:0])) / 65536.0, real'($signed(beta_im[17:0])) / 65536.0,
+             reject[5:0]);
+    if (last.est.size() > 0) begin
+      amr_model_est e = last.est[last.est.size()-1];
+      $display("estimate: model eps_hat %.4f, eps_frac %.4f, beta (%.5f, %.5f), rejected %0d%s",
+               e.eps_hat, e.eps_f, e.beta.re, e.beta.im, e.rejected, e.reason);
+    end
   endtask
 
   // Every data symbol leaves once or is counted as dropped. Counters are

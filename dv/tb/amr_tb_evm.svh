@@ -79,11 +79,15 @@ endclass
 
 // Error sums of one compared symbol, for tests that group symbols themselves
 class amr_tb_evm_symbol;
-  int  sf;
-  int  data_index;
-  int  tones;
-  real err_design;
-  real err_model;
+  int    sf;
+  int    data_index;
+  int    tones;
+  real   err_design;
+  real   err_model;
+  cplx_r cross_lower;
+  cplx_r cross_upper;
+  real   lower_design;
+  real   lower_model;
 endclass
 
 class amr_tb_evm;
@@ -167,6 +171,12 @@ class amr_tb_evm;
           x.err_design += ed;
           x.err_model += em;
           x.tones++;
+          if (s.k[t] < 0) begin
+            x.lower_design += ed;
+            x.lower_model += em;
+          end
+          if (s.k[t] < 0) x.cross_lower = c_add(x.cross_lower, c_mul(s.y[t], c_conj(r.eq[d])));
+          else x.cross_upper = c_add(x.cross_upper, c_mul(s.y[t], c_conj(r.eq[d])));
           foreach (groups[g]) begin
             if (!groups[g].holds(sf, x.data_index)) continue;
             groups[g].err_design += ed;
@@ -220,6 +230,16 @@ class amr_tb_evm;
                 x.limit_db
                 ));
     end
+    if ($test$plusargs("EVM_SYMBOLS"))
+      foreach (compared[i])
+      $display(
+          "evm: superframe %0d symbol %0d, design %.2f dB, model %.2f dB, lower half %.2f and %.2f dB, phase to the model %.1f and %.1f mrad on the lower and upper half",
+          compared[i].sf, compared[i].data_index,
+          db10(compared[i].err_design / compared[i].tones),
+          db10(compared[i].err_model / compared[i].tones),
+          db10(2.0 * compared[i].lower_design / compared[i].tones),
+          db10(2.0 * compared[i].lower_model / compared[i].tones),
+          1000.0 * c_arg(compared[i].cross_lower), 1000.0 * c_arg(compared[i].cross_upper));
     if (short_symbols)
       sb.fail($sformatf("%0d equalized data symbols without exactly the %0d data tones", short_symbols,
                         N_DATA_TONE));

@@ -14,6 +14,10 @@ localparam int          COND_GAIN_STEP_ENABLE = 25;
 localparam logic [11:0] REG_FRAME             = 12'h080;
 localparam int          FRAME_MOD_MASK        = 16;
 localparam int          FRAME_BACKOFF         = 24;
+localparam logic [11:0] REG_EST_EPS           = 12'h0C0;
+localparam logic [11:0] REG_EST_BETA_RE       = 12'h0C4;
+localparam logic [11:0] REG_EST_BETA_IM       = 12'h0C8;
+localparam logic [11:0] REG_EST_REJECT        = 12'h0CC;
 localparam logic [11:0] REG_COUNT_BASE        = 12'h100;
 
 // Event counters
