@@ -288,17 +288,18 @@ Gain steps               No request rises from 64 cycles into the pair to
                          the end of the header slot of a superframe that
                          delivered symbols
 Counters                 At the end, SYM_DELIVERED equals the whole
-                         packets seen since rst_n, and SYM_DELIVERED plus
-                         SYM_DROPPED equals N_data times HDR_OK plus
-                         HDR_FAIL. In runs without a reset HDR_OK equals
-                         the superframes whose header the model passes.
-                         SYM_DROPPED is at least the truncated packets,
-                         the symbols of superframes with a corrupted
-                         header and the symbols missing where drops are
-                         allowed, and at most that plus N_data for each
-                         further header failure in runs without a reset
-                         or a far-end restart. top_recovery leaves out the
-                         exact count (section 7).
+                         packets seen since rst_n. SYM_DELIVERED plus
+                         SYM_DROPPED equals the DATA slots that the
+                         schedule created since rst_n, counted by a
+                         monitor bound to the frame controller's framing
+                         strobe. Where no lock is lost inside a
+                         superframe, that count is N_data times HDR_OK
+                         plus HDR_FAIL, and in runs without a reset HDR_OK
+                         equals the superframes whose header the model
+                         passes. SYM_DROPPED is at least the truncated
+                         packets, the symbols of superframes with a
+                         corrupted header and the symbols missing where
+                         drops are allowed.
 =======================  ===================================================
 
 The sign margin of 8 keeps decisions that noise can move between the model
@@ -472,21 +473,27 @@ c_gain_step               top_reset
 ===============
 
 The figures in the next table were measured by ``make test`` (``top_evm``)
-against the model without the residual-offset loop. Each figure is the
+against the model with its residual-offset loop. Each figure is the
 design's EVM, then the model's, over the part's compared symbols.
 
 ====  ===================  ===================  ===================  ===================
 Seed  Drawn offset         Same, \|k\| <= 8     DC worst offsets     Same, \|k\| <= 8
 ====  ===================  ===================  ===================  ===================
-1     -30.80 / -29.80 dB   -31.57 / -30.29 dB   -31.49 / -31.49 dB   -30.83 / -30.81 dB
-2     -32.29 / -32.29 dB   -30.58 / -30.61 dB   -32.35 / -32.32 dB   -29.18 / -29.16 dB
-3     -30.24 / -29.99 dB   -29.57 / -29.38 dB   -30.28 / -30.08 dB   -29.07 / -28.94 dB
+1     -30.84 / -30.84 dB   -31.66 / -31.64 dB   -31.53 / -31.53 dB   -30.92 / -30.91 dB
+2     -32.34 / -32.34 dB   -30.64 / -30.62 dB   -32.39 / -32.39 dB   -29.19 / -29.21 dB
+3     -30.35 / -30.35 dB   -29.58 / -29.63 dB   -30.37 / -30.37 dB   -29.24 / -29.14 dB
 ====  ===================  ===================  ===================  ===================
 
-At seed 1 (offset 4.31 subcarriers, 350 Hz of phase noise) the model is
-1.0 dB worse than the design, which misses the 0.5 dB limit, because the
-model has no residual-offset loop. The tones near DC lose no more than
-the rest of the band against the model at any of the worst offsets.
+The drawn offsets were 4.31, -3.18 and -3.06 subcarriers. The design and
+the model agree within 0.01 dB over the band and within 0.14 dB on the
+tones near DC of any single worst offset. At those offsets the tones near
+DC of both are up to 4.4 dB worse than the band, because the sync-slot DC
+mean leaks part of the sync.
+
+With ``+EVM_SYMBOLS`` the figures of every compared symbol are printed,
+with the phase between the design's and the model's tones on each half of
+the band. The end of every run also prints the design's last estimate
+(EST_EPS, EST_BETA_RE, EST_BETA_IM, EST_REJECT) beside the model's.
 
 7. Open points
 ==============
@@ -496,14 +503,11 @@ assumed as stated by the testbench.
 
 * The formats of the estimator thresholds are not given. The model reads
   them as stated in 2.3.
-* The symbols in flight at a soft reset, other than a truncated one, may
-  or may not be counted as dropped, so the dropped count is checked as a
-  lower bound in tests with resets.
-* The data slots of a superframe whose header was counted and which are
-  never created, because lock is lost first (a far-end restart, or the
-  pilot EVM loss rule on a superframe carried forward in holdover), are
-  not counted as dropped by the design. The exact count is therefore left
-  out of top_recovery, and every test disables the receiver at its end.
+* Data slots that the schedule never creates, because lock is lost first
+  (a far-end restart, or the pilot EVM loss rule in a superframe carried
+  forward in holdover), are neither framed nor counted. Every test
+  therefore disables the receiver at its end, and top_recovery and
+  top_reset do not relate the framed count to the headers.
 * The truncated bit cannot be the same on every beat of a packet, because
   earlier beats have left before the soft reset. It is excluded from the
   symbol fields that must hold over a packet.
