@@ -108,8 +108,19 @@ Midamble refresh           LS values of the T1 window on the populated half,
                            rotated by -arg(sum H_pair H_stored*) and then
                            smoothed like the CE. Skipped when either window
                            holds a saturated sample.
-Equalizer                  MMSE, common phase error from all 56 pilots,
-                           no residual-offset loop
+Equalizer                  MMSE, common phase error from all 56 pilots
+Residual-offset loop       Section 5.8 in double precision, integrator
+                           added before the delta is formed. A DATA slot
+                           takes the newest delta that reached the
+                           corrector 698 cycles after its symbol's
+                           delayed slot start, normally that of the data
+                           symbol three slots earlier. An erased symbol
+                           sends the held delta again.
+Loop clear                 A passing estimate is armed 575 cycles after the
+                           last T2 sample and clears the integrator and
+                           the held delta. Symbols that the loop finishes
+                           later update the cleared loop. A rejected
+                           estimate clears nothing.
 Pilot EVM                  Mean of \|y_p - P_p\|^2 after the common phase
                            is removed. A data symbol above 0.125 is erased.
 Noise after equalization   sigma^2 \|H\|^2 / (\|H\|^2 + sigma^2)^2 per tone
@@ -126,12 +137,23 @@ refresh, a swap at the window start and the preamble's coarse offset for
 every midamble. The smoother no longer shortens at the band edge, which
 had biased the estimate of the outermost data tones.
 
-The model uses the reset values of the register map. The estimator
-thresholds are read with 16 fractional bits for im_beta_max (0.9375),
-image_max (0.5) and spread_max (0.03125), and with 8 fractional bits for
-offset_max (0.375 subcarrier). The window is off, weak_shift is 4,
-smoothing is on, the back-off is 16 samples and the LLR scale is 16, which
-gives unit scaling.
+The model uses the reset values of the configuration fields in the
+interface specification: im_beta_max 0.9375, image_max 0.5 and spread_max
+0.25, offset_max 0.375 subcarrier, the Hamming window on, weak_shift 4,
+smoothing on, a back-off of 16 samples, loop gains kp 15 and ki 20, and an
+LLR scale of 16, which gives unit scaling. Until this revision the model
+ran with the window off and spread_max at 0.03125. The larger residual
+image of its unwindowed estimate raised its noise variance, so that its
+LLRs in the third superframe of ``top_e2e`` were 0.73 to 0.91 times the
+design's.
+
+The equalized EVM is given by ``amr_model_rx::evm_db(sf_index, k_limit)``,
+the mean of \|y_d - s_d\|^2 over the data tones of every data symbol of a
+superframe that is neither erased nor left out of the comparison, against
+the sent points s_d, with no gain normalization. A positive k_limit keeps
+the tones with \|k\| <= k_limit and a negative one the tones with
+\|k\| > -k_limit. ``tone_evm_db(sf_index, k)`` gives the same figure for
+one tone.
 
 2.4 Model figures
 -----------------
@@ -162,9 +184,8 @@ With a sample-clock offset of 1 ppm, the model shows the EVM of 256-QAM at
 40 dB falling from -40.6 dB on the first data symbol to -16.6 dB on symbol
 64 and -11.4 dB on symbol 128. The design does not correct the drift.
 
-Note that the spread at 10 dB SNR exceeds the reset value of spread_max, so
-with the reset configuration an estimate at the detector's lowest SNR is
-rejected about as often as it passes.
+The spread at 10 dB SNR (0.051) lies well below the reset value of
+spread_max (0.25).
 
 3. Testbench
 ============
@@ -190,14 +211,33 @@ Class                    Function
 ``amr_tb_monitor``       TREADY always, random, or random with long stalls,
                          plus stalls at fixed cycles. Collects packets.
 ``amr_tb_scoreboard``    Packets against the model
+``amr_tb_eq_monitor``    Bound to the design, records the equalizer's
+                         output tones without driving anything
+``amr_tb_evm``           Equalized EVM of design and model per group of
+                         superframes
 ``amr_tb_env``           Resets, configuration, watchdog and end of test
 =======================  ===================================================
 
 The design starts from random two-state values (file ``dut``), and
 ``rst_n`` falls before the first clock edge. The bound checker
-``amr_ofdm_rx_checker`` holds the port rules and invariants of section 5.
+``amr_ofdm_rx_checker`` holds the port rules and invariants of section 4.
 
-3.2 Expectations
+Every testbench process drives the ports and waits on the falling edge of
+``clk``, with blocking assignments, so the design samples each input on the
+rising edge that follows without a race between simulators. The stream
+monitor and the APB driver sample the outputs on the rising edge, before
+the design's flops update. The cycle count rises on each rising edge.
+
+3.2 End of a test
+-----------------
+
+The receiver is disabled (CTRL.ENABLE low) half a slot after the last
+superframe has been played, so that it frames no superframe of its own on
+the idle tail. The test then waits until the output has been quiet for
+3,000 cycles and STATUS.STATE reads SEARCH, and reads the counters. The
+wait is bounded by four superframes plus 8,000 cycles.
+
+3.3 Expectations
 ----------------
 
 Each superframe of a scenario is expected to deliver all its data symbols,
@@ -219,7 +259,7 @@ it. After the power-on reset the first superframe must carry sf_seq 0.
 A packet of a superframe that the far end cut short, whose data_index lies
 beyond the symbols sent, carries the new preamble and must be erased.
 
-3.3 Comparison
+3.4 Comparison
 --------------
 
 The checks applied to every packet are listed in the next table. LLR values
@@ -248,14 +288,18 @@ Gain steps               No request rises from 64 cycles into the pair to
                          the end of the header slot of a superframe that
                          delivered symbols
 Counters                 At the end, SYM_DELIVERED equals the whole
-                         packets seen since rst_n. SYM_DROPPED is at least
-                         the truncated packets, the symbols of superframes
-                         with a corrupted header and the symbols missing
-                         where drops are allowed. Each further header
-                         failure may add up to N_data, which allows for a
-                         superframe carried forward in holdover after the
-                         stimulus ends. Tests with resets or a far-end
-                         restart check the lower bound only.
+                         packets seen since rst_n. SYM_DELIVERED plus
+                         SYM_DROPPED equals the DATA slots that the
+                         schedule created since rst_n, counted by a
+                         monitor bound to the frame controller's framing
+                         strobe. Where no lock is lost inside a
+                         superframe, that count is N_data times HDR_OK
+                         plus HDR_FAIL, and in runs without a reset HDR_OK
+                         equals the superframes whose header the model
+                         passes. SYM_DROPPED is at least the truncated
+                         packets, the symbols of superframes with a
+                         corrupted header and the symbols missing where
+                         drops are allowed.
 =======================  ===================================================
 
 The sign margin of 8 keeps decisions that noise can move between the model
@@ -264,6 +308,25 @@ the design's fixed-point channel store, noise variance and rounding.
 Symbols are not compared when a saturated sample lies within one prefix of
 either edge of the model's window, because the design's window may start
 elsewhere, nor within ten slots after a slip.
+
+3.5 Equalized EVM
+-----------------
+
+The monitor bound to ``amr_ofdm_rx`` records every beat of the equalizer's
+output stream (``eq_dmp_valid``, ``eq_dmp_beat``) with its tone index and
+value in Q2.13. At the end of a run without a reset, each DATA symbol is
+matched to its superframe through the scoreboard's sf_seq assignment. A
+symbol is summed when neither the design nor the model erased it and the
+scoreboard compares it. Over its 1,064 data tones the EVM is
+
+   EVM = 10 log10( sum \|y - s\|^2 / number of tones )
+
+with s the sent unit-power point, for the design's tones y and the model's
+equalized tones alike, with no gain normalization. The tones with
+\|k\| <= 8 are also reported on their own. A test may add groups of
+superframes, optionally restricted to a range of data_index (modulo the
+midamble period for the symbols after each midamble), and check each
+group's two figures against a limit. The requirement's limit is 0.5 dB.
 
 4. Port checks
 ==============
@@ -313,8 +376,12 @@ model_fft       Forward and inverse transforms of sizes 2,048, 256 and 8 on
                 (relative error below 10^-12)
 model_self      Ideal channel recovers every bit for all six modulations.
                 Residual image at least 35 dB in the 18 cases of 2.4, no
-                estimate rejected, offset within 0.01 subcarrier. Reports
-                beta-hat MSE, 1024-QAM EVM and the effect of drift.
+                estimate rejected, offset within 0.01 subcarrier. An
+                offset error of 0.01 subcarrier is removed by the
+                residual-offset loop, every delta follows the loop
+                equation, and the common phase steps fit the three-slot
+                delay better than one slot less or more. Reports beta-hat
+                MSE, 1024-QAM EVM and the effect of drift.
 ==============  ============================================================
 
 5.2 Top-level tests
@@ -327,9 +394,10 @@ assertions on and from a random start state.
 Test            Stimulus and checks                       Covers
 ==============  ========================================  ==================
 top_smoke       Two 64-QAM superframes, N_data 4, mild    Chain end to end
-                impairments. All symbols delivered once,
-                in order, hard decisions equal to the
-                sent bits.
+                impairments, TREADY low for 40 cycles
+                inside the first packet. All symbols
+                delivered once, in order, hard decisions
+                equal to the sent bits.
 top_e2e         Three superframes, N_data 65, 10 dB       Requirements'
                 image, offset 2.3, three echoes, phase    targets, DR-2,
                 noise, random TREADY (92 %). 64-QAM at    DR-4, DR-9, DR-10,
@@ -337,8 +405,9 @@ top_e2e         Three superframes, N_data 65, 10 dB       Requirements'
                 at 40 dB against the model's confident
                 signs and magnitudes.
 top_reset       Six superframes, gain steps enabled.      Reset rules, DR-8,
-                rst_n alone during the                    gain-step windows
-                data of the second, the soft reset alone
+                rst_n alone during the data of the        gain-step windows
+                second, between packets once the first
+                has left whole, the soft reset alone
                 while a packet of the fourth is half
                 sent, each followed by an APB access in
                 the first cycle after it. The open
@@ -364,6 +433,16 @@ top_drift       Two 256-QAM superframes, N_data 130,      SR-2
 top_slip_late   A slip in the last data symbol of a       SR-4
                 superframe. The next two superframes are
                 delivered complete and correct.
+top_evm         Six 1024-QAM superframes at 32 dB SNR,    Requirements'
+                N_data 32, image rejection 6 to 15 dB,    EVM target, DC
+                two or three echoes, 50 to 500 Hz phase   estimate with a
+                noise, DC of 15 to 40 codes per rail.     carrier offset
+                Superframes 0 and 1 at a drawn offset of
+                1 to 4 whole plus 0.05 to 0.45
+                subcarrier, 2 to 5 at 0.57, 1.71, 2.86
+                and 4.0 subcarriers with a drawn sign.
+                EVM of each part within 0.5 dB of the
+                model. Seeds 1, 2 and 3.
 ==============  ========================================  ==================
 
 The test top_drift covers a feature that is not built (review case SR-2)
@@ -383,14 +462,40 @@ The cover points in the next table must be hit by the top-level tests.
 ========================  ==================================================
 Cover point               Hit by
 ========================  ==================================================
-c_stall_mid_packet        top_e2e, top_stall
+c_stall_mid_packet        top_smoke, top_stall
 c_truncated               top_reset
 c_erased_symbol           top_recovery, top_stall
 c_rejected_estimate       top_recovery, top_stall
 c_gain_step               top_reset
 ========================  ==================================================
 
-6. Open points
+6. Measured EVM
+===============
+
+The figures in the next table were measured by ``make test`` (``top_evm``)
+against the model with its residual-offset loop. Each figure is the
+design's EVM, then the model's, over the part's compared symbols.
+
+====  ===================  ===================  ===================  ===================
+Seed  Drawn offset         Same, \|k\| <= 8     DC worst offsets     Same, \|k\| <= 8
+====  ===================  ===================  ===================  ===================
+1     -30.84 / -30.84 dB   -31.66 / -31.64 dB   -31.53 / -31.53 dB   -30.92 / -30.91 dB
+2     -32.34 / -32.34 dB   -30.64 / -30.62 dB   -32.39 / -32.39 dB   -29.19 / -29.21 dB
+3     -30.35 / -30.35 dB   -29.58 / -29.63 dB   -30.37 / -30.37 dB   -29.24 / -29.14 dB
+====  ===================  ===================  ===================  ===================
+
+The drawn offsets were 4.31, -3.18 and -3.06 subcarriers. The design and
+the model agree within 0.01 dB over the band and within 0.14 dB on the
+tones near DC of any single worst offset. At those offsets the tones near
+DC of both are up to 4.4 dB worse than the band, because the sync-slot DC
+mean leaks part of the sync.
+
+With ``+EVM_SYMBOLS`` the figures of every compared symbol are printed,
+with the phase between the design's and the model's tones on each half of
+the band. The end of every run also prints the design's last estimate
+(EST_EPS, EST_BETA_RE, EST_BETA_IM, EST_REJECT) beside the model's.
+
+7. Open points
 ==============
 
 The points in the next list are not settled by the specification and are
@@ -398,9 +503,11 @@ assumed as stated by the testbench.
 
 * The formats of the estimator thresholds are not given. The model reads
   them as stated in 2.3.
-* The symbols in flight at a soft reset, other than a truncated one, may
-  or may not be counted as dropped, so the dropped count is checked as a
-  lower bound in tests with resets.
+* Data slots that the schedule never creates, because lock is lost first
+  (a far-end restart, or the pilot EVM loss rule in a superframe carried
+  forward in holdover), are neither framed nor counted. Every test
+  therefore disables the receiver at its end, and top_recovery and
+  top_reset do not relate the framed count to the headers.
 * The truncated bit cannot be the same on every beat of a packet, because
   earlier beats have left before the soft reset. It is excluded from the
   symbol fields that must hold over a packet.
