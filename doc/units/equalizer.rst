@@ -184,9 +184,13 @@ Data tone at the output                    103
 
 The output has a 14-cycle gap at the start of every symbol, where the
 pilots were. Every pipeline stage holds at most one 16 x 19 multiply, one
-add of up to 40 bits, or a constant product of three terms. The 35-bit sums
-of the complex product are split at bit 18 with a registered carry. The
-timing loop and the ramp paths have not been synthesized.
+add of up to 40 bits, a three-operand add of 26 bits (the timing state), or
+a constant product of three terms. The 35-bit sums of the complex product
+are split at bit 18 with a registered carry, and the residual-offset loop
+forms its shifted terms two cycles before the decision. Synthesis of the
+whole unit at the slow corner met 2,222 ps with 16 ps to spare by the
+layout estimate (198,074 cells), on the gain product of a data-tone
+rotator. The unit has not been laid out.
 
 7. Verification
 ===============
