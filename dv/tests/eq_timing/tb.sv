@@ -358,6 +358,32 @@ module tb;
   real pilot_sigma = 0.0;
   int  gap_cycles = 8;
 
+  // Beats are queued by the sequence and driven on the falling edge, so
+  // that every simulator samples them alike.
+  typedef struct {
+    bit       valid;
+    ch_beat_t beat;
+  } drive_t;
+
+  drive_t drive_queue[$];
+
+  function automatic void idle(int cycles);
+    drive_t d;
+    d.valid = 1'b0;
+    d.beat  = '0;
+    for (int i = 0; i < cycles; i++) drive_queue.push_back(d);
+  endfunction
+
+  always @(negedge clk) begin
+    if (drive_queue.size() != 0) begin
+      drive_t d = drive_queue.pop_front();
+      ch_eq_valid = d.valid;
+      ch_eq_beat  = d.beat;
+    end else begin
+      ch_eq_valid = 1'b0;
+    end
+  end
+
   // One header or data symbol at slot_abs: pilots carry the far end's ramp
   // against the window, a common phase and noise. Data tones are noiseless.
   task automatic send_symbol(slot_type_e slot_type, int data_index, bit erase = 1'b0,
@@ -417,27 +443,27 @@ module tb;
     end
 
     for (int b = 0; b < TONE_BEATS; b++) begin
-      ch_eq_valid <= 1'b1;
-      ch_eq_beat <= '0;
-      ch_eq_beat.tones.first <= (b == 0);
-      ch_eq_beat.tones.last <= (b == TONE_BEATS - 1);
-      ch_eq_beat.tones.info.desc <= desc;
-      ch_eq_beat.noise_var <= {5'd6, 11'd1024};
+      drive_t d;
+      d.valid                = 1'b1;
+      d.beat                 = '0;
+      d.beat.tones.first     = (b == 0);
+      d.beat.tones.last      = (b == TONE_BEATS - 1);
+      d.beat.tones.info.desc = desc;
+      d.beat.noise_var       = {5'd6, 11'd1024};
       for (int l = 0; l < 4; l++) begin
         int a = order[4*b+l];
         int k = k_of_active(a);
-        ch_eq_beat.tones.tone[l].re <= y_re[a];
-        ch_eq_beat.tones.tone[l].im <= y_im[a];
-        ch_eq_beat.tones.k[l]       <= TONE_IDX_W'(k);
-        ch_eq_beat.tones.pilot[l]   <= is_pilot(k);
-        ch_eq_beat.h[l].re          <= 16'(int'(H_AMP));
-        ch_eq_beat.h[l].im          <= '0;
-        ch_eq_beat.h_bad[l]         <= h_bad[a];
+        d.beat.tones.tone[l].re = y_re[a];
+        d.beat.tones.tone[l].im = y_im[a];
+        d.beat.tones.k[l]       = TONE_IDX_W'(k);
+        d.beat.tones.pilot[l]   = is_pilot(k);
+        d.beat.h[l].re          = 16'(int'(H_AMP));
+        d.beat.h[l].im          = '0;
+        d.beat.h_bad[l]         = h_bad[a];
       end
-      @(posedge clk);
+      drive_queue.push_back(d);
     end
-    ch_eq_valid <= 1'b0;
-    repeat (gap_cycles) @(posedge clk);
+    idle(gap_cycles);
     slot_abs++;
   endtask
 
@@ -455,7 +481,7 @@ module tb;
     if (data_index > 0 && data_index % 64 == 0) begin
       schedule_slot(slot_abs);
       slot_abs += 2;
-      repeat (2 * SLOT_CYCLES) @(posedge clk);
+      idle(2 * SLOT_CYCLES);
     end
   endtask
 
@@ -619,7 +645,8 @@ module tb;
   // ==========================================================================
 
   task automatic wait_idle();
-    while (output_queue.size() != 0 || status_queue.size() != 0) @(posedge clk);
+    while (drive_queue.size() != 0 || output_queue.size() != 0 || status_queue.size() != 0)
+      @(posedge clk);
     repeat (40) @(posedge clk);
   endtask
 
@@ -638,12 +665,13 @@ module tb;
         pair.slot_num = 8'(slot_abs);
         pair.epoch = 2'(epoch);
         ref_ch_slip(1, pair);
-        ch_eq_status_valid <= 1'b1;
-        ch_eq_status <= '{desc: pair, slip: 2'sd1};
-        @(posedge clk);
-        ch_eq_status_valid <= 1'b0;
+        @(negedge clk);
+        ch_eq_status_valid = 1'b1;
+        ch_eq_status = '{desc: pair, slip: 2'sd1};
+        @(negedge clk);
+        ch_eq_status_valid = 1'b0;
         move_pending = 1;
-        move_delay   = 2;
+        move_delay = 2;
       end
       if (j == slip_at) begin
         far_jump += 1.0;
