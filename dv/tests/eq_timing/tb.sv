@@ -143,6 +143,8 @@ module tb;
   int          epoch = 0;
   int          move_pending = 0;
   int          move_delay = 0;
+  int          moves_up = 0;
+  int          moves_down = 0;
   int unsigned slot_abs = 0;
   int unsigned sf_seq = 0;
   bit          lock_first = 1'b1;
@@ -163,8 +165,10 @@ module tb;
       end
     end else if (t - window > 0.625) begin
       window++;
+      moves_up++;
     end else if (t - window < -0.625) begin
       window--;
+      moves_down++;
     end
   endfunction
 
@@ -781,6 +785,8 @@ module tb;
     $display("eq_timing: residual phase of settled data tones %.2e rad RMS, %.2e rad worst",
              $sqrt(residual_power / (residual_count + 1.0e-30)), worst_residual);
     if (residual_count == 0) fail("no residual phase measured");
+    $display("eq_timing: %0d window moves up, %0d down", moves_up, moves_down);
+    if (moves_up == 0 || moves_down == 0) fail("the window did not move both ways");
     if (errors == 0) $display("TEST PASSED");
     else $error("eq_timing: %0d errors", errors);
     $finish;
