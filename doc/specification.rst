@@ -397,31 +397,52 @@ core, without the output buffer.
 The least-squares estimate of each active tone is H(k) = Y(k) C(k) from the
 CE symbol, where C(k) is the known CE value. The ramp exp(-j 2 pi k delta / N)
 of the back-off delta is removed before smoothing across tones and put back
-after it. The noise variance is estimated from the difference between the
-least-squares and the smoothed values.
+after it.
 
-A midamble pair refreshes the half it populates. Each refreshed half is
-first rotated by -arg(sum of H_pair H_stored*) over that half, so that the
-pair's own common phase error does not enter the estimate. A pair does not
-refresh when any of its windows was flagged, overflowed the FFT, or lies in
-a slip interval; the skip is counted and the half is not counted as
-refreshed.
+Each half is smoothed on its own. The smoother is (1 2 2 2 1) / 8 across
+tones and (1 2 1) / 4 on k = ±2 and ±559. The edge tones ±1 and ±560 take
+the one-sided filter (10 6 3 0 -3) / 16 over the edge tone and the four
+tones inward of it, which is exact for a channel linear in k and keeps 0.60
+of the least-squares noise power (the 5-tap filter keeps 0.22). With
+smoothing disabled every tone keeps its least-squares value. The noise
+variance is the mean squared residual of the 5-tap smoother over the 1,112
+tones k = ±3 to ±558, divided by 46/64 to account for the smoother's own
+share. The edge and near-edge filters do not enter it.
+
+A midamble pair refreshes the half it populates from the T1 window's
+values, and T2 supplies only its flags. The pair's timing ramp is removed
+first (section 5.10). The half then goes through the same smoother as the
+CE symbol and leaves the noise variance as the CE symbol set it. Each
+refreshed half is rotated by -arg(sum of H_pair H_stored*) over that half,
+so that the pair's own common phase error does not enter the estimate.
+
+The same products z(k) = H_pair(k) H_stored*(k), with bad words left out,
+are summed over the 280 tones of the half nearer k = -560 (S_A, k = -560 to
+-281 or 1 to 280) and over the other 280 (S_B). The pair's slope is
+arg(S_B) - arg(S_A) in 2^-16 turns, wrapped to ±2^15. The two parts are 280
+tones apart, so a whole-sample slip s turns a flat channel's slope by
+-8,960 s. A slope below -4,480 is a slip of +1 and one above +4,480 a slip
+of -1. As in section 5.8, +1 means that the far end's symbols arrive one
+sample later than the window assumes.
+
+A pair does not refresh when either window was flagged, overflowed the FFT
+or carries the descriptor's ``erase`` bit (a slip interval), when no CE
+estimate is stored, or when its slope shows a slip. The skip is counted,
+and the half is not counted as refreshed.
+
+Every midamble pair gives exactly one report (``ch_status_t``) with the
+PAIR descriptor and its slip, which is 0 unless T1 was clean and a CE
+estimate was stored. The report leaves after the first beat of T2 has
+arrived and before the first beat of the next symbol leaves the channel
+estimator. On a nonzero slip the frame controller moves the window and the
+equalizer moves tau by the whole sample.
 
 Data tones are stored in single-port memories banked by k mod 8 with
 SECDED. The 56 pilots are held in flops. Each tone is written within 14
 cycles of arrival, or forwarded. An uncorrectable word marks its tone as
-bad until it is rewritten.
-
-Each half is smoothed on its own. The smoother is (1 2 2 2 1) / 8 across
-tones, (1 2 1) / 4 on k = ±2 and ±559, and none on the edge tones ±1 and
-±560. A refreshed half goes through the same smoother and leaves the noise
-variance as the CE symbol set it. The noise variance is the mean
-squared residual of the 5-tap smoother over 1,112 tones, divided by 46/64
-to account for the smoother's own share. A midamble refresh uses the T1
-window's values, and T2 supplies only its flags. The stream to the
-equalizer carries the exponent difference e_sym - e_CE, and its descriptor
-``erase`` bit is set for a flagged or overflowed symbol and while no valid
-CE is stored.
+bad until it is rewritten. The stream to the equalizer carries the
+exponent difference e_sym - e_CE, and its descriptor ``erase`` bit is set
+for a flagged or overflowed symbol and while no valid CE is stored.
 
 5.8 Equalizer and tracker
 -------------------------
@@ -577,9 +598,14 @@ so a short prefix is always 31 beats.
 
 Midamble refresh. Before the half-band phase alignment and the slip check,
 the channel estimator rotates each tone of a midamble pair by
-exp(+j 2 pi k (tau_p - w) / N), with tau_p predicted from the published
-loop state for the PAIR's slot number and w the pair's ``win_offset``, so
-both halves stay in the CE symbol's reference.
+exp(+j 2 pi k (tau_p - w) / N), with w the pair's ``win_offset``, so both
+halves stay in the CE symbol's reference. tau_p = tau + r d is predicted as
+in the equalizer, with d = (s - n) mod 256 and s the PAIR's slot number,
+and rounded to the format of tau. The state is the latest one published
+for the pair's superframe. When none has been published since the
+superframe's CE, tau is 0 and n is the CE's slot number, r is kept, and a
+CE marked ``lock_first`` clears r. The ramp is taken at the PAIR's first
+beat and held for the pair. With ``timing_enable`` low it is zero.
 
 Estimator. The step between T1 and T2 of r 2,048 / 2,304 samples biases
 the fractional offset by -b r / 2,304 subcarrier, where b is the mean bin
