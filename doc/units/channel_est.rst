@@ -40,15 +40,19 @@ Module                 Content
 ---------
 
 Each CE tone is multiplied by its known value C(a), which only flips the
-sign. The back-off ramp is removed by a CORDIC rotation of
-+2 pi k delta / N, the smoother runs on the result, and a second rotation
-puts the ramp back. The value is rounded to 16 bits, encoded and written.
-The steps and their delays are given in the next table.
+sign. The ramp is removed by a CORDIC rotation of +2 pi k T / N, the
+smoother runs on the result, and a second rotation puts the back-off ramp
+back. T is the back-off delta for a CE symbol and delta + tau_p - w for a
+midamble pair (section 5). The value is rounded to 16 bits, encoded and
+written. The steps and their delays are given in the next table.
 
 ==========================  ========  ========================================
 Step                        Cycles    Note
 ==========================  ========  ========================================
 Input and least squares     1         18-bit result
+Ramp angle                  3         T held from the first beat, then the
+                                      products k T split into whole and
+                                      fractional samples, then their sum
 Ramp removal                23        ``amr_cordic_rot``, 18-bit input
 Window                      2         three beats, shifted every cycle
 Smoother                    3         pair sums, filter sums, rounding
@@ -56,7 +60,7 @@ Ramp return                 23        ``amr_cordic_rot``, then encoded and
                                       written in the same cycle
 ==========================  ========  ========================================
 
-A CE tone is written 52 cycles after it arrives. The CE symbol that is
+A CE tone is written 55 cycles after it arrives. The CE symbol that is
 flagged or overflowed writes nothing.
 
 2.2 Smoother
@@ -64,9 +68,26 @@ flagged or overflowed writes nothing.
 
 With ``cfg.smooth_enable`` set, tone a takes the weights (1 2 2 2 1) / 8
 over a - 2 to a + 2. The four tones next to an edge (a = 1, 558, 561 and
-1,118) take (1 2 1) / 4, and the edge tones themselves (a = 0, 559, 560
-and 1,119) are passed unsmoothed, so no filter reaches across DC or past
-the band. With smoothing disabled every tone is passed unsmoothed.
+1,118) take (1 2 1) / 4. The edge tones themselves take the one-sided
+weights (10 6 3 0 -3) / 16 over the edge tone and the four tones inward of
+it (upward from a = 0 and 560, downward from a = 559 and 1,119), rounded
+by adding 8 before the shift. No filter reaches across DC or past the band.
+The one-sided sum needs five bits above the input, and its output can
+exceed the input range by 0.375, which still fits the 19-bit rotator
+output of an 18-bit estimate. With smoothing disabled every tone is passed
+unsmoothed.
+
+The ``ch_eq`` test measures each edge tone's stored value against the
+exact channel over 48 CE symbols. In units of the least-squares noise the
+error is given in the next table (seeds 1 to 3).
+
+=============================  ==================  ===================
+Tones                          One-sided filter    Unsmoothed
+=============================  ==================  ===================
+Edge tones, mean of four       0.55 to 0.65        0.96
+Next tones, (1 2 1) / 4        0.34 to 0.39        0.37
+Inner tones, 5-tap             0.21 to 0.22        0.21
+=============================  ==================  ===================
 
 2.3 Noise variance
 ------------------
@@ -83,9 +104,9 @@ last CE tone and stays until the next unflagged CE symbol.
 2.4 Back-off
 ------------
 
-The back-off delta is the module parameter ``BACKOFF`` in samples, 0 at
-the top level. The descriptor does not carry it yet. With delta = 0 the
-rotations still run, at a cost of about 2^-16 in accuracy.
+The back-off delta in samples is the descriptor's ``backoff`` field, taken
+at the first beat of each CE and PAIR symbol. With delta = 0 the rotations
+still run, at a cost of about 2^-16 in accuracy.
 
 3. Store
 ========
@@ -137,20 +158,58 @@ pilot bits from the FFT.
 5. Midamble refresh
 ===================
 
+5.1 Timing ramp
+---------------
+
+``amr_ch_front`` keeps a copy of the equalizer's loop state (tau, r and the
+slot number n of the last update). A CE symbol sets tau to 0 and n to its
+slot number and clears r when it is marked ``lock_first``. An
+``eq_timing`` update is taken only when its ``sf_seq`` equals that of the
+latest CE, because the equalizer publishes nothing for the CE and rebases
+only at its next update. At the first beat of every symbol the ramp T is
+registered from the descriptor and held for the symbol, as given in the
+next table. A loop update during the pair therefore waits for the next
+symbol.
+
+==========================  ==============================================
+Symbol                      T (2^-16 samples, 27 bits)
+==========================  ==============================================
+CE                          delta
+PAIR, ``timing_enable``     delta - w + tau + round(r d 2^-6), with
+                            d = (s - n) mod 256
+Otherwise                   delta
+==========================  ==============================================
+
+The product r d is registered at the first beat and added one cycle later.
+The angle k T / N is formed per tone from the whole samples of T (an
+11 by 11-bit product, of which only the low 11 bits matter) and the
+fractional samples (an 11 by 17-bit product, rounded to 2^-16 turns).
+
+5.2 Phase, slope and refresh
+----------------------------
+
 The first window (PAIR) of a midamble is estimated on the half that it
 populates, with the training values T(k) in place of C(a). The smoothed
 values before the ramp return go to the midamble half store. After the
-ramp return, each tone is multiplied by the conjugate of the stored value
-of the same tone (bad words left out), and the sum over the half gives
-theta through ``amr_cordic_vec``. At the first beat of the second window
-(PAIR2), the refresh goes ahead when neither window was flagged or
-overflowed, neither descriptor asked for erasure and a CE estimate is
-stored. Otherwise ``ch_regs_refresh_skipped`` pulses once and the half
-keeps its old values. A refresh reads the half store at one word a cycle
-and sends it through the ramp-return rotation with the angle
--2 pi k delta / N - theta, so the half is written in the stored phase.
-It ends about 200 cycles into the second window, before the next data
-symbol reads the store.
+ramp return, ``amr_ch_align`` multiplies each tone by the conjugate of the
+stored value of the same tone (bad words left out) and sums the products
+over the whole half and over its first 70 beats. The whole sum, the first
+part and their difference go through ``amr_cordic_vec`` on three
+consecutive cycles, which gives theta and the angles of the two parts. The
+slope is the second part's angle less the first's, and beyond ±4,480
+(2^-16 turns) it is a slip of -1 or +1.
+
+The refresh decision waits for both the first beat of the second window
+(PAIR2) and the slope. For a lower-half pair the slope is ready first, and
+for an upper-half pair about 90 cycles into PAIR2. The refresh goes ahead
+when neither window was flagged or overflowed, neither descriptor asked
+for erasure, a CE estimate is stored and there is no slip. Otherwise
+``ch_regs_refresh_skipped`` pulses once and the half keeps its old values.
+In the same cycle ``ch_status_valid`` pulses with the PAIR descriptor and
+the slip. A refresh reads the half store at one word a cycle and sends it
+through the ramp-return rotation with the angle -2 pi k delta / N - theta,
+so the half is written in the stored phase. It ends about 250 cycles into
+the second window, before the next data symbol reads the store.
 
 The second window is used only for its flags, because the store has one
 port per bank and the data symbol after the pair reads it.
@@ -173,13 +232,26 @@ symbol. It runs, with the symbols back to back:
 - an upper-half refresh that rewrites the broken pilot;
 - a flagged CE, whose data must come out erased while its header is
   equalized with the previous estimate, then a clean superframe with a new
-  channel, a flagged header (not erased) and a flagged data symbol.
+  channel, a flagged header (not erased) and a flagged data symbol;
+- a midamble whose window is one sample after the CE's, with the far end
+  0.254 samples late by the published loop state (tau 0.3, r -0.046,
+  three slots on), followed by data at the CE's timing;
+- a slip of +1 in the last data symbol before a midamble, and a slip of -1
+  in a midamble's prefix, each followed by data from the moved window;
+- 48 CE symbols that measure the stored edge tones against the exact
+  channel (section 2.2).
 
-The checker asserts that input symbols are 280 contiguous beats, that a
+Every pair's report is checked against the model's slope, and it must
+arrive before the next symbol leaves the unit. The ramp and slip cases and
+the edge measurement fail on the design before these changes (the pair
+refreshes with a ramp and the edge error is 0.96).
+
+The checkers assert that input symbols are 280 contiguous beats, that a
 bank is never written and read in one cycle, that the refresh pass and
-the estimation pass never meet at the ramp-return rotators, and that the
-side information stays aligned with the rotators. The test passes on
-seeds 1 to 3.
+the estimation pass never meet at the ramp-return rotators, that the side
+information stays aligned with the rotators, that no refresh starts on a
+slip, and that each pair gives one report, with every skip reported. The
+test passes on seeds 1 to 3.
 
 Synthesis of the unit alone at the slow corner gives 105,402 cells and
 meets the 2,222 ps clock with 36 ps to spare by the layout estimate, on

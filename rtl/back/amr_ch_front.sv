@@ -15,7 +15,8 @@ module amr_ch_front
     input  sym_info_t                                   info,
     input  logic        [        BEAT_W-1:0]            beat,
     input  logic        [         EXP_W-1:0]            ce_exponent,
-    input  logic        [               7:0]            backoff,
+    input  logic                                        timing_enable,
+    input  timing_t                                     eq_timing,
     output logic                                        smooth_valid,
     output rot_t        [TONES_PER_BEAT-1:0]            smooth_re,
     output rot_t        [TONES_PER_BEAT-1:0]            smooth_im,
@@ -100,6 +101,127 @@ module amr_ch_front
   end
 
   // ==========================================================================
+  // Loop timing of the superframe
+  // ==========================================================================
+
+  // The copy follows the equalizer's published state within one superframe.
+  // A CE rebases it as the equalizer does at its next update, because the
+  // equalizer never sees the CE and publishes nothing for it.
+  logic signed [     TAU_W-1:0] loop_tau_q;
+  logic signed [    RATE_W-1:0] loop_rate_q;
+  logic        [SLOT_NUM_W-1:0] loop_slot_q;
+  logic        [  SF_SEQ_W-1:0] loop_sf_q;
+  logic                         ce_first;
+
+  assign ce_first = fft_ch_valid && fft_ch_beat.first && slot == SLOT_CE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_tau_q  <= '0;
+      loop_rate_q <= '0;
+      loop_slot_q <= '0;
+      loop_sf_q   <= '0;
+    end else if (ce_first) begin
+      loop_tau_q  <= '0;
+      loop_slot_q <= info.desc.slot_num;
+      loop_sf_q   <= info.desc.sf_seq;
+      if (info.desc.lock_first) begin
+        loop_rate_q <= '0;
+      end
+    end else if (eq_timing.valid && eq_timing.sf_seq == loop_sf_q) begin
+      loop_tau_q  <= eq_timing.tau;
+      loop_rate_q <= eq_timing.rate;
+      loop_slot_q <= eq_timing.slot_num;
+    end
+  end
+
+  // ==========================================================================
+  // Ramp of each symbol
+  // ==========================================================================
+
+  // The removed ramp is k times the back-off for a CE, and k times the
+  // back-off plus tau_p - w for a midamble pair, in 2^-16 samples.
+  localparam int unsigned RAMP_W = FFT_LOG2 + TAU_FRAC;
+  localparam int unsigned DRIFT_W = RATE_W + SLOT_NUM_W + 1;
+  localparam int unsigned RATE_DROP = RATE_FRAC - TAU_FRAC;
+  localparam int unsigned RAMP_DELAY = 3;
+  localparam int unsigned FRAC_PROD_W = TONE_IDX_W + TAU_FRAC + 1;
+  localparam int unsigned WHOLE_W = WIN_OFS_W + 2;
+
+  logic                         ramp_first;
+  logic                         ramp_timed;
+  logic        [SLOT_NUM_W-1:0] ramp_distance;
+  logic signed [   DRIFT_W-1:0] ramp_drift_q;
+  logic signed [    RAMP_W-1:0] ramp_base_q;
+  logic signed [    RAMP_W-1:0] ramp_total_q;
+  logic signed [   WHOLE_W-1:0] ramp_whole;
+
+  assign ramp_first = fft_ch_valid && fft_ch_beat.first;
+  assign ramp_timed = timing_enable && slot == SLOT_PAIR;
+  assign ramp_distance = info.desc.slot_num - loop_slot_q;
+  assign ramp_whole = WHOLE_W'($signed(
+      {1'b0, info.desc.backoff}
+  )) - WHOLE_W'($signed(
+      info.desc.win_offset
+  ));
+
+  // Held for the whole symbol, so that a loop update during the window
+  // waits for the next symbol
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ramp_drift_q <= '0;
+      ramp_base_q  <= '0;
+    end else if (ramp_first) begin
+      if (ramp_timed) begin
+        ramp_drift_q <= DRIFT_W'(loop_rate_q) * $signed({1'b0, ramp_distance});
+        ramp_base_q  <= RAMP_W'(loop_tau_q) + (RAMP_W'(ramp_whole) <<< TAU_FRAC);
+      end else begin
+        ramp_drift_q <= '0;
+        ramp_base_q  <= RAMP_W'($signed({1'b0, info.desc.backoff})) <<< TAU_FRAC;
+      end
+    end
+  end
+
+  // tau_p takes r d rounded to the fractional bits of tau
+  always_ff @(posedge clk) begin
+    ramp_total_q <= ramp_base_q +
+        RAMP_W'((ramp_drift_q + DRIFT_W'(1 << (RATE_DROP - 1))) >>> RATE_DROP);
+  end
+
+  // Angle k T / N in 2^-16 turns, whole and fractional samples apart
+  logic        [TONES_PER_BEAT-1:0][         ANG_W-1:0] whole_angle_q;
+  logic signed [TONES_PER_BEAT-1:0][   FRAC_PROD_W-1:0] frac_angle_q;
+  logic        [TONES_PER_BEAT-1:0][         ANG_W-1:0] ramp_angle_q;
+  est_side_t   [    RAMP_DELAY-1:0]                     ls_side_q;
+  est_t        [    RAMP_DELAY-1:0][TONES_PER_BEAT-1:0] ls_re_q;
+  est_t        [    RAMP_DELAY-1:0][TONES_PER_BEAT-1:0] ls_im_q;
+  logic        [    RAMP_DELAY-1:0]                     ls_delay_valid_q;
+
+  always_ff @(posedge clk) begin
+    ls_side_q <= {ls_side_q[RAMP_DELAY-2:0], ls_side};
+    ls_re_q   <= {ls_re_q[RAMP_DELAY-2:0], ls_re};
+    ls_im_q   <= {ls_im_q[RAMP_DELAY-2:0], ls_im};
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      logic signed [TONE_IDX_W-1:0] k;
+      logic signed [TONE_IDX_W-1:0] whole;
+      k     = $signed(ls_side_q[0].k[l]);
+      whole = $signed(ramp_total_q[RAMP_W-1:TAU_FRAC]);
+      whole_angle_q[l] <= ANG_W'(k * whole) << (ANG_W - FFT_LOG2);
+      frac_angle_q[l] <= FRAC_PROD_W'(k) * $signed({1'b0, ramp_total_q[TAU_FRAC-1:0]});
+      ramp_angle_q[l]  <= whole_angle_q[l] +
+          ANG_W'((frac_angle_q[l] + FRAC_PROD_W'(1 << (FFT_LOG2 - 1))) >>> FFT_LOG2);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ls_delay_valid_q <= '0;
+    end else begin
+      ls_delay_valid_q <= {ls_delay_valid_q[RAMP_DELAY-2:0], ls_valid_q};
+    end
+  end
+
+  // ==========================================================================
   // Back-off ramp removal
   // ==========================================================================
 
@@ -115,10 +237,10 @@ module amr_ch_front
     ) u_rot (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (ls_valid_q),
-        .in_x     (ls_re[l]),
-        .in_y     (ls_im[l]),
-        .in_angle (ramp_angle(ls_side.k[l], backoff)),
+        .in_valid (ls_delay_valid_q[RAMP_DELAY-1]),
+        .in_x     (ls_re_q[RAMP_DELAY-1][l]),
+        .in_y     (ls_im_q[RAMP_DELAY-1][l]),
+        .in_angle (ramp_angle_q[l]),
         .out_valid(derot_valid[l]),
         .out_x    (derot_re[l]),
         .out_y    (derot_im[l])
@@ -126,7 +248,7 @@ module amr_ch_front
   end
 
   always_ff @(posedge clk) begin
-    derot_side_q <= {derot_side_q[ROT_LATENCY-2:0], ls_side};
+    derot_side_q <= {derot_side_q[ROT_LATENCY-2:0], ls_side_q[RAMP_DELAY-1]};
   end
 
   // Valid beside the side information, to check the rotator latency
@@ -137,7 +259,7 @@ module amr_ch_front
     if (!rst_n) begin
       derot_valid_q <= '0;
     end else begin
-      derot_valid_q <= {derot_valid_q[ROT_LATENCY-2:0], ls_valid_q};
+      derot_valid_q <= {derot_valid_q[ROT_LATENCY-2:0], ls_delay_valid_q[RAMP_DELAY-1]};
     end
   end
 

@@ -14,18 +14,21 @@ module amr_ch_refresh
     input  est_t        [TONES_PER_BEAT-1:0] smooth_im,
     input  logic                             t1_first,
     input  logic                             t2_first,
-    input  logic                             lower_half,
+    input  slot_desc_t                       desc,
     input  logic                             sym_bad,
     input  logic                             ce_valid,
-    input  logic                             theta_valid,
+    input  logic                             result_valid,
     input  logic signed [         ANG_W-1:0] theta,
+    input  logic signed [               1:0] slip,
     output logic                             refresh_valid,
     output est_side_t                        refresh_side,
     output est_t        [TONES_PER_BEAT-1:0] refresh_re,
     output est_t        [TONES_PER_BEAT-1:0] refresh_im,
     output logic signed [         ANG_W-1:0] refresh_theta,
     output logic                             lower,
-    output logic                             skipped
+    output logic                             skipped,
+    output logic                             status_valid,
+    output ch_status_t                       status
 );
 
   localparam int unsigned TONE_BITS = 2 * EST_W + 1;
@@ -71,60 +74,92 @@ module amr_ch_refresh
 
   logic                      t1_bad_q;
   logic                      lower_q;
+  slot_desc_t                pair_desc_q;
   logic                      pair_seen_q;
-  logic                      theta_ready_q;
+  logic                      t2_seen_q;
+  logic                      t2_ok_q;
+  logic                      t2_ce_q;
+  logic                      result_ready_q;
   logic signed [  ANG_W-1:0] theta_q;
-  logic                      refresh_armed_q;
+  logic signed [        1:0] slip_q;
   logic                      refresh_run_q;
   logic        [TEMP_AW-1:0] refresh_addr_q;
   logic                      refresh_rd_q;
   logic        [TEMP_AW-1:0] refresh_rd_addr_q;
   logic                      refresh_last_q;
   logic                      skip_pulse_q;
+  logic                      status_valid_q;
+  ch_status_t                status_q;
   logic                      refresh_ok;
+  logic                      decide;
+  logic                      measured;
+  logic                      refresh_go;
 
+  // T2's flags and a slope inside the bound both gate the refresh. The
+  // slope comes from T1 alone, so a slip is reported even when T2 is bad.
   assign refresh_ok = pair_seen_q && !t1_bad_q && !sym_bad && ce_valid;
+  assign decide     = t2_seen_q && result_ready_q;
+  assign measured   = !t1_bad_q && t2_ce_q;
+  assign refresh_go = t2_ok_q && slip_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      t1_bad_q        <= 1'b0;
-      lower_q         <= 1'b0;
-      pair_seen_q     <= 1'b0;
-      theta_ready_q   <= 1'b0;
-      theta_q         <= '0;
-      refresh_armed_q <= 1'b0;
-      refresh_run_q   <= 1'b0;
-      refresh_addr_q  <= '0;
-      skip_pulse_q    <= 1'b0;
+      t1_bad_q       <= 1'b0;
+      lower_q        <= 1'b0;
+      pair_desc_q    <= '0;
+      pair_seen_q    <= 1'b0;
+      t2_seen_q      <= 1'b0;
+      t2_ok_q        <= 1'b0;
+      t2_ce_q        <= 1'b0;
+      result_ready_q <= 1'b0;
+      theta_q        <= '0;
+      slip_q         <= '0;
+      refresh_run_q  <= 1'b0;
+      refresh_addr_q <= '0;
+      skip_pulse_q   <= 1'b0;
+      status_valid_q <= 1'b0;
+      status_q       <= '0;
     end else begin
-      skip_pulse_q <= 1'b0;
+      skip_pulse_q   <= 1'b0;
+      status_valid_q <= 1'b0;
 
       // T1 of a midamble
       if (t1_first) begin
-        t1_bad_q        <= sym_bad;
-        lower_q         <= lower_half;
-        pair_seen_q     <= 1'b1;
-        theta_ready_q   <= 1'b0;
-        refresh_armed_q <= 1'b0;
+        t1_bad_q       <= sym_bad;
+        lower_q        <= desc.lower_half;
+        pair_desc_q    <= desc;
+        pair_seen_q    <= 1'b1;
+        t2_seen_q      <= 1'b0;
+        result_ready_q <= 1'b0;
       end
 
-      // T2 decides
+      // T2 flags
       if (t2_first) begin
-        pair_seen_q     <= 1'b0;
-        refresh_armed_q <= refresh_ok;
-        skip_pulse_q    <= pair_seen_q && ce_valid && !refresh_ok;
+        pair_seen_q <= 1'b0;
+        t2_seen_q   <= pair_seen_q;
+        t2_ok_q     <= refresh_ok;
+        t2_ce_q     <= ce_valid;
       end
 
-      if (theta_valid) begin
-        theta_ready_q <= 1'b1;
-        theta_q       <= theta;
+      if (result_valid) begin
+        result_ready_q <= 1'b1;
+        theta_q        <= theta;
+        slip_q         <= slip;
+      end
+
+      // One decision and one report a pair
+      if (decide) begin
+        t2_seen_q      <= 1'b0;
+        skip_pulse_q   <= t2_ce_q && !refresh_go;
+        status_valid_q <= 1'b1;
+        status_q.desc  <= pair_desc_q;
+        status_q.slip  <= measured ? slip_q : '0;
       end
 
       // Second pass, one temporary word a cycle
-      if (refresh_armed_q && theta_ready_q && !refresh_run_q) begin
-        refresh_run_q   <= 1'b1;
-        refresh_addr_q  <= '0;
-        refresh_armed_q <= 1'b0;
+      if (decide && refresh_go) begin
+        refresh_run_q  <= 1'b1;
+        refresh_addr_q <= '0;
       end else if (refresh_run_q) begin
         refresh_addr_q <= refresh_addr_q + TEMP_AW'(1);
         if (refresh_addr_q == TEMP_AW'(HALF_BEATS - 1)) begin
@@ -177,6 +212,8 @@ module amr_ch_refresh
   assign refresh_theta = theta_q;
   assign lower         = lower_q;
   assign skipped       = skip_pulse_q;
+  assign status_valid  = status_valid_q;
+  assign status        = status_q;
 
   logic unused_side;
   assign unused_side = ^{smooth_side.first, smooth_side.last, smooth_side.k};

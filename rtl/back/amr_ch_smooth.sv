@@ -29,14 +29,16 @@ module amr_ch_smooth
 
   localparam int unsigned WIN = 3 * TONES_PER_BEAT;
   localparam int unsigned SUM_W = IN_W + 3;
+  localparam int unsigned EDGE_W = IN_W + 5;
   localparam logic signed [IN_W+2:0] ERR_MAX = (IN_W + 3)'((1 << (ERR_W - 1)) - 1);
 
   // ==========================================================================
   // Three-beat window
   // ==========================================================================
 
-  // The window shifts every cycle. Edge tones use shorter filters, so the
-  // outer beats are never needed across a symbol boundary.
+  // The window shifts every cycle. Tones near an edge use shorter or
+  // one-sided filters that look only inward, so the outer beats are never
+  // needed across a symbol boundary or the DC gap.
   logic signed [       WIN-1:0][IN_W-1:0] win_re_q;
   logic signed [       WIN-1:0][IN_W-1:0] win_im_q;
   logic        [           1:0]           win_valid_q;
@@ -73,6 +75,10 @@ module amr_ch_smooth
     return IN_W'((sum + half) >>> shift);
   endfunction
 
+  function automatic logic signed [IN_W-1:0] round_edge(input logic signed [EDGE_W-1:0] sum);
+    return IN_W'((sum + EDGE_W'(8)) >>> 4);
+  endfunction
+
   function automatic logic signed [ERR_W-1:0] saturate_err(input logic signed [SUM_W-1:0] value);
     if (value > ERR_MAX) return ERR_W'(ERR_MAX);
     if (value < -ERR_MAX) return ERR_W'(-ERR_MAX);
@@ -90,8 +96,19 @@ module amr_ch_smooth
   sum_t [TONES_PER_BEAT-1:0] inner_im_s1;
   logic [TONES_PER_BEAT-1:0] edge_s1;
   logic [TONES_PER_BEAT-1:0] near_s1;
-  logic [    TONE_IDX_W-1:0] active_s1;
-  logic [        SIDE_W-1:0] side_s1;
+
+  // One-sided terms: 8 t0 + 4 t1, 2 (t0 + t1) and t2 - t4, with ti the
+  // i-th tone inward of the edge
+  typedef logic signed [EDGE_W-1:0] edge_t;
+
+  edge_t [TONES_PER_BEAT-1:0] lead_re_s1;
+  edge_t [TONES_PER_BEAT-1:0] lead_im_s1;
+  edge_t [TONES_PER_BEAT-1:0] pair_re_s1;
+  edge_t [TONES_PER_BEAT-1:0] pair_im_s1;
+  edge_t [TONES_PER_BEAT-1:0] tail_re_s1;
+  edge_t [TONES_PER_BEAT-1:0] tail_im_s1;
+  logic  [    TONE_IDX_W-1:0] active_s1;
+  logic  [        SIDE_W-1:0] side_s1;
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
@@ -109,22 +126,58 @@ module amr_ch_smooth
       outer_im_s1[l] <= SUM_W'($signed(win_im_q[c-2])) + SUM_W'($signed(win_im_q[c+2]));
       inner_re_s1[l] <= SUM_W'($signed(win_re_q[c-1])) + SUM_W'($signed(win_re_q[c+1]));
       inner_im_s1[l] <= SUM_W'($signed(win_im_q[c-1])) + SUM_W'($signed(win_im_q[c+1]));
+
+      // Inward is up in k at the first tone of a half, down at the last
+      if ((active == '0) || (active == TONE_IDX_W'(ACTIVE_MAX))) begin
+        lead_re_s1[l] <= (EDGE_W'($signed(
+            win_re_q[c]
+        )) <<< 3) + (EDGE_W'($signed(
+            win_re_q[c+1]
+        )) <<< 2);
+        lead_im_s1[l] <= (EDGE_W'($signed(
+            win_im_q[c]
+        )) <<< 3) + (EDGE_W'($signed(
+            win_im_q[c+1]
+        )) <<< 2);
+        pair_re_s1[l] <= (EDGE_W'($signed(win_re_q[c])) + EDGE_W'($signed(win_re_q[c+1]))) <<< 1;
+        pair_im_s1[l] <= (EDGE_W'($signed(win_im_q[c])) + EDGE_W'($signed(win_im_q[c+1]))) <<< 1;
+        tail_re_s1[l] <= EDGE_W'($signed(win_re_q[c+2])) - EDGE_W'($signed(win_re_q[c+4]));
+        tail_im_s1[l] <= EDGE_W'($signed(win_im_q[c+2])) - EDGE_W'($signed(win_im_q[c+4]));
+      end else begin
+        lead_re_s1[l] <= (EDGE_W'($signed(
+            win_re_q[c]
+        )) <<< 3) + (EDGE_W'($signed(
+            win_re_q[c-1]
+        )) <<< 2);
+        lead_im_s1[l] <= (EDGE_W'($signed(
+            win_im_q[c]
+        )) <<< 3) + (EDGE_W'($signed(
+            win_im_q[c-1]
+        )) <<< 2);
+        pair_re_s1[l] <= (EDGE_W'($signed(win_re_q[c])) + EDGE_W'($signed(win_re_q[c-1]))) <<< 1;
+        pair_im_s1[l] <= (EDGE_W'($signed(win_im_q[c])) + EDGE_W'($signed(win_im_q[c-1]))) <<< 1;
+        tail_re_s1[l] <= EDGE_W'($signed(win_re_q[c-2])) - EDGE_W'($signed(win_re_q[c-4]));
+        tail_im_s1[l] <= EDGE_W'($signed(win_im_q[c-2])) - EDGE_W'($signed(win_im_q[c-4]));
+      end
     end
     active_s1 <= mid_active_q;
     side_s1   <= mid_side_q;
   end
 
-  // Stage 2: filter sums, weights (1 2 2 2 1) / 8 and (1 2 1) / 4
-  sum_t [TONES_PER_BEAT-1:0] centre_re_s2;
-  sum_t [TONES_PER_BEAT-1:0] centre_im_s2;
-  sum_t [TONES_PER_BEAT-1:0] five_re_s2;
-  sum_t [TONES_PER_BEAT-1:0] five_im_s2;
-  sum_t [TONES_PER_BEAT-1:0] three_re_s2;
-  sum_t [TONES_PER_BEAT-1:0] three_im_s2;
-  logic [TONES_PER_BEAT-1:0] edge_s2;
-  logic [TONES_PER_BEAT-1:0] near_s2;
-  logic [    TONE_IDX_W-1:0] active_s2;
-  logic [        SIDE_W-1:0] side_s2;
+  // Stage 2: filter sums, weights (1 2 2 2 1) / 8, (1 2 1) / 4 and the
+  // one-sided (10 6 3 0 -3) / 16
+  sum_t  [TONES_PER_BEAT-1:0] centre_re_s2;
+  sum_t  [TONES_PER_BEAT-1:0] centre_im_s2;
+  sum_t  [TONES_PER_BEAT-1:0] five_re_s2;
+  sum_t  [TONES_PER_BEAT-1:0] five_im_s2;
+  sum_t  [TONES_PER_BEAT-1:0] three_re_s2;
+  sum_t  [TONES_PER_BEAT-1:0] three_im_s2;
+  edge_t [TONES_PER_BEAT-1:0] side_re_s2;
+  edge_t [TONES_PER_BEAT-1:0] side_im_s2;
+  logic  [TONES_PER_BEAT-1:0] edge_s2;
+  logic  [TONES_PER_BEAT-1:0] near_s2;
+  logic  [    TONE_IDX_W-1:0] active_s2;
+  logic  [        SIDE_W-1:0] side_s2;
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
@@ -132,6 +185,8 @@ module amr_ch_smooth
       five_im_s2[l]  <= outer_im_s1[l] + ((inner_im_s1[l] + centre_im_s1[l]) <<< 1);
       three_re_s2[l] <= inner_re_s1[l] + (centre_re_s1[l] <<< 1);
       three_im_s2[l] <= inner_im_s1[l] + (centre_im_s1[l] <<< 1);
+      side_re_s2[l]  <= lead_re_s1[l] + pair_re_s1[l] + (tail_re_s1[l] <<< 1) + tail_re_s1[l];
+      side_im_s2[l]  <= lead_im_s1[l] + pair_im_s1[l] + (tail_im_s1[l] <<< 1) + tail_im_s1[l];
     end
     centre_re_s2 <= centre_re_s1;
     centre_im_s2 <= centre_im_s1;
@@ -151,9 +206,12 @@ module amr_ch_smooth
       out_err_re[l]   <= saturate_err(centre_re_s2[l] - SUM_W'(five_re));
       out_err_im[l]   <= saturate_err(centre_im_s2[l] - SUM_W'(five_im));
       out_interior[l] <= !edge_s2[l] && !near_s2[l];
-      if (!enable || edge_s2[l]) begin
+      if (!enable) begin
         out_re[l] <= IN_W'(centre_re_s2[l]);
         out_im[l] <= IN_W'(centre_im_s2[l]);
+      end else if (edge_s2[l]) begin
+        out_re[l] <= round_edge(side_re_s2[l]);
+        out_im[l] <= round_edge(side_im_s2[l]);
       end else if (near_s2[l]) begin
         out_re[l] <= round_shift(three_re_s2[l], 2'd2);
         out_im[l] <= round_shift(three_im_s2[l], 2'd2);

@@ -11,11 +11,14 @@ module amr_channel_est
     input  cfg_eq_t    cfg,
     input  logic       fft_ch_valid,
     input  tone_beat_t fft_ch_beat,
+    input  timing_t    eq_timing,
     output logic       ch_eq_valid,
     output ch_beat_t   ch_eq_beat,
     output logic       ch_regs_corrected,
     output logic       ch_regs_uncorrectable,
-    output logic       ch_regs_refresh_skipped
+    output logic       ch_regs_refresh_skipped,
+    output logic       ch_status_valid,
+    output ch_status_t ch_status
 );
 
   // ==========================================================================
@@ -87,7 +90,8 @@ module amr_channel_est
       .info           (info),
       .beat           (beat),
       .ce_exponent    (ce_exp_q),
-      .backoff        (backoff_q),
+      .timing_enable  (cfg.timing_enable),
+      .eq_timing      (eq_timing),
       .smooth_valid   (smooth_valid),
       .smooth_re      (smooth_re),
       .smooth_im      (smooth_im),
@@ -133,7 +137,8 @@ module amr_channel_est
   est_t        [TONES_PER_BEAT-1:0] refresh_im;
   logic signed [         ANG_W-1:0] refresh_theta;
   logic                             lower;
-  logic                             theta_valid;
+  logic                             result_valid;
+  logic signed [               1:0] slip;
   logic signed [         ANG_W-1:0] theta;
 
   assign t1_first = fft_ch_valid && fft_ch_beat.first && slot == SLOT_PAIR && info.desc.midamble;
@@ -148,18 +153,21 @@ module amr_channel_est
       .smooth_im    (smooth_sat_im),
       .t1_first     (t1_first),
       .t2_first     (t2_first),
-      .lower_half   (info.desc.lower_half),
+      .desc         (info.desc),
       .sym_bad      (sym_bad),
       .ce_valid     (ce_valid_q),
-      .theta_valid  (theta_valid),
+      .result_valid (result_valid),
       .theta        (theta),
+      .slip         (slip),
       .refresh_valid(refresh_valid),
       .refresh_side (refresh_side),
       .refresh_re   (refresh_re),
       .refresh_im   (refresh_im),
       .refresh_theta(refresh_theta),
       .lower        (lower),
-      .skipped      (ch_regs_refresh_skipped)
+      .skipped      (ch_regs_refresh_skipped),
+      .status_valid (ch_status_valid),
+      .status       (ch_status)
   );
 
   // ==========================================================================
@@ -297,15 +305,16 @@ module amr_channel_est
   // ==========================================================================
 
   amr_ch_align u_align (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .back_valid (back_valid[0]),
-      .back_side  (back_side),
-      .back_h     (back_h),
-      .rd_h       (rd_h),
-      .rd_bad     (rd_bad),
-      .theta_valid(theta_valid),
-      .theta      (theta)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .back_valid  (back_valid[0]),
+      .back_side   (back_side),
+      .back_h      (back_h),
+      .rd_h        (rd_h),
+      .rd_bad      (rd_bad),
+      .result_valid(result_valid),
+      .theta       (theta),
+      .slip        (slip)
   );
 
   // ==========================================================================

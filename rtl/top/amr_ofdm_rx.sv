@@ -269,7 +269,10 @@ module amr_ofdm_rx
       .ch_eq_beat             (ch_eq_beat),
       .ch_regs_corrected      (ch_regs_corrected),
       .ch_regs_uncorrectable  (ch_regs_uncorrectable),
-      .ch_regs_refresh_skipped(ch_regs_refresh_skipped)
+      .ch_regs_refresh_skipped(ch_regs_refresh_skipped),
+      .eq_timing              (eq_ctrl_timing),
+      .ch_status_valid        (ch_ctrl_valid),
+      .ch_status              (ch_ctrl_status)
   );
 
   amr_equalizer u_equalizer (
@@ -325,11 +328,8 @@ module amr_ofdm_rx
   // Control and registers
   // ==========================================================================
 
-  // The equalizer's timing report and the channel estimator's slip report
-  // are tied off until those units publish them.
+  // The equalizer's timing report is tied off until that unit publishes it.
   assign eq_ctrl_timing = '0;
-  assign ch_ctrl_valid  = 1'b0;
-  assign ch_ctrl_status = '0;
 
   amr_frame_ctrl u_frame_ctrl (
       .clk                   (clk),

@@ -25,6 +25,7 @@ rtl/back/amr_channel_est.sv
 rtl/back/amr_eq_tone.sv
 rtl/back/amr_equalizer.sv
 dv/checkers/amr_ch_front_checker.sv
+dv/checkers/amr_ch_refresh_checker.sv
 dv/checkers/amr_channel_est_checker.sv
 dv/checkers/amr_equalizer_checker.sv
 dv/tests/ch_eq/tb.sv

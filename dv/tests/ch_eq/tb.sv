@@ -84,7 +84,7 @@ module tb;
   import ch_eq_pkg::*;
 
   localparam int unsigned BACKOFF = 16;
-  localparam int unsigned WATCHDOG = 60000;
+  localparam int unsigned WATCHDOG = 150000;
   localparam int unsigned E_CE = 4;
   localparam real AMP = 6000.0;
 
@@ -98,6 +98,9 @@ module tb;
   logic                   ch_regs_corrected;
   logic                   ch_regs_uncorrectable;
   logic                   ch_regs_refresh_skipped;
+  timing_t                eq_timing;
+  logic                   ch_status_valid;
+  ch_status_t             ch_status;
   logic                   ctrl_eq_loop_clear;
   logic                   eq_dmp_valid;
   eq_beat_t               eq_dmp_beat;
@@ -116,7 +119,10 @@ module tb;
       .ch_eq_beat             (ch_eq_beat),
       .ch_regs_corrected      (ch_regs_corrected),
       .ch_regs_uncorrectable  (ch_regs_uncorrectable),
-      .ch_regs_refresh_skipped(ch_regs_refresh_skipped)
+      .ch_regs_refresh_skipped(ch_regs_refresh_skipped),
+      .eq_timing              (eq_timing),
+      .ch_status_valid        (ch_status_valid),
+      .ch_status              (ch_status)
   );
 
   amr_equalizer u_eq (
@@ -189,13 +195,19 @@ module tb;
 
   // Received mantissa of value x on active tone a: channel, back-off ramp,
   // common phase, noise, and the symbol's exponent
-  int slip_samples = 0;
+  int  slip_samples = 0;
+  real late_samples = 0.0;
 
   function automatic cplx_r receive(int a, cplx_r x, real phase, int exponent);
     int    k = k_of_active(a);
     cplx_r v;
-    v = cmul(cmul(x, channel[a]),
-             cexpj(-2.0 * PI * k * ($signed(BACKOFF) - slip_samples) / N_FFT + phase));
+    v = cmul(
+        cmul(
+            x, channel[a]
+        ),
+        cexpj(
+            -2.0 * PI * k * ($signed(BACKOFF) - slip_samples + late_samples) / N_FFT + phase)
+    );
     v.re += noise_sigma * gauss();
     v.im += noise_sigma * gauss();
     return cscale(v, 2.0 ** ($signed(E_CE) - exponent));
@@ -218,21 +230,35 @@ module tb;
   // Model estimator: LS, ramp, smoothing, noise
   // ==========================================================================
 
+  // The extra ramp is removed before smoothing and not put back.
   function automatic void smooth_model(input cplx_r ls[1120], input int a_low, input int a_high,
                                        output cplx_r est[1120], output real residual,
-                                       output int count);
+                                       output int count, input real extra = 0.0);
     cplx_r d[1120];
     residual = 0.0;
     count    = 0;
     for (int a = a_low; a <= a_high; a++) begin
-      d[a] = cmul(ls[a], cexpj(2.0 * PI * k_of_active(a) * $signed(BACKOFF) / N_FFT));
+      d[a] = cmul(ls[a], cexpj(2.0 * PI * k_of_active(a) * ($signed(BACKOFF) + extra) / N_FFT));
     end
     for (int a = a_low; a <= a_high; a++) begin
       cplx_r s;
       bit    edge_tone = (a == 0 || a == 559 || a == 560 || a == 1119);
       bit    near_edge = (a == 1 || a == 558 || a == 561 || a == 1118);
-      if (edge_tone || !cfg.smooth_enable) begin
+      if (!cfg.smooth_enable) begin
         s = d[a];
+      end else if (edge_tone) begin
+        // One-sided (10 6 3 0 -3) / 16 over the tone and the four inward
+        int step = (a == 0 || a == 560) ? 1 : -1;
+        s = cscale(
+            cadd(
+                cadd(
+                    cscale(d[a], 10.0), cscale(d[a+step], 6.0)
+                ),
+                cscale(
+                    cadd(d[a+2*step], cscale(d[a+4*step], -1.0)), 3.0)
+            ),
+            1.0 / 16.0
+        );
       end else if (near_edge) begin
         s = cscale(cadd(cadd(d[a-1], d[a+1]), cscale(d[a], 2.0)), 0.25);
       end else begin
@@ -285,8 +311,12 @@ module tb;
     fft_ch_valid <= 1'b0;
   endtask
 
+  int slot_count = 0;
+
   function automatic slot_desc_t make_desc(slot_type_e slot, int data_index);
     slot_desc_t d = '0;
+    d.slot_num = SLOT_NUM_W'(slot_count);
+    slot_count++;
     d.sf_seq     = 8'(sf_seq);
     d.slot_type  = slot;
     d.backoff    = 8'(BACKOFF);
@@ -294,8 +324,32 @@ module tb;
     return d;
   endfunction
 
+  // Loop state as the estimator keeps it: the CE rebases it, and a
+  // published update of the same superframe replaces it
+  real timing_tau = 0.0;
+  real timing_rate = 0.0;
+  int  timing_slot = 0;
+  int  timing_sf = 0;
+
+  task automatic publish_timing(real tau, real rate, int slot);
+    eq_timing          <= '0;
+    eq_timing.valid    <= 1'b1;
+    eq_timing.sf_seq   <= SF_SEQ_W'(sf_seq);
+    eq_timing.slot_num <= SLOT_NUM_W'(slot);
+    eq_timing.tau      <= TAU_W'(longint'($floor(tau * 2.0 ** TAU_FRAC + 0.5)));
+    eq_timing.rate     <= RATE_W'(longint'($floor(rate * 2.0 ** RATE_FRAC + 0.5)));
+    @(posedge clk);
+    eq_timing.valid <= 1'b0;
+    if (sf_seq == timing_sf) begin
+      timing_tau  = $floor(tau * 2.0 ** TAU_FRAC + 0.5) / 2.0 ** TAU_FRAC;
+      timing_rate = $floor(rate * 2.0 ** RATE_FRAC + 0.5) / 2.0 ** RATE_FRAC;
+      timing_slot = slot;
+    end
+  endtask
+
   // CE symbol: stream, and the model's new estimate unless flagged
   task automatic send_ce(bit flagged);
+    slot_desc_t ce_desc;
     cplx_r tone[1120];
     cplx_r ls[1120];
     cplx_r est[1120];
@@ -315,12 +369,27 @@ module tb;
       end
       noise_model = residual / (count * 46.0 / 64.0);
     end
-    send_symbol(make_desc(SLOT_CE, 0), E_CE, flagged, tone, 1'b0);
+    ce_desc = make_desc(SLOT_CE, 0);
+    timing_tau = 0.0;
+    timing_slot = ce_desc.slot_num;
+    timing_sf = sf_seq;
+    send_symbol(ce_desc, E_CE, flagged, tone, 1'b0);
   endtask
 
+  // Status reports expected from the pairs
+  typedef struct {
+    slot_desc_t desc;
+    int         slip;
+  } report_t;
+
+  report_t report_queue     [$];
+  int      reports_seen = 0;
+  int      slips_found = 0;
+
   // Midamble pair: T1 refreshes the model half unless a window is flagged
+  // or its slope against the stored half shows a slip
   task automatic send_pair(bit lower, bit flagged_t1, bit flagged_t2, real phase, bit ce_ok,
-                           int exponent = E_CE);
+                           int exponent = E_CE, int window_offset = 0, int intended_slip = 0);
     cplx_r      tone                          [1120];
     cplx_r      ls                            [1120];
     cplx_r      est                           [1120];
@@ -331,28 +400,58 @@ module tb;
     slot_desc_t d1 = make_desc(SLOT_PAIR, 0);
     slot_desc_t d2 = make_desc(SLOT_PAIR2, 0);
     cplx_r      corr = '{0.0, 0.0};
+    cplx_r      part                          [   2] = '{'{0.0, 0.0}, '{0.0, 0.0}};
+    real        tau_p = 0.0;
+    real        slope;
+    int         slip = 0;
+    report_t    report;
     d1.midamble   = 1'b1;
     d1.lower_half = lower;
+    d1.win_offset = WIN_OFS_W'(window_offset);
     d2.midamble   = 1'b1;
     d2.lower_half = lower;
+    d2.win_offset = WIN_OFS_W'(window_offset);
+    if (cfg.timing_enable) begin
+      tau_p = timing_tau + timing_rate * ((int'(d1.slot_num) - timing_slot + 256) % 256);
+      tau_p = $floor(tau_p * 2.0 ** TAU_FRAC + 0.5) / 2.0 ** TAU_FRAC;
+    end
     for (int a = 0; a < 1120; a++) begin
       int  k = k_of_active(a);
       int  m = (k < 0) ? -k : k;
       real t = TRAIN_SIGN[m-1] ? -1.0 : 1.0;
       if (a >= a_low && a <= a_high) begin
         tone[a] = receive(a, '{t, 0.0}, phase, exponent);
-        ls[a] = cscale('{real'(quant(tone[a].re)), real'(quant(tone[a].im))},
-                       t * 2.0 ** (exponent - $signed(E_CE)));
+        ls[a] = cscale(
+            '{real'(quant(tone[a].re)), real'(quant(tone[a].im))},
+            t * 2.0 ** (exponent - $signed(
+                E_CE))
+        );
       end else begin
         tone[a] = receive(a, '{0.0, 0.0}, 0.0, exponent);
       end
     end
-    if (!flagged_t1 && !flagged_t2 && ce_ok) begin
-      real theta;
-      smooth_model(ls, a_low, a_high, est, residual, count);
-      for (int a = a_low; a <= a_high; a++) begin
-        if (!h_bad_model[a]) corr = cadd(corr, cmul(est[a], cconj(h_model[a])));
+    smooth_model(ls, a_low, a_high, est, residual, count, tau_p - window_offset);
+    for (int a = a_low; a <= a_high; a++) begin
+      if (!h_bad_model[a]) begin
+        corr = cadd(corr, cmul(est[a], cconj(h_model[a])));
+        part[(a-a_low)/280] = cadd(part[(a-a_low)/280], cmul(est[a], cconj(h_model[a])));
       end
+    end
+
+    // Slope between the two parts in 2^-16 turns, half a sample is 4,480
+    slope = ($atan2(part[1].im, part[1].re) - $atan2(part[0].im, part[0].re)) / (2.0 * PI);
+    slope = (slope - $floor(slope + 0.5)) * 65536.0;
+    if (!flagged_t1 && ce_ok) slip = (slope < -4480.0) ? 1 : (slope > 4480.0) ? -1 : 0;
+    if (slip != intended_slip) begin
+      fail($sformatf(
+           "stimulus gives slip %0d (slope %.0f), intended %0d", slip, slope, intended_slip));
+    end
+    report.desc = d1;
+    report.slip = slip;
+    report_queue.push_back(report);
+
+    if (!flagged_t1 && !flagged_t2 && ce_ok && slip == 0) begin
+      real theta;
       theta = $atan2(corr.im, corr.re);
       for (int a = a_low; a <= a_high; a++) begin
         h_model[a]     = clip_h(cmul(est[a], cexpj(-theta)));
@@ -397,7 +496,9 @@ module tb;
           cmul(
               q, cconj(h_model[a])
           ),
-          (2.0 ** (exponent - $signed(E_CE))) / (cabs2(
+          (2.0 ** (exponent - $signed(
+              E_CE
+          ))) / (cabs2(
               h_model[a]) + noise_model)
       );
     end
@@ -510,8 +611,8 @@ module tb;
     if (spread > worst_weight) worst_weight = spread;
     if (expected > top_weight) top_weight = expected;
     if (ratio < 0.88 || ratio > 1.06) begin
-      fail($sformatf("symbol %0d tone %0d: weight %f, expected %f", symbols_checked, j, seen,
-                     expected));
+      fail($sformatf(
+           "symbol %0d tone %0d: weight %f, expected %f", symbols_checked, j, seen, expected));
     end
   endfunction
 
@@ -565,6 +666,60 @@ module tb;
     if (rst_n && eq_corr_delta_valid) delta_events++;
   end
 
+  // One report per midamble pair, ahead of the next symbol's first beat
+  always @(posedge clk) begin
+    if (rst_n && ch_status_valid) begin
+      if (report_queue.size() == 0) begin
+        fail("slip report with none expected");
+      end else begin
+        automatic report_t r = report_queue.pop_front();
+        if (ch_status.desc.slot_type != SLOT_PAIR || ch_status.desc.slot_num != r.desc.slot_num) begin
+          fail($sformatf(
+               "report for slot %0d, expected slot %0d", ch_status.desc.slot_num, r.desc.slot_num));
+        end
+        if (ch_status.slip != r.slip) begin
+          fail($sformatf(
+               "pair at slot %0d reports slip %0d, expected %0d",
+               ch_status.desc.slot_num,
+               ch_status.slip,
+               r.slip
+               ));
+        end
+        if (ch_status.slip != 0) slips_found++;
+        reports_seen++;
+      end
+    end
+    if (rst_n && ch_eq_valid && ch_eq_beat.tones.first && report_queue.size() != 0) begin
+      automatic logic [SLOT_NUM_W-1:0] ahead;
+      ahead = ch_eq_beat.tones.info.desc.slot_num - report_queue[0].desc.slot_num;
+      if (ahead != 0 && !ahead[SLOT_NUM_W-1]) fail("slip report after the next symbol");
+    end
+  end
+
+  // Stored estimate against the exact channel, per tone, over CE symbols
+  bit edge_watch = 1'b0;
+  real tone_err[1120];
+  int tone_hits[1120];
+
+  always @(posedge clk) begin
+    if (rst_n && edge_watch) begin
+      for (int l = 0; l < 4; l++) begin
+        if (u_ch.u_store.wr_valid[l] && !u_ch.u_store.wr_pilot[l]) begin
+          automatic int    a = u_ch.u_store.wr_index[l];
+          automatic cplx_r exact;
+          automatic cplx_r seen;
+          exact = cmul(channel[a], cexpj(-2.0 * PI * k_of_active(a) * $signed(BACKOFF) / N_FFT));
+          seen = '{
+              real'($signed(u_ch.u_store.wr_h[l].re)),
+              real'($signed(u_ch.u_store.wr_h[l].im))
+          };
+          tone_err[a] += cabs2('{seen.re - exact.re, seen.im - exact.im});
+          tone_hits[a]++;
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -579,6 +734,7 @@ module tb;
     fft_ch_valid       = 1'b0;
     fft_ch_beat        = '0;
     ctrl_eq_loop_clear = 1'b0;
+    eq_timing          = '0;
     cfg                = '0;
     cfg.smooth_enable  = 1'b1;
     cfg.min_pilots     = 6'd40;
@@ -603,8 +759,9 @@ module tb;
     send_data(SLOT_DATA, 2, E_CE - 1, 0.1, 1'b0);
 
     // Midamble right behind the data, with its own phase and a changed
-    // channel on the lower half
-    for (int a = 0; a < 560; a++) channel[a] = cmul(channel[a], cexpj(0.002 * a));
+    // channel on the lower half. The change turns by 0.17 rad between the
+    // two parts of the half, below the slip bound of 0.43 rad.
+    for (int a = 0; a < 560; a++) channel[a] = cmul(channel[a], cexpj(0.0006 * a));
     send_pair(1'b1, 1'b0, 1'b0, 0.7, 1'b1);
     send_data(SLOT_DATA, 3, E_CE, 0.15, 1'b0);
     send_data(SLOT_DATA, 4, E_CE, -0.15, 1'b0);
@@ -700,7 +857,76 @@ module tb;
     wait_idle();
     $display("ch_eq: strong tones after a midamble checked");
 
+    // A midamble whose window sits one sample after the CE's, with the
+    // far end 0.254 samples late by the loop's prediction. The refreshed
+    // half must stay in the CE's reference, which the data behind checks.
+    sf_seq++;
+    new_channel(AMP);
+    send_ce(1'b0);
+    send_data(SLOT_HDR, 0, E_CE, 0.0, 1'b0);
+    send_data(SLOT_DATA, 0, E_CE, 0.1, 1'b0);
+    wait_idle();
+    publish_timing(0.3, -0.046, slot_count - 1);
+    cfg.timing_enable = 1'b1;
+    late_samples = 0.254 - 1.0;
+    send_pair(1'b1, 1'b0, 1'b0, 0.4, 1'b1, E_CE, 1);
+    late_samples = 0.0;
+    cfg.timing_enable = 1'b0;
+    send_data(SLOT_DATA, 1, E_CE, -0.2, 1'b0);
+    send_data(SLOT_DATA, 2, E_CE, 0.2, 1'b0);
+    wait_idle();
+    $display("ch_eq: midamble ramp checked");
+
+    // A slip in the last data slot before a midamble (far end one sample
+    // late), then one in a midamble's prefix (one sample early). Each pair
+    // reports it and keeps the stored half. The data behind are taken from
+    // the moved window.
+    slip_samples = -1;
+    send_data(SLOT_DATA, 3, E_CE, 0.0, 1'b0);
+    send_pair(1'b0, 1'b0, 1'b0, 0.3, 1'b1, E_CE, 0, 1);
+    slip_samples = 0;
+    send_data(SLOT_DATA, 4, E_CE, -0.1, 1'b0);
+    wait_idle();
+    send_data(SLOT_DATA, 5, E_CE, 0.1, 1'b0);
+    slip_samples = 1;
+    send_pair(1'b1, 1'b0, 1'b0, -0.2, 1'b1, E_CE, 0, -1);
+    slip_samples = 0;
+    send_data(SLOT_DATA, 6, E_CE, 0.2, 1'b0);
+    wait_idle();
+    if (refresh_skips != 3) fail($sformatf("%0d refresh skips, expected 3", refresh_skips));
+    if (slips_found != 2) fail($sformatf("%0d pair slips reported, expected 2", slips_found));
+    $display("ch_eq: pair slips checked");
+
+    // Band-edge tones against the exact channel over 48 CE symbols, in
+    // units of the least-squares noise 2 sigma^2
+    edge_watch = 1'b1;
+    for (int i = 0; i < 48; i++) send_ce(1'b0);
+    repeat (100) @(posedge clk);
+    edge_watch = 1'b0;
+    begin
+      automatic int edges[4] = '{0, 559, 560, 1119};
+      automatic int nears[4] = '{1, 558, 561, 1118};
+      automatic real edge_mean = 0.0;
+      automatic real near_mean = 0.0;
+      automatic real inner_mean = 0.0;
+      automatic real ls_noise = 2.0 * noise_sigma * noise_sigma;
+      for (int i = 0; i < 4; i++) begin
+        automatic real e = tone_err[edges[i]] / tone_hits[edges[i]] / ls_noise;
+        automatic real n = tone_err[nears[i]] / tone_hits[nears[i]] / ls_noise;
+        $display("ch_eq: edge tone a = %0d error %.2f, next tone a = %0d error %.2f", edges[i], e,
+                 nears[i], n);
+        edge_mean += e / 4.0;
+        near_mean += n / 4.0;
+      end
+      for (int a = 100; a < 460; a++) if (!is_pilot(k_of_active(a))) inner_mean += tone_err[a];
+      inner_mean = inner_mean / (360 - 18) / 48 / ls_noise;
+      $display("ch_eq: band-edge error %.2f, next tones %.2f, inner tones %.2f", edge_mean,
+               near_mean, inner_mean);
+      if (edge_mean > 0.8) fail($sformatf("band-edge error %.2f above 0.8", edge_mean));
+    end
+
     if (status_queue.size() != 0) fail("status missing");
+    if (report_queue.size() != 0) fail("slip report missing");
     if (loop_checks < 8) fail($sformatf("only %0d loop updates checked", loop_checks));
     $display("ch_eq: %0d symbols, worst error %f, error power %.1f dB below the signal",
              symbols_checked, worst_diff, 10.0 * $log10(ref_power / (err_power + 1.0e-30)));
