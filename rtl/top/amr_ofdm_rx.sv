@@ -272,7 +272,10 @@ module amr_ofdm_rx
       .ch_eq_beat             (ch_eq_beat),
       .ch_regs_corrected      (ch_regs_corrected),
       .ch_regs_uncorrectable  (ch_regs_uncorrectable),
-      .ch_regs_refresh_skipped(ch_regs_refresh_skipped)
+      .ch_regs_refresh_skipped(ch_regs_refresh_skipped),
+      .eq_timing              (eq_ctrl_timing),
+      .ch_status_valid        (ch_ctrl_valid),
+      .ch_status              (ch_ctrl_status)
   );
 
   amr_equalizer u_equalizer (
@@ -331,10 +334,6 @@ module amr_ofdm_rx
   // Control and registers
   // ==========================================================================
 
-  // The channel estimator's slip report is tied off until that unit
-  // publishes it.
-  assign ch_ctrl_valid  = 1'b0;
-  assign ch_ctrl_status = '0;
 
   amr_frame_ctrl u_frame_ctrl (
       .clk                   (clk),
