@@ -230,9 +230,20 @@ is repeated on every beat of the symbol.
 
 The FFT output buffer has two symbol buffers. With s(i) the spacing in
 cycles between the first beats of windows i - 1 and i, and
-d(i) = max(0, d(i - 1) + 280 - s(i)) the read lag, a window is safe only
-if s(i + 1) + s(i + 2) >= 538 + d(i). The schedule of section 3.1 meets
+d(i) = max(0, d(i - 1) + 280 - s(i)) the read lag, symbol i has been read
+completely before window i + 2 needs its buffer if
+s(i + 1) + s(i + 2) >= 538 + d(i). The schedule of section 3.1 meets
 this with at least 6 cycles to spare at the pair.
+
+A window whose buffer still holds a symbol that has not been read
+completely is dropped whole. None of its tones leave, and the symbols
+before and after it leave as usual. A dropped DATA window is counted and
+logged as a dropped symbol, and a window of another slot type is dropped
+without a count. The rule above decides exactly which windows are dropped
+when s and d are taken over the windows kept so far: window i + 2 is
+dropped when s(i + 1) + s(i + 2) < 538 + d(i). For example, with d = 0 at
+T1, a CE window 281 cycles after the first beat of T2 is dropped and one
+282 cycles after it is kept.
 
 4.4 Soft bits
 -------------
@@ -313,6 +324,16 @@ at 10 dB SNR and near 2,300 without noise. A sync is reported only when the
 known start of the pair's prefix follows it, and for 640 beats after a
 report a new chain must reach 3/8 of the reported level, because the pair's
 tones at multiples of 8 carry a weak copy of the sync segment.
+
+The detector advances only on valid input beats. A cycle without a valid
+beat changes no state, and the report's stamp still names the beat that
+held the sync end.
+
+The reported sync end is that of the path whose sync correlation is
+strongest. When a later path is stronger than the first, the report
+follows the later path, and the first path then arrives up to 255 samples
+before the reported end. A channel whose strongest path lags the first
+by more than the back-off is not supported.
 
 SNR is the mean power of a data symbol over the noise power in the same
 2,048-bin band at the converter. The sync symbol carries 70 tones at the
@@ -398,8 +419,9 @@ is reported to the frame controller as abandoned (section 8).
 
 The data-path FFT is a streaming 2,048-point transform at eight samples a
 cycle, followed by an output buffer that emits the active tones in the
-order of section 4.3. The estimator contains a second instance of the same
-core, without the output buffer.
+order of section 4.3 and drops a window that would overwrite a symbol not
+yet read. The estimator contains a second instance of the same core,
+without the output buffer.
 
 5.7 Channel estimator
 ---------------------
@@ -407,31 +429,52 @@ core, without the output buffer.
 The least-squares estimate of each active tone is H(k) = Y(k) C(k) from the
 CE symbol, where C(k) is the known CE value. The ramp exp(-j 2 pi k delta / N)
 of the back-off delta is removed before smoothing across tones and put back
-after it. The noise variance is estimated from the difference between the
-least-squares and the smoothed values.
+after it.
 
-A midamble pair refreshes the half it populates. Each refreshed half is
-first rotated by -arg(sum of H_pair H_stored*) over that half, so that the
-pair's own common phase error does not enter the estimate. A pair does not
-refresh when any of its windows was flagged, overflowed the FFT, or lies in
-a slip interval; the skip is counted and the half is not counted as
-refreshed.
+Each half is smoothed on its own. The smoother is (1 2 2 2 1) / 8 across
+tones and (1 2 1) / 4 on k = ±2 and ±559. The edge tones ±1 and ±560 take
+the one-sided filter (10 6 3 0 -3) / 16 over the edge tone and the four
+tones inward of it, which is exact for a channel linear in k and keeps 0.60
+of the least-squares noise power (the 5-tap filter keeps 0.22). With
+smoothing disabled every tone keeps its least-squares value. The noise
+variance is the mean squared residual of the 5-tap smoother over the 1,112
+tones k = ±3 to ±558, divided by 46/64 to account for the smoother's own
+share. The edge and near-edge filters do not enter it.
+
+A midamble pair refreshes the half it populates from the T1 window's
+values, and T2 supplies only its flags. The pair's timing ramp is removed
+first (section 5.10). The half then goes through the same smoother as the
+CE symbol and leaves the noise variance as the CE symbol set it. Each
+refreshed half is rotated by -arg(sum of H_pair H_stored*) over that half,
+so that the pair's own common phase error does not enter the estimate.
+
+The same products z(k) = H_pair(k) H_stored*(k), with bad words left out,
+are summed over the 280 tones of the half nearer k = -560 (S_A, k = -560 to
+-281 or 1 to 280) and over the other 280 (S_B). The pair's slope is
+arg(S_B) - arg(S_A) in 2^-16 turns, wrapped to ±2^15. The two parts are 280
+tones apart, so a whole-sample slip s turns a flat channel's slope by
+-8,960 s. A slope below -4,480 is a slip of +1 and one above +4,480 a slip
+of -1. As in section 5.8, +1 means that the far end's symbols arrive one
+sample later than the window assumes.
+
+A pair does not refresh when either window was flagged, overflowed the FFT
+or carries the descriptor's ``erase`` bit (a slip interval), when no CE
+estimate is stored, or when its slope shows a slip. The skip is counted,
+and the half is not counted as refreshed.
+
+Every midamble pair gives exactly one report (``ch_status_t``) with the
+PAIR descriptor and its slip, which is 0 unless T1 was clean and a CE
+estimate was stored. The report leaves after the first beat of T2 has
+arrived and before the first beat of the next symbol leaves the channel
+estimator. On a nonzero slip the frame controller moves the window and the
+equalizer moves tau by the whole sample.
 
 Data tones are stored in single-port memories banked by k mod 8 with
 SECDED. The 56 pilots are held in flops. Each tone is written within 14
 cycles of arrival, or forwarded. An uncorrectable word marks its tone as
-bad until it is rewritten.
-
-Each half is smoothed on its own. The smoother is (1 2 2 2 1) / 8 across
-tones, (1 2 1) / 4 on k = ±2 and ±559, and none on the edge tones ±1 and
-±560. A refreshed half goes through the same smoother and leaves the noise
-variance as the CE symbol set it. The noise variance is the mean
-squared residual of the 5-tap smoother over 1,112 tones, divided by 46/64
-to account for the smoother's own share. A midamble refresh uses the T1
-window's values, and T2 supplies only its flags. The stream to the
-equalizer carries the exponent difference e_sym - e_CE, and its descriptor
-``erase`` bit is set for a flagged or overflowed symbol and while no valid
-CE is stored.
+bad until it is rewritten. The stream to the equalizer carries the
+exponent difference e_sym - e_CE, and its descriptor ``erase`` bit is set
+for a flagged or overflowed symbol and while no valid CE is stored.
 
 5.8 Equalizer and tracker
 -------------------------
@@ -455,8 +498,11 @@ of that symbol's superframe. A later superframe is timed from its own sync.
 
 The EVM is measured after the common phase is removed. The loop delta is
 -(e 2^-kp + I) in 2^-32 turns per sample, where e is the common phase
-error in 2^-32 turns and the integrator I adds e 2^-ki per data symbol. It
-holds on erased symbols, and a delta is sent once per data symbol. The
+error in 2^-32 turns and the integrator I adds e 2^-ki per data symbol
+before the delta is formed. It holds on erased symbols, and a delta is
+sent once per data symbol, the held one for an erased symbol. The
+loop-clear pulse of the frame controller zeroes both I and the held
+delta. The
 default gains (kp 15, ki 20) give a proportional gain of about 0.07 per
 symbol, because a step change of f moves the phase by 2,304 f per slot and
 the loop sees its own result about five slots later. The slope is given in
@@ -595,33 +641,38 @@ common phase error theta, on the rotator that removes the common phase.
 A held symbol uses tau_p. The angle is formed incrementally across each
 beat's four tones in 2^-27 turns, which is exact for tau in 2^-16 samples,
 and is rounded to 2^-16 turns at the rotator. ``timing_enable`` low forces
-tau, r and the ramp to zero.
+tau, r and the ramp to zero, and no state is published then, so that a zero
+tau never pulls the input-side accumulator back over a slip move.
 
-Window moves. The frame controller keeps one input-side timing accumulator
-A (signed, 16 fractional bits, in samples relative to the grid of the
-acquisition sync) and the current whole-sample window position W. Slots
-are numbered as they are created: the pair of an acquisition from SEARCH
-is slot 0, and every later slot, SYNC included, is one more, modulo 256.
-This number is the descriptor's ``slot_num``. When a slot is created, A
-advances by r rounded half up to 16 fractional bits. When a ``timing_t``
-arrives for slot s of superframe f, A is set to W_CE(f) + tau + r (c - s),
-where W_CE(f) is the position of f's CE window and c the number of the
-latest slot created, with r (c - s) rounded half up to 16 fractional bits,
-and the advance is taken from its r. A report takes effect within four
-cycles of its arrival, and a slot created in that interval uses the
-previous value.
+Window moves. The frame controller keeps one input-side timing accumulator A
+(signed, 16 fractional bits, in samples relative to the grid of the
+acquisition sync) and the current whole-sample window position W. A slot is
+created in the cycle whose stamp holds its nominal first sample at the
+input, and a pair created from a detected sync in the cycle after the
+report. Slots are numbered as they are created: the pair of an acquisition
+from SEARCH is slot 0, and every later slot, SYNC included, is one more,
+modulo 256. This number is the descriptor's ``slot_num``. When a slot is
+created, A advances by r rounded half up to 16 fractional bits. When a
+``timing_t`` arrives for slot s of superframe f, A is set to W_CE(f) + tau +
+r (c - s), where W_CE(f) is the position of f's CE window and c the number
+of the latest slot created, with r (c - s) rounded half up to 16 fractional
+bits, and the advance is taken from its r. A report takes effect within four
+cycles of its arrival, and a slot created in that interval uses the previous
+value.
 
-Only SYNC, HDR and DATA slots move. Such a slot that finds A - W > 5/8
-after its own advance moves W up by one sample, and one that finds
-A - W < -5/8 moves it down by one. A PAIR slot, its PAIR2 and the CE slot
-after a preamble pair keep the position of the slot before them, so a
-superframe's W_CE is already known when its pair is created and the
-preamble pair and CE carry a ``win_offset`` of 0. A move erases nothing and
-counts no slip. A is never reset while lock is held, and is cleared with r
-and W at an acquisition from SEARCH. A re-timed or far-off sync moves the
-grid to the detected sync and keeps A - W and r. The next sync is predicted
-at the grid position plus W, and the estimator's capture follows the
-pair's position. Every window's ``win_offset`` is its W minus the W of its
+Only SYNC, HDR and DATA slots move. Such a slot that finds A - W > 5/8 after
+its own advance moves W up by one sample, and one that finds A - W < -5/8
+moves it down by one. A PAIR slot, its PAIR2 and the CE slot after a
+preamble pair keep the position of the slot before them, so a superframe's
+W_CE is already known when its pair is created and the preamble pair and CE
+carry a ``win_offset`` of 0. A move erases nothing and counts no slip. A is
+never reset while lock is held, and is cleared with r and W at an
+acquisition from SEARCH. A re-timed or far-off sync moves the grid to the
+detected sync, and A - W restarts at 0 there while r is kept, because the
+residual against the old window says nothing about the new one. Only an
+acquisition from SEARCH sets ``lock_first``. The next sync is predicted at
+the grid position plus W, and the estimator's capture follows the pair's
+position. Every window's ``win_offset`` is its W minus the W of its
 superframe's CE slot.
 
 The CE positions of the four latest superframes are held. A report is
@@ -639,15 +690,26 @@ so a short prefix is always 31 beats.
 
 Midamble refresh. Before the half-band phase alignment and the slip check,
 the channel estimator rotates each tone of a midamble pair by
-exp(+j 2 pi k (tau_p - w) / N), with tau_p predicted from the published
-loop state for the PAIR's slot number and w the pair's ``win_offset``, so
-both halves stay in the CE symbol's reference.
+exp(+j 2 pi k (tau_p - w) / N), with w the pair's ``win_offset``, so both
+halves stay in the CE symbol's reference. tau_p = tau + r d is predicted as
+in the equalizer, with d = (s - n) mod 256 and s the PAIR's slot number,
+and rounded to the format of tau. The state is the latest one published
+for the pair's superframe. When none has been published since the
+superframe's CE, tau is 0 and n is the CE's slot number, r is kept, and a
+CE marked ``lock_first`` clears r. The ramp is taken at the PAIR's first
+beat and held for the pair. With ``timing_enable`` low it is zero.
 
 Estimator. The step between T1 and T2 of r 2,048 / 2,304 samples biases
 the fractional offset by -b r / 2,304 subcarrier, where b is the mean bin
 of the populated half with the coarse offset (+280.5 + m_c for the upper
-half, -280.5 + m_c for the lower). The estimator adds b r / 2,304 to
-eps_f, with r of the latest published loop state.
+half, -280.5 + m_c for the lower, m_c as in section 6.3). The estimator
+adds b r / 2,304 to eps_f and wraps the sum modulo one into [-0.5, 0.5)
+before m is formed, and the reported eps_frac is that sum. r is the rate
+of the latest loop state published with ``valid`` set before the cycle of
+the capture start, and 0 after either reset. At an acquisition from
+SEARCH it can still be the rate of the previous lock, because the
+equalizer clears r only at the first HDR or DATA symbol of the new lock.
+The residual-offset loop then removes the difference.
 
 6. IQ and offset estimation
 ===========================
@@ -683,10 +745,10 @@ flagged sample rejects the estimate.
 6.3 Estimator
 -------------
 
-With m_c the coarse offset rounded to an integer, each populated tone K is
-read at bin b = K + m_c and its mirror at -b. Only bins with
-12 <= \|b\| <= 550 are used, whatever m_c. The per-tone ratio combines both
-symbols,
+With m_c the coarse offset rounded to an integer, a half rounding up, each
+populated tone K is read at bin b = K + m_c and its mirror at -b. Only
+bins with 12 <= \|b\| <= 550 are used, whatever m_c. The per-tone ratio
+combines both symbols,
 
    rho_b = (R1(-b) R1(b) + R2(-b) R2(b)) / (\|R1(b)\|^2 + \|R2(b)\|^2),
 
@@ -709,7 +771,8 @@ Beta and alpha are found by four fixed-point passes:
    beta_(i+1) = rho alpha_i*
 
 with rho = beta_0. The fractional offset is
-eps_f = angle(sum over used b of R1*(b) R2(b)) / 2 pi, in [-0.5, 0.5). The
+eps_f = angle(sum over used b of R1*(b) R2(b)) / 2 pi, in [-0.5, 0.5),
+with the sample-clock term of section 5.10 added. The
 total offset is eps_hat = m + eps_f with m = round(eps_c - eps_f), where a
 half rounds up. The reported alpha is that of the fourth pass and beta is
 rho alpha*, so beta / alpha* equals rho exactly.
@@ -750,8 +813,9 @@ bits. An FFT overflow in either capture counts as a flagged window.
 
 The result is ready within 1,000 cycles of the cycle that holds the last T2
 sample. A capture start that arrives while an earlier pair is still being
-captured or computed abandons the earlier pair, which then gives no
-result.
+captured or computed abandons the earlier pair. A result of that pair
+formed in the cycle of the start still leaves in the next cycle, and none
+leaves later.
 
 7. Frame control
 ================
@@ -830,9 +894,15 @@ while the receiver is disabled or in SEARCH.
 The frame controller allows gain-step requests in SEARCH and, while lock
 is held, only inside DATA slots. A sync report blocks them in any state
 from the next cycle for 576 cycles, which covers the capture of the pair
-that follows it. A request raised before the report stays open (section
-5.1), and its step lands in the first beats of the sync slot, which the DC
-measurement leaves out as long as the radio acknowledges within 36 cycles.
+that follows it. A request raised at the end of a DATA slot lands in the
+first beats of the next slot, which for a sync slot the DC measurement
+leaves out as long as the radio acknowledges within 30 cycles.
+
+In SEARCH a step can land anywhere in a sync slot, because the sync is not
+known before its report. Such a step is not prevented. It biases only the
+DC estimate taken from that sync slot, because the block from the report
+keeps the pair free of steps, and the estimate is measured afresh in every
+sync slot while lock is held.
 
 8. Errors and recovery
 ======================
@@ -865,24 +935,24 @@ Pilot EVM over the loss threshold      After ``evm_loss_count`` symbols in a
                                        row, back to SEARCH.
 Sync more than a prefix off            Lock dropped, acquisition from it.
 One-sample slip                        Window moved by one sample at the next
-                                       single-slot boundary, symbols between
-                                       erased.
+                                       SYNC, HDR or DATA slot, symbols
+                                       between erased (section 7.1).
 Output buffer full                     The symbol dropped whole and counted.
 Watchdog                               Back to SEARCH.
 DATA slot abandoned                    Counted as a dropped symbol.
 =====================================  =======================================
 
-A DATA slot that the schedule has created counts as framed. It either
-leaves as a packet, is dropped by the output buffer, or is abandoned, and
-every abandoned slot adds one to the dropped count (SYM_DROPPED). A slot is
+A DATA slot that the schedule has created counts as framed. It either leaves
+as a packet, is dropped by the output buffer, or is abandoned, and every
+abandoned slot adds one to the dropped count (SYM_DROPPED). A slot is
 abandoned when its marker is never issued (lock dropped for a far-off sync,
 EVM loss, the watchdog, header failures or a disable, or a rebase that
-replaces it), when the delay line drops its marker, or when the aligner
-gives it no window (section 5.5). The drops of abandoned slots share the
-event with the output buffer's and are spread one a cycle, so the count
-can lag its cause by a few cycles. With no symbol in flight, the number of
-DATA slots framed since ``rst_n`` equals SYM_DELIVERED plus SYM_DROPPED
-read over the same interval.
+replaces it), when the delay line drops its marker, when the aligner gives
+it no window (section 5.5), or when the FFT output buffer drops its window.
+The drops of abandoned slots share the event with the output buffer's and
+are spread one a cycle, so the count can lag its cause by a few cycles. With
+no symbol in flight, the number of DATA slots framed since ``rst_n`` equals
+SYM_DELIVERED plus SYM_DROPPED read over the same interval.
 
 9. Resets
 =========

@@ -161,7 +161,7 @@ that is not erased updates the integrator I by error x 2^-loop_ki and sets
 ``eq_corr_delta`` to -(error x 2^-loop_kp + I), so a positive phase error
 lowers the NCO step. An erased data symbol holds both. ``eq_corr_delta_valid``
 is asserted once per data symbol, held or not, with ``eq_ctrl_valid``.
-``ctrl_eq_loop_clear`` clears I and leaves the delta as it is.
+``ctrl_eq_loop_clear`` clears I and the held delta.
 
 6. Timing
 =========
@@ -184,9 +184,13 @@ Data tone at the output                    103
 
 The output has a 14-cycle gap at the start of every symbol, where the
 pilots were. Every pipeline stage holds at most one 16 x 19 multiply, one
-add of up to 40 bits, or a constant product of three terms. The 35-bit sums
-of the complex product are split at bit 18 with a registered carry. The
-timing loop and the ramp paths have not been synthesized.
+add of up to 40 bits, a three-operand add of 26 bits (the timing state), or
+a constant product of three terms. The 35-bit sums of the complex product
+are split at bit 18 with a registered carry, and the residual-offset loop
+forms its shifted terms two cycles before the decision. Synthesis of the
+whole unit at the slow corner met 2,222 ps with 16 ps to spare by the
+layout estimate (198,074 cells), on the gain product of a data-tone
+rotator. The unit has not been laid out.
 
 7. Verification
 ===============
@@ -216,7 +220,7 @@ state in the specification's formats. The test runs:
   followed by the window move two symbols later with a new epoch;
 - a slip with the EVM erasure threshold at 0xFFFF, where only the epoch
   rule erases;
-- the loop switched off.
+- the loop switched off, with no state published.
 
 Every published state must match the reference within 1e-3 samples for
 tau and 1e-4 samples a slot for r, with the same slot and superframe, every
@@ -235,7 +239,7 @@ Seed    Symbols    States      Worst tau     Worst data phase    Worst tone
 The checkers assert 266 beats per output symbol, no pilot on the output,
 erased tones on erased symbols, that every symbol decided after a slip
 record of its superframe and epoch leaves erased, that a slip is published
-with its status, zero state while the loop is off, one prediction at a
+with its status, no publication while the loop is off, one prediction at a
 time, that no data beat leaves the wait line before its symbol's results
 are written, tone steps of one to seven in the data ramp, and that every
 positive pilot meets its own mirror.
