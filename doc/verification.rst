@@ -84,8 +84,10 @@ sample arrives one sample late.
 2.3 Receiver
 ------------
 
-The receiver takes the symbol positions from the transmitter and follows
-the specification. The choices it makes where the specification leaves
+The receiver takes the sync positions from the transmitter, as the
+detector would find them, and places every window on its own schedule as
+section 5.10 of the specification does. It follows the specification
+throughout. The choices it makes where the specification leaves
 room, and the rules it takes from the specification where an earlier model
 made its own choice, are listed in the next table. A choice of the model
 does not bind the design.
@@ -97,8 +99,31 @@ DC offset                  Mean of the sync slot, removed from every sample
 Coarse offset              Lag-256 phase of the sync slot, branch chosen by
                            cross-correlation with the sync tones among
                            candidates 8 subcarriers apart
-FFT windows                Nominal symbol start less a back-off of 16
-                           samples, for every symbol including the pair
+FFT windows                On the grid of the acquisition sync, 2,304
+                           samples a slot, moved by the window position W
+                           and less a back-off of 16 samples. The pair's
+                           two windows share one position.
+Lock                       A sync within 2 samples of its prediction (grid
+                           plus W) keeps the grid. Within a prefix it
+                           re-times the grid, and A and W restart at 0
+                           with the rate kept. Further off, or after a
+                           superframe that was not acquired, the lock
+                           starts again from SEARCH (lock_first), with A,
+                           W and the rate cleared.
+Slot creation              A slot is created in the cycle of its nominal
+                           start at the input. The timing states that
+                           arrived before it set A, using the slot created
+                           last as c, and A then advances by the latest
+                           rate.
+Timing loop                Section 5.10 with tau rounded to 16 and the rate
+                           to 22 fractional bits. A HDR or DATA symbol
+                           publishes its state 720 cycles after its delayed
+                           slot start. An erased symbol holds the loop and
+                           takes the predicted ramp.
+Slip                       The windows after a slip of the channel move by
+                           one sample from the slip on, and the model's own
+                           loop sees no slip. The symbols from one slot
+                           before to ten slots after it are not compared.
 Fixed point                Four passes from beta_0, each computing alpha_i
                            from beta_i, then beta_(i+1) = rho alpha_i*. The
                            final pair is (alpha_3, beta_4), whose ratio is
@@ -108,6 +133,9 @@ Coefficient swap           Preamble set from the CE slot start, midamble
                            the pair, NCO phase continuous across each swap
 Midamble capture offset    Last accepted total offset, rounded to 1/256
                            subcarrier
+Timing step of the pair    b r / 2,304 added to eps_f, with the rate of the
+                           latest state published by the arm cycle, and 0
+                           in the superframe that starts a lock
 Channel estimate           Least squares H = Y C from the CE symbol. With
                            the back-off ramp removed, each half is smoothed
                            on its own by (1 2 2 2 1) / 8, by (1 2 1) / 4 on
@@ -117,6 +145,7 @@ Noise variance             Mean of \|H_LS - H_5tap\|^2 over the 1,112 tones
                            from k = 3 to 558 in each half, divided by 46/64.
                            A midamble does not change it.
 Midamble refresh           LS values of the T1 window on the populated half,
+                           with the ramp of the predicted timing removed,
                            rotated by -arg(sum H_pair H_stored*) and then
                            smoothed like the CE. Skipped when either window
                            holds a saturated sample.
@@ -192,9 +221,15 @@ The 18 image cases cover image rejection of 6, 10.3 and 24.4 dB, offsets of
 offset of 0.45 keep only about 5 dB of margin, because leakage into the
 mirror bins biases Im beta.
 
-With a sample-clock offset of 1 ppm, the model shows the EVM of 256-QAM at
-40 dB falling from -40.6 dB on the first data symbol to -16.6 dB on symbol
-64 and -11.4 dB on symbol 128. The design does not correct the drift.
+With a sample-clock offset of ±20 ppm and no noise, the model's timing
+loop starts from a zero rate, reaches the true rate within 0.0001 sample a
+slot and follows the true timing within 0.004 sample from the 32nd data
+symbol of a lock on. Over a superframe of N_data 200 it moves the windows
+nine times for 9.8 samples of drift, and 256-QAM shows an EVM of -38.0 dB.
+The interference from the scaled tone spacing limits it, and leaves
+1024-QAM with a few bit errors at the band edges even without noise. With the rate term the
+midamble estimates at +20 ppm lie within 0.0001 subcarrier of the true
+offset.
 
 The spread at 10 dB SNR (0.051) lies well below the reset value of
 spread_max (0.25).
@@ -355,8 +390,12 @@ model_self      Ideal channel recovers every bit for all six modulations.
                 offset error of 0.01 subcarrier is removed by the
                 residual-offset loop, every delta follows the loop
                 equation, and the common phase steps fit the three-slot
-                delay better than one slot less or more. Reports beta-hat
-                MSE, 1024-QAM EVM and the effect of drift.
+                delay better than one slot less or more. At ±20 ppm
+                without noise the timing loop follows the true timing
+                within 0.02 sample, the windows stay within the move
+                threshold, 256-QAM carries no bit error, and the midamble
+                offsets lie within 0.001 subcarrier. Reports beta-hat MSE
+                and 1024-QAM EVM.
 ==============  ============================================================
 
 5.2 Top-level tests

@@ -7,31 +7,42 @@
 // ============================================================================
 
 class amr_model_rx_cfg;
-  int  backoff       = 16;
-  int  weak_shift    = 4;
-  bit  window_enable = 1;
-  real im_beta_max   = 0.9375;
-  real image_max     = 0.5;
-  real spread_max    = 0.25;
-  real offset_max    = 0.375;
-  int  min_tones     = 64;
-  int  llr_scale     = 16;
-  int  slip_guard    = 10;
-  bit  smooth_enable = 1;
-  real evm_erase     = 0.125;
-  int  loop_kp       = 15;
-  int  loop_ki       = 20;
+  int  backoff         = 16;
+  int  weak_shift      = 4;
+  bit  window_enable   = 1;
+  real im_beta_max     = 0.9375;
+  real image_max       = 0.5;
+  real spread_max      = 0.25;
+  real offset_max      = 0.375;
+  int  min_tones       = 64;
+  int  llr_scale       = 16;
+  int  slip_guard      = 10;
+  bit  smooth_enable   = 1;
+  real evm_erase       = 0.125;
+  int  loop_kp         = 15;
+  int  loop_ki         = 20;
 
   // Offset error added to every estimate, so that a self-test can watch
   // the residual-offset loop remove it
-  real eps_bias      = 0.0;
+  real eps_bias        = 0.0;
 
   // Latencies of the schedule that decide which symbols a loop delta and a
-  // loop clear reach. A data symbol's delta is pending at the corrector 698
+  // loop clear reach. A data symbol's delta is pending at the corrector 723
   // cycles after its delayed slot start, and a set is armed 575 cycles
   // after the last T2 sample reaches the input.
-  int  loop_latency  = 698;
-  int  arm_latency   = 575;
+  int  loop_latency    = 723;
+  int  arm_latency     = 575;
+
+  // Sample-clock timing. A HDR or DATA symbol's timing state reaches the
+  // frame controller publish_latency cycles after its delayed slot start
+  // and takes effect four cycles later. A slot is created create_offset
+  // cycles after its nominal start at the input.
+  bit  timing_enable   = 1;
+  int  timing_kt       = 1;
+  int  timing_kr       = 4;
+  real move_threshold  = 0.625;
+  int  publish_latency = 723;
+  int  create_offset   = 0;
 endclass
 
 class amr_model_est;
@@ -63,7 +74,32 @@ class amr_model_sym_result;
   real   pilot_evm;
   real   cpe;
   real   loop_delta;
+  int    slot;
+  int    win_offset;
+  real   tau_p;
+  real   tau;
+  real   rate;
+  real   fine;
+  real   slope;
+  int    slip;
   cplx_r eq[];
+endclass
+
+// Where the input-side schedule put a symbol
+class amr_model_place;
+  int     slot;
+  int     w;
+  int     win_offset;
+  longint start;
+endclass
+
+// A timing state as the equalizer publishes it
+class amr_model_timing;
+  longint at;
+  int     sf_index;
+  int     slot;
+  real    tau;
+  real    rate;
 endclass
 
 // One data symbol's turn through the residual-offset loop
@@ -84,6 +120,8 @@ class amr_model_sf_result;
   bit                  est_rejected;
   bit                  ce_flagged;
   real                 sigma2;
+  bit                  lock_first;
+  int                  ce_w;
   amr_model_est        est          [$];
   amr_model_sym_result sym          [$];
 endclass
@@ -99,11 +137,11 @@ class amr_model_rx;
 
   amr_model_rx_cfg      cfg;
   amr_model_stream      st;
-  amr_model_sf_result   result     [$];
+  amr_model_sf_result   result     [               $];
 
   // Active coefficient set and NCO
   bit                   set_valid;
-  real                  set_c      [4];
+  real                  set_c      [               4];
   real                  est_rad;
   real                  nco_rad;
   real                  nco_phase0;
@@ -114,7 +152,27 @@ class amr_model_rx;
   real                  loop_int;
   real                  loop_out;
   real                  corr_delta;
-  amr_model_loop_update history    [$];
+  amr_model_loop_update history    [               $];
+
+  // Input-side schedule: grid of the acquisition sync, slots created since,
+  // timing accumulator and window position
+  bit                   locked;
+  longint               grid;
+  longint               grid_found;
+  int                   slot_next;
+  int                   lock_sf;
+  real                  acc;
+  int                   wpos;
+  real                  rate_in;
+  int                   w_ce[int];
+  amr_model_place       place      [amr_model_symbol];
+
+  // Equalizer timing loop and its published states
+  real                  tau;
+  real                  rate;
+  int                   tau_slot;
+  amr_model_timing      published  [               $];
+  int                   applied;
 
   // Channel state
   cplx_r                h[int];
@@ -143,6 +201,21 @@ class amr_model_rx;
     loop_out = 0.0;
     corr_delta = 0.0;
     history.delete();
+    locked = 0;
+    grid = 0;
+    grid_found = 0;
+    slot_next = 0;
+    lock_sf = 0;
+    acc = 0.0;
+    wpos = 0;
+    rate_in = 0.0;
+    w_ce.delete();
+    place.delete();
+    tau = 0.0;
+    rate = 0.0;
+    tau_slot = 0;
+    published.delete();
+    applied = 0;
   endfunction
 
   // ==========================================================================
@@ -196,8 +269,10 @@ class amr_model_rx;
     amr_fft::transform(x);
   endfunction
 
+  // Windows lie where the input-side schedule put the slot, back-off
+  // samples before the nominal symbol start
   function longint win_start(amr_model_symbol s, int which = 0);
-    return st.rx_pos(s.window_nominal(which)) - cfg.backoff;
+    return place[s].start + s.window_nominal(which) - s.start - cfg.backoff;
   endfunction
 
   // First sample of a slot on the delayed side, after the back-off
@@ -207,6 +282,124 @@ class amr_model_rx;
 
   static function longint cycle_of(longint n);
     return (n >= 0) ? n / LANES : -((-n + LANES - 1) / LANES);
+  endfunction
+
+  // ==========================================================================
+  // Input-side schedule
+  // ==========================================================================
+
+  static function real to_format(real x, int frac);
+    real scale = $pow(2.0, frac);
+    return $floor(x * scale + 0.5) / scale;
+  endfunction
+
+  // A slip of the channel moves every later window, as the design's slip
+  // move does. A grid found after the slip already holds it.
+  function int slip_shift(longint q);
+    if (st.channel.slip_at < 0 || grid_found >= st.channel.slip_at || q < st.channel.slip_at)
+      return 0;
+    return st.channel.slip_dir;
+  endfunction
+
+  // Lock decision at the sync slot that the detector found at det. A sync
+  // within 2 samples of its prediction keeps the grid. One further off
+  // moves the grid so that the window position lands on it, and keeps
+  // A - W and the rate. Returns 1 for an acquisition from SEARCH.
+  function bit follow_sync(longint det, int sf_index);
+    longint predicted = grid + longint'(slot_next) * N_SLOT + wpos;
+    longint miss;
+    predicted += slip_shift(predicted);
+    miss = (det > predicted) ? det - predicted : predicted - det;
+    if (locked && miss <= 2) return 0;
+    if (locked) begin
+      grid = det - wpos - longint'(slot_next) * N_SLOT;
+      grid_found = det;
+      return 0;
+    end
+
+    locked = 1;
+    grid = det;
+    grid_found = det;
+    slot_next = 0;
+    lock_sf = sf_index;
+    acc = 0.0;
+    wpos = 0;
+    rate_in = 0.0;
+    applied = published.size();
+    return 1;
+  endfunction
+
+  // Create the next slot. Timing states that took effect before it reset
+  // the accumulator, which then advances by the rate. Only SYNC, HDR and
+  // DATA slots may move the window by one sample.
+  function int create_slot(bit may_move);
+    longint t = cycle_of(grid + longint'(slot_next) * N_SLOT) + cfg.create_offset;
+    while (applied < published.size() && published[applied].at + 4 <= t) begin
+      amr_model_timing u = published[applied++];
+      if (u.sf_index >= lock_sf && w_ce.exists(u.sf_index))
+        acc = w_ce[u.sf_index] + u.tau + to_format(u.rate * (slot_next - 1 - u.slot), 16);
+      rate_in = u.rate;
+    end
+    acc += to_format(rate_in, 16);
+    if (may_move && cfg.timing_enable) begin
+      if (acc - wpos > cfg.move_threshold) wpos++;
+      else if (acc - wpos < -cfg.move_threshold) wpos--;
+    end
+    return slot_next++;
+  endfunction
+
+  function void place_symbol(amr_model_symbol s, int sf_index);
+    amr_model_place pl = new();
+    pl.slot = create_slot(s.kind inside {KIND_SYNC, KIND_HDR, KIND_DATA});
+    for (int i = 1; i < s.n_slots; i++) void'(create_slot(0));
+    pl.w = wpos;
+    if (s.kind == KIND_CE) w_ce[sf_index] = wpos;
+    pl.win_offset = w_ce.exists(sf_index) ? wpos - w_ce[sf_index] : 0;
+    pl.start = grid + longint'(pl.slot) * N_SLOT + wpos;
+    pl.start += slip_shift(pl.start);
+    place[s] = pl;
+  endfunction
+
+  // ==========================================================================
+  // Timing loop
+  // ==========================================================================
+
+  function real predict(int slot);
+    int d = ((slot - tau_slot) % 256 + 256) % 256;
+    if (!cfg.timing_enable) return 0.0;
+    return to_format(tau + rate * d, 16);
+  endfunction
+
+  // The CE symbol is the reference of its superframe
+  function void timing_rebase(int slot, bit first);
+    tau = 0.0;
+    tau_slot = slot;
+    if (first) rate = 0.0;
+  endfunction
+
+  function void timing_update(amr_model_symbol s, int sf_index, real tau_p, real fine, int slip);
+    amr_model_timing u = new();
+    if (!cfg.timing_enable) return;
+    if (slip != 0) begin
+      tau = to_format(tau_p + slip, 16);
+    end else begin
+      tau  = to_format(tau_p + fine * $pow(2.0, -cfg.timing_kt), 16);
+      rate = to_format(rate + fine * $pow(2.0, -cfg.timing_kr), 22);
+    end
+    tau_slot = place[s].slot;
+    u.at = cycle_of(slot_start(s)) + DELAY_CYCLES + cfg.publish_latency;
+    u.sf_index = sf_index;
+    u.slot = tau_slot;
+    u.tau = tau;
+    u.rate = rate;
+    published.push_back(u);
+  endfunction
+
+  // Rate of the latest state published by cycle t
+  function real rate_at(longint t);
+    for (int i = published.size() - 1; i >= 0; i--)
+    if (published[i].at <= t) return (published[i].sf_index >= lock_sf) ? published[i].rate : 0.0;
+    return 0.0;
   endfunction
 
   // ==========================================================================
@@ -298,7 +491,7 @@ class amr_model_rx;
   // IQ and offset estimate from a pair
   // ==========================================================================
 
-  function amr_model_est estimate(amr_model_symbol s, real eps_c);
+  function amr_model_est estimate(amr_model_symbol s, real eps_c, real rate = 0.0);
     amr_model_est e = new();
     cplx_r r1[], r2[];
     int  used_bins[$];
@@ -351,6 +544,11 @@ class amr_model_rx;
     // Offset
     e.eps_f = c_arg(moose) / (2.0 * PI);
     if (e.eps_f <= -0.5) e.eps_f += 1.0;
+
+    // The timing step between T1 and T2 biases the Moose angle
+    e.eps_f += ((s.lower_half ? -280.5 : 280.5) + mc) * rate / 2304.0;
+    while (e.eps_f >= 0.5) e.eps_f -= 1.0;
+    while (e.eps_f < -0.5) e.eps_f += 1.0;
     e.m = round_int(eps_c - e.eps_f);
     e.eps_hat = e.m + e.eps_f + cfg.eps_bias;
 
@@ -444,14 +642,16 @@ class amr_model_rx;
   function void refresh(amr_model_symbol s);
     cplx_r y1[];
     cplx_r hp[int];
-    cplx_r acc = c_make(0.0, 0.0), rot;
+    cplx_r align = c_make(0.0, 0.0), rot;
+    real ramp_tau = predict(place[s].slot) - place[s].win_offset;
     fft_corrected(win_start(s, 0), y1);
     for (int kk = 1; kk <= K_MAX; kk++) begin
       int k = s.lower_half ? -kk : kk;
       hp[k] = c_scale(y1[bin_of(k)], amr_model_seq::train_value(k, s.lower_half));
-      acc   = c_add(acc, c_mul(hp[k], c_conj(h[k])));
+      hp[k] = c_mul(hp[k], c_expj(2.0 * PI * k * ramp_tau / N_FFT));
+      align = c_add(align, c_mul(hp[k], c_conj(h[k])));
     end
-    rot = c_expj(-c_arg(acc));
+    rot = c_expj(-c_arg(align));
     foreach (hp[k]) hp[k] = c_mul(hp[k], rot);
     void'(smooth_half(!s.lower_half, hp));
     foreach (hp[k]) h[k] = hp[k];
@@ -461,32 +661,62 @@ class amr_model_rx;
   // Equalization of a header or data symbol
   // ==========================================================================
 
-  // Equalized data tones and their noise variance. The pilots give the
-  // common phase error theta, which is removed from the data tones.
-  function void equalize(amr_model_symbol s, ref cplx_r eq[], ref real var_eq[], ref real pilot_evm,
-                         ref real theta);
-    cplx_r y[], yp[N_PILOT];
-    cplx_r acc = c_make(0.0, 0.0), rot;
-    fft_corrected(win_start(s), y);
+  // Equalized data tones and their noise variance. The pilots, with the
+  // predicted timing ramp removed, give the common phase error, the pilot
+  // EVM and both slopes, and update the timing loop unless the symbol is
+  // erased. The data tones take the ramp of the updated timing.
+  function void equalize(amr_model_symbol s, int sf_index, bit erase_in, amr_model_sym_result r,
+                         ref real var_eq[]);
+    cplx_r y[], z[N_PILOT];
+    cplx_r common = c_make(0.0, 0.0), neighbours = c_make(0.0, 0.0), rot;
+    real a_sum = 0.0, b_sum = 0.0, ramp_tau;
+    amr_model_place pl = place[s];
 
+    fft_corrected(win_start(s), y);
+    r.slot = pl.slot;
+    r.win_offset = pl.win_offset;
+    r.tau_p = predict(pl.slot);
+
+    // Pilots
     foreach (amr_model_seq::pilot_k[p]) begin
       int k = amr_model_seq::pilot_k[p];
-      yp[p] = mmse(y[bin_of(k)], h[k]);
-      acc   = c_add(acc, c_scale(yp[p], amr_model_seq::pilot_value(p)));
+      z[p] =
+          c_mul(mmse(y[bin_of(k)], h[k]), c_expj(2.0 * PI * k * (r.tau_p - pl.win_offset) / N_FFT));
+      z[p] = c_scale(z[p], amr_model_seq::pilot_value(p));
+      common = c_add(common, z[p]);
+      if (p > 0) neighbours = c_add(neighbours, c_mul(z[p], c_conj(z[p-1])));
     end
-    theta = c_arg(acc);
-    rot = c_expj(-theta);
-    pilot_evm = 0.0;
-    foreach (yp[p])
-    pilot_evm += c_abs2(c_sub(c_mul(yp[p], rot), c_make(amr_model_seq::pilot_value(p), 0.0)));
-    pilot_evm /= N_PILOT;
+    r.cpe = c_arg(common);
+    rot = c_expj(-r.cpe);
+    r.pilot_evm = 0.0;
+    foreach (z[p]) r.pilot_evm += c_abs2(c_sub(c_mul(z[p], rot), c_make(1.0, 0.0)));
+    r.pilot_evm /= N_PILOT;
+    r.erased = erase_in || r.pilot_evm > cfg.evm_erase;
 
-    eq = new[N_DATA_TONE];
+    // Coarse slope in 2^-16 turns per 20 tones, fine residual in samples
+    r.slope  = c_arg(neighbours) / (2.0 * PI) * 65536.0;
+    r.slip   = (r.slope < -320.0) ? 1 : (r.slope > 320.0) ? -1 : 0;
+    for (int p = N_PILOT / 2; p < N_PILOT; p++) begin
+      int    k = amr_model_seq::pilot_k[p];
+      cplx_r pair = c_mul(z[p], c_conj(z[N_PILOT-1-p]));
+      a_sum += k * pair.im;
+      b_sum += real'(k) * k * pair.re;
+    end
+    r.fine = (b_sum > 0.0) ? -(N_FFT / (4.0 * PI)) * a_sum / b_sum : 0.0;
+
+    if (!r.erased) timing_update(s, sf_index, r.tau_p, r.fine, r.slip);
+    r.tau = tau;
+    r.rate = rate;
+    ramp_tau = (r.erased ? r.tau_p : tau) - pl.win_offset;
+    if (!cfg.timing_enable) ramp_tau = 0.0;
+
+    // Data tones
+    r.eq   = new[N_DATA_TONE];
     var_eq = new[N_DATA_TONE];
     foreach (amr_model_seq::data_k[d]) begin
       int  k = amr_model_seq::data_k[d];
       real g = c_abs2(h[k]);
-      eq[d] = c_mul(mmse(y[bin_of(k)], h[k]), rot);
+      r.eq[d]   = c_mul(mmse(y[bin_of(k)], h[k]), c_expj(2.0 * PI * k * ramp_tau / N_FFT - r.cpe));
       var_eq[d] = sigma2 * g / ((g + sigma2) ** 2);
     end
   endfunction
@@ -495,24 +725,28 @@ class amr_model_rx;
     return c_scale(c_mul(y, c_conj(hk)), 1.0 / (c_abs2(hk) + sigma2));
   endfunction
 
-  function bit decode_header(amr_model_symbol s, amr_model_sf_result res);
-    cplx_r eq[];
-    real var_eq[], pevm, theta;
-    real        acc[64];
-    bit  [63:0] w;
-    equalize(s, eq, var_eq, pevm, theta);
-    foreach (acc[i]) acc[i] = 0.0;
+  function bit decode_header(amr_model_symbol s, int sf_index, amr_model_sf_result res);
+    amr_model_sym_result        r = new();
+    real                        var_eq    [];
+    real                        acc_bit   [64];
+    bit                  [63:0] w;
+    equalize(s, sf_index, 0, r, var_eq);
+    foreach (acc_bit[i]) acc_bit[i] = 0.0;
     for (int d = 0; d < N_DATA_TONE; d++) begin
       int hbit = (d < 1024) ? (d % 64) : 0;
-      acc[hbit] += 4.0 * eq[d].re / var_eq[d] * amr_model_seq::bpsk(amr_model_seq::hdr_scr[d]);
+      acc_bit[hbit] += 4.0 * r.eq[d].re / var_eq[d] * amr_model_seq::bpsk(
+          amr_model_seq::hdr_scr[d]
+      );
     end
-    foreach (acc[i]) w[63-i] = (acc[i] < 0.0);
+    foreach (acc_bit[i]) w[63-i] = (acc_bit[i] < 0.0);
     res.n_data = int'(w[63:54]) + 1;
     res.modulation = int'(w[53:51]);
     res.far_seq = int'(w[50:43]);
     return (amr_model_seq::crc16(w[63:16]) == w[15:0]) && res.modulation <= 5;
   endfunction
 
+  // A data symbol passes through both loops. Its soft bits are formed only
+  // when the header passed.
   function amr_model_sym_result data_symbol(amr_model_symbol s, amr_model_sf_result res,
                                             int sf_index);
     amr_model_sym_result r = new();
@@ -520,25 +754,25 @@ class amr_model_rx;
     int     m = amr_model_seq::bits_of(res.modulation);
     real    err = 0.0;
     longint w = win_start(s);
-    int     sent                                       [] = s.bits;
+    bit     flagged = st.sat_in(w, N_FFT) || res.ce_flagged;
 
     r.sf_index = sf_index;
     r.data_index = s.data_index;
     r.modulation = res.modulation;
     r.bits = s.bits;
     r.est_rejected = res.est_rejected;
-    r.erased = st.sat_in(w, N_FFT) || res.ce_flagged;
 
     // A flag within the prefix of either edge may fall inside the design's
     // own window, whose start can differ from the model's
-    r.dont_care = !r.erased && (st.sat_in(w - N_CP, N_CP) || st.sat_in(w + N_FFT, N_CP));
+    r.dont_care = !flagged && (st.sat_in(w - N_CP, N_CP) || st.sat_in(w + N_FFT, N_CP));
     if (st.channel.slip_at >= 0 && w + N_FFT > st.channel.slip_at - N_SLOT &&
         w < st.channel.slip_at + cfg.slip_guard * N_SLOT)
       r.dont_care = 1;
 
-    equalize(s, r.eq, var_eq, r.pilot_evm, r.cpe);
-    if (r.pilot_evm > cfg.evm_erase) r.erased = 1;
+    equalize(s, sf_index, flagged, r, var_eq);
     loop_measure(cycle_of(slot_start(s)) + DELAY_CYCLES, r.cpe, r.erased, r.loop_delta);
+    if (!res.header_ok) return r;
+
     r.llr   = new[m * N_DATA_TONE];
     r.llr_q = new[m * N_DATA_TONE];
     foreach (r.eq[d]) begin
@@ -547,7 +781,7 @@ class amr_model_rx;
         r.llr[m*d+i]   = l[i];
         r.llr_q[m*d+i] = quantize(l[i]);
       end
-      err += c_abs2(c_sub(r.eq[d], amr_model_seq::map_point(sent, m * d, m)));
+      err += c_abs2(c_sub(r.eq[d], amr_model_seq::map_point(s.bits, m * d, m)));
     end
     r.evm_db = db10(err / N_DATA_TONE);
     return r;
@@ -626,9 +860,10 @@ class amr_model_rx;
     amr_model_sf_result res = new();
     amr_model_est       e;
     longint             sync = st.rx_pos(sf.sym[0].start);
-    cplx_r              acc = c_make(0.0, 0.0);
+    cplx_r              sum = c_make(0.0, 0.0);
     amr_model_est       pending;
     real                eps_c;
+    int                 first_slot;
 
     // DC from seven sync periods, placed in the slot as the conditioning
     // places its window relative to the detector's report
@@ -636,20 +871,29 @@ class amr_model_rx;
     begin
       longint lane = (sync + N_SLOT) % 8;
       longint first = (lane == 0) ? sync + 288 : sync + 296 - lane;
-      for (longint n = first; n < first + 1792; n++) acc = c_add(acc, raw(n));
+      for (longint n = first; n < first + 1792; n++) sum = c_add(sum, raw(n));
     end
-    dc = c_scale(acc, 1.0 / 1792.0);
+    dc = c_scale(sum, 1.0 / 1792.0);
+
+    // Sync and pair on the schedule
+    res.lock_first = follow_sync(sync, sf_index);
+    first_slot = slot_next;
+    place_symbol(sf.sym[0], sf_index);
+    place_symbol(sf.sym[1], sf_index);
 
     // Preamble estimate, armed after the pair and taken at the CE slot
     eps_c = coarse(sync);
-    e = estimate(sf.sym[1], eps_c);
+    e = estimate(sf.sym[1], eps_c, res.lock_first ? 0.0 : rate_at(cycle_of(win_start(sf.sym[1]))));
     res.est.push_back(e);
     res.est_rejected = e.rejected;
     if (e.rejected && !set_valid) begin
       res.acquired = 0;
+      locked = 0;
       return res;
     end
     res.acquired = 1;
+    place_symbol(sf.sym[2], sf_index);
+    res.ce_w = place[sf.sym[2]].w;
     if (!e.rejected) begin
       loop_clear(arm_cycle(sf.sym[1]));
       swap(slot_start(sf.sym[2]), e);
@@ -657,18 +901,22 @@ class amr_model_rx;
     end
 
     channel_from_ce(sf.sym[2]);
+    timing_rebase(place[sf.sym[2]].slot, res.lock_first);
     res.sigma2 = sigma2;
     res.ce_flagged = st.sat_in(win_start(sf.sym[2]), N_FFT);
-    res.header_ok = decode_header(sf.sym[3], res);
-    if (!res.header_ok) return res;
+    place_symbol(sf.sym[3], sf_index);
+    res.header_ok = decode_header(sf.sym[3], sf_index, res);
 
     // Data symbols. A midamble set is taken at the next DATA slot, and a
-    // loop delta at every other one.
+    // loop delta at every other one. After a failed header they still
+    // pass through both loops but give no soft bits.
     pending = null;
     for (int i = 4; i < sf.sym.size(); i++) begin
-      amr_model_symbol s = sf.sym[i];
+      amr_model_symbol     s = sf.sym[i];
+      amr_model_sym_result r;
+      place_symbol(s, sf_index);
       if (s.kind == KIND_PAIR) begin
-        e = estimate(s, last_eps);
+        e = estimate(s, last_eps, rate_at(cycle_of(win_start(s))));
         res.est.push_back(e);
         if (!st.sat_in(win_start(s), 2 * N_FFT)) refresh(s);
         pending = e.rejected ? null : e;
@@ -683,9 +931,14 @@ class amr_model_rx;
           take_delta(cycle_of(slot_start(s)) + DELAY_CYCLES);
           retune(slot_start(s));
         end
-        res.sym.push_back(data_symbol(s, res, sf_index));
+        r = data_symbol(s, res, sf_index);
+        if (res.header_ok) res.sym.push_back(r);
       end
     end
+
+    // A far end that stopped early leaves slots that the schedule still
+    // creates
+    while (slot_next < first_slot + int'(sf.slots())) void'(create_slot(1));
     return res;
   endfunction
 endclass

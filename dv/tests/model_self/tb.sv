@@ -207,28 +207,109 @@ module tb;
   endtask
 
   // ==========================================================================
-  // Sample-clock drift, which the design does not correct
+  // Sample-clock timing
   // ==========================================================================
 
-  task automatic drift();
+  // True timing of a symbol against the grid of its lock, in samples: the
+  // far end's slot start as received, less the grid position of its slot
+  function automatic real true_timing(amr_model_rx rx, amr_model_symbol s);
+    return rx.st.rx_time(s.start) - (rx.grid + real'(rx.place[s].slot) * N_SLOT);
+  endfunction
+
+  // Noise-free drift over whole superframes of 256-QAM. The loop starts
+  // from a zero rate, so the first 32 data symbols of a lock are left out.
+  // After them, tau must follow the true timing relative to the CE symbol
+  // within 0.02 sample and the symbols must carry no bit error. In later
+  // superframes, from the 8th data symbol on, whose own timing states
+  // then set the accumulator, every window must lie within the move
+  // threshold of 5/8, plus one slot of drift and 0.02 sample, of the true
+  // timing less the CE symbol's own offset from its window. 1024-QAM is
+  // not used, because the scaled tone spacing leaves interference of about
+  // -34 dB at the band edges at 20 ppm.
+  task automatic drift_case(real ppm, int n_data, int count, longint unsigned seed);
     amr_model_channel    ch = new();
     amr_model_superframe list       [$];
     amr_model_rx         rx;
-    ch.snr_db = 40.0;
-    ch.ppm = 1.0;
-    ch.seed = 55;
-    list.push_back(make_sf(130, 4, 500));
+    real worst_tau = 0.0, worst_window = -1.0, drift, evm = 0.0;
+    int moves = 0, errs = 0, last_w = 0, checked = 0;
+    ch.snr_db = 300.0;
+    ch.eps = 0.7;
+    ch.ppm = ppm;
+    ch.seed = seed;
+    for (int i = 0; i < count; i++) list.push_back(make_sf(n_data, 4, seed + i));
     rx = run_stream(ch, list);
-    foreach (rx.result[0].sym[j])
-      if (j % 32 == 0 || j == 129)
-        $display(
-            "drift: 1 ppm, 256-QAM at 40 dB, data symbol %3d EVM %.1f dB, %0d bit errors",
-            j,
-            rx.result[0].sym[j].evm_db,
-            bit_errors(
-                rx.result[0].sym[j]
-            )
-        );
+    drift = -2304.0 * ppm * 1.0e-6;
+    foreach (rx.result[i]) begin
+      amr_model_sf_result res = rx.result[i];
+      amr_model_symbol    ce = list[i].sym[2];
+      real                t_ce = true_timing(rx, ce);
+      real                f_ce = t_ce - rx.place[ce].w;
+      if (!res.acquired || !res.header_ok || res.sym.size() != n_data) begin
+        fail($sformatf(
+             "drift %+.0f ppm: superframe %0d acquired %0d header %0d",
+             ppm,
+             i,
+             res.acquired,
+             res.header_ok
+             ));
+        continue;
+      end
+      if (res.lock_first != (i == 0))
+        fail($sformatf("drift %+.0f ppm: superframe %0d lock_first %0d", ppm, i, res.lock_first));
+      foreach (list[i].sym[j]) begin
+        if (rx.place[list[i].sym[j]].w != last_w) moves++;
+        last_w = rx.place[list[i].sym[j]].w;
+      end
+      foreach (res.sym[j]) begin
+        amr_model_symbol s = list[i].data_symbol(j);
+        real             t = true_timing(rx, s);
+        real             miss = res.sym[j].tau - (t - t_ce);
+        real             beyond = r_abs(t - f_ce - rx.place[s].w) - 0.625 - r_abs(drift);
+        if (i == 0 && j < 32) continue;
+        if (j >= 8 && beyond > worst_window) worst_window = beyond;
+        errs += bit_errors(res.sym[j]);
+        evm += $pow(10.0, res.sym[j].evm_db / 10.0);
+        checked++;
+        if (r_abs(miss) > worst_tau) worst_tau = r_abs(miss);
+      end
+    end
+    $display(
+        "timing: %+.0f ppm, %0d x N_data %0d, rate %.5f (true %.5f), worst tau error %.4f sample over %0d symbols, %0d moves for a drift of %.1f, windows within %.3f of the hysteresis, EVM %.1f dB, %0d bit errors",
+        ppm, count, n_data, rx.rate, drift, worst_tau, checked, moves, true_timing(
+        rx, list[count-1].sym[list[count-1].sym.size()-1]), worst_window, db10(evm / checked),
+        errs);
+    if (worst_tau > 0.02)
+      fail($sformatf("timing: tau off by %.4f sample at %+.0f ppm", worst_tau, ppm));
+    if (worst_window > 0.02)
+      fail($sformatf(
+           "timing: a window lies %.3f sample beyond the hysteresis at %+.0f ppm", worst_window, ppm
+           ));
+    if (r_abs(rx.rate - drift) > 0.001)
+      fail($sformatf("timing: rate %.5f, true %.5f", rx.rate, drift));
+    if (errs != 0) fail($sformatf("timing: %0d bit errors at %+.0f ppm", errs, ppm));
+  endtask
+
+  // The estimator's correction of the T1 to T2 timing step: with the rate
+  // known, the midamble estimates of both halves agree with the true
+  // offset within 0.001 subcarrier
+  task automatic step_bias(real ppm);
+    amr_model_channel    ch = new();
+    amr_model_superframe list        [$];
+    amr_model_rx         rx;
+    real                 worst = 0.0;
+    ch.snr_db = 300.0;
+    ch.eps = -1.2;
+    ch.ppm = ppm;
+    ch.seed = 71;
+    list.push_back(make_sf(200, 4, 900));
+    rx = run_stream(ch, list);
+    for (int i = 1; i < rx.result[0].est.size(); i++)
+      if (r_abs(rx.result[0].est[i].eps_hat - ch.eps) > worst)
+        worst = r_abs(rx.result[0].est[i].eps_hat - ch.eps);
+    $display("timing: %+.0f ppm, midamble offsets within %.5f subcarrier over %0d estimates", ppm,
+             worst, rx.result[0].est.size() - 1);
+    if (worst > 0.001)
+      fail($sformatf("timing: midamble offset %.5f subcarrier off at %+.0f ppm", worst, ppm));
   endtask
 
   // ==========================================================================
@@ -326,7 +407,9 @@ module tb;
     evm_1024();
     loop_settles();
     spread_low_snr();
-    drift();
+    drift_case(20.0, 200, 1, 800);
+    drift_case(-20.0, 200, 1, 810);
+    step_bias(20.0);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
