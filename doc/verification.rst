@@ -139,7 +139,8 @@ Timing step of the pair    b r / 2,304 added to eps_f, with the rate of the
 Channel estimate           Least squares H = Y C from the CE symbol. With
                            the back-off ramp removed, each half is smoothed
                            on its own by (1 2 2 2 1) / 8, by (1 2 1) / 4 on
-                           k = ±2 and ±559, and not on k = ±1 and ±560.
+                           k = ±2 and ±559, and by the one-sided
+                           (10 6 3 0 -3) / 16 inward from k = ±1 and ±560.
                            The ramp is then put back.
 Noise variance             Mean of \|H_LS - H_5tap\|^2 over the 1,112 tones
                            from k = 3 to 558 in each half, divided by 46/64.

@@ -596,7 +596,8 @@ class amr_model_rx;
 
   // Smooth one half of hl in place and return the squared 5-tap residual.
   // Each half is smoothed on its own, because DC and the band edge both end
-  // the run of tones.
+  // the run of tones. The two end tones of a half take a one-sided filter
+  // that follows a linear slope.
   function real smooth_half(bit upper, ref cplx_r hl[int]);
     cplx_r flat[K_MAX], out[K_MAX];
     real resid = 0.0;
@@ -605,7 +606,10 @@ class amr_model_rx;
 
     foreach (flat[i]) begin
       if (i == 0 || i == K_MAX - 1) begin
-        out[i] = flat[i];
+        int step = (i == 0) ? 1 : -1;
+        cplx_r near = c_add(c_scale(flat[i], 10.0), c_scale(flat[i+step], 6.0));
+        cplx_r far = c_sub(c_scale(flat[i+2*step], 3.0), c_scale(flat[i+4*step], 3.0));
+        out[i] = c_scale(c_add(near, far), 1.0 / 16.0);
       end else if (i == 1 || i == K_MAX - 2) begin
         out[i] = c_scale(c_add(c_add(flat[i-1], flat[i+1]), c_scale(flat[i], 2.0)), 0.25);
       end else begin
