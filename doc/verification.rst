@@ -104,22 +104,23 @@ FFT windows                On the grid of the acquisition sync, 2,304
                            and less a back-off of 16 samples. The pair's
                            two windows share one position.
 Lock                       A sync within 2 samples of its prediction (grid
-                           plus W) keeps the grid. Within a prefix it
-                           re-times the grid, and A and W restart at 0
-                           with the rate kept. Further off, or after a
-                           superframe that was not acquired, the lock
-                           starts again from SEARCH (lock_first), with A,
-                           W and the rate cleared.
+                           plus W) keeps the grid. One further off moves
+                           the grid so that the window lands on it, sets A
+                           to W and keeps the rate. After a superframe
+                           that was not acquired the lock starts again
+                           from SEARCH (lock_first), with A, W and the
+                           rate cleared.
 Slot creation              A slot is created in the cycle of its nominal
-                           start at the input. The timing states that
-                           arrived before it set A, using the slot created
-                           last as c, and A then advances by the latest
-                           rate.
-Timing loop                Section 5.10 with tau rounded to 16 and the rate
-                           to 22 fractional bits. A HDR or DATA symbol
-                           publishes its state 720 cycles after its delayed
-                           slot start. An erased symbol holds the loop and
-                           takes the predicted ramp.
+                           start at the input. The timing states that took
+                           effect before it (four cycles after their
+                           arrival) set A, using the slot created last as
+                           c, and A then advances by the latest rate. Only
+                           SYNC, HDR and DATA slots move.
+Timing loop                Section 5.10 with its roundings and ranges. A
+                           HDR or DATA symbol publishes its state 723
+                           cycles after its delayed slot start. An erased
+                           symbol holds the loop and takes the predicted
+                           ramp.
 Slip                       The windows after a slip of the channel move by
                            one sample from the slip on, and the model's own
                            loop sees no slip. The symbols from one slot

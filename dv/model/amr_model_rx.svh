@@ -303,8 +303,8 @@ class amr_model_rx;
 
   // Lock decision at the sync slot that the detector found at det. A sync
   // within 2 samples of its prediction keeps the grid. One further off
-  // moves the grid so that the window position lands on it, and keeps
-  // A - W and the rate. Returns 1 for an acquisition from SEARCH.
+  // moves the grid so that the window position lands on it, restarts A - W
+  // at 0 and keeps the rate. Returns 1 for an acquisition from SEARCH.
   function bit follow_sync(longint det, int sf_index);
     longint predicted = grid + longint'(slot_next) * N_SLOT + wpos;
     longint miss;
@@ -314,6 +314,7 @@ class amr_model_rx;
     if (locked) begin
       grid = det - wpos - longint'(slot_next) * N_SLOT;
       grid_found = det;
+      acc = wpos;
       return 0;
     end
 
@@ -377,14 +378,28 @@ class amr_model_rx;
     if (first) rate = 0.0;
   endfunction
 
+  static function real floor_format(real x, int frac);
+    real scale = $pow(2.0, frac);
+    return $floor(x * scale) / scale;
+  endfunction
+
+  static function real saturate(real x, real limit, int frac);
+    if (x >= limit) return limit - $pow(2.0, -frac);
+    if (x < -limit) return -limit;
+    return x;
+  endfunction
+
+  // The residual is limited to one sample and rounded to 22 fractional
+  // bits. The shifted terms round down, and tau and the rate saturate.
   function void timing_update(amr_model_symbol s, int sf_index, real tau_p, real fine, int slip);
     amr_model_timing u = new();
+    real e = to_format((fine > 1.0) ? 1.0 : (fine < -1.0) ? -1.0 : fine, 22);
     if (!cfg.timing_enable) return;
     if (slip != 0) begin
-      tau = to_format(tau_p + slip, 16);
+      tau = saturate(tau_p + slip, 128.0, 16);
     end else begin
-      tau  = to_format(tau_p + fine * $pow(2.0, -cfg.timing_kt), 16);
-      rate = to_format(rate + fine * $pow(2.0, -cfg.timing_kr), 22);
+      tau  = saturate(tau_p + floor_format(e * $pow(2.0, -cfg.timing_kt), 16), 128.0, 16);
+      rate = saturate(rate + floor_format(e * $pow(2.0, -cfg.timing_kr), 22), 0.125, 22);
     end
     tau_slot = place[s].slot;
     u.at = cycle_of(slot_start(s)) + DELAY_CYCLES + cfg.publish_latency;
