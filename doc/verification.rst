@@ -544,6 +544,7 @@ the following:
 * ``win_offset`` equal to the slot start's distance from the grid of its
   superframe's CE slot, and ``slot_num`` counting the slots from it,
 * ``prefix_short`` set exactly on the moves of -1 that wrap the lane,
+  whose marker comes one cycle after the slot's first sample,
 * every window within 1.25 samples of the true arrival of its slot (2.25
   with a slip), with the integer offset taken from the first slot seen,
 * net moves within 1.5 of the true drift over the run (plus a slip), and
@@ -591,7 +592,8 @@ top_drift_pair2 (long)    One superframe of N_data 1,024 with a move     DR-14
                           seen and taken at the slot after the pair.
 top_drift_wrap (long)     30 superframes of N_data 65 at +20 ppm. At     DR-13
                           least one lane-wrapping move on the slot
-                          after a pair, nothing flagged or erased.
+                          after a pair or a CE, nothing flagged or
+                          erased.
 top_drift_slip            A slip in data symbol 40 of a superframe of    Slip rule
                           N_data 130 at +20 ppm. One slip counted, 1
                           to 12 symbols erased, untagged check.
@@ -613,8 +615,11 @@ top_retime_close          A new sync 1,832 to 1,928 samples after a      Output
                           count, later superframes whole.
 top_reset_gain            The scenario of top_reset with a gain-step     Gain
                           level below the signal, so a step down is      steps,
-                          requested at each sync. No request inside a    resets
-                          delivered superframe's sync slot.
+                          requested at each sync. For a delivered        resets
+                          superframe, no request from 40 cycles after
+                          its sync slot to 64 cycles into its pair,
+                          and none in its sync slot when the one
+                          before was delivered with no reset between.
 top_two_path              Two paths 240 samples apart (the prefix less   Timing
                           the back-off), the later 6 dB stronger. No     on the
                           symbol erased, LLRs against the model.         first path

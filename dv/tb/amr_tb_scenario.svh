@@ -365,7 +365,7 @@ class amr_tb_timing_check;
                ));
         if (dev == -1 && prev.phase == 0) begin
           wraps++;
-          if (prev.slot_type inside {SLOT_PAIR, SLOT_PAIR2}) wraps_after_pair++;
+          if (prev.slot_type inside {SLOT_PAIR, SLOT_PAIR2, SLOT_CE}) wraps_after_pair++;
           if (!m.prefix_short)
             fail($sformatf(
                  "lane wrap on %s (sf_seq %0d) without prefix_short", m.slot_type.name(), m.sf_seq

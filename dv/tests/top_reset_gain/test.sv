@@ -13,8 +13,11 @@ package amr_test_pkg;
   localparam logic [11:0] REG_COND_LEVEL = 12'h044;
 
   class amr_test;
-    // No request may rise inside the sync slot of a delivered superframe,
-    // where the DC estimate is measured
+    // No request may rise between a sync report, taken 40 cycles after the
+    // sync slot, and 64 cycles into the pair, nor anywhere in a sync slot
+    // entered while locked, where the DC estimate is measured. A sync slot
+    // counts as entered while locked when the superframe before it was
+    // delivered and no reset came between.
     static function void sync_window_check(amr_tb_env env);
       foreach (env.radio.request_cycle[r]) begin
         longint request = env.radio.request_cycle[r];
@@ -25,16 +28,28 @@ package amr_test_pkg;
                  request - env.driver.cycle_of(env.sc.stream.sf[nearest].start), nearest);
       end
       foreach (env.sc.stream.sf[i]) begin
-        longint from, to;
+        longint sync_start, sync_end, to;
+        bit locked;
         if (!env.sb.delivered.exists(i)) continue;
-        from = env.driver.cycle_of(env.sc.stream.sf[i].sym[0].start);
-        to   = env.driver.cycle_of(env.sc.stream.sf[i].sym[1].start) + 64;
+        sync_start = env.driver.cycle_of(env.sc.stream.sf[i].sym[0].start);
+        sync_end = env.driver.cycle_of(env.sc.stream.sf[i].sym[1].start);
+        to = sync_end + 64;
+        locked = i > 0 && env.sb.delivered.exists(i - 1);
+        if (locked)
+          foreach (env.reset_cycles[c])
+          if (env.reset_cycles[c] >= env.driver.cycle_of(
+                  env.sc.stream.sf[i-1].start
+              ) && env.reset_cycles[c] < sync_start)
+            locked = 0;
         foreach (env.radio.request_cycle[r])
-        if (env.radio.request_cycle[r] >= from && env.radio.request_cycle[r] <= to)
+        if (env.radio.request_cycle[r] >= (locked ? sync_start : sync_end + 40) &&
+            env.radio.request_cycle[r] <= to)
           env.sb.fail($sformatf(
-                      "gain step requested at cycle %0d inside the sync slot of superframe %0d",
+                      "gain step requested at cycle %0d, %0d cycles into the sync slot of superframe %0d (%s)",
                       env.radio.request_cycle[r],
-                      i
+                      env.radio.request_cycle[r] - sync_start,
+                      i,
+                      locked ? "locked" : "searching"
                       ));
       end
     endfunction
