@@ -511,8 +511,10 @@ class amr_tb_scenario_checks;
     count(env, EVENT_LOCK_LOST, lost);
     $display("counter LOCK_LOST at the end of the last superframe: %0d", lost);
     if (lost != expected_losses)
-      env.sb.fail($sformatf("LOCK_LOST is %0d at the end of the last superframe, expected %0d",
-                            lost, expected_losses));
+      env.sb.fail(
+          $sformatf(
+          "LOCK_LOST is %0d at the end of the last superframe, expected %0d", lost, expected_losses
+          ));
     wait (!env.driver.playing);
   endtask
 
@@ -542,8 +544,9 @@ class amr_tb_scenario_checks;
       env.sb.fail($sformatf(
                   "timing: %0d FFT windows flagged without a saturated sample", tc.flagged_windows
                   ));
-    if (tc.eq_slips > 0)
-      env.sb.fail($sformatf("timing: %0d slips reported by the equalizer", tc.eq_slips));
+    if (tc.eq_slips != (slip != 0))
+      env.sb.fail($sformatf(
+                  "timing: %0d slips reported by the equalizer, %0d sent", tc.eq_slips, slip != 0));
     return tc;
   endfunction
 
@@ -584,6 +587,21 @@ class amr_tb_scenario_checks;
                     ));
     end
     $display("untagged check: %0d packets judged, %0d erased", judged, erased);
+  endfunction
+
+  // Smallest distance in cycles between the first beats of two FFT windows
+  // in a row, and the superframe of the earlier one
+  static function int closest_windows(output int sf_seq);
+    int closest = -1;
+    sf_seq = -1;
+    for (int i = 1; i < amr_tb_timing_log::windows.size(); i++) begin
+      int spacing = int'(amr_tb_timing_log::windows[i].cycle - amr_tb_timing_log::windows[i-1].cycle);
+      if (closest < 0 || spacing < closest) begin
+        closest = spacing;
+        sf_seq  = amr_tb_timing_log::windows[i-1].sf_seq;
+      end
+    end
+    return closest;
   endfunction
 
   // Every data slot that the input-side schedule created leaves once or is

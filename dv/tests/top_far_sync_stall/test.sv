@@ -31,6 +31,12 @@ package amr_test_pkg;
 
       env.start(sc);
       env.exact_drops = 0;
+
+      // The cut superframe passes its header, but the far-off sync drops the
+      // lock after about 22 of its data slots, and a slot that the
+      // schedule never created is not framed (specification section 8), so
+      // the framed count is not N_data for every header
+      env.exact_headers = 0;
       env.sb.seq_strict = 0;
       env.monitor.mode = READY_RANDOM;
       env.monitor.ready_percent = 95;

@@ -12,6 +12,8 @@ package amr_test_pkg;
       amr_tb_scenario      sc = new(env.seed);
       amr_model_superframe sf                 [4];
       longint              gap;
+      int                  closest;
+      int                  closest_seq;
 
       sc.n_data = 40;
       if (!sc.imp.randomize() with {
@@ -36,6 +38,12 @@ package amr_test_pkg;
 
       env.start(sc);
       env.exact_drops   = 0;
+
+      // The cut superframe passes its header, but the far-off sync drops the
+      // lock after about 12 of its data slots, and a slot that the
+      // schedule never created is not framed (specification section 8), so
+      // the framed count is not N_data for every header
+      env.exact_headers = 0;
       env.sb.seq_strict = 0;
       env.power_on_reset();
       env.configure();
@@ -43,6 +51,14 @@ package amr_test_pkg;
       env.drain();
 
       amr_tb_scenario_checks::framed_count(env);
+
+      // The scenario must bring two windows closer than the 280 cycles of
+      // the FFT output, or it has tested nothing
+      closest = amr_tb_scenario_checks::closest_windows(closest_seq);
+      $display("closest FFT windows: %0d cycles apart, the first of sf_seq %0d", closest,
+               closest_seq);
+      if (closest < 0 || closest >= 280)
+        env.sb.fail($sformatf("no two FFT windows closer than 280 cycles (closest %0d)", closest));
     endtask
   endclass
 endpackage
