@@ -559,9 +559,11 @@ superframe forward.
 
 The untagged check requires every delivered symbol that is not erased to
 agree with the model's confident signs, also near a slip, where the
-scoreboard compares nothing. The framed count requires the data slots that
-the input-side schedule created for the superframes sent to equal the
-delivered and the dropped counts.
+scoreboard compares nothing. The framed count requires the DATA slot
+starts seen by the monitor to equal the delivered and the dropped counts.
+In the two tests with a cut superframe it stands in for the header rule of
+section 3.4, because the far-off sync ends the cut superframe's schedule
+after about two more data slots than were sent.
 
 The tests are listed in the next table. The tests marked long run only in
 ``make test-long`` and not in CI (file dv/tests/long.list), because each
@@ -612,7 +614,8 @@ top_far_sync_stall        A far end that restarts after 20 of 40 data    DR-5,
 top_retime_close          A new sync 1,832 to 1,928 samples after a      Output
                           cut, so that its T1 window follows the last    buffer
                           old window closely. One lock lost, framed      guard
-                          count, later superframes whole.
+                          count, later superframes whole, and two FFT
+                          windows less than 280 cycles apart.
 top_reset_gain            The scenario of top_reset with a gain-step     Gain
                           level below the signal, so a step down is      steps,
                           requested at each sync. For a delivered        resets
