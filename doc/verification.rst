@@ -614,8 +614,12 @@ top_far_sync_stall        A far end that restarts after 20 of 40 data    DR-5,
 top_retime_close          A new sync 1,832 to 1,928 samples after a      Output
                           cut, so that its T1 window follows the last    buffer
                           old window closely. One lock lost, framed      guard
-                          count, later superframes whole, and two FFT
-                          windows less than 280 cycles apart.
+                          count, later superframes whole, and a window
+                          followed by two more within 538 cycles, which
+                          leaves it unsafe in the FFT output buffer.
+                          The unsafe window is the old superframe's
+                          last data slot, so the window dropped is the
+                          new pair's T2 and no DATA drop is counted.
 top_reset_gain            The scenario of top_reset with a gain-step     Gain
                           level below the signal, so a step down is      steps,
                           requested at each sync. For a delivered        resets

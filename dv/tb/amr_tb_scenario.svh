@@ -589,16 +589,17 @@ class amr_tb_scenario_checks;
     $display("untagged check: %0d packets judged, %0d erased", judged, erased);
   endfunction
 
-  // Smallest distance in cycles between the first beats of two FFT windows
-  // in a row, and the superframe of the earlier one
+  // Smallest distance in cycles from the first beat of an FFT window to the
+  // first beat of the second window after it. Below 538 the earlier symbol
+  // is not safe in the FFT output buffer (specification section 4.3).
   static function int closest_windows(output int sf_seq);
     int closest = -1;
     sf_seq = -1;
-    for (int i = 1; i < amr_tb_timing_log::windows.size(); i++) begin
-      int spacing = int'(amr_tb_timing_log::windows[i].cycle - amr_tb_timing_log::windows[i-1].cycle);
+    for (int i = 2; i < amr_tb_timing_log::windows.size(); i++) begin
+      int spacing = int'(amr_tb_timing_log::windows[i].cycle - amr_tb_timing_log::windows[i-2].cycle);
       if (closest < 0 || spacing < closest) begin
         closest = spacing;
-        sf_seq  = amr_tb_timing_log::windows[i-1].sf_seq;
+        sf_seq  = amr_tb_timing_log::windows[i-2].sf_seq;
       end
     end
     return closest;

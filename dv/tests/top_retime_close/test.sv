@@ -52,13 +52,14 @@ package amr_test_pkg;
 
       amr_tb_scenario_checks::framed_count(env);
 
-      // The scenario must bring two windows closer than the 280 cycles of
-      // the FFT output, or it has tested nothing
+      // The scenario must leave a window unsafe in the FFT output buffer,
+      // or it has tested nothing
       closest = amr_tb_scenario_checks::closest_windows(closest_seq);
-      $display("closest FFT windows: %0d cycles apart, the first of sf_seq %0d", closest,
-               closest_seq);
-      if (closest < 0 || closest >= 280)
-        env.sb.fail($sformatf("no two FFT windows closer than 280 cycles (closest %0d)", closest));
+      $display("closest FFT windows: %0d cycles from a window of sf_seq %0d to the second after it",
+               closest, closest_seq);
+      if (closest < 0 || closest >= 538)
+        env.sb.fail($sformatf(
+                    "no window was followed by two more within 538 cycles (closest %0d)", closest));
     endtask
   endclass
 endpackage
