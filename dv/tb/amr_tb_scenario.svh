@@ -248,7 +248,6 @@ endclass
 // Registers that the scenario tests set beyond the common configuration
 localparam logic [11:0] SCN_REG_LIMITS = 12'h084;
 localparam logic [11:0] SCN_REG_EQ_EVM = 12'h090;
-localparam logic [11:0] SCN_REG_EQ_TIMING = 12'h098;
 localparam int SCN_EVENT_SYNC_FOUND = 2;
 localparam int SCN_EVENT_CH_REFRESH_SKIPPED = 10;
 
@@ -274,7 +273,6 @@ class amr_tb_timing_check;
   int             eq_slips;
   real            max_error;
   int             marks_judged;
-  int             debug_count;
 
   // Limit on the distance between a window and the true arrival, in samples
   real            error_limit           = 1.25;

@@ -75,6 +75,10 @@ package amr_test_pkg;
 
       env.start(sc);
       env.exact_drops = 0;
+
+      // The soft reset cuts superframe 3 part way, so not every checked
+      // header frames N_data data slots
+      env.exact_headers = 0;
       env.sb.seq_strict = 0;
       env.gain_steps = 1;
       env.power_on_reset();
@@ -85,8 +89,14 @@ package amr_test_pkg;
       join_none
       wait (env.driver.start_cycle >= 0);
 
-      // rst_n during the data of superframe 1
+      // rst_n during the data of superframe 1, between packets and once
+      // superframe 0 has left whole, whatever the latency of the data path
       env.clock.wait_until(env.driver.cycle_of(sf[1].data_symbol(2).start));
+      limit = env.clock.cycle + 3 * SLOT_CYCLES;
+      while (env.clock.cycle < limit && (env.monitor.open != null || !env.sb.delivered.exists(
+          0
+      ) || env.sb.delivered[0].size() < sc.n_data))
+        @(negedge env.vif.clk);
       $display("test: rst_n at cycle %0d", env.clock.cycle);
       env.pulse_rst_n();
       env.apb.write(REG_COND_LEVEL, LEVELS);
@@ -95,7 +105,7 @@ package amr_test_pkg;
       env.clock.wait_until(env.driver.cycle_of(sf[3].data_symbol(1).start));
       limit = env.clock.cycle + 4 * N_SLOT / LANES;
       while (env.clock.cycle < limit && (env.monitor.open == null || env.monitor.open.data.size() < 8))
-        @(posedge env.vif.clk);
+        @(negedge env.vif.clk);
       cut_packet = env.monitor.open;
       if (cut_packet == null) env.sb.fail("no packet in flight for the soft reset");
       $display("test: soft reset at cycle %0d", env.clock.cycle);
