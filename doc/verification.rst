@@ -84,9 +84,10 @@ sample arrives one sample late.
 2.3 Receiver
 ------------
 
-The receiver takes the sync positions from the transmitter, as the
-detector would find them, and places every window on its own schedule as
-section 5.10 of the specification does. It follows the specification
+The receiver takes the sync positions from the transmitter, delayed by the
+strongest path of the channel as the detector reports them, and places
+every window on its own schedule as section 5.10 of the specification
+does. It follows the specification
 throughout. The choices it makes where the specification leaves
 room, and the rules it takes from the specification where an earlier model
 made its own choice, are listed in the next table. A choice of the model

@@ -875,10 +875,22 @@ class amr_model_rx;
     foreach (st.sf[i]) result.push_back(run_superframe(st.sf[i], i));
   endfunction
 
+  // The detector reports the sync end of the strongest path
+  function int strongest_path();
+    int  best = 0;
+    real power = -1.0;
+    foreach (st.channel.tap_delay[t])
+    if (c_abs2(st.channel.tap_gain[t]) > power) begin
+      power = c_abs2(st.channel.tap_gain[t]);
+      best  = st.channel.tap_delay[t];
+    end
+    return best;
+  endfunction
+
   function amr_model_sf_result run_superframe(amr_model_superframe sf, int sf_index);
     amr_model_sf_result res = new();
     amr_model_est       e;
-    longint             sync = st.rx_pos(sf.sym[0].start);
+    longint             sync = st.rx_pos(sf.sym[0].start) + strongest_path();
     cplx_r              sum = c_make(0.0, 0.0);
     amr_model_est       pending;
     real                eps_c;
@@ -901,7 +913,7 @@ class amr_model_rx;
     place_symbol(sf.sym[1], sf_index);
 
     // Preamble estimate, armed after the pair and taken at the CE slot
-    eps_c = coarse(sync);
+    eps_c = coarse(st.rx_pos(sf.sym[0].start));
     e = estimate(sf.sym[1], eps_c, res.lock_first ? 0.0 : rate_at(cycle_of(win_start(sf.sym[1]))));
     res.est.push_back(e);
     res.est_rejected = e.rejected;
