@@ -205,18 +205,18 @@ one tone.
 The figures below were measured by ``model_self`` (seed 1) and set the
 reference that the design is compared with.
 
-===================================================  ==================
-Figure                                               Value
-===================================================  ==================
-Residual image, 18 cases, no window (worst)          39.8 dB
-Residual image, 18 cases, Hamming window (worst)     57.1 dB
-Residual image at fractional offsets of 0.05 (worst) 57.7 dB
-MSE of beta-hat, psi 15 degrees, eta 15 %, 40 dB     -57.5 dB
-MSE of beta-hat, psi 15 degrees, eta 15 %, 20 dB     -46.4 dB
-1024-QAM EVM at 32 dB SNR, 10.3 dB image, 2.3 sc     -33.6 dB
-EVM with an ideal channel (converter only)           -62.5 dB
-Spread at 10 dB SNR, 6 dB image, offset 0.45 (worst) 0.051
-===================================================  ==================
+======================================================  ==================
+Figure                                                  Value
+======================================================  ==================
+Residual image, 18 cases, no window (worst)             39.8 dB
+Residual image, 18 cases, Hamming window (worst)        57.1 dB
+Residual image at fractional offsets of 0.05 (worst)    57.7 dB
+MSE of beta-hat, psi 15 degrees, eta 15 %, 40 dB        -57.5 dB
+MSE of beta-hat, psi 15 degrees, eta 15 %, 20 dB        -46.4 dB
+1024-QAM EVM at 32 dB SNR, 10.3 dB image, 2.3 sc        -33.6 dB
+EVM with an ideal channel (converter only)              -62.5 dB
+Spread at 10 dB SNR, 6 dB image, offset 0.45 (worst)    0.051
+======================================================  ==================
 
 The 18 image cases cover image rejection of 6, 10.3 and 24.4 dB, offsets of
 0.05 and 0.45 subcarrier plus 0 and 4 whole subcarriers of either sign, at
