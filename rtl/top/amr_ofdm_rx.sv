@@ -155,6 +155,7 @@ module amr_ofdm_rx
   logic                           ctrl_regs_sym_dropped;
   logic                           dly_ctrl_sym_dropped;
   logic                           align_ctrl_sym_dropped;
+  logic                           fft_ctrl_sym_dropped;
 
   // ==========================================================================
   // Front end
@@ -199,6 +200,7 @@ module amr_ofdm_rx
       .ctrl_est_start     (ctrl_est_start),
       .ctrl_est_lower_half(ctrl_est_lower_half),
       .ctrl_est_coarse    (ctrl_est_coarse),
+      .eq_est_timing      (eq_ctrl_timing),
       .est_ctrl_valid     (est_ctrl_valid),
       .est_ctrl_result    (est_ctrl_result)
   );
@@ -250,13 +252,14 @@ module amr_ofdm_rx
   // ==========================================================================
 
   amr_fft u_fft (
-      .clk              (clk),
-      .rst_n            (dp_rst_n),
-      .align_fft_valid  (align_fft_valid),
-      .align_fft_beat   (align_fft_beat),
-      .fft_ch_valid     (fft_ch_valid),
-      .fft_ch_beat      (fft_ch_beat),
-      .fft_regs_overflow(fft_regs_overflow)
+      .clk                 (clk),
+      .rst_n               (dp_rst_n),
+      .align_fft_valid     (align_fft_valid),
+      .align_fft_beat      (align_fft_beat),
+      .fft_ch_valid        (fft_ch_valid),
+      .fft_ch_beat         (fft_ch_beat),
+      .fft_regs_overflow   (fft_regs_overflow),
+      .fft_ctrl_sym_dropped(fft_ctrl_sym_dropped)
   );
 
   amr_channel_est u_channel_est (
@@ -269,7 +272,10 @@ module amr_ofdm_rx
       .ch_eq_beat             (ch_eq_beat),
       .ch_regs_corrected      (ch_regs_corrected),
       .ch_regs_uncorrectable  (ch_regs_uncorrectable),
-      .ch_regs_refresh_skipped(ch_regs_refresh_skipped)
+      .ch_regs_refresh_skipped(ch_regs_refresh_skipped),
+      .eq_timing              (eq_ctrl_timing),
+      .ch_status_valid        (ch_ctrl_valid),
+      .ch_status              (ch_ctrl_status)
   );
 
   amr_equalizer u_equalizer (
@@ -328,10 +334,6 @@ module amr_ofdm_rx
   // Control and registers
   // ==========================================================================
 
-  // The channel estimator's slip report is tied off until that unit
-  // publishes it.
-  assign ch_ctrl_valid  = 1'b0;
-  assign ch_ctrl_status = '0;
 
   amr_frame_ctrl u_frame_ctrl (
       .clk                   (clk),
@@ -382,6 +384,7 @@ module amr_ofdm_rx
       .ctrl_regs_watchdog    (ctrl_regs_watchdog),
       .dly_ctrl_sym_dropped  (dly_ctrl_sym_dropped),
       .align_ctrl_sym_dropped(align_ctrl_sym_dropped),
+      .fft_ctrl_sym_dropped  (fft_ctrl_sym_dropped),
       .dmp_ctrl_sym_valid    (dmp_obuf_valid),
       .dmp_ctrl_sym_first    (dmp_obuf_beat.user.first),
       .obuf_ctrl_sym_dropped (obuf_regs_dropped),

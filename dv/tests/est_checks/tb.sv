@@ -9,6 +9,8 @@ module tb;
   import amr_est_tb_pkg::*;
 
   localparam longint WATCHDOG = 40_000;
+  localparam int COMB_PATHS = 16;
+  localparam int COMB_SPACING = 10;
 
   `include "amr_est_tb_harness.svh"
 
@@ -71,6 +73,27 @@ module tb;
     env.thr = new();
     expect_reject(make_case("offset", 150, 20, 35, 450), " offset");
     expect_reject(make_case("offset", 150, 20, 35, -450), " offset");
+
+    // Sixteen equal paths 10 samples apart leave three narrow lobes in the
+    // band and deep notches between them. About 41 candidate tones reach the
+    // mean T1 power and about 76 reach half of it, on either side of the 64
+    // tones that the check needs.
+    env.thr = new();
+    env.thr.weak_shift = 0;
+    s = make_case("weak_tones, comb of 16 paths, weak_shift 0", 150, 20, 35, 100);
+    for (int p = 0; p < COMB_PATHS; p++) s.c.fixed_delays.push_back(COMB_SPACING * p);
+    s.c.taps = COMB_PATHS;
+    s.c.window_enable = 1'b0;
+    s.build();
+    expect_reject(s, " weak_tones");
+    env.thr = new();
+    env.thr.weak_shift = 1;
+    s = make_case("weak_tones, comb of 16 paths, weak_shift 1", 150, 20, 35, 100);
+    for (int p = 0; p < COMB_PATHS; p++) s.c.fixed_delays.push_back(COMB_SPACING * p);
+    s.c.taps = COMB_PATHS;
+    s.c.window_enable = 1'b0;
+    s.build();
+    expect_reject(s, "");
 
     // Default bounds accept again
     env.thr = new();
