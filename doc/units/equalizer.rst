@@ -220,6 +220,8 @@ state in the specification's formats. The test runs:
   followed by the window move two symbols later with a new epoch;
 - a slip with the EVM erasure threshold at 0xFFFF, where only the epoch
   rule erases;
+- a superframe whose first symbol to arrive is data symbol 70, so that the
+  CE slot comes from a data symbol's index;
 - the loop switched off, with no state published.
 
 Every published state must match the reference within 1e-3 samples for
@@ -232,8 +234,8 @@ seeds 1 and 2 are given in the next table.
 ======  =========  ==========  ============  ==================  ============
 Seed    Symbols    States      Worst tau     Worst data phase    Worst tone
 ======  =========  ==========  ============  ==================  ============
-1       465        448         4.6e-5        8.4e-3 rad          2.9e-4
-2       465        448         6.1e-5        1.3e-2 rad          2.9e-4
+1       475        451         6.1e-5        1.1e-2 rad          3.0e-4
+2       475        451         9.2e-5        9.9e-3 rad          3.4e-4
 ======  =========  ==========  ============  ==================  ============
 
 The checkers assert 266 beats per output symbol, no pilot on the output,

@@ -771,6 +771,14 @@ module tb;
     cfg.evm_erase = 16'h2000;
     $display("eq_timing: slips checked, %0d found", slips_seen);
 
+    // A superframe whose first symbol to arrive is data symbol 70, so the
+    // CE slot is found from a data symbol's index
+    start_superframe();
+    slot_abs += 1 + 70 + 2;
+    for (int j = 70; j < 80; j++) send_symbol(SLOT_DATA, j);
+    sf_seq++;
+    wait_idle();
+
     // Loop off: zero state and no ramp
     cfg.timing_enable = 1'b0;
     run_superframe(8);
