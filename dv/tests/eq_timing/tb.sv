@@ -380,7 +380,7 @@ module tb;
 
   always @(negedge clk) begin
     if (drive_queue.size() != 0) begin
-      drive_t d = drive_queue.pop_front();
+      automatic drive_t d = drive_queue.pop_front();
       ch_eq_valid = d.valid;
       ch_eq_beat  = d.beat;
     end else begin
