@@ -459,8 +459,9 @@ section is taken after the predicted timing ramp of section 5.10 is
 removed.
 
 The delta formed from a data symbol reaches the corrector 723 cycles after
-the delayed start of that symbol's slot, which is between the starts of
-the second and the third slot after it. The corrector takes the newest
+the delayed start of that symbol's slot (up to 24 cycles later for the
+symbols whose FFT output runs late after a pair), which is between the
+starts of the second and the third slot after it. The corrector takes the newest
 delta at each delayed DATA slot start (section 5.4). Counting delayed slot
 positions with a pair as two, the DATA slot at position q therefore runs
 with the delta of the latest data symbol at position q - 3 or earlier.
