@@ -115,7 +115,9 @@ Slot creation              A slot is created in the cycle of its nominal
                            start at the input. The timing states that took
                            effect before it (four cycles after their
                            arrival) set A, using the slot created last as
-                           c, and A then advances by the latest rate. Only
+                           c, and A then advances by the latest rate. The
+                           reference is A at the creation of the state's CE
+                           slot (A_CE). Only
                            SYNC, HDR and DATA slots move.
 Timing loop                Section 5.10 with its roundings and ranges. A
                            HDR or DATA symbol publishes its state 723
@@ -136,8 +138,8 @@ Coefficient swap           Preamble set from the CE slot start, midamble
 Midamble capture offset    Last accepted total offset, rounded to 1/256
                            subcarrier
 Timing step of the pair    b r / 2,304 added to eps_f, with the rate of the
-                           latest state published by the arm cycle, and 0
-                           in the superframe that starts a lock
+                           latest state published before the T1 capture
+                           starts
 Channel estimate           Least squares H = Y C from the CE symbol. With
                            the back-off ramp removed, each half is smoothed
                            on its own by (1 2 2 2 1) / 8, by (1 2 1) / 4 on

@@ -165,6 +165,7 @@ class amr_model_rx;
   int                   wpos;
   real                  rate_in;
   int                   w_ce[int];
+  real                  a_ce[int];
   amr_model_place       place      [amr_model_symbol];
 
   // Equalizer timing loop and its published states
@@ -210,6 +211,7 @@ class amr_model_rx;
     wpos = 0;
     rate_in = 0.0;
     w_ce.delete();
+    a_ce.delete();
     place.delete();
     tau = 0.0;
     rate = 0.0;
@@ -270,8 +272,11 @@ class amr_model_rx;
   endfunction
 
   // Windows lie where the input-side schedule put the slot, back-off
-  // samples before the nominal symbol start
+  // samples before the nominal symbol start. A symbol that the schedule has
+  // not placed, as in a unit test of the estimator, takes its nominal
+  // position.
   function longint win_start(amr_model_symbol s, int which = 0);
+    if (!place.exists(s)) return st.rx_pos(s.window_nominal(which)) - cfg.backoff;
     return place[s].start + s.window_nominal(which) - s.start - cfg.backoff;
   endfunction
 
@@ -337,8 +342,8 @@ class amr_model_rx;
     longint t = cycle_of(grid + longint'(slot_next) * N_SLOT) + cfg.create_offset;
     while (applied < published.size() && published[applied].at + 4 <= t) begin
       amr_model_timing u = published[applied++];
-      if (u.sf_index >= lock_sf && w_ce.exists(u.sf_index))
-        acc = w_ce[u.sf_index] + u.tau + to_format(u.rate * (slot_next - 1 - u.slot), 16);
+      if (u.sf_index >= lock_sf && a_ce.exists(u.sf_index))
+        acc = a_ce[u.sf_index] + u.tau + to_format(u.rate * (slot_next - 1 - u.slot), 16);
       rate_in = u.rate;
     end
     acc += to_format(rate_in, 16);
@@ -354,7 +359,10 @@ class amr_model_rx;
     pl.slot = create_slot(s.kind inside {KIND_SYNC, KIND_HDR, KIND_DATA});
     for (int i = 1; i < s.n_slots; i++) void'(create_slot(0));
     pl.w = wpos;
-    if (s.kind == KIND_CE) w_ce[sf_index] = wpos;
+    if (s.kind == KIND_CE) begin
+      w_ce[sf_index] = wpos;
+      a_ce[sf_index] = acc;
+    end
     pl.win_offset = w_ce.exists(sf_index) ? wpos - w_ce[sf_index] : 0;
     pl.start = grid + longint'(pl.slot) * N_SLOT + wpos;
     pl.start += slip_shift(pl.start);
@@ -413,7 +421,7 @@ class amr_model_rx;
   // Rate of the latest state published by cycle t
   function real rate_at(longint t);
     for (int i = published.size() - 1; i >= 0; i--)
-    if (published[i].at <= t) return (published[i].sf_index >= lock_sf) ? published[i].rate : 0.0;
+    if (published[i].at <= t) return published[i].rate;
     return 0.0;
   endfunction
 
@@ -914,7 +922,7 @@ class amr_model_rx;
 
     // Preamble estimate, armed after the pair and taken at the CE slot
     eps_c = coarse(st.rx_pos(sf.sym[0].start));
-    e = estimate(sf.sym[1], eps_c, res.lock_first ? 0.0 : rate_at(cycle_of(win_start(sf.sym[1]))));
+    e = estimate(sf.sym[1], eps_c, rate_at(cycle_of(win_start(sf.sym[1]))));
     res.est.push_back(e);
     res.est_rejected = e.rejected;
     if (e.rejected && !set_valid) begin
