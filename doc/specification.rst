@@ -554,12 +554,14 @@ report. Slots are numbered as they are created: the pair of an acquisition
 from SEARCH is slot 0, and every later slot, SYNC included, is one more,
 modulo 256. This number is the descriptor's ``slot_num``. When a slot is
 created, A advances by r rounded half up to 16 fractional bits. When a
-``timing_t`` arrives for slot s of superframe f, A is set to W_CE(f) + tau +
-r (c - s), where W_CE(f) is the position of f's CE window and c the number
-of the latest slot created, with r (c - s) rounded half up to 16 fractional
-bits, and the advance is taken from its r. A report takes effect within four
-cycles of its arrival, and a slot created in that interval uses the previous
-value.
+``timing_t`` arrives for slot s of superframe f, A is set to A_CE(f) + tau +
+r (c - s), where A_CE(f) is the value A took when f's CE slot was created
+and c the number of the latest slot created, with r (c - s) rounded half up
+to 16 fractional bits, and the advance is taken from its r. The equalizer
+measures tau against the CE symbol itself, whose own offset from its window
+it cannot see, so that offset is carried from A and never lost at a CE. A
+report takes effect within four cycles of its arrival, and a slot created in
+that interval uses the previous value.
 
 Only SYNC, HDR and DATA slots move. Such a slot that finds A - W > 5/8 after
 its own advance moves W up by one sample, and one that finds A - W < -5/8
@@ -576,9 +578,9 @@ the grid position plus W, and the estimator's capture follows the pair's
 position. Every window's ``win_offset`` is its W minus the W of its
 superframe's CE slot.
 
-The CE positions of the four latest superframes are held. A report is
-dropped when its superframe's position is no longer held, when lock is not
-held, or when it is for a slot created before the latest slip move. A
+The CE positions and values of A of the four latest superframes are held. A
+report is dropped when its superframe's entry is no longer held, when lock
+is not held, or when it is for a slot created before the latest slip move. A
 report that arrives while a slip waits is held until the move and then
 judged by the same rule. A slip moves W and A together, so A - W is kept
 (section 7.1).

@@ -123,15 +123,17 @@ that changed D in the cycle before is seen one slot later. The same
 create cycle writes D + r minus the move, formed from the live D.
 
 A report passes three steps. The first registers it. The second looks up
-the superframe's CE position, forms r (c - s) and W_CE - W + tau. The third
-adds them into D and takes r rounded to 16 fractional bits as the new
+the superframe's CE entry and forms r (c - s) and D_CE + (W_CE - W) + tau,
+where D_CE is D as the CE slot was created, so that A_CE = D_CE + W_CE. The
+third adds them into D and takes r rounded to 16 fractional bits as the new
 advance. A slot created during the second or third step changes W or c,
 so the second step is repeated. A report waits in the third step while a
 slip waits and is then dropped if its slot number lies before the slip's
 move, which is tracked for 63 slots after each move.
 
-The CE positions of four superframes are held, indexed by the low bits of
-sf_seq with the whole number as a tag. An acquisition from SEARCH clears
+The CE entries (W taken at the pair, D taken at the CE slot) of four
+superframes are held, indexed by the low bits of sf_seq with the whole
+number as a tag. An entry is valid from its CE slot on. An acquisition from SEARCH clears
 D, W, r, the slot count, the epoch and the table. A rebase while locked
 clears D only.
 
@@ -307,14 +309,16 @@ Test               Checks
                    report) and the boundary count.
 ``ctrl_timing``    A far end drifting by -0.046 and +0.046 sample a slot,
                    with an ideal equalizer stand-in that reports its timing
-                   1,700 cycles after each HDR and DATA marker. 40 short
-                   superframes (N_data 1 and 2) and two with midambles (N_data
-                   130) each way, and one rate whose third move falls due on
-                   a midamble's PAIR2. Every marker stays within one sample
-                   of the far end, never moves on PAIR, PAIR2 or CE, never
-                   moves back, and carries the right slot_num, win_offset,
-                   lock_first and prefix_short (a lane wrap is required).
-                   No sync is re-timed and no lock is lost.
+                   against each superframe's CE symbol 1,700 cycles after
+                   each HDR and DATA marker. 40 short superframes (N_data 1
+                   and 2) and two with midambles (N_data 130) each way, and
+                   one rate whose third move falls due on a midamble's
+                   PAIR2. Every marker stays within one sample of the far
+                   end's timing since the first CE, never moves on PAIR,
+                   PAIR2 or CE, never moves back, and carries the right
+                   slot_num, win_offset, lock_first and prefix_short (a lane
+                   wrap is required). No sync is re-timed and no lock is
+                   lost.
 ``ctrl_header``    60 headers with random fields, amplitude, noise and up to
                    30 % erasures, bit errors and field mismatches. Verdict
                    and latency against a model with its own table CRC.

@@ -73,6 +73,7 @@ module amr_ctrl_timing
   logic        [  SF_SLOTS-1:0] ce_valid_q;
   logic        [  SF_SEQ_W-1:0] ce_sf_q         [SF_SLOTS];
   logic        [     POS_W-1:0] ce_pos_q        [SF_SLOTS];
+  logic signed [     TAU_W-1:0] ce_diff_q       [SF_SLOTS];
 
   // ==========================================================================
   // Move of the slot being created
@@ -160,7 +161,8 @@ module amr_ctrl_timing
     rep_since_slip_c = rep_q.slot_num - slip_slot_q;
     rep_recent_c = slip_recent_q != '0 && rep_since_slip_c[SLOT_NUM_W-1];
     rep_prod_c = PROD_W'(rep_q.rate) * signed'(PROD_W'({1'b0, rep_age_c}));
-    rep_base_c = (TAU_W'(signed'(WIN_OFS_W'(ce_pos_q[rep_idx] - pos_q))) <<< TAU_FRAC) + rep_q.tau;
+    rep_base_c = (TAU_W'(signed'(WIN_OFS_W'(ce_pos_q[rep_idx] - pos_q))) <<< TAU_FRAC)
+               + ce_diff_q[rep_idx] + rep_q.tau;
     rep_drift_c = TAU_W'((rep_prod_q + PROD_W'(1 << (RATE_SHIFT - 1))) >>> RATE_SHIFT);
     rep_diff_c = rep_base_q + rep_drift_c;
     rep_rate16_c = RATE16_W'(round_rate(rep_q.rate));
@@ -253,23 +255,31 @@ module amr_ctrl_timing
     end
   end
 
-  // CE positions of the superframes still in flight
+  // Each superframe's CE: its W, taken at the pair, and its A - W, taken
+  // when the CE slot is created
+  logic [SF_IDX_W-1:0] create_idx;
+
+  assign create_idx = create_sf_seq[SF_IDX_W-1:0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ce_valid_q <= '0;
       for (int i = 0; i < SF_SLOTS; i++) begin
-        ce_sf_q[i]  <= '0;
-        ce_pos_q[i] <= '0;
+        ce_sf_q[i]   <= '0;
+        ce_pos_q[i]  <= '0;
+        ce_diff_q[i] <= '0;
       end
-    end else if (create && create_acquire) begin
-      ce_valid_q <= '0;
-      ce_valid_q[create_sf_seq[SF_IDX_W-1:0]] <= 1'b1;
-      ce_sf_q[create_sf_seq[SF_IDX_W-1:0]] <= create_sf_seq;
-      ce_pos_q[create_sf_seq[SF_IDX_W-1:0]] <= '0;
     end else if (create && create_type == SLOT_PAIR && !create_midamble) begin
-      ce_valid_q[create_sf_seq[SF_IDX_W-1:0]] <= 1'b1;
-      ce_sf_q[create_sf_seq[SF_IDX_W-1:0]] <= create_sf_seq;
-      ce_pos_q[create_sf_seq[SF_IDX_W-1:0]] <= pos_next_c;
+      if (create_acquire) begin
+        ce_valid_q <= '0;
+      end else begin
+        ce_valid_q[create_idx] <= 1'b0;
+      end
+      ce_sf_q[create_idx]  <= create_sf_seq;
+      ce_pos_q[create_idx] <= pos_next_c;
+    end else if (create && create_type == SLOT_CE) begin
+      ce_valid_q[create_idx] <= 1'b1;
+      ce_diff_q[create_idx]  <= diff_create_c;
     end
   end
 

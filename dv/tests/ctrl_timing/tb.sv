@@ -21,7 +21,9 @@ module tb;
   // ==========================================================================
 
   // Slot j of the lock has its grid position e0 + 2,304 j. The far end's
-  // symbols arrive phase + rate j samples later than that.
+  // symbols arrive phase + rate j samples later than that. The equalizer
+  // measures timing against each superframe's CE symbol, so the design can
+  // only follow the drift from the first CE (slot 2) on.
   longint e0;
   real rate;
   real phase;
@@ -33,8 +35,10 @@ module tb;
   } report_job_t;
   report_job_t report_q[$];
 
-  // Window position minus grid position of each superframe's CE slot
+  // Window position minus grid position of each superframe's CE slot, and
+  // the CE's slot
   int ce_offset[int];
+  longint ce_slot[int];
 
   int retimes;
   int far_drops;
@@ -43,6 +47,10 @@ module tb;
 
   function automatic real true_timing(longint j);
     return phase + rate * real'(j);
+  endfunction
+
+  function automatic real tracked_timing(longint j);
+    return true_timing(j) - true_timing(2);
   endfunction
 
   function automatic void fail(string text);
@@ -108,6 +116,7 @@ module tb;
     now = vif.cycle;
     report_q.delete();
     ce_offset.delete();
+    ce_slot.delete();
     retimes = 0;
     far_drops = 0;
 
@@ -155,10 +164,13 @@ module tb;
         end
         if (m.desc.lock_first != (sf == 0)) fail($sformatf("slot %0d lock_first wrong", mj));
         if (m.desc.epoch != 0 || m.desc.erase) fail($sformatf("slot %0d epoch or erase set", mj));
-        if ($abs(real'(pos) - true_timing(mj)) > 1.0) begin
-          fail($sformatf("slot %0d at %0d, far end at %0.3f", mj, pos, true_timing(mj)));
+        if ($abs(real'(pos) - tracked_timing(mj)) > 1.0) begin
+          fail($sformatf("slot %0d at %0d, far end at %0.3f", mj, pos, tracked_timing(mj)));
         end
-        if (m.desc.slot_type == SLOT_CE) ce_offset[sf] = pos;
+        if (m.desc.slot_type == SLOT_CE) begin
+          ce_offset[sf] = pos;
+          ce_slot[sf]   = mj;
+        end
         if (m.desc.slot_type == SLOT_PAIR && !m.desc.midamble) ce_offset[sf] = pos;
         if (!ce_offset.exists(sf) || m.desc.win_offset != WIN_OFS_W'(pos - ce_offset[sf])) begin
           fail($sformatf("slot %0d win_offset %0d at position %0d", mj, m.desc.win_offset, pos));
@@ -178,7 +190,7 @@ module tb;
             end
             last_dir = step;
             $display("slot %0d %s moved by %0d to %0d, far end %0.3f", mj,
-                     m.desc.slot_type.name(), step, pos, true_timing(mj));
+                     m.desc.slot_type.name(), step, pos, tracked_timing(mj));
             if (mj == last_j + 1 && env.markers[checked-1].desc.slot_type == SLOT_PAIR2) begin
               moves_after_pair++;
             end
@@ -203,15 +215,15 @@ module tb;
         last_pos   = pos;
         last_stamp = int'(start / 8);
 
-        // The equalizer reports the far end's timing against the CE window.
-        if (m.desc.slot_type inside {SLOT_HDR, SLOT_DATA} && ce_offset.exists(sf)) begin
+        // The equalizer reports the far end's timing against the CE symbol.
+        if (m.desc.slot_type inside {SLOT_HDR, SLOT_DATA} && ce_slot.exists(sf)) begin
           report_job_t r;
           r.when = now + REPORT_LAG + $urandom_range(0, 40);
           r.report = '0;
           r.report.valid = 1'b1;
           r.report.sf_seq = m.desc.sf_seq;
           r.report.slot_num = m.desc.slot_num;
-          r.report.tau = TAU_W'(round_real((true_timing(mj) - ce_offset[sf]) * 65536.0));
+          r.report.tau = TAU_W'(round_real((true_timing(mj) - true_timing(ce_slot[sf])) * 65536.0));
           r.report.rate = RATE_W'(round_real(rate * 4194304.0));
           report_q.push_back(r);
         end
@@ -240,9 +252,9 @@ module tb;
       fail($sformatf("%0d of %0d headers passed, state %s", env.hdr_oks, n_seq.size(),
                      end_state.name()));
     end
-    if ($abs(real'(last_pos) - true_timing(last_j)) > 1.0) fail("timing lost by the end");
+    if ($abs(real'(last_pos) - tracked_timing(last_j)) > 1.0) fail("timing lost by the end");
     $display("%0d markers, last slot %0d at %0d, far end %0.3f", checked, last_j, last_pos,
-             true_timing(last_j));
+             tracked_timing(last_j));
   endtask
 
   initial begin
@@ -257,7 +269,7 @@ module tb;
 
     // The third move falls due on the first midamble's PAIR2 (slot 69) and
     // must wait for the DATA slot after it.
-    run_scenario("move due on a PAIR2", -2.625 / 68.6, long_list, 1, 1);
+    run_scenario("move due on a PAIR2", -2.625 / 66.6, long_list, 1, 1);
     if (moves_after_pair == 0) fail("no move fell due on a pair");
     if (wraps == 0) fail("no lane wrap was reached");
     $display("%0d lane wraps, %0d moves right after a pair", wraps, moves_after_pair);
