@@ -58,6 +58,10 @@ module tb;
     errors++;
   endfunction
 
+  function automatic real magnitude(real x);
+    return x < 0.0 ? -x : x;
+  endfunction
+
   function automatic longint round_real(real x);
     return longint'($floor(x + 0.5));
   endfunction
@@ -164,7 +168,7 @@ module tb;
         end
         if (m.desc.lock_first != (sf == 0)) fail($sformatf("slot %0d lock_first wrong", mj));
         if (m.desc.epoch != 0 || m.desc.erase) fail($sformatf("slot %0d epoch or erase set", mj));
-        if ($abs(real'(pos) - tracked_timing(mj)) > 1.0) begin
+        if (magnitude(real'(pos) - tracked_timing(mj)) > 1.0) begin
           fail($sformatf("slot %0d at %0d, far end at %0.3f", mj, pos, tracked_timing(mj)));
         end
         if (m.desc.slot_type == SLOT_CE) begin
@@ -184,7 +188,7 @@ module tb;
                 && mj == last_j + 1) begin
               fail($sformatf("%s slot %0d moved by %0d", m.desc.slot_type.name(), mj, step));
             end
-            if ($abs(step) > (mj - last_j)) fail($sformatf("slot %0d moved by %0d", mj, step));
+            if (magnitude(real'(step)) > real'(mj - last_j)) fail($sformatf("slot %0d moved by %0d", mj, step));
             if (last_dir != 0 && (step > 0) != (last_dir > 0)) begin
               fail($sformatf("slot %0d moved back by %0d", mj, step));
             end
@@ -252,7 +256,7 @@ module tb;
       fail($sformatf("%0d of %0d headers passed, state %s", env.hdr_oks, n_seq.size(),
                      end_state.name()));
     end
-    if ($abs(real'(last_pos) - tracked_timing(last_j)) > 1.0) fail("timing lost by the end");
+    if (magnitude(real'(last_pos) - tracked_timing(last_j)) > 1.0) fail("timing lost by the end");
     $display("%0d markers, last slot %0d at %0d, far end %0.3f", checked, last_j, last_pos,
              tracked_timing(last_j));
   endtask
