@@ -124,10 +124,19 @@ Timing loop                Section 5.10 with its roundings and ranges. A
                            cycles after its delayed slot start. An erased
                            symbol holds the loop and takes the predicted
                            ramp.
-Slip                       The windows after a slip of the channel move by
-                           one sample from the slip on, and the model's own
-                           loop sees no slip. The symbols from one slot
-                           before to ten slots after it are not compared.
+Slip                       Found by the model's own pilots (coarse slope
+                           beyond ±320) or by a midamble pair's slope
+                           against the stored half (beyond ±4,480), whose
+                           report reaches the equalizer and the frame
+                           controller 900 cycles after the pair's delayed
+                           slot start. tau moves by the slip at once. The
+                           window and A move at the next SYNC, HDR or DATA
+                           slot of the same superframe, the epoch advances
+                           there, slots created while the move waits are
+                           erased, and so is every later symbol of the old
+                           epoch. The symbols from one slot before the
+                           channel's slip to ten slots after it are not
+                           compared.
 Fixed point                Four passes from beta_0, each computing alpha_i
                            from beta_i, then beta_(i+1) = rho alpha_i*. The
                            final pair is (alpha_3, beta_4), whose ratio is

@@ -7,42 +7,46 @@
 // ============================================================================
 
 class amr_model_rx_cfg;
-  int  backoff         = 16;
-  int  weak_shift      = 4;
-  bit  window_enable   = 1;
-  real im_beta_max     = 0.9375;
-  real image_max       = 0.5;
-  real spread_max      = 0.25;
-  real offset_max      = 0.375;
-  int  min_tones       = 64;
-  int  llr_scale       = 16;
-  int  slip_guard      = 10;
-  bit  smooth_enable   = 1;
-  real evm_erase       = 0.125;
-  int  loop_kp         = 15;
-  int  loop_ki         = 20;
+  int  backoff             = 16;
+  int  weak_shift          = 4;
+  bit  window_enable       = 1;
+  real im_beta_max         = 0.9375;
+  real image_max           = 0.5;
+  real spread_max          = 0.25;
+  real offset_max          = 0.375;
+  int  min_tones           = 64;
+  int  llr_scale           = 16;
+  int  slip_guard          = 10;
+  bit  smooth_enable       = 1;
+  real evm_erase           = 0.125;
+  int  loop_kp             = 15;
+  int  loop_ki             = 20;
 
   // Offset error added to every estimate, so that a self-test can watch
   // the residual-offset loop remove it
-  real eps_bias        = 0.0;
+  real eps_bias            = 0.0;
 
   // Latencies of the schedule that decide which symbols a loop delta and a
   // loop clear reach. A data symbol's delta is pending at the corrector 723
   // cycles after its delayed slot start, and a set is armed 575 cycles
   // after the last T2 sample reaches the input.
-  int  loop_latency    = 723;
-  int  arm_latency     = 575;
+  int  loop_latency        = 723;
+  int  arm_latency         = 575;
 
   // Sample-clock timing. A HDR or DATA symbol's timing state reaches the
   // frame controller publish_latency cycles after its delayed slot start
   // and takes effect four cycles later. A slot is created create_offset
   // cycles after its nominal start at the input.
-  bit  timing_enable   = 1;
-  int  timing_kt       = 1;
-  int  timing_kr       = 4;
-  real move_threshold  = 0.625;
-  int  publish_latency = 723;
-  int  create_offset   = 0;
+  bit  timing_enable       = 1;
+  int  timing_kt           = 1;
+  int  timing_kr           = 4;
+  real move_threshold      = 0.625;
+  int  publish_latency     = 723;
+
+  // A midamble pair's slip report reaches the equalizer and the frame
+  // controller this many cycles after the pair's delayed slot start
+  int  pair_report_latency = 900;
+  int  create_offset       = 0;
 endclass
 
 class amr_model_est;
@@ -91,6 +95,8 @@ class amr_model_place;
   int     w;
   int     win_offset;
   longint start;
+  int     epoch;
+  bit     erase;
 endclass
 
 // A timing state as the equalizer publishes it
@@ -100,6 +106,7 @@ class amr_model_timing;
   int     slot;
   real    tau;
   real    rate;
+  int     slip;
 endclass
 
 // One data symbol's turn through the residual-offset loop
@@ -137,11 +144,11 @@ class amr_model_rx;
 
   amr_model_rx_cfg      cfg;
   amr_model_stream      st;
-  amr_model_sf_result   result     [               $];
+  amr_model_sf_result   result        [               $];
 
   // Active coefficient set and NCO
   bit                   set_valid;
-  real                  set_c      [               4];
+  real                  set_c         [               4];
   real                  est_rad;
   real                  nco_rad;
   real                  nco_phase0;
@@ -152,13 +159,12 @@ class amr_model_rx;
   real                  loop_int;
   real                  loop_out;
   real                  corr_delta;
-  amr_model_loop_update history    [               $];
+  amr_model_loop_update history       [               $];
 
   // Input-side schedule: grid of the acquisition sync, slots created since,
   // timing accumulator and window position
   bit                   locked;
   longint               grid;
-  longint               grid_found;
   int                   slot_next;
   int                   lock_sf;
   real                  acc;
@@ -166,13 +172,21 @@ class amr_model_rx;
   real                  rate_in;
   int                   w_ce[int];
   real                  a_ce[int];
-  amr_model_place       place      [amr_model_symbol];
+
+  // Slip moves on the input side, and the slip erasure of the equalizer
+  int                   epoch;
+  int                   slip_wait;
+  longint               slip_quiet;
+  int                   move_slot;
+  int                   eq_slip_sf;
+  int                   eq_slip_epoch;
+  amr_model_place       place         [amr_model_symbol];
 
   // Equalizer timing loop and its published states
   real                  tau;
   real                  rate;
   int                   tau_slot;
-  amr_model_timing      published  [               $];
+  amr_model_timing      published     [               $];
   int                   applied;
 
   // Channel state
@@ -204,7 +218,6 @@ class amr_model_rx;
     history.delete();
     locked = 0;
     grid = 0;
-    grid_found = 0;
     slot_next = 0;
     lock_sf = 0;
     acc = 0.0;
@@ -212,6 +225,12 @@ class amr_model_rx;
     rate_in = 0.0;
     w_ce.delete();
     a_ce.delete();
+    epoch = 0;
+    slip_wait = 0;
+    slip_quiet = 0;
+    move_slot = -1;
+    eq_slip_sf = -1;
+    eq_slip_epoch = 0;
     place.delete();
     tau = 0.0;
     rate = 0.0;
@@ -298,14 +317,6 @@ class amr_model_rx;
     return $floor(x * scale + 0.5) / scale;
   endfunction
 
-  // A slip of the channel moves every later window, as the design's slip
-  // move does. A grid found after the slip already holds it.
-  function int slip_shift(longint q);
-    if (st.channel.slip_at < 0 || grid_found >= st.channel.slip_at || q < st.channel.slip_at)
-      return 0;
-    return st.channel.slip_dir;
-  endfunction
-
   // Lock decision at the sync slot that the detector found at det. A sync
   // within 2 samples of its prediction keeps the grid. One further off
   // moves the grid so that the window position lands on it, restarts A - W
@@ -313,21 +324,21 @@ class amr_model_rx;
   function bit follow_sync(longint det, int sf_index);
     longint predicted = grid + longint'(slot_next) * N_SLOT + wpos;
     longint miss;
-    predicted += slip_shift(predicted);
     miss = (det > predicted) ? det - predicted : predicted - det;
     if (locked && miss <= 2) return 0;
     if (locked) begin
       grid = det - wpos - longint'(slot_next) * N_SLOT;
-      grid_found = det;
-      acc = wpos;
+      acc  = wpos;
       return 0;
     end
 
     locked = 1;
     grid = det;
-    grid_found = det;
     slot_next = 0;
     lock_sf = sf_index;
+    epoch = 0;
+    slip_wait = 0;
+    move_slot = -1;
     acc = 0.0;
     wpos = 0;
     rate_in = 0.0;
@@ -337,27 +348,51 @@ class amr_model_rx;
 
   // Create the next slot. Timing states that took effect before it reset
   // the accumulator, which then advances by the rate. Only SYNC, HDR and
-  // DATA slots may move the window by one sample.
-  function int create_slot(bit may_move);
+  // DATA slots may move the window by one sample. A slip report of the
+  // superframe still being created waits for such a slot and moves W and
+  // A there in place of the hysteresis, and the epoch advances. Reports
+  // for slots created before that move, or arriving while it waits, are
+  // dropped. Returns 1 when the slot was created while a slip waits.
+  function bit create_slot(bit may_move, int sf_index, ref int slot);
     longint t = cycle_of(grid + longint'(slot_next) * N_SLOT) + cfg.create_offset;
+    bit     waiting;
     while (applied < published.size() && published[applied].at + 4 <= t) begin
       amr_model_timing u = published[applied++];
+      if (u.slip != 0) begin
+        if (u.sf_index == sf_index && u.at >= slip_quiet && slip_wait == 0) begin
+          slip_wait  = u.slip;
+          slip_quiet = u.at + N_SLOT;
+        end
+        continue;
+      end
+      if (slip_wait != 0 || u.slot < move_slot) continue;
       if (u.sf_index >= lock_sf && a_ce.exists(u.sf_index))
         acc = a_ce[u.sf_index] + u.tau + to_format(u.rate * (slot_next - 1 - u.slot), 16);
       rate_in = u.rate;
     end
     acc += to_format(rate_in, 16);
-    if (may_move && cfg.timing_enable) begin
+    waiting = (slip_wait != 0);
+    if (may_move && slip_wait != 0) begin
+      wpos += slip_wait;
+      acc += slip_wait;
+      slip_wait = 0;
+      waiting   = 0;
+      epoch++;
+      move_slot = slot_next;
+    end else if (may_move && cfg.timing_enable) begin
       if (acc - wpos > cfg.move_threshold) wpos++;
       else if (acc - wpos < -cfg.move_threshold) wpos--;
     end
-    return slot_next++;
+    slot = slot_next++;
+    return waiting;
   endfunction
 
   function void place_symbol(amr_model_symbol s, int sf_index);
     amr_model_place pl = new();
-    pl.slot = create_slot(s.kind inside {KIND_SYNC, KIND_HDR, KIND_DATA});
-    for (int i = 1; i < s.n_slots; i++) void'(create_slot(0));
+    int extra;
+    pl.erase = create_slot(s.kind inside {KIND_SYNC, KIND_HDR, KIND_DATA}, sf_index, pl.slot);
+    for (int i = 1; i < s.n_slots; i++) pl.erase |= create_slot(0, sf_index, extra);
+    pl.epoch = epoch;
     pl.w = wpos;
     if (s.kind == KIND_CE) begin
       w_ce[sf_index] = wpos;
@@ -365,7 +400,6 @@ class amr_model_rx;
     end
     pl.win_offset = w_ce.exists(sf_index) ? wpos - w_ce[sf_index] : 0;
     pl.start = grid + longint'(pl.slot) * N_SLOT + wpos;
-    pl.start += slip_shift(pl.start);
     place[s] = pl;
   endfunction
 
@@ -415,6 +449,7 @@ class amr_model_rx;
     u.slot = tau_slot;
     u.tau = tau;
     u.rate = rate;
+    u.slip = slip;
     published.push_back(u);
   endfunction
 
@@ -664,24 +699,62 @@ class amr_model_rx;
     sigma2 = resid / (2 * (K_MAX - 4)) / (46.0 / 64.0);
   endfunction
 
-  // Midamble refresh of the populated half from T1 alone, rotated onto the
-  // stored half and then smoothed like the CE. The noise variance stays.
-  function void refresh(amr_model_symbol s);
+  // Midamble refresh of the populated half from T1 alone, with the pair's
+  // timing ramp removed and smoothed like the CE, then rotated onto the
+  // stored half. The noise variance stays. A pair in a slip interval does
+  // not refresh. A pair whose slope against the stored half shows a slip
+  // does not refresh either, and reports the slip.
+  function void refresh(amr_model_symbol s, int sf_index);
     cplx_r y1[];
     cplx_r hp[int];
-    cplx_r align = c_make(0.0, 0.0), rot;
+    cplx_r align = c_make(0.0, 0.0), part_a = c_make(0.0, 0.0), part_b = c_make(0.0, 0.0);
     real ramp_tau = predict(place[s].slot) - place[s].win_offset;
+    real slope;
+    int  slip;
+    if (place[s].erase) return;
     fft_corrected(win_start(s, 0), y1);
     for (int kk = 1; kk <= K_MAX; kk++) begin
       int k = s.lower_half ? -kk : kk;
       hp[k] = c_scale(y1[bin_of(k)], amr_model_seq::train_value(k, s.lower_half));
       hp[k] = c_mul(hp[k], c_expj(2.0 * PI * k * ramp_tau / N_FFT));
-      align = c_add(align, c_mul(hp[k], c_conj(h[k])));
     end
-    rot = c_expj(-c_arg(align));
-    foreach (hp[k]) hp[k] = c_mul(hp[k], rot);
     void'(smooth_half(!s.lower_half, hp));
-    foreach (hp[k]) h[k] = hp[k];
+
+    // Slope between the halves of the half band nearer and further from
+    // k = -560, 280 tones apart, in 2^-16 turns
+    foreach (hp[k]) begin
+      cplx_r z = c_mul(hp[k], c_conj(h[k]));
+      align = c_add(align, z);
+      if (k <= -281 || (k >= 1 && k <= 280)) part_a = c_add(part_a, z);
+      else part_b = c_add(part_b, z);
+    end
+    slope = (c_arg(part_b) - c_arg(part_a)) / (2.0 * PI) * 65536.0;
+    if (slope >= 32768.0) slope -= 65536.0;
+    if (slope < -32768.0) slope += 65536.0;
+    slip = (slope < -4480.0) ? 1 : (slope > 4480.0) ? -1 : 0;
+    if (slip != 0) begin
+      pair_slip(s, sf_index, slip);
+      return;
+    end
+
+    foreach (hp[k]) h[k] = c_mul(hp[k], c_expj(-c_arg(align)));
+  endfunction
+
+  // The equalizer moves tau by the slip when the pair's report arrives and
+  // publishes it, and erases the later symbols of the pair's epoch
+  function void pair_slip(amr_model_symbol s, int sf_index, int slip);
+    amr_model_timing u = new();
+    if (!cfg.timing_enable) return;
+    tau = saturate(tau + slip, 128.0, 16);
+    u.at = cycle_of(slot_start(s)) + DELAY_CYCLES + cfg.pair_report_latency + 1;
+    u.sf_index = sf_index;
+    u.slot = tau_slot;
+    u.tau = tau;
+    u.rate = rate;
+    u.slip = slip;
+    published.push_back(u);
+    eq_slip_sf = sf_index;
+    eq_slip_epoch = place[s].epoch;
   endfunction
 
   // ==========================================================================
@@ -697,6 +770,7 @@ class amr_model_rx;
     cplx_r y[], z[N_PILOT];
     cplx_r common = c_make(0.0, 0.0), neighbours = c_make(0.0, 0.0), rot;
     real a_sum = 0.0, b_sum = 0.0, ramp_tau;
+    bit slip_erased;
     amr_model_place pl = place[s];
 
     fft_corrected(win_start(s), y);
@@ -718,11 +792,14 @@ class amr_model_rx;
     r.pilot_evm = 0.0;
     foreach (z[p]) r.pilot_evm += c_abs2(c_sub(c_mul(z[p], rot), c_make(1.0, 0.0)));
     r.pilot_evm /= N_PILOT;
-    r.erased = erase_in || r.pilot_evm > cfg.evm_erase;
+    erase_in |= pl.erase;
+    slip_erased = (eq_slip_sf == sf_index && eq_slip_epoch == pl.epoch);
+    r.erased = erase_in || slip_erased || r.pilot_evm > cfg.evm_erase;
 
     // Coarse slope in 2^-16 turns per 20 tones, fine residual in samples
-    r.slope  = c_arg(neighbours) / (2.0 * PI) * 65536.0;
-    r.slip   = (r.slope < -320.0) ? 1 : (r.slope > 320.0) ? -1 : 0;
+    r.slope = c_arg(neighbours) / (2.0 * PI) * 65536.0;
+    r.slip = (r.slope < -320.0) ? 1 : (r.slope > 320.0) ? -1 : 0;
+    if (erase_in || slip_erased) r.slip = 0;
     for (int p = N_PILOT / 2; p < N_PILOT; p++) begin
       int    k = amr_model_seq::pilot_k[p];
       cplx_r pair = c_mul(z[p], c_conj(z[N_PILOT-1-p]));
@@ -731,7 +808,16 @@ class amr_model_rx;
     end
     r.fine = (b_sum > 0.0) ? -(N_FFT / (4.0 * PI)) * a_sum / b_sum : 0.0;
 
-    if (!r.erased) timing_update(s, sf_index, r.tau_p, r.fine, r.slip);
+    // A slip moves tau even when the pilot EVM erases its symbol, and erases
+    // every later symbol of the superframe until the window moves
+    if (r.slip != 0) begin
+      timing_update(s, sf_index, r.tau_p, r.fine, r.slip);
+      r.erased = 1;
+      eq_slip_sf = sf_index;
+      eq_slip_epoch = pl.epoch;
+    end else if (!r.erased) begin
+      timing_update(s, sf_index, r.tau_p, r.fine, 0);
+    end
     r.tau = tau;
     r.rate = rate;
     ramp_tau = (r.erased ? r.tau_p : tau) - pl.win_offset;
@@ -957,7 +1043,7 @@ class amr_model_rx;
       if (s.kind == KIND_PAIR) begin
         e = estimate(s, last_eps, rate_at(cycle_of(win_start(s))));
         res.est.push_back(e);
-        if (!st.sat_in(win_start(s), 2 * N_FFT)) refresh(s);
+        if (!st.sat_in(win_start(s), 2 * N_FFT)) refresh(s, sf_index);
         pending = e.rejected ? null : e;
         if (e.rejected) res.est_rejected = 1;
         else loop_clear(arm_cycle(s));
@@ -977,7 +1063,10 @@ class amr_model_rx;
 
     // A far end that stopped early leaves slots that the schedule still
     // creates
-    while (slot_next < first_slot + int'(sf.slots())) void'(create_slot(1));
+    while (slot_next < first_slot + int'(sf.slots())) begin
+      int extra;
+      void'(create_slot(1, sf_index, extra));
+    end
     return res;
   endfunction
 endclass
