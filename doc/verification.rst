@@ -121,9 +121,10 @@ Slot creation              A slot is created in the cycle of its nominal
                            SYNC, HDR and DATA slots move.
 Timing loop                Section 5.10 with its roundings and ranges. A
                            HDR or DATA symbol publishes its state 723
-                           cycles after its delayed slot start. An erased
-                           symbol holds the loop and takes the predicted
-                           ramp.
+                           cycles after its delayed slot start, with the
+                           measured timing tau_p + e in place of tau. An
+                           erased symbol holds the loop and takes the
+                           predicted ramp.
 Slip                       Found by the model's own pilots (coarse slope
                            beyond ±320) or by a midamble pair's slope
                            against the stored half (beyond ±4,480), whose

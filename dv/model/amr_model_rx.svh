@@ -447,7 +447,9 @@ class amr_model_rx;
     u.at = cycle_of(slot_start(s)) + DELAY_CYCLES + cfg.publish_latency;
     u.sf_index = sf_index;
     u.slot = tau_slot;
-    u.tau = tau;
+
+    // The published timing is the measured one, not the loop's filtered tau
+    u.tau = (slip != 0) ? tau : saturate(tau_p + floor_format(e, 16), 128.0, 16);
     u.rate = rate;
     u.slip = slip;
     published.push_back(u);
