@@ -322,9 +322,7 @@ coefficients applied to alpha z + beta z* with the true alpha and beta.
 
 At +-20 ppm the hardware's eps_hat must also lie within 0.0025 subcarrier
 of the channel's true offset. Without the rate term it would be about
-0.0056 off. The model's estimate does not take the rate yet, so the
-testbench adds the term of section 5.10 to it and takes the offset check
-again.
+0.0056 off. The model's estimate is given the same rate.
 
 The bound checker ``amr_iq_estimator_checker`` asserts the deadline, a
 single result per completed pair, the core's bin order, no core input in

@@ -122,45 +122,6 @@ package amr_est_tb_pkg;
   endclass
 
   // ==========================================================================
-  // Sample-clock term on the model's estimate
-  // ==========================================================================
-
-  function automatic bit has_word(string text, string word);
-    for (int i = 0; i + word.len() <= text.len(); i++) begin
-      if (text.substr(
-              i, i + word.len() - 1
-          ) == word && (i + word.len() == text.len() || text[i+word.len()] == " ")) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  // The functional specification, section 5.10, adds b r / 2,304 to eps_f.
-  // The model's estimate takes no rate yet, so the term is put on its result
-  // here, and the offset check is taken again.
-  function automatic void add_rate_term(amr_model_est e, real rate, bit lower, real offset_max);
-    string names[6] = '{" im_beta", " image", " spread", " offset", " flagged", " weak_tones"};
-    string reason = "";
-    real b = (lower ? -280.5 : 280.5) + real'(round_int(e.eps_c));
-    e.eps_f += b * rate / 2304.0;
-    if (e.eps_f >= 0.5) e.eps_f -= 1.0;
-    else if (e.eps_f < -0.5) e.eps_f += 1.0;
-    e.m = round_int(e.eps_c - e.eps_f);
-    e.eps_hat = e.m + e.eps_f;
-    foreach (names[i]) begin
-      bit failed = (names[i] == " offset") ? (r_abs(
-          e.eps_c - e.eps_hat
-      ) > offset_max) : has_word(
-          e.reason, names[i]
-      );
-      if (failed) reason = {reason, names[i]};
-    end
-    e.reason   = reason;
-    e.rejected = (reason != "");
-  endfunction
-
-  // ==========================================================================
   // Stimulus: the model's stream around one pair, and its estimate
   // ==========================================================================
 
@@ -245,8 +206,7 @@ package amr_est_tb_pkg;
 
       // Model estimate on the same converter samples
       rx = new(st, thr.to_model(c.window_enable, 8 * c.backoff));
-      expected = rx.estimate(pair, coarse);
-      if (c.ppm != 0.0) add_rate_term(expected, c.rate(), c.lower, thr.offset_max);
+      expected = rx.estimate(pair, coarse, c.rate());
 
       // Conditioned beats from a little before T1 to a little after T2
       t1_start = rx.win_start(pair, 0);
