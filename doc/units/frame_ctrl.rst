@@ -311,14 +311,18 @@ Test               Checks
                    with an ideal equalizer stand-in that reports its timing
                    against each superframe's CE symbol 1,700 cycles after
                    each HDR and DATA marker. 40 short superframes (N_data 1
-                   and 2) and two with midambles (N_data 130) each way, and
-                   one rate whose third move falls due on a midamble's
-                   PAIR2. Every marker stays within one sample of the far
-                   end's timing since the first CE, never moves on PAIR,
-                   PAIR2 or CE, never moves back, and carries the right
-                   slot_num, win_offset, lock_first and prefix_short (a lane
-                   wrap is required). No sync is re-timed and no lock is
-                   lost.
+                   and 2) and two with midambles (N_data 130) each way, one
+                   rate whose third move falls due on a midamble's PAIR2,
+                   and a slip of +1 under drift that the stand-in reports
+                   with the first symbol after it, together with a timing
+                   report that holds the step. Every marker stays within one
+                   sample of the far end's timing since the first CE, never
+                   moves on PAIR, PAIR2 or CE, moves only towards the far
+                   end and never back (the slip's own move aside), and
+                   carries the right slot_num, win_offset, epoch, erase,
+                   lock_first and prefix_short (a lane wrap is required). No
+                   sync is re-timed, no lock is lost, and the slip gives
+                   exactly one move up.
 ``ctrl_header``    60 headers with random fields, amplitude, noise and up to
                    30 % erasures, bit errors and field mismatches. Verdict
                    and latency against a model with its own table CRC.

@@ -30,8 +30,10 @@ module tb;
   int backoff;
 
   typedef struct {
-    longint when;
-    timing_t report;
+    longint     when;
+    timing_t    report;
+    bit         slip;
+    slot_desc_t desc;
   } report_job_t;
   report_job_t report_q[$];
 
@@ -40,13 +42,21 @@ module tb;
   int ce_offset[int];
   longint ce_slot[int];
 
+  // A one-sample slip of the far end from this slot on, found by the
+  // equalizer in the first symbol after it
+  longint slip_slot;
+  bit slip_sent;
+  int slip_epoch;
+  int moves_up;
+  int moves_down;
+
   int retimes;
   int far_drops;
   int moves_after_pair;
   int wraps;
 
   function automatic real true_timing(longint j);
-    return phase + rate * real'(j);
+    return phase + rate * real'(j) + ((slip_slot >= 0 && j >= slip_slot) ? 1.0 : 0.0);
   endfunction
 
   function automatic real tracked_timing(longint j);
@@ -71,7 +81,7 @@ module tb;
   // ==========================================================================
 
   task automatic run_scenario(string name, real rate_in, int n_list[$], int repeats,
-                              bit zero_phase = 0);
+                              bit zero_phase = 0, longint slip_at = -1);
     int n_seq[$];
     longint j;
     longint sync_j[$];
@@ -87,6 +97,11 @@ module tb;
     bit have_last;
 
     $display("---- %s, rate %0.4f samples a slot", name, rate_in);
+    slip_slot  = slip_at;
+    slip_sent  = 0;
+    slip_epoch = 0;
+    moves_up   = 0;
+    moves_down = 0;
     rate    = rate_in;
     phase   = zero_phase ? 0.0 : (int'($urandom_range(0, 999)) - 500) / 1000.0;
     backoff = $urandom_range(0, 64);
@@ -167,8 +182,17 @@ module tb;
           fail($sformatf("slot %0d carries slot_num %0d", mj, m.desc.slot_num));
         end
         if (m.desc.lock_first != (sf == 0)) fail($sformatf("slot %0d lock_first wrong", mj));
-        if (m.desc.epoch != 0 || m.desc.erase) fail($sformatf("slot %0d epoch or erase set", mj));
-        if (magnitude(real'(pos) - tracked_timing(mj)) > 1.0) begin
+        // Slots created between the slip and its move carry the old epoch and
+        // the old timing, and only they may carry erase.
+        if (m.desc.epoch != 0 && !(slip_slot >= 0 && m.desc.epoch == 1)) begin
+          fail($sformatf("slot %0d epoch %0d", mj, m.desc.epoch));
+        end
+        if (m.desc.erase && !(slip_sent && m.desc.epoch == 0
+                              && m.desc.slot_type inside {SLOT_PAIR, SLOT_PAIR2, SLOT_CE})) begin
+          fail($sformatf("slot %0d erase set", mj));
+        end
+        if (magnitude(real'(pos) - tracked_timing(mj)) > 1.0
+            && !(slip_slot >= 0 && mj >= slip_slot && m.desc.epoch == 0)) begin
           fail($sformatf("slot %0d at %0d, far end at %0.3f", mj, pos, tracked_timing(mj)));
         end
         if (m.desc.slot_type == SLOT_CE) begin
@@ -189,10 +213,21 @@ module tb;
               fail($sformatf("%s slot %0d moved by %0d", m.desc.slot_type.name(), mj, step));
             end
             if (magnitude(real'(step)) > real'(mj - last_j)) fail($sformatf("slot %0d moved by %0d", mj, step));
-            if (last_dir != 0 && (step > 0) != (last_dir > 0)) begin
-              fail($sformatf("slot %0d moved back by %0d", mj, step));
+            if (step > 0) moves_up++;
+            else moves_down++;
+
+            // A move always brings the window closer to the far end.
+            if (mj == last_j + 1 && magnitude(tracked_timing(mj) - real'(pos))
+                                    >= magnitude(tracked_timing(mj) - real'(last_pos))) begin
+              fail($sformatf("slot %0d moved away from the far end", mj));
             end
-            last_dir = step;
+            if (m.desc.epoch != env.markers[checked-1].desc.epoch) begin
+              // The slip's own move
+            end else if (last_dir != 0 && (step > 0) != (last_dir > 0)) begin
+              fail($sformatf("slot %0d moved back by %0d", mj, step));
+            end else begin
+              last_dir = step;
+            end
             $display("slot %0d %s moved by %0d to %0d, far end %0.3f", mj,
                      m.desc.slot_type.name(), step, pos, tracked_timing(mj));
             if (mj == last_j + 1 && env.markers[checked-1].desc.slot_type == SLOT_PAIR2) begin
@@ -220,9 +255,19 @@ module tb;
         last_stamp = int'(start / 8);
 
         // The equalizer reports the far end's timing against the CE symbol.
-        if (m.desc.slot_type inside {SLOT_HDR, SLOT_DATA} && ce_slot.exists(sf)) begin
+        // It finds the slip in the first symbol after it, reports it with
+        // the timing that holds the step, and erases the later symbols of
+        // that epoch without a report.
+        if (m.desc.slot_type inside {SLOT_HDR, SLOT_DATA} && ce_slot.exists(sf)
+            && !(slip_sent && m.desc.epoch == slip_epoch)) begin
           report_job_t r;
           r.when = now + REPORT_LAG + $urandom_range(0, 40);
+          r.slip = slip_slot >= 0 && mj >= slip_slot && !slip_sent;
+          r.desc = m.desc;
+          if (r.slip) begin
+            slip_sent  = 1;
+            slip_epoch = m.desc.epoch;
+          end
           r.report = '0;
           r.report.valid = 1'b1;
           r.report.sf_seq = m.desc.sf_seq;
@@ -236,8 +281,15 @@ module tb;
 
       env.drive();
       vif.eq_timing = '0;
+      vif.eq_valid  = 1'b0;
+      vif.eq_status = '0;
       if (report_q.size() > 0 && report_q[0].when <= now) begin
         vif.eq_timing = report_q[0].report;
+        if (report_q[0].slip) begin
+          vif.eq_valid = 1'b1;
+          vif.eq_status.desc = report_q[0].desc;
+          vif.eq_status.slip = 2'sd1;
+        end
         void'(report_q.pop_front());
       end
       for (int k = 0; k + 1 < sync_j.size(); k++) begin
@@ -248,7 +300,8 @@ module tb;
       now++;
     end
 
-    if (retimes != 0 || far_drops != 0 || env.lock_losts != 0 || env.slips != 0) begin
+    if (retimes != 0 || far_drops != 0 || env.lock_losts != 0 || env.slips != int'(slip_slot >= 0))
+    begin
       fail($sformatf("%0d re-timed and %0d far syncs, %0d locks lost, %0d slips", retimes,
                      far_drops, env.lock_losts, env.slips));
     end
@@ -257,8 +310,11 @@ module tb;
                      end_state.name()));
     end
     if (magnitude(real'(last_pos) - tracked_timing(last_j)) > 1.0) fail("timing lost by the end");
-    $display("%0d markers, last slot %0d at %0d, far end %0.3f", checked, last_j, last_pos,
-             tracked_timing(last_j));
+    if (slip_slot >= 0 && (moves_up != 1 || slip_epoch != 0)) begin
+      fail($sformatf("%0d moves up around one slip", moves_up));
+    end
+    $display("%0d markers, last slot %0d at %0d, far end %0.3f, %0d moves up, %0d down", checked,
+             last_j, last_pos, tracked_timing(last_j), moves_up, moves_down);
   endtask
 
   initial begin
@@ -275,6 +331,10 @@ module tb;
     // must wait for the DATA slot after it.
     run_scenario("move due on a PAIR2", -2.625 / 66.6, long_list, 1, 1);
     if (moves_after_pair == 0) fail("no move fell due on a pair");
+
+    // A slip of +1 in data symbol 40 against a fast far clock: one move up
+    // for the slip, every other move down, and none undone
+    run_scenario("slip under drift", -RATE_MAX, long_list, 1, 0, 44);
     if (wraps == 0) fail("no lane wrap was reached");
     $display("%0d lane wraps, %0d moves right after a pair", wraps, moves_after_pair);
     if (errors == 0) $display("TEST PASSED");
