@@ -320,6 +320,9 @@ SOFT_RST written while LOG_DATA is read           Both take effect. The soft
                                                   log, counters or registers.
 Access while ``rst_n`` is asserted                PREADY low. The access
                                                   completes after the reset.
+Drops of the output buffer and of abandoned DATA  Every drop is counted, one
+slots in one cycle                                a cycle, so the count may
+                                                  lag by a few cycles
 ================================================  =============================
 
 The C header ``sw/amr_ofdm_rx_regs.h`` gives every offset, reset value,
