@@ -88,6 +88,7 @@ module tb;
     longint end_cycle;
     longint state_cycle;
     ctrl_state_e end_state;
+    int draw;
     int checked;
     int last_sf;
     longint last_j;
@@ -103,7 +104,8 @@ module tb;
     moves_up   = 0;
     moves_down = 0;
     rate    = rate_in;
-    phase   = zero_phase ? 0.0 : (int'($urandom_range(0, 999)) - 500) / 1000.0;
+    draw    = $urandom_range(0, 999);
+    phase   = zero_phase ? 0.0 : real'(draw - 500) / 1000.0;
     backoff = $urandom_range(0, 64);
     e0      = 8 * 300 + $urandom_range(0, 7);
     for (int k = 0; k < repeats; k++) begin
