@@ -50,10 +50,12 @@ package amr_test_pkg;
       $display("test: rst_n at cycle %0d", env.clock.cycle);
       env.pulse_rst_n();
 
-      // Soft reset while a packet of superframe 3 is half sent
+      // Soft reset while a packet of superframe 3 is half sent, once
+      // superframe 2 has left whole
       env.clock.wait_until(env.driver.cycle_of(sf[3].data_symbol(1).start));
-      limit = env.clock.cycle + 4 * N_SLOT / LANES;
-      while (env.clock.cycle < limit && (env.monitor.open == null || env.monitor.open.data.size() < 8))
+      limit = env.clock.cycle + 8 * SLOT_CYCLES;
+      while (env.clock.cycle < limit && (env.monitor.open == null || env.monitor.open.data.size() < 8 ||
+             !env.sb.delivered.exists(2) || env.sb.delivered[2].size() < sc.n_data))
         @(negedge env.vif.clk);
       cut_packet = env.monitor.open;
       if (cut_packet == null) env.sb.fail("no packet in flight for the soft reset");
