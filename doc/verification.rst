@@ -404,15 +404,16 @@ top_e2e         Three superframes, N_data 65, 10 dB       Requirements'
                 30 dB with hard decisions, then 1024-QAM  DR-11
                 at 40 dB against the model's confident
                 signs and magnitudes.
-top_reset       Six superframes, gain steps enabled.      Reset rules, DR-8,
-                rst_n alone during the data of the        gain-step windows
-                second, between packets once the first
-                has left whole, the soft reset alone
-                while a packet of the fourth is half
-                sent, each followed by an APB access in
-                the first cycle after it. The open
-                packet must finish truncated and erased.
-                The next intact superframe is delivered
+top_reset       Six superframes, N_data 10, gain steps    Reset rules, DR-8,
+                enabled. rst_n alone during the data of   gain-step windows
+                the second, between packets once the
+                first has left whole, the soft reset
+                alone while a packet of the fourth is
+                half sent once the third has left whole,
+                each followed by an APB access in the
+                first cycle after it. The open packet
+                must finish truncated and erased. The
+                next intact superframe is delivered
                 complete.
 top_recovery    Twelve superframes at 6 dB image: a       DR-5, DR-12,
                 saturated T1 (rejected estimate, kept     SR-3, SR-5,

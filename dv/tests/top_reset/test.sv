@@ -15,7 +15,7 @@ package amr_test_pkg;
       longint              limit;
 
       // Six superframes, the second cut by rst_n and the fourth by a soft reset
-      sc.n_data = 6;
+      sc.n_data = 10;
       if (!sc.imp.randomize() with {
             snr_db == 35;
             eps_milli inside {[-3000 : 3000]};
