@@ -230,9 +230,20 @@ is repeated on every beat of the symbol.
 
 The FFT output buffer has two symbol buffers. With s(i) the spacing in
 cycles between the first beats of windows i - 1 and i, and
-d(i) = max(0, d(i - 1) + 280 - s(i)) the read lag, a window is safe only
-if s(i + 1) + s(i + 2) >= 538 + d(i). The schedule of section 3.1 meets
+d(i) = max(0, d(i - 1) + 280 - s(i)) the read lag, symbol i has been read
+completely before window i + 2 needs its buffer if
+s(i + 1) + s(i + 2) >= 538 + d(i). The schedule of section 3.1 meets
 this with at least 6 cycles to spare at the pair.
+
+A window whose buffer still holds a symbol that has not been read
+completely is dropped whole. None of its tones leave, and the symbols
+before and after it leave as usual. A dropped DATA window is counted and
+logged as a dropped symbol, and a window of another slot type is dropped
+without a count. The rule above decides exactly which windows are dropped
+when s and d are taken over the windows kept so far: window i + 2 is
+dropped when s(i + 1) + s(i + 2) < 538 + d(i). For example, with d = 0 at
+T1, a CE window 281 cycles after the first beat of T2 is dropped and one
+282 cycles after it is kept.
 
 4.4 Soft bits
 -------------
@@ -313,6 +324,16 @@ at 10 dB SNR and near 2,300 without noise. A sync is reported only when the
 known start of the pair's prefix follows it, and for 640 beats after a
 report a new chain must reach 3/8 of the reported level, because the pair's
 tones at multiples of 8 carry a weak copy of the sync segment.
+
+The detector advances only on valid input beats. A cycle without a valid
+beat changes no state, and the report's stamp still names the beat that
+held the sync end.
+
+The reported sync end is that of the path whose sync correlation is
+strongest. When a later path is stronger than the first, the report
+follows the later path, and the first path then arrives up to 255 samples
+before the reported end. A channel whose strongest path lags the first
+by more than the back-off is not supported.
 
 SNR is the mean power of a data symbol over the noise power in the same
 2,048-bin band at the converter. The sync symbol carries 70 tones at the
@@ -398,8 +419,9 @@ is reported to the frame controller as abandoned (section 8).
 
 The data-path FFT is a streaming 2,048-point transform at eight samples a
 cycle, followed by an output buffer that emits the active tones in the
-order of section 4.3. The estimator contains a second instance of the same
-core, without the output buffer.
+order of section 4.3 and drops a window that would overwrite a symbol not
+yet read. The estimator contains a second instance of the same core,
+without the output buffer.
 
 5.7 Channel estimator
 ---------------------
@@ -407,31 +429,52 @@ core, without the output buffer.
 The least-squares estimate of each active tone is H(k) = Y(k) C(k) from the
 CE symbol, where C(k) is the known CE value. The ramp exp(-j 2 pi k delta / N)
 of the back-off delta is removed before smoothing across tones and put back
-after it. The noise variance is estimated from the difference between the
-least-squares and the smoothed values.
+after it.
 
-A midamble pair refreshes the half it populates. Each refreshed half is
-first rotated by -arg(sum of H_pair H_stored*) over that half, so that the
-pair's own common phase error does not enter the estimate. A pair does not
-refresh when any of its windows was flagged, overflowed the FFT, or lies in
-a slip interval; the skip is counted and the half is not counted as
-refreshed.
+Each half is smoothed on its own. The smoother is (1 2 2 2 1) / 8 across
+tones and (1 2 1) / 4 on k = ±2 and ±559. The edge tones ±1 and ±560 take
+the one-sided filter (10 6 3 0 -3) / 16 over the edge tone and the four
+tones inward of it, which is exact for a channel linear in k and keeps 0.60
+of the least-squares noise power (the 5-tap filter keeps 0.22). With
+smoothing disabled every tone keeps its least-squares value. The noise
+variance is the mean squared residual of the 5-tap smoother over the 1,112
+tones k = ±3 to ±558, divided by 46/64 to account for the smoother's own
+share. The edge and near-edge filters do not enter it.
+
+A midamble pair refreshes the half it populates from the T1 window's
+values, and T2 supplies only its flags. The pair's timing ramp is removed
+first (section 5.10). The half then goes through the same smoother as the
+CE symbol and leaves the noise variance as the CE symbol set it. Each
+refreshed half is rotated by -arg(sum of H_pair H_stored*) over that half,
+so that the pair's own common phase error does not enter the estimate.
+
+The same products z(k) = H_pair(k) H_stored*(k), with bad words left out,
+are summed over the 280 tones of the half nearer k = -560 (S_A, k = -560 to
+-281 or 1 to 280) and over the other 280 (S_B). The pair's slope is
+arg(S_B) - arg(S_A) in 2^-16 turns, wrapped to ±2^15. The two parts are 280
+tones apart, so a whole-sample slip s turns a flat channel's slope by
+-8,960 s. A slope below -4,480 is a slip of +1 and one above +4,480 a slip
+of -1. As in section 5.8, +1 means that the far end's symbols arrive one
+sample later than the window assumes.
+
+A pair does not refresh when either window was flagged, overflowed the FFT
+or carries the descriptor's ``erase`` bit (a slip interval), when no CE
+estimate is stored, or when its slope shows a slip. The skip is counted,
+and the half is not counted as refreshed.
+
+Every midamble pair gives exactly one report (``ch_status_t``) with the
+PAIR descriptor and its slip, which is 0 unless T1 was clean and a CE
+estimate was stored. The report leaves after the first beat of T2 has
+arrived and before the first beat of the next symbol leaves the channel
+estimator. On a nonzero slip the frame controller moves the window and the
+equalizer moves tau by the whole sample.
 
 Data tones are stored in single-port memories banked by k mod 8 with
 SECDED. The 56 pilots are held in flops. Each tone is written within 14
 cycles of arrival, or forwarded. An uncorrectable word marks its tone as
-bad until it is rewritten.
-
-Each half is smoothed on its own. The smoother is (1 2 2 2 1) / 8 across
-tones, (1 2 1) / 4 on k = ±2 and ±559, and none on the edge tones ±1 and
-±560. A refreshed half goes through the same smoother and leaves the noise
-variance as the CE symbol set it. The noise variance is the mean
-squared residual of the 5-tap smoother over 1,112 tones, divided by 46/64
-to account for the smoother's own share. A midamble refresh uses the T1
-window's values, and T2 supplies only its flags. The stream to the
-equalizer carries the exponent difference e_sym - e_CE, and its descriptor
-``erase`` bit is set for a flagged or overflowed symbol and while no valid
-CE is stored.
+bad until it is rewritten. The stream to the equalizer carries the
+exponent difference e_sym - e_CE, and its descriptor ``erase`` bit is set
+for a flagged or overflowed symbol and while no valid CE is stored.
 
 5.8 Equalizer and tracker
 -------------------------
@@ -446,7 +489,7 @@ than ``min_pilots`` the symbol is erased and the loop holds.
 The pilot EVM of a symbol is the mean of \|y_p - P_p\|^2 over valid pilots,
 as an unsigned fraction with 16 fractional bits. A symbol whose EVM exceeds
 the erasure threshold is erased. A second-order loop on the common phase
-error gives the NCO delta that the corrector takes at the next data slot.
+error gives the NCO delta that the corrector takes at a later data slot.
 The pilot phase slope reveals a one-sample slip (2 pi / N per tone). A
 slip of +1 means that the far end's symbols arrive one sample later than
 the window assumes, which gives a negative slope. A slip found in a symbol
@@ -455,13 +498,41 @@ of that symbol's superframe. A later superframe is timed from its own sync.
 
 The EVM is measured after the common phase is removed. The loop delta is
 -(e 2^-kp + I) in 2^-32 turns per sample, where e is the common phase
-error in 2^-32 turns and the integrator I adds e 2^-ki per data symbol. It
-holds on erased symbols, and a delta is sent once per data symbol. The
+error in 2^-32 turns and the integrator I adds e 2^-ki per data symbol
+before the delta is formed. It holds on erased symbols, and a delta is
+sent once per data symbol, the held one for an erased symbol. The
+loop-clear pulse of the frame controller zeroes both I and the held
+delta. The
 default gains (kp 15, ki 20) give a proportional gain of about 0.07 per
 symbol, because a step change of f moves the phase by 2,304 f per slot and
 the loop sees its own result about five slots later. The slope is given in
 2^-16 turns per 20 tones, and a slope beyond ±320 reports a slip, +1
-meaning the window is one sample late.
+meaning the window is one sample late. Every pilot statistic of this
+section is taken after the predicted timing ramp of section 5.10 is
+removed.
+
+The delta formed from a data symbol reaches the corrector 723 cycles after
+the delayed start of that symbol's slot (up to 24 cycles later for the
+symbols whose FFT output runs late after a pair), which is between the
+starts of the second and the third slot after it. The corrector takes the newest
+delta at each delayed DATA slot start (section 5.4). Counting delayed slot
+positions with a pair as two, the DATA slot at position q therefore runs
+with the delta of the latest data symbol at position q - 3 or earlier.
+Inside a run of data symbols the delta of data symbol j applies from data
+symbol j + 3. Across a midamble the first data symbol after the pair takes
+the delta of the last one before it, and a new estimator set taken there
+clears it instead.
+
+Slip erasure. A slip found in a symbol's pilots erases that symbol, and
+every later header or data symbol with the same ``sf_seq`` and ``epoch``
+is erased by that rule alone, whatever its pilot EVM. A slip that the
+channel estimator reports for a midamble pair erases every later header
+or data symbol with the pair's ``sf_seq`` and ``epoch`` in the same way.
+The frame controller advances the epoch when it moves the window, so the
+erasure ends at the move. A symbol erased by this rule reports no slip of
+its own and holds both loops. The rule is applied when the symbol's pilot
+results are decided, so a report must arrive before that point for the
+symbol to be covered.
 
 5.9 Demapper and output buffer
 ------------------------------
@@ -504,6 +575,12 @@ Loop state. The equalizer holds tau (signed, 24 bits, 16 fractional bits,
 in samples), the rate r (signed, 20 bits, 22 fractional bits, in samples a
 slot) and the slot number n of its last update. The state is published as
 ``timing_t`` after every update, with the superframe number of the symbol.
+The widths cover 1024-QAM over the longest superframe of 1,059 slots. At
+±20 ppm tau reaches about ±49 samples against a range of ±128. The rate
+spans ±0.125 samples a slot, and its step of 2^-22 sample, summed over
+1,059 slots, moves tone 560 by at most 4.3e-4 rad. The step of tau turns
+tone 560 by 2.6e-5 rad, both far below the 0.03 rad that the outer
+1024-QAM points tolerate.
 
 ================  ========================================================
 Event             Action on the loop state
@@ -514,8 +591,15 @@ HDR or DATA       Predict, measure, update, as below.
 Other slots       No change.
 ================  ========================================================
 
+The channel estimator passes no CE symbol on. The equalizer applies the
+CE event when the first HDR or DATA symbol of a new ``sf_seq`` arrives,
+with n = s - 1 for a header with slot number s and
+n = s - 2 - j - 2 floor(j / 64) for data symbol j, both modulo 256, which
+is the CE's slot number under the slot map of section 3.1.
+
 For each HDR or DATA symbol with slot number s, the loop predicts
-tau_p = tau + r d with d = (s - n) mod 256, rounded to the format of tau.
+tau_p = tau + r d with d = (s - n) mod 256, rounded half up to the format
+of tau.
 Every pilot is rotated by exp(+j 2 pi k (tau_p - w) / N) before any pilot
 statistic is formed, so the common phase error, the pilot EVM and both
 slopes below are measured after the predicted ramp is removed.
@@ -529,21 +613,37 @@ slope of section 5.8). The fine residual is
 
 over the 28 positive pilot tones k whose mirror -k is also valid, where
 z_k is the pilot after the sign of its known value is removed. When B is
-not positive, e is 0. A coarse slope beyond ±320 (half a sample) is a slip
-of ±1 (section 5.8). The update is then
+not positive, e is 0. The residual e is limited to ±1 sample and rounded
+to 22 fractional bits. A coarse slope beyond ±320 (half a sample) is a
+slip of ±1 (section 5.8). The update is then
 
    slip of s1 = ±1:   tau = tau_p + s1,                r unchanged
    no slip:           tau = tau_p + e 2^-timing_kt,    r = r + e 2^-timing_kr
 
 with the shifts of register EQ_TIMING (1 and 4 after reset), and n = s.
-The loop holds (no update, n unchanged) on an erased symbol (descriptor
-erase, too few valid pilots, or pilot EVM over the erasure threshold).
+Both shifted terms are rounded down to the format of their sum, and tau
+and r saturate at their ranges. The loop holds (no update, n unchanged)
+on an erased symbol (descriptor erase, too few valid pilots, pilot EVM
+over the erasure threshold, or the slip erasure of section 5.8). A slip
+is applied even when the pilot EVM erases its symbol, because a
+one-sample slip alone lifts the EVM to about 0.8. A slip that the channel
+estimator reports for a midamble pair adds its ±1 to tau when the report
+arrives, leaves r and n as they are, and is published like an update.
+
+``eq_timing.valid`` is asserted for one cycle with each publication, in the
+cycle that the symbol's ``eq_ctrl_valid`` is asserted. The other fields
+hold the last published state. A slip found in the pilots is therefore
+seen by the frame controller together with a tau that already includes
+it. The CE event is not published.
 
 Data tones. Every data tone k of the symbol is rotated by
 exp(+j 2 pi k (tau - w) / N) exp(-j theta) with the updated tau and the
 common phase error theta, on the rotator that removes the common phase.
-The angle is formed incrementally across each beat's four tones.
-``timing_enable`` low forces tau, r and the ramp to zero.
+A held symbol uses tau_p. The angle is formed incrementally across each
+beat's four tones in 2^-27 turns, which is exact for tau in 2^-16 samples,
+and is rounded to 2^-16 turns at the rotator. ``timing_enable`` low forces
+tau, r and the ramp to zero, and no state is published then, so that a zero
+tau never pulls the input-side accumulator back over a slip move.
 
 Window moves. The frame controller keeps one input-side timing accumulator A
 (signed, 16 fractional bits, in samples relative to the grid of the
@@ -591,15 +691,26 @@ so a short prefix is always 31 beats.
 
 Midamble refresh. Before the half-band phase alignment and the slip check,
 the channel estimator rotates each tone of a midamble pair by
-exp(+j 2 pi k (tau_p - w) / N), with tau_p predicted from the published
-loop state for the PAIR's slot number and w the pair's ``win_offset``, so
-both halves stay in the CE symbol's reference.
+exp(+j 2 pi k (tau_p - w) / N), with w the pair's ``win_offset``, so both
+halves stay in the CE symbol's reference. tau_p = tau + r d is predicted as
+in the equalizer, with d = (s - n) mod 256 and s the PAIR's slot number,
+and rounded to the format of tau. The state is the latest one published
+for the pair's superframe. When none has been published since the
+superframe's CE, tau is 0 and n is the CE's slot number, r is kept, and a
+CE marked ``lock_first`` clears r. The ramp is taken at the PAIR's first
+beat and held for the pair. With ``timing_enable`` low it is zero.
 
 Estimator. The step between T1 and T2 of r 2,048 / 2,304 samples biases
 the fractional offset by -b r / 2,304 subcarrier, where b is the mean bin
 of the populated half with the coarse offset (+280.5 + m_c for the upper
-half, -280.5 + m_c for the lower). The estimator adds b r / 2,304 to
-eps_f, with r of the latest published loop state.
+half, -280.5 + m_c for the lower, m_c as in section 6.3). The estimator
+adds b r / 2,304 to eps_f and wraps the sum modulo one into [-0.5, 0.5)
+before m is formed, and the reported eps_frac is that sum. r is the rate
+of the latest loop state published with ``valid`` set before the cycle of
+the capture start, and 0 after either reset. At an acquisition from
+SEARCH it can still be the rate of the previous lock, because the
+equalizer clears r only at the first HDR or DATA symbol of the new lock.
+The residual-offset loop then removes the difference.
 
 6. IQ and offset estimation
 ===========================
@@ -635,10 +746,10 @@ flagged sample rejects the estimate.
 6.3 Estimator
 -------------
 
-With m_c the coarse offset rounded to an integer, each populated tone K is
-read at bin b = K + m_c and its mirror at -b. Only bins with
-12 <= \|b\| <= 550 are used, whatever m_c. The per-tone ratio combines both
-symbols,
+With m_c the coarse offset rounded to an integer, a half rounding up, each
+populated tone K is read at bin b = K + m_c and its mirror at -b. Only
+bins with 12 <= \|b\| <= 550 are used, whatever m_c. The per-tone ratio
+combines both symbols,
 
    rho_b = (R1(-b) R1(b) + R2(-b) R2(b)) / (\|R1(b)\|^2 + \|R2(b)\|^2),
 
@@ -661,7 +772,8 @@ Beta and alpha are found by four fixed-point passes:
    beta_(i+1) = rho alpha_i*
 
 with rho = beta_0. The fractional offset is
-eps_f = angle(sum over used b of R1*(b) R2(b)) / 2 pi, in [-0.5, 0.5). The
+eps_f = angle(sum over used b of R1*(b) R2(b)) / 2 pi, in [-0.5, 0.5),
+with the sample-clock term of section 5.10 added. The
 total offset is eps_hat = m + eps_f with m = round(eps_c - eps_f), where a
 half rounds up. The reported alpha is that of the fourth pass and beta is
 rho alpha*, so beta / alpha* equals rho exactly.
@@ -702,8 +814,9 @@ bits. An FFT overflow in either capture counts as a flagged window.
 
 The result is ready within 1,000 cycles of the cycle that holds the last T2
 sample. A capture start that arrives while an earlier pair is still being
-captured or computed abandons the earlier pair, which then gives no
-result.
+captured or computed abandons the earlier pair. A result of that pair
+formed in the cycle of the start still leaves in the next cycle, and none
+leaves later.
 
 7. Frame control
 ================

@@ -55,8 +55,8 @@ Class                    Function
 2.2 Channel
 -----------
 
-The channel applies, per converter sample n, in this order: multipath taps,
-the converter gain, AWGN, the carrier offset and phase noise
+The channel applies, per converter sample n, in this order: the far-end
+sample clock, multipath taps, the converter gain, AWGN, the carrier offset and phase noise
 (z = y exp(j (2 pi eps n / N + phi(n)))), the IQ imbalance r = alpha z +
 beta z* of section 6.1 of the specification, the DC offset, an optional
 gain burst and the converter. The SNR is the mean power of a data symbol
@@ -65,15 +65,30 @@ is the RMS of one rail of a data symbol below converter full scale and is
 16 dB unless a test sets it. A sample is marked saturated when the
 converter value lies outside -2,048 to 2,047.
 
-A slip repeats one sample, so that every later sample arrives one sample
-late. A sample-clock offset is applied as a fractional delay of each symbol,
-ppm x 10^-6 x its middle sample, by a phase ramp on its tones.
+A sample-clock offset delta (``ppm`` x 10^-6) resamples the transmitted
+waveform, so that local sample n takes the far-end waveform at
+n (1 + delta). A positive delta is a fast far-end clock, as in section 5.10
+of the specification, and a symbol sent at sample m arrives at
+m / (1 + delta). The interpolator is a 64-tap windowed sinc with a Kaiser
+window (beta 20), evaluated at each output sample's own fractional
+position. The window is tabulated at 16,384 points over half its length
+and interpolated linearly. The test ``model_channel`` measures the error
+floor of the resampler against the exactly delayed signal for random tones
+on the 1,120 active tones. The floor is -163.4 dB at ±20 ppm and at random
+positions, far below the -40 dB EVM of 1024-QAM at 40 dB SNR. Without an
+offset the waveform is passed through unchanged.
+
+A slip repeats one sample of the resampled stream, so that every later
+sample arrives one sample late.
 
 2.3 Receiver
 ------------
 
-The receiver takes the symbol positions from the transmitter and follows
-the specification. The choices it makes where the specification leaves
+The receiver takes the sync positions from the transmitter, delayed by the
+strongest path of the channel as the detector reports them, and places
+every window on its own schedule as section 5.10 of the specification
+does. It follows the specification
+throughout. The choices it makes where the specification leaves
 room, and the rules it takes from the specification where an earlier model
 made its own choice, are listed in the next table. A choice of the model
 does not bind the design.
@@ -85,8 +100,32 @@ DC offset                  Mean of the sync slot, removed from every sample
 Coarse offset              Lag-256 phase of the sync slot, branch chosen by
                            cross-correlation with the sync tones among
                            candidates 8 subcarriers apart
-FFT windows                Nominal symbol start less a back-off of 16
-                           samples, for every symbol including the pair
+FFT windows                On the grid of the acquisition sync, 2,304
+                           samples a slot, moved by the window position W
+                           and less a back-off of 16 samples. The pair's
+                           two windows share one position.
+Lock                       A sync within 2 samples of its prediction (grid
+                           plus W) keeps the grid. One further off moves
+                           the grid so that the window lands on it, sets A
+                           to W and keeps the rate. After a superframe
+                           that was not acquired the lock starts again
+                           from SEARCH (lock_first), with A, W and the
+                           rate cleared.
+Slot creation              A slot is created in the cycle of its nominal
+                           start at the input. The timing states that took
+                           effect before it (four cycles after their
+                           arrival) set A, using the slot created last as
+                           c, and A then advances by the latest rate. Only
+                           SYNC, HDR and DATA slots move.
+Timing loop                Section 5.10 with its roundings and ranges. A
+                           HDR or DATA symbol publishes its state 723
+                           cycles after its delayed slot start. An erased
+                           symbol holds the loop and takes the predicted
+                           ramp.
+Slip                       The windows after a slip of the channel move by
+                           one sample from the slip on, and the model's own
+                           loop sees no slip. The symbols from one slot
+                           before to ten slots after it are not compared.
 Fixed point                Four passes from beta_0, each computing alpha_i
                            from beta_i, then beta_(i+1) = rho alpha_i*. The
                            final pair is (alpha_3, beta_4), whose ratio is
@@ -96,15 +135,20 @@ Coefficient swap           Preamble set from the CE slot start, midamble
                            the pair, NCO phase continuous across each swap
 Midamble capture offset    Last accepted total offset, rounded to 1/256
                            subcarrier
+Timing step of the pair    b r / 2,304 added to eps_f, with the rate of the
+                           latest state published by the arm cycle, and 0
+                           in the superframe that starts a lock
 Channel estimate           Least squares H = Y C from the CE symbol. With
                            the back-off ramp removed, each half is smoothed
                            on its own by (1 2 2 2 1) / 8, by (1 2 1) / 4 on
-                           k = ±2 and ±559, and not on k = ±1 and ±560.
+                           k = ±2 and ±559, and by the one-sided
+                           (10 6 3 0 -3) / 16 inward from k = ±1 and ±560.
                            The ramp is then put back.
 Noise variance             Mean of \|H_LS - H_5tap\|^2 over the 1,112 tones
                            from k = 3 to 558 in each half, divided by 46/64.
                            A midamble does not change it.
 Midamble refresh           LS values of the T1 window on the populated half,
+                           with the ramp of the predicted timing removed,
                            rotated by -arg(sum H_pair H_stored*) and then
                            smoothed like the CE. Skipped when either window
                            holds a saturated sample.
@@ -161,18 +205,18 @@ one tone.
 The figures below were measured by ``model_self`` (seed 1) and set the
 reference that the design is compared with.
 
-===================================================  ==================
-Figure                                               Value
-===================================================  ==================
-Residual image, 18 cases, no window (worst)          39.8 dB
-Residual image, 18 cases, Hamming window (worst)     57.1 dB
-Residual image at fractional offsets of 0.05 (worst) 57.7 dB
-MSE of beta-hat, psi 15 degrees, eta 15 %, 40 dB     -57.5 dB
-MSE of beta-hat, psi 15 degrees, eta 15 %, 20 dB     -46.4 dB
-1024-QAM EVM at 32 dB SNR, 10.3 dB image, 2.3 sc     -33.6 dB
-EVM with an ideal channel (converter only)           -62.5 dB
-Spread at 10 dB SNR, 6 dB image, offset 0.45 (worst) 0.051
-===================================================  ==================
+======================================================  ==================
+Figure                                                  Value
+======================================================  ==================
+Residual image, 18 cases, no window (worst)             39.8 dB
+Residual image, 18 cases, Hamming window (worst)        57.1 dB
+Residual image at fractional offsets of 0.05 (worst)    57.7 dB
+MSE of beta-hat, psi 15 degrees, eta 15 %, 40 dB        -57.5 dB
+MSE of beta-hat, psi 15 degrees, eta 15 %, 20 dB        -46.4 dB
+1024-QAM EVM at 32 dB SNR, 10.3 dB image, 2.3 sc        -33.6 dB
+EVM with an ideal channel (converter only)              -62.5 dB
+Spread at 10 dB SNR, 6 dB image, offset 0.45 (worst)    0.051
+======================================================  ==================
 
 The 18 image cases cover image rejection of 6, 10.3 and 24.4 dB, offsets of
 0.05 and 0.45 subcarrier plus 0 and 4 whole subcarriers of either sign, at
@@ -180,9 +224,15 @@ The 18 image cases cover image rejection of 6, 10.3 and 24.4 dB, offsets of
 offset of 0.45 keep only about 5 dB of margin, because leakage into the
 mirror bins biases Im beta.
 
-With a sample-clock offset of 1 ppm, the model shows the EVM of 256-QAM at
-40 dB falling from -40.6 dB on the first data symbol to -16.6 dB on symbol
-64 and -11.4 dB on symbol 128. The design does not correct the drift.
+With a sample-clock offset of ±20 ppm and no noise, the model's timing
+loop starts from a zero rate, reaches the true rate within 0.0001 sample a
+slot and follows the true timing within 0.004 sample from the 32nd data
+symbol of a lock on. Over a superframe of N_data 200 it moves the windows
+nine times for 9.8 samples of drift, and 256-QAM shows an EVM of -38.0 dB.
+The interference from the scaled tone spacing limits it, and leaves
+1024-QAM with a few bit errors at the band edges even without noise. With the rate term the
+midamble estimates at +20 ppm lie within 0.0001 subcarrier of the true
+offset.
 
 The spread at 10 dB SNR (0.051) lies well below the reset value of
 spread_max (0.25).
@@ -374,14 +424,23 @@ model_fft       Forward and inverse transforms of sizes 2,048, 256 and 8 on
                 random, single-tone and impulse vectors, written to the
                 simulation folder and compared with numpy.fft by post.py
                 (relative error below 10^-12)
+model_channel   Resampler error floor against the exactly delayed signal
+                at random positions and over whole streams at ±20 ppm and
+                1,000 ppm (limit -80 dB), and the arrival of a late
+                symbol at ±20 ppm found by correlation where the stream's
+                received position puts it
 model_self      Ideal channel recovers every bit for all six modulations.
                 Residual image at least 35 dB in the 18 cases of 2.4, no
                 estimate rejected, offset within 0.01 subcarrier. An
                 offset error of 0.01 subcarrier is removed by the
                 residual-offset loop, every delta follows the loop
                 equation, and the common phase steps fit the three-slot
-                delay better than one slot less or more. Reports beta-hat
-                MSE, 1024-QAM EVM and the effect of drift.
+                delay better than one slot less or more. At ±20 ppm
+                without noise the timing loop follows the true timing
+                within 0.02 sample, the windows stay within the move
+                threshold, 256-QAM carries no bit error, and the midamble
+                offsets lie within 0.001 subcarrier. Reports beta-hat MSE
+                and 1024-QAM EVM.
 ==============  ============================================================
 
 5.2 Top-level tests
@@ -428,9 +487,10 @@ top_stall       Four superframes, N_data 66. TREADY low   Output buffer,
                 midamble, drops allowed there only. A
                 saturated midamble in the third, which
                 must not refresh the channel.
-top_drift       Two 256-QAM superframes, N_data 130,      SR-2
-                1 ppm sample-clock offset, hard
-                decisions equal to the sent bits.
+top_drift       1024-QAM over one superframe of 1,024     SR-2, DR-13,
+                data symbols at +20 ppm, 32 dB SNR,       DR-16
+                with image, offset, multipath, phase
+                noise and DC. See section 5.4.
 top_slip_late   A slip in the last data symbol of a       SR-4
                 superframe. The next two superframes are
                 delivered complete and correct.
@@ -446,8 +506,6 @@ top_evm         Six 1024-QAM superframes at 32 dB SNR,    Requirements'
                 model. Seeds 1, 2 and 3.
 ==============  ========================================  ==================
 
-The test top_drift covers a feature that is not built (review case SR-2)
-and is expected to fail until it is.
 The FFT output banking (SR-6), the estimator deadline (DR-1), the pilot
 flop arrays (DR-3) and the channel-store faults (DR-7) are not visible at
 the ports and are covered by the unit tests named in the review record.
@@ -469,6 +527,94 @@ c_erased_symbol           top_recovery, top_stall
 c_rejected_estimate       top_recovery, top_stall
 c_gain_step               top_reset
 ========================  ==================================================
+
+5.4 Sample-clock and recovery scenarios
+---------------------------------------
+
+These tests follow the rules of sample-clock timing (section 5.10 of the
+specification) and the recovery rules. Besides the scoreboard, they read
+counters over APB at the end and use the monitor ``amr_slot_timing_checker``,
+which is bound to the top level and logs every input-side slot start with
+its descriptor, every FFT window with its flagged bit, the equalizer's
+status of every header and data symbol, and, where a test asks, every
+delivered packet. From that log the timing check finds each window move
+as a slot start one sample off the grid of the previous one and requires
+the following:
+
+* no move on a PAIR or PAIR2 slot, and no other step of the grid while
+  the lock is held,
+* ``win_offset`` equal to the slot start's distance from the grid of its
+  superframe's CE slot, and ``slot_num`` counting the slots from it,
+* ``prefix_short`` set exactly on the moves of -1 that wrap the lane,
+* every window within 1.25 samples of the true arrival of its slot (2.25
+  with a slip), with the integer offset taken from the first slot seen,
+* net moves within 1.5 of the true drift over the run (plus a slip), and
+  no move against the drift,
+* no FFT window flagged and no slip reported by the equalizer where no
+  sample is saturated and no slip is sent.
+
+The untagged check requires every delivered symbol that is not erased to
+agree with the model's confident signs, also near a slip, where the
+scoreboard compares nothing. The framed count requires the data slots that
+the input-side schedule created for the superframes sent to equal the
+delivered and the dropped counts.
+
+The tests are listed in the next table. The tests marked long run only in
+``make test-long`` and not in CI (file dv/tests/long.list), because each
+takes one to three minutes of one core.
+
+========================  =============================================  ==========
+Test                      Stimulus and checks                            Covers
+========================  =============================================  ==========
+top_drift                 One superframe of 1,024 1024-QAM data          DR-13,
+                          symbols at +20 ppm and 32 dB SNR, 10.3 dB      DR-16
+                          image, offset 1.1 to 1.45 or -2.1 to -3.45,
+                          two echoes, phase noise, DC. Scoreboard,
+                          timing check, no slip, no erased symbol, no
+                          refresh skipped, pilot EVM of the first ten
+                          data symbols after each midamble within
+                          0.5 dB of the model.
+top_drift_m20 (long)      The same at -20 ppm                            DR-16
+top_drift_p1 (long)       The same at +1 ppm
+top_drift_short           48 superframes of N_data 1 at +20 ppm back     DR-15
+                          to back. No lock lost, one sync found a
+                          superframe, timing check.
+top_drift_short2          44 superframes of N_data 2 at -20 ppm          DR-15
+top_drift_pair2 (long)    One superframe of N_data 1,024 with a move     DR-14
+                          due every 22.5 slots, so that one falls due
+                          inside a midamble pair. Timing check, no
+                          refresh skipped, and at least one such move
+                          seen and taken at the slot after the pair.
+top_drift_wrap (long)     30 superframes of N_data 65 at +20 ppm. At     DR-13
+                          least one lane-wrapping move on the slot
+                          after a pair, nothing flagged or erased.
+top_drift_slip            A slip in data symbol 40 of a superframe of    Slip rule
+                          N_data 130 at +20 ppm. One slip counted, 1
+                          to 12 symbols erased, untagged check.
+top_slip_points           1024-QAM, a slip in data symbol 5, 21, 47 or   Slip rule
+                          70 by seed, pilot-EVM erasure and EVM loss
+                          off. One slip, untagged check.
+top_slip_midamble         A slip in the last data slot before the        DR-6
+                          first midamble. One slip, one refresh
+                          skipped, untagged check.
+top_slip_midamble_prefix  A slip inside that midamble's prefix           DR-6
+top_far_sync_stall        A far end that restarts after 20 of 40 data    DR-5,
+                          symbols, its new sync 1,000 samples off the    counts
+                          old grid, with TREADY low for six slots
+                          across the restart. One lock lost, framed
+                          count.
+top_retime_close          A new sync 1,832 to 1,928 samples after a      Output
+                          cut, so that its T1 window follows the last    buffer
+                          old window closely. One lock lost, framed      guard
+                          count, later superframes whole.
+top_reset_gain            The scenario of top_reset with a gain-step     Gain
+                          level below the signal, so a step down is      steps,
+                          requested at each sync. No request inside a    resets
+                          delivered superframe's sync slot.
+top_two_path              Two paths 240 samples apart (the prefix less   Timing
+                          the back-off), the later 6 dB stronger. No     on the
+                          symbol erased, LLRs against the model.         first path
+========================  =============================================  ==========
 
 6. Measured EVM
 ===============

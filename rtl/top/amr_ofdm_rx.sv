@@ -200,6 +200,7 @@ module amr_ofdm_rx
       .ctrl_est_start     (ctrl_est_start),
       .ctrl_est_lower_half(ctrl_est_lower_half),
       .ctrl_est_coarse    (ctrl_est_coarse),
+      .eq_est_timing      (eq_ctrl_timing),
       .est_ctrl_valid     (est_ctrl_valid),
       .est_ctrl_result    (est_ctrl_result)
   );
@@ -251,13 +252,14 @@ module amr_ofdm_rx
   // ==========================================================================
 
   amr_fft u_fft (
-      .clk              (clk),
-      .rst_n            (dp_rst_n),
-      .align_fft_valid  (align_fft_valid),
-      .align_fft_beat   (align_fft_beat),
-      .fft_ch_valid     (fft_ch_valid),
-      .fft_ch_beat      (fft_ch_beat),
-      .fft_regs_overflow(fft_regs_overflow)
+      .clk                 (clk),
+      .rst_n               (dp_rst_n),
+      .align_fft_valid     (align_fft_valid),
+      .align_fft_beat      (align_fft_beat),
+      .fft_ch_valid        (fft_ch_valid),
+      .fft_ch_beat         (fft_ch_beat),
+      .fft_regs_overflow   (fft_regs_overflow),
+      .fft_ctrl_sym_dropped(fft_ctrl_sym_dropped)
   );
 
   amr_channel_est u_channel_est (
@@ -270,7 +272,10 @@ module amr_ofdm_rx
       .ch_eq_beat             (ch_eq_beat),
       .ch_regs_corrected      (ch_regs_corrected),
       .ch_regs_uncorrectable  (ch_regs_uncorrectable),
-      .ch_regs_refresh_skipped(ch_regs_refresh_skipped)
+      .ch_regs_refresh_skipped(ch_regs_refresh_skipped),
+      .eq_timing              (eq_ctrl_timing),
+      .ch_status_valid        (ch_ctrl_valid),
+      .ch_status              (ch_ctrl_status)
   );
 
   amr_equalizer u_equalizer (
@@ -279,13 +284,16 @@ module amr_ofdm_rx
       .cfg                (regs_cfg.eq),
       .ch_eq_valid        (ch_eq_valid),
       .ch_eq_beat         (ch_eq_beat),
+      .ch_eq_status_valid (ch_ctrl_valid),
+      .ch_eq_status       (ch_ctrl_status),
       .ctrl_eq_loop_clear (ctrl_eq_loop_clear),
       .eq_dmp_valid       (eq_dmp_valid),
       .eq_dmp_beat        (eq_dmp_beat),
       .eq_corr_delta_valid(eq_corr_delta_valid),
       .eq_corr_delta      (eq_corr_delta),
       .eq_ctrl_valid      (eq_ctrl_valid),
-      .eq_ctrl_status     (eq_ctrl_status)
+      .eq_ctrl_status     (eq_ctrl_status),
+      .eq_timing          (eq_ctrl_timing)
   );
 
   amr_demapper u_demapper (
@@ -326,12 +334,6 @@ module amr_ofdm_rx
   // Control and registers
   // ==========================================================================
 
-  // The equalizer's timing report, the channel estimator's slip report and
-  // the FFT's window drops are tied off until those units publish them.
-  assign eq_ctrl_timing       = '0;
-  assign ch_ctrl_valid        = 1'b0;
-  assign ch_ctrl_status       = '0;
-  assign fft_ctrl_sym_dropped = 1'b0;
 
   amr_frame_ctrl u_frame_ctrl (
       .clk                   (clk),
