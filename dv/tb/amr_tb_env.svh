@@ -21,6 +21,8 @@ class amr_tb_env;
   bit               exact_counts         = 1;
   bit               exact_headers        = 1;
   bit               end_disable          = 1;
+  logic             [31:0] end_lock_lost;
+  ctrl_state_e      end_state            = ST_SEARCH;
   bit               gain_steps           = 0;
   int               holdover_max         = 2;
 
@@ -269,10 +271,16 @@ class amr_tb_env;
     join
   endtask
 
+  // Disabling a locked receiver counts one LOCK_LOST, so the state and the
+  // count just before are kept for tests that check that counter
   task disable_at_end();
     amr_model_superframe last = sc.stream.sf[sc.stream.sf.size()-1];
+    logic         [31:0] status;
     wait (driver.start_cycle >= 0);
     clock.wait_until(driver.cycle_of(last.start + last.samples()) + SLOT_CYCLES / 2);
+    apb.read(count_addr(EVENT_LOCK_LOST), end_lock_lost);
+    apb.read(REG_STATUS, status);
+    end_state = ctrl_state_e'(status[2:0]);
     apb.write(REG_CTRL, 32'd0);
   endtask
 
