@@ -29,6 +29,11 @@ class amr_tb_env;
   function new(amr_tb_vif vif);
     this.vif = vif;
     seed = {$urandom, $urandom};
+
+    // The seed of the stimulus, so that a run of one simulator can be
+    // repeated in the other, whose random streams differ
+    if ($value$plusargs("ENV_SEED=%d", seed)) $display("env: seed %0d from the command line", seed);
+    else $display("env: seed %0d, repeat with +ENV_SEED=%0d", seed, seed);
     clock = new(vif);
     driver = new(vif, clock);
     apb = new(vif);

@@ -144,7 +144,12 @@ class amr_tb_evm;
       if (!res.header_ok || s.desc.data_index >= res.sym.size()) continue;
       r = res.sym[s.desc.data_index];
       if (r.dont_care) continue;
-      if (r.erased != s.erased) erase_mismatch++;
+      if (r.erased != s.erased) begin
+        erase_mismatch++;
+        $display(
+            "evm: superframe %0d symbol %0d erased %0d by the design (descriptor erase %0d), %0d by the model (pilot EVM %.4f)",
+            sf, s.desc.data_index, s.erased, s.desc.erase, r.erased, r.pilot_evm);
+      end
       if (r.erased || s.erased) continue;
       if (s.k.size() != N_DATA_TONE) begin
         short_symbols++;
