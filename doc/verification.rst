@@ -278,6 +278,12 @@ rising edge that follows without a race between simulators. The stream
 monitor and the APB driver sample the outputs on the rising edge, before
 the design's flops update. The cycle count rises on each rising edge.
 
+Every stimulus follows from one 64-bit seed, which a run prints and which
+``+ENV_SEED=N`` sets. The impairments are drawn by the simulator's
+constraint solver from that seed, so another simulator can draw other
+impairments, while the payload, noise, TREADY and radio streams stay the
+same.
+
 3.2 End of a test
 -----------------
 
@@ -482,6 +488,7 @@ top_recovery    Twelve superframes at 6 dB image: a       DR-5, DR-12,
                 restarting after three data symbols, a
                 slip mid-superframe. The superframe
                 after each fault is delivered complete.
+                Seeds 1, 2 and 3.
 top_stall       Four superframes, N_data 66. TREADY low   Output buffer,
                 for seven slots across the first          SR-1, DR-6
                 midamble, drops allowed there only. A
