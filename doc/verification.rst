@@ -468,7 +468,7 @@ top_e2e         Three superframes, N_data 65, 10 dB       Requirements'
                 noise, random TREADY (92 %). 64-QAM at    DR-4, DR-9, DR-10,
                 30 dB with hard decisions, then 1024-QAM  DR-11
                 at 40 dB against the model's confident
-                signs and magnitudes.
+                signs and magnitudes. Seeds 1, 2 and 3.
 top_reset       Six superframes, N_data 10, gain steps    Reset rules, DR-8,
                 enabled. rst_n alone during the data of   gain-step windows
                 the second, between packets once the
@@ -493,7 +493,8 @@ top_stall       Four superframes, N_data 66. TREADY low   Output buffer,
                 for seven slots across the first          SR-1, DR-6
                 midamble, drops allowed there only. A
                 saturated midamble in the third, which
-                must not refresh the channel.
+                must not refresh the channel. Seeds 1,
+                2 and 3.
 top_drift       1024-QAM over one superframe of 1,024     SR-2, DR-13,
                 data symbols at +20 ppm, 32 dB SNR,       DR-16
                 with image, offset, multipath, phase
