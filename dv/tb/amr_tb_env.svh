@@ -21,7 +21,7 @@ class amr_tb_env;
   bit               exact_counts         = 1;
   bit               exact_headers        = 1;
   bit               end_disable          = 1;
-  logic             [31:0] end_lock_lost;
+  logic      [31:0] end_lock_lost;
   ctrl_state_e      end_state            = ST_SEARCH;
   bit               gain_steps           = 0;
   int               holdover_max         = 2;
@@ -34,6 +34,7 @@ class amr_tb_env;
     // repeated in the other, whose random streams differ
     if ($value$plusargs("ENV_SEED=%d", seed)) $display("env: seed %0d from the command line", seed);
     else $display("env: seed %0d, repeat with +ENV_SEED=%0d", seed, seed);
+
     clock = new(vif);
     driver = new(vif, clock);
     apb = new(vif);
