@@ -290,6 +290,12 @@ rising edge that follows without a race between simulators. The stream
 monitor and the APB driver sample the outputs on the rising edge, before
 the design's flops update. The cycle count rises on each rising edge.
 
+Every stimulus follows from one 64-bit seed, which a run prints and which
+``+ENV_SEED=N`` sets. The impairments are drawn by the simulator's
+constraint solver from that seed, so another simulator can draw other
+impairments, while the payload, noise, TREADY and radio streams stay the
+same.
+
 3.2 End of a test
 -----------------
 
@@ -474,16 +480,17 @@ top_e2e         Three superframes, N_data 65, 10 dB       Requirements'
                 noise, random TREADY (92 %). 64-QAM at    DR-4, DR-9, DR-10,
                 30 dB with hard decisions, then 1024-QAM  DR-11
                 at 40 dB against the model's confident
-                signs and magnitudes.
-top_reset       Six superframes, gain steps enabled.      Reset rules, DR-8,
-                rst_n alone during the data of the        gain-step windows
-                second, between packets once the first
-                has left whole, the soft reset alone
-                while a packet of the fourth is half
-                sent, each followed by an APB access in
-                the first cycle after it. The open
-                packet must finish truncated and erased.
-                The next intact superframe is delivered
+                signs and magnitudes. Seeds 1, 2 and 3.
+top_reset       Six superframes, N_data 10, gain steps    Reset rules, DR-8,
+                enabled. rst_n alone during the data of   gain-step windows
+                the second, between packets once the
+                first has left whole, the soft reset
+                alone while a packet of the fourth is
+                half sent once the third has left whole,
+                each followed by an APB access in the
+                first cycle after it. The open packet
+                must finish truncated and erased. The
+                next intact superframe is delivered
                 complete.
 top_recovery    Twelve superframes at 6 dB image: a       DR-5, DR-12,
                 saturated T1 (rejected estimate, kept     SR-3, SR-5,
@@ -493,11 +500,13 @@ top_recovery    Twelve superframes at 6 dB image: a       DR-5, DR-12,
                 restarting after three data symbols, a
                 slip mid-superframe. The superframe
                 after each fault is delivered complete.
+                Seeds 1, 2 and 3.
 top_stall       Four superframes, N_data 66. TREADY low   Output buffer,
                 for seven slots across the first          SR-1, DR-6
                 midamble, drops allowed there only. A
                 saturated midamble in the third, which
-                must not refresh the channel.
+                must not refresh the channel. Seeds 1,
+                2 and 3.
 top_drift       1024-QAM over one superframe of 1,024     SR-2, DR-13,
                 data symbols at +20 ppm, 32 dB SNR,       DR-16
                 with image, offset, multipath, phase
