@@ -74,8 +74,9 @@ window (beta 20), evaluated at each output sample's own fractional
 position. The window is tabulated at 16,384 points over half its length
 and interpolated linearly. The test ``model_channel`` measures the error
 floor of the resampler against the exactly delayed signal for random tones
-on the 1,120 active tones. The floor is -163.4 dB at ±20 ppm and at random
-positions, far below the -40 dB EVM of 1024-QAM at 40 dB SNR. Without an
+on the 1,120 active tones. The floor measured at ±20 ppm, at 1,000 ppm and
+at random positions is -163.4 dB or lower, far below the -40 dB EVM of
+1024-QAM at 40 dB SNR. Without an
 offset the waveform is passed through unchanged.
 
 A slip repeats one sample of the resampled stream, so that every later
