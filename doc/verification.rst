@@ -76,8 +76,8 @@ and interpolated linearly. The test ``model_channel`` measures the error
 floor of the resampler against the exactly delayed signal for random tones
 on the 1,120 active tones. The floor measured at ±20 ppm, at 1,000 ppm and
 at random positions is -163.4 dB or lower, far below the -40 dB EVM of
-1024-QAM at 40 dB SNR. Without an
-offset the waveform is passed through unchanged.
+1024-QAM at 40 dB SNR. Without an offset the waveform is passed through
+unchanged.
 
 A slip repeats one sample of the resampled stream, so that every later
 sample arrives one sample late.
