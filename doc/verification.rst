@@ -567,9 +567,12 @@ the following:
 * ``win_offset`` equal to the slot start's distance from the grid of its
   superframe's CE slot, and ``slot_num`` counting the slots from it,
 * ``prefix_short`` set exactly on the moves of -1 that wrap the lane,
-  whose marker comes one cycle after the slot's first sample,
-* every window within 1.25 samples of the true arrival of its slot (2.25
-  with a slip), with the integer offset taken from the first slot seen,
+  whose marker comes one cycle after the slot's first sample (a move of
+  the sync slot, which has no window and shows on the pair's marker,
+  needs none),
+* every window within 2 samples of the true arrival of its slot (3 with a
+  slip), with the integer offset taken from the first slot seen, because
+  a sync found more than two samples off its prediction drops the lock,
 * net moves within 1.5 of the true drift over the run (plus a slip), and
   no move against the drift,
 * no FFT window flagged and no slip reported by the equalizer where no

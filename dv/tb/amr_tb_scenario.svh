@@ -274,8 +274,10 @@ class amr_tb_timing_check;
   real            max_error;
   int             marks_judged;
 
-  // Limit on the distance between a window and the true arrival, in samples
-  real            error_limit           = 1.25;
+  // Limit on the distance between a window and the true arrival, in
+  // samples. A sync found more than two samples off its prediction drops
+  // the lock, so the windows must stay within two samples.
+  real            error_limit           = 2.0;
 
   localparam int POSITION_MOD = 1 << (CYCLE_W + LANE_W);
 
@@ -361,7 +363,7 @@ class amr_tb_timing_check;
         if (dev != 0 && !single(m.slot_type) && !sync_implied)
           fail($sformatf("window move of %0d on %s (sf_seq %0d)", dev, m.slot_type.name(), m.sf_seq
                ));
-        if (dev == -1 && prev.phase == 0) begin
+        if (dev == -1 && prev.phase == 0 && !sync_implied) begin
           wraps++;
           if (prev.slot_type inside {SLOT_PAIR, SLOT_PAIR2, SLOT_CE}) wraps_after_pair++;
           if (!m.prefix_short)
