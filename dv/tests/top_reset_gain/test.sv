@@ -61,7 +61,7 @@ package amr_test_pkg;
       longint              limit;
 
       // Six superframes, the second cut by rst_n and the fourth by a soft reset
-      sc.n_data = 6;
+      sc.n_data = 10;
       if (!sc.imp.randomize() with {
             snr_db == 35;
             eps_milli inside {[-3000 : 3000]};
@@ -101,10 +101,14 @@ package amr_test_pkg;
       env.pulse_rst_n();
       env.apb.write(REG_COND_LEVEL, LEVELS);
 
-      // Soft reset while a packet of superframe 3 is half sent
+      // Soft reset while a packet of superframe 3 is half sent, once
+      // superframe 2 has left whole
       env.clock.wait_until(env.driver.cycle_of(sf[3].data_symbol(1).start));
-      limit = env.clock.cycle + 4 * N_SLOT / LANES;
-      while (env.clock.cycle < limit && (env.monitor.open == null || env.monitor.open.data.size() < 8))
+      limit = env.clock.cycle + 8 * SLOT_CYCLES;
+      while (env.clock.cycle < limit && (env.monitor.open == null ||
+             env.monitor.open.data.size() < 8 || !env.sb.delivered.exists(
+          2
+      ) || env.sb.delivered[2].size() < sc.n_data))
         @(negedge env.vif.clk);
       cut_packet = env.monitor.open;
       if (cut_packet == null) env.sb.fail("no packet in flight for the soft reset");
