@@ -40,7 +40,9 @@ Module                 Content
 ---------
 
 Each CE tone is multiplied by its known value C(a), which only flips the
-sign. The ramp is removed by a CORDIC rotation of +2 pi k T / N, the
+sign. Estimates carry two fractional bits from the least squares up to the
+ramp return, and only the store's rounding to 16 bits drops them, so that
+a stored value lies within about half an LSB of the exactly smoothed one. The ramp is removed by a CORDIC rotation of +2 pi k T / N, the
 smoother runs on the result, and a second rotation puts the back-off ramp
 back. T is the back-off delta for a CE symbol and delta + tau_p - w for a
 midamble pair (section 5). The value is rounded to 16 bits, encoded and
@@ -49,18 +51,23 @@ written. The steps and their delays are given in the next table.
 ==========================  ========  ========================================
 Step                        Cycles    Note
 ==========================  ========  ========================================
-Input and least squares     1         18-bit result
+Input and least squares     1         20-bit result, 2 fractional bits
 Ramp angle                  3         T held from the first beat, then the
                                       products k T split into whole and
                                       fractional samples, then their sum
-Ramp removal                23        ``amr_cordic_rot``, 18-bit input
+Ramp removal                25        ``amr_cordic_rot``, 20-bit input
 Window                      2         three beats, shifted every cycle
 Smoother                    3         pair sums, filter sums, rounding
-Ramp return                 23        ``amr_cordic_rot``, then encoded and
+Ramp return                 25        ``amr_cordic_rot``, then rounded,
+                                      encoded and
                                       written in the same cycle
 ==========================  ========  ========================================
 
-A CE tone is written 55 cycles after it arrives. The CE symbol that is
+Training tones of a pair are brought to the CE symbol's exponent by a
+shift, rounded to the nearest quarter LSB when the pair's exponent is the
+smaller one.
+
+A CE tone is written 59 cycles after it arrives. The CE symbol that is
 flagged or overflowed writes nothing.
 
 2.2 Smoother
@@ -74,7 +81,7 @@ it (upward from a = 0 and 560, downward from a = 559 and 1,119), rounded
 by adding 8 before the shift. No filter reaches across DC or past the band.
 The one-sided sum needs five bits above the input, and its output can
 exceed the input range by 0.375, which still fits the 19-bit rotator
-output of an 18-bit estimate. With smoothing disabled every tone is passed
+output of a 20-bit estimate. With smoothing disabled every tone is passed
 unsmoothed.
 
 The ``ch_eq`` test measures each edge tone's stored value against the
@@ -94,11 +101,12 @@ Inner tones, 5-tap             0.21 to 0.22        0.21
 
 The noise comes from the residual of the 5-tap filter, whatever
 ``smooth_enable`` says. Over the 1,112 tones that take the 5-tap filter,
-the squared residuals are summed and scaled by 1 / (1,112 x 46 / 64),
+the residuals are rounded to whole mantissa units and saturated to 16
+bits, and their squares are summed and scaled by 1 / (1,112 x 46 / 64),
 since the residual of white noise keeps 46/64 of its power. The result is
 in squared mantissa units of the CE symbol and is sent on every beat as
 ``noise_var``, with the mantissa in bits 10 to 0 and the exponent in bits
-15 to 11 (value = mantissa x 2^exponent). It is ready 38 cycles after the
+15 to 11 (value = mantissa x 2^exponent). It is ready 45 cycles after the
 last CE tone and stays until the next unflagged CE symbol.
 
 2.4 Back-off
@@ -118,14 +126,15 @@ Part                   Size                        Memory
 =====================  ==========================  ===========================
 Data tones             8 banks of 140 x 39 bits    ``amr_ram_sp``
 Pilots                 56 x 39 bits                flops
-Midamble half          140 x 148 bits              ``amr_ram_sp``
+Midamble half          140 x 164 bits              ``amr_ram_sp``
 Lookup delay           64 x 221 bits               ``amr_ram_1r1w``
 =====================  ==========================  ===========================
 
 Data tone a is placed in bank a mod 8 at row a / 8, where a is the active
 tone number. Four consecutive data tones span at most five consecutive
 active tones, so a beat always uses four different banks. Pilot p is held
-in flop word p. Each word holds 16-bit real and imaginary parts of H
+in flop word p. Each word holds 16-bit real and imaginary parts of H,
+rounded from the two fractional bits,
 protected by SECDED. A single error is corrected on read and pulses
 ``ch_regs_corrected``. A double error marks the tone ``h_bad`` on every
 read until the word is written again and pulses ``ch_regs_uncorrectable``.
@@ -133,11 +142,11 @@ read until the word is written again and pulses ``ch_regs_uncorrectable``.
 4. Lookup path
 ==============
 
-Header and data beats wait 44 cycles in the lookup delay and then read
-the store, so their pilots are read 8 cycles after the last CE pilot is
+Header and data beats wait 48 cycles in the lookup delay and then read
+the store, so their pilots are read 5 cycles after the last CE pilot is
 written even when the header follows the CE symbol directly. Data-tone
-reads of the symbol before a midamble end 9 cycles before the pair's own
-reads begin. The output follows the input by 47 cycles.
+reads of the symbol before a midamble end 12 cycles before the pair's own
+reads begin. The output follows the input by 51 cycles.
 
 On the channel stream the tone fields are those of the FFT with three
 changes:
@@ -201,14 +210,14 @@ slope is the second part's angle less the first's, and beyond ±4,480
 
 The refresh decision waits for both the first beat of the second window
 (PAIR2) and the slope. For a lower-half pair the slope is ready first, and
-for an upper-half pair about 90 cycles into PAIR2. The refresh goes ahead
+for an upper-half pair about 93 cycles into PAIR2. The refresh goes ahead
 when neither window was flagged or overflowed, neither descriptor asked
 for erasure, a CE estimate is stored and there is no slip. Otherwise
 ``ch_regs_refresh_skipped`` pulses once and the half keeps its old values.
 In the same cycle ``ch_status_valid`` pulses with the PAIR descriptor and
 the slip. A refresh reads the half store at one word a cycle and sends it
 through the ramp-return rotation with the angle -2 pi k delta / N - theta,
-so the half is written in the stored phase. It ends about 250 cycles into
+so the half is written in the stored phase. It ends about 260 cycles into
 the second window, before the next data symbol reads the store.
 
 The second window is used only for its flags, because the store has one
@@ -251,7 +260,15 @@ bank is never written and read in one cycle, that the refresh pass and
 the estimation pass never meet at the ramp-return rotators, that the side
 information stays aligned with the rotators, that no refresh starts on a
 slip, and that each pair gives one report, with every skip reported. The
-test passes on seeds 1 to 3.
+test passes on seeds 1, 2, 3 and 28.
+
+The tolerance on the equalized value holds H to within about 0.75 LSB on
+tones faded at the CE symbol to a few tens of LSB. The estimation path
+therefore keeps two fractional bits up to the store. With whole-LSB
+rounding after the derotation, the smoother and the ramp return, such
+tones failed on seeds 28, 54 and 55 of 100 in the simulator, and on the
+coverage build's own random stream, while none of the 100 failed with the
+fractional bits. Seed 28 is kept in the seed list for this reason.
 
 Synthesis of the unit alone at the slow corner gives 105,402 cells and
 meets the 2,222 ps clock with 36 ps to spare by the layout estimate, on

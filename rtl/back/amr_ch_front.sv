@@ -64,19 +64,19 @@ module amr_ch_front
       active    = TONE_IDX_W'(beat) * TONE_IDX_W'(TONES_PER_BEAT) + TONE_IDX_W'(l);
       k         = $signed(fft_ch_beat.k[l]);
       magnitude = k[TONE_IDX_W-1] ? TONE_IDX_W'(-k) : TONE_IDX_W'(k);
+      re        = (EST_W + 9)'(fft_ch_beat.tone[l].re) <<< EST_FRAC;
+      im        = (EST_W + 9)'(fft_ch_beat.tone[l].im) <<< EST_FRAC;
       if (slot == SLOT_CE) begin
         negate = CE_SIGN_PAD[active];
-        re     = (EST_W + 9)'(fft_ch_beat.tone[l].re);
-        im     = (EST_W + 9)'(fft_ch_beat.tone[l].im);
       end else begin
-        // Training tones are brought to the CE symbol's exponent
+        // Training tones are brought to the CE symbol's exponent, rounded
         negate = TRAIN_SIGN_PAD[10'(magnitude-TONE_IDX_W'(1))];
         if (exp_diff >= 0) begin
-          re = (EST_W + 9)'(fft_ch_beat.tone[l].re) <<< exp_diff[2:0];
-          im = (EST_W + 9)'(fft_ch_beat.tone[l].im) <<< exp_diff[2:0];
+          re = re <<< exp_diff[2:0];
+          im = im <<< exp_diff[2:0];
         end else begin
-          re = (EST_W + 9)'(fft_ch_beat.tone[l].re) >>> 3'(-exp_diff);
-          im = (EST_W + 9)'(fft_ch_beat.tone[l].im) >>> 3'(-exp_diff);
+          re = (re + ((EST_W + 9)'(1) <<< (3'(-exp_diff) - 3'd1))) >>> 3'(-exp_diff);
+          im = (im + ((EST_W + 9)'(1) <<< (3'(-exp_diff) - 3'd1))) >>> 3'(-exp_diff);
         end
       end
       ls_re[l] <= saturate_est((ROT_W + 2)'(negate ? -re : re));
@@ -273,8 +273,9 @@ module amr_ch_front
   logic [TONE_IDX_W-1:0] smooth_unused_active;
 
   amr_ch_smooth #(
-      .IN_W  (ROT_W),
-      .SIDE_W(SIDE_W)
+      .IN_W    (ROT_W),
+      .SIDE_W  (SIDE_W),
+      .ERR_DROP(EST_FRAC)
   ) u_smooth (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -27,7 +27,7 @@ module amr_ch_lookup
   // Lookups wait this many cycles, so that the header pilots read after the
   // last CE tone is stored and the data of the symbol before a midamble has
   // been read before the pair reads the store.
-  localparam int unsigned LOOKUP_DELAY = 44;
+  localparam int unsigned LOOKUP_DELAY = 48;
   localparam int unsigned LOOK_W = $bits(tone_beat_t);
 
   slot_type_e               slot;

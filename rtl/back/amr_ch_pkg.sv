@@ -9,7 +9,10 @@ package amr_ch_pkg;
   // Widths
   // ==========================================================================
 
-  localparam int unsigned EST_W = 18;
+  // Estimates carry two fractional bits up to the store, so that only the
+  // store's own rounding to 16 bits is left.
+  localparam int unsigned EST_FRAC = 2;
+  localparam int unsigned EST_W = 18 + EST_FRAC;
   localparam int unsigned ROT_W = EST_W + 1;
   localparam int unsigned ANG_W = 16;
   localparam int unsigned ROT_LATENCY = EST_W + 5;
@@ -48,7 +51,7 @@ package amr_ch_pkg;
   // ==========================================================================
 
   localparam logic signed [ROT_W+1:0] EST_MAX = (ROT_W + 2)'((1 << (EST_W - 1)) - 1);
-  localparam logic signed [ROT_W-1:0] TONE_MAX = ROT_W'((1 << (TONE_W - 1)) - 1);
+  localparam logic signed [ROT_W:0] TONE_MAX = (ROT_W + 1)'((1 << (TONE_W - 1)) - 1);
 
   function automatic est_t saturate_est(input logic signed [ROT_W+1:0] value);
     if (value > EST_MAX) return est_t'(EST_MAX);
@@ -56,10 +59,13 @@ package amr_ch_pkg;
     return est_t'(value);
   endfunction
 
+  // Rounds off the fractional bits, then saturates to the store's width
   function automatic logic signed [TONE_W-1:0] saturate_tone(input rot_t value);
-    if (value > TONE_MAX) return TONE_W'(TONE_MAX);
-    if (value < -TONE_MAX) return TONE_W'(-TONE_MAX);
-    return TONE_W'(value);
+    logic signed [ROT_W:0] whole;
+    whole = ((ROT_W + 1)'(value) + (ROT_W + 1)'(1 << (EST_FRAC - 1))) >>> EST_FRAC;
+    if (whole > TONE_MAX) return TONE_W'(TONE_MAX);
+    if (whole < -TONE_MAX) return TONE_W'(-TONE_MAX);
+    return TONE_W'(whole);
   endfunction
 
   // ==========================================================================

@@ -5,9 +5,11 @@
 module amr_ch_smooth
   import amr_pkg::*;
 #(
-    parameter int unsigned IN_W   = 19,
+    parameter int unsigned IN_W = 19,
     parameter int unsigned SIDE_W = 8,
-    parameter int unsigned ERR_W  = 16
+    parameter int unsigned ERR_W = 16,
+    // Fractional bits of the input, rounded off the residual
+    parameter int unsigned ERR_DROP = 0
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -77,6 +79,11 @@ module amr_ch_smooth
 
   function automatic logic signed [IN_W-1:0] round_edge(input logic signed [EDGE_W-1:0] sum);
     return IN_W'((sum + EDGE_W'(8)) >>> 4);
+  endfunction
+
+  function automatic logic signed [SUM_W-1:0] drop_fraction(input logic signed [SUM_W-1:0] value);
+    if (ERR_DROP == 0) return value;
+    return (value + SUM_W'(1 << (ERR_DROP - 1))) >>> ERR_DROP;
   endfunction
 
   function automatic logic signed [ERR_W-1:0] saturate_err(input logic signed [SUM_W-1:0] value);
@@ -203,8 +210,8 @@ module amr_ch_smooth
       logic signed [IN_W-1:0] five_im;
       five_re = round_shift(five_re_s2[l], 2'd3);
       five_im = round_shift(five_im_s2[l], 2'd3);
-      out_err_re[l]   <= saturate_err(centre_re_s2[l] - SUM_W'(five_re));
-      out_err_im[l]   <= saturate_err(centre_im_s2[l] - SUM_W'(five_im));
+      out_err_re[l]   <= saturate_err(drop_fraction(centre_re_s2[l] - SUM_W'(five_re)));
+      out_err_im[l]   <= saturate_err(drop_fraction(centre_im_s2[l] - SUM_W'(five_im)));
       out_interior[l] <= !edge_s2[l] && !near_s2[l];
       if (!enable) begin
         out_re[l] <= IN_W'(centre_re_s2[l]);

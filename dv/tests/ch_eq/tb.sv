@@ -91,7 +91,7 @@ module tb;
   logic                   clk;
   logic                   rst_n;
   cfg_eq_t                cfg;
-  logic                   fft_ch_valid;
+  logic                   fft_ch_valid = 1'b0;
   tone_beat_t             fft_ch_beat;
   logic                   ch_eq_valid;
   ch_beat_t               ch_eq_beat;
@@ -280,6 +280,10 @@ module tb;
   // Driver
   // ==========================================================================
 
+  tone_beat_t beat_queue[$];
+
+  // Returns at the falling edge before the last beat is taken, so that a
+  // symbol queued at once follows with no gap
   task automatic send_symbol(slot_desc_t desc, int exponent, bit flagged, cplx_r tone[1120],
                              bit pilots_first);
     int stream[1120];
@@ -289,26 +293,25 @@ module tb;
       for (int a = 0; a < 1120; a++) stream[a] = a;
     end
     for (int b = 0; b < TONE_BEATS; b++) begin
-      fft_ch_valid <= 1'b1;
-      fft_ch_beat <= '0;
-      fft_ch_beat.first <= (b == 0);
-      fft_ch_beat.last <= (b == TONE_BEATS - 1);
+      tone_beat_t beat = '0;
+      beat.first = (b == 0);
+      beat.last  = (b == TONE_BEATS - 1);
       if (b == 0) begin
-        fft_ch_beat.info.desc     <= desc;
-        fft_ch_beat.info.exponent <= EXP_W'(exponent);
-        fft_ch_beat.info.flagged  <= flagged;
+        beat.info.desc     = desc;
+        beat.info.exponent = EXP_W'(exponent);
+        beat.info.flagged  = flagged;
       end
       for (int l = 0; l < 4; l++) begin
         int a = stream[4*b+l];
         int k = k_of_active(a);
-        fft_ch_beat.tone[l].re <= quant(tone[a].re);
-        fft_ch_beat.tone[l].im <= quant(tone[a].im);
-        fft_ch_beat.k[l]       <= TONE_IDX_W'(k);
-        fft_ch_beat.pilot[l]   <= pilots_first && is_pilot(k);
+        beat.tone[l].re = quant(tone[a].re);
+        beat.tone[l].im = quant(tone[a].im);
+        beat.k[l]       = TONE_IDX_W'(k);
+        beat.pilot[l]   = pilots_first && is_pilot(k);
       end
-      @(posedge clk);
+      beat_queue.push_back(beat);
     end
-    fft_ch_valid <= 1'b0;
+    do @(negedge clk); while (beat_queue.size() != 0);
   endtask
 
   int slot_count = 0;
@@ -403,16 +406,19 @@ module tb;
     cplx_r      part                          [   2] = '{'{0.0, 0.0}, '{0.0, 0.0}};
     real        tau_p = 0.0;
     real        slope;
+    int         distance;
     int         slip = 0;
     report_t    report;
-    d1.midamble   = 1'b1;
+    d1.midamble = 1'b1;
     d1.lower_half = lower;
     d1.win_offset = WIN_OFS_W'(window_offset);
-    d2.midamble   = 1'b1;
+    d2.midamble = 1'b1;
     d2.lower_half = lower;
     d2.win_offset = WIN_OFS_W'(window_offset);
+    distance = d1.slot_num;
+    distance = (distance - timing_slot + 256) % 256;
     if (cfg.timing_enable) begin
-      tau_p = timing_tau + timing_rate * ((int'(d1.slot_num) - timing_slot + 256) % 256);
+      tau_p = timing_tau + timing_rate * distance;
       tau_p = $floor(tau_p * 2.0 ** TAU_FRAC + 0.5) / 2.0 ** TAU_FRAC;
     end
     for (int a = 0; a < 1120; a++) begin
@@ -731,8 +737,6 @@ module tb;
 
   initial begin
     rst_n              = 1'b1;
-    fft_ch_valid       = 1'b0;
-    fft_ch_beat        = '0;
     ctrl_eq_loop_clear = 1'b0;
     eq_timing          = '0;
     cfg                = '0;
@@ -940,6 +944,18 @@ module tb;
   initial begin
     repeat (WATCHDOG) @(posedge clk);
     $fatal(1, "watchdog expired");
+  end
+
+  // One process drives the stream, one beat a cycle from a queue, so that
+  // back-to-back symbols never write the valid twice in one time step. It
+  // is declared last to keep the random streams of the processes above.
+  always @(posedge clk) begin
+    if (beat_queue.size() != 0) begin
+      fft_ch_valid <= 1'b1;
+      fft_ch_beat  <= beat_queue.pop_front();
+    end else begin
+      fft_ch_valid <= 1'b0;
+    end
   end
 
 endmodule
