@@ -426,13 +426,18 @@ of -1. As in section 5.8, +1 means that the far end's symbols arrive one
 sample later than the window assumes.
 
 A pair does not refresh when either window was flagged, overflowed the FFT
-or carries the descriptor's ``erase`` bit (a slip interval), when no CE
-estimate is stored, or when its slope shows a slip. The skip is counted,
-and the half is not counted as refreshed.
+or carries the descriptor's ``erase`` bit, when no CE estimate is stored,
+or when its slope shows a slip. It does not refresh either when the
+equalizer has reported a slip (``eq_status_t``) for a symbol of the pair's
+superframe and epoch. Such a pair lies in a slip interval that the
+descriptors could not yet mark, and the equalizer's move of tau already
+takes the slip out of its ramp, so its slope shows none. The skip is
+counted, and the half is not counted as refreshed.
 
 Every midamble pair gives exactly one report (``ch_status_t``) with the
-PAIR descriptor and its slip, which is 0 unless T1 was clean and a CE
-estimate was stored. The report leaves after the first beat of T2 has
+PAIR descriptor and its slip. The slip is 0 unless T1 was clean, a CE
+estimate was stored and the equalizer had reported no slip for the pair's
+superframe and epoch. The report leaves after the first beat of T2 has
 arrived and before the first beat of the next symbol leaves the channel
 estimator. On a nonzero slip the frame controller moves the window and the
 equalizer moves tau by the whole sample.

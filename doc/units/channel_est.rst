@@ -212,7 +212,11 @@ The refresh decision waits for both the first beat of the second window
 (PAIR2) and the slope. For a lower-half pair the slope is ready first, and
 for an upper-half pair about 93 cycles into PAIR2. The refresh goes ahead
 when neither window was flagged or overflowed, neither descriptor asked
-for erasure, a CE estimate is stored and there is no slip. Otherwise
+for erasure, a CE estimate is stored and there is no slip. A slip that the
+equalizer reported (``eq_ctrl_valid`` with a nonzero ``slip``) is kept by
+superframe and epoch, and a pair of that superframe and epoch is skipped
+and reports slip 0, because the equalizer has already moved tau by the
+whole sample and the frame controller has the slip. Otherwise
 ``ch_regs_refresh_skipped`` pulses once and the half keeps its old values.
 In the same cycle ``ch_status_valid`` pulses with the PAIR descriptor and
 the slip. A refresh reads the half store at one word a cycle and sends it
@@ -245,8 +249,10 @@ symbol. It runs, with the symbols back to back:
 - a midamble whose window is one sample after the CE's, with the far end
   0.254 samples late by the published loop state (tau 0.3, r -0.046,
   three slots on), followed by data at the CE's timing;
-- a slip of +1 in the last data symbol before a midamble, and a slip of -1
-  in a midamble's prefix, each followed by data from the moved window;
+- a slip of +1 in the last data symbol before a midamble, reported by the
+  equalizer and published as tau moved by one sample, so that only the
+  epoch rule skips the pair, then a slip of -1 in a midamble's prefix,
+  found by the slope, each followed by data from the moved window;
 - 48 CE symbols that measure the stored edge tones against the exact
   channel (section 2.2).
 
@@ -267,8 +273,8 @@ tones faded at the CE symbol to a few tens of LSB. The estimation path
 therefore keeps two fractional bits up to the store. With whole-LSB
 rounding after the derotation, the smoother and the ramp return, such
 tones failed on seeds 28, 54 and 55 of 100 in the simulator, and on the
-coverage build's own random stream, while none of the 100 failed with the
-fractional bits. Seed 28 is kept in the seed list for this reason.
+coverage build's own random stream, while none of the 100 failed there
+with the fractional bits. Seed 28 is kept in the seed list for this reason.
 
 Synthesis of the unit alone at the slow corner gives 105,402 cells and
 meets the 2,222 ps clock with 36 ps to spare by the layout estimate, on

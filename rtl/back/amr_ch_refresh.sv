@@ -20,6 +20,8 @@ module amr_ch_refresh
     input  logic                             result_valid,
     input  logic signed [         ANG_W-1:0] theta,
     input  logic signed [               1:0] slip,
+    input  logic                             eq_status_valid,
+    input  eq_status_t                       eq_status,
     output logic                             refresh_valid,
     output est_side_t                        refresh_side,
     output est_t        [TONES_PER_BEAT-1:0] refresh_re,
@@ -72,35 +74,58 @@ module amr_ch_refresh
   // Refresh control
   // ==========================================================================
 
-  logic                      t1_bad_q;
-  logic                      lower_q;
-  slot_desc_t                pair_desc_q;
-  logic                      pair_seen_q;
-  logic                      t2_seen_q;
-  logic                      t2_ok_q;
-  logic                      t2_ce_q;
-  logic                      result_ready_q;
-  logic signed [  ANG_W-1:0] theta_q;
-  logic signed [        1:0] slip_q;
-  logic                      refresh_run_q;
-  logic        [TEMP_AW-1:0] refresh_addr_q;
-  logic                      refresh_rd_q;
-  logic        [TEMP_AW-1:0] refresh_rd_addr_q;
-  logic                      refresh_last_q;
-  logic                      skip_pulse_q;
-  logic                      status_valid_q;
-  ch_status_t                status_q;
-  logic                      refresh_ok;
-  logic                      decide;
-  logic                      measured;
-  logic                      refresh_go;
+  logic                       t1_bad_q;
+  logic                       lower_q;
+  slot_desc_t                 pair_desc_q;
+  logic                       pair_seen_q;
+  logic                       t2_seen_q;
+  logic                       t2_ok_q;
+  logic                       t2_ce_q;
+  logic                       result_ready_q;
+  logic signed [   ANG_W-1:0] theta_q;
+  logic signed [         1:0] slip_q;
+  logic                       refresh_run_q;
+  logic        [ TEMP_AW-1:0] refresh_addr_q;
+  logic                       refresh_rd_q;
+  logic        [ TEMP_AW-1:0] refresh_rd_addr_q;
+  logic                       refresh_last_q;
+  logic                       skip_pulse_q;
+  logic                       status_valid_q;
+  ch_status_t                 status_q;
+  logic                       eq_slip_q;
+  logic        [SF_SEQ_W-1:0] eq_slip_sf_q;
+  logic        [ EPOCH_W-1:0] eq_slip_epoch_q;
+  logic                       in_interval;
+  logic                       refresh_ok;
+  logic                       decide;
+  logic                       measured;
+  logic                       refresh_go;
 
   // T2's flags and a slope inside the bound both gate the refresh. The
   // slope comes from T1 alone, so a slip is reported even when T2 is bad.
+  // A slip that the equalizer found before the pair already moved its tau,
+  // which the pair's ramp then removes, so the slope shows nothing. The
+  // pair still lies in the slip interval when its superframe and epoch
+  // match, and it neither refreshes nor reports the slip a second time.
+  assign in_interval = eq_slip_q && pair_desc_q.sf_seq == eq_slip_sf_q &&
+      pair_desc_q.epoch == eq_slip_epoch_q;
   assign refresh_ok = pair_seen_q && !t1_bad_q && !sym_bad && ce_valid;
-  assign decide     = t2_seen_q && result_ready_q;
-  assign measured   = !t1_bad_q && t2_ce_q;
-  assign refresh_go = t2_ok_q && slip_q == '0;
+  assign decide = t2_seen_q && result_ready_q;
+  assign measured = !t1_bad_q && t2_ce_q && !in_interval;
+  assign refresh_go = t2_ok_q && slip_q == '0 && !in_interval;
+
+  // Latest slip found by the equalizer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_slip_q       <= 1'b0;
+      eq_slip_sf_q    <= '0;
+      eq_slip_epoch_q <= '0;
+    end else if (eq_status_valid && eq_status.slip != '0) begin
+      eq_slip_q       <= 1'b1;
+      eq_slip_sf_q    <= eq_status.desc.sf_seq;
+      eq_slip_epoch_q <= eq_status.desc.epoch;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,6 +241,14 @@ module amr_ch_refresh
   assign status        = status_q;
 
   logic unused_side;
-  assign unused_side = ^{smooth_side.first, smooth_side.last, smooth_side.k};
+  assign unused_side = ^{
+      smooth_side.first, smooth_side.last, smooth_side.k, eq_status.evm, eq_status.evm_erase,
+      eq_status.evm_loss, eq_status.pilots_short, eq_status.slope, eq_status.desc.slot_type,
+      eq_status.desc.midamble, eq_status.desc.lower_half, eq_status.desc.data_index,
+      eq_status.desc.last_data, eq_status.desc.erase, eq_status.desc.cfg_n_data,
+      eq_status.desc.cfg_mod_mask, eq_status.desc.coef_id, eq_status.desc.est_rejected,
+      eq_status.desc.backoff, eq_status.desc.slot_num, eq_status.desc.win_offset,
+      eq_status.desc.prefix_short, eq_status.desc.lock_first
+  };
 
 endmodule

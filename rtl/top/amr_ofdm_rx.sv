@@ -271,6 +271,8 @@ module amr_ofdm_rx
       .ch_regs_uncorrectable  (ch_regs_uncorrectable),
       .ch_regs_refresh_skipped(ch_regs_refresh_skipped),
       .eq_timing              (eq_ctrl_timing),
+      .eq_ctrl_valid          (eq_ctrl_valid),
+      .eq_ctrl_status         (eq_ctrl_status),
       .ch_status_valid        (ch_ctrl_valid),
       .ch_status              (ch_ctrl_status)
   );

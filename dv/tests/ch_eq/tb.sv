@@ -121,6 +121,8 @@ module tb;
       .ch_regs_uncorrectable  (ch_regs_uncorrectable),
       .ch_regs_refresh_skipped(ch_regs_refresh_skipped),
       .eq_timing              (eq_timing),
+      .eq_ctrl_valid          (eq_ctrl_valid),
+      .eq_ctrl_status         (eq_ctrl_status),
       .ch_status_valid        (ch_status_valid),
       .ch_status              (ch_status)
   );
@@ -315,12 +317,19 @@ module tb;
   endtask
 
   int slot_count = 0;
+  int epoch_count = 0;
+
+  // Latest slip that the equalizer reports, by superframe and epoch
+  bit model_slip = 1'b0;
+  int model_slip_sf = 0;
+  int model_slip_epoch = 0;
 
   function automatic slot_desc_t make_desc(slot_type_e slot, int data_index);
     slot_desc_t d = '0;
     d.slot_num = SLOT_NUM_W'(slot_count);
     slot_count++;
     d.sf_seq     = 8'(sf_seq);
+    d.epoch      = EPOCH_W'(epoch_count);
     d.slot_type  = slot;
     d.backoff    = 8'(BACKOFF);
     d.data_index = 10'(data_index);
@@ -408,6 +417,7 @@ module tb;
     real        slope;
     int         distance;
     int         slip = 0;
+    bit         in_interval;
     report_t    report;
     d1.midamble = 1'b1;
     d1.lower_half = lower;
@@ -447,16 +457,17 @@ module tb;
     // Slope between the two parts in 2^-16 turns, half a sample is 4,480
     slope = ($atan2(part[1].im, part[1].re) - $atan2(part[0].im, part[0].re)) / (2.0 * PI);
     slope = (slope - $floor(slope + 0.5)) * 65536.0;
+    in_interval = model_slip && model_slip_sf == sf_seq && model_slip_epoch == epoch_count;
     if (!flagged_t1 && ce_ok) slip = (slope < -4480.0) ? 1 : (slope > 4480.0) ? -1 : 0;
     if (slip != intended_slip) begin
       fail($sformatf(
            "stimulus gives slip %0d (slope %.0f), intended %0d", slip, slope, intended_slip));
     end
     report.desc = d1;
-    report.slip = slip;
+    report.slip = in_interval ? 0 : slip;
     report_queue.push_back(report);
 
-    if (!flagged_t1 && !flagged_t2 && ce_ok && slip == 0) begin
+    if (!flagged_t1 && !flagged_t2 && ce_ok && slip == 0 && !in_interval) begin
       real theta;
       theta = $atan2(corr.im, corr.re);
       for (int a = a_low; a <= a_high; a++) begin
@@ -523,6 +534,11 @@ module tb;
     e.desc = d;
     // A window one sample late means the far end's symbols came one early
     e.slip = e.sym_erase ? 0 : -slip_samples;
+    if (e.slip != 0) begin
+      model_slip       = 1'b1;
+      model_slip_sf    = sf_seq;
+      model_slip_epoch = epoch_count;
+    end
     for (int j = 0; j < DATA_TONES; j++) begin
       int a = order[56+j];
       e.y[j]      = cmul(y[a], cexpj(-e.cpe));
@@ -881,24 +897,35 @@ module tb;
     wait_idle();
     $display("ch_eq: midamble ramp checked");
 
-    // A slip in the last data slot before a midamble (far end one sample
-    // late), then one in a midamble's prefix (one sample early). Each pair
-    // reports it and keeps the stored half. The data behind are taken from
-    // the moved window.
+    // A slip in the last data slot before a midamble, far end one sample
+    // late. The equalizer reports it and publishes tau moved by the whole
+    // sample, so the pair's ramp removes it and its slope shows nothing.
+    // The pair lies in the slip interval all the same, keeps the stored
+    // half and reports no second slip. The data behind come from the moved
+    // window, in the next epoch.
     slip_samples = -1;
     send_data(SLOT_DATA, 3, E_CE, 0.0, 1'b0);
-    send_pair(1'b0, 1'b0, 1'b0, 0.3, 1'b1, E_CE, 0, 1);
+    wait_idle();
+    publish_timing(1.0, 0.0, slot_count - 1);
+    cfg.timing_enable = 1'b1;
+    send_pair(1'b0, 1'b0, 1'b0, 0.3, 1'b1, E_CE, 0, 0);
+    cfg.timing_enable = 1'b0;
     slip_samples = 0;
+    epoch_count++;
     send_data(SLOT_DATA, 4, E_CE, -0.1, 1'b0);
     wait_idle();
+
+    // A slip in a midamble's prefix, far end one sample early, found only
+    // by the pair's slope
     send_data(SLOT_DATA, 5, E_CE, 0.1, 1'b0);
     slip_samples = 1;
     send_pair(1'b1, 1'b0, 1'b0, -0.2, 1'b1, E_CE, 0, -1);
     slip_samples = 0;
+    epoch_count++;
     send_data(SLOT_DATA, 6, E_CE, 0.2, 1'b0);
     wait_idle();
     if (refresh_skips != 3) fail($sformatf("%0d refresh skips, expected 3", refresh_skips));
-    if (slips_found != 2) fail($sformatf("%0d pair slips reported, expected 2", slips_found));
+    if (slips_found != 1) fail($sformatf("%0d pair slips reported, expected 1", slips_found));
     $display("ch_eq: pair slips checked");
 
     // Band-edge tones against the exact channel over 48 CE symbols, in
