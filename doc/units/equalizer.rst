@@ -215,7 +215,8 @@ state in the specification's formats. The test runs:
   zero rate, and a 70-symbol superframe that keeps the rate;
 - 100 symbols at +0.046 after a ``lock_first`` superframe;
 - holds on a descriptor erase, on too few valid pilots and on pilot EVM
-  over the threshold;
+  over the threshold, and a zero delta from an erased data symbol after a
+  loop clear;
 - a slip found in the pilots and one reported for a midamble pair, each
   followed by the window move two symbols later with a new epoch;
 - a slip with the EVM erasure threshold at 0xFFFF, where only the epoch
@@ -234,8 +235,8 @@ seeds 1 and 2 are given in the next table.
 ======  =========  ==========  ============  ==================  ============
 Seed    Symbols    States      Worst tau     Worst data phase    Worst tone
 ======  =========  ==========  ============  ==================  ============
-1       475        451         6.1e-5        1.1e-2 rad          3.0e-4
-2       475        451         9.2e-5        9.9e-3 rad          3.4e-4
+1       476        451         6.1e-5        9.9e-3 rad          3.0e-4
+2       476        451         6.1e-5        1.1e-2 rad          2.9e-4
 ======  =========  ==========  ============  ==================  ============
 
 The checkers assert 266 beats per output symbol, no pilot on the output,

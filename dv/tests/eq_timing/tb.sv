@@ -535,6 +535,15 @@ module tb;
   end
 
   int slips_seen = 0;
+  bit zero_delta_expected = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && eq_corr_delta_valid && zero_delta_expected) begin
+      if (eq_corr_delta != '0)
+        fail($sformatf("loop delta %0d after a clear", $signed(eq_corr_delta)));
+      zero_delta_expected = 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && eq_ctrl_valid) begin
@@ -755,8 +764,19 @@ module tb;
     wait_idle();
     cfg.evm_erase = 16'h2000;
     for (int j = 16; j < 20; j++) send_symbol(SLOT_DATA, j);
+    wait_idle();
+
+    // A loop clear drops the held delta, so the erased data symbol after it
+    // sends zero
+    @(negedge clk);
+    ctrl_eq_loop_clear = 1'b1;
+    @(negedge clk);
+    ctrl_eq_loop_clear  = 1'b0;
+    zero_delta_expected = 1'b1;
+    send_symbol(SLOT_DATA, 20, 1'b1);
     sf_seq++;
     wait_idle();
+    if (zero_delta_expected) fail("no loop delta after the clear");
     $display("eq_timing: holds checked");
 
     // A slip found in the pilots, and one reported for a midamble pair
