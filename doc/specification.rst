@@ -444,27 +444,25 @@ is applied only while the input-side schedule is still creating the slots
 of that symbol's superframe. A later superframe is timed from its own sync.
 
 The EVM is measured after the common phase is removed. The loop delta is
--(e 2^-kp + I) in 2^-32 turns per sample, where e is the common phase
-error in 2^-32 turns and the integrator I adds e 2^-ki per data symbol
-before the delta is formed. It holds on erased symbols, and a delta is
-sent once per data symbol, the held one for an erased symbol. The
-loop-clear pulse of the frame controller zeroes both I and the held
-delta. The
-default gains (kp 15, ki 20) give a proportional gain of about 0.07 per
-symbol, because a step change of f moves the phase by 2,304 f per slot and
-the loop sees its own result about five slots later. The slope is given in
-2^-16 turns per 20 tones, and a slope beyond ±320 reports a slip, +1
-meaning the window is one sample late. Every pilot statistic of this
-section is taken after the predicted timing ramp of section 5.10 is
-removed.
+-(e 2^-kp + I) in 2^-32 turns per sample, where e is the common phase error in
+2^-32 turns and the integrator I adds e 2^-ki per data symbol before the
+delta is formed. It holds on erased symbols, and a delta is sent once per
+data symbol, the held one for an erased symbol. The loop-clear pulse of the
+frame controller zeroes both I and the held delta. The default gains (kp 15,
+ki 20) give a proportional gain of about 0.07 per symbol, because a step
+change of f moves the phase by 2,304 f per slot and the loop sees its own
+result about five slots later. The slope is given in 2^-16 turns per 20
+tones, and a slope beyond ±320 reports a slip, +1 meaning the window is one
+sample late. Every pilot statistic of this section is taken after the
+predicted timing ramp of section 5.10 is removed.
 
 The delta formed from a data symbol reaches the corrector 723 cycles after
 the delayed start of that symbol's slot (up to 24 cycles later for the
 symbols whose FFT output runs late after a pair), which is between the
-starts of the second and the third slot after it. The corrector takes the newest
-delta at each delayed DATA slot start (section 5.4). Counting delayed slot
-positions with a pair as two, the DATA slot at position q therefore runs
-with the delta of the latest data symbol at position q - 3 or earlier.
+starts of the second and the third slot after it. The corrector takes the
+newest delta at each delayed DATA slot start (section 5.4). Counting delayed
+slot positions with a pair as two, the DATA slot at position q therefore
+runs with the delta of the latest data symbol at position q - 3 or earlier.
 Inside a run of data symbols the delta of data symbol j applies from data
 symbol j + 3. Across a midamble the first data symbol after the pair takes
 the delta of the last one before it, and a new estimator set taken there
