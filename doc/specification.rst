@@ -518,8 +518,8 @@ window's w is the descriptor's ``win_offset``.
 
 Loop state. The equalizer holds tau (signed, 24 bits, 16 fractional bits,
 in samples), the rate r (signed, 20 bits, 22 fractional bits, in samples a
-slot) and the slot number n of its last update. The state is published as
-``timing_t`` after every update, with the superframe number of the symbol.
+slot) and the slot number n of its last update. It is published as
+``timing_t`` after every update, as described below.
 The widths cover 1024-QAM over the longest superframe of 1,059 slots. At
 ±20 ppm tau reaches about ±49 samples against a range of ±128. The rate
 spans ±0.125 samples a slot, and its step of 2^-22 sample, summed over
@@ -575,11 +575,17 @@ one-sample slip alone lifts the EVM to about 0.8. A slip that the channel
 estimator reports for a midamble pair adds its ±1 to tau when the report
 arrives, leaves r and n as they are, and is published like an update.
 
-``eq_timing.valid`` is asserted for one cycle with each publication, in the
-cycle that the symbol's ``eq_ctrl_valid`` is asserted. The other fields
-hold the last published state. A slip found in the pilots is therefore
-seen by the frame controller together with a tau that already includes
-it. The CE event is not published.
+A publication carries the updated r, the symbol's slot number and
+superframe, and as tau the measured timing tau_p + e (tau_p + s1 for a
+slip), not the loop's filtered tau. The loop's tau restarts at every CE,
+so a part of e left out of the report would never reach the frame
+controller's accumulator. After a pair report the published tau is the
+loop's tau with the slip added. ``eq_timing.valid`` is asserted for one
+cycle with each publication, in the cycle that the symbol's
+``eq_ctrl_valid`` is asserted. The other fields hold the last published
+state. A slip found in the pilots is therefore seen by the frame controller
+together with a tau that already includes it. The CE event is not
+published.
 
 Data tones. Every data tone k of the symbol is rotated by
 exp(+j 2 pi k (tau - w) / N) exp(-j theta) with the updated tau and the

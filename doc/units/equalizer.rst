@@ -148,6 +148,10 @@ slope's units. A window one sample early gives a negative slope and a slip
 of +1, which means that the far end's symbols now arrive one sample later,
 as the frame controller counts it.
 
+The published tau is the measured timing tau_p + e, formed beside the
+loop's own tau_p + e 2^-timing_kt, so that no part of a measurement is lost
+to the frame controller when the loop restarts at the next CE.
+
 The timing state is written by three sources: the rebase at the first
 symbol of a new superframe, the update at a symbol's decision, and a pair
 slip report. The update adds its step to the symbol's own prediction, and
@@ -225,8 +229,8 @@ state in the specification's formats. The test runs:
   CE slot comes from a data symbol's index;
 - the loop switched off, with no state published.
 
-Every published state must match the reference within 1e-3 samples for
-tau and 1e-4 samples a slot for r, with the same slot and superframe, every
+Every published state (measured tau, r, slot and superframe) must match
+the reference within 1e-3 samples for tau and 1e-4 samples a slot for r, every
 data tone within 4e-3 plus 1.2 % of its magnitude, and every erase bit and
 slip exactly. In the superframe that keeps the rate, every data tone's
 phase against what was sent must stay within 0.03 rad. The results on

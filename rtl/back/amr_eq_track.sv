@@ -97,6 +97,7 @@ module amr_eq_track
   // Fine residual scaled by the gain shifts, taken before the decision
   logic signed [     TAU_W-1:0] fine_tau_q;
   logic signed [    RATE_W-1:0] fine_rate_q;
+  logic signed [     TAU_W-1:0] fine_full_q;
 
   // ==========================================================================
   // Rebase at a new superframe
@@ -170,6 +171,7 @@ module amr_eq_track
   logic signed [ TAU_W-1:0] ch_step;
   logic signed [ TAU_W-1:0] update_step;
   logic signed [ TAU_W-1:0] tau_next;
+  logic signed [ TAU_W-1:0] tau_measured;
   logic signed [RATE_W-1:0] rate_next;
   logic                     publish;
 
@@ -200,6 +202,17 @@ module amr_eq_track
     end
   end
 
+  // The published timing is the full measurement tau_p + e, not the loop's
+  // filtered tau. The loop's tau restarts at every CE, so a part of e left
+  // out of the report would never reach the frame controller.
+  always_comb begin
+    tau_measured = tau_next;
+    if (update && !update_slip) begin
+      tau_measured =
+          clamp_tau((SUM_W + 1)'(tau_pred_q) + (SUM_W + 1)'(fine_full_q) + (SUM_W + 1)'(ch_step));
+    end
+  end
+
   // Nothing is published while the loop is off, because a zero tau would
   // pull the frame controller's accumulator back over a slip move.
   assign publish = cfg.timing_enable && (update || (ch_slip_valid && ch_slip != '0));
@@ -214,6 +227,7 @@ module amr_eq_track
       tau_pred_q  <= '0;
       fine_tau_q  <= '0;
       fine_rate_q <= '0;
+      fine_full_q <= '0;
     end else begin
       if (sym_start && new_sf) begin
         tau_q      <= '0;
@@ -241,6 +255,7 @@ module amr_eq_track
       if (fine_valid) begin
         fine_tau_q  <= TAU_W'(fine_e >>> (TAU_DROP + 32'(cfg.timing_kt)));
         fine_rate_q <= clamp_fine(fine_e >>> cfg.timing_kr);
+        fine_full_q <= TAU_W'(fine_e >>> TAU_DROP);
       end
     end
   end
@@ -257,7 +272,7 @@ module amr_eq_track
       if (publish) begin
         eq_timing.sf_seq   <= update ? result_desc.sf_seq : sf_q;
         eq_timing.slot_num <= update ? result_desc.slot_num : slot_q;
-        eq_timing.tau      <= tau_next;
+        eq_timing.tau      <= tau_measured;
         eq_timing.rate     <= rate_next;
       end
     end

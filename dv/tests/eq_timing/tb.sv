@@ -245,6 +245,7 @@ module tb;
     bit             epoch_erase;
     bit             update;
     longint         tau_used;
+    longint         published;
 
     // CE event at the first symbol of a superframe
     if (int'(desc.sf_seq) != ref_sf) begin
@@ -317,10 +318,12 @@ module tb;
     tau_used = tau_p;
     if (update) begin
       if (e.slip != 0) begin
-        ref_tau = tau_p + longint'(e.slip) * 65536;
+        ref_tau   = tau_p + longint'(e.slip) * 65536;
+        published = ref_tau;
       end else begin
-        ref_tau  = tau_p + longint'(floor_div(fine22, 64 << cfg.timing_kt));
-        ref_rate = ref_rate + longint'(floor_div(fine22, 1 << cfg.timing_kr));
+        ref_tau   = tau_p + longint'(floor_div(fine22, 64 << cfg.timing_kt));
+        ref_rate  = ref_rate + longint'(floor_div(fine22, 1 << cfg.timing_kr));
+        published = tau_p + longint'(floor_div(fine22, 64));
       end
       if (!cfg.timing_enable) begin
         ref_tau  = 0;
@@ -331,7 +334,7 @@ module tb;
       t.publish = 1'b1;
       t.sf      = desc.sf_seq;
       t.slot    = desc.slot_num;
-      t.tau     = ref_tau;
+      t.tau     = published;
       t.rate    = ref_rate;
       if (cfg.timing_enable) timing_queue.push_back(t);
     end
