@@ -283,13 +283,16 @@ module amr_ofdm_rx
       .cfg                (regs_cfg.eq),
       .ch_eq_valid        (ch_eq_valid),
       .ch_eq_beat         (ch_eq_beat),
+      .ch_eq_status_valid (ch_ctrl_valid),
+      .ch_eq_status       (ch_ctrl_status),
       .ctrl_eq_loop_clear (ctrl_eq_loop_clear),
       .eq_dmp_valid       (eq_dmp_valid),
       .eq_dmp_beat        (eq_dmp_beat),
       .eq_corr_delta_valid(eq_corr_delta_valid),
       .eq_corr_delta      (eq_corr_delta),
       .eq_ctrl_valid      (eq_ctrl_valid),
-      .eq_ctrl_status     (eq_ctrl_status)
+      .eq_ctrl_status     (eq_ctrl_status),
+      .eq_timing          (eq_ctrl_timing)
   );
 
   amr_demapper u_demapper (
@@ -329,9 +332,6 @@ module amr_ofdm_rx
   // ==========================================================================
   // Control and registers
   // ==========================================================================
-
-  // The equalizer's timing report is tied off until that unit publishes it.
-  assign eq_ctrl_timing = '0;
 
   amr_frame_ctrl u_frame_ctrl (
       .clk                   (clk),

@@ -99,6 +99,7 @@ module tb;
   logic                   ch_regs_uncorrectable;
   logic                   ch_regs_refresh_skipped;
   timing_t                eq_timing;
+  timing_t                eq_timing_unused;
   logic                   ch_status_valid;
   ch_status_t             ch_status;
   logic                   ctrl_eq_loop_clear;
@@ -139,7 +140,10 @@ module tb;
       .eq_corr_delta_valid(eq_corr_delta_valid),
       .eq_corr_delta      (eq_corr_delta),
       .eq_ctrl_valid      (eq_ctrl_valid),
-      .eq_ctrl_status     (eq_ctrl_status)
+      .eq_ctrl_status     (eq_ctrl_status),
+      .ch_eq_status_valid (ch_status_valid),
+      .ch_eq_status       (ch_status),
+      .eq_timing          (eq_timing_unused)
   );
 
   initial clk = 1'b0;
@@ -319,10 +323,14 @@ module tb;
   int slot_count = 0;
   int epoch_count = 0;
 
-  // Latest slip that the equalizer reports, by superframe and epoch
+  // Latest slip that the equalizer reports, by superframe and epoch, and
+  // the latest from either unit, whose epoch the equalizer erases
   bit model_slip = 1'b0;
   int model_slip_sf = 0;
   int model_slip_epoch = 0;
+  bit erase_slip = 1'b0;
+  int erase_sf = 0;
+  int erase_epoch = 0;
 
   function automatic slot_desc_t make_desc(slot_type_e slot, int data_index);
     slot_desc_t d = '0;
@@ -465,6 +473,11 @@ module tb;
     end
     report.desc = d1;
     report.slip = in_interval ? 0 : slip;
+    if (report.slip != 0) begin
+      erase_slip  = 1'b1;
+      erase_sf    = sf_seq;
+      erase_epoch = epoch_count;
+    end
     report_queue.push_back(report);
 
     if (!flagged_t1 && !flagged_t2 && ce_ok && slip == 0 && !in_interval) begin
@@ -489,6 +502,7 @@ module tb;
     real        power = 0.0;
     int         n = 0;
     expect_t    e;
+    bit         epoch_erased;
     slot_desc_t d = make_desc(slot, index);
     real        level = 1.0 / $sqrt(42.0);
     for (int a = 0; a < 1120; a++) begin
@@ -530,14 +544,22 @@ module tb;
     end
     e.cpe = (n >= cfg.min_pilots) ? $atan2(s.im, s.re) : 0.0;
     e.evm = (n > 0) ? (power - 2.0 * $sqrt(cabs2(s)) + n) / n : 0.0;
-    e.sym_erase = erased_ch || n < cfg.min_pilots || (n >= cfg.min_pilots && e.evm * 65536.0 > cfg.evm_erase);
+    epoch_erased = erase_slip && erase_sf == sf_seq && erase_epoch == epoch_count;
+    e.sym_erase = erased_ch || n < cfg.min_pilots ||
+        (n >= cfg.min_pilots && e.evm * 65536.0 > cfg.evm_erase) || epoch_erased ||
+        (slip_samples != 0 && n >= cfg.min_pilots);
     e.desc = d;
-    // A window one sample late means the far end's symbols came one early
-    e.slip = e.sym_erase ? 0 : -slip_samples;
+    // A window one sample late means the far end's symbols came one early.
+    // A slip erases its own symbol and the rest of its epoch, and a symbol
+    // that the epoch already erases reports none.
+    e.slip = (erased_ch || n < cfg.min_pilots || epoch_erased) ? 0 : -slip_samples;
     if (e.slip != 0) begin
       model_slip       = 1'b1;
       model_slip_sf    = sf_seq;
       model_slip_epoch = epoch_count;
+      erase_slip       = 1'b1;
+      erase_sf         = sf_seq;
+      erase_epoch      = epoch_count;
     end
     for (int j = 0; j < DATA_TONES; j++) begin
       int a = order[56+j];
@@ -841,11 +863,14 @@ module tb;
     send_data(SLOT_DATA, 1, E_CE, 0.0, 1'b1, 1'b1);
     wait_idle();
 
-    // A window one sample late, then one sample early
+    // A window one sample late, then one sample early, each in an epoch of
+    // its own as the frame controller's moves would give
     slip_samples = 1;
     send_data(SLOT_DATA, 3, E_CE, 0.0, 1'b0);
+    epoch_count++;
     slip_samples = -1;
     send_data(SLOT_DATA, 4, E_CE, 0.0, 1'b0);
+    epoch_count++;
     slip_samples = 0;
     wait_idle();
 
