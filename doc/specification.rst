@@ -514,7 +514,7 @@ tones, and a slope beyond ±320 reports a slip, +1 meaning the window is one
 sample late. Every pilot statistic of this section is taken after the
 predicted timing ramp of section 5.10 is removed.
 
-The delta formed from a data symbol reaches the corrector 723 cycles after
+The delta formed from a data symbol reaches the corrector 727 cycles after
 the delayed start of that symbol's slot (up to 24 cycles later for the
 symbols whose FFT output runs late after a pair), which is between the
 starts of the second and the third slot after it. The corrector takes the
