@@ -458,13 +458,18 @@ of -1. As in section 5.8, +1 means that the far end's symbols arrive one
 sample later than the window assumes.
 
 A pair does not refresh when either window was flagged, overflowed the FFT
-or carries the descriptor's ``erase`` bit (a slip interval), when no CE
-estimate is stored, or when its slope shows a slip. The skip is counted,
-and the half is not counted as refreshed.
+or carries the descriptor's ``erase`` bit, when no CE estimate is stored,
+or when its slope shows a slip. It does not refresh either when the
+equalizer has reported a slip (``eq_status_t``) for a symbol of the pair's
+superframe and epoch. Such a pair lies in a slip interval that the
+descriptors could not yet mark, and the equalizer's move of tau already
+takes the slip out of its ramp, so its slope shows none. The skip is
+counted, and the half is not counted as refreshed.
 
 Every midamble pair gives exactly one report (``ch_status_t``) with the
-PAIR descriptor and its slip, which is 0 unless T1 was clean and a CE
-estimate was stored. The report leaves after the first beat of T2 has
+PAIR descriptor and its slip. The slip is 0 unless T1 was clean, a CE
+estimate was stored and the equalizer had reported no slip for the pair's
+superframe and epoch. The report leaves after the first beat of T2 has
 arrived and before the first beat of the next symbol leaves the channel
 estimator. On a nonzero slip the frame controller moves the window and the
 equalizer moves tau by the whole sample.
@@ -497,27 +502,25 @@ is applied only while the input-side schedule is still creating the slots
 of that symbol's superframe. A later superframe is timed from its own sync.
 
 The EVM is measured after the common phase is removed. The loop delta is
--(e 2^-kp + I) in 2^-32 turns per sample, where e is the common phase
-error in 2^-32 turns and the integrator I adds e 2^-ki per data symbol
-before the delta is formed. It holds on erased symbols, and a delta is
-sent once per data symbol, the held one for an erased symbol. The
-loop-clear pulse of the frame controller zeroes both I and the held
-delta. The
-default gains (kp 15, ki 20) give a proportional gain of about 0.07 per
-symbol, because a step change of f moves the phase by 2,304 f per slot and
-the loop sees its own result about five slots later. The slope is given in
-2^-16 turns per 20 tones, and a slope beyond ±320 reports a slip, +1
-meaning the window is one sample late. Every pilot statistic of this
-section is taken after the predicted timing ramp of section 5.10 is
-removed.
+-(e 2^-kp + I) in 2^-32 turns per sample, where e is the common phase error in
+2^-32 turns and the integrator I adds e 2^-ki per data symbol before the
+delta is formed. It holds on erased symbols, and a delta is sent once per
+data symbol, the held one for an erased symbol. The loop-clear pulse of the
+frame controller zeroes both I and the held delta. The default gains (kp 15,
+ki 20) give a proportional gain of about 0.07 per symbol, because a step
+change of f moves the phase by 2,304 f per slot and the loop sees its own
+result about five slots later. The slope is given in 2^-16 turns per 20
+tones, and a slope beyond ±320 reports a slip, +1 meaning the window is one
+sample late. Every pilot statistic of this section is taken after the
+predicted timing ramp of section 5.10 is removed.
 
-The delta formed from a data symbol reaches the corrector 723 cycles after
+The delta formed from a data symbol reaches the corrector 727 cycles after
 the delayed start of that symbol's slot (up to 24 cycles later for the
 symbols whose FFT output runs late after a pair), which is between the
-starts of the second and the third slot after it. The corrector takes the newest
-delta at each delayed DATA slot start (section 5.4). Counting delayed slot
-positions with a pair as two, the DATA slot at position q therefore runs
-with the delta of the latest data symbol at position q - 3 or earlier.
+starts of the second and the third slot after it. The corrector takes the
+newest delta at each delayed DATA slot start (section 5.4). Counting delayed
+slot positions with a pair as two, the DATA slot at position q therefore
+runs with the delta of the latest data symbol at position q - 3 or earlier.
 Inside a run of data symbols the delta of data symbol j applies from data
 symbol j + 3. Across a midamble the first data symbol after the pair takes
 the delta of the last one before it, and a new estimator set taken there
@@ -573,8 +576,8 @@ window's w is the descriptor's ``win_offset``.
 
 Loop state. The equalizer holds tau (signed, 24 bits, 16 fractional bits,
 in samples), the rate r (signed, 20 bits, 22 fractional bits, in samples a
-slot) and the slot number n of its last update. The state is published as
-``timing_t`` after every update, with the superframe number of the symbol.
+slot) and the slot number n of its last update. It is published as
+``timing_t`` after every update, as described below.
 The widths cover 1024-QAM over the longest superframe of 1,059 slots. At
 ±20 ppm tau reaches about ±49 samples against a range of ±128. The rate
 spans ±0.125 samples a slot, and its step of 2^-22 sample, summed over
@@ -630,11 +633,17 @@ one-sample slip alone lifts the EVM to about 0.8. A slip that the channel
 estimator reports for a midamble pair adds its ±1 to tau when the report
 arrives, leaves r and n as they are, and is published like an update.
 
-``eq_timing.valid`` is asserted for one cycle with each publication, in the
-cycle that the symbol's ``eq_ctrl_valid`` is asserted. The other fields
-hold the last published state. A slip found in the pilots is therefore
-seen by the frame controller together with a tau that already includes
-it. The CE event is not published.
+A publication carries the updated r, the symbol's slot number and
+superframe, and as tau the measured timing tau_p + e (tau_p + s1 for a
+slip), not the loop's filtered tau. The loop's tau restarts at every CE,
+so a part of e left out of the report would never reach the frame
+controller's accumulator. After a pair report the published tau is the
+loop's tau with the slip added. ``eq_timing.valid`` is asserted for one
+cycle with each publication, in the cycle that the symbol's
+``eq_ctrl_valid`` is asserted. The other fields hold the last published
+state. A slip found in the pilots is therefore seen by the frame controller
+together with a tau that already includes it. The CE event is not
+published.
 
 Data tones. Every data tone k of the symbol is rotated by
 exp(+j 2 pi k (tau - w) / N) exp(-j theta) with the updated tau and the
