@@ -120,7 +120,7 @@ Slot creation              A slot is created in the cycle of its nominal
                            slot (A_CE). Only
                            SYNC, HDR and DATA slots move.
 Timing loop                Section 5.10 with its roundings and ranges. A
-                           HDR or DATA symbol publishes its state 723
+                           HDR or DATA symbol publishes its state 727
                            cycles after its delayed slot start, with the
                            measured timing tau_p + e in place of tau. An
                            erased symbol holds the loop and takes the
@@ -168,7 +168,7 @@ Equalizer                  MMSE, common phase error from all 56 pilots
 Residual-offset loop       Section 5.8 in double precision, integrator
                            added before the delta is formed. A DATA slot
                            takes the newest delta that reached the
-                           corrector 698 cycles after its symbol's
+                           corrector 727 cycles after its symbol's
                            delayed slot start, normally that of the data
                            symbol three slots earlier. An erased symbol
                            sends the held delta again.

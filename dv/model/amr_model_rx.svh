@@ -27,10 +27,10 @@ class amr_model_rx_cfg;
   real eps_bias            = 0.0;
 
   // Latencies of the schedule that decide which symbols a loop delta and a
-  // loop clear reach. A data symbol's delta is pending at the corrector 723
+  // loop clear reach. A data symbol's delta is pending at the corrector 727
   // cycles after its delayed slot start, and a set is armed 575 cycles
   // after the last T2 sample reaches the input.
-  int  loop_latency        = 723;
+  int  loop_latency        = 727;
   int  arm_latency         = 575;
 
   // Sample-clock timing. A HDR or DATA symbol's timing state reaches the
@@ -41,7 +41,7 @@ class amr_model_rx_cfg;
   int  timing_kt           = 1;
   int  timing_kr           = 4;
   real move_threshold      = 0.625;
-  int  publish_latency     = 723;
+  int  publish_latency     = 727;
 
   // A midamble pair's slip report reaches the equalizer and the frame
   // controller this many cycles after the pair's delayed slot start
