@@ -20,10 +20,17 @@ arrived. The unit is split into the modules of the next table.
 =====================  ======================================================
 Module                 Content
 =====================  ======================================================
-``amr_channel_est``    Least squares, ramp rotations, noise, refresh, lookup
+``amr_channel_est``    Symbol tracking, ramp return, store write and read
+                       ports
+``amr_ch_front``       Least squares, ramp removal, smoother instance
 ``amr_ch_smooth``      Three-beat window and the frequency smoother
+``amr_ch_noise``       Noise variance from the smoother residual
+``amr_ch_refresh``     Midamble half store and refresh control
+``amr_ch_align``       Phase of a midamble half against the store
 ``amr_ch_store``       Banked data-tone memories, pilot flops, SECDED
+``amr_ch_lookup``      Lookup delay, store reads, output stream
 ``amr_ch_delay``       Fixed delay through a register-file ring
+``amr_ch_pkg``         Widths, side record and tone helpers
 =====================  ======================================================
 
 2. Estimation path
@@ -33,23 +40,34 @@ Module                 Content
 ---------
 
 Each CE tone is multiplied by its known value C(a), which only flips the
-sign. The back-off ramp is removed by a CORDIC rotation of
-+2 pi k delta / N, the smoother runs on the result, and a second rotation
-puts the ramp back. The value is rounded to 16 bits, encoded and written.
-The steps and their delays are given in the next table.
+sign. Estimates carry two fractional bits from the least squares up to the
+ramp return, and only the store's rounding to 16 bits drops them, so that
+a stored value lies within about half an LSB of the exactly smoothed one. The ramp is removed by a CORDIC rotation of +2 pi k T / N, the
+smoother runs on the result, and a second rotation puts the back-off ramp
+back. T is the back-off delta for a CE symbol and delta + tau_p - w for a
+midamble pair (section 5). The value is rounded to 16 bits, encoded and
+written. The steps and their delays are given in the next table.
 
 ==========================  ========  ========================================
 Step                        Cycles    Note
 ==========================  ========  ========================================
-Input and least squares     1         18-bit result
-Ramp removal                23        ``amr_cordic_rot``, 18-bit input
+Input and least squares     1         20-bit result, 2 fractional bits
+Ramp angle                  3         T held from the first beat, then the
+                                      products k T split into whole and
+                                      fractional samples, then their sum
+Ramp removal                25        ``amr_cordic_rot``, 20-bit input
 Window                      2         three beats, shifted every cycle
 Smoother                    3         pair sums, filter sums, rounding
-Ramp return                 23        ``amr_cordic_rot``, then encoded and
+Ramp return                 25        ``amr_cordic_rot``, then rounded,
+                                      encoded and
                                       written in the same cycle
 ==========================  ========  ========================================
 
-A CE tone is written 52 cycles after it arrives. The CE symbol that is
+Training tones of a pair are brought to the CE symbol's exponent by a
+shift, rounded to the nearest quarter LSB when the pair's exponent is the
+smaller one.
+
+A CE tone is written 59 cycles after it arrives. The CE symbol that is
 flagged or overflowed writes nothing.
 
 2.2 Smoother
@@ -57,28 +75,46 @@ flagged or overflowed writes nothing.
 
 With ``cfg.smooth_enable`` set, tone a takes the weights (1 2 2 2 1) / 8
 over a - 2 to a + 2. The four tones next to an edge (a = 1, 558, 561 and
-1,118) take (1 2 1) / 4, and the edge tones themselves (a = 0, 559, 560
-and 1,119) are passed unsmoothed, so no filter reaches across DC or past
-the band. With smoothing disabled every tone is passed unsmoothed.
+1,118) take (1 2 1) / 4. The edge tones themselves take the one-sided
+weights (10 6 3 0 -3) / 16 over the edge tone and the four tones inward of
+it (upward from a = 0 and 560, downward from a = 559 and 1,119), rounded
+by adding 8 before the shift. No filter reaches across DC or past the band.
+The one-sided sum needs five bits above the input, and its output can
+exceed the input range by 0.375, which still fits the 19-bit rotator
+output of a 20-bit estimate. With smoothing disabled every tone is passed
+unsmoothed.
+
+The ``ch_eq`` test measures each edge tone's stored value against the
+exact channel over 48 CE symbols. In units of the least-squares noise the
+error is given in the next table (seeds 1 to 3).
+
+=============================  ==================  ===================
+Tones                          One-sided filter    Unsmoothed
+=============================  ==================  ===================
+Edge tones, mean of four       0.55 to 0.65        0.96
+Next tones, (1 2 1) / 4        0.34 to 0.39        0.37
+Inner tones, 5-tap             0.21 to 0.22        0.21
+=============================  ==================  ===================
 
 2.3 Noise variance
 ------------------
 
 The noise comes from the residual of the 5-tap filter, whatever
 ``smooth_enable`` says. Over the 1,112 tones that take the 5-tap filter,
-the squared residuals are summed and scaled by 1 / (1,112 x 46 / 64),
+the residuals are rounded to whole mantissa units and saturated to 16
+bits, and their squares are summed and scaled by 1 / (1,112 x 46 / 64),
 since the residual of white noise keeps 46/64 of its power. The result is
 in squared mantissa units of the CE symbol and is sent on every beat as
 ``noise_var``, with the mantissa in bits 10 to 0 and the exponent in bits
-15 to 11 (value = mantissa x 2^exponent). It is ready 38 cycles after the
+15 to 11 (value = mantissa x 2^exponent). It is ready 45 cycles after the
 last CE tone and stays until the next unflagged CE symbol.
 
 2.4 Back-off
 ------------
 
-The back-off delta is the module parameter ``BACKOFF`` in samples, 0 at
-the top level. The descriptor does not carry it yet. With delta = 0 the
-rotations still run, at a cost of about 2^-16 in accuracy.
+The back-off delta in samples is the descriptor's ``backoff`` field, taken
+at the first beat of each CE and PAIR symbol. With delta = 0 the rotations
+still run, at a cost of about 2^-16 in accuracy.
 
 3. Store
 ========
@@ -90,14 +126,15 @@ Part                   Size                        Memory
 =====================  ==========================  ===========================
 Data tones             8 banks of 140 x 39 bits    ``amr_ram_sp``
 Pilots                 56 x 39 bits                flops
-Midamble half          140 x 148 bits              ``amr_ram_sp``
+Midamble half          140 x 164 bits              ``amr_ram_sp``
 Lookup delay           64 x 221 bits               ``amr_ram_1r1w``
 =====================  ==========================  ===========================
 
 Data tone a is placed in bank a mod 8 at row a / 8, where a is the active
 tone number. Four consecutive data tones span at most five consecutive
 active tones, so a beat always uses four different banks. Pilot p is held
-in flop word p. Each word holds 16-bit real and imaginary parts of H
+in flop word p. Each word holds 16-bit real and imaginary parts of H,
+rounded from the two fractional bits,
 protected by SECDED. A single error is corrected on read and pulses
 ``ch_regs_corrected``. A double error marks the tone ``h_bad`` on every
 read until the word is written again and pulses ``ch_regs_uncorrectable``.
@@ -105,11 +142,11 @@ read until the word is written again and pulses ``ch_regs_uncorrectable``.
 4. Lookup path
 ==============
 
-Header and data beats wait 44 cycles in the lookup delay and then read
-the store, so their pilots are read 8 cycles after the last CE pilot is
+Header and data beats wait 48 cycles in the lookup delay and then read
+the store, so their pilots are read 5 cycles after the last CE pilot is
 written even when the header follows the CE symbol directly. Data-tone
-reads of the symbol before a midamble end 9 cycles before the pair's own
-reads begin. The output follows the input by 47 cycles.
+reads of the symbol before a midamble end 12 cycles before the pair's own
+reads begin. The output follows the input by 51 cycles.
 
 On the channel stream the tone fields are those of the FFT with three
 changes:
@@ -130,20 +167,62 @@ pilot bits from the FFT.
 5. Midamble refresh
 ===================
 
+5.1 Timing ramp
+---------------
+
+``amr_ch_front`` keeps a copy of the equalizer's loop state (tau, r and the
+slot number n of the last update). A CE symbol sets tau to 0 and n to its
+slot number and clears r when it is marked ``lock_first``. An
+``eq_timing`` update is taken only when its ``sf_seq`` equals that of the
+latest CE, because the equalizer publishes nothing for the CE and rebases
+only at its next update. At the first beat of every symbol the ramp T is
+registered from the descriptor and held for the symbol, as given in the
+next table. A loop update during the pair therefore waits for the next
+symbol.
+
+==========================  ==============================================
+Symbol                      T (2^-16 samples, 27 bits)
+==========================  ==============================================
+CE                          delta
+PAIR, ``timing_enable``     delta - w + tau + round(r d 2^-6), with
+                            d = (s - n) mod 256
+Otherwise                   delta
+==========================  ==============================================
+
+The product r d is registered at the first beat and added one cycle later.
+The angle k T / N is formed per tone from the whole samples of T (an
+11 by 11-bit product, of which only the low 11 bits matter) and the
+fractional samples (an 11 by 17-bit product, rounded to 2^-16 turns).
+
+5.2 Phase, slope and refresh
+----------------------------
+
 The first window (PAIR) of a midamble is estimated on the half that it
 populates, with the training values T(k) in place of C(a). The smoothed
 values before the ramp return go to the midamble half store. After the
-ramp return, each tone is multiplied by the conjugate of the stored value
-of the same tone (bad words left out), and the sum over the half gives
-theta through ``amr_cordic_vec``. At the first beat of the second window
-(PAIR2), the refresh goes ahead when neither window was flagged or
-overflowed, neither descriptor asked for erasure and a CE estimate is
-stored. Otherwise ``ch_regs_refresh_skipped`` pulses once and the half
-keeps its old values. A refresh reads the half store at one word a cycle
-and sends it through the ramp-return rotation with the angle
--2 pi k delta / N - theta, so the half is written in the stored phase.
-It ends about 200 cycles into the second window, before the next data
-symbol reads the store.
+ramp return, ``amr_ch_align`` multiplies each tone by the conjugate of the
+stored value of the same tone (bad words left out) and sums the products
+over the whole half and over its first 70 beats. The whole sum, the first
+part and their difference go through ``amr_cordic_vec`` on three
+consecutive cycles, which gives theta and the angles of the two parts. The
+slope is the second part's angle less the first's, and beyond ±4,480
+(2^-16 turns) it is a slip of -1 or +1.
+
+The refresh decision waits for both the first beat of the second window
+(PAIR2) and the slope. For a lower-half pair the slope is ready first, and
+for an upper-half pair about 93 cycles into PAIR2. The refresh goes ahead
+when neither window was flagged or overflowed, neither descriptor asked
+for erasure, a CE estimate is stored and there is no slip. A slip that the
+equalizer reported (``eq_ctrl_valid`` with a nonzero ``slip``) is kept by
+superframe and epoch, and a pair of that superframe and epoch is skipped
+and reports slip 0, because the equalizer has already moved tau by the
+whole sample and the frame controller has the slip. Otherwise
+``ch_regs_refresh_skipped`` pulses once and the half keeps its old values.
+In the same cycle ``ch_status_valid`` pulses with the PAIR descriptor and
+the slip. A refresh reads the half store at one word a cycle and sends it
+through the ramp-return rotation with the angle -2 pi k delta / N - theta,
+so the half is written in the stored phase. It ends about 260 cycles into
+the second window, before the next data symbol reads the store.
 
 The second window is used only for its flags, because the store has one
 port per bank and the data symbol after the pair reads it.
@@ -166,13 +245,36 @@ symbol. It runs, with the symbols back to back:
 - an upper-half refresh that rewrites the broken pilot;
 - a flagged CE, whose data must come out erased while its header is
   equalized with the previous estimate, then a clean superframe with a new
-  channel, a flagged header (not erased) and a flagged data symbol.
+  channel, a flagged header (not erased) and a flagged data symbol;
+- a midamble whose window is one sample after the CE's, with the far end
+  0.254 samples late by the published loop state (tau 0.3, r -0.046,
+  three slots on), followed by data at the CE's timing;
+- a slip of +1 in the last data symbol before a midamble, reported by the
+  equalizer and published as tau moved by one sample, so that only the
+  epoch rule skips the pair, then a slip of -1 in a midamble's prefix,
+  found by the slope, each followed by data from the moved window;
+- 48 CE symbols that measure the stored edge tones against the exact
+  channel (section 2.2).
 
-The checker asserts that input symbols are 280 contiguous beats, that a
+Every pair's report is checked against the model's slope, and it must
+arrive before the next symbol leaves the unit. The ramp and slip cases and
+the edge measurement fail on the design before these changes (the pair
+refreshes with a ramp and the edge error is 0.96).
+
+The checkers assert that input symbols are 280 contiguous beats, that a
 bank is never written and read in one cycle, that the refresh pass and
-the estimation pass never meet at the ramp-return rotators, and that the
-side information stays aligned with the rotators. The test passes on
-seeds 1 to 3.
+the estimation pass never meet at the ramp-return rotators, that the side
+information stays aligned with the rotators, that no refresh starts on a
+slip, and that each pair gives one report, with every skip reported. The
+test passes on seeds 1, 2, 3 and 28.
+
+The tolerance on the equalized value holds H to within about 0.75 LSB on
+tones faded at the CE symbol to a few tens of LSB. The estimation path
+therefore keeps two fractional bits up to the store. With whole-LSB
+rounding after the derotation, the smoother and the ramp return, such
+tones failed on seeds 28, 54 and 55 of 100 in the simulator, and on the
+coverage build's own random stream, while none of the 100 failed there
+with the fractional bits. Seed 28 is kept in the seed list for this reason.
 
 Synthesis of the unit alone at the slow corner gives 105,402 cells and
 meets the 2,222 ps clock with 36 ps to spare by the layout estimate, on

@@ -10,6 +10,7 @@ class amr_tb_env;
   amr_tb_apb        apb;
   amr_tb_monitor    monitor;
   amr_tb_scoreboard sb;
+  amr_tb_evm        evm;
   amr_tb_scenario   sc;
   longint unsigned  seed;
   longint           watchdog_cycles;
@@ -17,11 +18,23 @@ class amr_tb_env;
   longint           reset_cycles    [$];
   int               drop_base;
   bit               exact_drops          = 1;
+  bit               exact_counts         = 1;
+  bit               exact_headers        = 1;
+  bit               end_disable          = 1;
+  logic      [31:0] end_lock_lost;
+  ctrl_state_e      end_state            = ST_SEARCH;
   bit               gain_steps           = 0;
+  int               holdover_max         = 2;
 
   function new(amr_tb_vif vif);
     this.vif = vif;
     seed = {$urandom, $urandom};
+
+    // The seed of the stimulus, so that a run of one simulator can be
+    // repeated in the other, whose random streams differ
+    if ($value$plusargs("ENV_SEED=%d", seed)) $display("env: seed %0d from the command line", seed);
+    else $display("env: seed %0d, repeat with +ENV_SEED=%0d", seed, seed);
+
     clock = new(vif);
     driver = new(vif, clock);
     apb = new(vif);
@@ -50,8 +63,9 @@ class amr_tb_env;
   task start(amr_tb_scenario sc);
     this.sc = sc;
     sb = new(sc);
+    evm = new(sc, sb);
     sc.report();
-    watchdog_cycles = sc.cycles() + 40000;
+    watchdog_cycles = sc.cycles() + 40000 + settle_cycles();
     fork
       clock.run();
       radio.run();
@@ -63,7 +77,7 @@ class amr_tb_env;
 
   task pump();
     forever begin
-      @(posedge vif.clk);
+      @(negedge vif.clk);
       while (monitor.done.size() > 0) sb.check_packet(monitor.done.pop_front());
     end
   endtask
@@ -83,23 +97,23 @@ class amr_tb_env;
   // state is cleared by the asynchronous reset and not by a clock edge
   task power_on_reset(int cycles = 8);
     #100ps;
-    vif.rst_n <= 1'b0;
+    vif.rst_n = 1'b0;
     clock.wait_cycles(cycles);
-    vif.rst_n <= 1'b1;
+    vif.rst_n = 1'b1;
   endtask
 
   // rst_n alone in mid-traffic, then an access in the first cycle after it
   task pulse_rst_n(int cycles = 5);
     logic [31:0] data;
-    @(posedge vif.clk);
-    vif.rst_n <= 1'b0;
+    @(negedge vif.clk);
+    vif.rst_n = 1'b0;
     reset_cycles.push_back(clock.cycle);
     monitor.cut();
     sb.note_reset(clock.cycle);
     sb.count_base = sb.complete_packets();
     drop_base = sb.expected_drops();
     clock.wait_cycles(cycles);
-    vif.rst_n <= 1'b1;
+    vif.rst_n = 1'b1;
     apb.read(REG_ID, data, 1);
     if (data !== ID_VALUE)
       sb.fail($sformatf("ID reads 0x%08h in the first cycle after rst_n", data));
@@ -143,30 +157,77 @@ class amr_tb_env;
     end
     apb.read(REG_STATUS, value);
     $display("%s, state %0d, sf_seq %0d", line, value[2:0], value[15:8]);
+    dump_estimate();
+  endtask
+
+  // The design's last estimate beside the model's last one, for diagnosis
+  task dump_estimate();
+    logic [31:0] eps, beta_re, beta_im, reject;
+    amr_model_sf_result last = sc.rx.result[sc.rx.result.size()-1];
+    apb.read(REG_EST_EPS, eps);
+    apb.read(REG_EST_BETA_RE, beta_re);
+    apb.read(REG_EST_BETA_IM, beta_im);
+    apb.read(REG_EST_REJECT, reject);
+    $display("estimate: design eps_hat %.4f, eps_frac %.4f, beta (%.5f, %.5f), failed checks 0x%02h",
+             real'($signed(eps[15:0])) / 4096.0, real'($signed(eps[31:16])) / 4096.0,
+             real'($signed(beta_re[17:0])) / 65536.0, real'($signed(beta_im[17:0])) / 65536.0,
+             reject[5:0]);
+    if (last.est.size() > 0) begin
+      amr_model_est e = last.est[last.est.size()-1];
+      $display("estimate: model eps_hat %.4f, eps_frac %.4f, beta (%.5f, %.5f), rejected %0d%s",
+               e.eps_hat, e.eps_f, e.beta.re, e.beta.im, e.rejected, e.reason);
+    end
   endtask
 
   // Every data symbol leaves once or is counted as dropped. Counters are
-  // cleared by rst_n only, so counts are taken from the last rst_n on. A
-  // header failure beyond the corrupted headers sent, such as a superframe
-  // carried forward in holdover after the stimulus ends, may add up to
-  // N_data drops.
+  // cleared by rst_n only, so counts are taken from the last rst_n on. Each
+  // DATA slot that the schedule creates is delivered or dropped once the
+  // receiver has settled. Without a lock lost part way through a superframe,
+  // each header that the design checked, passed or failed, frames exactly
+  // N_data of them. A failed header beyond the corrupted ones sent also adds
+  // N_data drops to the lower bound's margin.
   task check_counters();
-    logic [31:0] delivered, dropped, hdr_fail, rejected;
+    logic [31:0] delivered, dropped, hdr_ok, hdr_fail, rejected;
     int packets = sb.complete_packets() - sb.count_base;
     int low = sb.expected_drops() - drop_base;
-    int extra, high;
+    int extra, high, model_ok;
+    longint framed = amr_tb_count_probe::framed;
     apb.read(count_addr(EVENT_SYM_DELIVERED), delivered);
     apb.read(count_addr(EVENT_SYM_DROPPED), dropped);
+    apb.read(count_addr(EVENT_HDR_OK), hdr_ok);
     apb.read(count_addr(EVENT_HDR_FAIL), hdr_fail);
     apb.read(count_addr(EVENT_EST_REJECTED), rejected);
-    $display("counters: delivered %0d, dropped %0d, header failures %0d, rejected estimates %0d",
-             delivered, dropped, hdr_fail, rejected);
+    model_ok = sb.headers_passed();
+    $display(
+        "counters: delivered %0d, dropped %0d, framed %0d, headers passed %0d, failed %0d, rejected estimates %0d",
+        delivered, dropped, framed, hdr_ok, hdr_fail, rejected);
     dump_counters();
-    extra = (int'(hdr_fail) > sb.corrupt_headers()) ? int'(hdr_fail) - sb.corrupt_headers() : 0;
-    high  = low + extra * sc.n_data;
+
     if (delivered != packets)
       sb.fail($sformatf(
               "delivered counter %0d, %0d whole packets seen since rst_n", delivered, packets));
+
+    // Exact counts
+    if (exact_counts && longint'(delivered) + longint'(dropped) != framed)
+      sb.fail($sformatf(
+              "delivered %0d plus dropped %0d is not the %0d data slots framed since rst_n",
+              delivered,
+              dropped,
+              framed
+              ));
+    if (exact_headers && framed != longint'(sc.n_data) * (hdr_ok + hdr_fail))
+      sb.fail($sformatf(
+              "%0d data slots framed, not N_data times the %0d checked headers",
+              framed,
+              hdr_ok + hdr_fail
+              ));
+    if (exact_headers && reset_cycles.size() == 0 && int'(hdr_ok) != model_ok)
+      sb.fail($sformatf("%0d headers passed, %0d superframes sent with a header that the model passes",
+                        hdr_ok, model_ok));
+
+    // Lower bound from the drops the scenario forces
+    extra = (int'(hdr_fail) > sb.corrupt_headers()) ? int'(hdr_fail) - sb.corrupt_headers() : 0;
+    high  = low + extra * sc.n_data;
     if (dropped < low || (exact_drops && dropped > high))
       sb.fail($sformatf(
               "dropped counter %0d, expected %0d to %0d since rst_n",
@@ -176,21 +237,72 @@ class amr_tb_env;
               ));
   endtask
 
+  // Longest wait for the receiver to fall back to SEARCH after the stimulus,
+  // through holdover and the loss of lock
+  function longint settle_cycles();
+    longint slots = 5 + sc.n_data + 2 * ((sc.n_data - 1) / MID_PERIOD);
+    return (holdover_max + 2) * slots * SLOT_CYCLES + 8000;
+  endfunction
+
+  // Wait until the receiver is back in SEARCH and its output has gone quiet,
+  // so that no framed symbol is still on its way
+  task settle();
+    logic [31:0] status;
+    longint      limit = clock.cycle + settle_cycles();
+    forever begin
+      apb.read(REG_STATUS, status);
+      if (status[2:0] == ST_SEARCH) break;
+      if (clock.cycle >= limit) begin
+        sb.fail($sformatf("receiver not back in SEARCH %0d cycles after the stimulus, state %0d",
+                          settle_cycles(), status[2:0]));
+        break;
+      end
+      clock.wait_cycles(SLOT_CYCLES);
+    end
+    quiet_output();
+  endtask
+
   // ==========================================================================
   // Stimulus and end of test
   // ==========================================================================
 
+  // The receiver is disabled half a slot after the last superframe, so that
+  // it frames no superframe of its own in holdover on the idle tail. Such a
+  // superframe fails its header and loses lock on pilot EVM part way
+  // through, and the counters then depend on where the test ends.
   task play();
-    driver.play(sc.stream);
+    fork
+      driver.play(sc.stream);
+      if (end_disable) disable_at_end();
+    join
   endtask
 
-  // Wait until the output has been quiet for a while
-  task drain(longint quiet = 3000);
+  // Disabling a locked receiver counts one LOCK_LOST, so the state and the
+  // count just before are kept for tests that check that counter
+  task disable_at_end();
+    amr_model_superframe last = sc.stream.sf[sc.stream.sf.size()-1];
+    logic         [31:0] status;
+    wait (driver.start_cycle >= 0);
+    clock.wait_until(driver.cycle_of(last.start + last.samples()) + SLOT_CYCLES / 2);
+    apb.read(count_addr(EVENT_LOCK_LOST), end_lock_lost);
+    apb.read(REG_STATUS, status);
+    end_state = ctrl_state_e'(status[2:0]);
+    apb.write(REG_CTRL, 32'd0);
+  endtask
+
+  task quiet_output(longint quiet = 3000);
     longint limit = clock.cycle + 30000;
     while (clock.cycle < limit && (vif.m_axis_tvalid === 1'b1 || clock.cycle - monitor.last_beat_cycle < quiet))
-      @(posedge vif.clk);
+      @(negedge vif.clk);
     clock.wait_cycles(2);
     while (monitor.done.size() > 0) sb.check_packet(monitor.done.pop_front());
+  endtask
+
+  // Wait until the output has been quiet for a while and the receiver has
+  // settled, then check the counters
+  task drain(longint quiet = 3000);
+    quiet_output(quiet);
+    settle();
     check_counters();
   endtask
 
@@ -212,6 +324,15 @@ class amr_tb_env;
     end
   endfunction
 
+  // The equalizer's descriptors count superframes from the last reset, so the
+  // figures are formed only in runs without one
+  function void evm_report();
+    if (reset_cycles.size() > 0) return;
+    if (evm.groups.size() == 0) evm.add_group("all superframes", 0, sc.stream.sf.size() - 1);
+    evm.collect();
+    evm.report();
+  endfunction
+
   function void report();
     $display("summary: %0d cycles, %0d beats, %0d packets, %0d gain steps, %0d scoreboard errors",
              clock.cycle, monitor.beats, sb.packets, radio.request_cycle.size(), sb.errors);
@@ -224,6 +345,7 @@ class amr_tb_env;
       sb.fail($sformatf("packet open at the end with %0d beats", monitor.open.data.size()));
     gain_window_check();
     sb.final_check();
+    evm_report();
     report();
     errors = sb.errors + apb.errors + radio.errors;
     if (errors == 0) $display("TEST PASSED");

@@ -1,0 +1,134 @@
+// ============================================================================
+// test.sv : resets in traffic with gain-step requests forced at the sync
+// ============================================================================
+
+package amr_test_pkg;
+  import amr_pkg::*;
+  import amr_model_pkg::*;
+  import amr_tb_pkg::*;
+
+  // GAIN_HIGH below the level of the signal and GAIN_LOW at zero, so that a
+  // step down is requested whenever steps are allowed and a sync arrives
+  localparam logic [31:0] LEVELS = 32'h0002_0000;
+  localparam logic [11:0] REG_COND_LEVEL = 12'h044;
+
+  class amr_test;
+    // No request may rise between a sync report, taken 40 cycles after the
+    // sync slot, and 64 cycles into the pair, nor anywhere in a sync slot
+    // entered while locked, where the DC estimate is measured. A sync slot
+    // counts as entered while locked when the superframe before it was
+    // delivered and no reset came between.
+    static function void sync_window_check(amr_tb_env env);
+      foreach (env.radio.request_cycle[r]) begin
+        longint request = env.radio.request_cycle[r];
+        int     nearest = 0;
+        foreach (env.sc.stream.sf[i])
+        if (env.driver.cycle_of(env.sc.stream.sf[i].start) <= request) nearest = i;
+        $display("gain step %0d requested %0d cycles after the sync of superframe %0d", r,
+                 request - env.driver.cycle_of(env.sc.stream.sf[nearest].start), nearest);
+      end
+      foreach (env.sc.stream.sf[i]) begin
+        longint sync_start, sync_end, to;
+        bit locked;
+        if (!env.sb.delivered.exists(i)) continue;
+        sync_start = env.driver.cycle_of(env.sc.stream.sf[i].sym[0].start);
+        sync_end = env.driver.cycle_of(env.sc.stream.sf[i].sym[1].start);
+        to = sync_end + 64;
+        locked = i > 0 && env.sb.delivered.exists(i - 1);
+        if (locked)
+          foreach (env.reset_cycles[c])
+          if (env.reset_cycles[c] >= env.driver.cycle_of(
+                  env.sc.stream.sf[i-1].start
+              ) && env.reset_cycles[c] < sync_start)
+            locked = 0;
+        foreach (env.radio.request_cycle[r])
+        if (env.radio.request_cycle[r] >= (locked ? sync_start : sync_end + 40) &&
+            env.radio.request_cycle[r] <= to)
+          env.sb.fail($sformatf(
+                      "gain step requested at cycle %0d, %0d cycles into the sync slot of superframe %0d (%s)",
+                      env.radio.request_cycle[r],
+                      env.radio.request_cycle[r] - sync_start,
+                      i,
+                      locked ? "locked" : "searching"
+                      ));
+      end
+    endfunction
+
+    static task run(amr_tb_env env);
+      amr_tb_scenario      sc = new(env.seed);
+      amr_model_superframe sf                 [6];
+      amr_tb_packet        cut_packet;
+      longint              limit;
+
+      // Six superframes, the second cut by rst_n and the fourth by a soft reset
+      sc.n_data = 10;
+      if (!sc.imp.randomize() with {
+            snr_db == 35;
+            eps_milli inside {[-3000 : 3000]};
+            dc_re inside {[20 : 40]};
+            dc_im inside {[20 : 40]};
+          })
+        $fatal(1, "impairment constraints failed");
+      sc.imp.apply(sc.channel);
+      foreach (sf[i]) sf[i] = sc.add_sf(MOD_QAM64, (i == 1 || i == 3) ? EXPECT_ANY : EXPECT_ALL);
+      sc.build();
+
+      env.start(sc);
+      env.exact_drops = 0;
+
+      // The soft reset cuts superframe 3 part way, so not every checked
+      // header frames N_data data slots
+      env.exact_headers = 0;
+      env.sb.seq_strict = 0;
+      env.gain_steps = 1;
+      env.power_on_reset();
+      env.configure();
+      env.apb.write(REG_COND_LEVEL, LEVELS);
+      fork
+        env.play();
+      join_none
+      wait (env.driver.start_cycle >= 0);
+
+      // rst_n during the data of superframe 1, between packets and once
+      // superframe 0 has left whole, whatever the latency of the data path
+      env.clock.wait_until(env.driver.cycle_of(sf[1].data_symbol(2).start));
+      limit = env.clock.cycle + 3 * SLOT_CYCLES;
+      while (env.clock.cycle < limit && (env.monitor.open != null || !env.sb.delivered.exists(
+          0
+      ) || env.sb.delivered[0].size() < sc.n_data))
+        @(negedge env.vif.clk);
+      $display("test: rst_n at cycle %0d", env.clock.cycle);
+      env.pulse_rst_n();
+      env.apb.write(REG_COND_LEVEL, LEVELS);
+
+      // Soft reset while a packet of superframe 3 is half sent, once
+      // superframe 2 has left whole
+      env.clock.wait_until(env.driver.cycle_of(sf[3].data_symbol(1).start));
+      limit = env.clock.cycle + 8 * SLOT_CYCLES;
+      while (env.clock.cycle < limit && (env.monitor.open == null ||
+             env.monitor.open.data.size() < 8 || !env.sb.delivered.exists(
+          2
+      ) || env.sb.delivered[2].size() < sc.n_data))
+        @(negedge env.vif.clk);
+      cut_packet = env.monitor.open;
+      if (cut_packet == null) env.sb.fail("no packet in flight for the soft reset");
+      $display("test: soft reset at cycle %0d", env.clock.cycle);
+      env.soft_reset();
+
+      wait (!env.driver.playing);
+      env.drain();
+
+      if (cut_packet != null) begin
+        axis_user_t u = cut_packet.info(cut_packet.user.size() - 1);
+        if (env.monitor.open == cut_packet || !u.truncated)
+          env.sb.fail($sformatf(
+                      "packet open at the soft reset ended with %0d beats, truncated %0d",
+                      cut_packet.data.size(),
+                      u.truncated
+                      ));
+      end
+      if (env.radio.request_cycle.size() == 0) env.sb.fail("no gain step was requested");
+      sync_window_check(env);
+    endtask
+  endclass
+endpackage
