@@ -52,9 +52,11 @@ written. The steps and their delays are given in the next table.
 Step                        Cycles    Note
 ==========================  ========  ========================================
 Input and least squares     1         20-bit result, 2 fractional bits
-Ramp angle                  3         T held from the first beat, then the
+Ramp angle                  4         T held from the first beat, r d, the
                                       products k T split into whole and
-                                      fractional samples, then their sum
+                                      fractional samples, then their sum.
+                                      The least-squares signs and
+                                      saturation share the first cycle.
 Ramp removal                25        ``amr_cordic_rot``, 20-bit input
 Window                      2         three beats, shifted every cycle
 Smoother                    3         pair sums, filter sums, rounding
@@ -67,7 +69,7 @@ Training tones of a pair are brought to the CE symbol's exponent by a
 shift, rounded to the nearest quarter LSB when the pair's exponent is the
 smaller one.
 
-A CE tone is written 59 cycles after it arrives. The CE symbol that is
+A CE tone is written 60 cycles after it arrives. The CE symbol that is
 flagged or overflowed writes nothing.
 
 2.2 Smoother
@@ -106,7 +108,7 @@ bits, and their squares are summed and scaled by 1 / (1,112 x 46 / 64),
 since the residual of white noise keeps 46/64 of its power. The result is
 in squared mantissa units of the CE symbol and is sent on every beat as
 ``noise_var``, with the mantissa in bits 10 to 0 and the exponent in bits
-15 to 11 (value = mantissa x 2^exponent). It is ready 45 cycles after the
+15 to 11 (value = mantissa x 2^exponent). It is ready 43 cycles after the
 last CE tone and stays until the next unflagged CE symbol.
 
 2.4 Back-off
@@ -143,10 +145,11 @@ read until the word is written again and pulses ``ch_regs_uncorrectable``.
 ==============
 
 Header and data beats wait 48 cycles in the lookup delay and then read
-the store, so their pilots are read 5 cycles after the last CE pilot is
-written even when the header follows the CE symbol directly. Data-tone
-reads of the symbol before a midamble end 12 cycles before the pair's own
-reads begin. The output follows the input by 51 cycles.
+the store. The first header pilot is therefore read one cycle after the
+last CE pilot is written, which is the least that the registered pilot
+read allows, even when the header follows the CE symbol directly.
+Data-tone reads of the symbol before a midamble end 13 cycles before the
+pair's own reads begin. The output follows the input by 51 cycles.
 
 On the channel stream the tone fields are those of the FFT with three
 changes:
@@ -189,7 +192,8 @@ PAIR, ``timing_enable``     delta - w + tau + round(r d 2^-6), with
 Otherwise                   delta
 ==========================  ==============================================
 
-The product r d is registered at the first beat and added one cycle later.
+The rate and the distance d are registered at the first beat, and their
+product is formed and added in the two cycles after it.
 The angle k T / N is formed per tone from the whole samples of T (an
 11 by 11-bit product, of which only the low 11 bits matter) and the
 fractional samples (an 11 by 17-bit product, rounded to 2^-16 turns).
@@ -210,7 +214,7 @@ slope is the second part's angle less the first's, and beyond ±4,480
 
 The refresh decision waits for both the first beat of the second window
 (PAIR2) and the slope. For a lower-half pair the slope is ready first, and
-for an upper-half pair about 93 cycles into PAIR2. The refresh goes ahead
+for an upper-half pair about 94 cycles into PAIR2. The refresh goes ahead
 when neither window was flagged or overflowed, neither descriptor asked
 for erasure, a CE estimate is stored and there is no slip. A slip that the
 equalizer reported (``eq_ctrl_valid`` with a nonzero ``slip``) is kept by
@@ -272,10 +276,15 @@ The tolerance on the equalized value holds H to within about 0.75 LSB on
 tones faded at the CE symbol to a few tens of LSB. The estimation path
 therefore keeps two fractional bits up to the store. With whole-LSB
 rounding after the derotation, the smoother and the ramp return, such
-tones failed on seeds 28, 54 and 55 of 100 in the simulator, and on the
-coverage build's own random stream, while none of the 100 failed there
-with the fractional bits. Seed 28 is kept in the seed list for this reason.
+tones failed on seeds 28, 54, 55, 75 and 79 of 100 in the simulator, and
+on the coverage build's own random stream, while none of the 100 failed
+there with the fractional bits. Seed 28 is kept in the seed list for this reason.
 
-Synthesis of the unit alone at the slow corner gives 105,402 cells and
-meets the 2,222 ps clock with 36 ps to spare by the layout estimate, on
-the pair phase accumulator.
+Synthesis of the unit alone at the slow corner gives 148,735 cells and
+misses the 2,222 ps clock by 37 ps (1.7 %) by the layout estimate. The
+latest path is the gain multiply of a ramp-return rotator, whose input
+width of 20 bits widens every rotator stage by two bits. With the estimates
+kept to whole LSBs the same unit misses by 1 ps, and the design before the
+timing ramp and the slip check met it with 8 ps to spare. The gain
+multiply of the rotator is split over two stages. A third stage there is
+the expected fix, and it was not tried. Layout was not run.

@@ -34,15 +34,18 @@ module amr_ch_front
   // Least squares
   // ==========================================================================
 
-  slot_type_e                       slot;
-  logic                             sym_bad;
-  logic                             pair_half;
-  logic                             est_in;
-  logic signed [               5:0] exp_diff;
-  est_t        [TONES_PER_BEAT-1:0] ls_re;
-  est_t        [TONES_PER_BEAT-1:0] ls_im;
-  est_side_t                        ls_side;
-  logic                             ls_valid_q;
+  slot_type_e                                  slot;
+  logic                                        sym_bad;
+  logic                                        pair_half;
+  logic                                        est_in;
+  logic signed [               5:0]            exp_diff;
+  logic signed [TONES_PER_BEAT-1:0][EST_W+8:0] ls_raw_re;
+  logic signed [TONES_PER_BEAT-1:0][EST_W+8:0] ls_raw_im;
+  logic        [TONES_PER_BEAT-1:0]            ls_negate;
+  est_t        [TONES_PER_BEAT-1:0]            ls_re;
+  est_t        [TONES_PER_BEAT-1:0]            ls_im;
+  est_side_t                                   ls_side;
+  logic                                        ls_valid_q;
 
   assign slot = info.desc.slot_type;
   assign sym_bad = info.flagged || info.overflow || info.desc.erase;
@@ -79,8 +82,9 @@ module amr_ch_front
           im = (im + ((EST_W + 9)'(1) <<< (3'(-exp_diff) - 3'd1))) >>> 3'(-exp_diff);
         end
       end
-      ls_re[l] <= saturate_est((ROT_W + 2)'(negate ? -re : re));
-      ls_im[l] <= saturate_est((ROT_W + 2)'(negate ? -im : im));
+      ls_raw_re[l] <= re;
+      ls_raw_im[l] <= im;
+      ls_negate[l] <= negate;
     end
     ls_side.kind <= (slot == SLOT_CE) ? PASS_CE : PASS_PAIR;
     ls_side.first <= (beat == '0) || (slot != SLOT_CE && beat == BEAT_W'(HALF_BEATS));
@@ -89,6 +93,29 @@ module amr_ch_front
     ls_side.k <= fft_ch_beat.k;
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
       ls_side.pilot[l] <= is_pilot(fft_ch_beat.k[l]);
+    end
+  end
+
+  // A pair several exponents above the CE can exceed the estimate's range
+  // before its sign is applied, so saturation looks at the full width.
+  localparam logic signed [EST_W+8:0] RAW_MAX = (EST_W + 9)'(EST_MAX);
+
+  function automatic est_t saturate_raw(input logic signed [EST_W+8:0] value);
+    if (value > RAW_MAX) return est_t'(RAW_MAX);
+    if (value < -RAW_MAX) return est_t'(-RAW_MAX);
+    return est_t'(value);
+  endfunction
+
+  // Known signs and saturation take the first cycle of the ramp delay, which
+  // keeps them off the input path.
+  always_comb begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      logic signed [EST_W+8:0] re;
+      logic signed [EST_W+8:0] im;
+      re = $signed(ls_raw_re[l]);
+      im = $signed(ls_raw_im[l]);
+      ls_re[l] = saturate_raw(ls_negate[l] ? -re : re);
+      ls_im[l] = saturate_raw(ls_negate[l] ? -im : im);
     end
   end
 
@@ -144,13 +171,15 @@ module amr_ch_front
   localparam int unsigned RAMP_W = FFT_LOG2 + TAU_FRAC;
   localparam int unsigned DRIFT_W = RATE_W + SLOT_NUM_W + 1;
   localparam int unsigned RATE_DROP = RATE_FRAC - TAU_FRAC;
-  localparam int unsigned RAMP_DELAY = 3;
+  localparam int unsigned RAMP_DELAY = 4;
   localparam int unsigned FRAC_PROD_W = TONE_IDX_W + TAU_FRAC + 1;
   localparam int unsigned WHOLE_W = WIN_OFS_W + 2;
 
   logic                         ramp_first;
   logic                         ramp_timed;
   logic        [SLOT_NUM_W-1:0] ramp_distance;
+  logic signed [    RATE_W-1:0] ramp_rate_q;
+  logic        [SLOT_NUM_W-1:0] ramp_distance_q;
   logic signed [   DRIFT_W-1:0] ramp_drift_q;
   logic signed [    RAMP_W-1:0] ramp_base_q;
   logic signed [    RAMP_W-1:0] ramp_total_q;
@@ -169,22 +198,30 @@ module amr_ch_front
   // waits for the next symbol
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ramp_drift_q <= '0;
-      ramp_base_q  <= '0;
+      ramp_rate_q     <= '0;
+      ramp_distance_q <= '0;
+      ramp_base_q     <= '0;
     end else if (ramp_first) begin
       if (ramp_timed) begin
-        ramp_drift_q <= DRIFT_W'(loop_rate_q) * $signed({1'b0, ramp_distance});
-        ramp_base_q  <= RAMP_W'(loop_tau_q) + (RAMP_W'(ramp_whole) <<< TAU_FRAC);
+        ramp_rate_q     <= loop_rate_q;
+        ramp_distance_q <= ramp_distance;
+        ramp_base_q     <= RAMP_W'(loop_tau_q) + (RAMP_W'(ramp_whole) <<< TAU_FRAC);
       end else begin
-        ramp_drift_q <= '0;
-        ramp_base_q  <= RAMP_W'($signed({1'b0, info.desc.backoff})) <<< TAU_FRAC;
+        ramp_rate_q     <= '0;
+        ramp_distance_q <= '0;
+        ramp_base_q     <= RAMP_W'($signed({1'b0, info.desc.backoff})) <<< TAU_FRAC;
       end
     end
   end
 
-  // tau_p takes r d rounded to the fractional bits of tau
+  // tau_p takes r d rounded to the fractional bits of tau. The product
+  // waits a cycle behind the held values, off the input path.
+  logic signed [RAMP_W-1:0] ramp_held_q;
+
   always_ff @(posedge clk) begin
-    ramp_total_q <= ramp_base_q +
+    ramp_drift_q <= DRIFT_W'(ramp_rate_q) * $signed({1'b0, ramp_distance_q});
+    ramp_held_q <= ramp_base_q;
+    ramp_total_q <= ramp_held_q +
         RAMP_W'((ramp_drift_q + DRIFT_W'(1 << (RATE_DROP - 1))) >>> RATE_DROP);
   end
 
@@ -204,7 +241,7 @@ module amr_ch_front
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
       logic signed [TONE_IDX_W-1:0] k;
       logic signed [TONE_IDX_W-1:0] whole;
-      k     = $signed(ls_side_q[0].k[l]);
+      k     = $signed(ls_side_q[1].k[l]);
       whole = $signed(ramp_total_q[RAMP_W-1:TAU_FRAC]);
       whole_angle_q[l] <= ANG_W'(k * whole) << (ANG_W - FFT_LOG2);
       frac_angle_q[l] <= FRAC_PROD_W'(k) * $signed({1'b0, ramp_total_q[TAU_FRAC-1:0]});
