@@ -230,9 +230,20 @@ is repeated on every beat of the symbol.
 
 The FFT output buffer has two symbol buffers. With s(i) the spacing in
 cycles between the first beats of windows i - 1 and i, and
-d(i) = max(0, d(i - 1) + 280 - s(i)) the read lag, a window is safe only
-if s(i + 1) + s(i + 2) >= 538 + d(i). The schedule of section 3.1 meets
+d(i) = max(0, d(i - 1) + 280 - s(i)) the read lag, symbol i has been read
+completely before window i + 2 needs its buffer if
+s(i + 1) + s(i + 2) >= 538 + d(i). The schedule of section 3.1 meets
 this with at least 6 cycles to spare at the pair.
+
+A window whose buffer still holds a symbol that has not been read
+completely is dropped whole. None of its tones leave, and the symbols
+before and after it leave as usual. A dropped DATA window is counted and
+logged as a dropped symbol, and a window of another slot type is dropped
+without a count. The rule above decides exactly which windows are dropped
+when s and d are taken over the windows kept so far: window i + 2 is
+dropped when s(i + 1) + s(i + 2) < 538 + d(i). For example, with d = 0 at
+T1, a CE window 281 cycles after the first beat of T2 is dropped and one
+282 cycles after it is kept.
 
 4.4 Soft bits
 -------------
@@ -314,6 +325,16 @@ known start of the pair's prefix follows it, and for 640 beats after a
 report a new chain must reach 3/8 of the reported level, because the pair's
 tones at multiples of 8 carry a weak copy of the sync segment.
 
+The detector advances only on valid input beats. A cycle without a valid
+beat changes no state, and the report's stamp still names the beat that
+held the sync end.
+
+The reported sync end is that of the path whose sync correlation is
+strongest. When a later path is stronger than the first, the report
+follows the later path, and the first path then arrives up to 255 samples
+before the reported end. A channel whose strongest path lags the first
+by more than the back-off is not supported.
+
 SNR is the mean power of a data symbol over the noise power in the same
 2,048-bin band at the converter. The sync symbol carries 70 tones at the
 unit power of every other tone, so it arrives 12 dB below a data symbol.
@@ -337,7 +358,14 @@ samples it marks (the pair's start is known only after the detector has seen
 the end of the sync). The output in cycle c + 1,152 holds input samples
 8c + p to 8c + p + 7, so that lane 0 of the output holds the slot's first
 sample, and the slot start and descriptor are marked on that output cycle.
-The lane p is taken at each slot start and holds until the next.
+The lane p is taken at each slot start and holds until the next. A marker
+with ``prefix_short`` set carries the stamp one above the beat of the
+slot's first sample (section 5.10), so its output cycle holds the slot's
+samples 8 to 15.
+
+A marker whose output cycle has already passed, or that finds eight
+markers waiting, is dropped. A dropped DATA marker is reported to the frame
+controller as an abandoned slot (section 8).
 
 5.4 Corrector and derotator
 ---------------------------
@@ -372,24 +400,28 @@ a sample.
 ------------------
 
 From each delayed slot start, the aligner drops the prefix (32 cycles for a
-single-slot symbol, 64 for the pair) and emits the next 256 cycles as an FFT
-window, and for the pair a second window directly after the first. SYNC
+single-slot symbol, 64 for the pair, one fewer when the descriptor has
+``prefix_short`` set) and emits the next 256 cycles as an FFT window, and
+for the pair a second window directly after the first. SYNC
 and NONE slots give no window. The timing back-off is applied by the frame
 controller when it marks the slot start, so a window begins back-off
 samples before the nominal symbol start.
 
 A slot start that arrives while a window is open lets that window finish
 all 256 beats, flags it and cancels a pending T2 window. A slot start during
-an earlier slot's prefix replaces that slot. The FFT never sees a window
-shorter than 256 beats.
+an earlier slot's prefix replaces that slot, and a prefix that ends while an
+earlier window is still open gives no window. The FFT never sees a window
+shorter than 256 beats. A DATA slot that gives no window for either reason
+is reported to the frame controller as abandoned (section 8).
 
 5.6 FFT
 -------
 
 The data-path FFT is a streaming 2,048-point transform at eight samples a
 cycle, followed by an output buffer that emits the active tones in the
-order of section 4.3. The estimator contains a second instance of the same
-core, without the output buffer.
+order of section 4.3 and drops a window that would overwrite a symbol not
+yet read. The estimator contains a second instance of the same core,
+without the output buffer.
 
 5.7 Channel estimator
 ---------------------
@@ -482,7 +514,7 @@ tones, and a slope beyond ±320 reports a slip, +1 meaning the window is one
 sample late. Every pilot statistic of this section is taken after the
 predicted timing ramp of section 5.10 is removed.
 
-The delta formed from a data symbol reaches the corrector 723 cycles after
+The delta formed from a data symbol reaches the corrector 727 cycles after
 the delayed start of that symbol's slot (up to 24 cycles later for the
 symbols whose FFT output runs late after a pair), which is between the
 starts of the second and the third slot after it. The corrector takes the
@@ -622,31 +654,35 @@ and is rounded to 2^-16 turns at the rotator. ``timing_enable`` low forces
 tau, r and the ramp to zero, and no state is published then, so that a zero
 tau never pulls the input-side accumulator back over a slip move.
 
-Window moves. The frame controller keeps one input-side timing accumulator
-A (signed, 16 fractional bits, in samples relative to the grid of the
-acquisition sync) and the current whole-sample window position W. Slots
-are numbered as they are created: the pair of an acquisition from SEARCH
-is slot 0, and every later slot, SYNC included, is one more, modulo 256.
-This number is the descriptor's ``slot_num``. When a slot is created, A
-advances by r rounded half up to 16 fractional bits. When a ``timing_t``
-arrives for slot s of superframe f, A is set to W_CE(f) + tau + r (c - s),
-where W_CE(f) is the position of f's CE window and c the number of the
-latest slot created, with r (c - s) rounded half up to 16 fractional bits,
-and the advance is taken from its r. A report takes effect within four
-cycles of its arrival, and a slot created in that interval uses the
-previous value.
+Window moves. The frame controller keeps one input-side timing accumulator A
+(signed, 16 fractional bits, in samples relative to the grid of the
+acquisition sync) and the current whole-sample window position W. A slot is
+created in the cycle whose stamp holds its nominal first sample at the
+input, and a pair created from a detected sync in the cycle after the
+report. Slots are numbered as they are created: the pair of an acquisition
+from SEARCH is slot 0, and every later slot, SYNC included, is one more,
+modulo 256. This number is the descriptor's ``slot_num``. When a slot is
+created, A advances by r rounded half up to 16 fractional bits. When a
+``timing_t`` arrives for slot s of superframe f, A is set to W_CE(f) + tau +
+r (c - s), where W_CE(f) is the position of f's CE window and c the number
+of the latest slot created, with r (c - s) rounded half up to 16 fractional
+bits, and the advance is taken from its r. A report takes effect within four
+cycles of its arrival, and a slot created in that interval uses the previous
+value.
 
-Only SYNC, HDR and DATA slots move. Such a slot that finds A - W > 5/8
-after its own advance moves W up by one sample, and one that finds
-A - W < -5/8 moves it down by one. A PAIR slot, its PAIR2 and the CE slot
-after a preamble pair keep the position of the slot before them, so a
-superframe's W_CE is already known when its pair is created and the
-preamble pair and CE carry a ``win_offset`` of 0. A move erases nothing and
-counts no slip. A is never reset while lock is held, and is cleared with r
-and W at an acquisition from SEARCH. A re-timed or far-off sync moves the
-grid to the detected sync and keeps A - W and r. The next sync is predicted
-at the grid position plus W, and the estimator's capture follows the
-pair's position. Every window's ``win_offset`` is its W minus the W of its
+Only SYNC, HDR and DATA slots move. Such a slot that finds A - W > 5/8 after
+its own advance moves W up by one sample, and one that finds A - W < -5/8
+moves it down by one. A PAIR slot, its PAIR2 and the CE slot after a
+preamble pair keep the position of the slot before them, so a superframe's
+W_CE is already known when its pair is created and the preamble pair and CE
+carry a ``win_offset`` of 0. A move erases nothing and counts no slip. A is
+never reset while lock is held, and is cleared with r and W at an
+acquisition from SEARCH. A re-timed or far-off sync moves the grid to the
+detected sync, and A - W restarts at 0 there while r is kept, because the
+residual against the old window says nothing about the new one. Only an
+acquisition from SEARCH sets ``lock_first``. The next sync is predicted at
+the grid position plus W, and the estimator's capture follows the pair's
+position. Every window's ``win_offset`` is its W minus the W of its
 superframe's CE slot.
 
 The CE positions of the four latest superframes are held. A report is
@@ -676,8 +712,14 @@ beat and held for the pair. With ``timing_enable`` low it is zero.
 Estimator. The step between T1 and T2 of r 2,048 / 2,304 samples biases
 the fractional offset by -b r / 2,304 subcarrier, where b is the mean bin
 of the populated half with the coarse offset (+280.5 + m_c for the upper
-half, -280.5 + m_c for the lower). The estimator adds b r / 2,304 to
-eps_f, with r of the latest published loop state.
+half, -280.5 + m_c for the lower, m_c as in section 6.3). The estimator
+adds b r / 2,304 to eps_f and wraps the sum modulo one into [-0.5, 0.5)
+before m is formed, and the reported eps_frac is that sum. r is the rate
+of the latest loop state published with ``valid`` set before the cycle of
+the capture start, and 0 after either reset. At an acquisition from
+SEARCH it can still be the rate of the previous lock, because the
+equalizer clears r only at the first HDR or DATA symbol of the new lock.
+The residual-offset loop then removes the difference.
 
 6. IQ and offset estimation
 ===========================
@@ -713,10 +755,10 @@ flagged sample rejects the estimate.
 6.3 Estimator
 -------------
 
-With m_c the coarse offset rounded to an integer, each populated tone K is
-read at bin b = K + m_c and its mirror at -b. Only bins with
-12 <= \|b\| <= 550 are used, whatever m_c. The per-tone ratio combines both
-symbols,
+With m_c the coarse offset rounded to an integer, a half rounding up, each
+populated tone K is read at bin b = K + m_c and its mirror at -b. Only
+bins with 12 <= \|b\| <= 550 are used, whatever m_c. The per-tone ratio
+combines both symbols,
 
    rho_b = (R1(-b) R1(b) + R2(-b) R2(b)) / (\|R1(b)\|^2 + \|R2(b)\|^2),
 
@@ -739,7 +781,8 @@ Beta and alpha are found by four fixed-point passes:
    beta_(i+1) = rho alpha_i*
 
 with rho = beta_0. The fractional offset is
-eps_f = angle(sum over used b of R1*(b) R2(b)) / 2 pi, in [-0.5, 0.5). The
+eps_f = angle(sum over used b of R1*(b) R2(b)) / 2 pi, in [-0.5, 0.5),
+with the sample-clock term of section 5.10 added. The
 total offset is eps_hat = m + eps_f with m = round(eps_c - eps_f), where a
 half rounds up. The reported alpha is that of the fourth pass and beta is
 rho alpha*, so beta / alpha* equals rho exactly.
@@ -780,8 +823,9 @@ bits. An FFT overflow in either capture counts as a flagged window.
 
 The result is ready within 1,000 cycles of the cycle that holds the last T2
 sample. A capture start that arrives while an earlier pair is still being
-captured or computed abandons the earlier pair, which then gives no
-result.
+captured or computed abandons the earlier pair. A result of that pair
+formed in the cycle of the start still leaves in the next cycle, and none
+leaves later.
 
 7. Frame control
 ================
@@ -807,10 +851,11 @@ confirmed within two samples of its prediction keeps the timing. A sync
 further off but within one prefix (256 samples) of its prediction, with a
 passing estimate, times its own superframe, while the slots already
 scheduled drain on their own descriptors. A sync more than one prefix off
-with a passing estimate drops lock at once, counts the symbols in flight as
-dropped, and starts an acquisition from it. An unconfirmed prediction enters HOLDOVER,
-which lasts at most ``holdover_max`` superframes before LOST. From any
-state, loss of lock reaches SEARCH within 16 cycles.
+with a passing estimate drops lock at once and starts an acquisition from
+it. The old superframe's symbols in flight either leave or are counted as
+dropped (section 8). An unconfirmed prediction enters HOLDOVER, which lasts
+at most ``holdover_max`` superframes before LOST. From any state, loss of
+lock reaches SEARCH within 16 cycles.
 
 A sync within two samples of its prediction keeps the predicted timing,
 not the detector's position. The confirmation window closes 96 cycles after
@@ -849,8 +894,25 @@ The configuration that shapes a superframe (N_data and the modulation mask)
 is copied into each slot descriptor when the input-side schedule creates
 it, together with the back-off. N_data of 0 acts as 1, and above 1,024 as
 1,024. The superframe-boundary pulse for the register shadow comes at the
-entry to the sync slot, or at a detection that creates a superframe. Register writes take effect at the next superframe boundary, or at once
+entry to the sync slot, or at a detection that creates a superframe.
+Register writes take effect at the next superframe boundary, or at once
 while the receiver is disabled or in SEARCH.
+
+7.3 Gain steps
+--------------
+
+The frame controller allows gain-step requests in SEARCH and, while lock
+is held, only inside DATA slots. A sync report blocks them in any state
+from the next cycle for 576 cycles, which covers the capture of the pair
+that follows it. A request raised at the end of a DATA slot lands in the
+first beats of the next slot, which for a sync slot the DC measurement
+leaves out as long as the radio acknowledges within 30 cycles.
+
+In SEARCH a step can land anywhere in a sync slot, because the sync is not
+known before its report. Such a step is not prevented. It biases only the
+DC estimate taken from that sync slot, because the block from the report
+keeps the pair free of steps, and the estimate is measured afresh in every
+sync slot while lock is held.
 
 8. Errors and recovery
 ======================
@@ -883,11 +945,24 @@ Pilot EVM over the loss threshold      After ``evm_loss_count`` symbols in a
                                        row, back to SEARCH.
 Sync more than a prefix off            Lock dropped, acquisition from it.
 One-sample slip                        Window moved by one sample at the next
-                                       single-slot boundary, symbols between
-                                       erased.
+                                       SYNC, HDR or DATA slot, symbols
+                                       between erased (section 7.1).
 Output buffer full                     The symbol dropped whole and counted.
 Watchdog                               Back to SEARCH.
+DATA slot abandoned                    Counted as a dropped symbol.
 =====================================  =======================================
+
+A DATA slot that the schedule has created counts as framed. It either leaves
+as a packet, is dropped by the output buffer, or is abandoned, and every
+abandoned slot adds one to the dropped count (SYM_DROPPED). A slot is
+abandoned when its marker is never issued (lock dropped for a far-off sync,
+EVM loss, the watchdog, header failures or a disable, or a rebase that
+replaces it), when the delay line drops its marker, when the aligner gives
+it no window (section 5.5), or when the FFT output buffer drops its window.
+The drops of abandoned slots share the event with the output buffer's and
+are spread one a cycle, so the count can lag its cause by a few cycles. With
+no symbol in flight, the number of DATA slots framed since ``rst_n`` equals
+SYM_DELIVERED plus SYM_DROPPED read over the same interval.
 
 9. Resets
 =========
@@ -900,6 +975,12 @@ no transfer: PREADY and TVALID stay low.
 A soft reset that finds a symbol partly sent lets the output buffer finish
 it, with every remaining LLR erased and TLAST on its last beat, and counts
 the symbol as dropped.
+
+Every DATA slot framed before a soft reset whose symbol has not reached
+the output buffer when the reset bit is set is counted as dropped, and so
+is every symbol held in the output buffer other than the one being
+finished. The count of framed symbols in flight is held on ``rst_n``, so
+the equation of section 8 stays exact across soft resets.
 
 The superframe count seen at the ports (TUSER sf_seq and STATUS.SF_SEQ)
 restarts at 0 only after ``rst_n``. After a soft reset it continues from

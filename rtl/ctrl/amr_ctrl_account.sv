@@ -13,6 +13,7 @@ module amr_ctrl_account
     input  logic                   sched_sym_abandoned,
     input  logic                   dly_sym_dropped,
     input  logic                   align_sym_dropped,
+    input  logic                   fft_sym_dropped,
     input  logic                   dmp_sym_valid,
     input  logic                   dmp_sym_first,
     input  logic                   obuf_sym_dropped,
@@ -33,8 +34,11 @@ module amr_ctrl_account
 
   // The schedule restarts its count at a soft reset, so a base held on the
   // full reset keeps the numbers at the ports rising. A packet keeps the
-  // base of its first beat, which a truncated packet needs.
+  // base of its first beat, which a truncated packet needs. The schedule is
+  // already in reset in the cycle the bit rises, so its last number is
+  // taken from a copy held while the bit is low.
   logic                      soft_rst_q;
+  logic       [SF_SEQ_W-1:0] sf_last_q;
   logic       [SF_SEQ_W-1:0] sf_base_q;
   logic                      pkt_open_q;
   logic       [SF_SEQ_W-1:0] pkt_base_q;
@@ -44,13 +48,17 @@ module amr_ctrl_account
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       soft_rst_q <= 1'b0;
+      sf_last_q  <= '0;
       sf_base_q  <= '0;
       pkt_open_q <= 1'b0;
       pkt_base_q <= '0;
     end else begin
       soft_rst_q <= soft_rst;
+      if (!soft_rst) begin
+        sf_last_q <= sched_sf_seq;
+      end
       if (soft_rst && !soft_rst_q) begin
-        sf_base_q <= sf_base_q + sched_sf_seq + SF_SEQ_W'(1'b1);
+        sf_base_q <= sf_base_q + sf_last_q + SF_SEQ_W'(1'b1);
       end
       if (axis_tvalid && axis_tready && axis_tlast) begin
         pkt_open_q <= 1'b0;
@@ -90,7 +98,7 @@ module amr_ctrl_account
   always_comb begin
     arrived_c = dmp_sym_valid && dmp_sym_first && !soft_rst;
     lost_c        = COUNT_W'(sched_sym_abandoned) + COUNT_W'(dly_sym_dropped)
-                  + COUNT_W'(align_sym_dropped);
+                  + COUNT_W'(align_sym_dropped) + COUNT_W'(fft_sym_dropped);
     flight_next_c = flight_q + COUNT_W'(sched_sym_framed) - COUNT_W'(arrived_c) - lost_c;
     emit_c = drops_q != '0 && !obuf_sym_dropped;
   end

@@ -155,6 +155,7 @@ module amr_ofdm_rx
   logic                           ctrl_regs_sym_dropped;
   logic                           dly_ctrl_sym_dropped;
   logic                           align_ctrl_sym_dropped;
+  logic                           fft_ctrl_sym_dropped;
 
   // ==========================================================================
   // Front end
@@ -199,6 +200,7 @@ module amr_ofdm_rx
       .ctrl_est_start     (ctrl_est_start),
       .ctrl_est_lower_half(ctrl_est_lower_half),
       .ctrl_est_coarse    (ctrl_est_coarse),
+      .eq_est_timing      (eq_ctrl_timing),
       .est_ctrl_valid     (est_ctrl_valid),
       .est_ctrl_result    (est_ctrl_result)
   );
@@ -250,13 +252,14 @@ module amr_ofdm_rx
   // ==========================================================================
 
   amr_fft u_fft (
-      .clk              (clk),
-      .rst_n            (dp_rst_n),
-      .align_fft_valid  (align_fft_valid),
-      .align_fft_beat   (align_fft_beat),
-      .fft_ch_valid     (fft_ch_valid),
-      .fft_ch_beat      (fft_ch_beat),
-      .fft_regs_overflow(fft_regs_overflow)
+      .clk                 (clk),
+      .rst_n               (dp_rst_n),
+      .align_fft_valid     (align_fft_valid),
+      .align_fft_beat      (align_fft_beat),
+      .fft_ch_valid        (fft_ch_valid),
+      .fft_ch_beat         (fft_ch_beat),
+      .fft_regs_overflow   (fft_regs_overflow),
+      .fft_ctrl_sym_dropped(fft_ctrl_sym_dropped)
   );
 
   amr_channel_est u_channel_est (
@@ -382,6 +385,7 @@ module amr_ofdm_rx
       .ctrl_regs_watchdog    (ctrl_regs_watchdog),
       .dly_ctrl_sym_dropped  (dly_ctrl_sym_dropped),
       .align_ctrl_sym_dropped(align_ctrl_sym_dropped),
+      .fft_ctrl_sym_dropped  (fft_ctrl_sym_dropped),
       .dmp_ctrl_sym_valid    (dmp_obuf_valid),
       .dmp_ctrl_sym_first    (dmp_obuf_beat.user.first),
       .obuf_ctrl_sym_dropped (obuf_regs_dropped),
