@@ -119,6 +119,12 @@ Slot creation              A slot is created in the cycle of its nominal
                            reference is A at the creation of the state's CE
                            slot (A_CE). Only
                            SYNC, HDR and DATA slots move.
+Sync correction            A sync confirmed within 2 samples adds a quarter
+                           of its offset from A at the PAIR slot to A and
+                           to every held A_CE when the CE slot is created.
+                           A move back against the latest move needs
+                           A - W beyond 7/8. The sync is predicted with the
+                           W before the SYNC slot's own move.
 Timing loop                Section 5.10 with its roundings and ranges. A
                            HDR or DATA symbol publishes its state 727
                            cycles after its delayed slot start, with the

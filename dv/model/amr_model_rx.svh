@@ -41,6 +41,7 @@ class amr_model_rx_cfg;
   int  timing_kt           = 1;
   int  timing_kr           = 4;
   real move_threshold      = 0.625;
+  real move_back_threshold = 0.875;
   int  publish_latency     = 727;
 
   // A midamble pair's slip report reaches the equalizer and the frame
@@ -144,11 +145,11 @@ class amr_model_rx;
 
   amr_model_rx_cfg      cfg;
   amr_model_stream      st;
-  amr_model_sf_result   result        [               $];
+  amr_model_sf_result   result         [               $];
 
   // Active coefficient set and NCO
   bit                   set_valid;
-  real                  set_c         [               4];
+  real                  set_c          [               4];
   real                  est_rad;
   real                  nco_rad;
   real                  nco_phase0;
@@ -159,7 +160,7 @@ class amr_model_rx;
   real                  loop_int;
   real                  loop_out;
   real                  corr_delta;
-  amr_model_loop_update history       [               $];
+  amr_model_loop_update history        [               $];
 
   // Input-side schedule: grid of the acquisition sync, slots created since,
   // timing accumulator and window position
@@ -178,15 +179,22 @@ class amr_model_rx;
   int                   slip_wait;
   longint               slip_quiet;
   int                   move_slot;
+  int                   last_dir;
+
+  // Sync correction: a confirmed sync's whole-sample position against the
+  // grid, and A when the superframe's PAIR slot was created
+  bit                   sync_confirmed;
+  longint               sync_offset;
+  real                  pair_acc;
   int                   eq_slip_sf;
   int                   eq_slip_epoch;
-  amr_model_place       place         [amr_model_symbol];
+  amr_model_place       place          [amr_model_symbol];
 
   // Equalizer timing loop and its published states
   real                  tau;
   real                  rate;
   int                   tau_slot;
-  amr_model_timing      published     [               $];
+  amr_model_timing      published      [               $];
   int                   applied;
 
   // Channel state
@@ -229,6 +237,10 @@ class amr_model_rx;
     slip_wait = 0;
     slip_quiet = 0;
     move_slot = -1;
+    last_dir = 0;
+    sync_confirmed = 0;
+    sync_offset = 0;
+    pair_acc = 0.0;
     eq_slip_sf = -1;
     eq_slip_epoch = 0;
     place.delete();
@@ -325,7 +337,13 @@ class amr_model_rx;
     longint predicted = grid + longint'(slot_next) * N_SLOT + wpos;
     longint miss;
     miss = (det > predicted) ? det - predicted : predicted - det;
-    if (locked && miss <= 2) return 0;
+    sync_confirmed = 0;
+    if (locked && miss <= 2) begin
+      sync_confirmed = cfg.timing_enable;
+      sync_offset = det - grid - longint'(slot_next) * N_SLOT;
+      return 0;
+    end
+    last_dir = 0;
     if (locked) begin
       grid = det - wpos - longint'(slot_next) * N_SLOT;
       acc  = wpos;
@@ -380,8 +398,15 @@ class amr_model_rx;
       epoch++;
       move_slot = slot_next;
     end else if (may_move && cfg.timing_enable) begin
-      if (acc - wpos > cfg.move_threshold) wpos++;
-      else if (acc - wpos < -cfg.move_threshold) wpos--;
+      // A move back against the latest one needs a wider bound, because
+      // the sync correction moves A by up to 1/8 sample a superframe
+      if (acc - wpos > ((last_dir < 0) ? cfg.move_back_threshold : cfg.move_threshold)) begin
+        wpos++;
+        last_dir = 1;
+      end else if (acc - wpos < -((last_dir > 0) ? cfg.move_back_threshold : cfg.move_threshold)) begin
+        wpos--;
+        last_dir = -1;
+      end
     end
     slot = slot_next++;
     return waiting;
@@ -391,12 +416,21 @@ class amr_model_rx;
     amr_model_place pl = new();
     int extra;
     pl.erase = create_slot(s.kind inside {KIND_SYNC, KIND_HDR, KIND_DATA}, sf_index, pl.slot);
+    if (s.kind == KIND_PAIR && !s.midamble) pair_acc = acc;
     for (int i = 1; i < s.n_slots; i++) pl.erase |= create_slot(0, sf_index, extra);
     pl.epoch = epoch;
     pl.w = wpos;
     if (s.kind == KIND_CE) begin
       w_ce[sf_index] = wpos;
       a_ce[sf_index] = acc;
+
+      // A confirmed sync pulls A a quarter of the way towards its position
+      if (sync_confirmed && slip_wait == 0) begin
+        real c = to_format((sync_offset - pair_acc) / 4.0, 16);
+        acc += c;
+        foreach (a_ce[k]) a_ce[k] += c;
+      end
+      sync_confirmed = 0;
     end
     pl.win_offset = w_ce.exists(sf_index) ? wpos - w_ce[sf_index] : 0;
     pl.start = grid + longint'(pl.slot) * N_SLOT + wpos;
