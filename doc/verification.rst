@@ -115,17 +115,29 @@ Slot creation              A slot is created in the cycle of its nominal
                            start at the input. The timing states that took
                            effect before it (four cycles after their
                            arrival) set A, using the slot created last as
-                           c, and A then advances by the latest rate. Only
+                           c, and A then advances by the latest rate. The
+                           reference is A at the creation of the state's CE
+                           slot (A_CE). Only
                            SYNC, HDR and DATA slots move.
 Timing loop                Section 5.10 with its roundings and ranges. A
                            HDR or DATA symbol publishes its state 723
-                           cycles after its delayed slot start. An erased
-                           symbol holds the loop and takes the predicted
-                           ramp.
-Slip                       The windows after a slip of the channel move by
-                           one sample from the slip on, and the model's own
-                           loop sees no slip. The symbols from one slot
-                           before to ten slots after it are not compared.
+                           cycles after its delayed slot start, with the
+                           measured timing tau_p + e in place of tau. An
+                           erased symbol holds the loop and takes the
+                           predicted ramp.
+Slip                       Found by the model's own pilots (coarse slope
+                           beyond ±320) or by a midamble pair's slope
+                           against the stored half (beyond ±4,480), whose
+                           report reaches the equalizer and the frame
+                           controller 900 cycles after the pair's delayed
+                           slot start. tau moves by the slip at once. The
+                           window and A move at the next SYNC, HDR or DATA
+                           slot of the same superframe, the epoch advances
+                           there, slots created while the move waits are
+                           erased, and so is every later symbol of the old
+                           epoch. The symbols from one slot before the
+                           channel's slip to ten slots after it are not
+                           compared.
 Fixed point                Four passes from beta_0, each computing alpha_i
                            from beta_i, then beta_(i+1) = rho alpha_i*. The
                            final pair is (alpha_3, beta_4), whose ratio is
@@ -136,8 +148,8 @@ Coefficient swap           Preamble set from the CE slot start, midamble
 Midamble capture offset    Last accepted total offset, rounded to 1/256
                            subcarrier
 Timing step of the pair    b r / 2,304 added to eps_f, with the rate of the
-                           latest state published by the arm cycle, and 0
-                           in the superframe that starts a lock
+                           latest state published before the T1 capture
+                           starts
 Channel estimate           Least squares H = Y C from the CE symbol. With
                            the back-off ramp removed, each half is smoothed
                            on its own by (1 2 2 2 1) / 8, by (1 2 1) / 4 on
