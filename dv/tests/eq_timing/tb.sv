@@ -245,6 +245,7 @@ module tb;
     bit             epoch_erase;
     bit             update;
     longint         tau_used;
+    longint         published;
 
     // CE event at the first symbol of a superframe
     if (int'(desc.sf_seq) != ref_sf) begin
@@ -317,10 +318,12 @@ module tb;
     tau_used = tau_p;
     if (update) begin
       if (e.slip != 0) begin
-        ref_tau = tau_p + longint'(e.slip) * 65536;
+        ref_tau   = tau_p + longint'(e.slip) * 65536;
+        published = ref_tau;
       end else begin
-        ref_tau  = tau_p + longint'(floor_div(fine22, 64 << cfg.timing_kt));
-        ref_rate = ref_rate + longint'(floor_div(fine22, 1 << cfg.timing_kr));
+        ref_tau   = tau_p + longint'(floor_div(fine22, 64 << cfg.timing_kt));
+        ref_rate  = ref_rate + longint'(floor_div(fine22, 1 << cfg.timing_kr));
+        published = tau_p + longint'(floor_div(fine22, 64));
       end
       if (!cfg.timing_enable) begin
         ref_tau  = 0;
@@ -331,7 +334,7 @@ module tb;
       t.publish = 1'b1;
       t.sf      = desc.sf_seq;
       t.slot    = desc.slot_num;
-      t.tau     = ref_tau;
+      t.tau     = published;
       t.rate    = ref_rate;
       if (cfg.timing_enable) timing_queue.push_back(t);
     end
@@ -535,6 +538,15 @@ module tb;
   end
 
   int slips_seen = 0;
+  bit zero_delta_expected = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && eq_corr_delta_valid && zero_delta_expected) begin
+      if (eq_corr_delta != '0)
+        fail($sformatf("loop delta %0d after a clear", $signed(eq_corr_delta)));
+      zero_delta_expected = 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && eq_ctrl_valid) begin
@@ -755,8 +767,19 @@ module tb;
     wait_idle();
     cfg.evm_erase = 16'h2000;
     for (int j = 16; j < 20; j++) send_symbol(SLOT_DATA, j);
+    wait_idle();
+
+    // A loop clear drops the held delta, so the erased data symbol after it
+    // sends zero
+    @(negedge clk);
+    ctrl_eq_loop_clear = 1'b1;
+    @(negedge clk);
+    ctrl_eq_loop_clear  = 1'b0;
+    zero_delta_expected = 1'b1;
+    send_symbol(SLOT_DATA, 20, 1'b1);
     sf_seq++;
     wait_idle();
+    if (zero_delta_expected) fail("no loop delta after the clear");
     $display("eq_timing: holds checked");
 
     // A slip found in the pilots, and one reported for a midamble pair
