@@ -673,12 +673,17 @@ and c the number of the latest slot created, with r (c - s) rounded half up
 to 16 fractional bits, and the advance is taken from its r. The equalizer
 measures tau against the CE symbol itself, whose own offset from its window
 it cannot see, so that offset is carried from A and never lost at a CE. A
-report takes effect within four cycles of its arrival, and a slot created in
-that interval uses the previous value.
+report takes effect within four cycles of its arrival (five when it meets a
+sync correction), and a slot created in that interval uses the previous
+value.
 
 Only SYNC, HDR and DATA slots move. Such a slot that finds A - W > 5/8 after
 its own advance moves W up by one sample, and one that finds A - W < -5/8
-moves it down by one. A PAIR slot, its PAIR2 and the CE slot after a
+moves it down by one. A move opposite to the latest hysteresis move needs
+A - W beyond 7/8 instead of 5/8, so that the noise of the sync correction
+below cannot turn a window back and forth. The latest move is forgotten at
+an acquisition from SEARCH and at a re-timed or far-off sync, and a slip
+move does not count as one. A PAIR slot, its PAIR2 and the CE slot after a
 preamble pair keep the position of the slot before them, so a superframe's
 W_CE is already known when its pair is created and the preamble pair and CE
 carry a ``win_offset`` of 0. A move erases nothing and counts no slip. A is
@@ -687,8 +692,8 @@ acquisition from SEARCH. A re-timed or far-off sync moves the grid to the
 detected sync, and A - W restarts at 0 there while r is kept, because the
 residual against the old window says nothing about the new one. Only an
 acquisition from SEARCH sets ``lock_first``. The next sync is predicted at
-the grid position plus W, and the estimator's capture follows the pair's
-position. Every window's ``win_offset`` is its W minus the W of its
+the grid position plus W, with the W of the SYNC slot after its own move,
+and the estimator's capture follows the pair's position. Every window's ``win_offset`` is its W minus the W of its
 superframe's CE slot.
 
 The CE positions and values of A of the four latest superframes are held. A
@@ -697,6 +702,38 @@ is not held, or when it is for a slot created before the latest slip move. A
 report that arrives while a slip waits is held until the move and then
 judged by the same rule. A slip moves W and A together, so A - W is kept
 (section 7.1).
+
+Sync correction. The reports never show the offset of a CE window from the
+far end's symbol, so an error that A carries into A_CE(f), for example from
+a rate that has not yet converged after an acquisition, would otherwise
+persist. A sync confirmed within two samples of its prediction (section 7.1)
+is therefore taken as an absolute measurement of A. Its error is
+
+   d = E - G - A_P,
+
+where E is the detected sync end, G the grid position of the superframe's
+preamble PAIR slot (its first sample with W = 0), and A_P the value A took
+when that PAIR slot was created, after its advance. E - G is a whole number
+of samples and A_P carries the fraction. The correction is c = d / 4,
+rounded half up to 16 fractional bits. It is applied when the superframe's
+CE slot is created: A advances by r, A_CE of the new superframe is taken,
+and then c is added to A and to the A_CE of every superframe held, the new
+one included. The CE slot does not move, and the next SYNC, HDR or DATA slot
+applies the hysteresis to the corrected A. A report that takes effect
+between the confirmation and the CE slot is applied as usual, and c is
+still added at the CE slot. Because c also enters the earlier A_CE, a late
+report of the previous superframe does not undo it. The detector's
+whole-sample resolution moves A by up to 1/8 sample a superframe, which the
+wider bound for a move against the latest one absorbs. A larger gain would
+move the windows after a single sync two samples off.
+
+No correction is made for the sync of an acquisition from SEARCH, a
+re-timed or far-off sync, an unconfirmed prediction, a confirmation while
+``timing_enable`` is low, or a CE slot created while a slip waits. A
+confirmation is dropped when the schedule stops or is rebased before its CE
+slot. The correction is added in the cycle after the CE slot is created,
+and a report due to take effect in that cycle is formed again and takes
+effect one cycle later, so no slot ever sees the report without it.
 
 When a move of -1 wraps the delay line's lane from 0 to 7, the slot start is
 marked one cycle later with ``prefix_short`` set, and the aligner drops one
@@ -853,7 +890,9 @@ LOST        Lock was lost; the controller returns to SEARCH.
 
 A first acquisition whose estimate is rejected, with no earlier valid set,
 returns to SEARCH. In TRACK the next sync is predicted from N_data. A sync
-confirmed within two samples of its prediction keeps the timing. A sync
+confirmed within two samples of its prediction keeps the timing, and its
+detected position corrects the timing accumulator at the superframe's CE
+slot (section 5.10). A sync
 further off but within one prefix (256 samples) of its prediction, with a
 passing estimate, times its own superframe, while the slots already
 scheduled drain on their own descriptors. A sync more than one prefix off
@@ -863,8 +902,9 @@ dropped (section 8). An unconfirmed prediction enters HOLDOVER, which lasts
 at most ``holdover_max`` superframes before LOST. From any state, loss of
 lock reaches SEARCH within 16 cycles.
 
-A sync within two samples of its prediction keeps the predicted timing,
-not the detector's position. The confirmation window closes 96 cycles after
+A sync within two samples of its prediction keeps the predicted grid and
+window position, not the detector's position, which enters only through the
+correction of section 5.10. The confirmation window closes 96 cycles after
 the predicted pair start. A re-timed superframe keeps its sequence number
 while none of its markers has been issued. Estimator results that arrive
 less than 512 cycles after the latest capture start are counted but not

@@ -137,6 +137,15 @@ number as a tag. An entry is valid from its CE slot on. An acquisition from SEAR
 D, W, r, the slot count, the epoch and the table. A rebase while locked
 clears D only.
 
+A confirmed sync registers its offset E - P (3 bits), and D is captured as
+each preamble PAIR slot is created. Two free-running stages form
+d = (E - P) - D_P and d / 2 rounded half up, which are settled long before
+the CE slot. The cycle after a CE slot created with a confirmation pending
+adds the correction to D and to the D_CE of all four entries. A report in
+its second or third step at that cycle repeats the second step, as for a
+slot. The direction of the latest hysteresis move is kept, and a move
+against it compares D + r with ±7/8 instead of ±5/8.
+
 3. Syncs and estimates
 ======================
 

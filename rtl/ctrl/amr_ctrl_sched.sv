@@ -8,6 +8,7 @@ module amr_ctrl_sched
     input  logic                       clk,
     input  logic                       rst_n,
     input  cfg_ctrl_t                  cfg,
+    input  logic                       timing_enable,
     input  logic        [ CYCLE_W-1:0] cycle,
     input  ctrl_state_e                state,
     input  logic                       state_lose_lock,
@@ -64,6 +65,7 @@ module amr_ctrl_sched
 
   localparam logic [SAMPLE_IDX_W-1:0] CONFIRM_TOL = SAMPLE_IDX_W'(2);
   localparam logic [SAMPLE_IDX_W-1:0] RETIME_TOL = SAMPLE_IDX_W'(CP_LEN);
+  localparam int unsigned SYNC_OFS_W = 3;
 
   function automatic logic reached(input logic [CYCLE_W-1:0] now, input logic [CYCLE_W-1:0] target);
     logic [CYCLE_W-1:0] diff;
@@ -549,11 +551,16 @@ module amr_ctrl_sched
   // Timing accumulator and slips
   // ==========================================================================
 
-  amr_ctrl_timing u_timing (
+  amr_ctrl_timing #(
+      .SYNC_OFS_W(SYNC_OFS_W)
+  ) u_timing (
       .clk(clk),
       .rst_n(rst_n),
       .locked(run_q && (state == ST_ACQUIRE || state == ST_TRACK || state == ST_HOLDOVER)),
       .stop(stop_c),
+      .timing_enable(timing_enable),
+      .sync_confirm(det_confirm_c),
+      .sync_offset(det_offset_c[SYNC_OFS_W-1:0]),
       .create(create_c),
       .create_type(create_type_c),
       .create_midamble(create_mid_c),

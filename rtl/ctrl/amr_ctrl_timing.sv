@@ -4,11 +4,16 @@
 
 module amr_ctrl_timing
   import amr_pkg::*;
-(
+#(
+    parameter int unsigned SYNC_OFS_W = 3
+) (
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         locked,
     input  logic                         stop,
+    input  logic                         timing_enable,
+    input  logic                         sync_confirm,
+    input  logic signed [SYNC_OFS_W-1:0] sync_offset,
     input  logic                         create,
     input  slot_type_e                   create_type,
     input  logic                         create_midamble,
@@ -39,9 +44,17 @@ module amr_ctrl_timing
   localparam int unsigned SF_IDX_W = $clog2(SF_SLOTS);
   localparam int unsigned RECENT_W = 6;
 
+  // A confirmed sync pulls A by a quarter of its error
+  localparam int unsigned SYNC_GAIN_SHIFT = 2;
+
   // Hysteresis of 5/8 sample in the format of tau
   localparam logic signed [TAU_W-1:0] MOVE_UP = TAU_W'(5 << (TAU_FRAC - 3));
   localparam logic signed [TAU_W-1:0] MOVE_DOWN = -TAU_W'(5 << (TAU_FRAC - 3));
+
+  // A move against the latest one needs 7/8 sample, so that the noise of
+  // the sync correction cannot turn a window back and forth.
+  localparam logic signed [TAU_W-1:0] TURN_UP = TAU_W'(7 << (TAU_FRAC - 3));
+  localparam logic signed [TAU_W-1:0] TURN_DOWN = -TAU_W'(7 << (TAU_FRAC - 3));
 
   // Rate rounded half up to the fraction of tau
   function automatic logic signed [RATE_W:0] round_rate(input logic signed [RATE_W-1:0] rate);
@@ -64,6 +77,7 @@ module amr_ctrl_timing
   logic        [SLOT_NUM_W-1:0] slot_num_q;
   logic        [   EPOCH_W-1:0] epoch_q;
   logic                         lock_first_q;
+  logic signed [           1:0] last_move_q;
 
   logic                         slip_pending_q;
   logic signed [           1:0] slip_dir_q;
@@ -91,12 +105,13 @@ module amr_ctrl_timing
   logic        [     POS_W-1:0] pos_ce_next_c;
   logic        [SLOT_NUM_W-1:0] slot_num_next_c;
   logic        [   EPOCH_W-1:0] epoch_next_c;
+  logic signed [     TAU_W-1:0] diff_create_c;
 
   always_comb begin
     movable_c   = !create_rebase
                 && (create_type == SLOT_SYNC || create_type == SLOT_HDR || create_type == SLOT_DATA);
-    hyst_up_c = diff_adv_q > MOVE_UP;
-    hyst_down_c = diff_adv_q < MOVE_DOWN;
+    hyst_up_c = diff_adv_q > (last_move_q < 0 ? TURN_UP : MOVE_UP);
+    hyst_down_c = diff_adv_q < (last_move_q > 0 ? TURN_DOWN : MOVE_DOWN);
     slip_move_c = movable_c && slip_pending_q;
 
     if (!movable_c) begin
@@ -125,12 +140,60 @@ module amr_ctrl_timing
   assign timing_erase      = slip_pending_q && !slip_move_c && !create_rebase;
 
   // ==========================================================================
+  // Sync correction
+  // ==========================================================================
+
+  // The error d = (E - P) - (A_P - W) is formed from the confirmed offset and
+  // A - W after the preamble pair. Both settle hundreds of cycles before the
+  // CE slot, so the two stages below run freely.
+  logic                         sync_pending_q;
+  logic signed [SYNC_OFS_W-1:0] sync_offset_q;
+  logic signed [     TAU_W-1:0] sync_pair_diff_q;
+  logic signed [     TAU_W-1:0] sync_error_q;
+  logic signed [     TAU_W-1:0] sync_corr_q;
+  logic                         sync_apply_q;
+  logic                         sync_take_c;
+  logic                         sync_ce_c;
+
+  always_comb begin
+    sync_take_c = sync_confirm && timing_enable && locked && !stop;
+    sync_ce_c   = create && create_type == SLOT_CE && sync_pending_q && !slip_pending_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_pending_q   <= 1'b0;
+      sync_offset_q    <= '0;
+      sync_pair_diff_q <= '0;
+      sync_error_q     <= '0;
+      sync_corr_q      <= '0;
+      sync_apply_q     <= 1'b0;
+    end else begin
+      sync_apply_q <= sync_ce_c && !stop;
+      sync_error_q <= (TAU_W'(sync_offset_q) <<< TAU_FRAC) - sync_pair_diff_q;
+      sync_corr_q  <= (sync_error_q + TAU_W'(1 << (SYNC_GAIN_SHIFT - 1))) >>> SYNC_GAIN_SHIFT;
+
+      if (create && create_type == SLOT_PAIR && !create_midamble) begin
+        sync_pair_diff_q <= diff_create_c;
+      end
+
+      if (stop || (create && (create_rebase || create_type == SLOT_SYNC || create_type == SLOT_CE)))
+      begin
+        sync_pending_q <= 1'b0;
+      end else if (sync_take_c) begin
+        sync_pending_q <= 1'b1;
+        sync_offset_q  <= sync_offset;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Timing reports
   // ==========================================================================
 
   // A report is applied in three steps: take, form the two terms, add. A
-  // slot created between the second and third step changes W and the slot
-  // count, so the terms are formed again.
+  // slot created or a sync correction between the second and third step
+  // changes W, the slot count, A or A_CE, so the terms are formed again.
   typedef enum logic [1:0] {
     REP_IDLE,
     REP_FORM,
@@ -138,6 +201,7 @@ module amr_ctrl_timing
   } rep_state_e;
 
   rep_state_e                   rep_state_q;
+  logic                         disturb_c;
   timing_t                      rep_q;
   logic        [  SF_IDX_W-1:0] rep_idx;
   logic                         rep_known_c;
@@ -153,6 +217,8 @@ module amr_ctrl_timing
   logic signed [  RATE16_W-1:0] rep_rate16_c;
   logic                         rep_drop_c;
   logic                         rep_apply_c;
+
+  assign disturb_c = create || sync_apply_q;
 
   always_comb begin
     rep_idx = rep_q.sf_seq[SF_IDX_W-1:0];
@@ -170,7 +236,7 @@ module amr_ctrl_timing
     // Reports wait while a slip waits, and a report of a slot created
     // before the latest slip move is stale.
     rep_drop_c = !locked || stop || !rep_known_c || rep_recent_c;
-    rep_apply_c = rep_state_q == REP_ADD && !create && !slip_pending_q && !rep_drop_c;
+    rep_apply_c = rep_state_q == REP_ADD && !disturb_c && !slip_pending_q && !rep_drop_c;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -186,10 +252,10 @@ module amr_ctrl_timing
       end else begin
         case (rep_state_q)
           REP_FORM: begin
-            rep_state_q <= create ? REP_FORM : REP_ADD;
+            rep_state_q <= disturb_c ? REP_FORM : REP_ADD;
           end
           REP_ADD: begin
-            if (create) begin
+            if (disturb_c) begin
               rep_state_q <= REP_FORM;
             end else if (!slip_pending_q || rep_drop_c) begin
               rep_state_q <= REP_IDLE;
@@ -211,8 +277,6 @@ module amr_ctrl_timing
   // Accumulator and window position
   // ==========================================================================
 
-  logic signed [TAU_W-1:0] diff_create_c;
-
   always_comb begin
     diff_create_c = diff_q + TAU_W'(rate16_q);
     if (!slip_move_c) begin
@@ -230,6 +294,7 @@ module amr_ctrl_timing
       slot_num_q   <= '0;
       epoch_q      <= '0;
       lock_first_q <= 1'b0;
+      last_move_q  <= '0;
     end else begin
       diff_adv_q <= diff_q + TAU_W'(rate16_q);
       if (create && create_acquire) begin
@@ -239,6 +304,8 @@ module amr_ctrl_timing
         diff_q <= '0;
       end else if (create) begin
         diff_q <= diff_create_c;
+      end else if (sync_apply_q) begin
+        diff_q <= diff_q + sync_corr_q;
       end else if (rep_apply_c) begin
         diff_q   <= rep_diff_c;
         rate16_q <= rep_rate16_c;
@@ -251,6 +318,11 @@ module amr_ctrl_timing
       end
       if (create && create_new_sf) begin
         lock_first_q <= create_acquire;
+      end
+      if (create && (create_acquire || create_rebase)) begin
+        last_move_q <= '0;
+      end else if (create && move_c != 2'sd0 && !slip_move_c) begin
+        last_move_q <= move_c;
       end
     end
   end
@@ -280,6 +352,10 @@ module amr_ctrl_timing
     end else if (create && create_type == SLOT_CE) begin
       ce_valid_q[create_idx] <= 1'b1;
       ce_diff_q[create_idx]  <= diff_create_c;
+    end else if (sync_apply_q) begin
+      for (int i = 0; i < SF_SLOTS; i++) begin
+        ce_diff_q[i] <= ce_diff_q[i] + sync_corr_q;
+      end
     end
   end
 

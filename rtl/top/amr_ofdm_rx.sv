@@ -342,6 +342,7 @@ module amr_ofdm_rx
       .rst_full_n            (rst_sync_n),
       .regs_ctrl_soft_rst    (regs_soft_rst),
       .cfg                   (regs_cfg.ctrl),
+      .regs_ctrl_timing_on   (regs_cfg.eq.timing_enable),
       .ctrl_det_cycle        (ctrl_det_cycle),
       .det_ctrl_valid        (det_ctrl_valid),
       .det_ctrl_sync         (det_ctrl_sync),

@@ -13,6 +13,7 @@ amr_frame_ctrl dut (
     .rst_full_n            (vif.rst_n),
     .regs_ctrl_soft_rst    (1'b0),
     .cfg                   (vif.cfg),
+    .regs_ctrl_timing_on   (1'b1),
     .ctrl_det_cycle        (vif.cycle),
     .det_ctrl_valid        (vif.det_valid),
     .det_ctrl_sync         (vif.det_sync),
