@@ -276,7 +276,11 @@ estimate is tracked by a first-order IIR with coefficient 2^-dc_shift. In
 every other state the IIR holds, and each sync report of the detector loads
 the estimate with the mean of 1,792 consecutive samples (seven sync periods)
 taken inside the sync slot. The sync repeats every 256 samples and has no DC
-tone, so it does not bias the mean. A digital gain with 8 fractional bits
+tone, so without a carrier offset it does not bias the mean. A carrier
+offset of eps subcarriers leaves part of the sync in the mean, roughly in
+proportion to \|sin(7 pi eps / 8)\|, which vanishes at multiples of 8/7
+subcarrier and is largest halfway between them. The residual lands on the
+tones nearest DC after derotation. A digital gain with 8 fractional bits
 follows. Gain steps are requested from the radio only while the frame
 controller allows them (in search, and outside training, CE and header
 windows), with a settle time after each acknowledged step.
@@ -458,13 +462,18 @@ of -1. As in section 5.8, +1 means that the far end's symbols arrive one
 sample later than the window assumes.
 
 A pair does not refresh when either window was flagged, overflowed the FFT
-or carries the descriptor's ``erase`` bit (a slip interval), when no CE
-estimate is stored, or when its slope shows a slip. The skip is counted,
-and the half is not counted as refreshed.
+or carries the descriptor's ``erase`` bit, when no CE estimate is stored,
+or when its slope shows a slip. It does not refresh either when the
+equalizer has reported a slip (``eq_status_t``) for a symbol of the pair's
+superframe and epoch. Such a pair lies in a slip interval that the
+descriptors could not yet mark, and the equalizer's move of tau already
+takes the slip out of its ramp, so its slope shows none. The skip is
+counted, and the half is not counted as refreshed.
 
 Every midamble pair gives exactly one report (``ch_status_t``) with the
-PAIR descriptor and its slip, which is 0 unless T1 was clean and a CE
-estimate was stored. The report leaves after the first beat of T2 has
+PAIR descriptor and its slip. The slip is 0 unless T1 was clean, a CE
+estimate was stored and the equalizer had reported no slip for the pair's
+superframe and epoch. The report leaves after the first beat of T2 has
 arrived and before the first beat of the next symbol leaves the channel
 estimator. On a nonzero slip the frame controller moves the window and the
 equalizer moves tau by the whole sample.
@@ -497,27 +506,25 @@ is applied only while the input-side schedule is still creating the slots
 of that symbol's superframe. A later superframe is timed from its own sync.
 
 The EVM is measured after the common phase is removed. The loop delta is
--(e 2^-kp + I) in 2^-32 turns per sample, where e is the common phase
-error in 2^-32 turns and the integrator I adds e 2^-ki per data symbol
-before the delta is formed. It holds on erased symbols, and a delta is
-sent once per data symbol, the held one for an erased symbol. The
-loop-clear pulse of the frame controller zeroes both I and the held
-delta. The
-default gains (kp 15, ki 20) give a proportional gain of about 0.07 per
-symbol, because a step change of f moves the phase by 2,304 f per slot and
-the loop sees its own result about five slots later. The slope is given in
-2^-16 turns per 20 tones, and a slope beyond ±320 reports a slip, +1
-meaning the window is one sample late. Every pilot statistic of this
-section is taken after the predicted timing ramp of section 5.10 is
-removed.
+-(e 2^-kp + I) in 2^-32 turns per sample, where e is the common phase error in
+2^-32 turns and the integrator I adds e 2^-ki per data symbol before the
+delta is formed. It holds on erased symbols, and a delta is sent once per
+data symbol, the held one for an erased symbol. The loop-clear pulse of the
+frame controller zeroes both I and the held delta. The default gains (kp 15,
+ki 20) give a proportional gain of about 0.07 per symbol, because a step
+change of f moves the phase by 2,304 f per slot and the loop sees its own
+result about five slots later. The slope is given in 2^-16 turns per 20
+tones, and a slope beyond ±320 reports a slip, +1 meaning the window is one
+sample late. Every pilot statistic of this section is taken after the
+predicted timing ramp of section 5.10 is removed.
 
 The delta formed from a data symbol reaches the corrector 723 cycles after
 the delayed start of that symbol's slot (up to 24 cycles later for the
 symbols whose FFT output runs late after a pair), which is between the
-starts of the second and the third slot after it. The corrector takes the newest
-delta at each delayed DATA slot start (section 5.4). Counting delayed slot
-positions with a pair as two, the DATA slot at position q therefore runs
-with the delta of the latest data symbol at position q - 3 or earlier.
+starts of the second and the third slot after it. The corrector takes the
+newest delta at each delayed DATA slot start (section 5.4). Counting delayed
+slot positions with a pair as two, the DATA slot at position q therefore
+runs with the delta of the latest data symbol at position q - 3 or earlier.
 Inside a run of data symbols the delta of data symbol j applies from data
 symbol j + 3. Across a midamble the first data symbol after the pair takes
 the delta of the last one before it, and a new estimator set taken there
@@ -573,8 +580,8 @@ window's w is the descriptor's ``win_offset``.
 
 Loop state. The equalizer holds tau (signed, 24 bits, 16 fractional bits,
 in samples), the rate r (signed, 20 bits, 22 fractional bits, in samples a
-slot) and the slot number n of its last update. The state is published as
-``timing_t`` after every update, with the superframe number of the symbol.
+slot) and the slot number n of its last update. It is published as
+``timing_t`` after every update, as described below.
 The widths cover 1024-QAM over the longest superframe of 1,059 slots. At
 ±20 ppm tau reaches about ±49 samples against a range of ±128. The rate
 spans ±0.125 samples a slot, and its step of 2^-22 sample, summed over
@@ -630,11 +637,17 @@ one-sample slip alone lifts the EVM to about 0.8. A slip that the channel
 estimator reports for a midamble pair adds its ±1 to tau when the report
 arrives, leaves r and n as they are, and is published like an update.
 
-``eq_timing.valid`` is asserted for one cycle with each publication, in the
-cycle that the symbol's ``eq_ctrl_valid`` is asserted. The other fields
-hold the last published state. A slip found in the pilots is therefore
-seen by the frame controller together with a tau that already includes
-it. The CE event is not published.
+A publication carries the updated r, the symbol's slot number and
+superframe, and as tau the measured timing tau_p + e (tau_p + s1 for a
+slip), not the loop's filtered tau. The loop's tau restarts at every CE,
+so a part of e left out of the report would never reach the frame
+controller's accumulator. After a pair report the published tau is the
+loop's tau with the slip added. ``eq_timing.valid`` is asserted for one
+cycle with each publication, in the cycle that the symbol's
+``eq_ctrl_valid`` is asserted. The other fields hold the last published
+state. A slip found in the pilots is therefore seen by the frame controller
+together with a tau that already includes it. The CE event is not
+published.
 
 Data tones. Every data tone k of the symbol is rotated by
 exp(+j 2 pi k (tau - w) / N) exp(-j theta) with the updated tau and the
@@ -660,12 +673,17 @@ and c the number of the latest slot created, with r (c - s) rounded half up
 to 16 fractional bits, and the advance is taken from its r. The equalizer
 measures tau against the CE symbol itself, whose own offset from its window
 it cannot see, so that offset is carried from A and never lost at a CE. A
-report takes effect within four cycles of its arrival, and a slot created in
-that interval uses the previous value.
+report takes effect within four cycles of its arrival (five when it meets a
+sync correction), and a slot created in that interval uses the previous
+value.
 
 Only SYNC, HDR and DATA slots move. Such a slot that finds A - W > 5/8 after
 its own advance moves W up by one sample, and one that finds A - W < -5/8
-moves it down by one. A PAIR slot, its PAIR2 and the CE slot after a
+moves it down by one. A move opposite to the latest hysteresis move needs
+A - W beyond 7/8 instead of 5/8, so that the noise of the sync correction
+below cannot turn a window back and forth. The latest move is forgotten at
+an acquisition from SEARCH and at a re-timed or far-off sync, and a slip
+move does not count as one. A PAIR slot, its PAIR2 and the CE slot after a
 preamble pair keep the position of the slot before them, so a superframe's
 W_CE is already known when its pair is created and the preamble pair and CE
 carry a ``win_offset`` of 0. A move erases nothing and counts no slip. A is
@@ -674,8 +692,8 @@ acquisition from SEARCH. A re-timed or far-off sync moves the grid to the
 detected sync, and A - W restarts at 0 there while r is kept, because the
 residual against the old window says nothing about the new one. Only an
 acquisition from SEARCH sets ``lock_first``. The next sync is predicted at
-the grid position plus W, and the estimator's capture follows the pair's
-position. Every window's ``win_offset`` is its W minus the W of its
+the grid position plus W, with the W of the SYNC slot after its own move,
+and the estimator's capture follows the pair's position. Every window's ``win_offset`` is its W minus the W of its
 superframe's CE slot.
 
 The CE positions and values of A of the four latest superframes are held. A
@@ -684,6 +702,38 @@ is not held, or when it is for a slot created before the latest slip move. A
 report that arrives while a slip waits is held until the move and then
 judged by the same rule. A slip moves W and A together, so A - W is kept
 (section 7.1).
+
+Sync correction. The reports never show the offset of a CE window from the
+far end's symbol, so an error that A carries into A_CE(f), for example from
+a rate that has not yet converged after an acquisition, would otherwise
+persist. A sync confirmed within two samples of its prediction (section 7.1)
+is therefore taken as an absolute measurement of A. Its error is
+
+   d = E - G - A_P,
+
+where E is the detected sync end, G the grid position of the superframe's
+preamble PAIR slot (its first sample with W = 0), and A_P the value A took
+when that PAIR slot was created, after its advance. E - G is a whole number
+of samples and A_P carries the fraction. The correction is c = d / 4,
+rounded half up to 16 fractional bits. It is applied when the superframe's
+CE slot is created: A advances by r, A_CE of the new superframe is taken,
+and then c is added to A and to the A_CE of every superframe held, the new
+one included. The CE slot does not move, and the next SYNC, HDR or DATA slot
+applies the hysteresis to the corrected A. A report that takes effect
+between the confirmation and the CE slot is applied as usual, and c is
+still added at the CE slot. Because c also enters the earlier A_CE, a late
+report of the previous superframe does not undo it. The detector's
+whole-sample resolution moves A by up to 1/8 sample a superframe, which the
+wider bound for a move against the latest one absorbs. A larger gain would
+move the windows after a single sync two samples off.
+
+No correction is made for the sync of an acquisition from SEARCH, a
+re-timed or far-off sync, an unconfirmed prediction, a confirmation while
+``timing_enable`` is low, or a CE slot created while a slip waits. A
+confirmation is dropped when the schedule stops or is rebased before its CE
+slot. The correction is added in the cycle after the CE slot is created,
+and a report due to take effect in that cycle is formed again and takes
+effect one cycle later, so no slot ever sees the report without it.
 
 When a move of -1 wraps the delay line's lane from 0 to 7, the slot start is
 marked one cycle later with ``prefix_short`` set, and the aligner drops one
@@ -840,7 +890,9 @@ LOST        Lock was lost; the controller returns to SEARCH.
 
 A first acquisition whose estimate is rejected, with no earlier valid set,
 returns to SEARCH. In TRACK the next sync is predicted from N_data. A sync
-confirmed within two samples of its prediction keeps the timing. A sync
+confirmed within two samples of its prediction keeps the timing, and its
+detected position corrects the timing accumulator at the superframe's CE
+slot (section 5.10). A sync
 further off but within one prefix (256 samples) of its prediction, with a
 passing estimate, times its own superframe, while the slots already
 scheduled drain on their own descriptors. A sync more than one prefix off
@@ -850,8 +902,9 @@ dropped (section 8). An unconfirmed prediction enters HOLDOVER, which lasts
 at most ``holdover_max`` superframes before LOST. From any state, loss of
 lock reaches SEARCH within 16 cycles.
 
-A sync within two samples of its prediction keeps the predicted timing,
-not the detector's position. The confirmation window closes 96 cycles after
+A sync within two samples of its prediction keeps the predicted grid and
+window position, not the detector's position, which enters only through the
+correction of section 5.10. The confirmation window closes 96 cycles after
 the predicted pair start. A re-timed superframe keeps its sequence number
 while none of its markers has been issued. Estimator results that arrive
 less than 512 cycles after the latest capture start are counted but not

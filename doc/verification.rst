@@ -296,6 +296,12 @@ rising edge that follows without a race between simulators. The stream
 monitor and the APB driver sample the outputs on the rising edge, before
 the design's flops update. The cycle count rises on each rising edge.
 
+Every stimulus follows from one 64-bit seed, which a run prints and which
+``+ENV_SEED=N`` sets. The impairments are drawn by the simulator's
+constraint solver from that seed, so another simulator can draw other
+impairments, while the payload, noise, TREADY and radio streams stay the
+same.
+
 3.2 End of a test
 -----------------
 
@@ -481,15 +487,16 @@ top_e2e         Three superframes, N_data 65, 10 dB       Requirements'
                 30 dB with hard decisions, then 1024-QAM  DR-11
                 at 40 dB against the model's confident
                 signs and magnitudes.
-top_reset       Six superframes, gain steps enabled.      Reset rules, DR-8,
-                rst_n alone during the data of the        gain-step windows
-                second, between packets once the first
-                has left whole, the soft reset alone
-                while a packet of the fourth is half
-                sent, each followed by an APB access in
-                the first cycle after it. The open
-                packet must finish truncated and erased.
-                The next intact superframe is delivered
+top_reset       Six superframes, N_data 10, gain steps    Reset rules, DR-8,
+                enabled. rst_n alone during the data of   gain-step windows
+                the second, between packets once the
+                first has left whole, the soft reset
+                alone while a packet of the fourth is
+                half sent once the third has left whole,
+                each followed by an APB access in the
+                first cycle after it. The open packet
+                must finish truncated and erased. The
+                next intact superframe is delivered
                 complete.
 top_recovery    Twelve superframes at 6 dB image: a       DR-5, DR-12,
                 saturated T1 (rejected estimate, kept     SR-3, SR-5,
@@ -499,6 +506,7 @@ top_recovery    Twelve superframes at 6 dB image: a       DR-5, DR-12,
                 restarting after three data symbols, a
                 slip mid-superframe. The superframe
                 after each fault is delivered complete.
+                Seeds 1, 2 and 3.
 top_stall       Four superframes, N_data 66. TREADY low   Output buffer,
                 for seven slots across the first          SR-1, DR-6
                 midamble, drops allowed there only. A
@@ -563,6 +571,7 @@ the following:
 * ``win_offset`` equal to the slot start's distance from the grid of its
   superframe's CE slot, and ``slot_num`` counting the slots from it,
 * ``prefix_short`` set exactly on the moves of -1 that wrap the lane,
+  whose marker comes one cycle after the slot's first sample,
 * every window within 1.25 samples of the true arrival of its slot (2.25
   with a slip), with the integer offset taken from the first slot seen,
 * net moves within 1.5 of the true drift over the run (plus a slip), and
@@ -570,11 +579,18 @@ the following:
 * no FFT window flagged and no slip reported by the equalizer where no
   sample is saturated and no slip is sent.
 
+Lock losses are read where the last superframe of the stream ends,
+because the missing next sync takes the lock away afterwards. The drift
+runs set HOLDOVER_MAX to 0, so that a run ends without carrying a full
+superframe forward.
+
 The untagged check requires every delivered symbol that is not erased to
 agree with the model's confident signs, also near a slip, where the
-scoreboard compares nothing. The framed count requires the data slots that
-the input-side schedule created for the superframes sent to equal the
-delivered and the dropped counts.
+scoreboard compares nothing. The framed count requires the DATA slot
+starts seen by the monitor to equal the delivered and the dropped counts.
+In the two tests with a cut superframe it stands in for the header rule of
+section 3.4, because the far-off sync ends the cut superframe's schedule
+after about two more data slots than were sent.
 
 The tests are listed in the next table. The tests marked long run only in
 ``make test-long`` and not in CI (file dv/tests/long.list), because each
@@ -588,9 +604,10 @@ top_drift                 One superframe of 1,024 1024-QAM data          DR-13,
                           image, offset 1.1 to 1.45 or -2.1 to -3.45,
                           two echoes, phase noise, DC. Scoreboard,
                           timing check, no slip, no erased symbol, no
-                          refresh skipped, pilot EVM of the first ten
-                          data symbols after each midamble within
-                          0.5 dB of the model.
+                          refresh skipped, no lock lost. Equalized EVM
+                          of all data symbols and of the first ten
+                          after each midamble, and the pilot EVM of
+                          the latter, within 0.5 dB of the model.
 top_drift_m20 (long)      The same at -20 ppm                            DR-16
 top_drift_p1 (long)       The same at +1 ppm
 top_drift_short           48 superframes of N_data 1 at +20 ppm back     DR-15
@@ -604,7 +621,8 @@ top_drift_pair2 (long)    One superframe of N_data 1,024 with a move     DR-14
                           seen and taken at the slot after the pair.
 top_drift_wrap (long)     30 superframes of N_data 65 at +20 ppm. At     DR-13
                           least one lane-wrapping move on the slot
-                          after a pair, nothing flagged or erased.
+                          after a pair or a CE, nothing flagged or
+                          erased.
 top_drift_slip            A slip in data symbol 40 of a superframe of    Slip rule
                           N_data 130 at +20 ppm. One slip counted, 1
                           to 12 symbols erased, untagged check.
@@ -623,11 +641,19 @@ top_far_sync_stall        A far end that restarts after 20 of 40 data    DR-5,
 top_retime_close          A new sync 1,832 to 1,928 samples after a      Output
                           cut, so that its T1 window follows the last    buffer
                           old window closely. One lock lost, framed      guard
-                          count, later superframes whole.
+                          count, later superframes whole, and a window
+                          followed by two more within 538 cycles, which
+                          leaves it unsafe in the FFT output buffer.
+                          The unsafe window is the old superframe's
+                          last data slot, so the window dropped is the
+                          new pair's T2 and no DATA drop is counted.
 top_reset_gain            The scenario of top_reset with a gain-step     Gain
                           level below the signal, so a step down is      steps,
-                          requested at each sync. No request inside a    resets
-                          delivered superframe's sync slot.
+                          requested at each sync. For a delivered        resets
+                          superframe, no request from 40 cycles after
+                          its sync slot to 64 cycles into its pair,
+                          and none in its sync slot when the one
+                          before was delivered with no reset between.
 top_two_path              Two paths 240 samples apart (the prefix less   Timing
                           the back-off), the later 6 dB stronger. No     on the
                           symbol erased, LLRs against the model.         first path

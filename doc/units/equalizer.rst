@@ -148,6 +148,10 @@ slope's units. A window one sample early gives a negative slope and a slip
 of +1, which means that the far end's symbols now arrive one sample later,
 as the frame controller counts it.
 
+The published tau is the measured timing tau_p + e, formed beside the
+loop's own tau_p + e 2^-timing_kt, so that no part of a measurement is lost
+to the frame controller when the loop restarts at the next CE.
+
 The timing state is written by three sources: the rebase at the first
 symbol of a new superframe, the update at a symbol's decision, and a pair
 slip report. The update adds its step to the symbol's own prediction, and
@@ -215,7 +219,8 @@ state in the specification's formats. The test runs:
   zero rate, and a 70-symbol superframe that keeps the rate;
 - 100 symbols at +0.046 after a ``lock_first`` superframe;
 - holds on a descriptor erase, on too few valid pilots and on pilot EVM
-  over the threshold;
+  over the threshold, and a zero delta from an erased data symbol after a
+  loop clear;
 - a slip found in the pilots and one reported for a midamble pair, each
   followed by the window move two symbols later with a new epoch;
 - a slip with the EVM erasure threshold at 0xFFFF, where only the epoch
@@ -224,8 +229,8 @@ state in the specification's formats. The test runs:
   CE slot comes from a data symbol's index;
 - the loop switched off, with no state published.
 
-Every published state must match the reference within 1e-3 samples for
-tau and 1e-4 samples a slot for r, with the same slot and superframe, every
+Every published state (measured tau, r, slot and superframe) must match
+the reference within 1e-3 samples for tau and 1e-4 samples a slot for r, every
 data tone within 4e-3 plus 1.2 % of its magnitude, and every erase bit and
 slip exactly. In the superframe that keeps the rate, every data tone's
 phase against what was sent must stay within 0.03 rad. The results on
@@ -234,8 +239,8 @@ seeds 1 and 2 are given in the next table.
 ======  =========  ==========  ============  ==================  ============
 Seed    Symbols    States      Worst tau     Worst data phase    Worst tone
 ======  =========  ==========  ============  ==================  ============
-1       475        451         6.1e-5        1.1e-2 rad          3.0e-4
-2       475        451         9.2e-5        9.9e-3 rad          3.4e-4
+1       476        451         6.1e-5        9.9e-3 rad          3.0e-4
+2       476        451         6.1e-5        1.1e-2 rad          2.9e-4
 ======  =========  ==========  ============  ==================  ============
 
 The checkers assert 266 beats per output symbol, no pilot on the output,

@@ -274,6 +274,8 @@ module amr_ofdm_rx
       .ch_regs_uncorrectable  (ch_regs_uncorrectable),
       .ch_regs_refresh_skipped(ch_regs_refresh_skipped),
       .eq_timing              (eq_ctrl_timing),
+      .eq_ctrl_valid          (eq_ctrl_valid),
+      .eq_ctrl_status         (eq_ctrl_status),
       .ch_status_valid        (ch_ctrl_valid),
       .ch_status              (ch_ctrl_status)
   );
@@ -334,13 +336,13 @@ module amr_ofdm_rx
   // Control and registers
   // ==========================================================================
 
-
   amr_frame_ctrl u_frame_ctrl (
       .clk                   (clk),
       .rst_n                 (dp_rst_n),
       .rst_full_n            (rst_sync_n),
       .regs_ctrl_soft_rst    (regs_soft_rst),
       .cfg                   (regs_cfg.ctrl),
+      .regs_ctrl_timing_on   (regs_cfg.eq.timing_enable),
       .ctrl_det_cycle        (ctrl_det_cycle),
       .det_ctrl_valid        (det_ctrl_valid),
       .det_ctrl_sync         (det_ctrl_sync),

@@ -23,6 +23,11 @@ rtl/back/amr_ch_align.sv
 rtl/back/amr_ch_lookup.sv
 rtl/back/amr_channel_est.sv
 rtl/back/amr_eq_tone.sv
+rtl/back/amr_eq_ramp.sv
+rtl/back/amr_eq_fine.sv
+rtl/back/amr_eq_pilot.sv
+rtl/back/amr_eq_track.sv
+rtl/back/amr_eq_rotate.sv
 rtl/back/amr_equalizer.sv
 dv/checkers/amr_ch_front_checker.sv
 dv/checkers/amr_ch_refresh_checker.sv

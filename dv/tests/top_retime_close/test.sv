@@ -12,6 +12,8 @@ package amr_test_pkg;
       amr_tb_scenario      sc = new(env.seed);
       amr_model_superframe sf                 [4];
       longint              gap;
+      int                  closest;
+      int                  closest_seq;
 
       sc.n_data = 40;
       if (!sc.imp.randomize() with {
@@ -36,14 +38,28 @@ package amr_test_pkg;
 
       env.start(sc);
       env.exact_drops   = 0;
+
+      // The cut superframe passes its header, but the far-off sync drops the
+      // lock after about 12 of its data slots, and a slot that the
+      // schedule never created is not framed (specification section 8), so
+      // the framed count is not N_data for every header
+      env.exact_headers = 0;
       env.sb.seq_strict = 0;
       env.power_on_reset();
       env.configure();
-      env.play();
+      amr_tb_scenario_checks::play_counting_losses(env, 1);
       env.drain();
 
       amr_tb_scenario_checks::framed_count(env);
-      amr_tb_scenario_checks::expect_count(env, EVENT_LOCK_LOST, "LOCK_LOST", 1, 1);
+
+      // The scenario must leave a window unsafe in the FFT output buffer,
+      // or it has tested nothing
+      closest = amr_tb_scenario_checks::closest_windows(closest_seq);
+      $display("closest FFT windows: %0d cycles from a window of sf_seq %0d to the second after it",
+               closest, closest_seq);
+      if (closest < 0 || closest >= 538)
+        env.sb.fail($sformatf(
+                    "no window was followed by two more within 538 cycles (closest %0d)", closest));
     endtask
   endclass
 endpackage
