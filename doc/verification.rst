@@ -136,7 +136,8 @@ Slip                       Found by the model's own pilots (coarse slope
                            against the stored half (beyond ±4,480), whose
                            report reaches the equalizer and the frame
                            controller 900 cycles after the pair's delayed
-                           slot start. tau moves by the slip at once. The
+                           slot start. tau moves by the slip at once. A
+                           pair of the slip's epoch does not refresh. The
                            window and A move at the next SYNC, HDR or DATA
                            slot of the same superframe, the epoch advances
                            there, slots created while the move waits are

@@ -737,9 +737,10 @@ class amr_model_rx;
 
   // Midamble refresh of the populated half from T1 alone, with the pair's
   // timing ramp removed and smoothed like the CE, then rotated onto the
-  // stored half. The noise variance stays. A pair in a slip interval does
-  // not refresh. A pair whose slope against the stored half shows a slip
-  // does not refresh either, and reports the slip.
+  // stored half. The noise variance stays. A pair in a slip interval, or
+  // of the epoch of a slip that the equalizer found, does not refresh. A
+  // pair whose slope against the stored half shows a slip does not
+  // refresh either, and reports the slip.
   function void refresh(amr_model_symbol s, int sf_index);
     cplx_r y1[];
     cplx_r hp[int];
@@ -747,7 +748,7 @@ class amr_model_rx;
     real ramp_tau = predict(place[s].slot) - place[s].win_offset;
     real slope;
     int  slip;
-    if (place[s].erase) return;
+    if (place[s].erase || (eq_slip_sf == sf_index && eq_slip_epoch == place[s].epoch)) return;
     fft_corrected(win_start(s, 0), y1);
     for (int kk = 1; kk <= K_MAX; kk++) begin
       int k = s.lower_half ? -kk : kk;
