@@ -24,6 +24,8 @@ KNOWN_FAIL = TESTS / "known_fail.list"
 # Tests that fail only under the coverage build, and cover points that no
 # passing run reaches, each listed there with its reason
 KNOWN_COVERAGE = TESTS / "known_fail_coverage.list"
+# Full-length runs outside CI, left out here as in make test
+LONG_RUNS = TESTS / "long.list"
 PASS_MARK = "TEST PASSED"
 THRESHOLD = 90.0
 
@@ -531,8 +533,9 @@ def main():
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
 
+    long_runs = read_list(LONG_RUNS)
     found = sorted(p.parent.name for p in TESTS.glob("*/files.f"))
-    tests = args.tests or found
+    tests = args.tests or [t for t in found if t not in long_runs]
     missing = [t for t in tests if t not in found]
     if missing:
         print("unknown tests: " + " ".join(missing))
