@@ -136,16 +136,15 @@ def shared_lines(test):
 
 
 def group_tests(tests):
-    """Tests that can share one build, and the rest."""
+    """Groups of tests that can share one build, largest first, and the rest."""
     groups = collections.defaultdict(list)
     for test in tests:
         key = shared_lines(test)
         if key and TB_CALL in (ROOT / TB_FILE).read_text():
             groups[key].append(test)
-    shared = max(groups.values(), key=len, default=[])
-    if len(shared) < 2:
-        return [], list(tests)
-    return sorted(shared), [t for t in tests if t not in shared]
+    shared = sorted((sorted(g) for g in groups.values() if len(g) >= 2), key=len, reverse=True)
+    grouped = {t for g in shared for t in g}
+    return shared, [t for t in tests if t not in grouped]
 
 
 def write_shared_sources(tests, folder):
@@ -245,8 +244,7 @@ def own_build(test, seed, build_jobs, timeout):
     return [(test, "PASS" if ok else "FAIL", build_time, run_time, warnings)]
 
 
-def shared_build(tests, build_jobs, run_pool, timeout):
-    name = "top_shared"
+def shared_build(name, tests, build_jobs, run_pool, timeout):
     folder = BUILD / name
     shutil.rmtree(folder, ignore_errors=True)
     for test in tests:
@@ -559,9 +557,10 @@ def main():
         runs_pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             futures = []
-            # The shared top-level build is the longest, so it starts first.
-            if shared:
-                futures.append(pool.submit(shared_build, shared, args.jobs, runs_pool, args.timeout))
+            # The shared top-level builds are the longest, so they start first.
+            for index, group in enumerate(shared):
+                futures.append(pool.submit(shared_build, f"top_shared_{index}", group, args.jobs,
+                                           runs_pool, args.timeout))
             futures += [pool.submit(own_build, t, first_seed(t), 1, args.timeout) for t in alone]
             for future in concurrent.futures.as_completed(futures):
                 for test, status, build_time, run_time, warnings in future.result():
