@@ -145,7 +145,8 @@ module amr_ctrl_timing
 
   // The error d = (E - P) - (A_P - W) is formed from the confirmed offset and
   // A - W after the preamble pair. Both settle hundreds of cycles before the
-  // CE slot, so the two stages below run freely.
+  // CE slot, so the two stages below just follow them while a confirmation
+  // is pending.
   logic                         sync_pending_q;
   logic signed [SYNC_OFS_W-1:0] sync_offset_q;
   logic signed [     TAU_W-1:0] sync_pair_diff_q;
@@ -170,8 +171,10 @@ module amr_ctrl_timing
       sync_apply_q     <= 1'b0;
     end else begin
       sync_apply_q <= sync_ce_c && !stop;
-      sync_error_q <= (TAU_W'(sync_offset_q) <<< TAU_FRAC) - sync_pair_diff_q;
-      sync_corr_q  <= (sync_error_q + TAU_W'(1 << (SYNC_GAIN_SHIFT - 1))) >>> SYNC_GAIN_SHIFT;
+      if (sync_pending_q) begin
+        sync_error_q <= (TAU_W'(sync_offset_q) <<< TAU_FRAC) - sync_pair_diff_q;
+        sync_corr_q  <= (sync_error_q + TAU_W'(1 << (SYNC_GAIN_SHIFT - 1))) >>> SYNC_GAIN_SHIFT;
+      end
 
       if (create && create_type == SLOT_PAIR && !create_midamble) begin
         sync_pair_diff_q <= diff_create_c;
