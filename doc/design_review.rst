@@ -65,11 +65,15 @@ A row whose test does not exist yet says so.
      - A slip before a midamble refreshes a half with a ramp, reads half a
        slip in the pilot slope and leaves the timebase one sample off.
      - high
-     - Slip also detected from the pair's slope, no refresh in the slip
-       interval, window and input timebase both moved, symbols erased. The
-       detection from the pair's slope is not built yet.
-     - ``ctrl_recovery`` (window and timebase moved), pair slope not yet
-       covered
+     - Slip also detected from the pair's slope against the stored half,
+       after the pair's timing ramp is removed. A pair with a slip, or in
+       the epoch of a slip the equalizer found, does not refresh. Window
+       and input timebase move, and the symbols of the old epoch are
+       erased.
+     - ``ch_eq`` (slip in the last data slot before a midamble and in a
+       midamble's prefix), ``ctrl_recovery`` (window and timebase moved),
+       ``top_slip_midamble_prefix``, ``top_slip_midamble`` (fails on two
+       LLR magnitudes near DC, see the known issues)
    * - DR-7
      - An uncorrectable channel-store word on a pilot still feeds every
        pilot statistic and turns every tone by 0.055 rad, unflagged.
@@ -122,9 +126,11 @@ A row whose test does not exist yet says so.
      - A sample-clock offset of 1 ppm drifts 0.15 sample over 64 data slots,
        0.25 rad at tone 560, which outer 1024-QAM points cannot take.
      - high
-     - Not built. The pilot phase slope is to be removed as a per-tone ramp
-       and the window shifted near half a sample. Listed as a known issue.
-     - ``top_drift`` (fails, known issue)
+     - A second-order timing loop in the equalizer removes a per-tone ramp,
+       and the input side moves windows by whole samples from one timing
+       accumulator.
+     - ``top_drift`` (+20 ppm), ``eq_timing``, ``ctrl_timing``; outside CI
+       ``top_drift_m20`` and ``top_drift_p1`` (make test-long)
    * - SR-3
      - After a flagged CE symbol, midambles align each half to the corrupted
        stored half, so the halves keep opposite phase errors.
@@ -152,3 +158,59 @@ A row whose test does not exist yet says so.
      - high
      - Output buffer banked by (k + floor(k / 256)) mod 8.
      - ``fft_path`` (bank conflicts asserted)
+
+2. Sample-clock tracking
+========================
+
+The timing loop, the window moves and the estimator's rate term were
+reviewed once more before they were built, with the specification of the
+rest of the receiver as it stood. The findings are given in the next table,
+and each fix is in the specification.
+
+.. list-table:: Findings on sample-clock tracking
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-13
+     - At -20 ppm every move is -1 sample. When the lane wraps from 0 to 7
+       the moved slot's first output cycle is the previous window's last
+       beat, so the earlier symbol is flagged and erased.
+     - high
+     - At a lane wrap the slot start is marked one beat later with
+       ``prefix_short`` and the aligner drops one prefix beat fewer.
+     - ``ctrl_timing``, ``align_basic``, ``top_drift`` (six wraps, nothing
+       erased); outside CI ``top_drift_wrap``
+   * - DR-14
+     - A move on PAIR2 shifts the last beats of T1, and the corrupted half
+       refreshes the channel for 128 symbols unflagged.
+     - high
+     - Moves only at SYNC, HDR and DATA slots. A pair and the CE keep one
+       position, and a move due there waits for the next such slot.
+     - ``ctrl_timing`` (move due on a PAIR2), ``top_drift`` (three moves
+       deferred past a pair); outside CI ``top_drift_pair2``
+   * - DR-15
+     - Resetting the timing at each CE loses the fraction. With N_data 1 at
+       20 ppm the sync is re-timed after about ten superframes, and the
+       hand-over from one CE to the next fires spurious moves.
+     - high
+     - One input-side accumulator, never reset while locked, corrected from
+       each returned tau relative to its own value at the CE slot. The CE
+       re-bases only the equalizer's ramp.
+     - ``ctrl_timing`` (40 superframes of N_data 1 and 2), ``top_drift_short``
+       and ``top_drift_short2`` (no re-time, no spurious move; see the known
+       issues for the window lag); outside CI ``top_drift_wrap``
+   * - DR-16
+     - The T1-to-T2 timing step biases the half-band Moose estimate by
+       about 0.0056 subcarrier at 20 ppm, with the sign of the populated
+       half, and every midamble re-injects it.
+     - moderate
+     - The estimator adds b r / 2,304 to the fractional offset, with the
+       latest published rate.
+     - ``est_targets`` at +20 and -20 ppm, ``top_drift`` (EVM of the first
+       ten symbols after each midamble against the model)
+
