@@ -528,7 +528,11 @@ runs with the delta of the latest data symbol at position q - 3 or earlier.
 Inside a run of data symbols the delta of data symbol j applies from data
 symbol j + 3. Across a midamble the first data symbol after the pair takes
 the delta of the last one before it, and a new estimator set taken there
-clears it instead.
+clears it instead. The set is armed between the decisions of the third and
+the second data symbol before the pair. The last two data symbols before the
+pair therefore update the integrator after its clear, with common phase
+errors measured under the old set, and their deltas are dropped when the set
+is taken.
 
 Slip erasure. A slip found in a symbol's pilots erases that symbol, and
 every later header or data symbol with the same ``sf_seq`` and ``epoch``
@@ -911,7 +915,12 @@ less than 512 cycles after the latest capture start are counted but not
 applied. A rejected estimate after an earlier valid one keeps the old set
 and the current state. A limit of zero disables the header-failure,
 EVM-loss and watchdog rules. A header bit whose copies sum to zero decides
-1. The loop-clear pulse is sent when a new set is armed.
+1. The loop-clear pulse is sent when a new set is armed. A result is armed
+only while its capture is open, and the capture closes in the cycle after the
+controller enters LOST or SEARCH. A later result is not armed and sends no
+loop-clear pulse. When lock is lost between a midamble pair and its result,
+as at a disable, the DATA slot after the pair therefore keeps the old set
+and takes the delta of the last data symbol before the pair.
 
 Slot markers are issued 96 cycles after the slot's nominal start, so a
 marker is at most 128 cycles behind its stamp and at most five are

@@ -309,9 +309,13 @@ same.
 
 The receiver is disabled (CTRL.ENABLE low) half a slot after the last
 superframe has been played, so that it frames no superframe of its own on
-the idle tail. The test then waits until the output has been quiet for
-3,000 cycles and STATUS.STATE reads SEARCH, and reads the counters. The
-wait is bounded by four superframes plus 8,000 cycles.
+the idle tail. The model is given the same point and, as the frame
+controller does (section 7.1 of the specification), arms no set that is
+ready only after it. This decides the data symbol of a last superframe that
+ends one data symbol after a midamble pair, which then runs on the old set.
+The test then waits until the output has been quiet for 3,000 cycles and
+STATUS.STATE reads SEARCH, and reads the counters. The wait is bounded by
+four superframes plus 8,000 cycles.
 
 3.3 Expectations
 ----------------

@@ -48,6 +48,10 @@ class amr_model_rx_cfg;
   // controller this many cycles after the pair's delayed slot start
   int  pair_report_latency = 900;
   int  create_offset       = 0;
+
+  // Input sample at which the receiver is disabled, or -1. A set that is
+  // ready only after it is never armed, because lock is lost by then.
+  longint disable_at       = -1;
 endclass
 
 class amr_model_est;
@@ -942,6 +946,10 @@ class amr_model_rx;
     return cycle_of(win_start(s, 1) + N_FFT - 1) + cfg.arm_latency;
   endfunction
 
+  function bit armed(amr_model_symbol s);
+    return cfg.disable_at < 0 || arm_cycle(s) < cycle_of(cfg.disable_at);
+  endfunction
+
   static function real coarse_format(real eps);
     return round_int(eps * 256.0) / 256.0;
   endfunction
@@ -1081,9 +1089,13 @@ class amr_model_rx;
         e = estimate(s, last_eps, rate_at(cycle_of(win_start(s))));
         res.est.push_back(e);
         if (!st.sat_in(win_start(s), 2 * N_FFT)) refresh(s, sf_index);
-        pending = e.rejected ? null : e;
+        pending = null;
+        if (!armed(s)) continue;
         if (e.rejected) res.est_rejected = 1;
-        else loop_clear(arm_cycle(s));
+        else begin
+          pending = e;
+          loop_clear(arm_cycle(s));
+        end
       end else begin
         if (pending != null) begin
           swap(slot_start(s), pending);

@@ -280,10 +280,9 @@ class amr_tb_env;
   // Disabling a locked receiver counts one LOCK_LOST, so the state and the
   // count just before are kept for tests that check that counter
   task disable_at_end();
-    amr_model_superframe last = sc.stream.sf[sc.stream.sf.size()-1];
-    logic         [31:0] status;
+    logic [31:0] status;
     wait (driver.start_cycle >= 0);
-    clock.wait_until(driver.cycle_of(last.start + last.samples()) + SLOT_CYCLES / 2);
+    clock.wait_until(driver.cycle_of(sc.disable_sample()));
     apb.read(count_addr(EVENT_LOCK_LOST), end_lock_lost);
     apb.read(REG_STATUS, status);
     end_state = ctrl_state_e'(status[2:0]);

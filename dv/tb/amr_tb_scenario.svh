@@ -154,10 +154,19 @@ class amr_tb_scenario;
       stream.adc_i[n] = 2047;
       stream.ovr[n]   = 1'b1;
     end
+    rx_cfg.disable_at = disable_sample();
     rx = new(stream, rx_cfg);
     rx.run();
     foreach (rx.result[i])
     if (!rx.result[i].acquired || !rx.result[i].header_ok) expect_sf[i] = EXPECT_NONE;
+  endfunction
+
+  // The receiver is disabled half a slot after the last superframe
+  function longint disable_sample();
+    amr_model_superframe last;
+    if (stream.sf.size() == 0) return -1;
+    last = stream.sf[stream.sf.size()-1];
+    return last.start + last.samples() + N_SLOT / 2;
   endfunction
 
   function longint cycles();
