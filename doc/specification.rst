@@ -789,9 +789,12 @@ beta = eta cos psi - j sin psi. The I rail has gain (1 + eta) and phase
 
 The frame controller starts the capture in the cycle whose beat begins the
 T1 window at the estimator's input. The T1 window is the 256 cycles from
-that beat and the T2 window the 256 cycles after it. Lane 0 of the first
-beat lies between 0 and 64 samples before the nominal start of T1, inside
-the pair's prefix, which the estimator's arithmetic tolerates. An optional
+that beat and the T2 window the 256 cycles after it. The first beat is
+the one that holds sample p + 480, where p is the first sample of the PAIR
+slot with its window position W, so lane 0 lies 32 to 39 samples before
+the nominal start of T1, inside the pair's prefix, which the estimator's
+arithmetic tolerates. The offset of T1 inside that beat follows p, so a
+slip changes the samples that the estimate is formed from. An optional
 Hamming window is applied to both windows. A capture window that holds a
 flagged sample rejects the estimate.
 

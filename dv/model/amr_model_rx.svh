@@ -141,6 +141,7 @@ endclass
 class amr_model_rx;
   localparam int LANES = 8;
   localparam int DELAY_CYCLES = 1152;
+  localparam int CAPTURE_LEAD = 480;
   localparam real TURN_UNITS = 4294967296.0;
 
   amr_model_rx_cfg      cfg;
@@ -585,6 +586,16 @@ class amr_model_rx;
   // IQ and offset estimate from a pair
   // ==========================================================================
 
+  // The capture takes whole beats from lane 0 of the beat that holds sample
+  // 480 of the pair slot, so it starts 32 to 39 samples ahead of T1. The
+  // estimate depends on that lane, because a slip moves the pair off the
+  // beat grid.
+  function longint capture_start(amr_model_symbol s);
+    longint first = place.exists(s) ? place[s].start : st.rx_pos(s.start);
+    first += CAPTURE_LEAD;
+    return first - (first % LANES);
+  endfunction
+
   function amr_model_est estimate(amr_model_symbol s, real eps_c, real rate = 0.0);
     amr_model_est e = new();
     cplx_r r1[], r2[];
@@ -592,7 +603,7 @@ class amr_model_rx;
     real p1       [$];
     real mean_p = 0.0, thr;
     cplx_r rho_sum = c_make(0.0, 0.0), moose = c_make(0.0, 0.0), rho[$];
-    longint w1 = win_start(s, 0);
+    longint w1 = capture_start(s);
     int     mc = round_int(eps_c);
 
     fft_raw(w1, r1);
@@ -1036,6 +1047,11 @@ class amr_model_rx;
       for (longint n = first; n < first + 1792; n++) sum = c_add(sum, raw(n));
     end
     dc = c_scale(sum, 1.0 / 1792.0);
+
+    // The conditioning subtracts the estimate rounded half up to whole
+    // output units (1/16 code). The rounding error lands near DC after
+    // derotation, where it moves the soft bits of the 1024-QAM points.
+    dc = c_make($floor(dc.re * 16.0 + 0.5) / 16.0, $floor(dc.im * 16.0 + 0.5) / 16.0);
 
     // Sync and pair on the schedule
     res.lock_first = follow_sync(sync, sf_index);
