@@ -596,14 +596,17 @@ class amr_model_rx;
     return first - (first % LANES);
   endfunction
 
-  function amr_model_est estimate(amr_model_symbol s, real eps_c, real rate = 0.0);
+  // A negative first takes T1 from the back-off window, as a unit test
+  // that starts the capture there does
+  function amr_model_est estimate(amr_model_symbol s, real eps_c, real rate = 0.0,
+                                  longint first = -1);
     amr_model_est e = new();
     cplx_r r1[], r2[];
     int  used_bins[$];
     real p1       [$];
     real mean_p = 0.0, thr;
     cplx_r rho_sum = c_make(0.0, 0.0), moose = c_make(0.0, 0.0), rho[$];
-    longint w1 = capture_start(s);
+    longint w1 = (first < 0) ? win_start(s, 0) : first;
     int     mc = round_int(eps_c);
 
     fft_raw(w1, r1);
@@ -1061,7 +1064,8 @@ class amr_model_rx;
 
     // Preamble estimate, armed after the pair and taken at the CE slot
     eps_c = coarse(st.rx_pos(sf.sym[0].start));
-    e = estimate(sf.sym[1], eps_c, rate_at(cycle_of(win_start(sf.sym[1]))));
+    e = estimate(sf.sym[1], eps_c, rate_at(cycle_of(capture_start(sf.sym[1]))),
+                 capture_start(sf.sym[1]));
     res.est.push_back(e);
     res.est_rejected = e.rejected;
     if (e.rejected && !set_valid) begin
@@ -1094,7 +1098,7 @@ class amr_model_rx;
       amr_model_sym_result r;
       place_symbol(s, sf_index);
       if (s.kind == KIND_PAIR) begin
-        e = estimate(s, last_eps, rate_at(cycle_of(win_start(s))));
+        e = estimate(s, last_eps, rate_at(cycle_of(capture_start(s))), capture_start(s));
         res.est.push_back(e);
         if (!st.sat_in(win_start(s), 2 * N_FFT)) refresh(s, sf_index);
         pending = e.rejected ? null : e;
