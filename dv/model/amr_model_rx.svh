@@ -145,6 +145,7 @@ endclass
 class amr_model_rx;
   localparam int LANES = 8;
   localparam int DELAY_CYCLES = 1152;
+  localparam int CAPTURE_LEAD = 480;
   localparam real TURN_UNITS = 4294967296.0;
 
   amr_model_rx_cfg      cfg;
@@ -589,14 +590,27 @@ class amr_model_rx;
   // IQ and offset estimate from a pair
   // ==========================================================================
 
-  function amr_model_est estimate(amr_model_symbol s, real eps_c, real rate = 0.0);
+  // The capture takes whole beats from lane 0 of the beat that holds sample
+  // 480 of the pair slot, so it starts 32 to 39 samples ahead of T1. The
+  // estimate depends on that lane, because a slip moves the pair off the
+  // beat grid.
+  function longint capture_start(amr_model_symbol s);
+    longint first = place.exists(s) ? place[s].start : st.rx_pos(s.start);
+    first += CAPTURE_LEAD;
+    return first - (first % LANES);
+  endfunction
+
+  // A negative first takes T1 from the back-off window, as a unit test
+  // that starts the capture there does
+  function amr_model_est estimate(amr_model_symbol s, real eps_c, real rate = 0.0,
+                                  longint first = -1);
     amr_model_est e = new();
     cplx_r r1[], r2[];
     int  used_bins[$];
     real p1       [$];
     real mean_p = 0.0, thr;
     cplx_r rho_sum = c_make(0.0, 0.0), moose = c_make(0.0, 0.0), rho[$];
-    longint w1 = win_start(s, 0);
+    longint w1 = (first < 0) ? win_start(s, 0) : first;
     int     mc = round_int(eps_c);
 
     fft_raw(w1, r1);
@@ -1045,6 +1059,11 @@ class amr_model_rx;
     end
     dc = c_scale(sum, 1.0 / 1792.0);
 
+    // The conditioning subtracts the estimate rounded half up to whole
+    // output units (1/16 code). The rounding error lands near DC after
+    // derotation, where it moves the soft bits of the 1024-QAM points.
+    dc = c_make($floor(dc.re * 16.0 + 0.5) / 16.0, $floor(dc.im * 16.0 + 0.5) / 16.0);
+
     // Sync and pair on the schedule
     res.lock_first = follow_sync(sync, sf_index);
     first_slot = slot_next;
@@ -1053,7 +1072,8 @@ class amr_model_rx;
 
     // Preamble estimate, armed after the pair and taken at the CE slot
     eps_c = coarse(st.rx_pos(sf.sym[0].start));
-    e = estimate(sf.sym[1], eps_c, rate_at(cycle_of(win_start(sf.sym[1]))));
+    e = estimate(sf.sym[1], eps_c, rate_at(cycle_of(capture_start(sf.sym[1]))),
+                 capture_start(sf.sym[1]));
     res.est.push_back(e);
     res.est_rejected = e.rejected;
     if (e.rejected && !set_valid) begin
@@ -1086,7 +1106,7 @@ class amr_model_rx;
       amr_model_sym_result r;
       place_symbol(s, sf_index);
       if (s.kind == KIND_PAIR) begin
-        e = estimate(s, last_eps, rate_at(cycle_of(win_start(s))));
+        e = estimate(s, last_eps, rate_at(cycle_of(capture_start(s))), capture_start(s));
         res.est.push_back(e);
         if (!st.sat_in(win_start(s), 2 * N_FFT)) refresh(s, sf_index);
         pending = null;
