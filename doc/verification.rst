@@ -581,10 +581,8 @@ the following:
   whose marker comes one cycle after the slot's first sample (a move of
   the sync slot, which has no window and shows on the pair's marker,
   needs none),
-* every window within 2.5 samples of the true arrival of its slot (3.5
-  with a slip), because a sync found more than two samples off its
-  prediction drops the lock and the integer offset, taken from the first
-  slot seen, is uncertain by half a sample,
+* every window within 1.25 samples of the true arrival of its slot (2.25
+  with a slip), with the integer offset taken from the first slot seen,
 * net moves within 1.5 of the true drift over the run (plus a slip), and
   no move against the drift,
 * no FFT window flagged and no slip reported by the equalizer where no

@@ -283,12 +283,8 @@ class amr_tb_timing_check;
   real            max_error;
   int             marks_judged;
 
-  // Limit on the distance between a window and the true arrival, in
-  // samples. A sync found more than two samples off its prediction drops
-  // the lock, so the windows must stay within two samples, plus the half
-  // sample by which the integer offset taken from the first slot is
-  // uncertain.
-  real            error_limit           = 2.5;
+  // Limit on the distance between a window and the true arrival, in samples
+  real            error_limit           = 1.25;
 
   localparam int POSITION_MOD = 1 << (CYCLE_W + LANE_W);
 
