@@ -266,10 +266,12 @@ class amr_tb_env;
   // Stimulus and end of test
   // ==========================================================================
 
-  // The receiver is disabled half a slot after the last superframe, so that
-  // it frames no superframe of its own in holdover on the idle tail. Such a
-  // superframe fails its header and loses lock on pilot EVM part way
-  // through, and the counters then depend on where the test ends.
+  // The receiver is disabled 1,008 cycles after the last superframe ends.
+  // By then the delayed side has started the last data slot and taken any
+  // set armed for it, and the superframe that holdover would carry forward
+  // on the idle tail has no header slot yet. That superframe would fail its
+  // header and lose lock on pilot EVM part way, and the counters would then
+  // depend on where the test ends.
   task play();
     fork
       driver.play(sc.stream);
@@ -283,7 +285,7 @@ class amr_tb_env;
     amr_model_superframe last = sc.stream.sf[sc.stream.sf.size()-1];
     logic         [31:0] status;
     wait (driver.start_cycle >= 0);
-    clock.wait_until(driver.cycle_of(last.start + last.samples()) + SLOT_CYCLES / 2);
+    clock.wait_until(driver.cycle_of(last.start + last.samples()) + DELAY_CYCLES - SLOT_CYCLES / 2);
     apb.read(count_addr(EVENT_LOCK_LOST), end_lock_lost);
     apb.read(REG_STATUS, status);
     end_state = ctrl_state_e'(status[2:0]);

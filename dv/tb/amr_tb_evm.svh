@@ -81,6 +81,7 @@ endclass
 class amr_tb_evm_symbol;
   int    sf;
   int    data_index;
+  int    coef_id;
   int    tones;
   real   err_design;
   real   err_model;
@@ -161,6 +162,7 @@ class amr_tb_evm;
         amr_tb_evm_symbol x = new();
         x.sf = sf;
         x.data_index = s.desc.data_index;
+        x.coef_id = s.desc.coef_id;
         foreach (s.k[t]) begin
           int    d;
           real   ed, em;
@@ -238,8 +240,8 @@ class amr_tb_evm;
     if ($test$plusargs("EVM_SYMBOLS"))
       foreach (compared[i])
       $display(
-          "evm: superframe %0d symbol %0d, design %.2f dB, model %.2f dB, lower half %.2f and %.2f dB, phase to the model %.1f and %.1f mrad on the lower and upper half",
-          compared[i].sf, compared[i].data_index,
+          "evm: superframe %0d symbol %0d, coefficient set %0d, design %.2f dB, model %.2f dB, lower half %.2f and %.2f dB, phase to the model %.1f and %.1f mrad on the lower and upper half",
+          compared[i].sf, compared[i].data_index, compared[i].coef_id,
           db10(compared[i].err_design / compared[i].tones),
           db10(compared[i].err_model / compared[i].tones),
           db10(2.0 * compared[i].lower_design / compared[i].tones),
