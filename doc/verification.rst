@@ -287,9 +287,13 @@ same.
 3.2 End of a test
 -----------------
 
-The receiver is disabled (CTRL.ENABLE low) half a slot after the last
-superframe has been played, so that it frames no superframe of its own on
-the idle tail. The test then waits until the output has been quiet for
+The receiver is disabled (CTRL.ENABLE low) 1,008 cycles after the last
+superframe has been played. The delayed side has then started the last
+data slot, with any coefficient set armed for it, and the superframe that
+holdover would carry forward on the idle tail has no header slot yet, so
+the receiver frames no superframe of its own. Disabling a locked receiver
+counts one LOCK_LOST, and the environment keeps that count and the state
+read just before. The test then waits until the output has been quiet for
 3,000 cycles and STATUS.STATE reads SEARCH, and reads the counters. The
 wait is bounded by four superframes plus 8,000 cycles.
 
@@ -634,20 +638,20 @@ design's EVM, then the model's, over the part's compared symbols.
 ====  ===================  ===================  ===================  ===================
 Seed  Drawn offset         Same, \|k\| <= 8     DC worst offsets     Same, \|k\| <= 8
 ====  ===================  ===================  ===================  ===================
-1     -30.84 / -30.84 dB   -31.66 / -31.64 dB   -31.53 / -31.53 dB   -30.92 / -30.91 dB
-2     -32.34 / -32.34 dB   -30.64 / -30.62 dB   -32.39 / -32.39 dB   -29.19 / -29.21 dB
-3     -30.35 / -30.35 dB   -29.58 / -29.63 dB   -30.37 / -30.37 dB   -29.24 / -29.14 dB
+1     -30.84 / -30.84 dB   -31.82 / -31.80 dB   -31.52 / -31.52 dB   -31.27 / -31.26 dB
+2     -32.33 / -32.34 dB   -30.82 / -30.79 dB   -32.40 / -32.40 dB   -29.62 / -29.66 dB
+3     -30.33 / -30.33 dB   -29.72 / -29.77 dB   -30.36 / -30.36 dB   -29.47 / -29.38 dB
 ====  ===================  ===================  ===================  ===================
 
 The drawn offsets were 4.31, -3.18 and -3.06 subcarriers. The design and
-the model agree within 0.01 dB over the band and within 0.14 dB on the
+the model agree within 0.01 dB over the band and within 0.13 dB on the
 tones near DC of any single worst offset. At those offsets the tones near
-DC of both are up to 4.4 dB worse than the band, because the sync-slot DC
+DC of both are up to 3.8 dB worse than the band, because the sync-slot DC
 mean leaks part of the sync.
 
 With ``+EVM_SYMBOLS`` the figures of every compared symbol are printed,
-with the phase between the design's and the model's tones on each half of
-the band. The end of every run also prints the design's last estimate
+with its coefficient set and the phase between the design's and the
+model's tones on each half of the band. The end of every run also prints the design's last estimate
 (EST_EPS, EST_BETA_RE, EST_BETA_IM, EST_REJECT) beside the model's.
 
 7. Open points
