@@ -123,17 +123,28 @@ that changed D in the cycle before is seen one slot later. The same
 create cycle writes D + r minus the move, formed from the live D.
 
 A report passes three steps. The first registers it. The second looks up
-the superframe's CE position, forms r (c - s) and W_CE - W + tau. The third
-adds them into D and takes r rounded to 16 fractional bits as the new
+the superframe's CE entry and forms r (c - s) and D_CE + (W_CE - W) + tau,
+where D_CE is D as the CE slot was created, so that A_CE = D_CE + W_CE. The
+third adds them into D and takes r rounded to 16 fractional bits as the new
 advance. A slot created during the second or third step changes W or c,
 so the second step is repeated. A report waits in the third step while a
 slip waits and is then dropped if its slot number lies before the slip's
 move, which is tracked for 63 slots after each move.
 
-The CE positions of four superframes are held, indexed by the low bits of
-sf_seq with the whole number as a tag. An acquisition from SEARCH clears
+The CE entries (W taken at the pair, D taken at the CE slot) of four
+superframes are held, indexed by the low bits of sf_seq with the whole
+number as a tag. An entry is valid from its CE slot on. An acquisition from SEARCH clears
 D, W, r, the slot count, the epoch and the table. A rebase while locked
 clears D only.
+
+A confirmed sync registers its offset E - P (3 bits), and D is captured as
+each preamble PAIR slot is created. Two free-running stages form
+d = (E - P) - D_P and d / 2 rounded half up, which are settled long before
+the CE slot. The cycle after a CE slot created with a confirmation pending
+adds the correction to D and to the D_CE of all four entries. A report in
+its second or third step at that cycle repeats the second step, as for a
+slot. The direction of the latest hysteresis move is kept, and a move
+against it compares D + r with ±7/8 instead of ±5/8.
 
 3. Syncs and estimates
 ======================
@@ -307,14 +318,20 @@ Test               Checks
                    report) and the boundary count.
 ``ctrl_timing``    A far end drifting by -0.046 and +0.046 sample a slot,
                    with an ideal equalizer stand-in that reports its timing
-                   1,700 cycles after each HDR and DATA marker. 40 short
-                   superframes (N_data 1 and 2) and two with midambles (N_data
-                   130) each way, and one rate whose third move falls due on
-                   a midamble's PAIR2. Every marker stays within one sample
-                   of the far end, never moves on PAIR, PAIR2 or CE, never
-                   moves back, and carries the right slot_num, win_offset,
-                   lock_first and prefix_short (a lane wrap is required).
-                   No sync is re-timed and no lock is lost.
+                   against each superframe's CE symbol 1,700 cycles after
+                   each HDR and DATA marker. 40 short superframes (N_data 1
+                   and 2) and two with midambles (N_data 130) each way, one
+                   rate whose third move falls due on a midamble's PAIR2,
+                   and a slip of +1 under drift that the stand-in reports
+                   with the first symbol after it, together with a timing
+                   report that holds the step. Every marker stays within one
+                   sample of the far end's timing since the first CE, never
+                   moves on PAIR, PAIR2 or CE, moves only towards the far
+                   end and never back (the slip's own move aside), and
+                   carries the right slot_num, win_offset, epoch, erase,
+                   lock_first and prefix_short (a lane wrap is required). No
+                   sync is re-timed, no lock is lost, and the slip gives
+                   exactly one move up.
 ``ctrl_header``    60 headers with random fields, amplitude, noise and up to
                    30 % erasures, bit errors and field mismatches. Verdict
                    and latency against a model with its own table CRC.

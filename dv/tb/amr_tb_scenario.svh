@@ -274,6 +274,7 @@ class amr_tb_timing_check;
   int             eq_slips;
   real            max_error;
   int             marks_judged;
+  int             debug_count;
 
   // Limit on the distance between a window and the true arrival, in samples
   real            error_limit           = 1.25;
@@ -289,8 +290,10 @@ class amr_tb_timing_check;
     else if (failures.size() == 20) failures.push_back("further timing failures not listed");
   endfunction
 
+  // A slot start that wraps the lane is marked one cycle after its first
+  // sample (prefix_short)
   static function int position(amr_tb_slot_mark m);
-    return m.stamp * LANES + m.phase;
+    return m.stamp * LANES + m.phase - (m.prefix_short ? LANES : 0);
   endfunction
 
   static function int wrap_diff(int a, int b);
@@ -311,21 +314,29 @@ class amr_tb_timing_check;
 
   function void run();
     amr_tb_slot_mark m, prev;
-    bit  have_prev = 0;
-    int  first_seq = -1;
-    int  sync_pos            [int];
-    int  ce_pos              [int];
-    int  ce_slot             [int];
-    real anchor = 0.0;
-    bit  anchored = 0;
-    real e_before_prev = 0.0;
+    bit have_prev = 0;
+    int first_seq = -1;
+    longint p = 0, prev_p = 0;
+    longint sync_pos            [int];
+    longint ce_pos              [int];
+    int     ce_slot             [int];
+    real    anchor = 0.0;
+    bit     anchored = 0;
+    real    e_before_prev = 0.0;
 
     foreach (amr_tb_timing_log::marks[i]) begin
-      int p, dev = 0, expected, sf, slot;
+      int dev = 0, expected, sf, slot;
       bit sync_implied;
       real truth, e;
       m = amr_tb_timing_log::marks[i];
-      p = position(m);
+
+      // The stamps wrap, so positions are unwrapped with the cycle of each
+      // start, which follows its stamp at a nearly fixed distance
+      if (!have_prev) p = position(m);
+      else begin
+        longint step = (m.cycle - prev.cycle) * LANES;
+        p += step + wrap_diff(position(m) - position(prev), int'(step % POSITION_MOD));
+      end
       if (first_seq < 0) first_seq = m.sf_seq;
       sf = sf_index(m.sf_seq, first_seq);
       if (m.slot_type == SLOT_SYNC) sync_pos[sf] = p;
@@ -337,7 +348,7 @@ class amr_tb_timing_check;
         expected = N_SLOT;
         if (prev.slot_type == SLOT_PAIR && m.slot_type != SLOT_PAIR2) expected = 2 * N_SLOT;
         if (sync_implied) expected += N_SLOT;
-        dev = wrap_diff(p - position(prev), expected);
+        dev = int'(p - prev_p) - expected;
         if (dev == 1) moves_up++;
         if (dev == -1) moves_down++;
         if (dev > 1 || dev < -1) begin
@@ -352,9 +363,9 @@ class amr_tb_timing_check;
         if (dev != 0 && !single(m.slot_type) && !sync_implied)
           fail($sformatf("window move of %0d on %s (sf_seq %0d)", dev, m.slot_type.name(), m.sf_seq
                ));
-        if (dev == -1 && (position(prev) % LANES) == 0) begin
+        if (dev == -1 && prev.phase == 0) begin
           wraps++;
-          if (prev.slot_type inside {SLOT_PAIR, SLOT_PAIR2}) wraps_after_pair++;
+          if (prev.slot_type inside {SLOT_PAIR, SLOT_PAIR2, SLOT_CE}) wraps_after_pair++;
           if (!m.prefix_short)
             fail($sformatf(
                  "lane wrap on %s (sf_seq %0d) without prefix_short", m.slot_type.name(), m.sf_seq
@@ -377,8 +388,8 @@ class amr_tb_timing_check;
         if (m.win_offset != 0)
           fail($sformatf("CE slot (sf_seq %0d) with win_offset %0d", m.sf_seq, m.win_offset));
       end else if (ce_pos.exists(sf) && m.slot_type != SLOT_SYNC) begin
-        int d = wrap_diff(p, ce_pos[sf]);
-        int n = (d >= 0) ? (d + N_SLOT / 2) / N_SLOT : -((-d + N_SLOT / 2) / N_SLOT);
+        longint d = p - ce_pos[sf];
+        longint n = (d >= 0) ? (d + N_SLOT / 2) / N_SLOT : -((-d + N_SLOT / 2) / N_SLOT);
         if (d - n * N_SLOT != m.win_offset) begin
           offset_errors++;
           fail($sformatf(
@@ -402,11 +413,12 @@ class amr_tb_timing_check;
                ));
       end
 
-      // Distance from the true arrival of the slot
+      // Distance from the true arrival of the slot, with the integer offset
+      // between stamps and stream samples taken from the first slot judged
       slot = -1;
       if (sf < sc.stream.sf.size()) begin
-        if (sync_pos.exists(sf)) slot = (wrap_diff(p, sync_pos[sf]) + N_SLOT / 2) / N_SLOT;
-        else if (ce_pos.exists(sf)) slot = 3 + (wrap_diff(p, ce_pos[sf]) + N_SLOT / 2) / N_SLOT;
+        if (sync_pos.exists(sf)) slot = int'((p - sync_pos[sf] + N_SLOT / 2) / N_SLOT);
+        else if (ce_pos.exists(sf)) slot = 3 + int'((p - ce_pos[sf] + N_SLOT / 2) / N_SLOT);
       end
       if (slot >= 0) begin
         truth = sc.stream.rx_time(sc.stream.sf[sf].start + longint'(slot) * N_SLOT);
@@ -415,7 +427,6 @@ class amr_tb_timing_check;
           anchored = 1;
         end
         e = truth - p - anchor;
-        e = e - POSITION_MOD * $floor(e / POSITION_MOD + 0.5);
         if (r_abs(e) > max_error) max_error = r_abs(e);
         marks_judged++;
         if (r_abs(e) > error_limit)
@@ -426,10 +437,10 @@ class amr_tb_timing_check;
                m.sf_seq,
                e
                ));
-        // The distance the next slot would have without a move
         e_before_prev = e;
       end
       prev = m;
+      prev_p = p;
       have_prev = 1;
     end
 
@@ -487,6 +498,26 @@ class amr_tb_scenario_checks;
       env.sb.fail($sformatf("counter %s is %0d, expected %0d to %0d", name, value, low, high));
   endtask
 
+  // Plays the stream and reads LOCK_LOST where the last superframe ends,
+  // before the missing next sync takes the lock away
+  static task play_counting_losses(amr_tb_env env, int unsigned expected_losses);
+    amr_model_superframe last = env.sc.stream.sf[env.sc.stream.sf.size()-1];
+    int unsigned         lost;
+    fork
+      env.play();
+    join_none
+    wait (env.driver.start_cycle >= 0);
+    env.clock.wait_until(env.driver.cycle_of(last.start + last.samples()));
+    count(env, EVENT_LOCK_LOST, lost);
+    $display("counter LOCK_LOST at the end of the last superframe: %0d", lost);
+    if (lost != expected_losses)
+      env.sb.fail(
+          $sformatf(
+          "LOCK_LOST is %0d at the end of the last superframe, expected %0d", lost, expected_losses
+          ));
+    wait (!env.driver.playing);
+  endtask
+
   // Window moves follow the drift, never on a pair, no window flagged, no
   // slip and no re-time
   // A slip adds one move of its own direction (slip_dir), which the count
@@ -513,8 +544,9 @@ class amr_tb_scenario_checks;
       env.sb.fail($sformatf(
                   "timing: %0d FFT windows flagged without a saturated sample", tc.flagged_windows
                   ));
-    if (tc.eq_slips > 0)
-      env.sb.fail($sformatf("timing: %0d slips reported by the equalizer", tc.eq_slips));
+    if (tc.eq_slips != (slip != 0))
+      env.sb.fail($sformatf(
+                  "timing: %0d slips reported by the equalizer, %0d sent", tc.eq_slips, slip != 0));
     return tc;
   endfunction
 
@@ -555,6 +587,22 @@ class amr_tb_scenario_checks;
                     ));
     end
     $display("untagged check: %0d packets judged, %0d erased", judged, erased);
+  endfunction
+
+  // Smallest distance in cycles from the first beat of an FFT window to the
+  // first beat of the second window after it. Below 538 the earlier symbol
+  // is not safe in the FFT output buffer (specification section 4.3).
+  static function int closest_windows(output int sf_seq);
+    int closest = -1;
+    sf_seq = -1;
+    for (int i = 2; i < amr_tb_timing_log::windows.size(); i++) begin
+      int spacing = int'(amr_tb_timing_log::windows[i].cycle - amr_tb_timing_log::windows[i-2].cycle);
+      if (closest < 0 || spacing < closest) begin
+        closest = spacing;
+        sf_seq  = amr_tb_timing_log::windows[i-2].sf_seq;
+      end
+    end
+    return closest;
   endfunction
 
   // Every data slot that the input-side schedule created leaves once or is

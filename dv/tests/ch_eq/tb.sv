@@ -91,7 +91,7 @@ module tb;
   logic                   clk;
   logic                   rst_n;
   cfg_eq_t                cfg;
-  logic                   fft_ch_valid;
+  logic                   fft_ch_valid = 1'b0;
   tone_beat_t             fft_ch_beat;
   logic                   ch_eq_valid;
   ch_beat_t               ch_eq_beat;
@@ -99,6 +99,7 @@ module tb;
   logic                   ch_regs_uncorrectable;
   logic                   ch_regs_refresh_skipped;
   timing_t                eq_timing;
+  timing_t                eq_timing_unused;
   logic                   ch_status_valid;
   ch_status_t             ch_status;
   logic                   ctrl_eq_loop_clear;
@@ -121,6 +122,8 @@ module tb;
       .ch_regs_uncorrectable  (ch_regs_uncorrectable),
       .ch_regs_refresh_skipped(ch_regs_refresh_skipped),
       .eq_timing              (eq_timing),
+      .eq_ctrl_valid          (eq_ctrl_valid),
+      .eq_ctrl_status         (eq_ctrl_status),
       .ch_status_valid        (ch_status_valid),
       .ch_status              (ch_status)
   );
@@ -137,7 +140,10 @@ module tb;
       .eq_corr_delta_valid(eq_corr_delta_valid),
       .eq_corr_delta      (eq_corr_delta),
       .eq_ctrl_valid      (eq_ctrl_valid),
-      .eq_ctrl_status     (eq_ctrl_status)
+      .eq_ctrl_status     (eq_ctrl_status),
+      .ch_eq_status_valid (ch_status_valid),
+      .ch_eq_status       (ch_status),
+      .eq_timing          (eq_timing_unused)
   );
 
   initial clk = 1'b0;
@@ -280,6 +286,10 @@ module tb;
   // Driver
   // ==========================================================================
 
+  tone_beat_t beat_queue[$];
+
+  // Returns at the falling edge before the last beat is taken, so that a
+  // symbol queued at once follows with no gap
   task automatic send_symbol(slot_desc_t desc, int exponent, bit flagged, cplx_r tone[1120],
                              bit pilots_first);
     int stream[1120];
@@ -289,35 +299,45 @@ module tb;
       for (int a = 0; a < 1120; a++) stream[a] = a;
     end
     for (int b = 0; b < TONE_BEATS; b++) begin
-      fft_ch_valid <= 1'b1;
-      fft_ch_beat <= '0;
-      fft_ch_beat.first <= (b == 0);
-      fft_ch_beat.last <= (b == TONE_BEATS - 1);
+      tone_beat_t beat = '0;
+      beat.first = (b == 0);
+      beat.last  = (b == TONE_BEATS - 1);
       if (b == 0) begin
-        fft_ch_beat.info.desc     <= desc;
-        fft_ch_beat.info.exponent <= EXP_W'(exponent);
-        fft_ch_beat.info.flagged  <= flagged;
+        beat.info.desc     = desc;
+        beat.info.exponent = EXP_W'(exponent);
+        beat.info.flagged  = flagged;
       end
       for (int l = 0; l < 4; l++) begin
         int a = stream[4*b+l];
         int k = k_of_active(a);
-        fft_ch_beat.tone[l].re <= quant(tone[a].re);
-        fft_ch_beat.tone[l].im <= quant(tone[a].im);
-        fft_ch_beat.k[l]       <= TONE_IDX_W'(k);
-        fft_ch_beat.pilot[l]   <= pilots_first && is_pilot(k);
+        beat.tone[l].re = quant(tone[a].re);
+        beat.tone[l].im = quant(tone[a].im);
+        beat.k[l]       = TONE_IDX_W'(k);
+        beat.pilot[l]   = pilots_first && is_pilot(k);
       end
-      @(posedge clk);
+      beat_queue.push_back(beat);
     end
-    fft_ch_valid <= 1'b0;
+    do @(negedge clk); while (beat_queue.size() != 0);
   endtask
 
   int slot_count = 0;
+  int epoch_count = 0;
+
+  // Latest slip that the equalizer reports, by superframe and epoch, and
+  // the latest from either unit, whose epoch the equalizer erases
+  bit model_slip = 1'b0;
+  int model_slip_sf = 0;
+  int model_slip_epoch = 0;
+  bit erase_slip = 1'b0;
+  int erase_sf = 0;
+  int erase_epoch = 0;
 
   function automatic slot_desc_t make_desc(slot_type_e slot, int data_index);
     slot_desc_t d = '0;
     d.slot_num = SLOT_NUM_W'(slot_count);
     slot_count++;
     d.sf_seq     = 8'(sf_seq);
+    d.epoch      = EPOCH_W'(epoch_count);
     d.slot_type  = slot;
     d.backoff    = 8'(BACKOFF);
     d.data_index = 10'(data_index);
@@ -403,16 +423,20 @@ module tb;
     cplx_r      part                          [   2] = '{'{0.0, 0.0}, '{0.0, 0.0}};
     real        tau_p = 0.0;
     real        slope;
+    int         distance;
     int         slip = 0;
+    bit         in_interval;
     report_t    report;
-    d1.midamble   = 1'b1;
+    d1.midamble = 1'b1;
     d1.lower_half = lower;
     d1.win_offset = WIN_OFS_W'(window_offset);
-    d2.midamble   = 1'b1;
+    d2.midamble = 1'b1;
     d2.lower_half = lower;
     d2.win_offset = WIN_OFS_W'(window_offset);
+    distance = d1.slot_num;
+    distance = (distance - timing_slot + 256) % 256;
     if (cfg.timing_enable) begin
-      tau_p = timing_tau + timing_rate * ((int'(d1.slot_num) - timing_slot + 256) % 256);
+      tau_p = timing_tau + timing_rate * distance;
       tau_p = $floor(tau_p * 2.0 ** TAU_FRAC + 0.5) / 2.0 ** TAU_FRAC;
     end
     for (int a = 0; a < 1120; a++) begin
@@ -441,16 +465,22 @@ module tb;
     // Slope between the two parts in 2^-16 turns, half a sample is 4,480
     slope = ($atan2(part[1].im, part[1].re) - $atan2(part[0].im, part[0].re)) / (2.0 * PI);
     slope = (slope - $floor(slope + 0.5)) * 65536.0;
+    in_interval = model_slip && model_slip_sf == sf_seq && model_slip_epoch == epoch_count;
     if (!flagged_t1 && ce_ok) slip = (slope < -4480.0) ? 1 : (slope > 4480.0) ? -1 : 0;
     if (slip != intended_slip) begin
       fail($sformatf(
            "stimulus gives slip %0d (slope %.0f), intended %0d", slip, slope, intended_slip));
     end
     report.desc = d1;
-    report.slip = slip;
+    report.slip = in_interval ? 0 : slip;
+    if (report.slip != 0) begin
+      erase_slip  = 1'b1;
+      erase_sf    = sf_seq;
+      erase_epoch = epoch_count;
+    end
     report_queue.push_back(report);
 
-    if (!flagged_t1 && !flagged_t2 && ce_ok && slip == 0) begin
+    if (!flagged_t1 && !flagged_t2 && ce_ok && slip == 0 && !in_interval) begin
       real theta;
       theta = $atan2(corr.im, corr.re);
       for (int a = a_low; a <= a_high; a++) begin
@@ -472,6 +502,7 @@ module tb;
     real        power = 0.0;
     int         n = 0;
     expect_t    e;
+    bit         epoch_erased;
     slot_desc_t d = make_desc(slot, index);
     real        level = 1.0 / $sqrt(42.0);
     for (int a = 0; a < 1120; a++) begin
@@ -513,10 +544,23 @@ module tb;
     end
     e.cpe = (n >= cfg.min_pilots) ? $atan2(s.im, s.re) : 0.0;
     e.evm = (n > 0) ? (power - 2.0 * $sqrt(cabs2(s)) + n) / n : 0.0;
-    e.sym_erase = erased_ch || n < cfg.min_pilots || (n >= cfg.min_pilots && e.evm * 65536.0 > cfg.evm_erase);
+    epoch_erased = erase_slip && erase_sf == sf_seq && erase_epoch == epoch_count;
+    e.sym_erase = erased_ch || n < cfg.min_pilots ||
+        (n >= cfg.min_pilots && e.evm * 65536.0 > cfg.evm_erase) || epoch_erased ||
+        (slip_samples != 0 && n >= cfg.min_pilots);
     e.desc = d;
-    // A window one sample late means the far end's symbols came one early
-    e.slip = e.sym_erase ? 0 : -slip_samples;
+    // A window one sample late means the far end's symbols came one early.
+    // A slip erases its own symbol and the rest of its epoch, and a symbol
+    // that the epoch already erases reports none.
+    e.slip = (erased_ch || n < cfg.min_pilots || epoch_erased) ? 0 : -slip_samples;
+    if (e.slip != 0) begin
+      model_slip       = 1'b1;
+      model_slip_sf    = sf_seq;
+      model_slip_epoch = epoch_count;
+      erase_slip       = 1'b1;
+      erase_sf         = sf_seq;
+      erase_epoch      = epoch_count;
+    end
     for (int j = 0; j < DATA_TONES; j++) begin
       int a = order[56+j];
       e.y[j]      = cmul(y[a], cexpj(-e.cpe));
@@ -731,8 +775,6 @@ module tb;
 
   initial begin
     rst_n              = 1'b1;
-    fft_ch_valid       = 1'b0;
-    fft_ch_beat        = '0;
     ctrl_eq_loop_clear = 1'b0;
     eq_timing          = '0;
     cfg                = '0;
@@ -821,11 +863,14 @@ module tb;
     send_data(SLOT_DATA, 1, E_CE, 0.0, 1'b1, 1'b1);
     wait_idle();
 
-    // A window one sample late, then one sample early
+    // A window one sample late, then one sample early, each in an epoch of
+    // its own as the frame controller's moves would give
     slip_samples = 1;
     send_data(SLOT_DATA, 3, E_CE, 0.0, 1'b0);
+    epoch_count++;
     slip_samples = -1;
     send_data(SLOT_DATA, 4, E_CE, 0.0, 1'b0);
+    epoch_count++;
     slip_samples = 0;
     wait_idle();
 
@@ -877,24 +922,35 @@ module tb;
     wait_idle();
     $display("ch_eq: midamble ramp checked");
 
-    // A slip in the last data slot before a midamble (far end one sample
-    // late), then one in a midamble's prefix (one sample early). Each pair
-    // reports it and keeps the stored half. The data behind are taken from
-    // the moved window.
+    // A slip in the last data slot before a midamble, far end one sample
+    // late. The equalizer reports it and publishes tau moved by the whole
+    // sample, so the pair's ramp removes it and its slope shows nothing.
+    // The pair lies in the slip interval all the same, keeps the stored
+    // half and reports no second slip. The data behind come from the moved
+    // window, in the next epoch.
     slip_samples = -1;
     send_data(SLOT_DATA, 3, E_CE, 0.0, 1'b0);
-    send_pair(1'b0, 1'b0, 1'b0, 0.3, 1'b1, E_CE, 0, 1);
+    wait_idle();
+    publish_timing(1.0, 0.0, slot_count - 1);
+    cfg.timing_enable = 1'b1;
+    send_pair(1'b0, 1'b0, 1'b0, 0.3, 1'b1, E_CE, 0, 0);
+    cfg.timing_enable = 1'b0;
     slip_samples = 0;
+    epoch_count++;
     send_data(SLOT_DATA, 4, E_CE, -0.1, 1'b0);
     wait_idle();
+
+    // A slip in a midamble's prefix, far end one sample early, found only
+    // by the pair's slope
     send_data(SLOT_DATA, 5, E_CE, 0.1, 1'b0);
     slip_samples = 1;
     send_pair(1'b1, 1'b0, 1'b0, -0.2, 1'b1, E_CE, 0, -1);
     slip_samples = 0;
+    epoch_count++;
     send_data(SLOT_DATA, 6, E_CE, 0.2, 1'b0);
     wait_idle();
     if (refresh_skips != 3) fail($sformatf("%0d refresh skips, expected 3", refresh_skips));
-    if (slips_found != 2) fail($sformatf("%0d pair slips reported, expected 2", slips_found));
+    if (slips_found != 1) fail($sformatf("%0d pair slips reported, expected 1", slips_found));
     $display("ch_eq: pair slips checked");
 
     // Band-edge tones against the exact channel over 48 CE symbols, in
@@ -940,6 +996,18 @@ module tb;
   initial begin
     repeat (WATCHDOG) @(posedge clk);
     $fatal(1, "watchdog expired");
+  end
+
+  // One process drives the stream, one beat a cycle from a queue, so that
+  // back-to-back symbols never write the valid twice in one time step. It
+  // is declared last to keep the random streams of the processes above.
+  always @(posedge clk) begin
+    if (beat_queue.size() != 0) begin
+      fft_ch_valid <= 1'b1;
+      fft_ch_beat  <= beat_queue.pop_front();
+    end else begin
+      fft_ch_valid <= 1'b0;
+    end
   end
 
 endmodule

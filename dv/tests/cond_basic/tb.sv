@@ -203,6 +203,7 @@ module tb;
   longint    cycles_since_reset;
   longint    first_valid;
   int        sat_seen;
+  bit        pin_low;
 
   cond_model model;
   cond_in_t  pending            [       $];
@@ -232,8 +233,15 @@ module tb;
 
   // Inputs set here are sampled at the next rising edge. What the design
   // shows here was registered at the last rising edge.
+  // The lanes are gathered and written with one assignment each. Verilator
+  // keeps one pending update for an indexed nonblocking write to an
+  // interface signal in a loop it does not unroll, so a write per lane left
+  // only the last lane set.
   task automatic drive_beat();
-    cond_in_t in;
+    cond_in_t                        in;
+    logic     [LANES-1:0][ADC_W-1:0] adc_i;
+    logic     [LANES-1:0][ADC_W-1:0] adc_q;
+    logic     [LANES-1:0]            ovr;
     for (int l = 0; l < LANES; l++) begin
       real    re = dc_in_re + amp * radio_gain * rand_gauss();
       real    im = dc_in_im + amp * radio_gain * rand_gauss();
@@ -246,6 +254,10 @@ module tb;
       end
       if (rand_unit() < extreme_rate) re = (rand_unit() < 0.5) ? 5000.0 : -5000.0;
       if (rand_unit() < extreme_rate) im = (rand_unit() < 0.5) ? 5000.0 : -5000.0;
+      if (pin_low) begin
+        re = -5000.0;
+        im = -5000.0;
+      end
       ci = cond_model::round_half_up(re);
       cq = cond_model::round_half_up(im);
       if (ci > 2047) ci = 2047;
@@ -255,10 +267,13 @@ module tb;
       in.i[l]   = ci;
       in.q[l]   = cq;
       in.ovr[l] = rand_unit() < ovr_rate;
-      vif.adc_i[l] <= ADC_W'(ci);
-      vif.adc_q[l] <= ADC_W'(cq);
-      vif.ovr[l]   <= in.ovr[l];
+      adc_i[l]  = ADC_W'(ci);
+      adc_q[l]  = ADC_W'(cq);
+      ovr[l]    = in.ovr[l];
     end
+    vif.adc_i <= adc_i;
+    vif.adc_q <= adc_q;
+    vif.ovr   <= ovr;
     pending.push_back(in);
   endtask
 
@@ -343,12 +358,12 @@ module tb;
   // Radio: acknowledges after a random delay and applies the step, and
   // sends stray acknowledges that must be ignored
   task automatic radio();
-    vif.ack <= 1'b0;
+    logic ack = 1'b0;
     if (vif.step_event) step_events++;
     if (vif.req) begin
       if (ack_delay < 0) ack_delay = $urandom_range(30);
       if (ack_delay == 0) begin
-        vif.ack <= 1'b1;
+        ack       = 1'b1;
         ack_delay = -1;
         if (vif.down) begin
           steps_down++;
@@ -363,8 +378,9 @@ module tb;
         ack_delay--;
       end
     end else if (lone_ack_rate > 0 && $urandom_range(lone_ack_rate) == 0) begin
-      vif.ack <= 1'b1;
+      ack = 1'b1;
     end
+    vif.ack <= ack;
   endtask
 
   task automatic run(int cycles);
@@ -425,6 +441,7 @@ module tb;
     exact_phase          = 1;
     settle_skip          = 0;
     sat_seen             = 0;
+    pin_low              = 0;
 
     cfg                  = '0;
     cfg.gain             = 12'd256;
@@ -609,6 +626,27 @@ module tb;
     if (loads_checked != 4) begin
       errors++;
       $error("%0d sync loads checked, expected 4", loads_checked);
+    end
+
+    // Converter held at its most negative code. A report loads the most
+    // negative window mean, and the saturated power figure asks for less
+    // gain once steps are enabled.
+    ack_delay = 100000;
+    pin_low   = 1;
+    run(600);
+    sync_edge = iter + 2;
+    run(40);
+    sync_edge                = -1;
+    vif.cfg.gain_step_enable = 1'b1;
+    run(300);
+    pin_low = 0;
+    if (loads_checked != 5) begin
+      errors++;
+      $error("%0d sync loads checked, expected 5", loads_checked);
+    end
+    if (!vif.req || !vif.down) begin
+      errors++;
+      $error("no step down with the converter at its negative rail");
     end
 
     $display("%0d lanes checked, %0d errors", checked, errors);
