@@ -676,8 +676,8 @@ design's EVM, then the model's, over the part's compared symbols.
 Seed  Drawn offset         Same, \|k\| <= 8     DC worst offsets     Same, \|k\| <= 8
 ====  ===================  ===================  ===================  ===================
 1     -30.84 / -30.84 dB   -31.82 / -31.80 dB   -31.52 / -31.52 dB   -31.27 / -31.26 dB
-2     -32.33 / -32.34 dB   -30.82 / -30.79 dB   -32.40 / -32.40 dB   -29.62 / -29.66 dB
-3     -30.33 / -30.33 dB   -29.72 / -29.77 dB   -30.36 / -30.36 dB   -29.47 / -29.38 dB
+2     -32.34 / -32.34 dB   -30.83 / -30.79 dB   -32.40 / -32.40 dB   -29.62 / -29.66 dB
+3     -30.33 / -30.33 dB   -29.71 / -29.77 dB   -30.36 / -30.36 dB   -29.47 / -29.38 dB
 ====  ===================  ===================  ===================  ===================
 
 The drawn offsets were 4.31, -3.18 and -3.06 subcarriers. The design and
