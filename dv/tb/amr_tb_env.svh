@@ -266,10 +266,12 @@ class amr_tb_env;
   // Stimulus and end of test
   // ==========================================================================
 
-  // The receiver is disabled half a slot after the last superframe, so that
-  // it frames no superframe of its own in holdover on the idle tail. Such a
-  // superframe fails its header and loses lock on pilot EVM part way
-  // through, and the counters then depend on where the test ends.
+  // The receiver is disabled 1,008 cycles after the last superframe ends.
+  // By then the delayed side has started the last data slot and taken any
+  // set armed for it, and the superframe that holdover would carry forward
+  // on the idle tail has no header slot yet. That superframe would fail its
+  // header and lose lock on pilot EVM part way, and the counters would then
+  // depend on where the test ends.
   task play();
     fork
       driver.play(sc.stream);

@@ -161,12 +161,13 @@ class amr_tb_scenario;
     if (!rx.result[i].acquired || !rx.result[i].header_ok) expect_sf[i] = EXPECT_NONE;
   endfunction
 
-  // The receiver is disabled half a slot after the last superframe
+  // The receiver is disabled once the last data slot has left the delay
+  // line and taken its coefficient set, half a slot before the delay ends
   function longint disable_sample();
     amr_model_superframe last;
     if (stream.sf.size() == 0) return -1;
     last = stream.sf[stream.sf.size()-1];
-    return last.start + last.samples() + N_SLOT / 2;
+    return last.start + last.samples() + longint'(DELAY_CYCLES - SLOT_CYCLES / 2) * LANES;
   endfunction
 
   function longint cycles();
