@@ -19,32 +19,58 @@ The tests and targets below fail at this commit. A listed test stays in
 
    * - Item
      - Reason
-   * - ``top_drift``
-     - The pilot phase slope is not removed per tone, so a sample-clock
-       offset between the radios accumulates a timing error across a
-       superframe (review case SR-2). At 1 ppm the model's own 256-QAM EVM
-       falls from -40.6 dB to -11.4 dB over 128 symbols.
-   * - ``top_e2e``
-     - At 1024-QAM and 40 dB SNR the hard decisions agree with the model's,
-       but single LLRs in 65 symbols of the third superframe differ from
-       the model by 6 to 12 units in both directions, beyond the tolerance
-       of 4 plus a quarter of the model's value. At the weights of strong
-       tones a difference of 0.8 % in the equalized value moves an LLR that
-       far. The model has no residual-offset loop, while the design runs
-       the loop of the specification, which is the likeliest cause. Not
-       proven.
-   * - 1024-QAM EVM target
-     - The target of an equalized 1024-QAM EVM at 32 dB SNR within 0.5 dB
-       of the model is not measured yet. No test reads the equalizer output
-       at the top level. The model alone gives -33.6 dB (``model_self``).
-   * - ``top_stall``
-     - Two single 64-QAM LLRs are about ten units above the model under
-       334 Hz of phase noise, with hard decisions in agreement. The same
-       cause as ``top_e2e`` is suspected. Not proven.
-   * - Runs of the coverage build
-     - Nine tests fail in the coverage build, whose random stream acts as a
-       new seed. They are listed with their reasons in
+   * - ``det_echo``
+     - The detector reports the sync end of the strongest path. With a
+       second path 6 dB stronger and 240 samples behind the first, every
+       sync is reported 240 samples late (also at 8, 32, 96 and 160
+       samples). The test expects the first path. A first-path rule was
+       tried once and could not be separated from noise at 10 dB SNR
+       (``det_stats``), and the corrected end would be known only about
+       62 cycles after the first path's end, later than the T1 capture
+       starts. The specification (section 5.2) states that a strongest
+       path lagging the first by more than the back-off is not supported.
+       A fix needs an earlier end test or a later capture start, which
+       changes the acquisition timing and needs a review first.
+   * - ``top_two_path``
+     - The same cause at the top level. With the later path 6 dB stronger
+       and 240 samples behind, the windows follow the later path, the first
+       path's next symbol enters every window, and the design and the model
+       differ in which symbols they erase (the design erases 173 of them).
+   * - ``top_drift_short``
+     - Forty-eight superframes of N_data 1 at +20 ppm. No re-time, no
+       spurious move and no LLR difference against the model, but one CE
+       window lies 1.26 samples from the true arrival against the test's
+       limit of 1.25. The equalizer's rate starts at 0 after an acquisition
+       and converges over several superframes, and the offset that builds
+       up meanwhile is pulled back by the sync correction (section 5.10) at
+       a gain of 1/4 only. A gain of 1/2 passes this test but moves the
+       windows after a single sync two samples off. The test takes the
+       integer offset of its reference from the first slot it sees, which
+       its author gives as uncertain by up to half a sample. That was not
+       checked.
+   * - ``top_drift_pair2`` (``make test-long``)
+     - A full superframe of 1024-QAM with a drift rate that makes moves
+       fall due inside midamble pairs. Moves, windows and the EVM agree
+       with the model (both -34.91 dB), but two single LLRs near zero, in
+       data symbols 605 and 657, differ from the model by 5 units against a
+       tolerance of 4 plus a quarter of the model's value. The design's
+       tones within ±8 of DC are 0.26 dB better than the model's in this
+       run. The cause is not found. The test passed before the sync
+       correction and the model's capture and DC-rounding changes were
+       merged, and it runs outside CI.
+   * - ``top_recovery`` in the coverage build
+     - Seed 1 of the coverage build draws other impairments than the
+       simulator. Superframe 7 is re-timed by 100 samples, and its data
+       symbol 4 leaves erased by its descriptor, where the model has it
+       clear. The specification erases nothing of a re-timed superframe, so
+       the design is wrong. The cause is not found yet. Listed in
        ``dv/tests/known_fail_coverage.list``.
+   * - Channel estimator timing
+     - A synthesis of the channel estimator alone after this change misses
+       the 2,222 ps clock by 37 ps (layout estimate of the synthesis). The
+       path is the gain multiply of the shared ``amr_cordic_rot``, whose
+       inputs grew from 18 to 20 bits. Splitting that multiply over one more
+       stage is the likely fix. Not laid out.
 
 2. Features not yet built
 =========================
@@ -57,13 +83,8 @@ The features below are specified or planned but not built.
 
    * - Feature
      - State
-   * - Slip from the pair's slope
-     - A slip is detected from the data symbols' pilot slope only. The
-       comparison of a midamble pair's slope against the stored half
-       (review finding DR-6) is not built, so a slip just before a
-       midamble is found only at the next data symbol.
-   * - Per-tone timing ramp
-     - Needed for sample-clock drift, see ``top_drift`` above.
+   * - First-path timing
+     - See ``det_echo`` above.
    * - Gate-level checks
      - The synthesized netlist has not been simulated, and no netlist has
        been started from unknown values.
@@ -80,46 +101,55 @@ None of them fails a test at this commit.
 
    * - Item
      - Reason
-   * - DC estimate with a carrier offset
-     - The sync-slot mean leaks part of the sync itself once the signal is
-       rotated by the carrier offset, about 4 % of one tone's amplitude at
-       the worst offsets (near 0.57, 1.71, 2.86 and 4.0 subcarriers, an
-       estimate, not measured). This is marginal for 1024-QAM on the tones
-       beside DC.
-   * - DC at the first acquisition
-     - The first 39 cycles of the first pair are corrected with the running
-       estimate before the sync-slot estimate is loaded. A gain step inside
-       the sync slot would bias the estimate, and gain steps are not blocked
-       there.
-   * - Band-edge tones
-     - The edge tones are not smoothed, so their estimate carries the full
-       noise of the CE symbol.
-   * - Early tracking
-     - The preamble offset error is about 0.005 subcarrier and the loop
-       settles for about 30 symbols.
-   * - Detector timing
-     - Timing is exact when the first multipath arrival is the strongest. A
-       stronger later path pulls the reported sync end to that path.
-   * - FFT window spacing
-     - The output buffer is safe only under the window-spacing rule of the
-       specification. A violation is asserted in simulation but would
-       overwrite an unread symbol in silicon.
+   * - Tones near DC at some offsets
+     - At carrier offsets halfway between multiples of 8/7 subcarrier
+       (near 0.57, 1.71, 2.86 and 4.0) the sync-slot DC mean leaks part of
+       the sync, and the 1024-QAM EVM of the tones within ±8 of DC is up to
+       3.8 dB worse than the band's, in the design and the model alike
+       (``top_evm``). A least-squares estimate over the seven period sums
+       would remove the leak but adds about 2.3 dB of noise at 0.57
+       subcarrier, by calculation. Not built.
+   * - Gain step in a sync slot
+     - Gain steps are blocked for 576 cycles after every sync report and,
+       while locked, allowed only in DATA slots. A step that lands in a
+       sync slot while the receiver searches is not prevented and biases
+       only that superframe's DC estimate. The radio stub of the testbench
+       applies no step, so the bias is not measured.
+   * - Rate after an acquisition
+     - The equalizer's rate is cleared by the first CE of a lock, but the
+       estimator takes the rate of the latest published loop state at its
+       capture start. The preamble estimate of a new lock therefore uses the
+       rate of the previous lock. The estimator cannot tell an acquisition
+       from SEARCH without a signal from the frame controller.
+   * - Sync correction not reviewed
+     - The correction of the timing accumulator from confirmed syncs and
+       the wider bound for a move against the latest one (section 5.10) were
+       added after the review of the sample-clock tracking change, and have
+       not had that review.
+   * - False slips at low SNR
+     - The coarse pilot slope reports false slips when the pilots' SNR
+       falls below about 25 dB. A false slip now also moves the loop's tau
+       by one sample and erases the rest of its epoch until the window
+       moves.
+   * - ``ch_eq`` on other seeds
+     - About 15 % of seeds outside the test's seed list fail on the
+       equalizer's loop-delta check, and seed 38 on an EVM erasure. Both
+       fail on the earlier design too. The cause is not found.
+   * - FFT drops of other slots
+     - The FFT output buffer's guard drops a window that would overwrite an
+       unread symbol. Only a dropped DATA window is counted and logged. A
+       dropped PAIR, CE or header window is not.
+   * - Late midamble result
+     - With N_data 65 a midamble's estimate is ready only about 70 cycles
+       before the next sync's capture starts when it takes 560 cycles. The
+       specification allows 1,000 cycles, and a result that late would be
+       dropped by the capture rule of section 6.5. Not tested.
    * - Output buffer bursts
      - A symbol is stored whole before it is sent, so symbols closer than
        one symbol apart can drop under backpressure.
-   * - Drops at a far-off sync
-     - Slots abandoned when lock is dropped for a sync more than a prefix
-       off are not counted as dropped; only the loss of lock is counted.
-   * - Slip in flight
-     - After a slip, symbols already in flight rely on the pilot-EVM
-       erasure rather than on the descriptor's erase bit.
-   * - Estimator pipeline reset
-     - The estimator resets its transform from a register when a capture
-       restarts. The release timing of that internal reset is not checked
-       by any layout run.
-   * - Untested estimator check
-     - No test drives the ``weak_tones`` check, because no channel of the
-       model leaves fewer than 64 tones above the threshold.
+   * - Early tracking
+     - The preamble offset error is about 0.005 subcarrier and the residual
+       offset loop settles for about 30 symbols.
    * - Layout coverage
      - Blocks above 40,000 cells are laid out as their parts. The logic that
        joins the parts, and hold between blocks, is timed only in the
@@ -127,12 +157,11 @@ None of them fails a test at this commit.
    * - Channel store area
      - The store uses 40 small single-port macros.
    * - File size
-     - ``amr_channel_est.sv`` holds about 920 lines, and
-       ``amr_equalizer.sv`` and ``amr_est_post.sv`` about 700, past the
-       house limit of about 600 lines of logic a file. They are not split
-       yet.
-   * - Timing of late changes
-     - The synthesis and layout figures were taken before the last changes
-       to the input conditioning (sync-slot DC window) and the equalizer
-       (full SNR weight, with one more reciprocal per lane). Those paths
-       have not been timed since.
+     - ``amr_est_post.sv`` holds 676 lines and ``amr_ctrl_sched.sv`` 617,
+       past the house limit of about 600 lines of logic a file.
+   * - Timing of this change
+     - The whole-design synthesis and layout figures of the README were
+       taken before the sample-clock tracking, the recovery changes and the
+       file splits. Only the channel estimator (see above) and the
+       equalizer (met with 16 ps to spare, layout estimate) were
+       synthesized alone since.

@@ -282,8 +282,8 @@ proportion to \|sin(7 pi eps / 8)\|, which vanishes at multiples of 8/7
 subcarrier and is largest halfway between them. The residual lands on the
 tones nearest DC after derotation. A digital gain with 8 fractional bits
 follows. Gain steps are requested from the radio only while the frame
-controller allows them (in search, and outside training, CE and header
-windows), with a settle time after each acknowledged step.
+controller allows them (section 7.3), with a settle time after each
+acknowledged step.
 
 The conditioned stream leaves 5 cycles after the converter beat. The
 measurement window holds the 224 conditioned beats that left from 290 to 67
@@ -1006,6 +1006,9 @@ One-sample slip                        Window moved by one sample at the next
                                        SYNC, HDR or DATA slot, symbols
                                        between erased (section 7.1).
 Output buffer full                     The symbol dropped whole and counted.
+FFT window spacing broken              The window dropped whole. A DATA
+                                       window is counted and logged as a
+                                       dropped symbol (section 4.3).
 Watchdog                               Back to SEARCH.
 DATA slot abandoned                    Counted as a dropped symbol.
 =====================================  =======================================

@@ -28,10 +28,19 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
 - Eight-lane widely linear correction and a phase-continuous 32-bit NCO.
 - Streaming 2,048-point FFT with block floating point and an active-tone
   output buffer (pilots first for header and data symbols).
-- Least-squares channel estimate with back-off ramp removal, smoothing,
-  midamble refresh with phase alignment and a SECDED store.
+- Least-squares channel estimate with back-off ramp removal, smoothing
+  with one-sided filters at the band edges, midamble refresh with timing
+  ramp removal and phase alignment, and a SECDED store.
 - One-tap MMSE equalizer, pilot common-phase removal, second-order offset
   loop, pilot EVM with erasure.
+- Sample-clock offset tracking up to ±20 ppm: a second-order timing loop
+  on the pilots with a per-tone phase ramp, whole-sample window moves from
+  one input-side timing accumulator, corrected from confirmed syncs, and
+  the rate term in the estimator's offset.
+- Slip detection from the pilots and from a midamble pair against the
+  stored half, with erasure of every symbol taken with the old timing.
+- Exact symbol accounting: every framed data symbol is delivered or
+  counted as dropped, abandoned slots and FFT drops included.
 - Max-log LLRs for BPSK to 1024-QAM, 48 per beat, erasure bit per LLR in
   TUSER, four-symbol output buffer that drops whole symbols.
 - APB4 registers with shadowed configuration, counters, an error log and
@@ -55,7 +64,9 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
 
 `make ci` runs `make lint`, `make test`, `make elab`, `make mutants`, `make formal`
 and `make coverage` (line and branch coverage, see `doc/coverage.rst`).
-The tool-specific commands are in `tools/`.
+`make test-long` runs the full-length drift runs listed in
+`dv/tests/long.list`, which CI leaves out. The tool-specific commands are
+in `tools/`.
 
 ## Measured results
 
@@ -64,15 +75,19 @@ Each figure names the make target that measured it and the test inside it.
 | Figure | Target | Result |
 |---|---|---|
 | Estimate ready after the last T2 sample (limit 1,000 cycles) | `make test` (`est_basic`) | 570 cycles |
-| Residual image, 6 to 24.4 dB input image rejection, 40 dB SNR (target 35 dB) | `make test` (`est_targets`) | 58.4 dB worst with the window, 38.4 dB without |
-| MSE of beta-hat against the model's (limit 1 dB) | `make test` (`est_targets`) | within -0.16 to +0.09 dB |
+| Residual image, 6 to 24.4 dB input image rejection, 40 dB SNR (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) | 58.4 dB worst with the window, 38.4 dB without |
+| Residual image at +20 and -20 ppm sample-clock offset (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) | 41.2 dB worst |
+| MSE of beta-hat against the model's (limit 1 dB) | `make test` (`est_targets`, seeds 1 to 5) | within -0.19 to +0.42 dB |
 | Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`) | 200 of 200, none |
 | FFT quantization noise at -12 dBFS RMS | `make test` (`fft_core`) | 70.4 dB below the signal |
 | NCO error power | `make test` (`corr_basic`) | -67.1 dB |
-| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` | 99.4 % of lines, 96.2 % of branches |
+| Equalized 1024-QAM EVM at 32 dB SNR against the model (limit 0.5 dB), image, offset, multipath, phase noise and DC on | `make test` (`top_evm`, seeds 1 to 3) | design -30.33 to -32.40 dB, within 0.01 dB of the model; tones within ±8 of DC within 0.12 dB |
+| Same over one superframe of 1,024 symbols at +20 ppm | `make test` (`top_drift`) | design -30.74 dB, model -30.76 dB; first ten symbols after each midamble 0.02 dB apart |
+| Same at -20 ppm and +1 ppm, full superframe | `make test-long` (`top_drift_m20`, `top_drift_p1`) | within 0.01 dB of the model |
+| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` | COVERAGE_FIGURES |
 | One-line RTL faults of the mutant table | `make mutants` | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
-| Whole design at the slow corner, 450 MHz | `make synth` | 919,644 cells, 198,030 um2, +69 ps estimated setup slack |
-| Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>` | all routed, no router violation, no negative setup or hold slack, each netlist proved equal to its RTL (smallest setup slack 95 ps) |
+| Whole design at the slow corner, 450 MHz, before this release's timing, recovery and split changes | `make synth` | 919,644 cells, 198,030 um2, +69 ps estimated setup slack |
+| Layout of every block or its parts, slow and fast corners, before the same changes | `make pnr UNIT=<module>` | all routed, no router violation, no negative setup or hold slack, each netlist proved equal to its RTL (smallest setup slack 95 ps) |
 
 `make pnr UNIT=<module>` lays out one block from one configuration
 (`pnr/config.mk`) and one constraint file (`syn/amr_block.sdc`). The input
@@ -82,7 +97,12 @@ FFT, channel estimator, equalizer and demapper are above 40,000 cells and
 are laid out as their submodules, listed in `doc/implementation.rst`, which
 also gives every figure and the limits of these runs.
 
-The following are not met at this commit: the sample-clock drift test and
-two top-level LLR magnitude checks fail, and the equalized 1024-QAM EVM has
-not been compared with the model at the top level. These and the other
-open items are listed in `doc/known_issues.rst`.
+The synthesis and layout figures were measured on an earlier commit and
+have not been taken again since the sample-clock tracking, the recovery
+changes and the file splits. A synthesis of the channel estimator alone
+now misses the clock by 37 ps. The following also fail at this commit: the
+first-path detector test and its top-level case (a stronger later path more
+than the back-off behind the first is not supported), one window-distance
+check of the short-superframe drift test, and one top-level recovery run in
+the coverage build. These and the other open items are listed in
+`doc/known_issues.rst`.
