@@ -58,13 +58,6 @@ The tests and targets below fail at this commit. A listed test stays in
        run. The cause is not found. The test passed before the sync
        correction and the model's capture and DC-rounding changes were
        merged, and it runs outside CI.
-   * - ``top_recovery`` in the coverage build
-     - Seed 1 of the coverage build draws other impairments than the
-       simulator. Superframe 7 is re-timed by 100 samples, and its data
-       symbol 4 leaves erased by its descriptor, where the model has it
-       clear. The specification erases nothing of a re-timed superframe, so
-       the design is wrong. The cause is not found yet. Listed in
-       ``dv/tests/known_fail_coverage.list``.
    * - Channel estimator timing
      - A synthesis of the channel estimator alone after this change misses
        the 2,222 ps clock by 37 ps (layout estimate of the synthesis). The

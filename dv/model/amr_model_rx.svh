@@ -21,6 +21,7 @@ class amr_model_rx_cfg;
   real evm_erase           = 0.125;
   int  loop_kp             = 15;
   int  loop_ki             = 20;
+  int  digital_gain        = 256;
 
   // Offset error added to every estimate, so that a self-test can watch
   // the residual-offset loop remove it
@@ -262,6 +263,21 @@ class amr_model_rx;
 
   function cplx_r raw(longint n);
     return c_sub(c_make(st.adc_i[n], st.adc_q[n]), dc);
+  endfunction
+
+  // A sample is flagged at the converter or when DC removal and the digital
+  // gain take it past the 16-bit conditioned range (specification 5.1)
+  function bit cond_sat_at(longint n);
+    real re = (st.adc_i[n] - dc.re) * 16.0 * cfg.digital_gain / 256.0;
+    real im = (st.adc_q[n] - dc.im) * 16.0 * cfg.digital_gain / 256.0;
+    return re > 32767.0 || re < -32768.0 || im > 32767.0 || im < -32768.0;
+  endfunction
+
+  function bit flagged_in(longint first, longint count);
+    if (st.sat_in(first, count)) return 1;
+    for (longint n = first; n < first + count; n++)
+    if (n >= 0 && n < st.length && cond_sat_at(n)) return 1;
+    return 0;
   endfunction
 
   function real nco_at(longint n);
@@ -679,7 +695,7 @@ class amr_model_rx;
     if (c_abs2(e.beta) > cfg.image_max) e.reason = {e.reason, " image"};
     if (e.spread > cfg.spread_max) e.reason = {e.reason, " spread"};
     if (r_abs(eps_c - e.eps_hat) > cfg.offset_max) e.reason = {e.reason, " offset"};
-    if (st.sat_in(w1, 2 * N_FFT)) e.reason = {e.reason, " flagged"};
+    if (flagged_in(w1, 2 * N_FFT)) e.reason = {e.reason, " flagged"};
     if (e.used < cfg.min_tones) e.reason = {e.reason, " weak_tones"};
     e.rejected = (e.reason != "");
     return e;
@@ -922,7 +938,7 @@ class amr_model_rx;
     int     m = amr_model_seq::bits_of(res.modulation);
     real    err = 0.0;
     longint w = win_start(s);
-    bit     flagged = st.sat_in(w, N_FFT) || res.ce_flagged;
+    bit     flagged = flagged_in(w, N_FFT) || res.ce_flagged;
 
     r.sf_index = sf_index;
     r.data_index = s.data_index;
@@ -932,7 +948,7 @@ class amr_model_rx;
 
     // A flag within the prefix of either edge may fall inside the design's
     // own window, whose start can differ from the model's
-    r.dont_care = !flagged && (st.sat_in(w - N_CP, N_CP) || st.sat_in(w + N_FFT, N_CP));
+    r.dont_care = !flagged && (flagged_in(w - N_CP, N_CP) || flagged_in(w + N_FFT, N_CP));
     if (st.channel.slip_at >= 0 && w + N_FFT > st.channel.slip_at - N_SLOT &&
         w < st.channel.slip_at + cfg.slip_guard * N_SLOT)
       r.dont_care = 1;
@@ -1093,7 +1109,7 @@ class amr_model_rx;
     channel_from_ce(sf.sym[2]);
     timing_rebase(place[sf.sym[2]].slot, res.lock_first);
     res.sigma2 = sigma2;
-    res.ce_flagged = st.sat_in(win_start(sf.sym[2]), N_FFT);
+    res.ce_flagged = flagged_in(win_start(sf.sym[2]), N_FFT);
     place_symbol(sf.sym[3], sf_index);
     res.header_ok = decode_header(sf.sym[3], sf_index, res);
 
@@ -1108,7 +1124,7 @@ class amr_model_rx;
       if (s.kind == KIND_PAIR) begin
         e = estimate(s, last_eps, rate_at(cycle_of(capture_start(s))), capture_start(s));
         res.est.push_back(e);
-        if (!st.sat_in(win_start(s), 2 * N_FFT)) refresh(s, sf_index);
+        if (!flagged_in(win_start(s), 2 * N_FFT)) refresh(s, sf_index);
         pending = null;
         if (!armed(s)) continue;
         if (e.rejected) res.est_rejected = 1;
