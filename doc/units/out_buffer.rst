@@ -103,9 +103,10 @@ Soft reset in a packet          Soft reset after four beats of a packet,
                                 the first cycle after it.
 Soft reset at a first beat      Soft reset while a first beat waits for
                                 TREADY.
-Full reset in a packet          ``rst_n`` in mid-packet, then a symbol in
-                                the first cycle after it. All later
-                                symbols are delivered.
+Full reset in a packet          ``rst_n`` in mid-packet, then three
+                                groups of three symbols at the
+                                demapper's rate from the first cycle
+                                after it. All nine are delivered.
 ==============================  ============================================
 
 The scoreboard matches every packet to the oldest symbol with its tag,
