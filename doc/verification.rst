@@ -668,6 +668,10 @@ top_reset_gain            The scenario of top_reset with a gain-step     Gain
 top_two_path              Two paths 240 samples apart (the prefix less   Timing
                           the back-off), the later 6 dB stronger. No     on the
                           symbol erased, LLRs against the model.         first path
+top_recovery_retime       top_recovery with impairments drawn so that    Saturation
+                          the DC removal saturates a sample of a data    in the
+                          symbol of the re-timed superframe, which       conditioning
+                          must leave erased.
 ========================  =============================================  ==========
 
 6. Measured EVM
