@@ -44,10 +44,12 @@ holds simulation models of the memory macros. A point inside a module with
 several instances counts as hit when any instance hit it. Test folders
 whose file list holds no RTL (the model tests) are not built.
 
-The top-level tests differ only in their ``test.sv``. They are built once,
-with each test package renamed and the test chosen by ``+TEST``, because
-one build of the whole design takes most of the target's time. Every test
-still runs on its own seed in its own process.
+The top-level tests differ only in their ``test.sv``. Tests with the same
+file list otherwise are built once, with each test package renamed and the
+test chosen by ``+TEST``, because one build of the whole design takes most
+of the target's time. Every test still runs on its own seed in its own
+process. The full-length runs listed in dv/tests/long.list are left out,
+as in ``make test``.
 
 The target fails when a test fails or does not build (unless it is listed
 in dv/tests/known_fail.list or dv/tests/known_fail_coverage.list), when line or branch coverage is below 90 %,
