@@ -488,6 +488,7 @@ endclass
 // ============================================================================
 
 typedef class amr_tb_env;
+typedef class amr_tb_evm_group;
 
 class amr_tb_scenario_checks;
 
