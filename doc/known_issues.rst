@@ -58,6 +58,22 @@ The tests and targets below fail at this commit. A listed test stays in
        run. The cause is not found. The test passed before the sync
        correction and the model's capture and DC-rounding changes were
        merged, and it runs outside CI.
+   * - ``top_slip_midamble`` in the coverage build
+     - The coverage build draws other impairments from the same seed (SNR
+       40 dB, offset -1.29, 393 Hz of phase noise, a rejected estimate).
+       The slip in the last data slot before the first midamble is not
+       found by the design (SLIP 0, no refresh skipped, nothing erased),
+       and from data symbol 72 on about 650 LLRs a symbol leave with
+       confident signs opposite to the model's. Either the design passes
+       corrupted data unflagged or the model is wrong here. The cause is not
+       found. In the simulator the test passes. Listed in
+       ``dv/tests/known_fail_coverage.list``.
+   * - ``top_drift_short2`` in the coverage build
+     - With the other draw, one CE window lies 1.29 samples from the true
+       arrival against the limit of 1.25, and two LLR magnitudes in
+       superframe 1 differ from the model. The same cause as
+       ``top_drift_short`` is likely. Listed in
+       ``dv/tests/known_fail_coverage.list``.
    * - Channel estimator timing
      - A synthesis of the channel estimator alone after this change misses
        the 2,222 ps clock by 37 ps (layout estimate of the synthesis). The

@@ -6,5 +6,6 @@ dv/model/amr_model_pkg.sv
 dv/tb/amr_tb_if.sv
 dv/tb/amr_tb_pkg.sv
 dv/checkers/amr_ofdm_rx_checker.sv
+dv/checkers/amr_slot_timing_checker.sv
 dv/tests/top_recovery_retime/test.sv
 dv/tb/tb.sv

@@ -103,6 +103,7 @@ changes and the file splits. A synthesis of the channel estimator alone
 now misses the clock by 37 ps. The following also fail at this commit: the
 first-path detector test and its top-level case (a stronger later path more
 than the back-off behind the first is not supported), one window-distance
-check of the short-superframe drift test, and one top-level recovery run in
-the coverage build. These and the other open items are listed in
-`doc/known_issues.rst`.
+check of the short-superframe drift tests, and, in the coverage build
+only, the slip-before-midamble test, where confident LLRs after the
+midamble disagree with the model. These and the other open items are
+listed in `doc/known_issues.rst`.
