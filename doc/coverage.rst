@@ -62,36 +62,37 @@ the missed lines and branches of each file to build/coverage/uncovered.txt.
 ==========
 
 The figures in the next table were measured by ``make coverage`` on eight
-cores, over the 22 runs that passed. The shared top-level build took 12
-minutes and the longest top-level run 26 seconds.
+cores, over the 43 runs that passed, on the commit before the re-timed
+recovery test joined the shared top-level build. The shared top-level build
+took 15 minutes and the longest top-level run (``top_drift``) 191 seconds.
 
 ==============  ===============  ========  ===============  ========
 Unit            Lines            %         Branches         %
 ==============  ===============  ========  ===============  ========
-input_cond      88 / 91          96.7      39 / 42          92.9
+input_cond      91 / 91          100.0     38 / 38          100.0
 frame_detect    176 / 176        100.0     147 / 147        100.0
-delay_line      29 / 29          100.0     38 / 38          100.0
-iq_estimator    383 / 383        100.0     199 / 209        95.2
+delay_line      30 / 30          100.0     40 / 40          100.0
+iq_estimator    570 / 578        98.6      190 / 199        95.5
 corrector       98 / 98          100.0     55 / 56          98.2
-symbol_align    46 / 46          100.0     22 / 22          100.0
-fft             288 / 288        100.0     126 / 126        100.0
-channel_est     255 / 263        97.0      124 / 147        84.4
-equalizer       194 / 196        99.0      90 / 94          95.7
-demapper        221 / 221        100.0     86 / 90          95.6
+symbol_align    49 / 49          100.0     24 / 24          100.0
+fft             346 / 346        100.0     116 / 116        100.0
+channel_est     314 / 317        99.1      171 / 176        97.2
+equalizer       379 / 383        99.0      251 / 254        98.8
+demapper        221 / 221        100.0     89 / 90          98.9
 out_buffer      86 / 86          100.0     51 / 52          98.1
-frame_ctrl      263 / 265        99.2      122 / 127        96.1
-regs            240 / 240        100.0     44 / 44          100.0
-top             34 / 34          100.0     10 / 10          100.0
-common          121 / 121        100.0     138 / 138        100.0
-Total           2,522 / 2,537    99.4      1,291 / 1,342    96.2
+frame_ctrl      383 / 383        100.0     192 / 195        98.5
+regs            250 / 250        100.0     44 / 44          100.0
+top             27 / 27          100.0     0 / 0            100.0
+common          109 / 109        100.0     112 / 112        100.0
+Total           3,129 / 3,144    99.5      1,520 / 1,543    98.5
 ==============  ===============  ========  ===============  ========
 
-Both figures clear the 90 % target. Nine test folders fail under Verilator
-(ch_eq, cond_basic, ctrl_sched, dly_basic, dmp_llr, obuf_stream, top_e2e,
-top_recovery and top_stall), although all but top_e2e and top_stall pass
-in the project simulator. Their data is left out of the figures, and the
-cover points that only they reach are not hit. Both are known issues,
-listed with their reasons in dv/tests/known_fail_coverage.list.
+Both figures clear the 90 % target. Four test folders fail under Verilator.
+det_echo and top_two_path fail in the project simulator too. top_slip_midamble
+and top_drift_short2 pass there but fail with the impairments that the coverage
+build draws. Their data is left out of the figures. All four are known
+issues, and the last two are listed with their reasons in
+dv/tests/known_fail_coverage.list.
 
 3. Exclusions
 =============
@@ -120,22 +121,16 @@ Whether these arms are reached is not measured.
 4. Cover points
 ===============
 
-Every cover property of a bound checker is counted. The cover points of the
-test plan and their hits in the passing runs are given in the next table.
+Every cover property of a bound checker is counted, and each is reached by
+a passing run. The cover points of the test plan and their hits over all
+passing runs are given in the next table.
 
-======================  ======  ===========================================
-Cover point             Hits    Note
-======================  ======  ===========================================
-c_stall_mid_packet      0       Hit only in the failing run of top_stall.
-                                top_e2e does not reach it on seed 1.
-c_truncated             1       top_reset
-c_erased_symbol         1       top_slip_late (top_recovery fails)
-c_rejected_estimate     0       Hit only in the failing runs of
-                                top_recovery and top_stall
-c_gain_step             9       top_reset
-======================  ======  ===========================================
-
-No test reaches c_input_gap of amr_frame_detect. The cover points
-c_full_drop and c_truncation (amr_out_buffer), c_status (amr_equalizer)
-and the five of amr_input_cond are reached only by unit tests that fail
-under Verilator.
+======================  ======
+Cover point             Hits
+======================  ======
+c_stall_mid_packet      3,739
+c_truncated             2
+c_erased_symbol         45
+c_rejected_estimate     10
+c_gain_step             26
+======================  ======
