@@ -727,4 +727,122 @@ class amr_tb_scenario_checks;
     tc = timing(env);
     pilot_evm(env);
   endtask
+  // Back-to-back superframes at a sample-clock offset with one echo; drift
+  // alone erases nothing and takes no slip
+  static task back_to_back_drift(amr_tb_env env, real ppm, int n_data, int superframes, mod_e mod);
+    amr_tb_scenario sc = new(env.seed);
+
+    sc.n_data = n_data;
+    if (!sc.imp.randomize() with {
+          snr_db == 36;
+          n_echo == 1;
+          pn_linewidth_hz inside {[50 : 200]};
+        })
+      $fatal(1, "impairment constraints failed");
+    sc.imp.apply(sc.channel);
+    sc.channel.ppm = ppm;
+    for (int i = 0; i < superframes; i++) void'(sc.add_sf(mod));
+    sc.build();
+
+    env.start(sc);
+    env.holdover_max = 0;
+    env.power_on_reset();
+    env.configure();
+    env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+    play_counting_losses(env, 0);
+    env.drain();
+
+    expect_count(env, EVENT_SLIP, "SLIP", 0, 0);
+    expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
+  endtask
+
+  // A one-sample slip just before the first midamble of a 256-QAM
+  // superframe, in the last data slot or in the pair's prefix, with the
+  // pilot-EVM erasure off; the pair in the slip interval refreshes nothing
+  static task slip_before_midamble(amr_tb_env env, bit in_prefix);
+    amr_tb_scenario      sc = new(env.seed);
+    amr_model_superframe sf;
+
+    sc.n_data = 130;
+    if (!sc.imp.randomize() with {
+          snr_db == 40;
+          n_echo <= 1;
+        })
+      $fatal(1, "impairment constraints failed");
+    sc.imp.apply(sc.channel);
+    sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
+    sf = sc.add_sf(MOD_QAM256);
+    void'(sc.add_sf(MOD_QAM256));
+    if (sf.sym[68].kind != KIND_PAIR) $fatal(1, "slot 68 is not the first midamble");
+
+    // Inside the pair's 512-sample prefix, or in the last data slot
+    if (in_prefix) sc.channel.slip_at = sf.sym[68].start + 300;
+    else sc.channel.slip_at = sf.data_symbol(63).start + 1200;
+    sc.build();
+
+    env.start(sc);
+    amr_tb_timing_log::keep_packets = 1;
+    env.holdover_max = 0;
+    env.power_on_reset();
+    env.configure();
+    env.apb.write(SCN_REG_EQ_EVM, 32'hFFFF_FFFF);
+    env.apb.write(SCN_REG_LIMITS, 32'h0000_0030);
+    play_counting_losses(env, 0);
+    env.drain();
+
+    expect_count(env, EVENT_SLIP, "SLIP", 1, 1);
+    expect_count(env, SCN_EVENT_CH_REFRESH_SKIPPED, "CH_REFRESH_SKIPPED", 1, 1);
+    no_untagged_errors(env);
+  endtask
+
+  // Twelve 16-QAM superframes of N_data 8 with a fault or an intact
+  // superframe in turn, on impairments the caller has drawn
+  static task recovery_faults(amr_tb_env env, amr_tb_scenario sc);
+    amr_model_superframe sf[12];
+
+    // 0: reference, 1: saturated T1, 2: intact
+    sf[0] = sc.add_sf(MOD_QAM16);
+    sf[1] = sc.add_sf(MOD_QAM16);
+    sf[2] = sc.add_sf(MOD_QAM16);
+
+    // 3: corrupted header, 4: intact
+    sf[3] = sc.add_sf(MOD_QAM16, EXPECT_NONE, 1);
+    sf[4] = sc.add_sf(MOD_QAM16);
+
+    // 5: saturated CE, 6: intact
+    sf[5] = sc.add_sf(MOD_QAM16);
+    sf[6] = sc.add_sf(MOD_QAM16);
+
+    // 7: arrives 100 samples late, as after a change of multipath timing
+    sc.add_gap(100);
+    sf[7] = sc.add_sf(MOD_QAM16);
+
+    // 8: far end restarts after three data symbols, 9: its new preamble
+    sf[8] = sc.add_sf(MOD_QAM16, EXPECT_ANY, 0, 3);
+    sf[9] = sc.add_sf(MOD_QAM16);
+
+    // 10: one-sample slip at data symbol 3, 11: intact
+    sf[10] = sc.add_sf(MOD_QAM16);
+    sf[11] = sc.add_sf(MOD_QAM16);
+
+    // Faults at fixed positions
+    sc.channel.burst_start = sf[1].sym[1].window_nominal(0) + 300;
+    sc.channel.burst_len = 400;
+    sc.channel.burst_gain = 8.0;
+    sc.saturate(sf[5].sym[2].window_nominal(0) + 500, 64);
+    sc.channel.slip_at = sf[10].data_symbol(3).start + 1000;
+    sc.build();
+
+    env.start(sc);
+    env.exact_drops   = 0;
+
+    // The far-end restart loses lock part way through superframe 8, whose
+    // later data slots are never framed
+    env.exact_headers = 0;
+    env.sb.seq_strict = 0;
+    env.power_on_reset();
+    env.configure();
+    env.play();
+    env.drain();
+  endtask
 endclass
