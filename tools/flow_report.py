@@ -58,6 +58,11 @@ def main():
     exit_code = read(run_dir / "eq" / "exit_code").strip()
     figures["eqcheck"] = {"0": "pass", "": "not run"}.get(exit_code, f"fail (exit {exit_code})")
 
+    # RTL of the run
+    figures["commit"] = read(run_dir / "commit").strip() or "unknown"
+    status = run_dir / "rtl_status"
+    figures["rtl_clean"] = status.exists() and read(status).strip() == ""
+
     times = read(run_dir / "times").split()
     if len(times) >= 2:
         figures["run_time_s"] = int(times[-1]) - int(times[0])

@@ -58,8 +58,12 @@ CORNER_CMD     = WC_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" \
                  laypnr -exit -no_init pnr/corner_report.tcl > $(PNR_DIR)/corner_report.log 2>&1 && \
                  grep -E '^(corner|open nets)' $(PNR_DIR)/corner_report.log
 
+# The commit and the state of rtl/ are taken at the start, because the
+# worktree can move on during a long run.
 PNR_CMD        = rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR) && \
                  date +%s > $(PNR_DIR)/times && \
+                 git rev-parse HEAD > $(PNR_DIR)/commit && \
+                 git status --porcelain -- rtl > $(PNR_DIR)/rtl_status && \
                  ( $(call synth_run,$(PNR_DIR)/syn) ) && \
                  $(LAYOUT_CMD) && \
                  $(CORNER_CMD) && \
