@@ -17,3 +17,7 @@ SIM_ELAB_CMD  = poppy elab -f $(SIM_FILES) --top tb
 # Whole design read by synthesis: no latch, loop, undriven or multiply
 # driven net
 ELAB_CMD      = gatesyn lint --top amr_ofdm_rx --rules chip --no-latches -f rtl/common/macros.f -f rtl/amr_ofdm_rx.f
+
+# Commands of this folder's tools that CI needs and no distribution package
+# provides
+TOOL_COMMANDS = poppy gatesyn
