@@ -13,7 +13,7 @@ SEED      ?= 1
 PYTHON    ?= python3
 TESTS     ?=
 
-.PHONY: all lint test test-long elab ci sim-one sim-elab mutants formal clean
+.PHONY: all lint test test-long elab ci sim-one sim-elab mutants formal clean tool-check
 
 all: lint test elab
 
@@ -77,6 +77,16 @@ elab:
 	$(ELAB_CMD)
 
 ci: lint test elab mutants formal coverage
+
+# Commands that no distribution package provides. A missing one fails CI.
+OPEN_TOOL_COMMANDS = slang verible-verilog-format sby eqy yices-smt2 bitwuzla yosys-abc
+
+tool-check:
+	@missing=""; \
+	for tool in $(TOOL_COMMANDS) $(OPEN_TOOL_COMMANDS); do \
+	  command -v $$tool >/dev/null || missing="$$missing $$tool"; \
+	done; \
+	if [ -n "$$missing" ]; then echo "missing tools, provided by no package:$$missing"; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)
