@@ -33,8 +33,21 @@ module amr_dmp_llr
   localparam int unsigned P_W = D_W + WM_W + 1;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned LLR_MAX = 31;
+  localparam int unsigned SCALE_W = $bits(in_scale);
+  localparam int unsigned NORM_W = 16;
+  localparam int unsigned INV_SHIFT_W = 5;
+  localparam int unsigned BITS_W = 3;
+  localparam int unsigned LEVEL_W = 8;
+  localparam int unsigned SNR_MANT_W = 4;
+  localparam int unsigned SNR_EXP_W = SNR_W - SNR_MANT_W;
+  localparam int unsigned SCALED_W = SAMPLE_W + NORM_W + 1;
+  localparam int unsigned WEIGHT_W = 1 + SNR_MANT_W + SCALE_W;
+  localparam int unsigned MSB_W = $clog2(W_W);
+  localparam int unsigned RUN_W = 6;
+  localparam int unsigned DIFF_W = RUN_W + 1;
+  localparam int unsigned WEIGHT_BIAS = 18;
 
-  typedef logic signed [7:0] level_t;
+  typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic signed [X_W-1:0] axis_t;
 
   // ==========================================================================
@@ -42,7 +55,7 @@ module amr_dmp_llr
   // ==========================================================================
 
   // Root of the normalization in Q5.11, its inverse as mantissa and shift
-  function automatic logic [15:0] root_norm(input mod_e modulation);
+  function automatic logic [NORM_W-1:0] root_norm(input mod_e modulation);
     case (modulation)
       MOD_BPSK:   return 16'd2048;
       MOD_QPSK:   return 16'd2896;
@@ -53,7 +66,7 @@ module amr_dmp_llr
     endcase
   endfunction
 
-  function automatic logic [15:0] inv_norm(input mod_e modulation);
+  function automatic logic [NORM_W-1:0] inv_norm(input mod_e modulation);
     case (modulation)
       MOD_BPSK:   return 16'd32768;
       MOD_QPSK:   return 16'd32768;
@@ -64,7 +77,7 @@ module amr_dmp_llr
     endcase
   endfunction
 
-  function automatic logic [4:0] inv_shift(input mod_e modulation);
+  function automatic logic [INV_SHIFT_W-1:0] inv_shift(input mod_e modulation);
     case (modulation)
       MOD_BPSK:   return 5'd15;
       MOD_QPSK:   return 5'd16;
@@ -75,7 +88,7 @@ module amr_dmp_llr
     endcase
   endfunction
 
-  function automatic logic [2:0] axis_bits(input mod_e modulation);
+  function automatic logic [BITS_W-1:0] axis_bits(input mod_e modulation);
     case (modulation)
       MOD_BPSK:   return 3'd1;
       MOD_QPSK:   return 3'd1;
@@ -90,10 +103,10 @@ module amr_dmp_llr
   // Stage 1: input register
   // ==========================================================================
 
-  cplx_t             y_s1;
-  logic  [SNR_W-1:0] snr_s1;
-  mod_e              mod_s1;
-  logic  [      7:0] scale_s1;
+  cplx_t               y_s1;
+  logic  [  SNR_W-1:0] snr_s1;
+  mod_e                mod_s1;
+  logic  [SCALE_W-1:0] scale_s1;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -108,17 +121,17 @@ module amr_dmp_llr
   // Stage 2: level scaling and weight
   // ==========================================================================
 
-  logic signed [32:0] x_re_s2;
-  logic signed [32:0] x_im_s2;
-  logic        [12:0] weight_s2;
-  logic        [ 3:0] snr_exp_s2;
-  mod_e               mod_s2;
+  logic signed [ SCALED_W-1:0] x_re_s2;
+  logic signed [ SCALED_W-1:0] x_im_s2;
+  logic        [ WEIGHT_W-1:0] weight_s2;
+  logic        [SNR_EXP_W-1:0] snr_exp_s2;
+  mod_e                        mod_s2;
 
   always_ff @(posedge clk) begin
     x_re_s2    <= y_s1.re * $signed({1'b0, root_norm(mod_s1)});
     x_im_s2    <= y_s1.im * $signed({1'b0, root_norm(mod_s1)});
-    weight_s2  <= {1'b1, snr_s1[3:0]} * scale_s1;
-    snr_exp_s2 <= snr_s1[7:4];
+    weight_s2  <= {1'b1, snr_s1[SNR_MANT_W-1:0]} * scale_s1;
+    snr_exp_s2 <= snr_s1[SNR_W-1:SNR_MANT_W];
     mod_s2     <= mod_s1;
   end
 
@@ -127,16 +140,17 @@ module amr_dmp_llr
   // ==========================================================================
 
   localparam int unsigned X_DROP = Y_FRAC + ROOT_FRAC - X_FRAC;
+  localparam logic signed [SCALED_W-1:0] X_ROUND = SCALED_W'(1) <<< (X_DROP - 1);
 
-  axis_t           x_re_s3;
-  axis_t           x_im_s3;
-  logic  [W_W-1:0] weight_s3;
-  logic  [    3:0] snr_exp_s3;
-  mod_e            mod_s3;
+  axis_t                 x_re_s3;
+  axis_t                 x_im_s3;
+  logic  [      W_W-1:0] weight_s3;
+  logic  [SNR_EXP_W-1:0] snr_exp_s3;
+  mod_e                  mod_s3;
 
   always_ff @(posedge clk) begin
-    x_re_s3    <= axis_t'((x_re_s2 + (33'sd1 <<< (X_DROP - 1))) >>> X_DROP);
-    x_im_s3    <= axis_t'((x_im_s2 + (33'sd1 <<< (X_DROP - 1))) >>> X_DROP);
+    x_re_s3    <= axis_t'((x_re_s2 + X_ROUND) >>> X_DROP);
+    x_im_s3    <= axis_t'((x_im_s2 + X_ROUND) >>> X_DROP);
     weight_s3  <= weight_s2 * inv_norm(mod_s2);
     snr_exp_s3 <= snr_exp_s2;
     mod_s3     <= mod_s2;
@@ -146,10 +160,10 @@ module amr_dmp_llr
   // Stage 4: nearest level and weight normalization
   // ==========================================================================
 
-  function automatic level_t nearest_level(input axis_t x, input logic [2:0] bits);
+  function automatic level_t nearest_level(input axis_t x, input logic [BITS_W-1:0] bits);
     level_t top;
     axis_t  floor_half;
-    top        = level_t'((8'sd1 <<< bits) - 8'sd1);
+    top        = level_t'((level_t'(1) <<< bits) - level_t'(1));
     floor_half = x >>> (X_FRAC + 1);
     if (x >= (axis_t'(top) <<< X_FRAC)) return top;
     if (x < -(axis_t'(top) <<< X_FRAC)) return -top;
@@ -160,22 +174,22 @@ module amr_dmp_llr
   level_t               near_im_s4;
   axis_t                x_re_s4;
   axis_t                x_im_s4;
-  logic   [        2:0] bits_s4;
+  logic   [ BITS_W-1:0] bits_s4;
   logic   [   WM_W-1:0] weight_mant_s4;
   logic   [SHIFT_W-1:0] shift_s4;
   mod_e                 mod_s4;
 
-  logic   [        4:0] weight_msb;
+  logic   [  MSB_W-1:0] weight_msb;
   logic   [   WM_W-1:0] weight_mant;
-  logic   [        4:0] weight_exp;
+  logic   [  MSB_W-1:0] weight_exp;
 
   always_comb begin
     weight_msb = '0;
     for (int unsigned i = 0; i < W_W; i++) begin
-      if (weight_s3[i]) weight_msb = 5'(i);
+      if (weight_s3[i]) weight_msb = MSB_W'(i);
     end
-    if (weight_msb >= 5'(WM_W - 1)) begin
-      weight_exp  = weight_msb - 5'(WM_W - 1);
+    if (weight_msb >= MSB_W'(WM_W - 1)) begin
+      weight_exp  = weight_msb - MSB_W'(WM_W - 1);
       weight_mant = WM_W'(weight_s3 >> weight_exp);
     end else begin
       weight_exp  = '0;
@@ -183,16 +197,19 @@ module amr_dmp_llr
     end
   end
 
-  // LLR = D x mant x 2^(exp + snr_exp - 18 - inv_shift), D with X_FRAC bits
+  // LLR = D x mant x 2^(exp + snr_exp - WEIGHT_BIAS - inv_shift), D with
+  // X_FRAC bits
   always_ff @(posedge clk) begin
-    near_re_s4     <= nearest_level(x_re_s3, axis_bits(mod_s3));
-    near_im_s4     <= nearest_level(x_im_s3, axis_bits(mod_s3));
-    x_re_s4        <= x_re_s3;
-    x_im_s4        <= x_im_s3;
-    bits_s4        <= axis_bits(mod_s3);
+    near_re_s4 <= nearest_level(x_re_s3, axis_bits(mod_s3));
+    near_im_s4 <= nearest_level(x_im_s3, axis_bits(mod_s3));
+    x_re_s4 <= x_re_s3;
+    x_im_s4 <= x_im_s3;
+    bits_s4 <= axis_bits(mod_s3);
     weight_mant_s4 <= weight_mant;
-    shift_s4       <= SHIFT_W'(6'd18 + 6'(inv_shift(mod_s3)) - 6'(snr_exp_s3) - 6'(weight_exp));
-    mod_s4         <= mod_s3;
+    shift_s4 <= SHIFT_W'(WEIGHT_BIAS) + SHIFT_W'(inv_shift(
+        mod_s3
+    )) - SHIFT_W'(snr_exp_s3) - SHIFT_W'(weight_exp);
+    mod_s4 <= mod_s3;
   end
 
   // ==========================================================================
@@ -201,48 +218,49 @@ module amr_dmp_llr
 
   // The closest level whose bit differs from the nearest level lies just
   // across the nearer edge of the nearest level's run of equal bits.
-  function automatic logic [7+C_W-1:0] bit_terms(
-      input axis_t x, input level_t near, input logic [2:0] bits, input logic [2:0] bit_index);
-    level_t                top;
-    logic        [    5:0] idx;
-    logic        [    5:0] half_run;
-    logic        [    5:0] run;
-    logic        [    5:0] run_count;
-    logic        [    6:0] idx_low;
-    logic        [    6:0] idx_high;
-    level_t                mid;
-    level_t                opp;
-    logic signed [    6:0] diff;
-    logic signed [C_W-1:0] offset;
-    logic                  use_low;
-    top = level_t'((8'sd1 <<< bits) - 8'sd1);
-    idx = 6'((top - near) >>> 1);
-    half_run = 6'(1) << (bits - 3'd1 - bit_index);
+  function automatic logic [DIFF_W+C_W-1:0] bit_terms(input axis_t x, input level_t near,
+                                                      input logic [BITS_W-1:0] bits,
+                                                      input logic [BITS_W-1:0] bit_index);
+    level_t                   top;
+    logic        [ RUN_W-1:0] idx;
+    logic        [ RUN_W-1:0] half_run;
+    logic        [ RUN_W-1:0] run;
+    logic        [ RUN_W-1:0] run_count;
+    logic        [DIFF_W-1:0] idx_low;
+    logic        [DIFF_W-1:0] idx_high;
+    level_t                   mid;
+    level_t                   opp;
+    logic signed [DIFF_W-1:0] diff;
+    logic signed [   C_W-1:0] offset;
+    logic                     use_low;
+    top = level_t'((level_t'(1) <<< bits) - level_t'(1));
+    idx = RUN_W'((top - near) >>> 1);
+    half_run = RUN_W'(1) << (bits - BITS_W'(1) - bit_index);
     run = (idx + half_run) >> (bits - bit_index);
-    run_count = 6'(1) << bit_index;
-    idx_low = 7'(2 * half_run * run) - 7'(half_run) - 7'd1;
-    idx_high = 7'(2 * half_run * run) + 7'(half_run);
-    mid = level_t'(top + 8'sd1 - level_t'(4 * half_run * run));
+    run_count = RUN_W'(1) << bit_index;
+    idx_low = DIFF_W'(2 * half_run * run) - DIFF_W'(half_run) - DIFF_W'(1);
+    idx_high = DIFF_W'(2 * half_run * run) + DIFF_W'(half_run);
+    mid = level_t'(top + level_t'(1) - level_t'(4 * half_run * run));
     use_low = (run != 0) && ((x >= (axis_t'(mid) <<< X_FRAC)) || (run >= run_count));
     opp = use_low ? level_t'(top - level_t'(2 * idx_low)) : level_t'(top - level_t'(2 * idx_high));
-    diff = run[0] ? 7'(opp - near) : 7'(near - opp);
+    diff = run[0] ? DIFF_W'(opp - near) : DIFF_W'(near - opp);
     offset = (C_W'(x) <<< 1) - (C_W'(near + opp) <<< X_FRAC);
     return {diff, offset};
   endfunction
 
-  logic [AXIS_BITS-1:0][    6:0] diff_re_s5;
-  logic [AXIS_BITS-1:0][    6:0] diff_im_s5;
-  logic [AXIS_BITS-1:0][C_W-1:0] offset_re_s5;
-  logic [AXIS_BITS-1:0][C_W-1:0] offset_im_s5;
-  logic [     WM_W-1:0]          weight_mant_s5;
-  logic [  SHIFT_W-1:0]          shift_s5;
-  mod_e                          mod_s5;
+  logic [AXIS_BITS-1:0][DIFF_W-1:0] diff_re_s5;
+  logic [AXIS_BITS-1:0][DIFF_W-1:0] diff_im_s5;
+  logic [AXIS_BITS-1:0][   C_W-1:0] offset_re_s5;
+  logic [AXIS_BITS-1:0][   C_W-1:0] offset_im_s5;
+  logic [     WM_W-1:0]             weight_mant_s5;
+  logic [  SHIFT_W-1:0]             shift_s5;
+  mod_e                             mod_s5;
 
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < AXIS_BITS; i++) begin
-      if (3'(i) < bits_s4) begin
-        {diff_re_s5[i], offset_re_s5[i]} <= bit_terms(x_re_s4, near_re_s4, bits_s4, 3'(i));
-        {diff_im_s5[i], offset_im_s5[i]} <= bit_terms(x_im_s4, near_im_s4, bits_s4, 3'(i));
+      if (BITS_W'(i) < bits_s4) begin
+        {diff_re_s5[i], offset_re_s5[i]} <= bit_terms(x_re_s4, near_re_s4, bits_s4, BITS_W'(i));
+        {diff_im_s5[i], offset_im_s5[i]} <= bit_terms(x_im_s4, near_im_s4, bits_s4, BITS_W'(i));
       end else begin
         diff_re_s5[i]   <= '0;
         diff_im_s5[i]   <= '0;
@@ -329,7 +347,7 @@ module amr_dmp_llr
 
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < BITS_MAX; i++) begin
-      half_s8[i] <= mag_s7[i] >> (shift_s7 - 6'd1);
+      half_s8[i] <= mag_s7[i] >> (shift_s7 - SHIFT_W'(1));
     end
     neg_s8 <= neg_s7;
   end
@@ -340,10 +358,10 @@ module amr_dmp_llr
 
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < BITS_MAX; i++) begin
-      logic [P_W-1:0] rounded;
-      logic [    5:0] mag;
+      logic [  P_W-1:0] rounded;
+      logic [LLR_W-1:0] mag;
       rounded = ({1'b0, half_s8[i]} + P_W'(1)) >> 1;
-      mag     = (rounded > P_W'(LLR_MAX)) ? 6'(LLR_MAX) : 6'(rounded);
+      mag     = (rounded > P_W'(LLR_MAX)) ? LLR_W'(LLR_MAX) : LLR_W'(rounded);
       out_llr[i] <= neg_s8[i] ? LLR_W'(-$signed({1'b0, mag})) : LLR_W'(mag);
     end
   end

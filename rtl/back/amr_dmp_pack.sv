@@ -32,21 +32,22 @@ module amr_dmp_pack
   localparam int unsigned HALF_GROUPS = LLRS_PER_BEAT / GROUP_LLRS;
   localparam int unsigned GROUPS = 2 * HALF_GROUPS;
   localparam int unsigned CHUNK_LLRS = TONES_PER_BEAT * BITS_MAX;
-  localparam int unsigned GROUP_W = 5;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned BITS_W = $clog2(BITS_MAX + 1);
 
   typedef struct packed {
     logic [GROUP_LLRS-1:0][LLR_W-1:0] llr;
     logic [GROUP_LLRS-1:0]            erase;
   } group_t;
 
-  function automatic logic [3:0] tone_bits(input mod_e modulation);
+  function automatic logic [BITS_W-1:0] tone_bits(input mod_e modulation);
     case (modulation)
-      MOD_BPSK:   return 4'd1;
-      MOD_QPSK:   return 4'd2;
-      MOD_QAM16:  return 4'd4;
-      MOD_QAM64:  return 4'd6;
-      MOD_QAM256: return 4'd8;
-      default:    return 4'd10;
+      MOD_BPSK:   return BITS_W'(1);
+      MOD_QPSK:   return BITS_W'(2);
+      MOD_QAM16:  return BITS_W'(4);
+      MOD_QAM64:  return BITS_W'(6);
+      MOD_QAM256: return BITS_W'(8);
+      default:    return BITS_W'(10);
     endcase
   endfunction
 
@@ -68,14 +69,14 @@ module amr_dmp_pack
   logic   [CHUNK_LLRS-1:0][LLR_W-1:0] chunk_llr;
   logic   [CHUNK_LLRS-1:0]            chunk_erase;
   group_t [  BITS_MAX-1:0]            chunk_group;
-  logic   [           3:0]            bits;
+  logic   [    BITS_W-1:0]            bits;
 
   always_comb begin
     bits        = tone_bits(in_modulation);
     chunk_llr   = '0;
     chunk_erase = '0;
     for (int unsigned m = 1; m <= BITS_MAX; m++) begin
-      if (bits == 4'(m)) begin
+      if (bits == BITS_W'(m)) begin
         for (int unsigned tone = 0; tone < TONES_PER_BEAT; tone++) begin
           for (int unsigned i = 0; i < m; i++) begin
             chunk_llr[tone*m+i]   = in_llr[tone][i];
@@ -124,7 +125,7 @@ module amr_dmp_pack
       logic [GROUP_W:0] offset;
       offset = (g >= wr_ptr_q) ? (GROUP_W + 1)'(g - wr_ptr_q) : (GROUP_W + 1)'(g + GROUPS - wr_ptr_q);
       if (in_valid && offset < (GROUP_W + 1)'(bits)) begin
-        group_next[g]  = chunk_group[offset[3:0]<4'(BITS_MAX)?offset[3:0] : '0];
+        group_next[g]  = chunk_group[offset[BITS_W-1:0]<BITS_W'(BITS_MAX)?offset[BITS_W-1:0] : '0];
         filled_next[g] = 1'b1;
       end
     end

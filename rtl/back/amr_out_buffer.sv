@@ -28,16 +28,17 @@ module amr_out_buffer
   // every other cycle for a read while the demapper writes. The prefetch
   // queue is deep enough to keep reading in every free cycle.
   localparam int unsigned SLOTS = 4;
-  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned WORD_BEATS = 2;
   localparam int unsigned BEAT_W = $bits(llr_beat_t);
-  localparam int unsigned WORD_W = 2 * BEAT_W;
-  localparam int unsigned SLOT_WORDS = SYM_BEATS_MAX / 2;
+  localparam int unsigned WORD_W = WORD_BEATS * BEAT_W;
+  localparam int unsigned SLOT_WORDS = SYM_BEATS_MAX / WORD_BEATS;
   localparam int unsigned WORDS = SLOTS * SLOT_WORDS;
   localparam int unsigned ADDR_W = $clog2(WORDS);
-  localparam int unsigned WORD_IDX_W = 7;
+  localparam int unsigned WORD_IDX_W = $clog2(SLOT_WORDS);
   localparam int unsigned FIFO_DEPTH = 8;
-  localparam int unsigned FIFO_PTR_W = 3;
-  localparam int unsigned FIFO_CNT_W = 4;
+  localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned SYM_CNT_W = 4;
 
   typedef struct packed {

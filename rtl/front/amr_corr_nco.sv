@@ -20,6 +20,8 @@ module amr_corr_nco
   localparam int unsigned PHASE_W = 12;
   localparam int unsigned OCTANT_W = PHASE_W - 3;
   localparam int unsigned INDEX_W = OCTANT_W + 1;
+  localparam int unsigned QUADRANT_W = 2;
+  localparam int unsigned MAG_W = 16;
   localparam logic [NCO_W-1:0] ACCUM_START = NCO_W'(1) << (NCO_W - PHASE_W - 1);
 
   logic [  NCO_W-1:0] multiple_q[LANES];
@@ -58,7 +60,7 @@ module amr_corr_nco
     end else begin
       valid_q <= in_valid;
       if (valid_q) begin
-        accum_q <= accum_q + (step_q << 3);
+        accum_q <= accum_q + (step_q << LANE_W);
       end
     end
   end
@@ -74,15 +76,15 @@ module amr_corr_nco
   // ==========================================================================
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    logic        [        1:0] quadrant;
-    logic                      upper_octant;
-    logic        [INDEX_W-1:0] index;
-    logic        [       15:0] cos_mag;
-    logic        [       15:0] sin_mag;
-    logic signed [ TRIG_W-1:0] cos_fold;
-    logic signed [ TRIG_W-1:0] sin_fold;
+    logic        [QUADRANT_W-1:0] quadrant;
+    logic                         upper_octant;
+    logic        [   INDEX_W-1:0] index;
+    logic        [     MAG_W-1:0] cos_mag;
+    logic        [     MAG_W-1:0] sin_mag;
+    logic signed [    TRIG_W-1:0] cos_fold;
+    logic signed [    TRIG_W-1:0] sin_fold;
 
-    assign quadrant = phase_q[l][PHASE_W-1-:2];
+    assign quadrant = phase_q[l][PHASE_W-1-:QUADRANT_W];
     assign upper_octant = phase_q[l][OCTANT_W];
     assign index = upper_octant ? INDEX_W'(1 << OCTANT_W) - INDEX_W'(phase_q[l][OCTANT_W-1:0]) :
         INDEX_W'(phase_q[l][OCTANT_W-1:0]);

@@ -21,6 +21,7 @@ module amr_corrector
 
   localparam int unsigned TRIG_W = 17;
   localparam int unsigned LATENCY = 7;
+  localparam int unsigned SET_ID_W = $bits(ctrl_corr_set_id);
   localparam logic signed [COEF_W-1:0] COEF_ONE = COEF_W'(1 << COEF_FRAC);
 
   // Beat fields that bypass the arithmetic
@@ -35,32 +36,32 @@ module amr_corrector
   // Swap decision
   // ==========================================================================
 
-  logic                     in_start;
-  slot_type_e               in_type;
-  logic                     take_set;
-  logic                     take_new;
-  logic                     take_delta;
+  logic                       in_start;
+  slot_type_e                 in_type;
+  logic                       take_set;
+  logic                       take_new;
+  logic                       take_delta;
 
-  logic                     set_pending_q;
-  logic                     set_keep_q;
-  coef_set_t                set_q;
-  logic        [       1:0] set_id_q;
-  logic                     delta_pending_q;
-  logic        [ NCO_W-1:0] delta_q;
+  logic                       set_pending_q;
+  logic                       set_keep_q;
+  coef_set_t                  set_q;
+  logic        [SET_ID_W-1:0] set_id_q;
+  logic                       delta_pending_q;
+  logic        [   NCO_W-1:0] delta_q;
 
-  logic signed [COEF_W-1:0] c11_q;
-  logic signed [COEF_W-1:0] c12_q;
-  logic signed [COEF_W-1:0] c21_q;
-  logic signed [COEF_W-1:0] c22_q;
-  logic        [ NCO_W-1:0] step_abs_q;
-  logic        [ NCO_W-1:0] step_delta_q;
-  logic        [ NCO_W-1:0] step_q;
-  logic        [       1:0] coef_id_q;
-  logic                     rejected_q;
-  logic        [ NCO_W-1:0] step_abs_next;
-  logic        [ NCO_W-1:0] step_delta_next;
-  logic        [       1:0] coef_id_next;
-  logic                     rejected_next;
+  logic signed [  COEF_W-1:0] c11_q;
+  logic signed [  COEF_W-1:0] c12_q;
+  logic signed [  COEF_W-1:0] c21_q;
+  logic signed [  COEF_W-1:0] c22_q;
+  logic        [   NCO_W-1:0] step_abs_q;
+  logic        [   NCO_W-1:0] step_delta_q;
+  logic        [   NCO_W-1:0] step_q;
+  logic        [SET_ID_W-1:0] coef_id_q;
+  logic                       rejected_q;
+  logic        [   NCO_W-1:0] step_abs_next;
+  logic        [   NCO_W-1:0] step_delta_next;
+  logic        [SET_ID_W-1:0] coef_id_next;
+  logic                       rejected_next;
 
   assign in_start = dly_corr_valid && dly_corr_beat.slot_start;
   assign in_type = dly_corr_beat.desc.slot_type;
@@ -213,8 +214,8 @@ module amr_corrector
   // Side channel
   // ==========================================================================
 
-  // Stages 2 to 7 of the valid bit and the fields that bypass the arithmetic.
-  // The matrix saturation joins at stage 5, the rotation's at the output.
+  // Valid and bypass fields of stages 2 to 7. The matrix saturation joins
+  // at stage 5, the rotation's at the output.
   logic  [LATENCY:2] valid_q;
   side_t             side_q  [2:LATENCY];
 

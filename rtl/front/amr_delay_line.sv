@@ -34,8 +34,9 @@ module amr_delay_line
   localparam int unsigned WORD_DATA_W = WORD_LANES * LANE_BITS;
   localparam int unsigned WORD_CODE_W = secded_code_w(WORD_DATA_W);
   localparam int unsigned ROW_W = WORDS * WORD_CODE_W;
+  localparam int unsigned BANKS = 2;
   localparam int unsigned RING = DELAY_CYCLES;
-  localparam int unsigned BANK_DEPTH = RING / 2;
+  localparam int unsigned BANK_DEPTH = RING / BANKS;
   localparam int unsigned RING_W = $clog2(RING);
   localparam int unsigned ROW_AW = $clog2(BANK_DEPTH);
 
@@ -52,6 +53,8 @@ module amr_delay_line
   localparam int unsigned FILL_OUT = DELAY_CYCLES - 2;
   localparam int unsigned FILL_EVENT = DELAY_CYCLES - 3;
   localparam int unsigned MATCH_OFFSET = DELAY_CYCLES - 3;
+  localparam int unsigned MARKER_DEPTH = 8;
+  localparam int unsigned WINDOW_W = LANE_W + 1;
 
   // ==========================================================================
   // Signals
@@ -64,7 +67,7 @@ module amr_delay_line
   logic         [ RING_W-1:0] read_ptr_q;
   logic                       read_bank_q;
   logic         [  ROW_W-1:0] write_row;
-  logic         [  ROW_W-1:0] bank_rdata         [2];
+  logic         [  ROW_W-1:0] bank_rdata         [BANKS];
   logic         [  ROW_W-1:0] read_row;
   logic         [ FILL_W-1:0] fill_q;
 
@@ -138,7 +141,7 @@ module amr_delay_line
   // Banks
   // ==========================================================================
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic              bank_write;
     logic [ROW_AW-1:0] bank_addr;
 
@@ -219,7 +222,7 @@ module amr_delay_line
   // ==========================================================================
 
   amr_dly_marker_queue #(
-      .DEPTH(8)
+      .DEPTH(MARKER_DEPTH)
   ) u_markers (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -295,7 +298,7 @@ module amr_delay_line
       window[LANES+l] = {newer_q.unc[l], newer_q.sat[l], newer_q.sample[l]};
     end
     for (int unsigned l = 0; l < LANES; l++) begin
-      {aligned.unc[l], aligned.sat[l], aligned.sample[l]} = window[{1'b0, phase_now}+4'(l)];
+      {aligned.unc[l], aligned.sat[l], aligned.sample[l]} = window[{1'b0, phase_now}+WINDOW_W'(l)];
     end
   end
 

@@ -28,6 +28,7 @@ module amr_input_cond
   // ==========================================================================
 
   localparam int unsigned LATENCY = 5;
+  localparam int unsigned CODE_SHIFT = SAMPLE_W - ADC_W;
   localparam int unsigned LANE_SUM_W = ADC_W + LANE_W;
   localparam int unsigned DC_FRAC = 16;
   localparam int unsigned DC_W = SAMPLE_W + DC_FRAC;
@@ -53,6 +54,7 @@ module amr_input_cond
   localparam int unsigned WINDOW_AW = $clog2(SYNC_BEATS);
   localparam int unsigned PAIR_W = 2 * LANE_SUM_W;
   localparam int unsigned WINDOW_SUM_W = LANE_SUM_W + $clog2(SYNC_BEATS);
+  localparam int unsigned WINDOW_SHIFT = 9;
 
   localparam logic signed [ADC_W-1:0] ADC_MAX = {1'b0, {(ADC_W - 1) {1'b1}}};
   localparam logic signed [ADC_W-1:0] ADC_MIN = signed'({1'b1, {(ADC_W - 1) {1'b0}}});
@@ -75,7 +77,7 @@ module amr_input_cond
     logic signed [PROD_W-1:0] im;
   } prod_t;
 
-  // Scales by the Q4.8 gain product, rounds and saturates to 16 bits
+  // Gain rounding and saturation
   function automatic logic [SAMPLE_W:0] round_sat(input logic signed [PROD_W-1:0] value);
     logic signed [PROD_W-GAIN_FRAC:0] rounded;
     rounded = (PROD_W - GAIN_FRAC + 1)'((value + ROUND_HALF) >>> GAIN_FRAC);
@@ -88,8 +90,7 @@ module amr_input_cond
   // Valid
   // ==========================================================================
 
-  // A sample is taken on every cycle out of reset, so the output becomes
-  // valid LATENCY cycles after reset and stays valid.
+  // Pipeline fill after reset
   logic [LATENCY-1:0] valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -248,8 +249,8 @@ module amr_input_cond
   // ==========================================================================
 
   // The mean in output units is sum x 16 / 1,792 = sum x 2^12 / 7, with 16
-  // fraction bits. The factor 1/7 is taken as
-  // (1/8)(1 + 2^-3)(1 + 2^-6)(1 + 2^-12)(1 + 2^-24), one add per stage, and
+  // fraction bits. The factor 2^12 / 7 is taken as
+  // 2^9 (1 + 2^-3)(1 + 2^-6)(1 + 2^-12)(1 + 2^-24), one add per stage, and
   // the truncation error stays below 2^-13 output units. Every stage fits in
   // 32 bits, because a window of converter minimum codes ends at exactly
   // -2^31 and the largest positive window stays below 2^31.
@@ -260,8 +261,8 @@ module amr_input_cond
   logic signed [DC_W-1:0] sync_dc_re;
   logic signed [DC_W-1:0] sync_dc_im;
 
-  assign scale_re_in = DC_W'(window_re_q) <<< 9;
-  assign scale_im_in = DC_W'(window_im_q) <<< 9;
+  assign scale_re_in = DC_W'(window_re_q) <<< WINDOW_SHIFT;
+  assign scale_im_in = DC_W'(window_im_q) <<< WINDOW_SHIFT;
 
   always_ff @(posedge clk) begin
     scale_re_q[0] <= scale_re_in + (scale_re_in >>> 3);
@@ -329,8 +330,8 @@ module amr_input_cond
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < LANES; l++) begin
-      diff_s3_q[l].re <= DIFF_W'(signed'({adc_s2_q[l].re, 4'b0})) - DIFF_W'(dc_re_round);
-      diff_s3_q[l].im <= DIFF_W'(signed'({adc_s2_q[l].im, 4'b0})) - DIFF_W'(dc_im_round);
+      diff_s3_q[l].re <= DIFF_W'(signed'({adc_s2_q[l].re, CODE_SHIFT'(0)})) - DIFF_W'(dc_re_round);
+      diff_s3_q[l].im <= DIFF_W'(signed'({adc_s2_q[l].im, CODE_SHIFT'(0)})) - DIFF_W'(dc_im_round);
     end
     sat_s3_q <= sat_s2_q;
   end
