@@ -25,6 +25,14 @@ module amr_ctrl_header
   localparam logic [15:0] CRC_POLY = 16'h1021;
   localparam logic [15:0] CRC_INIT = 16'hFFFF;
 
+  typedef struct packed {
+    logic [9:0]       n_data_minus_1;
+    logic [MOD_W-1:0] modulation;
+    logic [7:0]       far_sf_seq;
+    logic [26:0]      reserved;
+    logic [15:0]      crc;
+  } hdr_word_t;
+
   function automatic logic [15:0] crc16_48(input logic [HDR_INFO_BITS-1:0] data);
     logic [15:0] crc;
     logic        feedback;
@@ -146,18 +154,18 @@ module amr_ctrl_header
   // Stage 3: decide, stage 4: CRC and copy lookup
   // ==========================================================================
 
-  logic                word_valid_s3;
-  logic [HDR_BITS-1:0] word_s3;
-  logic [SF_SEQ_W-1:0] word_sf_seq_s3;
-  logic                word_valid_s4;
-  logic [HDR_BITS-1:0] word_s4;
-  logic [SF_SEQ_W-1:0] word_sf_seq_s4;
-  logic [        15:0] crc_s4;
-  logic [N_DATA_W-1:0] copy_n_data_s4;
-  logic [         5:0] copy_mod_mask_s4;
-  logic [HDR_BITS-1:0] word_c;
+  logic                     word_valid_s3;
+  logic      [HDR_BITS-1:0] word_s3;
+  logic      [SF_SEQ_W-1:0] word_sf_seq_s3;
+  logic                     word_valid_s4;
+  hdr_word_t                word_s4;
+  logic      [SF_SEQ_W-1:0] word_sf_seq_s4;
+  logic      [        15:0] crc_s4;
+  logic      [N_DATA_W-1:0] copy_n_data_s4;
+  logic      [         5:0] copy_mod_mask_s4;
+  logic      [HDR_BITS-1:0] word_c;
 
-  // A positive sum decides bit 0; a zero sum decides bit 1.
+  // A positive sum decides bit 0, and a zero sum decides bit 1.
   always_comb begin
     for (int unsigned b = 0; b < HDR_BITS; b++) begin
       word_c[HDR_BITS-1-b] = !(bit_sum_q[b] > 10'sd0);
@@ -200,16 +208,17 @@ module amr_ctrl_header
   logic                mod_ok_c;
 
   always_comb begin
-    field_n_data_c = N_DATA_W'(word_s4[63:54]) + N_DATA_W'(1'b1);
-    field_mod_c    = word_s4[53:51];
-    crc_ok_c       = crc_s4 == word_s4[15:0];
+    field_n_data_c = N_DATA_W'(word_s4.n_data_minus_1) + N_DATA_W'(1'b1);
+    field_mod_c    = word_s4.modulation;
+    crc_ok_c       = crc_s4 == word_s4.crc;
     n_data_ok_c    = field_n_data_c == copy_n_data_s4;
     mod_allowed_c  = {2'b00, copy_mod_mask_s4};
     mod_ok_c       = mod_allowed_c[field_mod_c];
   end
 
   logic unused_bits;
-  assign unused_bits = ^{sched_hdr_copy_sf_seq[SF_SEQ_W-1:COPY_IDX_W], word_s4[50:16]};
+  assign unused_bits = ^{sched_hdr_copy_sf_seq[SF_SEQ_W-1:COPY_IDX_W], word_s4.far_sf_seq,
+                        word_s4.reserved};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

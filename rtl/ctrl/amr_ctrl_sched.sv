@@ -66,6 +66,7 @@ module amr_ctrl_sched
   localparam logic [SAMPLE_IDX_W-1:0] CONFIRM_TOL = SAMPLE_IDX_W'(2);
   localparam logic [SAMPLE_IDX_W-1:0] RETIME_TOL = SAMPLE_IDX_W'(CP_LEN);
   localparam int unsigned SYNC_OFS_W = 3;
+  localparam int unsigned MID_IDX_W = $clog2(MIDAMBLE_PERIOD);
 
   function automatic logic reached(input logic [CYCLE_W-1:0] now, input logic [CYCLE_W-1:0] target);
     logic [CYCLE_W-1:0] diff;
@@ -166,7 +167,7 @@ module amr_ctrl_sched
         next_index_c = slot_index_q + DATA_IDX_W'(1'b1);
         if (last_data_c) begin
           next_type_c = SLOT_SYNC;
-        end else if (next_index_c[5:0] == 6'd0) begin
+        end else if (next_index_c[MID_IDX_W-1:0] == '0) begin
           next_type_c  = SLOT_PAIR;
           next_mid_c   = 1'b1;
           next_lower_c = mid_lower_next_q;

@@ -29,21 +29,24 @@ module amr_ctrl_state
 );
 
   localparam int unsigned WATCHDOG_W = 24;
+  localparam int unsigned HOLDOVER_W = 4;
+  localparam int unsigned HDR_FAIL_W = 4;
+  localparam int unsigned EVM_COUNT_W = 8;
 
-  logic [           3:0] holdover_count_q;
-  logic [           3:0] hdr_fail_count_q;
-  logic [           7:0] evm_count_q;
-  logic [WATCHDOG_W-1:0] watchdog_count_q;
-  logic                  header_passed_q;
+  logic [ HOLDOVER_W-1:0] holdover_count_q;
+  logic [ HDR_FAIL_W-1:0] hdr_fail_count_q;
+  logic [EVM_COUNT_W-1:0] evm_count_q;
+  logic [ WATCHDOG_W-1:0] watchdog_count_q;
+  logic                   header_passed_q;
 
-  logic                  locked_c;
-  logic                  progress_c;
-  logic                  holdover_out_c;
-  logic                  hdr_out_c;
-  logic                  evm_out_c;
-  logic                  watchdog_out_c;
-  logic                  reject_out_c;
-  logic                  far_drop_c;
+  logic                   locked_c;
+  logic                   progress_c;
+  logic                   holdover_out_c;
+  logic                   hdr_out_c;
+  logic                   evm_out_c;
+  logic                   watchdog_out_c;
+  logic                   reject_out_c;
+  logic                   far_drop_c;
 
   // ==========================================================================
   // Loss-of-lock causes
@@ -57,9 +60,9 @@ module amr_ctrl_state
                    | (hdr_state_valid & hdr_state_ok);
     holdover_out_c = sched_state_miss && holdover_count_q >= cfg.holdover_max;
     hdr_out_c      = hdr_state_valid && !hdr_state_ok && cfg.hdr_fail_max != '0
-                   && hdr_fail_count_q + 4'd1 >= cfg.hdr_fail_max;
+                   && hdr_fail_count_q + HDR_FAIL_W'(1'b1) >= cfg.hdr_fail_max;
     evm_out_c      = eq_state_valid && eq_state_evm_loss && cfg.evm_loss_count != '0
-                   && evm_count_q + 8'd1 >= cfg.evm_loss_count;
+                   && evm_count_q + EVM_COUNT_W'(1'b1) >= cfg.evm_loss_count;
     watchdog_out_c = cfg.watchdog != '0 && !progress_c
                    && watchdog_count_q + WATCHDOG_W'(1'b1) >= cfg.watchdog;
     reject_out_c = sched_state_est_valid && !sched_state_est_pass && !state_has_set_q;
@@ -142,17 +145,17 @@ module amr_ctrl_state
       state_has_set_q  <= 1'b0;
     end else begin
       if (sched_state_miss) begin
-        holdover_count_q <= holdover_count_q + 4'd1;
+        holdover_count_q <= holdover_count_q + HOLDOVER_W'(1'b1);
       end else if (sched_state_confirm || sched_state_retime || far_drop_c) begin
         holdover_count_q <= '0;
       end
 
       if (hdr_state_valid) begin
-        hdr_fail_count_q <= hdr_state_ok ? '0 : hdr_fail_count_q + 4'd1;
+        hdr_fail_count_q <= hdr_state_ok ? '0 : hdr_fail_count_q + HDR_FAIL_W'(1'b1);
       end
 
       if (eq_state_valid) begin
-        evm_count_q <= eq_state_evm_loss ? evm_count_q + 8'd1 : '0;
+        evm_count_q <= eq_state_evm_loss ? evm_count_q + EVM_COUNT_W'(1'b1) : '0;
       end
 
       watchdog_count_q <= progress_c ? '0 : watchdog_count_q + WATCHDOG_W'(1'b1);

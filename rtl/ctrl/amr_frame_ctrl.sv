@@ -67,6 +67,7 @@ module amr_frame_ctrl
 );
 
   localparam logic [CYCLE_W-1:0] EST_MIN_CYCLES = CYCLE_W'(2 * WIN_CYCLES);
+  localparam int unsigned EPS_ROUND_HALF = 1 << (EPS_FRAC - COARSE_FRAC - 1);
   localparam int unsigned GAIN_HOLD_W = 10;
 
   ctrl_state_e               state_q;
@@ -197,7 +198,7 @@ module amr_frame_ctrl
     capture_age_c = cycle_q - capture_start_q;
     est_take_c    = est_ctrl_valid && capture_open_q && capture_age_c >= EST_MIN_CYCLES;
     est_reject_c  = |est_ctrl_result.reject;
-    eps_round_c   = (EPS_W + 1)'(est_ctrl_result.eps_hat) + (EPS_W + 1)'(8);
+    eps_round_c   = (EPS_W + 1)'(est_ctrl_result.eps_hat) + (EPS_W + 1)'(EPS_ROUND_HALF);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

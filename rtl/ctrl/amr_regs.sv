@@ -74,6 +74,7 @@ module amr_regs
   localparam int unsigned STEP_W = 4;
   localparam int unsigned LOG_DEPTH = 16;
   localparam int unsigned LOG_LEVEL_W = 5;
+  localparam int unsigned LOG_TYPE_W = 5;
 
   // Event numbers, shared by counters, interrupt bits and log types
   localparam int unsigned EV_SAT = 0;
@@ -193,7 +194,7 @@ module amr_regs
   logic [     EVENTS-1:0]             count_clear_c;
   logic [     EVENTS-1:0][      31:0] count_value;
   logic                               log_valid;
-  logic [            4:0]             log_type;
+  logic [ LOG_TYPE_W-1:0]             log_type;
   logic [   SF_SEQ_W-1:0]             log_sf_seq;
   logic [LOG_LEVEL_W-1:0]             log_level;
   logic                               log_overflow;
@@ -513,7 +514,7 @@ module amr_regs
   amr_regs_log #(
       .TYPES (EVENTS),
       .DEPTH (LOG_DEPTH),
-      .TYPE_W(5),
+      .TYPE_W(LOG_TYPE_W),
       .SEQ_W (SF_SEQ_W)
   ) u_log (
       .clk             (clk),

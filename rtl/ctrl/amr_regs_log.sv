@@ -41,7 +41,7 @@ module amr_regs_log #(
   // ==========================================================================
 
   // An event waits in its pending bit until the log takes it, one entry a
-  // cycle; a second event of the same type while it waits shares its entry.
+  // cycle. A second event of the same type while it waits shares its entry.
   always_comb begin
     push_c      = 1'b0;
     push_type_c = '0;

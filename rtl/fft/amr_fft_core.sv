@@ -43,6 +43,12 @@ module amr_fft_core
   localparam int unsigned COUNT_W = 8;
   localparam logic [COUNT_W-1:0] COUNT_LAST = '1;
 
+  // Twiddle tables of the rotators
+  localparam int unsigned TABLE_STAGE1 = 0;
+  localparam int unsigned TABLE_STAGE2 = 1;
+  localparam int unsigned TABLE_STAGE3 = 2;
+  localparam int unsigned TABLE_LANE = 3;
+
   // ==========================================================================
   // Signals
   // ==========================================================================
@@ -178,7 +184,7 @@ module amr_fft_core
       .IN_W (BF2_W),
       .SHIFT(2),
       .GUARD(2),
-      .TABLE(0)
+      .TABLE(TABLE_STAGE1)
   ) u_rot1 (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -233,7 +239,7 @@ module amr_fft_core
       .IN_W (BF4_W),
       .SHIFT(4),
       .GUARD(2),
-      .TABLE(1)
+      .TABLE(TABLE_STAGE2)
   ) u_rot2 (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -288,7 +294,7 @@ module amr_fft_core
       .IN_W (BF6_W),
       .SHIFT(3),
       .GUARD(2),
-      .TABLE(2)
+      .TABLE(TABLE_STAGE3)
   ) u_rot3 (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -347,7 +353,7 @@ module amr_fft_core
       .IN_W (BF8_W),
       .SHIFT(3),
       .GUARD(3),
-      .TABLE(3)
+      .TABLE(TABLE_LANE)
   ) u_rot4 (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -29,6 +29,7 @@ module amr_fft_dft8
   // W8 rotation settings
   localparam int unsigned ROTATE_SHIFT = 4;
   localparam int unsigned ROTATE_GUARD = 4;
+  localparam int unsigned ROTATE_TABLE_W8 = 4;
 
   logic                        first_s1;
   logic                        flag_s1;
@@ -101,7 +102,7 @@ module amr_fft_dft8
       .IN_W (L1_W),
       .SHIFT(ROTATE_SHIFT),
       .GUARD(ROTATE_GUARD),
-      .TABLE(4),
+      .TABLE(ROTATE_TABLE_W8),
       .OUT_W(L1_W)
   ) u_rotate (
       .clk      (clk),

@@ -35,10 +35,12 @@ module amr_fft_obuf
   localparam int unsigned PILOT_W = $clog2(PILOT_TONES);
   localparam int unsigned BEAT_W = $clog2(TONE_BEATS);
   localparam int unsigned EXP_MAX = 9;
+  localparam int unsigned BIN_LOW_W = FFT_LOG2 - LANE_W;
+  localparam int unsigned PILOT_SPACING = 20;
+  localparam int unsigned PILOT_K_LOWEST = 550;
 
   // Natural index 1,488 (k = -560) is the first stored word above bin 1,023.
   localparam int unsigned UPPER_ADDR_OFFSET = 115;
-
 
   typedef logic [WORD_W-1:0] word_t;
 
@@ -64,7 +66,7 @@ module amr_fft_obuf
 
   // Pilot k from its index
   function automatic logic [FFT_LOG2-1:0] pilot_k(input int unsigned p);
-    return FFT_LOG2'(20 * p + FFT_N - 550);
+    return FFT_LOG2'(PILOT_SPACING * p + FFT_N - PILOT_K_LOWEST);
   endfunction
 
   // Indices past the last pilot never occur, and are folded onto entry 0 so
@@ -102,7 +104,7 @@ module amr_fft_obuf
   logic                                                w1_first_q;
   logic                                                w1_last_q;
   logic                                                w1_overflow_q;
-  logic       [               7:0]                     w1_k1_q;
+  logic       [     BIN_LOW_W-1:0]                     w1_bin_low_q;
   logic       [         LANES-1:0]                     w1_store_q;
   logic       [         LANES-1:0][        ADDR_W-1:0] w1_addr_q;
   word_t      [         LANES-1:0]                     w1_word_q;
@@ -214,7 +216,7 @@ module amr_fft_obuf
   always_ff @(posedge clk) begin
     if (core_valid) begin
       w1_overflow_q <= core_overflow;
-      w1_k1_q       <= core_k[0][7:0];
+      w1_bin_low_q  <= core_k[0][BIN_LOW_W-1:0];
       for (int l = 0; l < LANES; l++) begin
         w1_store_q[l] <= active_of(core_k[l]);
         w1_addr_q[l]  <= addr_of(core_k[l]);
@@ -273,7 +275,7 @@ module amr_fft_obuf
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       logic [BANK_W-1:0] lane;
-      lane          = BANK_W'(b) - w1_k1_q[BANK_W-1:0];
+      lane          = BANK_W'(b) - w1_bin_low_q[BANK_W-1:0];
       bank_we[b]    = write_keep && w1_store_q[lane];
       bank_waddr[b] = w1_addr_q[lane];
       bank_wdata[b] = w1_word_q[lane];
@@ -297,8 +299,8 @@ module amr_fft_obuf
 
     always_ff @(posedge clk) begin
       for (int p = 0; p < PILOT_TONES; p++) begin
-        if (write_keep && write_buf_q == 1'(i) && w1_k1_q == pilot_k(p) [7:0]) begin
-          pilot_q[p] <= w1_word_q[pilot_k(p) [FFT_LOG2-1-:3]];
+        if (write_keep && write_buf_q == 1'(i) && w1_bin_low_q == pilot_k(p) [BIN_LOW_W-1:0]) begin
+          pilot_q[p] <= w1_word_q[pilot_k(p) [FFT_LOG2-1-:LANE_W]];
         end
       end
     end
