@@ -35,7 +35,9 @@ amr_est_capture            Start and beat count, window, level of T1, flags
 amr_fft_core               Streaming 2,048-point transform (FFT unit)
 amr_est_bins               Normalization, bin store, T1 power, pair sequencer
 amr_est_ratio_lane         Per-tone ratio, square and Moose term, two of them
-amr_est_post               Sequence, mean, passes, coefficients, result
+amr_est_post               Sequence, shared arithmetic, sums, result
+amr_est_passes             Mean ratio, alpha and beta passes
+amr_est_coef               Determinant and coefficients
 amr_est_offset             Fractional offset, rate term, total offset
 amr_est_checks             Spread and offset tests, reject bits
 amr_est_table_pkg          Window, output-cycle map and pair schedule
@@ -230,7 +232,10 @@ The latency is fixed while the common blocks keep their latencies. Every
 stage holds at most one 16x16 multiply or one add of about 32 bits. The
 post stage is a state machine that shares four multipliers, one
 reciprocal, one square root and one CORDIC, and gives each variable
-shift, multiply and rounding a state of its own.
+shift, multiply and rounding a state of its own. The state machine,
+the shared blocks and the operand selection sit in ``amr_est_post``,
+which sends each step as a strobe to the registers of the passes
+(``amr_est_passes``) and of the coefficients (``amr_est_coef``).
 
 6. Memories
 ===========
@@ -327,7 +332,9 @@ of the channel's true offset. Without the rate term it would be about
 The bound checker ``amr_iq_estimator_checker`` asserts the deadline, a
 single result per completed pair, the core's bin order, no core input in
 the cycle of a flush, no core result after it, and the order and depth of
-each lane's queue.
+each lane's queue. Its modules bound to the passes and the coefficient
+stage assert that the sequencer gives them one step a cycle in order, and
+that the square root never sees an operand above one.
 
 8.2 Results
 -----------

@@ -1,5 +1,5 @@
 // ============================================================================
-// amr_iq_estimator_checker.sv : estimator deadline, order and queue checks
+// amr_iq_estimator_checker.sv : estimator deadline, order and sequence checks
 // ============================================================================
 
 module amr_iq_estimator_checker
@@ -184,5 +184,92 @@ module amr_est_ratio_lane_checker (
 
 endmodule
 
+// ============================================================================
+// Mean ratio and passes
+// ============================================================================
+
+module amr_est_passes_checker #(
+    parameter int unsigned VAL_W = 16,
+    parameter int unsigned FRAC  = 14
+) (
+    input logic             clk,
+    input logic             post_passes_mean,
+    input logic             post_passes_square,
+    input logic             post_passes_root_valid,
+    input logic [VAL_W-1:0] post_passes_root,
+    input logic             post_passes_imag_shift,
+    input logic             post_passes_imag,
+    input logic             post_passes_beta_sum,
+    input logic             post_passes_beta,
+    input logic [     31:0] passes_post_root_x
+);
+
+  logic [6:0] steps;
+
+  assign steps = {
+    post_passes_mean,
+    post_passes_square,
+    post_passes_root_valid,
+    post_passes_imag_shift,
+    post_passes_imag,
+    post_passes_beta_sum,
+    post_passes_beta
+  };
+
+  // The steps come from one sequencer state.
+  a_one_step :
+  assert property (@(posedge clk) |steps |-> $onehot(steps))
+  else $error("amr_est_passes: two steps in one cycle");
+
+  // 1 - Im^2 beta is never above one, so neither is its root.
+  a_root_operand :
+  assert property (@(posedge clk) post_passes_square |=> passes_post_root_x <= 32'(1) << (2 * FRAC))
+  else $error("amr_est_passes: square root operand above one");
+
+  a_root_range :
+  assert property (@(posedge clk) post_passes_root_valid |-> post_passes_root <= VAL_W'(1) << FRAC)
+  else $error("amr_est_passes: square root above one");
+
+  a_beta_after_sum :
+  assert property (@(posedge clk) post_passes_beta |-> $past(post_passes_beta_sum))
+  else $error("amr_est_passes: beta without its sum");
+
+endmodule
+
+// ============================================================================
+// Determinant and coefficients
+// ============================================================================
+
+module amr_est_coef_checker (
+    input logic clk,
+    input logic post_coef_terms,
+    input logic post_coef_det,
+    input logic post_coef_scale,
+    input logic post_coef_round
+);
+
+  a_det_after_terms :
+  assert property (@(posedge clk) post_coef_det |-> $past(post_coef_terms))
+  else $error("amr_est_coef: determinant without its powers");
+
+  a_round_after_scale :
+  assert property (@(posedge clk) post_coef_round |-> $past(post_coef_scale))
+  else $error("amr_est_coef: rounding without its shift");
+
+  a_one_step :
+  assert property (@(posedge clk)
+      |{post_coef_terms, post_coef_det, post_coef_scale, post_coef_round}
+      |-> $onehot(
+      {post_coef_terms, post_coef_det, post_coef_scale, post_coef_round}
+  ))
+  else $error("amr_est_coef: two steps in one cycle");
+
+endmodule
+
 bind amr_iq_estimator amr_iq_estimator_checker u_checker (.*);
 bind amr_est_ratio_lane amr_est_ratio_lane_checker u_checker (.*);
+bind amr_est_passes amr_est_passes_checker #(
+    .VAL_W(VAL_W),
+    .FRAC (FRAC)
+) u_checker (.*);
+bind amr_est_coef amr_est_coef_checker u_checker (.*);

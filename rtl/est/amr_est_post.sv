@@ -1,5 +1,5 @@
 // ============================================================================
-// amr_est_post.sv : mean ratio, fixed-point passes, coefficients, checks
+// amr_est_post.sv : estimate sequence and shared arithmetic
 // ============================================================================
 
 module amr_est_post
@@ -35,6 +35,8 @@ module amr_est_post
 
   // Working values are Q2.14, products Q4.28.
   localparam int unsigned VAL_W = 16;
+  localparam int unsigned UNIT_IN_W = 32;
+  localparam int unsigned SHIFT_W = 6;
   localparam int unsigned FRAC = 14;
   localparam int unsigned PROD_W = 33;
   localparam int unsigned MANT_W = 18;
@@ -47,7 +49,6 @@ module amr_est_post
   localparam int unsigned PASSES = 4;
   localparam int unsigned MIN_TONES = 64;
   localparam logic signed [VAL_W-1:0] VAL_MAX = VAL_W'((1 << (VAL_W - 1)) - 1);
-  localparam logic signed [COEF_W-1:0] COEF_MAX = COEF_W'((1 << (COEF_W - 1)) - 1);
 
   typedef enum logic [5:0] {
     S_IDLE,
@@ -88,32 +89,6 @@ module amr_est_post
     S_DONE
   } state_e;
 
-  // Round a product right by the given amount and saturate to 16 bits
-  function automatic logic signed [VAL_W-1:0] round_sat(input logic signed [PROD_W-1:0] value,
-                                                        input logic [5:0] shift);
-    logic signed [PROD_W:0] scaled;
-    if (shift == 0) begin
-      scaled = (PROD_W + 1)'(value);
-    end else begin
-      scaled = ((PROD_W + 1)'(value >>> (shift - 1'b1)) + (PROD_W + 1)'(1)) >>> 1;
-    end
-    if (scaled > (PROD_W + 1)'(VAL_MAX)) begin
-      return VAL_MAX;
-    end else if (scaled < -(PROD_W + 1)'(VAL_MAX)) begin
-      return -VAL_MAX;
-    end
-    return VAL_W'(scaled);
-  endfunction
-
-  function automatic logic signed [VAL_W-1:0] sat_val(input logic signed [VAL_W+1:0] value);
-    if (value > (VAL_W + 2)'(VAL_MAX)) begin
-      return VAL_MAX;
-    end else if (value < -(VAL_W + 2)'(VAL_MAX)) begin
-      return -VAL_MAX;
-    end
-    return VAL_W'(value);
-  endfunction
-
   function automatic logic signed [VAL_W-1:0] sat_sum(input logic signed [RHO_SUM_W:0] value);
     if (value > (RHO_SUM_W + 1)'(VAL_MAX)) begin
       return VAL_MAX;
@@ -132,8 +107,6 @@ module amr_est_post
   logic signed [VAL_W-1:0]  op_a_q [4];
   logic signed [VAL_W:0]    op_b_q [4];
   logic signed [PROD_W-1:0] prod_q [4];
-  logic signed [PROD_W-1:0] scaled_q [4];
-  logic signed [PROD_W-1:0] imag_scaled_q;
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < 4; index++) begin
@@ -145,25 +118,25 @@ module amr_est_post
   // Square root, reciprocal and arctangent
   // ==========================================================================
 
-  logic                       recip_go_q;
-  logic        [        31:0] recip_x_q;
-  logic                       recip_valid;
-  logic        [  MANT_W-1:0] recip_mant;
-  logic        [         5:0] recip_shift;
-  logic        [   VAL_W-1:0] recip_mant16;
-  logic                       sqrt_go_q;
-  logic        [        31:0] sqrt_x_q;
-  logic                       sqrt_valid;
-  logic        [  ROOT_W-1:0] sqrt_root;
-  logic                       cordic_go_q;
-  logic signed [CORDIC_W-1:0] cordic_x_q;
-  logic signed [CORDIC_W-1:0] cordic_y_q;
-  logic                       cordic_valid;
-  logic        [  CORDIC_W:0] cordic_mag;
-  logic signed [   ANG_W-1:0] cordic_angle;
+  logic                        recip_go_q;
+  logic        [UNIT_IN_W-1:0] recip_x_q;
+  logic                        recip_valid;
+  logic        [   MANT_W-1:0] recip_mant;
+  logic        [  SHIFT_W-1:0] recip_shift;
+  logic        [    VAL_W-1:0] recip_mant16;
+  logic                        sqrt_go_q;
+  logic        [UNIT_IN_W-1:0] sqrt_x_q;
+  logic                        sqrt_valid;
+  logic        [   ROOT_W-1:0] sqrt_root;
+  logic                        cordic_go_q;
+  logic signed [ CORDIC_W-1:0] cordic_x_q;
+  logic signed [ CORDIC_W-1:0] cordic_y_q;
+  logic                        cordic_valid;
+  logic        [   CORDIC_W:0] cordic_mag;
+  logic signed [    ANG_W-1:0] cordic_angle;
 
   amr_recip #(
-      .IN_W (32),
+      .IN_W (UNIT_IN_W),
       .OUT_W(MANT_W)
   ) u_recip (
       .clk      (clk),
@@ -176,7 +149,7 @@ module amr_est_post
   );
 
   amr_sqrt #(
-      .IN_W(32)
+      .IN_W(UNIT_IN_W)
   ) u_sqrt (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -215,29 +188,27 @@ module amr_est_post
   logic signed [    MOOSE_W-1:0] sum_moose_re_q;
   logic signed [    MOOSE_W-1:0] sum_moose_im_q;
   logic        [      COUNT_W:0] count_q;
-  logic        [            5:0] moose_shift_q;
+  logic        [    SHIFT_W-1:0] moose_shift_q;
   logic        [      VAL_W-1:0] mant_q;
-  logic        [            5:0] shift_q;
+  logic        [    SHIFT_W-1:0] shift_q;
   logic signed [      VAL_W-1:0] rho_re_q;
   logic signed [      VAL_W-1:0] rho_im_q;
+  logic signed [      VAL_W-1:0] cross_q;
+  logic        [       PROD_W:0] rho0_power_q;
   logic signed [      VAL_W-1:0] beta_re_q;
   logic signed [      VAL_W-1:0] beta_im_q;
   logic signed [      VAL_W-1:0] alpha_re_q;
   logic signed [      VAL_W-1:0] alpha_im_q;
-  logic signed [      VAL_W-1:0] cross_q;
-  logic signed [       PROD_W:0] acc_re_q;
-  logic signed [       PROD_W:0] acc_im_q;
-  logic        [       PROD_W:0] rho0_power_q;
-  logic        [       PROD_W:0] beta_power_q;
-  logic signed [     PROD_W+1:0] det_q;
   logic signed [      VAL_W-1:0] coef_num_q      [4];
+  logic signed [     PROD_W+1:0] det_q;
+  logic        [       PROD_W:0] beta_power_q;
   logic signed [     COEF_W-1:0] coef_q          [4];
   logic                          offset_ready;
   logic signed [      ANG_W-1:0] offset_frac16;
   logic signed [    EPS16_W-1:0] offset_hat16;
   logic signed [    EPS16_W-1:0] coarse16;
   logic        [    MOOSE_W-2:0] moose_level;
-  logic        [            5:0] moose_msb;
+  logic        [    SHIFT_W-1:0] moose_msb;
   logic        [      COUNT_W:0] count_sum;
 
   assign count_sum = (COUNT_W + 1)'(lane_post_count[0]) + (COUNT_W + 1)'(lane_post_count[1]);
@@ -249,7 +220,7 @@ module amr_est_post
     moose_msb = '0;
     for (int bit_index = 0; bit_index < MOOSE_W - 1; bit_index++) begin
       if (moose_level[bit_index]) begin
-        moose_msb = 6'(bit_index);
+        moose_msb = SHIFT_W'(bit_index);
       end
     end
   end
@@ -398,15 +369,15 @@ module amr_est_post
 
   always_ff @(posedge clk) begin
     if (state_q == S_PREP) begin
-      moose_shift_q <= moose_msb > 6'(CORDIC_W - 2) ? moose_msb - 6'(CORDIC_W - 2) : '0;
+      moose_shift_q <= moose_msb > SHIFT_W'(CORDIC_W - 2) ? moose_msb - SHIFT_W'(CORDIC_W - 2) : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     case (state_q)
-      S_PREP:      recip_x_q <= count_q == '0 ? 32'd1 : 32'(count_q);
-      S_SQRT_WAIT: recip_x_q <= sqrt_root == '0 ? 32'd1 : 32'(sqrt_root);
-      S_D_E:       recip_x_q <= det_q > 0 ? 32'(det_q) : 32'd1;
+      S_PREP:      recip_x_q <= count_q == '0 ? UNIT_IN_W'(1) : UNIT_IN_W'(count_q);
+      S_SQRT_WAIT: recip_x_q <= sqrt_root == '0 ? UNIT_IN_W'(1) : UNIT_IN_W'(sqrt_root);
+      S_D_E:       recip_x_q <= det_q > 0 ? UNIT_IN_W'(det_q) : UNIT_IN_W'(1);
       default:     recip_x_q <= recip_x_q;
     endcase
   end
@@ -496,104 +467,61 @@ module amr_est_post
   // Mean ratio and passes
   // ==========================================================================
 
-  always_ff @(posedge clk) begin
-    case (state_q)
-      S_MEAN_C: begin
-        rho_re_q  <= round_sat(prod_q[0], 6'(15));
-        rho_im_q  <= round_sat(prod_q[1], 6'(15));
-        beta_re_q <= round_sat(prod_q[0], 6'(15));
-        beta_im_q <= round_sat(prod_q[1], 6'(15));
-      end
-      S_PASS_C: begin
-        sqrt_x_q <= prod_q[0] >= (PROD_W'(1) <<< (2 * FRAC)) ? 32'd0
-                                                              : 32'((PROD_W'(1) <<< (2 * FRAC)) - prod_q[0]);
-        cross_q <= round_sat(prod_q[1], 6'(FRAC));
-        if (pass_q == '0) begin
-          rho0_power_q <= (PROD_W + 1)'(prod_q[2]) + (PROD_W + 1)'(prod_q[3]);
-        end
-      end
-      S_SQRT_WAIT: begin
-        if (sqrt_valid) begin
-          alpha_re_q <= sqrt_root;
-        end
-      end
-      // alpha_im = -Re beta Im beta / sqrt(1 - Im^2 beta); 1/root = mant 2^-(16 + shift) in Q.14
-      S_IMAG_C: begin
-        imag_scaled_q <= prod_q[0] >>> shift_q;
-      end
-      S_IMAG_D: begin
-        alpha_im_q <= -round_sat(imag_scaled_q, 6'd1);
-      end
-      S_BETA_C: begin
-        acc_re_q <= (PROD_W + 1)'(prod_q[0]) + (PROD_W + 1)'(prod_q[1]);
-        acc_im_q <= (PROD_W + 1)'(prod_q[2]) - (PROD_W + 1)'(prod_q[3]);
-      end
-      S_BETA_D: begin
-        beta_re_q <= round_sat(PROD_W'(acc_re_q >>> 1), 6'(FRAC - 1));
-        beta_im_q <= round_sat(PROD_W'(acc_im_q >>> 1), 6'(FRAC - 1));
-      end
-      default: begin
-      end
-    endcase
-  end
+  amr_est_passes #(
+      .VAL_W    (VAL_W),
+      .FRAC     (FRAC),
+      .PROD_W   (PROD_W),
+      .ROOT_IN_W(UNIT_IN_W),
+      .SHIFT_W  (SHIFT_W)
+  ) u_passes (
+      .clk                   (clk),
+      .post_passes_mean      (state_q == S_MEAN_C),
+      .post_passes_square    (state_q == S_PASS_C),
+      .post_passes_first     (pass_q == '0),
+      .post_passes_root_valid(state_q == S_SQRT_WAIT && sqrt_valid),
+      .post_passes_root      (sqrt_root),
+      .post_passes_imag_shift(state_q == S_IMAG_C),
+      .post_passes_imag      (state_q == S_IMAG_D),
+      .post_passes_beta_sum  (state_q == S_BETA_C),
+      .post_passes_beta      (state_q == S_BETA_D),
+      .post_passes_product   (prod_q),
+      .post_passes_shift     (shift_q),
+      .passes_post_rho_re    (rho_re_q),
+      .passes_post_rho_im    (rho_im_q),
+      .passes_post_cross     (cross_q),
+      .passes_post_root_x    (sqrt_x_q),
+      .passes_post_rho0_power(rho0_power_q),
+      .passes_beta_re        (beta_re_q),
+      .passes_beta_im        (beta_im_q),
+      .passes_alpha_re       (alpha_re_q),
+      .passes_alpha_im       (alpha_im_q)
+  );
 
   // ==========================================================================
   // Determinant and coefficients
   // ==========================================================================
 
-  logic [PROD_W:0] alpha_power_q;
-
-  always_ff @(posedge clk) begin
-    case (state_q)
-      S_D_C: begin
-        alpha_power_q <= (PROD_W + 1)'($unsigned(prod_q[0])) + (PROD_W + 1)'($unsigned(prod_q[1]));
-        beta_power_q  <= (PROD_W + 1)'($unsigned(prod_q[2])) + (PROD_W + 1)'($unsigned(prod_q[3]));
-        coef_num_q[0] <= sat_val((VAL_W + 2)'(alpha_re_q) - (VAL_W + 2)'(beta_re_q));
-        coef_num_q[1] <= sat_val((VAL_W + 2)'(alpha_im_q) - (VAL_W + 2)'(beta_im_q));
-        coef_num_q[2] <= sat_val(-(VAL_W + 2)'(alpha_im_q) - (VAL_W + 2)'(beta_im_q));
-        coef_num_q[3] <= sat_val((VAL_W + 2)'(alpha_re_q) + (VAL_W + 2)'(beta_re_q));
-      end
-      S_D_D: begin
-        det_q <= (PROD_W + 2)'(alpha_power_q) - (PROD_W + 2)'(beta_power_q);
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // c = num / D with 1/D = mant 2^(13 - shift), result in Q.14. The shift
-  // and the rounding take a state each.
-  function automatic logic signed [COEF_W-1:0] coef_round(input logic signed [PROD_W-1:0] value,
-                                                          input logic round);
-    logic signed [PROD_W:0] scaled;
-    scaled = round ? ((PROD_W + 1)'(value) + (PROD_W + 1)'(1)) >>> 1 : (PROD_W + 1)'(value);
-    if (scaled > (PROD_W + 1)'(COEF_MAX)) begin
-      return COEF_MAX;
-    end else if (scaled < -(PROD_W + 1)'(COEF_MAX)) begin
-      return -COEF_MAX;
-    end
-    return COEF_W'(scaled);
-  endfunction
-
-  logic coef_round_q;
-
-  always_ff @(posedge clk) begin
-    case (state_q)
-      S_COEF_C: begin
-        for (int index = 0; index < 4; index++) begin
-          scaled_q[index] <= shift_q > 6'd13 ? prod_q[index] >>> (shift_q - 6'd14) : prod_q[index];
-        end
-        coef_round_q <= shift_q > 6'd13;
-      end
-      S_COEF_D: begin
-        for (int index = 0; index < 4; index++) begin
-          coef_q[index] <= coef_round(scaled_q[index], coef_round_q);
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
+  amr_est_coef #(
+      .VAL_W  (VAL_W),
+      .PROD_W (PROD_W),
+      .SHIFT_W(SHIFT_W)
+  ) u_coef (
+      .clk                 (clk),
+      .post_coef_terms     (state_q == S_D_C),
+      .post_coef_det       (state_q == S_D_D),
+      .post_coef_scale     (state_q == S_COEF_C),
+      .post_coef_round     (state_q == S_COEF_D),
+      .post_coef_product   (prod_q),
+      .post_coef_shift     (shift_q),
+      .passes_alpha_re     (alpha_re_q),
+      .passes_alpha_im     (alpha_im_q),
+      .passes_beta_re      (beta_re_q),
+      .passes_beta_im      (beta_im_q),
+      .coef_post_num       (coef_num_q),
+      .coef_post_det       (det_q),
+      .coef_post_beta_power(beta_power_q),
+      .coef_post_value     (coef_q)
+  );
 
   // ==========================================================================
   // Offset and checks
