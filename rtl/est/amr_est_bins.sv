@@ -42,6 +42,12 @@ module amr_est_bins
   localparam int unsigned WORD_W = SLOTS * ENTRY_W;
   localparam int unsigned STEP_W = $clog2(EST_STEPS);
   localparam int unsigned OUT_CYCLE_W = 8;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned BANKS = 4;
+
+  // Row widths of the generated tables, wider than their structs
+  localparam int unsigned CYCLE_ROW_W = 24;
+  localparam int unsigned STEP_ROW_W = 36;
   localparam int unsigned POWER_SHIFT = 9;
   localparam int unsigned TONE_POWER_W = 2 * TONE_W - POWER_SHIFT;
   localparam logic signed [TONE_W-1:0] TONE_MAX = TONE_W'((1 << (TONE_W - 1)) - 1);
@@ -56,18 +62,18 @@ module amr_est_bins
   } entry_t;
 
   typedef struct packed {
-    logic       valid;
-    logic       pos_late;
-    logic [2:0] pos_slot;
-    logic       neg_late;
-    logic [2:0] neg_slot;
+    logic              valid;
+    logic              pos_late;
+    logic [SLOT_W-1:0] pos_slot;
+    logic              neg_late;
+    logic [SLOT_W-1:0] neg_slot;
   } pair_slot_t;
 
   typedef struct packed {
-    logic [7:0]        ready;
-    logic [ADDR_W-1:0] addr;
-    pair_slot_t        first;
-    pair_slot_t        second;
+    logic [OUT_CYCLE_W-1:0] ready;
+    logic [ADDR_W-1:0]      addr;
+    pair_slot_t             first;
+    pair_slot_t             second;
   } step_t;
 
   typedef struct packed {
@@ -191,7 +197,7 @@ module amr_est_bins
 
   always_ff @(posedge clk) begin
     if (valid_w1) begin
-      map_w2   <= cycle_t'(CYCLE_MAP[cycle_w1*24+:$bits(cycle_t)]);
+      map_w2   <= cycle_t'(CYCLE_MAP[cycle_w1*CYCLE_ROW_W+:$bits(cycle_t)]);
       cycle_w2 <= cycle_w1;
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic [TONE_W:0] norm_re;
@@ -210,8 +216,8 @@ module amr_est_bins
   // ==========================================================================
 
   logic [WORD_W-1:0] word_w2;
-  logic [       3:0] bank_we;
-  logic [WORD_W-1:0] bank_rdata[4];
+  logic [ BANKS-1:0] bank_we;
+  logic [WORD_W-1:0] bank_rdata[BANKS];
   logic              read_en;
   logic [ADDR_W-1:0] read_addr;
 
@@ -227,7 +233,7 @@ module amr_est_bins
     bank_we[{window_w2, map_w2.late}] = valid_w2;
   end
 
-  for (genvar bank = 0; bank < 4; bank++) begin : g_bank
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     amr_ram_1r1w #(
         .DEPTH(DEPTH),
         .WIDTH(WORD_W)
@@ -350,13 +356,13 @@ module amr_est_bins
   // Pair sequencer
   // ==========================================================================
 
-  logic  [       8:0] t2_written_q;
-  logic  [STEP_W-1:0] step_q;
-  logic               seq_done_q;
-  step_t              step;
-  logic               issue;
+  logic  [OUT_CYCLE_W:0] t2_written_q;
+  logic  [   STEP_W-1:0] step_q;
+  logic                  seq_done_q;
+  step_t                 step;
+  logic                  issue;
 
-  assign step      = step_t'(STEP_MAP[step_q*36+:$bits(step_t)]);
+  assign step      = step_t'(STEP_MAP[step_q*STEP_ROW_W+:$bits(step_t)]);
   assign issue     = power_ready_q && !seq_done_q && t2_written_q > {1'b0, step.ready};
   assign read_en   = issue;
   assign read_addr = step.addr;
@@ -412,7 +418,7 @@ module amr_est_bins
   end
 
   function automatic entry_t pick(input logic [WORD_W-1:0] early, input logic [WORD_W-1:0] late,
-                                  input logic use_late, input logic [2:0] slot);
+                                  input logic use_late, input logic [SLOT_W-1:0] slot);
     logic [WORD_W-1:0] word;
     word = use_late ? late : early;
     case (slot)

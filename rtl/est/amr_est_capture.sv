@@ -147,7 +147,6 @@ module amr_est_capture
   // Stage 3: window multiply
   // ==========================================================================
 
-
   localparam int unsigned PROD_W = SAMPLE_W + WIN_COEF_W + 1;
 
   logic                     valid_s3;
@@ -262,7 +261,7 @@ module amr_est_capture
     end
   end
 
-  // Flags are gathered from the input beats, sticky until the next start
+  // Sticky sample flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_post_flagged <= 1'b0;

@@ -237,7 +237,7 @@ module amr_iq_estimator
   // Result
   // ==========================================================================
 
-  // The last result stays visible until the next one.
+  // Result held until the next
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       est_ctrl_valid  <= 1'b0;
