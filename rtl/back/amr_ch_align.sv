@@ -15,7 +15,7 @@ module amr_ch_align
     input  logic        [TONES_PER_BEAT-1:0] rd_bad,
     output logic                             result_valid,
     output logic signed [         ANG_W-1:0] theta,
-    output logic signed [               1:0] slip
+    output logic signed [        SLIP_W-1:0] slip
 );
 
   localparam int unsigned PROD_DROP = 10;
@@ -194,12 +194,12 @@ module amr_ch_align
   // Phase and slip
   // ==========================================================================
 
-  logic        [      1:0] angle_count_q;
-  logic signed [ANG_W-1:0] part_angle_q;
-  logic signed [ANG_W-1:0] slope;
-  logic                    result_valid_q;
-  logic signed [ANG_W-1:0] theta_q;
-  logic signed [      1:0] slip_q;
+  logic        [       1:0] angle_count_q;
+  logic signed [ ANG_W-1:0] part_angle_q;
+  logic signed [ ANG_W-1:0] slope;
+  logic                     result_valid_q;
+  logic signed [ ANG_W-1:0] theta_q;
+  logic signed [SLIP_W-1:0] slip_q;
 
   assign slope = angle - part_angle_q;
 

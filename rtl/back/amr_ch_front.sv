@@ -27,8 +27,8 @@ module amr_ch_front
 );
 
   // Sequences padded to the reach of their indices
-  localparam logic [2047:0] CE_SIGN_PAD = 2048'(CE_SIGN);
-  localparam logic [1023:0] TRAIN_SIGN_PAD = 1024'(TRAIN_SIGN);
+  localparam logic [FFT_N-1:0] CE_SIGN_PAD = FFT_N'(CE_SIGN);
+  localparam logic [FFT_N/2-1:0] TRAIN_SIGN_PAD = (FFT_N / 2)'(TRAIN_SIGN);
 
   // ==========================================================================
   // Least squares
@@ -38,7 +38,7 @@ module amr_ch_front
   logic                                        sym_bad;
   logic                                        pair_half;
   logic                                        est_in;
-  logic signed [               5:0]            exp_diff;
+  logic signed [         EXP_W+1:0]            exp_diff;
   logic signed [TONES_PER_BEAT-1:0][EST_W+8:0] ls_raw_re;
   logic signed [TONES_PER_BEAT-1:0][EST_W+8:0] ls_raw_im;
   logic        [TONES_PER_BEAT-1:0]            ls_negate;
@@ -73,7 +73,7 @@ module amr_ch_front
         negate = CE_SIGN_PAD[active];
       end else begin
         // Training tones are brought to the CE symbol's exponent, rounded
-        negate = TRAIN_SIGN_PAD[10'(magnitude-TONE_IDX_W'(1))];
+        negate = TRAIN_SIGN_PAD[MAG_W'(magnitude-TONE_IDX_W'(1))];
         if (exp_diff >= 0) begin
           re = re <<< exp_diff[2:0];
           im = im <<< exp_diff[2:0];
@@ -334,7 +334,7 @@ module amr_ch_front
 
   assign smooth_side = est_side_t'(smooth_side_bits);
 
-  // Only lane 0 valids are used, the lanes run in step.
+  // The lanes run in step and only the valid of lane 0 is used.
   logic unused_signals;
   assign unused_signals = ^{
       derot_valid, derot_side_valid_q, smooth_unused_active, fft_ch_beat.pilot, fft_ch_beat.first,

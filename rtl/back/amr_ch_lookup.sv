@@ -16,7 +16,7 @@ module amr_ch_lookup
     input  logic       [         EXP_W-1:0]                 ce_exponent,
     input  cplx_t      [TONES_PER_BEAT-1:0]                 rd_h,
     input  logic       [TONES_PER_BEAT-1:0]                 rd_bad,
-    input  logic       [              15:0]                 noise_var,
+    input  logic       [   NOISE_VAR_W-1:0]                 noise_var,
     output logic       [TONES_PER_BEAT-1:0]                 lk_rd_valid,
     output logic       [TONES_PER_BEAT-1:0]                 lk_pilot,
     output logic       [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] lk_index,
@@ -46,8 +46,7 @@ module amr_ch_lookup
   assign slot    = info.desc.slot_type;
   assign sym_bad = info.flagged || info.overflow || info.desc.erase;
 
-  // Symbol fields on every beat: erase for a flagged symbol or a lost
-  // channel, and the exponent relative to the stored estimate.
+  // Erase flag and exponent on every beat
   // The header is erased only before the first stored estimate, because its
   // CRC protects it and a flagged CE leaves the previous estimate in place.
   always_comb begin

@@ -13,14 +13,19 @@ module amr_ch_noise
     input  logic signed [TONES_PER_BEAT-1:0][ERR_W-1:0] smooth_err_re,
     input  logic signed [TONES_PER_BEAT-1:0][ERR_W-1:0] smooth_err_im,
     input  logic        [TONES_PER_BEAT-1:0]            smooth_interior,
-    output logic        [              15:0]            noise_var
+    output logic        [   NOISE_VAR_W-1:0]            noise_var
 );
 
   // Noise from the 5-tap residual: 1112 interior tones, residual power
   // 46/64 of the noise, squares taken 2^-6. Scale in Q16.
   localparam int unsigned NOISE_DROP = 6;
   localparam int unsigned NOISE_SCALE = 5248;
+  localparam int unsigned SCALE_W = 13;
+  localparam int unsigned SCALE_FRAC = 16;
   localparam int unsigned NOISE_ACC_W = 40;
+  localparam int unsigned NORM_W = 16;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned PROD_W = NORM_W + SCALE_W;
 
   logic [   NOISE_ACC_W-1:0]       noise_beat_q;
   logic                            noise_beat_valid_q;
@@ -28,13 +33,13 @@ module amr_ch_noise
   logic                            noise_beat_first_q;
   logic [   NOISE_ACC_W-1:0]       noise_acc_q;
   logic                            noise_done_q;
-  logic [              15:0]       noise_mant_q;
-  logic [               5:0]       noise_exp_q;
+  logic [        NORM_W-1:0]       noise_mant_q;
+  logic [       SHIFT_W-1:0]       noise_exp_q;
   logic                            noise_norm_q;
-  logic [              28:0]       noise_prod_q;
-  logic [               5:0]       noise_prod_exp_q;
+  logic [        PROD_W-1:0]       noise_prod_q;
+  logic [       SHIFT_W-1:0]       noise_prod_exp_q;
   logic                            noise_prod_q_valid;
-  logic [              15:0]       noise_var_q;
+  logic [   NOISE_VAR_W-1:0]       noise_var_q;
 
   // Squares, lane sums, pair sums and the beat sum, one stage each
   logic [TONES_PER_BEAT-1:0][31:0] noise_re_sq_q;
@@ -92,17 +97,17 @@ module amr_ch_noise
       // Mantissa of the sum, then the scale
       noise_norm_q <= noise_done_q;
       if (noise_done_q) begin
-        logic [5:0] msb;
+        logic [SHIFT_W-1:0] msb;
         msb = '0;
         for (int unsigned i = 0; i < NOISE_ACC_W; i++) begin
-          if (noise_acc_q[i]) msb = 6'(i);
+          if (noise_acc_q[i]) msb = SHIFT_W'(i);
         end
-        noise_exp_q  <= (msb > 6'd15) ? msb - 6'd15 : '0;
-        noise_mant_q <= 16'(noise_acc_q >> ((msb > 6'd15) ? msb - 6'd15 : 6'd0));
+        noise_exp_q <= (msb > SHIFT_W'(NORM_W - 1)) ? msb - SHIFT_W'(NORM_W - 1) : '0;
+        noise_mant_q <= NORM_W'(noise_acc_q >> ((msb > SHIFT_W'(NORM_W - 1)) ? msb - SHIFT_W'(NORM_W - 1) : SHIFT_W'(0)));
       end
       noise_prod_q_valid <= noise_norm_q;
       if (noise_norm_q) begin
-        noise_prod_q     <= noise_mant_q * 13'(NOISE_SCALE);
+        noise_prod_q     <= noise_mant_q * SCALE_W'(NOISE_SCALE);
         noise_prod_exp_q <= noise_exp_q;
       end
       if (noise_prod_q_valid) begin
@@ -114,22 +119,23 @@ module amr_ch_noise
   // Variance as mant x 2^exp (11-bit mantissa, 5-bit exponent) in squared
   // mantissa units of the CE symbol. The scale already holds the 2^6 of the
   // dropped bits, so the product carries 2^(exp - 16).
-  function automatic logic [15:0] noise_float(input logic [28:0] product, input logic [5:0] exp_in);
+  function automatic logic [NOISE_VAR_W-1:0] noise_float(input logic [PROD_W-1:0] product,
+                                                         input logic [SHIFT_W-1:0] exp_in);
     int unsigned msb;
     int          exp_out;
     int unsigned shift;
     msb = 0;
-    for (int unsigned i = 0; i < 29; i++) begin
+    for (int unsigned i = 0; i < PROD_W; i++) begin
       if (product[i]) msb = i;
     end
-    shift   = (msb > 10) ? msb - 10 : 0;
-    exp_out = int'(exp_in) - 16 + int'(shift);
+    shift   = (msb > NOISE_MANT_W - 1) ? msb - (NOISE_MANT_W - 1) : 0;
+    exp_out = int'(exp_in) - SCALE_FRAC + int'(shift);
     if (exp_out < 0) begin
       shift   = shift + unsigned'(-exp_out);
       exp_out = 0;
     end
-    if (exp_out > 31) return 16'hFFFF;
-    return {5'(exp_out), 11'(product >> shift)};
+    if (exp_out > (1 << NOISE_EXP_W) - 1) return '1;
+    return {NOISE_EXP_W'(exp_out), NOISE_MANT_W'(product >> shift)};
   endfunction
 
   assign noise_var = noise_var_q;

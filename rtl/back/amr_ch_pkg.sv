@@ -72,27 +72,34 @@ package amr_ch_pkg;
   // Tone helpers
   // ==========================================================================
 
+  // Pilot positions by |k|
+  localparam int unsigned MAG_W = TONE_IDX_W - 1;
+  localparam int unsigned PILOT_K_FIRST = 10;
+  localparam int unsigned PILOT_K_LAST = 550;
+  localparam int unsigned PILOT_K_STEP = 20;
+
   // Pilot tones by |k|, a constant table built at elaboration
-  function automatic logic [1023:0] pilot_map();
-    logic [1023:0] map;
-    for (int m = 0; m < 1024; m++) begin
-      map[m] = (m >= 10) && (m <= 550) && ((m - 10) % 20 == 0);
+  function automatic logic [(1<<MAG_W)-1:0] pilot_map();
+    logic [(1<<MAG_W)-1:0] map;
+    for (int m = 0; m < (1 << MAG_W); m++) begin
+      map[m] = (m >= PILOT_K_FIRST) && (m <= PILOT_K_LAST) &&
+          ((m - PILOT_K_FIRST) % PILOT_K_STEP == 0);
     end
     return map;
   endfunction
 
-  localparam logic [1023:0] PILOT_MAP = pilot_map();
+  localparam logic [(1<<MAG_W)-1:0] PILOT_MAP = pilot_map();
 
   function automatic logic is_pilot(input logic [TONE_IDX_W-1:0] k);
-    logic [9:0] magnitude;
-    magnitude = k[TONE_IDX_W-1] ? (~k[9:0] + 10'd1) : k[9:0];
+    logic [MAG_W-1:0] magnitude;
+    magnitude = k[TONE_IDX_W-1] ? (~k[MAG_W-1:0] + MAG_W'(1)) : k[MAG_W-1:0];
     return PILOT_MAP[magnitude];
   endfunction
 
   // Back-off ramp, k times the back-off over N turns
   function automatic logic [ANG_W-1:0] ramp_angle(input logic [TONE_IDX_W-1:0] k,
-                                                  input logic [7:0] backoff);
-    logic signed [TONE_IDX_W+8:0] product;
+                                                  input logic [BACKOFF_W-1:0] backoff);
+    logic signed [TONE_IDX_W+BACKOFF_W:0] product;
     product = $signed(k) * $signed({1'b0, backoff});
     return ANG_W'(product <<< (ANG_W - FFT_LOG2));
   endfunction

@@ -19,7 +19,7 @@ module amr_ch_refresh
     input  logic                             ce_valid,
     input  logic                             result_valid,
     input  logic signed [         ANG_W-1:0] theta,
-    input  logic signed [               1:0] slip,
+    input  logic signed [        SLIP_W-1:0] slip,
     input  logic                             eq_status_valid,
     input  eq_status_t                       eq_status,
     output logic                             refresh_valid,
@@ -83,7 +83,7 @@ module amr_ch_refresh
   logic                       t2_ce_q;
   logic                       result_ready_q;
   logic signed [   ANG_W-1:0] theta_q;
-  logic signed [         1:0] slip_q;
+  logic signed [  SLIP_W-1:0] slip_q;
   logic                       refresh_run_q;
   logic        [ TEMP_AW-1:0] refresh_addr_q;
   logic                       refresh_rd_q;

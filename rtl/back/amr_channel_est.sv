@@ -27,16 +27,16 @@ module amr_channel_est
   // Input and symbol information
   // ==========================================================================
 
-  sym_info_t               info_q;
-  sym_info_t               info;
-  logic       [BEAT_W-1:0] beat_q;
-  logic       [BEAT_W-1:0] beat;
-  slot_type_e              slot;
-  logic                    sym_bad;
-  logic                    ce_valid_q;
-  logic                    ce_stored_q;
-  logic       [ EXP_W-1:0] ce_exp_q;
-  logic       [       7:0] backoff_q;
+  sym_info_t                  info_q;
+  sym_info_t                  info;
+  logic       [   BEAT_W-1:0] beat_q;
+  logic       [   BEAT_W-1:0] beat;
+  slot_type_e                 slot;
+  logic                       sym_bad;
+  logic                       ce_valid_q;
+  logic                       ce_stored_q;
+  logic       [    EXP_W-1:0] ce_exp_q;
+  logic       [BACKOFF_W-1:0] backoff_q;
 
   always_comb begin
     info    = fft_ch_beat.first ? fft_ch_beat.info : info_q;
@@ -114,7 +114,7 @@ module amr_channel_est
   // Noise variance
   // ==========================================================================
 
-  logic [15:0] noise_var;
+  logic [NOISE_VAR_W-1:0] noise_var;
 
   amr_ch_noise u_noise (
       .clk            (clk),
@@ -140,7 +140,7 @@ module amr_channel_est
   logic signed [         ANG_W-1:0] refresh_theta;
   logic                             lower;
   logic                             result_valid;
-  logic signed [               1:0] slip;
+  logic signed [        SLIP_W-1:0] slip;
   logic signed [         ANG_W-1:0] theta;
 
   assign t1_first = fft_ch_valid && fft_ch_beat.first && slot == SLOT_PAIR && info.desc.midamble;
@@ -344,8 +344,8 @@ module amr_channel_est
       .ch_eq_beat  (ch_eq_beat)
   );
 
-  // Only lane 0 valids are used, the lanes run in step. The equalizer
-  // settings other than smoothing belong to the equalizer.
+  // The lanes run in step and only the valid of lane 0 is used. The
+  // equalizer settings other than smoothing belong to the equalizer.
   logic unused_signals;
   assign unused_signals = ^{cfg, back_valid, back_side.k, back_side.last};
 

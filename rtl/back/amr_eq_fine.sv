@@ -52,12 +52,13 @@ module amr_eq_fine
   localparam logic signed [FINE_W-1:0] E_LIMIT = FINE_W'(1 << FINE_FRAC);
 
   // ==========================================================================
-  // Mirror store: negative pilots wait for their positive partners
+  // Mirror store
   // ==========================================================================
 
-  // Pilot beat 7 + j holds k = 10 + 80 j to 70 + 80 j, whose mirrors are in
-  // beat 6 - j with the lanes reversed. The store has eight entries so that
-  // the index of a lower beat, which is not used, stays inside it.
+  // Negative pilots wait here for their positive partners. Pilot beat 7 + j
+  // holds k = 10 + 80 j to 70 + 80 j, whose mirrors are in beat 6 - j with
+  // the lanes reversed. The store has eight entries so that the index of a
+  // lower beat, which is not used, stays inside it.
   cplx_t [HALF_BEATS:0][TONES_PER_BEAT-1:0] neg_z_q;
   logic  [HALF_BEATS:0][TONES_PER_BEAT-1:0] neg_ok_q;
   logic                                     upper;

@@ -46,17 +46,29 @@ module amr_eq_pilot
   localparam int unsigned E_W = 40;
   localparam int unsigned SLOPE_W = 32;
   localparam int unsigned SLOPE_DROP = 8;
+  localparam int unsigned SHIFT_W = 6;
 
-  function automatic logic [63:0][16:0] recip_table();
-    logic [63:0][16:0] table_bits;
+  // EVM arithmetic
+  localparam int unsigned EVM_FRAC = 26;
+  localparam int unsigned MAG_SHIFT = 14;
+  localparam int unsigned CLIP_DROP = 10;
+  localparam int unsigned CLIP_W = 23;
+  localparam int unsigned COUNTS = 1 << COUNT_W;
+  localparam int unsigned RECIP_FRAC = 16;
+  localparam int unsigned RECIP_W = RECIP_FRAC + 1;
+  localparam int unsigned QUOTIENT_W = 24;
+
+  // 1 / n for n valid pilots, rounded
+  function automatic logic [COUNTS-1:0][RECIP_W-1:0] recip_table();
+    logic [COUNTS-1:0][RECIP_W-1:0] table_bits;
     table_bits[0] = '0;
-    for (int unsigned n = 1; n < 64; n++) begin
-      table_bits[n] = 17'((65536 + n / 2) / n);
+    for (int unsigned n = 1; n < COUNTS; n++) begin
+      table_bits[n] = RECIP_W'(((1 << RECIP_FRAC) + n / 2) / n);
     end
     return table_bits;
   endfunction
 
-  localparam logic [63:0][16:0] RECIP_COUNT = recip_table();
+  localparam logic [COUNTS-1:0][RECIP_W-1:0] RECIP_COUNT = recip_table();
   localparam logic [63:0] PILOT_SIGN_PAD = 64'(PILOT_SIGN);
 
   // ==========================================================================
@@ -80,8 +92,8 @@ module amr_eq_pilot
     side_in.beat = in_beat;
     side_in.k    = in_k;
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      logic [5:0] index;
-      index         = 6'(in_beat) * 6'(TONES_PER_BEAT) + 6'(l);
+      logic [COUNT_W-1:0] index;
+      index         = COUNT_W'(in_beat) * COUNT_W'(TONES_PER_BEAT) + COUNT_W'(l);
       side_in.ok[l] = pilot_beat && in_pilot[l] && !in_h_bad[l] && !in_erase;
       if (PILOT_SIGN_PAD[index]) begin
         signed_y[l].re = -in_y[l].re;
@@ -170,21 +182,15 @@ module amr_eq_pilot
     side_q <= {side_q[SIDE_DELAY-2:0], side_in};
   end
 
-  function automatic logic signed [TONE_W-1:0] saturate_tone(input logic signed [ROT_W:0] value);
-    if (value > (ROT_W + 1)'((1 << (TONE_W - 1)) - 1)) return TONE_W'((1 << (TONE_W - 1)) - 1);
-    if (value < -(ROT_W + 1)'((1 << (TONE_W - 1)) - 1)) return -TONE_W'((1 << (TONE_W - 1)) - 1);
-    return TONE_W'(value);
-  endfunction
-
-  // z: the pilot with its sign and predicted ramp removed
+  // Pilots without sign and predicted ramp
   cplx_t       [TONES_PER_BEAT-1:0] z;
   pilot_side_t                      z_side;
   logic                             z_valid;
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      z[l].re <= saturate_tone(rot_re[l]);
-      z[l].im <= saturate_tone(rot_im[l]);
+      z[l].re <= clip_tone(rot_re[l]);
+      z[l].im <= clip_tone(rot_im[l]);
     end
     z_side <= side_q[SIDE_DELAY-1];
   end
@@ -380,24 +386,24 @@ module amr_eq_pilot
   // Stage 6: scale both sums into the vectoring inputs
   // ==========================================================================
 
-  function automatic logic [5:0] scale_shift(input logic signed [SLOPE_W-1:0] re,
-                                             input logic signed [SLOPE_W-1:0] im);
+  function automatic logic [SHIFT_W-1:0] scale_shift(input logic signed [SLOPE_W-1:0] re,
+                                                     input logic signed [SLOPE_W-1:0] im);
     logic [SLOPE_W-1:0] magnitude;
-    logic [        5:0] msb;
+    logic [SHIFT_W-1:0] msb;
     magnitude = (re[SLOPE_W-1] ? -re : re) | (im[SLOPE_W-1] ? -im : im);
     msb       = '0;
     for (int unsigned i = 0; i < SLOPE_W; i++) begin
-      if (magnitude[i]) msb = 6'(i);
+      if (magnitude[i]) msb = SHIFT_W'(i);
     end
-    return (msb > 6'(VEC_W - 3)) ? msb - 6'(VEC_W - 3) : '0;
+    return (msb > SHIFT_W'(VEC_W - 3)) ? msb - SHIFT_W'(VEC_W - 3) : '0;
   endfunction
 
-  logic                    vec_valid_q;
-  logic signed [VEC_W-1:0] cpe_re_q;
-  logic signed [VEC_W-1:0] cpe_im_q;
-  logic        [      5:0] cpe_shift_q;
-  logic signed [VEC_W-1:0] slope_re_q;
-  logic signed [VEC_W-1:0] slope_im_q;
+  logic                      vec_valid_q;
+  logic signed [  VEC_W-1:0] cpe_re_q;
+  logic signed [  VEC_W-1:0] cpe_im_q;
+  logic        [SHIFT_W-1:0] cpe_shift_q;
+  logic signed [  VEC_W-1:0] slope_re_q;
+  logic signed [  VEC_W-1:0] slope_im_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -410,8 +416,8 @@ module amr_eq_pilot
     end else begin
       vec_valid_q <= sums_done_q;
       if (sums_done_q) begin
-        logic [5:0] cpe_shift;
-        logic [5:0] slope_shift;
+        logic [SHIFT_W-1:0] cpe_shift;
+        logic [SHIFT_W-1:0] slope_shift;
         cpe_shift   = scale_shift(SLOPE_W'(sum_s_re_q), SLOPE_W'(sum_s_im_q));
         slope_shift = scale_shift(sum_step_re_q, sum_step_im_q);
         cpe_re_q    <= VEC_W'(sum_s_re_q >>> cpe_shift);
@@ -461,7 +467,7 @@ module amr_eq_pilot
   // Symbol sums held while the vectoring runs
   logic [    E_W-1:0] hold_e_q;
   logic [COUNT_W-1:0] hold_n_q;
-  logic [        5:0] hold_shift_q;
+  logic [SHIFT_W-1:0] hold_shift_q;
 
   always_ff @(posedge clk) begin
     if (sums_done_q) begin
@@ -479,10 +485,10 @@ module amr_eq_pilot
 
   // Over the valid pilots, sum |z e^-jcpe - 1|^2 = sum |z|^2 - 2 |S| + n,
   // where S is the pilot sum whose angle is the phase error. Q4.26.
-  logic signed [E_W+1:0] evm_num_q;
-  logic                  evm_num_valid_q;
-  logic        [   22:0] evm_clip_q;
-  logic                  evm_clip_valid_q;
+  logic signed [   E_W+1:0] evm_num_q;
+  logic                     evm_num_valid_q;
+  logic        [CLIP_W-1:0] evm_clip_q;
+  logic                     evm_clip_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -502,9 +508,9 @@ module amr_eq_pilot
             {2'b0, hold_e_q}
         ) + ($signed(
             (E_W + 2)'(hold_n_q)
-        ) <<< 26) - ($signed(
+        ) <<< EVM_FRAC) - ($signed(
             (E_W + 2)'(cpe_mag)
-        ) <<< (hold_shift_q + 6'd14));
+        ) <<< (hold_shift_q + SHIFT_W'(MAG_SHIFT)));
         stat_cpe <= cpe_angle;
         stat_slope <= slope_angle;
       end
@@ -512,21 +518,21 @@ module amr_eq_pilot
       evm_clip_valid_q <= evm_num_valid_q;
       if (evm_num_valid_q) begin
         logic signed [E_W+1:0] scaled;
-        scaled = evm_num_q >>> 10;
+        scaled = evm_num_q >>> CLIP_DROP;
         if (scaled < 0) begin
           evm_clip_q <= '0;
-        end else if (scaled > (E_W + 2)'(23'h7FFFFF)) begin
+        end else if (scaled > (E_W + 2)'({CLIP_W{1'b1}})) begin
           evm_clip_q <= '1;
         end else begin
-          evm_clip_q <= 23'(scaled);
+          evm_clip_q <= CLIP_W'(scaled);
         end
       end
 
       stat_valid <= evm_clip_valid_q;
       if (evm_clip_valid_q) begin
-        logic [23:0] quotient;
-        quotient = 24'((40'(evm_clip_q) * 40'(RECIP_COUNT[hold_n_q])) >> 16);
-        stat_evm   <= (quotient > 24'hFFFF) ? '1 : EVM_W'(quotient);
+        logic [QUOTIENT_W-1:0] quotient;
+        quotient = QUOTIENT_W'((E_W'(evm_clip_q) * E_W'(RECIP_COUNT[hold_n_q])) >> RECIP_FRAC);
+        stat_evm   <= (quotient > QUOTIENT_W'({EVM_W{1'b1}})) ? '1 : EVM_W'(quotient);
         stat_count <= hold_n_q;
       end
     end

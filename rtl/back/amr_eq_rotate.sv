@@ -40,14 +40,15 @@ module amr_eq_rotate
   localparam int unsigned ROT_LATENCY = ROT_W + 5;
   localparam int unsigned RAMP_LATENCY = 2;
   localparam int unsigned PRE_DELAY = RAMP_LATENCY + 1;
+  // One tone before the first data tone
   localparam int signed DATA_BEFORE = -561;
 
   // ==========================================================================
   // Symbol results, two sets by symbol parity
   // ==========================================================================
 
-  // Back-to-back symbols need two sets: the next symbol's results are
-  // written while this symbol's data tones are still leaving.
+  // Back-to-back symbols need two sets, because the next symbol's results
+  // are written while this symbol's data tones are still leaving.
   typedef struct packed {
     logic                               erase;
     logic signed [ANG_W-1:0]            cpe;
@@ -233,12 +234,6 @@ module amr_eq_rotate
   // Output
   // ==========================================================================
 
-  function automatic logic signed [TONE_W-1:0] saturate_tone(input logic signed [ROT_W:0] value);
-    if (value > (ROT_W + 1)'((1 << (TONE_W - 1)) - 1)) return TONE_W'((1 << (TONE_W - 1)) - 1);
-    if (value < -(ROT_W + 1)'((1 << (TONE_W - 1)) - 1)) return -TONE_W'((1 << (TONE_W - 1)) - 1);
-    return TONE_W'(value);
-  endfunction
-
   out_side_t out_side;
 
   assign out_side = out_side_q[SIDE_DELAY-1];
@@ -253,8 +248,8 @@ module amr_eq_rotate
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      eq_dmp_beat.tone[l].re <= saturate_tone(rot_re[l]);
-      eq_dmp_beat.tone[l].im <= saturate_tone(rot_im[l]);
+      eq_dmp_beat.tone[l].re <= clip_tone(rot_re[l]);
+      eq_dmp_beat.tone[l].im <= clip_tone(rot_im[l]);
     end
     eq_dmp_beat.snr       <= out_side.snr;
     eq_dmp_beat.erase     <= out_side.h_bad | {TONES_PER_BEAT{out_side.erase}};

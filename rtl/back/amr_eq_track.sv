@@ -22,11 +22,11 @@ module amr_eq_track
     input  slot_desc_t                                result_desc,
     input  logic                                      result_parity,
     input  logic                                      result_erase,
-    input  logic signed [            1:0]             result_slip,
+    input  logic signed [     SLIP_W-1:0]             result_slip,
     input  logic signed [      ANG_W-1:0]             result_cpe,
     input  logic signed [      ANG_W-1:0]             loop_cpe,
     input  logic                                      ch_slip_valid,
-    input  logic signed [            1:0]             ch_slip,
+    input  logic signed [     SLIP_W-1:0]             ch_slip,
     input  logic                                      ctrl_eq_loop_clear,
     output logic        [     RAMP_W-1:0]             pilot_base,
     output logic        [(1<<STEP_W)-1:1][RAMP_W-1:0] pilot_step,
@@ -54,9 +54,8 @@ module amr_eq_track
   localparam logic signed [TAU_W-1:0] TAU_MAX = TAU_W'((1 << (TAU_W - 1)) - 1);
   localparam logic signed [RATE_W-1:0] RATE_MAX = RATE_W'((1 << (RATE_W - 1)) - 1);
 
-  // Tone index of the angle that each ramp starts from, one step before
-  // the first tone: pilots are 20 tones apart from -550, data tones start
-  // at -560.
+  // Each ramp starts one step before its first tone. Pilots are 20 tones
+  // apart from -550, and data tones start at -560.
   localparam int unsigned PILOT_SPACING = 20;
   localparam int unsigned PILOT_BEFORE = 570;
   localparam int unsigned DATA_BEFORE = 561;
@@ -161,9 +160,9 @@ module amr_eq_track
   // State writes
   // ==========================================================================
 
-  // Writers: the rebase at a symbol start, the prediction (p4), the update
-  // at the symbol's decision, and a slip reported by the channel estimator.
-  // The update follows the prediction by far more than the prediction takes,
+  // The state is written by the rebase at a symbol start, the prediction
+  // (p4), the update at the symbol's decision and a slip reported by the
+  // channel estimator. The update follows the prediction by far more than the prediction takes,
   // and a channel slip adds to both the state and the prediction, so it is
   // kept whatever it meets.
   logic                     update;

@@ -71,12 +71,12 @@ module amr_equalizer
 
   // Noise variance as mant x 2^exp, saturated to 32 bits
   always_comb begin
-    logic [4:0] exponent;
-    exponent = ch_eq_beat.noise_var[15:11];
+    logic [NOISE_EXP_W-1:0] exponent;
+    exponent = ch_eq_beat.noise_var[NOISE_VAR_W-1:NOISE_MANT_W];
     if (exponent > 5'd21) begin
       noise = '1;
     end else begin
-      noise = 32'(ch_eq_beat.noise_var[10:0]) << exponent;
+      noise = 32'(ch_eq_beat.noise_var[NOISE_MANT_W-1:0]) << exponent;
     end
   end
 
@@ -161,7 +161,7 @@ module amr_equalizer
   logic                                      fine_valid;
   logic signed [     FINE_W-1:0]             fine_e;
   logic                                      result_valid;
-  logic signed [            1:0]             result_slip;
+  logic signed [     SLIP_W-1:0]             result_slip;
   logic signed [      ANG_W-1:0]             result_cpe;
   logic        [     RAMP_W-1:0]             pilot_base;
   logic        [(1<<STEP_W)-1:1][RAMP_W-1:0] pilot_step;
@@ -268,7 +268,7 @@ module amr_equalizer
   logic                       evm_erase;
   logic                       evm_loss;
   logic                       epoch_erase;
-  logic signed [         1:0] slip;
+  logic signed [  SLIP_W-1:0] slip;
 
   assign result_valid = stat_valid;
 

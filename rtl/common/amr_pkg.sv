@@ -66,6 +66,11 @@ package amr_pkg;
   localparam int unsigned SNR_W = 8;
   localparam int unsigned CORE_W = 24;
   localparam int unsigned CORE_SHIFT = 3;
+  localparam int unsigned BACKOFF_W = 8;
+  localparam int unsigned SLIP_W = 2;
+  localparam int unsigned NOISE_MANT_W = 11;
+  localparam int unsigned NOISE_EXP_W = 5;
+  localparam int unsigned NOISE_VAR_W = NOISE_MANT_W + NOISE_EXP_W;
 
   // Sample-clock timing
   localparam int unsigned SLOT_NUM_W = 8;
@@ -84,6 +89,15 @@ package amr_pkg;
       parity++;
     end
     return data_w + parity + 1;
+  endfunction
+
+  // Tone saturation, symmetric about zero
+  localparam logic signed [TONE_W:0] TONE_LIMIT = (TONE_W + 1)'((1 << (TONE_W - 1)) - 1);
+
+  function automatic logic signed [TONE_W-1:0] clip_tone(input logic signed [TONE_W:0] value);
+    if (value > TONE_LIMIT) return TONE_W'(TONE_LIMIT);
+    if (value < -TONE_LIMIT) return TONE_W'(-TONE_LIMIT);
+    return TONE_W'(value);
   endfunction
 
   // ==========================================================================
@@ -141,8 +155,8 @@ package amr_pkg;
   // Slot descriptor
   // ==========================================================================
 
-  // Created by the input-side schedule; coef_id and est_rejected are
-  // stamped by the corrector from its active set.
+  // The input-side schedule creates the descriptor. The corrector stamps
+  // coef_id and est_rejected from its active set.
   typedef struct packed {
     logic [SF_SEQ_W-1:0]         sf_seq;
     slot_type_e                  slot_type;
@@ -155,7 +169,7 @@ package amr_pkg;
     logic [5:0]                  cfg_mod_mask;
     logic [1:0]                  coef_id;
     logic                        est_rejected;
-    logic [7:0]                  backoff;
+    logic [BACKOFF_W-1:0]        backoff;
     logic [SLOT_NUM_W-1:0]       slot_num;
     logic signed [WIN_OFS_W-1:0] win_offset;
     logic [EPOCH_W-1:0]          epoch;
@@ -265,18 +279,18 @@ package amr_pkg;
   } timing_t;
 
   typedef struct packed {
-    slot_desc_t        desc;
-    logic signed [1:0] slip;
+    slot_desc_t               desc;
+    logic signed [SLIP_W-1:0] slip;
   } ch_status_t;
 
   typedef struct packed {
-    slot_desc_t         desc;
-    logic [EVM_W-1:0]   evm;
-    logic               evm_erase;
-    logic               evm_loss;
-    logic               pilots_short;
-    logic signed [1:0]  slip;
-    logic signed [15:0] slope;
+    slot_desc_t               desc;
+    logic [EVM_W-1:0]         evm;
+    logic                     evm_erase;
+    logic                     evm_loss;
+    logic                     pilots_short;
+    logic signed [SLIP_W-1:0] slip;
+    logic signed [15:0]       slope;
   } eq_status_t;
 
   // ==========================================================================
@@ -287,7 +301,7 @@ package amr_pkg;
     tone_beat_t                 tones;
     cplx_t [TONES_PER_BEAT-1:0] h;
     logic [TONES_PER_BEAT-1:0]  h_bad;
-    logic [15:0]                noise_var;
+    logic [NOISE_VAR_W-1:0]     noise_var;
   } ch_beat_t;
 
   typedef struct packed {
