@@ -241,7 +241,13 @@ out_y       out    IN_W + 1  Imaginary part of the result
 An angle beyond a quarter turn either way is first reduced by half a
 turn, with the vector negated. IN_W + 2 micro-rotations follow, because
 the residual angle must stay below half an output LSB at full scale.
-The gain is removed and the result rounded as in the vectoring engine.
+The gain is removed in the last two stages, with the same result as a
+multiply by the Q0.22 inverse gain rounded to nearest. The first stage
+forms the product as a carry-save sum over the canonical signed digits of
+the constant, with the rounding constant in the same sum, and adds the
+low IN_W bits of the two rows to keep only their carry. The second stage
+adds the upper 32 bits. At IN_W = 20 the earlier multiply split over two
+stages did not meet the clock.
 Each output is within one LSB of the exact rotation of the quantized
 angle. The full-scale result, sqrt(2) times 2^(IN_W-1), fits the
 IN_W + 1 bit output.

@@ -25,4 +25,28 @@ package amr_cordic_pkg;
     return 32'(unsigned'($rtoi((2.0 ** gain_w) / gain + 0.5)));
   endfunction
 
+  // Canonical signed digits of a constant, as a mask of the digits of one
+  // sign: the +1 digits when negative is low, the -1 digits when it is high
+  function automatic logic [32:0] csd_digits(input logic [31:0] value, input logic negative);
+    logic [33:0] rest;
+    logic [32:0] plus;
+    logic [32:0] minus;
+    rest  = 34'(value);
+    plus  = '0;
+    minus = '0;
+    for (int unsigned i = 0; i < 33; i++) begin
+      if (rest[0]) begin
+        if (rest[1]) begin
+          minus[i] = 1'b1;
+          rest     = rest + 34'd1;
+        end else begin
+          plus[i] = 1'b1;
+          rest    = rest - 34'd1;
+        end
+      end
+      rest = rest >> 1;
+    end
+    return negative ? minus : plus;
+  endfunction
+
 endpackage

@@ -30,7 +30,6 @@ module amr_cordic_rot
   localparam int unsigned XY_W = IN_W + 2 + GUARD;
   localparam int unsigned Z_W = IN_W + 10;
   localparam int unsigned GAIN_W = 22;
-  localparam int unsigned GAIN_SPLIT = GAIN_W / 2;
   localparam int unsigned PROD_W = XY_W + GAIN_W;
   localparam int unsigned LATENCY = ITER + 3;
 
@@ -106,41 +105,71 @@ module amr_cordic_rot
   // Gain removal and rounding
   // ==========================================================================
 
-  // Each constant multiply is split over two stages to keep each under one
-  // 16x16 multiply.
-  logic signed [PROD_W-1:0] x_high_q;
-  logic signed [PROD_W-1:0] x_low_q;
-  logic signed [PROD_W-1:0] y_high_q;
-  logic signed [PROD_W-1:0] y_low_q;
-  logic signed [   Z_W-1:0] z_unused;
+  // The gain is applied as a carry-save sum over the signed digits of
+  // INV_GAIN, in place of a multiply that missed the clock at IN_W = 20. The
+  // rounding constant and the corrections of the negated rows form one
+  // constant row. The low LOW_W bits are added in the same stage and pass on
+  // only their carry, which leaves one 32-bit add for the last stage.
+  localparam logic [GAIN_W:0] GAIN_PLUS = (GAIN_W + 1)'(csd_digits(INV_GAIN, 1'b0));
+  localparam logic [GAIN_W:0] GAIN_MINUS = (GAIN_W + 1)'(csd_digits(INV_GAIN, 1'b1));
+  localparam logic [PROD_W-1:0] ROUND = PROD_W'(1) << (GAIN_W + GUARD - 1);
+  localparam logic [PROD_W-1:0] GAIN_CONST = ROUND + PROD_W'(GAIN_MINUS);
+  localparam int unsigned LOW_W = PROD_W - 32;
+  localparam int unsigned HIGH_W = PROD_W - LOW_W;
+
+  function automatic logic [1:0][PROD_W-1:0] gain_rows(input logic signed [XY_W-1:0] value);
+    logic [PROD_W-1:0] wide;
+    logic [PROD_W-1:0] row;
+    logic [PROD_W-1:0] sum;
+    logic [PROD_W-1:0] carry;
+    logic [PROD_W-1:0] next_sum;
+    wide  = PROD_W'(value);
+    sum   = GAIN_CONST;
+    carry = '0;
+    for (int unsigned k = 0; k <= GAIN_W; k++) begin
+      if (GAIN_PLUS[k] || GAIN_MINUS[k]) begin
+        row      = (GAIN_MINUS[k] ? ~wide : wide) << k;
+        next_sum = sum ^ carry ^ row;
+        carry    = ((sum & carry) | (sum & row) | (carry & row)) << 1;
+        sum      = next_sum;
+      end
+    end
+    return {carry, sum};
+  endfunction
+
+  logic        [       1:0][PROD_W-1:0] x_rows;
+  logic        [       1:0][PROD_W-1:0] y_rows;
+  logic        [   LOW_W:0]             x_low;
+  logic        [   LOW_W:0]             y_low;
+  logic        [HIGH_W-1:0]             x_sum_q;
+  logic        [HIGH_W-1:0]             x_carry_q;
+  logic                                 x_low_carry_q;
+  logic        [HIGH_W-1:0]             y_sum_q;
+  logic        [HIGH_W-1:0]             y_carry_q;
+  logic                                 y_low_carry_q;
+  logic signed [   Z_W-1:0]             z_unused;
 
   assign z_unused = z_q[ITER];
+  assign x_rows   = gain_rows(x_q[ITER]);
+  assign y_rows   = gain_rows(y_q[ITER]);
+  assign x_low    = (LOW_W + 1)'(x_rows[0][LOW_W-1:0]) + (LOW_W + 1)'(x_rows[1][LOW_W-1:0]);
+  assign y_low    = (LOW_W + 1)'(y_rows[0][LOW_W-1:0]) + (LOW_W + 1)'(y_rows[1][LOW_W-1:0]);
 
   always_ff @(posedge clk) begin
     if (valid_q[ITER]) begin
-      x_high_q <= (PROD_W'(x_q[ITER]) * $signed(
-          {1'b0, INV_GAIN[GAIN_W-1:GAIN_SPLIT]}
-      )) <<< GAIN_SPLIT;
-      y_high_q <= (PROD_W'(y_q[ITER]) * $signed(
-          {1'b0, INV_GAIN[GAIN_W-1:GAIN_SPLIT]}
-      )) <<< GAIN_SPLIT;
-      x_low_q <= PROD_W'(x_q[ITER]) * $signed(
-          {1'b0, INV_GAIN[GAIN_SPLIT-1:0]}
-      ) + $signed(
-          PROD_W'(1'b1) << (GAIN_W + GUARD - 1)
-      );
-      y_low_q <= PROD_W'(y_q[ITER]) * $signed(
-          {1'b0, INV_GAIN[GAIN_SPLIT-1:0]}
-      ) + $signed(
-          PROD_W'(1'b1) << (GAIN_W + GUARD - 1)
-      );
+      x_sum_q       <= x_rows[0][PROD_W-1:LOW_W];
+      x_carry_q     <= x_rows[1][PROD_W-1:LOW_W];
+      x_low_carry_q <= x_low[LOW_W];
+      y_sum_q       <= y_rows[0][PROD_W-1:LOW_W];
+      y_carry_q     <= y_rows[1][PROD_W-1:LOW_W];
+      y_low_carry_q <= y_low[LOW_W];
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[ITER+1]) begin
-      out_x <= (IN_W + 1)'((x_high_q + x_low_q) >>> (GAIN_W + GUARD));
-      out_y <= (IN_W + 1)'((y_high_q + y_low_q) >>> (GAIN_W + GUARD));
+      out_x <= (IN_W + 1)'((x_sum_q + x_carry_q + HIGH_W'(x_low_carry_q)) >> (GAIN_W + GUARD - LOW_W));
+      out_y <= (IN_W + 1)'((y_sum_q + y_carry_q + HIGH_W'(y_low_carry_q)) >> (GAIN_W + GUARD - LOW_W));
     end
   end
 
