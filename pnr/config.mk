@@ -2,12 +2,12 @@
 # config.mk : layout settings of one block on ASAP7
 # ============================================================================
 
-# UNIT names the block and SYNTH_NETLIST_FILES its synthesized netlist. Both
-# are given on the command line.
+# UNIT names the run, UNIT_TOP its module and SYNTH_NETLIST_FILES its
+# synthesized netlist. All three are given on the command line.
 PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM         = asap7
-export DESIGN_NAME      = $(UNIT)
+export DESIGN_NAME      = $(or $(UNIT_TOP),$(UNIT))
 export DESIGN_NICKNAME  = $(UNIT)
 export VERILOG_FILES    = $(SYNTH_NETLIST_FILES)
 export SDC_FILE         = $(PROJECT_DIR)/syn/amr_block.sdc

@@ -40,8 +40,8 @@ DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # The file lists of a block, read after the common blocks. A block that is
 # not named here is read from every list.
-ALL_LISTS                    := rtl/front_a.f rtl/front_b.f rtl/est.f rtl/fft.f \
-                                rtl/back.f rtl/ctrl.f
+ALL_LISTS                     := rtl/front_a.f rtl/front_b.f rtl/est.f rtl/fft.f \
+                                 rtl/back.f rtl/ctrl.f
 
 UNIT_LISTS.amr_ofdm_rx        := rtl/amr_ofdm_rx.f
 UNIT_LISTS.amr_input_cond     := rtl/front_a.f
@@ -61,6 +61,8 @@ UNIT_LISTS.amr_est_capture    := rtl/est.f
 UNIT_LISTS.amr_est_bins       := rtl/est.f
 UNIT_LISTS.amr_est_ratio_lane := rtl/est.f
 UNIT_LISTS.amr_est_post       := rtl/est.f
+UNIT_LISTS.amr_est_offset     := rtl/est.f
+UNIT_LISTS.amr_est_checks     := rtl/est.f
 UNIT_LISTS.amr_fft            := rtl/fft.f
 UNIT_LISTS.amr_fft_core       := rtl/fft.f
 UNIT_LISTS.amr_fft_butterfly  := rtl/fft.f
@@ -69,19 +71,45 @@ UNIT_LISTS.amr_fft_dft8       := rtl/fft.f
 UNIT_LISTS.amr_fft_obuf       := rtl/fft.f
 UNIT_LISTS.amr_fft_order      := rtl/fft.f
 UNIT_LISTS.amr_channel_est    := rtl/back.f
+UNIT_LISTS.amr_ch_front       := rtl/back.f
+UNIT_LISTS.amr_ch_noise       := rtl/back.f
+UNIT_LISTS.amr_ch_refresh     := rtl/back.f
+UNIT_LISTS.amr_ch_align       := rtl/back.f
+UNIT_LISTS.amr_ch_lookup      := rtl/back.f
 UNIT_LISTS.amr_ch_delay       := rtl/back.f
 UNIT_LISTS.amr_ch_smooth      := rtl/back.f
 UNIT_LISTS.amr_ch_store       := rtl/back.f
 UNIT_LISTS.amr_equalizer      := rtl/back.f
+UNIT_LISTS.amr_eq_pilot       := rtl/back.f
+UNIT_LISTS.amr_eq_fine        := rtl/back.f
+UNIT_LISTS.amr_eq_track       := rtl/back.f
+UNIT_LISTS.amr_eq_rotate      := rtl/back.f
+UNIT_LISTS.amr_eq_ramp        := rtl/back.f
 UNIT_LISTS.amr_eq_tone        := rtl/back.f
 UNIT_LISTS.amr_demapper       := rtl/back.f
 UNIT_LISTS.amr_dmp_llr        := rtl/back.f
 UNIT_LISTS.amr_dmp_pack       := rtl/back.f
 UNIT_LISTS.amr_out_buffer     := rtl/back.f
 UNIT_LISTS.amr_frame_ctrl     := rtl/ctrl.f
+UNIT_LISTS.amr_ctrl_header    := rtl/ctrl.f
+UNIT_LISTS.amr_ctrl_state     := rtl/ctrl.f
+UNIT_LISTS.amr_ctrl_sched     := rtl/ctrl.f
+UNIT_LISTS.amr_ctrl_timing    := rtl/ctrl.f
+UNIT_LISTS.amr_ctrl_account   := rtl/ctrl.f
 UNIT_LISTS.amr_regs           := rtl/ctrl.f
+UNIT_LISTS.amr_cordic_rot_ch  := rtl/common.f
+UNIT_LISTS.amr_cordic_rot_eq  := rtl/common.f
 
 # A block laid out at a reduced size names its top parameters as
 # UNIT_PARAMETERS.<module> := NAME=VALUE ...
+
+# A shared module laid out at the parameters of one user is given a run
+# name of its own, which names the module in UNIT_MODULE.<name>.
+UNIT_MODULE.amr_cordic_rot_ch     := amr_cordic_rot
+UNIT_PARAMETERS.amr_cordic_rot_ch := IN_W=20 ANG_W=16
+UNIT_MODULE.amr_cordic_rot_eq     := amr_cordic_rot
+UNIT_PARAMETERS.amr_cordic_rot_eq := IN_W=16 ANG_W=16
+
+unit_module = $(or $(UNIT_MODULE.$(1)),$(1))
 
 unit_lists = rtl/common.f $(or $(UNIT_LISTS.$(1)),$(ALL_LISTS))
