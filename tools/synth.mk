@@ -2,12 +2,13 @@
 # synth.mk : commands of synthesis, layout and equivalence
 # ============================================================================
 
-# UNIT names the block, SYNTH_DIR and PNR_DIR its build folders. The
-# libraries and file lists come from syn/flow.mk.
+# UNIT names the block, UNIT_TOP its module, SYNTH_DIR and PNR_DIR its
+# build folders. The libraries and file lists come from syn/flow.mk.
 UNIT          ?= amr_ofdm_rx
+UNIT_TOP       = $(call unit_module,$(UNIT))
 SYNTH_DIR      = $(BUILD)/synth/$(UNIT)
 PNR_DIR        = $(BUILD)/pnr/$(UNIT)
-PNR_NETLIST    = $(CURDIR)/$(PNR_DIR)/syn/$(UNIT).v
+PNR_NETLIST    = $(CURDIR)/$(PNR_DIR)/syn/$(UNIT_TOP).v
 PNR_RESULTS    = $(PNR_DIR)/results/asap7/$(UNIT)/base
 FLOW_HOME     ?= /opt/orfs/flow
 
@@ -15,7 +16,7 @@ FLOW_HOME     ?= /opt/orfs/flow
 # Synthesis
 # ============================================================================
 
-SYNTH_ENV      = SYN_TOP=$(UNIT) \
+SYNTH_ENV      = SYN_TOP=$(UNIT_TOP) \
                  SYN_SDC=syn/amr_block.sdc \
                  SYN_CELL_LIBS="$(SLOW_CELL_LIBS)" \
                  SYN_MACRO_LIBS="$(MACRO_LIBS)" \
@@ -45,6 +46,7 @@ LAYOUT_CMD     = $(MAKE) -C $(FLOW_HOME) \
                    WORK_HOME=$(CURDIR)/$(PNR_DIR) \
                    OPENROAD_EXE=$$(command -v laypnr) \
                    UNIT=$(UNIT) \
+                   UNIT_TOP=$(UNIT_TOP) \
                    SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
                    NUM_CORES=$(JOBS) \
                    > $(PNR_DIR)/layout.log 2>&1
@@ -87,8 +89,8 @@ define EQCHECK_JOB
 input_paths:
   - ['in/ref.v']
   - ['in/final.v']
-verilog_design1_top: '$(UNIT)'
-verilog_design2_top: '$(UNIT)'
+verilog_design1_top: '$(UNIT_TOP)'
+verilog_design2_top: '$(UNIT_TOP)'
 liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(SLOW_CELL_LIBS) $(MACRO_LIBS),'$(lib)'))]
 mode: replace
 golden_x: free
@@ -107,7 +109,7 @@ space := $(empty) $(empty)
 comma := ,
 
 EQUIV_CMD    = rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in && \
-                 cp $(PNR_DIR)/syn/$(UNIT).ref.v $(EQ_DIR)/in/ref.v && \
+                 cp $(PNR_DIR)/syn/$(UNIT_TOP).ref.v $(EQ_DIR)/in/ref.v && \
                  cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/final.v && \
                  cp -r $(PNR_DIR)/syn/stages $(EQ_DIR)/in/stages && \
                  echo "$$EQCHECK_JOB" > $(EQ_DIR)/job.yaml && \
