@@ -99,16 +99,25 @@ UNIT_LISTS.amr_ctrl_account   := rtl/ctrl.f
 UNIT_LISTS.amr_regs           := rtl/ctrl.f
 UNIT_LISTS.amr_cordic_rot_ch  := rtl/common.f
 UNIT_LISTS.amr_cordic_rot_eq  := rtl/common.f
+UNIT_LISTS.amr_ch_delay_eq    := rtl/back.f
+UNIT_LISTS.amr_eq_ramp_pilot  := rtl/back.f
+UNIT_LISTS.amr_eq_ramp_rotate := rtl/back.f
 
 # A block laid out at a reduced size names its top parameters as
 # UNIT_PARAMETERS.<module> := NAME=VALUE ...
 
 # A shared module laid out at the parameters of one user is given a run
 # name of its own, which names the module in UNIT_MODULE.<name>.
-UNIT_MODULE.amr_cordic_rot_ch     := amr_cordic_rot
-UNIT_PARAMETERS.amr_cordic_rot_ch := IN_W=20 ANG_W=16
-UNIT_MODULE.amr_cordic_rot_eq     := amr_cordic_rot
-UNIT_PARAMETERS.amr_cordic_rot_eq := IN_W=16 ANG_W=16
+UNIT_MODULE.amr_cordic_rot_ch      := amr_cordic_rot
+UNIT_PARAMETERS.amr_cordic_rot_ch  := IN_W=20 ANG_W=16
+UNIT_MODULE.amr_cordic_rot_eq      := amr_cordic_rot
+UNIT_PARAMETERS.amr_cordic_rot_eq  := IN_W=16 ANG_W=16
+UNIT_MODULE.amr_ch_delay_eq        := amr_ch_delay
+UNIT_PARAMETERS.amr_ch_delay_eq    := WIDTH=288 DELAY=61
+UNIT_MODULE.amr_eq_ramp_pilot      := amr_eq_ramp
+UNIT_PARAMETERS.amr_eq_ramp_pilot  := FIXED_STEPS=1 K_START=0
+UNIT_MODULE.amr_eq_ramp_rotate     := amr_eq_ramp
+UNIT_PARAMETERS.amr_eq_ramp_rotate := FIXED_STEPS=0 K_START=-561
 
 unit_module = $(or $(UNIT_MODULE.$(1)),$(1))
 
