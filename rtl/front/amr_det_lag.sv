@@ -33,6 +33,9 @@ module amr_det_lag
   localparam int unsigned LAG_W = 2 * S8_W * LANES;
   localparam int unsigned SUM_DELAY = 3;
 
+  // 2 |P| against a 16-bit threshold fraction
+  localparam int unsigned THR_SHIFT = 17;
+
   typedef struct packed {
     logic signed [S8_W-1:0] re;
     logic signed [S8_W-1:0] im;
@@ -250,7 +253,8 @@ module amr_det_lag
     if (!rst_n) begin
       above_q <= 1'b0;
     end else if (advance) begin
-      above_q <= (THR_PROD_W + 1)'({mag_q, 17'b0}) >= (THR_PROD_W + 1)'(thr_high_q + thr_low_q);
+      above_q <= (THR_PROD_W + 1)'({mag_q, THR_SHIFT'(0)})
+               >= (THR_PROD_W + 1)'(thr_high_q + thr_low_q);
     end
   end
 

@@ -54,6 +54,11 @@ module amr_det_sync
   localparam logic signed [DIFF_W-1:0] ALIAS_STEP = DIFF_W'(8 << COARSE_FRAC);
   localparam logic signed [DIFF_W-1:0] HALF_ALIAS = DIFF_W'(4 << COARSE_FRAC);
 
+  // Angle to subcarriers: a full turn is 8 (lag 256) or 16 (lag 128)
+  // subcarriers, rounded to COARSE_FRAC fraction bits
+  localparam int LAG_SHIFT = ANGLE_W - 3 - COARSE_FRAC;
+  localparam int SPLIT_SHIFT = ANGLE_W - 4 - COARSE_FRAC;
+
   // End test. The pair that follows a sync starts with a known prefix. Its
   // correlation 128 samples after the sync end has a median of 1.5e5 at
   // 10 dB SNR, against a noise mean of 3,744 and 6,055 where the sync goes
@@ -63,6 +68,10 @@ module amr_det_sync
   localparam int unsigned END_SHIFT = 4;
   localparam logic [METRIC_W-1:0] PAIR_HIGH = METRIC_W'(256);
   localparam logic [METRIC_W-1:0] PAIR_LOW = METRIC_W'(128);
+
+  // Level rule after a report
+  localparam int unsigned HOLD_NUM = 3;
+  localparam int unsigned HOLD_SHIFT = 3;
 
   typedef struct packed {
     logic signed [ACC_W-1:0] re;
@@ -342,10 +351,10 @@ module amr_det_sync
   logic                        chain_restart;
 
   assign chain_restart = peak_valid && !link;
-  assign lag_round     = (ANGLE_W + 1)'(lag_angle_q) + (ANGLE_W + 1)'(16);
-  assign split_round   = (ANGLE_W + 1)'(cordic_out_angle) + (ANGLE_W + 1)'(8);
-  assign eps_lag       = COARSE_W'(lag_round >>> 5);
-  assign eps_split     = DIFF_W'(split_round >>> 4);
+  assign lag_round     = (ANGLE_W + 1)'(lag_angle_q) + (ANGLE_W + 1)'(1 << (LAG_SHIFT - 1));
+  assign split_round   = (ANGLE_W + 1)'(cordic_out_angle) + (ANGLE_W + 1)'(1 << (SPLIT_SHIFT - 1));
+  assign eps_lag       = COARSE_W'(lag_round >>> LAG_SHIFT);
+  assign eps_split     = DIFF_W'(split_round >>> SPLIT_SHIFT);
   assign eps_wide      = DIFF_W'(eps_lag);
   assign eps_diff      = eps_split - eps_wide;
 
@@ -401,7 +410,8 @@ module amr_det_sync
   assign metric_next = metric_lanes[pend_q.lane];
   assign next_scaled = {metric_next, END_SHIFT'(0)};
   assign level_scaled = (METRIC_W + END_SHIFT)'(pend_q.level * END_NUM);
-  assign level_strong = {pend_q.level, 3'b0} >= (METRIC_W + 3)'(last_level_q * 3);
+  assign level_strong = {pend_q.level, HOLD_SHIFT'(0)}
+                      >= (METRIC_W + HOLD_SHIFT)'(last_level_q * HOLD_NUM);
   assign pair_next = pair_lanes[pend_q.lane];
   assign end_shape    = pair_next >= PAIR_HIGH || (pair_next >= PAIR_LOW && next_scaled < level_scaled);
   assign end_pass     = check && lag_armed && end_shape && pend_q.chain >= CHAIN_MIN
