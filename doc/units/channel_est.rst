@@ -280,11 +280,11 @@ tones failed on seeds 28, 54, 55, 75 and 79 of 100 in the simulator, and
 on the coverage build's own random stream, while none of the 100 failed
 there with the fractional bits. Seed 28 is kept in the seed list for this reason.
 
-Synthesis of the unit alone at the slow corner gives 148,735 cells and
-misses the 2,222 ps clock by 37 ps (1.7 %) by the layout estimate. The
-latest path is the gain multiply of a ramp-return rotator, whose input
-width of 20 bits widens every rotator stage by two bits. With the estimates
-kept to whole LSBs the same unit misses by 1 ps, and the design before the
-timing ramp and the slip check met it with 8 ps to spare. The gain
-multiply of the rotator is split over two stages. A third stage there is
-the expected fix, and it was not tried. Layout was not run.
+Synthesis of the unit alone at the slow corner gives 149,222 cells and
+meets the 2,222 ps clock with 8 ps to spare by the layout estimate. The
+latest path is a micro-rotation stage of a ramp-return rotator, whose
+input width of 20 bits widens every rotator stage by two bits. The gain
+multiply of the rotator, which missed the clock by 37 ps at this width, is
+now a carry-save sum with one 32-bit add in the following stage. In the
+pair phase, the zeroing of products from bad stored words was moved from
+the multiply stage to the lane sums. Layout of the whole unit was not run.

@@ -18,6 +18,7 @@ module amr_ch_align
     output logic signed [        SLIP_W-1:0] slip
 );
 
+  localparam int unsigned PROD_W = 32;
   localparam int unsigned PROD_DROP = 10;
   localparam int unsigned PHASE_W = 34;
   localparam int unsigned PART_BEATS = HALF_BEATS / 2;
@@ -61,10 +62,13 @@ module amr_ch_align
   end
 
   // Products, lane terms, pair sums and the beat sum, one stage each
-  logic signed [TONES_PER_BEAT-1:0][       31:0] prod_rr_q;
-  logic signed [TONES_PER_BEAT-1:0][       31:0] prod_ii_q;
-  logic signed [TONES_PER_BEAT-1:0][       31:0] prod_ir_q;
-  logic signed [TONES_PER_BEAT-1:0][       31:0] prod_ri_q;
+  // A bad stored word is zeroed in the lane term, which keeps the select off
+  // the multiply stage.
+  logic signed [TONES_PER_BEAT-1:0][ PROD_W-1:0] prod_rr_q;
+  logic signed [TONES_PER_BEAT-1:0][ PROD_W-1:0] prod_ii_q;
+  logic signed [TONES_PER_BEAT-1:0][ PROD_W-1:0] prod_ir_q;
+  logic signed [TONES_PER_BEAT-1:0][ PROD_W-1:0] prod_ri_q;
+  logic        [TONES_PER_BEAT-1:0]              prod_bad_q;
   logic signed [TONES_PER_BEAT-1:0][PHASE_W-1:0] lane_re_q;
   logic signed [TONES_PER_BEAT-1:0][PHASE_W-1:0] lane_im_q;
   logic signed [               1:0][PHASE_W-1:0] half_re_q;
@@ -75,20 +79,26 @@ module amr_ch_align
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      prod_rr_q[l] <= rd_bad[l] ? '0 : 32'($signed(pair_h_q[1][l].re) * $signed(rd_h[l].re));
-      prod_ii_q[l] <= rd_bad[l] ? '0 : 32'($signed(pair_h_q[1][l].im) * $signed(rd_h[l].im));
-      prod_ir_q[l] <= rd_bad[l] ? '0 : 32'($signed(pair_h_q[1][l].im) * $signed(rd_h[l].re));
-      prod_ri_q[l] <= rd_bad[l] ? '0 : 32'($signed(pair_h_q[1][l].re) * $signed(rd_h[l].im));
-      lane_re_q[l] <= (PHASE_W'($signed(
-          prod_rr_q[l]
-      )) + PHASE_W'($signed(
-          prod_ii_q[l]
-      ))) >>> PROD_DROP;
-      lane_im_q[l] <= (PHASE_W'($signed(
-          prod_ir_q[l]
-      )) - PHASE_W'($signed(
-          prod_ri_q[l]
-      ))) >>> PROD_DROP;
+      prod_rr_q[l]  <= PROD_W'($signed(pair_h_q[1][l].re) * $signed(rd_h[l].re));
+      prod_ii_q[l]  <= PROD_W'($signed(pair_h_q[1][l].im) * $signed(rd_h[l].im));
+      prod_ir_q[l]  <= PROD_W'($signed(pair_h_q[1][l].im) * $signed(rd_h[l].re));
+      prod_ri_q[l]  <= PROD_W'($signed(pair_h_q[1][l].re) * $signed(rd_h[l].im));
+      prod_bad_q[l] <= rd_bad[l];
+      if (prod_bad_q[l]) begin
+        lane_re_q[l] <= '0;
+        lane_im_q[l] <= '0;
+      end else begin
+        lane_re_q[l] <= (PHASE_W'($signed(
+            prod_rr_q[l]
+        )) + PHASE_W'($signed(
+            prod_ii_q[l]
+        ))) >>> PROD_DROP;
+        lane_im_q[l] <= (PHASE_W'($signed(
+            prod_ir_q[l]
+        )) - PHASE_W'($signed(
+            prod_ri_q[l]
+        ))) >>> PROD_DROP;
+      end
     end
     half_re_q[0] <= $signed(lane_re_q[0]) + $signed(lane_re_q[1]);
     half_re_q[1] <= $signed(lane_re_q[2]) + $signed(lane_re_q[3]);
