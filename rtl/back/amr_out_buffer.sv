@@ -344,7 +344,10 @@ module amr_out_buffer
   assign m_axis_tvalid = out_valid_q && rst_n;
   assign m_axis_tdata  = out_beat_q.data;
   assign m_axis_tuser  = out_beat_q.user;
-  assign m_axis_tlast  = out_beat_q.last;
+
+  // The beat register has no reset, so TLAST is held low without TVALID to
+  // keep it known from reset on.
+  assign m_axis_tlast  = out_beat_q.last && out_valid_q;
 
   // ==========================================================================
   // Symbol accounting
