@@ -102,6 +102,16 @@ UNIT_LISTS.amr_cordic_rot_eq  := rtl/common.f
 UNIT_LISTS.amr_ch_delay_eq    := rtl/back.f
 UNIT_LISTS.amr_eq_ramp_pilot  := rtl/back.f
 UNIT_LISTS.amr_eq_ramp_rotate := rtl/back.f
+UNIT_LISTS.amr_fft_bf2        := rtl/fft.f
+UNIT_LISTS.amr_fft_bf3        := rtl/fft.f
+UNIT_LISTS.amr_fft_bf4        := rtl/fft.f
+UNIT_LISTS.amr_fft_bf5        := rtl/fft.f
+UNIT_LISTS.amr_fft_bf6        := rtl/fft.f
+UNIT_LISTS.amr_fft_bf7        := rtl/fft.f
+UNIT_LISTS.amr_fft_bf8        := rtl/fft.f
+UNIT_LISTS.amr_fft_rot2       := rtl/fft.f
+UNIT_LISTS.amr_fft_rot3       := rtl/fft.f
+UNIT_LISTS.amr_fft_rot4       := rtl/fft.f
 
 # A block laid out at a reduced size names its top parameters as
 # UNIT_PARAMETERS.<module> := NAME=VALUE ...
@@ -118,6 +128,26 @@ UNIT_MODULE.amr_eq_ramp_pilot      := amr_eq_ramp
 UNIT_PARAMETERS.amr_eq_ramp_pilot  := FIXED_STEPS=1 K_START=0
 UNIT_MODULE.amr_eq_ramp_rotate     := amr_eq_ramp
 UNIT_PARAMETERS.amr_eq_ramp_rotate := FIXED_STEPS=0 K_START=-561
+UNIT_MODULE.amr_fft_bf2            := amr_fft_butterfly
+UNIT_PARAMETERS.amr_fft_bf2        := DEPTH=64 IN_W=17 ROTATE=1
+UNIT_MODULE.amr_fft_bf3            := amr_fft_butterfly
+UNIT_PARAMETERS.amr_fft_bf3        := DEPTH=32 IN_W=19 ROTATE=0
+UNIT_MODULE.amr_fft_bf4            := amr_fft_butterfly
+UNIT_PARAMETERS.amr_fft_bf4        := DEPTH=16 IN_W=20 ROTATE=1
+UNIT_MODULE.amr_fft_bf5            := amr_fft_butterfly
+UNIT_PARAMETERS.amr_fft_bf5        := DEPTH=8 IN_W=19 ROTATE=0
+UNIT_MODULE.amr_fft_bf6            := amr_fft_butterfly
+UNIT_PARAMETERS.amr_fft_bf6        := DEPTH=4 IN_W=20 ROTATE=1
+UNIT_MODULE.amr_fft_bf7            := amr_fft_butterfly
+UNIT_PARAMETERS.amr_fft_bf7        := DEPTH=2 IN_W=19 ROTATE=0
+UNIT_MODULE.amr_fft_bf8            := amr_fft_butterfly
+UNIT_PARAMETERS.amr_fft_bf8        := DEPTH=1 IN_W=20 ROTATE=1
+UNIT_MODULE.amr_fft_rot2           := amr_fft_rotate
+UNIT_PARAMETERS.amr_fft_rot2       := IN_W=21 SHIFT=4 GUARD=2 TABLE=1
+UNIT_MODULE.amr_fft_rot3           := amr_fft_rotate
+UNIT_PARAMETERS.amr_fft_rot3       := IN_W=21 SHIFT=3 GUARD=2 TABLE=2
+UNIT_MODULE.amr_fft_rot4           := amr_fft_rotate
+UNIT_PARAMETERS.amr_fft_rot4       := IN_W=21 SHIFT=3 GUARD=3 TABLE=3
 
 unit_module = $(or $(UNIT_MODULE.$(1)),$(1))
 
