@@ -17,9 +17,10 @@ equivalence checker. The tools that run each step and their versions are
 listed in ``tools/README.rst``.
 
 The whole design is synthesized and timed at full size. It is not laid out
-in one piece, because layout runs are kept to about 40,000 cells. Blocks
-above that size are laid out as their submodules, from the same
-configuration and constraints.
+in one piece, because layout runs are kept to 40,000 cells. Blocks above
+that size are laid out as their submodules, from the same configuration
+and constraints. A submodule above 40,000 cells is in turn laid out as its
+own submodules, unless it has none of size.
 
 The steps and their make targets are listed in the next table. ``UNIT``
 names the module and defaults to ``amr_ofdm_rx``.
@@ -40,7 +41,12 @@ pass of the equivalence check. An undecided check is a failure. These
 targets are release steps and do not run in CI.
 
 A block is added by one line in ``syn/flow.mk`` that names its file lists.
-A module that is not named there is read from every list.
+A module that is not named there is read from every list. A module that
+several blocks use at different parameters is laid out under a run name
+of its own for each parameter set. The run name gives the module and its
+parameters in ``syn/flow.mk`` and names the output folder. Every run also
+records the commit it was made on, and whether ``rtl/`` was clean, in
+``summary.json``.
 
 2. Constraints
 ==============
@@ -122,40 +128,96 @@ are then reached from outside the macro, and both blocks route clean.
 ===============
 
 The next table lists how each block is laid out. Cell counts are those of
-``make synth UNIT=<module>``, macros included.
+``make synth UNIT=<module>``, macros included, on commit 1280503.
 
 ====================  ========  =======================================================
 Block                 Cells     Laid out as
 ====================  ========  =======================================================
-amr_input_cond        20,099    Whole
+amr_input_cond        20,127    Whole
 amr_frame_detect      139,952   ``amr_det_lag``, ``amr_det_xcorr``, ``amr_det_peak``,
                                 ``amr_det_sync``
-amr_delay_line        10,632    Whole
-amr_corrector         51,379    ``amr_corr_matrix``, ``amr_corr_rotate``,
+amr_delay_line        11,233    Whole
+amr_corrector         51,609    ``amr_corr_matrix``, ``amr_corr_rotate``,
                                 ``amr_corr_nco``
-amr_symbol_align      1,116     Whole
-amr_iq_estimator      194,365   ``amr_est_capture``, ``amr_est_bins``,
+amr_symbol_align      1,297     Whole
+amr_iq_estimator      197,513   ``amr_est_capture``, ``amr_est_bins``,
                                 ``amr_est_ratio_lane``, ``amr_est_post``, and the
                                 FFT parts below for its transform
-amr_fft               151,222   ``amr_fft_butterfly``, ``amr_fft_rotate``,
-                                ``amr_fft_dft8``, ``amr_fft_obuf``
-amr_channel_est       124,770   ``amr_ch_delay``, ``amr_ch_smooth``, ``amr_ch_store``
-amr_equalizer         111,994   ``amr_eq_tone``
-amr_demapper          81,089    ``amr_dmp_llr``, ``amr_dmp_pack``
-amr_out_buffer        18,347    Whole
-amr_frame_ctrl        9,925     Whole
-amr_regs              6,843     Whole
+amr_fft               151,888   ``amr_fft_butterfly``, ``amr_fft_bf2`` to
+                                ``amr_fft_bf8``, ``amr_fft_rotate``, ``amr_fft_rot2``
+                                to ``amr_fft_rot4``, ``amr_fft_dft8``,
+                                ``amr_fft_obuf``
+amr_channel_est       149,148   ``amr_ch_noise``, ``amr_ch_refresh``, ``amr_ch_align``,
+                                ``amr_ch_lookup``, ``amr_ch_store``, and for
+                                ``amr_ch_front`` (59,855) ``amr_ch_smooth`` and
+                                ``amr_cordic_rot_ch``
+amr_equalizer         197,911   ``amr_eq_tone``, ``amr_eq_track``, and for
+                                ``amr_eq_pilot`` (82,746) ``amr_eq_fine``,
+                                ``amr_cordic_rot_eq``, ``amr_cordic_vec``,
+                                ``amr_eq_ramp_pilot``, and for ``amr_eq_rotate``
+                                (42,426) ``amr_cordic_rot_eq``, ``amr_ch_delay_eq``,
+                                ``amr_eq_ramp_rotate``
+amr_demapper          80,834    ``amr_dmp_llr``, ``amr_dmp_pack``
+amr_out_buffer        18,338    Whole
+amr_frame_ctrl        12,649    Whole
+amr_regs              6,802     Whole
 ====================  ========  =======================================================
 
-The butterfly, rotator and DFT8 are laid out at their default parameters,
-which match the first butterfly (``u_bf1``), the first rotator
-(``u_rot1``) and the DFT8 of ``amr_fft_core``. ``amr_det_xcorr``,
+The estimator post stage (``amr_est_post``) contains ``amr_est_passes``,
+``amr_est_coef``, ``amr_est_offset`` and ``amr_est_checks``, and is laid
+out with them. ``amr_ch_lookup`` contains its own ``amr_ch_delay``. The
+frame controller contains ``amr_ctrl_header``, ``amr_ctrl_state``,
+``amr_ctrl_sched`` (with ``amr_ctrl_timing``) and ``amr_ctrl_account``.
+
+The parts that stand for one parameter set of a shared module are listed
+in the next table.
+
+======================  ==================  =============================  ======================================
+Run name                Module              Parameters                     Instances
+======================  ==================  =============================  ======================================
+amr_cordic_rot_ch       ``amr_cordic_rot``  ``IN_W=20``                    Four in ``amr_ch_front``, four in
+                                                                           ``amr_channel_est``
+amr_cordic_rot_eq       ``amr_cordic_rot``  ``IN_W=16``                    Four in ``amr_eq_pilot``, four in
+                                                                           ``amr_eq_rotate``
+amr_ch_delay_eq         ``amr_ch_delay``    ``WIDTH=288``, ``DELAY=61``    ``u_wait`` of ``amr_eq_rotate``
+amr_eq_ramp_pilot       ``amr_eq_ramp``     ``FIXED_STEPS=1``              ``u_ramp`` of ``amr_eq_pilot``
+amr_eq_ramp_rotate      ``amr_eq_ramp``     ``K_START=-561``               ``u_ramp`` of ``amr_eq_rotate``
+======================  ==================  =============================  ======================================
+
+``amr_fft_butterfly``, ``amr_fft_rotate`` and ``amr_fft_dft8`` are laid
+out at their default parameters, which match the first butterfly
+(``u_bf1``), the first rotator (``u_rot1``) and the DFT8 of
+``amr_fft_core``. The other butterflies and rotators of the core are laid
+out as ``amr_fft_bf2`` to ``amr_fft_bf8`` and ``amr_fft_rot2`` to
+``amr_fft_rot4``, at the parameters of the instance of the same number.
+``amr_cordic_vec`` is laid out at its default parameters, which match
+both vectoring units of ``amr_eq_pilot``. ``amr_det_xcorr``,
 ``amr_det_peak`` and ``amr_fft_obuf`` are above 40,000 cells but have no
 submodules of size and no parameter that reduces them, so they are laid
 out whole.
 
-The parts do not cover the logic that joins them inside their block. That
-logic is timed in the synthesis of the whole design only.
+The parts do not cover the logic that joins them inside their block. This
+logic is timed in the synthesis of the whole design only. It is listed in
+the next table. Its size is the cell count of the module less those of its
+parts and their instances, rounded to hundreds. Separate syntheses of a
+module and its parts differ by a few percent, so a share below that spread
+is given as none of size.
+
+==================  ===================================  ==============
+Module              Logic in no part                     Cells
+==================  ===================================  ==============
+amr_frame_detect    Own logic                            None of size
+amr_corrector       Own logic (coefficient sets)         3,300
+amr_iq_estimator    Own logic                            None of size
+amr_fft             Own logic and info FIFO              None of size
+amr_fft_core        Own logic                            None of size
+amr_channel_est     Own logic                            3,100
+amr_ch_front        Own logic                            9,600
+amr_equalizer       Own logic                            None of size
+amr_eq_pilot        Own logic                            19,000
+amr_eq_rotate       Own logic (result sets)              11,400
+amr_demapper        Own logic                            5,000
+==================  ===================================  ==============
 
 5. Results
 ==========
@@ -164,57 +226,42 @@ logic is timed in the synthesis of the whole design only.
 ----------
 
 The next table gives the figures of ``make pnr UNIT=<module>`` for each
-block that has been laid out. Slack is in picoseconds, and the time is
-the wall time of the whole run in seconds. Cells count standard cells with
-tap cells, without fill and macros. Area, in square micrometres, covers
-cells and macros.
+block and part that has been laid out. Slack is in picoseconds, and the
+time is the wall time of the whole run in seconds. Cells count standard
+cells with tap cells, without fill and macros. Area, in square
+micrometres, covers cells and macros. The commit is the one that the run
+started on, and ``rtl/`` was clean in every run.
 
-==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  ===
-Block               Cells   Area    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)  Met
-==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  ===
-amr_input_cond      24,324  3,863   195       43       998       18       0    yes     pass         1263      yes
-amr_det_lag         36,168  4,952   258       62       1049      24       0    yes     pass         165       yes
-amr_det_xcorr       60,889  7,434   713       66       1298      25       0    yes     pass         2153      yes
-amr_det_peak        50,643  7,144   389       47       1105      18       0    yes     pass         284       yes
-amr_det_sync        14,517  1,953   269       66       1037      24       0    yes     pass         360       yes
-amr_delay_line      20,779  20,334  776       55       1416      15       0    yes     pass         377       yes
-amr_corr_matrix     22,245  2,991   163       48       979       19       0    yes     pass         1499      yes
-amr_corr_rotate     21,022  2,810   177       54       990       19       0    yes     pass         512       yes
-amr_corr_nco        12,397  1,242   192       60       984       31       0    yes     pass         378       yes
-amr_symbol_align    1,986   249     1360      21       1556      31       0    yes     pass         119       yes
-amr_est_capture     17,235  2,088   268       49       1254      20       0    yes     pass         134       yes
-amr_est_bins        18,905  6,515   306       61       1052      16       0    yes     pass         173       yes
-amr_est_ratio_lane  20,286  2,688   214       55       1000      21       0    yes     pass         175       yes
-amr_est_post        22,727  2,984   95        46       935       24       0    yes     pass         154       yes
-amr_fft_butterfly   5,136   1,900   684       49       1233      20       0    yes     pass         71        yes
-amr_fft_rotate      20,597  2,802   248       42       1237      21       0    yes     pass         149       yes
-amr_fft_dft8        10,018  1,383   488       34       1192      18       0    yes     pass         88        yes
-amr_fft_obuf        55,394  17,994  383       57       1092      21       0    yes     pass         1151      yes
-amr_ch_delay        16,872  2,350   1418      30       1566      21       0    yes     pass         161       yes
-amr_ch_smooth       6,719   934     761       32       1488      20       0    yes     pass         87        yes
-amr_ch_store        24,380  5,904   784       52       1263      33       0    yes     pass         222       yes
-amr_eq_tone         16,203  2,130   239       52       1232      19       0    yes     pass         131       yes
-amr_dmp_llr         19,355  2,559   265       51       1246      20       0    yes     pass         204       yes
-amr_dmp_pack        10,130  1,250   745       40       1257      27       0    yes     pass         143       yes
-amr_out_buffer      28,811  20,204  1116      30       1451      12       0    yes     pass         156       yes
-amr_frame_ctrl      12,268  1,606   310       45       1078      23       0    yes     pass         543       yes
-amr_regs            8,681   1,188   358       58       1081      25       0    yes     pass         93        yes
-==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  ===
+=================  ======  =====  ========  =======  ========  =======  ===  ======  ===========  ========  =======
+Block              Cells   Area   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)  Commit
+=================  ======  =====  ========  =======  ========  =======  ===  ======  ===========  ========  =======
+amr_corr_matrix    22,245  2,991  163       48       979       19       0    yes     pass         398       0f8eb4b
+amr_corr_rotate    21,022  2,810  177       54       990       19       0    yes     pass         377       aa990c5
+amr_corr_nco       12,397  1,242  192       60       984       31       0    yes     pass         342       8cd2662
+amr_symbol_align   2,253   294    1,360     23       1,556     29       0    yes     pass         172       d062cdc
+amr_ch_noise       4,261   557    296       55       1,043     21       0    yes     pass         157       5f1c83b
+amr_ch_refresh     3,509   2,433  891       37       1,318     28       0    yes     pass         119       d062cdc
+amr_ch_align       20,905  2,869  191       47       998       19       0    yes     pass         341       f1711bb
+amr_ch_lookup      6,241   1,780  937       28       1,221     19       0    yes     pass         142       1280503
+amr_ch_store       24,380  5,904  784       52       1,263     33       0    yes     pass         554       80b72ad
+amr_ch_smooth      10,272  1,476  624       52       1,432     18       0    yes     pass         203       0f8eb4b
+amr_cordic_rot_ch  11,771  1,657  321       66       1,256     24       0    yes     pass         227       0f8eb4b
+amr_cordic_rot_eq  8,450   1,192  464       64       1,340     22       0    yes     pass         182       0f8eb4b
+amr_dmp_pack       10,130  1,250  745       40       1,257     27       0    yes     pass         252       0f8eb4b
+=================  ======  =====  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 
-Every run ended with all nets routed, no violation from the router, no
-negative slack at either corner, and the routed netlist proved equal to
-its RTL. The equivalence check of ``amr_det_xcorr`` ran out of its first
-budget of 30 minutes and passed in 25 minutes under ``make equiv`` with
-the budget of 60 minutes that the flow now sets. The runs shared the
-machine with other jobs, so their times vary by up to ten times between
-runs of one block.
+Every run in the table ended with all nets routed, no violation from the
+router, no negative slack at either corner, and the routed netlist proved
+equal to its RTL. The blocks and parts of section 4 that have no row have
+not yet been laid out on this RTL.
 
 5.2 Full design
 ---------------
 
-The next table gives the figures of ``make synth`` for ``amr_ofdm_rx``.
-Slack is the synthesis estimate of the layout, with wires, port buffers and
-a clock tree included.
+The next table gives the figures of ``make synth`` for ``amr_ofdm_rx``,
+measured on an earlier commit, before the sample-clock tracking, the
+recovery changes and the file splits. Slack is the synthesis estimate of
+the layout, with wires, port buffers and a clock tree included.
 
 =================================  ================
 Figure                             Value
@@ -247,8 +294,7 @@ The following limits hold for the figures above:
   between blocks are timed only in the synthesis of the whole design, and
   their hold is not checked.
 - The logic that joins the parts of a block is timed in synthesis only.
-- Each block was laid out from the RTL of the time of its run, while some
-  units were still changing. The cell counts of section 4 and the layout
-  figures can therefore differ by a few percent for one block.
-- No gate-level simulation of a netlist has been run, and no netlist has
-  been started from unknown values.
+- Each block was laid out from the RTL of the commit in its row. Where
+  that RTL differs from the final RTL, section 5.1 says so.
+- A shared module laid out at the parameters of one user stands for the
+  instances named in section 4 only.
