@@ -4,16 +4,18 @@
 
 module amr_eq_tone
   import amr_pkg::*;
-(
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    in_valid,
-    input  cplx_t                   in_y,
-    input  cplx_t                   in_h,
-    input  logic        [     31:0] in_noise,
-    input  logic signed [      3:0] in_exp_diff,
-    output cplx_t                   out_y,
-    output logic        [SNR_W-1:0] out_snr
+#(
+    localparam int unsigned POWER_W = 32
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      in_valid,
+    input  cplx_t                     in_y,
+    input  cplx_t                     in_h,
+    input  logic        [POWER_W-1:0] in_noise,
+    input  logic signed [  EXP_W-1:0] in_exp_diff,
+    output cplx_t                     out_y,
+    output logic        [  SNR_W-1:0] out_snr
 );
 
   // ==========================================================================
@@ -24,6 +26,11 @@ module amr_eq_tone
   // and a shift, conj(H) times that mantissa is cut back to 18 bits.
   localparam int unsigned RECIP_W = 18;
   localparam int unsigned RECIP_LATENCY = 7;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned MANT_W = 16;
+  localparam int unsigned MANT_EXP_W = 5;
+  localparam int unsigned RATIO_W = MANT_W + RECIP_W;
+  localparam int unsigned SCALE_W = 8;
   localparam int unsigned G_W = 18;
   localparam int unsigned PROD_W = TONE_W + G_W + 1;
 
@@ -39,24 +46,24 @@ module amr_eq_tone
   // Stage 1 and 2: power of the estimate
   // ==========================================================================
 
-  cplx_t              y_s1;
-  cplx_t              h_s1;
-  logic        [31:0] noise_s1;
-  logic signed [ 3:0] exp_s1;
-  logic        [31:0] hre_sq_s2;
-  logic        [31:0] him_sq_s2;
-  logic        [31:0] noise_s2;
-  cplx_t              y_s2;
-  cplx_t              h_s2;
-  logic signed [ 3:0] exp_s2;
+  cplx_t                     y_s1;
+  cplx_t                     h_s1;
+  logic        [POWER_W-1:0] noise_s1;
+  logic signed [  EXP_W-1:0] exp_s1;
+  logic        [POWER_W-1:0] hre_sq_s2;
+  logic        [POWER_W-1:0] him_sq_s2;
+  logic        [POWER_W-1:0] noise_s2;
+  cplx_t                     y_s2;
+  cplx_t                     h_s2;
+  logic signed [  EXP_W-1:0] exp_s2;
 
   always_ff @(posedge clk) begin
     y_s1      <= in_y;
     h_s1      <= in_h;
     noise_s1  <= in_noise;
     exp_s1    <= in_exp_diff;
-    hre_sq_s2 <= 32'($signed(h_s1.re) * $signed(h_s1.re));
-    him_sq_s2 <= 32'($signed(h_s1.im) * $signed(h_s1.im));
+    hre_sq_s2 <= POWER_W'($signed(h_s1.re) * $signed(h_s1.re));
+    him_sq_s2 <= POWER_W'($signed(h_s1.im) * $signed(h_s1.im));
     noise_s2  <= noise_s1;
     y_s2      <= y_s1;
     h_s2      <= h_s1;
@@ -67,13 +74,13 @@ module amr_eq_tone
   // Stage 3 and 4: denominator
   // ==========================================================================
 
-  logic [31:0] power_s3;
-  logic [31:0] noise_s3;
-  logic [31:0] den_s4;
-  logic [31:0] power_s4;
-  logic [31:0] noise_s4;
-  logic        den_valid_s4;
-  logic [ 3:0] valid_q;
+  logic [POWER_W-1:0] power_s3;
+  logic [POWER_W-1:0] noise_s3;
+  logic [POWER_W-1:0] den_s4;
+  logic [POWER_W-1:0] power_s4;
+  logic [POWER_W-1:0] noise_s4;
+  logic               den_valid_s4;
+  logic [        3:0] valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,11 +93,11 @@ module amr_eq_tone
   assign den_valid_s4 = valid_q[3];
 
   always_ff @(posedge clk) begin
-    logic [32:0] sum;
+    logic [POWER_W:0] sum;
     power_s3 <= hre_sq_s2 + him_sq_s2;
     noise_s3 <= noise_s2;
     sum = {1'b0, power_s3} + {1'b0, noise_s3};
-    den_s4   <= sum[32] ? '1 : sum[31:0];
+    den_s4   <= sum[POWER_W] ? '1 : sum[POWER_W-1:0];
     power_s4 <= power_s3;
     noise_s4 <= noise_s3;
   end
@@ -101,16 +108,16 @@ module amr_eq_tone
 
   logic               den_recip_valid;
   logic [RECIP_W-1:0] den_mant;
-  logic [        5:0] den_shift;
+  logic [SHIFT_W-1:0] den_shift;
   logic               noise_recip_valid;
   logic [RECIP_W-1:0] noise_mant;
-  logic [        5:0] noise_shift;
+  logic [SHIFT_W-1:0] noise_shift;
   logic               power_recip_valid;
   logic [RECIP_W-1:0] power_recip_mant;
-  logic [        5:0] power_recip_shift;
+  logic [SHIFT_W-1:0] power_recip_shift;
 
   amr_recip #(
-      .IN_W (32),
+      .IN_W (POWER_W),
       .OUT_W(RECIP_W)
   ) u_den_recip (
       .clk      (clk),
@@ -123,7 +130,7 @@ module amr_eq_tone
   );
 
   amr_recip #(
-      .IN_W (32),
+      .IN_W (POWER_W),
       .OUT_W(RECIP_W)
   ) u_noise_recip (
       .clk      (clk),
@@ -136,7 +143,7 @@ module amr_eq_tone
   );
 
   amr_recip #(
-      .IN_W (32),
+      .IN_W (POWER_W),
       .OUT_W(RECIP_W)
   ) u_power_recip (
       .clk      (clk),
@@ -152,11 +159,11 @@ module amr_eq_tone
   // ahead of the denominator.
   localparam int unsigned OP_DELAY = RECIP_LATENCY + 2;
 
-  cplx_t       [     OP_DELAY-1:0]       y_dly_q;
-  cplx_t       [     OP_DELAY-1:0]       h_dly_q;
-  logic signed [     OP_DELAY-1:0][ 3:0] exp_dly_q;
-  logic        [RECIP_LATENCY-1:0][31:0] power_dly_q;
-  logic        [RECIP_LATENCY-1:0][31:0] noise_dly_q;
+  cplx_t       [     OP_DELAY-1:0]              y_dly_q;
+  cplx_t       [     OP_DELAY-1:0]              h_dly_q;
+  logic signed [     OP_DELAY-1:0][  EXP_W-1:0] exp_dly_q;
+  logic        [RECIP_LATENCY-1:0][POWER_W-1:0] power_dly_q;
+  logic        [RECIP_LATENCY-1:0][POWER_W-1:0] noise_dly_q;
 
   always_ff @(posedge clk) begin
     y_dly_q     <= {y_dly_q[OP_DELAY-2:0], y_s2};
@@ -166,11 +173,11 @@ module amr_eq_tone
     noise_dly_q <= {noise_dly_q[RECIP_LATENCY-2:0], noise_s4};
   end
 
-  cplx_t              y_r;
-  cplx_t              h_r;
-  logic signed [ 3:0] exp_r;
-  logic        [31:0] power_r;
-  logic        [31:0] noise_r;
+  cplx_t                     y_r;
+  cplx_t                     h_r;
+  logic signed [  EXP_W-1:0] exp_r;
+  logic        [POWER_W-1:0] power_r;
+  logic        [POWER_W-1:0] noise_r;
 
   assign y_r     = y_dly_q[OP_DELAY-1];
   assign h_r     = h_dly_q[OP_DELAY-1];
@@ -184,23 +191,23 @@ module amr_eq_tone
 
   logic signed [TONE_W+RECIP_W:0] g_re_s5;
   logic signed [TONE_W+RECIP_W:0] g_im_s5;
-  logic        [             5:0] g_drop_s5;
-  logic        [             5:0] den_shift_s5;
+  logic        [     SHIFT_W-1:0] g_drop_s5;
+  logic        [     SHIFT_W-1:0] den_shift_s5;
   cplx_t                          y_s5;
-  logic signed [             3:0] exp_s5;
-  logic        [            15:0] power_mant_s5;
-  logic        [             4:0] power_exp_s5;
+  logic signed [       EXP_W-1:0] exp_s5;
+  logic        [      MANT_W-1:0] power_mant_s5;
+  logic        [  MANT_EXP_W-1:0] power_exp_s5;
   logic        [     RECIP_W-1:0] noise_mant_s5;
-  logic        [             5:0] noise_shift_s5;
-  logic        [            15:0] noise_val_mant_s5;
-  logic        [             4:0] noise_val_exp_s5;
+  logic        [     SHIFT_W-1:0] noise_shift_s5;
+  logic        [      MANT_W-1:0] noise_val_mant_s5;
+  logic        [  MANT_EXP_W-1:0] noise_val_exp_s5;
   logic                           noise_zero_s5;
   logic        [     RECIP_W-1:0] power_recip_mant_s5;
-  logic        [             5:0] power_recip_shift_s5;
+  logic        [     SHIFT_W-1:0] power_recip_shift_s5;
 
   always_ff @(posedge clk) begin
-    logic [4:0] msb;
-    logic [4:0] noise_msb;
+    logic [MANT_EXP_W-1:0] msb;
+    logic [MANT_EXP_W-1:0] noise_msb;
     g_re_s5      <= $signed(h_r.re) * $signed({1'b0, den_mant});
     g_im_s5      <= -($signed(h_r.im) * $signed({1'b0, den_mant}));
     g_drop_s5    <= (den_shift + 6'd2) >> 1;
@@ -209,22 +216,25 @@ module amr_eq_tone
     exp_s5       <= exp_r;
 
     msb = '0;
-    for (int unsigned i = 0; i < 32; i++) begin
-      if (power_r[i]) msb = 5'(i);
+    for (int unsigned i = 0; i < POWER_W; i++) begin
+      if (power_r[i]) msb = MANT_EXP_W'(i);
     end
-    power_exp_s5   <= (msb > 5'd15) ? msb - 5'd15 : '0;
-    power_mant_s5  <= 16'(power_r >> ((msb > 5'd15) ? msb - 5'd15 : 5'd0));
-    noise_mant_s5  <= noise_mant;
+    power_exp_s5 <= (msb > MANT_EXP_W'(MANT_W - 1)) ? msb - MANT_EXP_W'(MANT_W - 1) : '0;
+    power_mant_s5  <= MANT_W'(power_r >> ((msb > MANT_EXP_W'(MANT_W - 1)) ?
+        msb - MANT_EXP_W'(MANT_W - 1) : MANT_EXP_W'(0)));
+    noise_mant_s5 <= noise_mant;
     noise_shift_s5 <= noise_shift;
 
     noise_msb = '0;
-    for (int unsigned i = 0; i < 32; i++) begin
-      if (noise_r[i]) noise_msb = 5'(i);
+    for (int unsigned i = 0; i < POWER_W; i++) begin
+      if (noise_r[i]) noise_msb = MANT_EXP_W'(i);
     end
-    noise_val_exp_s5     <= (noise_msb > 5'd15) ? noise_msb - 5'd15 : '0;
-    noise_val_mant_s5    <= 16'(noise_r >> ((noise_msb > 5'd15) ? noise_msb - 5'd15 : 5'd0));
-    noise_zero_s5        <= noise_r == '0;
-    power_recip_mant_s5  <= power_recip_mant;
+    noise_val_exp_s5 <= (noise_msb > MANT_EXP_W'(MANT_W - 1)) ?
+        noise_msb - MANT_EXP_W'(MANT_W - 1) : '0;
+    noise_val_mant_s5 <= MANT_W'(noise_r >> ((noise_msb > MANT_EXP_W'(MANT_W - 1)) ?
+        noise_msb - MANT_EXP_W'(MANT_W - 1) : MANT_EXP_W'(0)));
+    noise_zero_s5 <= noise_r == '0;
+    power_recip_mant_s5 <= power_recip_mant;
     power_recip_shift_s5 <= power_recip_shift;
   end
 
@@ -232,16 +242,16 @@ module amr_eq_tone
   // Stage 6: gain to 18 bits, SNR product
   // ==========================================================================
 
-  logic signed [G_W-1:0] g_re_s6;
-  logic signed [G_W-1:0] g_im_s6;
-  logic signed [G_W-1:0] g_neg_s6;
-  logic signed [    7:0] out_shift_s6;
-  cplx_t                 y_s6;
-  logic        [   33:0] snr_prod_s6;
-  logic signed [    7:0] snr_exp_s6;
-  logic        [   33:0] inv_prod_s6;
-  logic signed [    7:0] inv_exp_s6;
-  logic                  noise_zero_s6;
+  logic signed [    G_W-1:0] g_re_s6;
+  logic signed [    G_W-1:0] g_im_s6;
+  logic signed [    G_W-1:0] g_neg_s6;
+  logic signed [SCALE_W-1:0] out_shift_s6;
+  cplx_t                     y_s6;
+  logic        [RATIO_W-1:0] snr_prod_s6;
+  logic signed [SCALE_W-1:0] snr_exp_s6;
+  logic        [RATIO_W-1:0] inv_prod_s6;
+  logic signed [SCALE_W-1:0] inv_exp_s6;
+  logic                      noise_zero_s6;
 
   always_ff @(posedge clk) begin
     g_re_s6 <= G_W'(g_re_s5 >>> g_drop_s5);
@@ -262,8 +272,8 @@ module amr_eq_tone
   // ==========================================================================
 
   // The weight is 1 / sigma_eq^2 = x + 2 + 1 / x with x = |H|^2 / sigma^2.
-  function automatic logic [FIX_W-1:0] to_fixed(input logic [33:0] product,
-                                                input logic signed [7:0] exponent);
+  function automatic logic [FIX_W-1:0] to_fixed(input logic [RATIO_W-1:0] product,
+                                                input logic signed [SCALE_W-1:0] exponent);
     logic signed [       8:0] shift;
     logic        [FIX_W+33:0] wide;
     shift = 9'(exponent) + 9'sd8;
@@ -278,13 +288,13 @@ module amr_eq_tone
     return (wide[FIX_W+33:FIX_W] != '0) ? '1 : FIX_W'(wide);
   endfunction
 
-  logic signed [PROD_W-1:0] p_rr_s7;
-  logic signed [PROD_W-1:0] p_ii_s7;
-  logic signed [PROD_W-1:0] p_ri_s7;
-  logic signed [PROD_W-1:0] p_ir_s7;
-  logic signed [       7:0] out_shift_s7;
-  logic        [ FIX_W-1:0] snr_fix_s7;
-  logic        [ FIX_W-1:0] inv_fix_s7;
+  logic signed [ PROD_W-1:0] p_rr_s7;
+  logic signed [ PROD_W-1:0] p_ii_s7;
+  logic signed [ PROD_W-1:0] p_ri_s7;
+  logic signed [ PROD_W-1:0] p_ir_s7;
+  logic signed [SCALE_W-1:0] out_shift_s7;
+  logic        [  FIX_W-1:0] snr_fix_s7;
+  logic        [  FIX_W-1:0] inv_fix_s7;
 
   always_ff @(posedge clk) begin
     p_rr_s7      <= $signed(y_s6.re) * g_re_s6;
@@ -308,14 +318,14 @@ module amr_eq_tone
   localparam int unsigned LOW_W = 18;
   localparam int unsigned HIGH_W = PROD_W - LOW_W;
 
-  logic        [   LOW_W:0] low_re_s8;
-  logic        [   LOW_W:0] low_im_s8;
-  logic signed [HIGH_W-1:0] high_rr_s8;
-  logic signed [HIGH_W-1:0] high_ii_s8;
-  logic signed [HIGH_W-1:0] high_ri_s8;
-  logic signed [HIGH_W-1:0] high_ir_s8;
-  logic signed [       7:0] out_shift_s8;
-  logic        [   FIX_W:0] weight_sum_s8;
+  logic        [    LOW_W:0] low_re_s8;
+  logic        [    LOW_W:0] low_im_s8;
+  logic signed [ HIGH_W-1:0] high_rr_s8;
+  logic signed [ HIGH_W-1:0] high_ii_s8;
+  logic signed [ HIGH_W-1:0] high_ri_s8;
+  logic signed [ HIGH_W-1:0] high_ir_s8;
+  logic signed [SCALE_W-1:0] out_shift_s8;
+  logic        [    FIX_W:0] weight_sum_s8;
 
   always_ff @(posedge clk) begin
     low_re_s8    <= {1'b0, p_rr_s7[LOW_W-1:0]} + {1'b0, p_ii_s7[LOW_W-1:0]};
@@ -330,7 +340,7 @@ module amr_eq_tone
 
   logic signed [    PROD_W:0] sum_re_s9;
   logic signed [    PROD_W:0] sum_im_s9;
-  logic signed [         7:0] out_shift_s9;
+  logic signed [ SCALE_W-1:0] out_shift_s9;
   logic        [WEIGHT_W-1:0] weight_s9;
 
   always_ff @(posedge clk) begin
@@ -347,7 +357,7 @@ module amr_eq_tone
   end
 
   function automatic logic signed [TONE_W-1:0] scale(input logic signed [PROD_W:0] value,
-                                                     input logic signed [7:0] shift);
+                                                     input logic signed [SCALE_W-1:0] shift);
     logic signed [PROD_W+8:0] wide;
     if (shift <= 0) begin
       wide = (PROD_W + 9)'(value) <<< 6'(-shift);

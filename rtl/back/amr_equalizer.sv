@@ -33,6 +33,7 @@ module amr_equalizer
   localparam int unsigned RAMP_W = TAU_FRAC + FFT_LOG2;
   localparam int unsigned STEP_W = 3;
   localparam int unsigned FINE_W = 24;
+  localparam int unsigned NOISE_W = 32;
 
   // Data beats wait here until their symbol's pilot results and ramp are
   // known.
@@ -57,26 +58,26 @@ module amr_equalizer
     slot_desc_t                                desc;
   } side_t;
 
-  logic       [BEAT_W-1:0] beat_q;
-  logic       [BEAT_W-1:0] beat;
-  logic                    parity_q;
-  logic                    parity;
-  logic       [      31:0] noise;
-  side_t                   side_in;
-  tone_beat_t              tones;
+  logic       [ BEAT_W-1:0] beat_q;
+  logic       [ BEAT_W-1:0] beat;
+  logic                     parity_q;
+  logic                     parity;
+  logic       [NOISE_W-1:0] noise;
+  side_t                    side_in;
+  tone_beat_t               tones;
 
   assign tones  = ch_eq_beat.tones;
   assign beat   = tones.first ? '0 : beat_q + BEAT_W'(1);
   assign parity = tones.first ? !parity_q : parity_q;
 
-  // Noise variance as mant x 2^exp, saturated to 32 bits
+  // Noise variance as mant x 2^exp, saturated to NOISE_W bits
   always_comb begin
     logic [NOISE_EXP_W-1:0] exponent;
     exponent = ch_eq_beat.noise_var[NOISE_VAR_W-1:NOISE_MANT_W];
-    if (exponent > 5'd21) begin
+    if (exponent > NOISE_EXP_W'(NOISE_W - NOISE_MANT_W)) begin
       noise = '1;
     end else begin
-      noise = 32'(ch_eq_beat.noise_var[NOISE_MANT_W-1:0]) << exponent;
+      noise = NOISE_W'(ch_eq_beat.noise_var[NOISE_MANT_W-1:0]) << exponent;
     end
   end
 
