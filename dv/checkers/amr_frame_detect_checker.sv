@@ -12,7 +12,9 @@ module amr_frame_detect_checker
     input logic      det_ctrl_valid,
     input det_sync_t det_ctrl_sync,
     input logic      peak_valid,
-    input logic      lag_armed
+    input logic      lag_armed,
+    input logic      first_found,
+    input logic      det_est_valid
 );
 
   // ==========================================================================
@@ -77,6 +79,32 @@ module amr_frame_detect_checker
   else $error("amr_frame_detect: report during reset");
 
   // ==========================================================================
+  // Estimator stream
+  // ==========================================================================
+
+  logic [4:0] since_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q != '1) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
+
+  a_est_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    since_reset_q >= 5'(EST_DELAY_CYCLES) |-> det_est_valid == $past(
+      cond_det_valid, EST_DELAY_CYCLES
+  ))
+  else $error("amr_frame_detect: estimator valid not %0d cycles after the input", EST_DELAY_CYCLES);
+
+  a_est_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    since_reset_q < 5'(EST_DELAY_CYCLES) |-> !det_est_valid)
+  else $error("amr_frame_detect: estimator valid from before the reset");
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
 
@@ -85,6 +113,9 @@ module amr_frame_detect_checker
 
   c_lane7_end :
   cover property (@(posedge clk) disable iff (!rst_n) det_ctrl_valid && det_ctrl_sync.lane == '0);
+
+  c_first_path :
+  cover property (@(posedge clk) disable iff (!rst_n) det_ctrl_valid && $past(first_found));
 
   c_input_gap :
   cover property (@(posedge clk) disable iff (!rst_n) lag_armed && !cond_det_valid);

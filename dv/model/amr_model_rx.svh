@@ -1044,7 +1044,7 @@ class amr_model_rx;
     foreach (st.sf[i]) result.push_back(run_superframe(st.sf[i], i));
   endfunction
 
-  // The detector reports the sync end of the strongest path
+  // The detector's report comes at the strongest path's time
   function int strongest_path();
     int  best = 0;
     real power = -1.0;
@@ -1054,6 +1054,21 @@ class amr_model_rx;
       best  = st.channel.tap_delay[t];
     end
     return best;
+  endfunction
+
+  // The reported sync end is that of the earliest path 8 to 255 samples
+  // ahead of the strongest with at least an eighth of its power
+  function int first_path();
+    int  strongest = strongest_path();
+    int  first = strongest;
+    real power = 0.0;
+    foreach (st.channel.tap_delay[t])
+    if (st.channel.tap_delay[t] == strongest) power = c_abs2(st.channel.tap_gain[t]);
+    foreach (st.channel.tap_delay[t])
+    if (st.channel.tap_delay[t] <= strongest - 8 && st.channel.tap_delay[t] >= strongest - 255 &&
+        st.channel.tap_delay[t] < first && c_abs2(st.channel.tap_gain[t]) >= power / 8.0)
+      first = st.channel.tap_delay[t];
+    return first;
   endfunction
 
   function amr_model_sf_result run_superframe(amr_model_superframe sf, int sf_index);
@@ -1081,7 +1096,7 @@ class amr_model_rx;
     dc = c_make($floor(dc.re * 16.0 + 0.5) / 16.0, $floor(dc.im * 16.0 + 0.5) / 16.0);
 
     // Sync and pair on the schedule
-    res.lock_first = follow_sync(sync, sf_index);
+    res.lock_first = follow_sync(st.rx_pos(sf.sym[0].start) + first_path(), sf_index);
     first_slot = slot_next;
     place_symbol(sf.sym[0], sf_index);
     place_symbol(sf.sym[1], sf_index);

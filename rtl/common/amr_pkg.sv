@@ -20,6 +20,7 @@ package amr_pkg;
   localparam int unsigned WIN_CYCLES = 256;
   localparam int unsigned SYNC_SEG_LEN = 256;
   localparam int unsigned DELAY_CYCLES = 1152;
+  localparam int unsigned EST_DELAY_CYCLES = 15;
   localparam int unsigned ACTIVE_MAX = 560;
   localparam int unsigned ACTIVE_TONES = 1120;
   localparam int unsigned PILOT_TONES = 56;

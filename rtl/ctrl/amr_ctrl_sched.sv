@@ -51,13 +51,14 @@ module amr_ctrl_sched
 
   // Markers are issued this many cycles after the slot's nominal start, so
   // that no marker of an abandoned schedule can overtake the pair marker of
-  // a newly detected sync (reported up to 48 cycles after its end).
+  // a newly detected sync (reported up to 72 cycles after its end).
   localparam logic [CYCLE_W-1:0] MARKER_LAG = CYCLE_W'(96);
   localparam logic [CYCLE_W-1:0] MARKER_LATE_MAX = CYCLE_W'(1100);
 
-  // The T1 capture starts 4 cycles ahead of T1, inside the pair's prefix.
+  // The T1 capture starts 4 cycles ahead of T1, inside the pair's prefix,
+  // on the estimator's stream, which trails the input by EST_DELAY_CYCLES.
   // The start is registered, so it is launched one cycle earlier.
-  localparam logic [CYCLE_W-1:0] CAPTURE_LEAD = CYCLE_W'(PAIR_CP_CYCLES - 4 - 1);
+  localparam logic [CYCLE_W-1:0] CAPTURE_LEAD = CYCLE_W'(PAIR_CP_CYCLES - 4 - 1 + EST_DELAY_CYCLES);
 
   // A predicted sync may be reported up to one prefix late plus the
   // detector's latency.

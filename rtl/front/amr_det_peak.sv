@@ -18,7 +18,10 @@ module amr_det_peak
     output det_peak_t                             peak,
     output logic      [  LANES-1:0][METRIC_W-1:0] metric_lanes,
     output logic      [  LANES-1:0][METRIC_W-1:0] pair_lanes,
-    output logic      [CYCLE_W-1:0]               metric_index
+    output logic      [CYCLE_W-1:0]               metric_index,
+    output logic                                  first_found,
+    output logic      [CYCLE_W-1:0]               first_end_stamp,
+    output logic      [ LANE_W-1:0]               first_end_lane
 );
 
   // ==========================================================================
@@ -43,6 +46,29 @@ module amr_det_peak
   localparam logic [PTR_W-1:0] READ_AHEAD = PTR_W'(2'd2);
 
   typedef logic [LANES-1:0][PSUM_W-1:0] psum_lanes_t;
+
+  // Lobe ages, in beats behind the metric stage less two. The pair
+  // correlation 128 samples after a lobe is at the metric stage at age
+  // PAIR_AGE, and a peak is checked by the end test at age END_AGE, when
+  // the lobes 8 to 255 samples ahead of it are 31 to 61 beats old.
+  localparam int unsigned PAIR_AGE = HALF_BEATS - 2;
+  localparam int unsigned END_AGE = PERIOD_BEATS - 2;
+  localparam int unsigned FIRST_FAR = END_AGE + PERIOD_BEATS - 1;
+
+  // A first path reaches 1/8 of the peak's sum, and its pair correlation is
+  // at least 192. The correlation has a noise mean near 15, and a first
+  // path 6 dB below the strongest gives 300 to 530 at 15 dB SNR.
+  localparam int unsigned FIRST_SHIFT = 3;
+  localparam logic [METRIC_W-1:0] FIRST_PAIR = METRIC_W'(192);
+
+  typedef struct packed {
+    logic               found;
+    logic               paired;
+    logic [1:0]         adjust;
+    logic [PSUM_W-1:0]  psum;
+    logic [LANE_W-1:0]  lane;
+    logic [CYCLE_W-1:0] stamp;
+  } lobe_t;
 
   typedef struct packed {
     logic [PSUM_W-1:0]   psum;
@@ -228,6 +254,145 @@ module amr_det_peak
   end
 
   // ==========================================================================
+  // Lobes
+  // ==========================================================================
+
+  // A sample is a lobe when its sum exceeds the sample before it and is not
+  // exceeded by the sample after it. Each beat keeps its largest lobe, one
+  // beat after its sums, when the next beat's lane 0 is known.
+  psum_lanes_t lobe_psum_q;
+  logic [PSUM_W-1:0] lobe_left_q;
+  logic [CYCLE_W-1:0] lobe_stamp_q;
+  logic [LANES-1:0] lobe_mark;
+  lobe_t lobe_new;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      lobe_psum_q  <= psum_q;
+      lobe_left_q  <= lobe_psum_q[LANES-1];
+      lobe_stamp_q <= stamp_s3_q;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      lobe_mark[l] = lobe_psum_q[l] > (l == 0 ? lobe_left_q : lobe_psum_q[(l+LANES-1)%LANES])
+                   && lobe_psum_q[l] >= (l == LANES - 1 ? psum_q[0] : lobe_psum_q[(l+1)%LANES]);
+    end
+  end
+
+  always_comb begin
+    lobe_new       = '0;
+    lobe_new.stamp = lobe_stamp_q;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      if (lobe_mark[l] && (!lobe_new.found || lobe_psum_q[l] > lobe_new.psum)) begin
+        lobe_new.found = 1'b1;
+        lobe_new.psum  = lobe_psum_q[l];
+        lobe_new.lane  = LANE_W'(l);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lobe history
+  // ==========================================================================
+
+  lobe_t [FIRST_FAR:1] lobe_q;
+  logic [METRIC_W-1:0] pair_best;
+  logic [1:0] pair_adjust;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      lobe_q[1] <= lobe_new;
+      for (int unsigned k = 2; k <= FIRST_FAR; k++) begin
+        lobe_q[k] <= lobe_q[k-1];
+      end
+      lobe_q[PAIR_AGE+2].paired <= pair_best >= FIRST_PAIR;
+      lobe_q[PAIR_AGE+2].adjust <= pair_adjust;
+    end
+  end
+
+  // The pair's prefix correlation is sharper than the sums, so the lobe's
+  // end moves to the best of the three samples around it.
+  logic [LANES-1:0][METRIC_W-1:0] pair_prev_q;
+  logic [METRIC_W-1:0] pair_last_q;
+  logic [METRIC_W-1:0] pair_early;
+  logic [METRIC_W-1:0] pair_centre;
+  logic [METRIC_W-1:0] pair_late;
+  logic [LANE_W-1:0] pair_lane;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      pair_prev_q <= pair_q;
+      pair_last_q <= pair_prev_q[LANES-1];
+    end
+  end
+
+  assign pair_lane   = lobe_q[PAIR_AGE+1].lane;
+  assign pair_early  = pair_lane == '0 ? pair_last_q : pair_prev_q[pair_lane-1'b1];
+  assign pair_centre = pair_prev_q[pair_lane];
+  assign pair_late   = pair_lane == LANE_W'(LANES - 1) ? pair_q[0] : pair_prev_q[pair_lane+1'b1];
+
+  always_comb begin
+    pair_best   = pair_centre;
+    pair_adjust = 2'b00;
+    if (pair_early > pair_best) begin
+      pair_best   = pair_early;
+      pair_adjust = 2'b11;
+    end
+    if (pair_late > pair_best) begin
+      pair_best   = pair_late;
+      pair_adjust = 2'b01;
+    end
+  end
+
+  // ==========================================================================
+  // First path
+  // ==========================================================================
+
+  // The choice is made one beat ahead, for the peak now one beat younger
+  // than END_AGE, and holds until the next beat. The oldest lobe wins, and
+  // its end is the sample after it, moved by the pair correlation.
+  logic [PSUM_W-1:0] first_threshold;
+  logic first_hit;
+  logic [CYCLE_W-1:0] first_stamp;
+  logic [LANE_W-1:0] first_lane;
+  logic [LANE_W:0] first_pos;
+
+  assign first_threshold = lobe_q[END_AGE-1].psum >> FIRST_SHIFT;
+
+  always_comb begin
+    first_hit   = 1'b0;
+    first_stamp = '0;
+    first_lane  = '0;
+    first_pos   = '0;
+    for (int unsigned k = END_AGE; k < FIRST_FAR; k++) begin
+      if (lobe_q[k].found && lobe_q[k].paired && lobe_q[k].psum >= first_threshold
+          && (k > END_AGE || lobe_q[k].lane <= lobe_q[END_AGE-1].lane)) begin
+        first_hit = 1'b1;
+        first_pos   = {1'b0, lobe_q[k].lane} + (LANE_W + 1)'(1) + {{(LANE_W - 1){lobe_q[k].adjust[1]}}, lobe_q[k].adjust};
+        first_stamp = first_pos[LANE_W] ? lobe_q[k-1].stamp : lobe_q[k].stamp;
+        first_lane = first_pos[LANE_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_found <= 1'b0;
+    end else if (advance) begin
+      first_found <= first_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      first_end_stamp <= first_stamp;
+      first_end_lane  <= first_lane;
+    end
+  end
+
+  // ==========================================================================
   // Beat maximum
   // ==========================================================================
 
@@ -286,7 +451,7 @@ module amr_det_peak
     end
   end
 
-  // The sync end is the sample after the peak, in the next beat for lane 7.
+  // Sync end of the peak itself
   always_ff @(posedge clk) begin
     if (advance) begin
       peak.index <= window_q[PEAK_SIDE].index;

@@ -15,6 +15,9 @@ module amr_det_sync
     input  logic      [  LANES-1:0][METRIC_W-1:0] metric_lanes,
     input  logic      [  LANES-1:0][METRIC_W-1:0] pair_lanes,
     input  logic      [CYCLE_W-1:0]               metric_index,
+    input  logic                                  first_found,
+    input  logic      [CYCLE_W-1:0]               first_end_stamp,
+    input  logic      [ LANE_W-1:0]               first_end_lane,
     output logic                                  det_valid,
     output det_sync_t                             det_sync
 );
@@ -452,6 +455,7 @@ module amr_det_sync
   // Report
   // ==========================================================================
 
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_valid <= 1'b0;
@@ -459,8 +463,8 @@ module amr_det_sync
     end else begin
       det_valid <= end_pass;
       if (end_pass) begin
-        det_sync.cycle  <= pend_q.end_stamp;
-        det_sync.lane   <= pend_q.end_lane;
+        det_sync.cycle  <= first_found ? first_end_stamp : pend_q.end_stamp;
+        det_sync.lane   <= first_found ? first_end_lane : pend_q.end_lane;
         det_sync.coarse <= pend_q.coarse;
         det_sync.metric <= pend_q.level;
       end

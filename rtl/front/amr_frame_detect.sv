@@ -13,7 +13,9 @@ module amr_frame_detect
     input  sample_beat_t               cond_det_beat,
     input  logic         [CYCLE_W-1:0] ctrl_det_cycle,
     output logic                       det_ctrl_valid,
-    output det_sync_t                  det_ctrl_sync
+    output det_sync_t                  det_ctrl_sync,
+    output logic                       det_est_valid,
+    output sample_beat_t               det_est_beat
 );
 
   // ==========================================================================
@@ -111,21 +113,27 @@ module amr_frame_detect
   logic [LANES-1:0][METRIC_W-1:0] metric_lanes;
   logic [LANES-1:0][METRIC_W-1:0] pair_lanes;
   logic [CYCLE_W-1:0] metric_index;
+  logic first_found;
+  logic [CYCLE_W-1:0] first_end_stamp;
+  logic [LANE_W-1:0] first_end_lane;
 
   amr_det_peak u_peak (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .advance     (advance),
-      .xcorr_head  (xcorr_head),
-      .xcorr_tail  (xcorr_tail),
-      .xcorr_pair  (xcorr_pair),
-      .xcorr_stamp (xcorr_stamp),
-      .xcorr_index (xcorr_index),
-      .peak_valid  (peak_valid),
-      .peak        (peak),
-      .metric_lanes(metric_lanes),
-      .pair_lanes  (pair_lanes),
-      .metric_index(metric_index)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .advance        (advance),
+      .xcorr_head     (xcorr_head),
+      .xcorr_tail     (xcorr_tail),
+      .xcorr_pair     (xcorr_pair),
+      .xcorr_stamp    (xcorr_stamp),
+      .xcorr_index    (xcorr_index),
+      .peak_valid     (peak_valid),
+      .peak           (peak),
+      .metric_lanes   (metric_lanes),
+      .pair_lanes     (pair_lanes),
+      .metric_index   (metric_index),
+      .first_found    (first_found),
+      .first_end_stamp(first_end_stamp),
+      .first_end_lane (first_end_lane)
   );
 
   // ==========================================================================
@@ -133,17 +141,52 @@ module amr_frame_detect
   // ==========================================================================
 
   amr_det_sync u_sync (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .advance     (advance),
-      .lag_armed   (lag_armed),
-      .peak_valid  (peak_valid),
-      .peak        (peak),
-      .metric_lanes(metric_lanes),
-      .pair_lanes  (pair_lanes),
-      .metric_index(metric_index),
-      .det_valid   (det_ctrl_valid),
-      .det_sync    (det_ctrl_sync)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .advance        (advance),
+      .lag_armed      (lag_armed),
+      .peak_valid     (peak_valid),
+      .peak           (peak),
+      .metric_lanes   (metric_lanes),
+      .pair_lanes     (pair_lanes),
+      .metric_index   (metric_index),
+      .first_found    (first_found),
+      .first_end_stamp(first_end_stamp),
+      .first_end_lane (first_end_lane),
+      .det_valid      (det_ctrl_valid),
+      .det_sync       (det_ctrl_sync)
   );
+
+  // ==========================================================================
+  // Estimator stream
+  // ==========================================================================
+
+  // The estimator reads the stream EST_DELAY_CYCLES late. A sync whose first
+  // path leads the strongest is reported up to 71 cycles after its end,
+  // later than the start of its T1 capture on the undelayed stream.
+  logic         [EST_DELAY_CYCLES-1:0] hold_valid_q;
+  sample_beat_t [EST_DELAY_CYCLES-1:0] hold_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= '0;
+    end else begin
+      hold_valid_q <= {hold_valid_q[EST_DELAY_CYCLES-2:0], cond_det_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cond_det_valid) begin
+      hold_beat_q[0] <= cond_det_beat;
+    end
+    for (int unsigned k = 1; k < EST_DELAY_CYCLES; k++) begin
+      if (hold_valid_q[k-1]) begin
+        hold_beat_q[k] <= hold_beat_q[k-1];
+      end
+    end
+  end
+
+  assign det_est_valid = hold_valid_q[EST_DELAY_CYCLES-1];
+  assign det_est_beat  = hold_beat_q[EST_DELAY_CYCLES-1];
 
 endmodule

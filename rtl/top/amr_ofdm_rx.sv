@@ -77,6 +77,8 @@ module amr_ofdm_rx
   logic         [    CYCLE_W-1:0] ctrl_det_cycle;
   logic                           det_ctrl_valid;
   det_sync_t                      det_ctrl_sync;
+  logic                           det_est_valid;
+  sample_beat_t                   det_est_beat;
 
   logic                           ctrl_est_start;
   logic                           ctrl_est_lower_half;
@@ -188,15 +190,17 @@ module amr_ofdm_rx
       .cond_det_beat (cond_dp_beat),
       .ctrl_det_cycle(ctrl_det_cycle),
       .det_ctrl_valid(det_ctrl_valid),
-      .det_ctrl_sync (det_ctrl_sync)
+      .det_ctrl_sync (det_ctrl_sync),
+      .det_est_valid (det_est_valid),
+      .det_est_beat  (det_est_beat)
   );
 
   amr_iq_estimator u_iq_estimator (
       .clk                (clk),
       .rst_n              (dp_rst_n),
       .cfg                (regs_cfg.est),
-      .cond_est_valid     (cond_dp_valid),
-      .cond_est_beat      (cond_dp_beat),
+      .cond_est_valid     (det_est_valid),
+      .cond_est_beat      (det_est_beat),
       .ctrl_est_start     (ctrl_est_start),
       .ctrl_est_lower_half(ctrl_est_lower_half),
       .ctrl_est_coarse    (ctrl_est_coarse),

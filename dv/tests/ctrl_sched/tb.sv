@@ -84,7 +84,7 @@ module tb;
       if (slots[i].slot_type == SLOT_PAIR) begin
         capture_t c;
         automatic int eps = $urandom_range(0, 32000) - 16000;
-        c.cycle      = floor_div8(slots[i].p + 512) - 4;
+        c.cycle      = floor_div8(slots[i].p + 512) - 4 + EST_DELAY_CYCLES;
         c.lower_half = slots[i].lower_half;
         if (!slots[i].midamble) begin
           c.coarse = coarse_list.pop_front();

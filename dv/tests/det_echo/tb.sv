@@ -44,7 +44,9 @@ module tb;
     vif.cycle       = '0;
 
     stim            = new();
-    board           = new(48);
+    // The report keeps the strongest path's latency, 30 beats after the
+    // first path's end here, and at most 71 cycles for any lead
+    board           = new(71);
     board.verbose   = 1'b1;
     scene           = new();
 
