@@ -288,7 +288,7 @@ acknowledged step.
 The conditioned stream leaves 5 cycles after the converter beat. The
 measurement window holds the 224 conditioned beats that left from 290 to 67
 cycles before the cycle of the report, which leaves at least 36 beats of
-the sync slot before the window and 27 after it. The mean is taken of the
+the strongest path's sync slot before the window and 27 after it. The mean is taken of the
 converter codes before correction. The loaded estimate first corrects the
 beat that leaves 4 cycles after the report. A report less than 290 cycles
 after the conditioned stream becomes valid loads nothing. The DC estimate
@@ -319,9 +319,11 @@ the detector resolves the branch over the whole range below 4.5
 subcarriers. The coarse error budget is 0.25 subcarrier at 10 dB SNR with
 image rejection down to 6 dB and any fractional offset.
 
-The detector reports the sync 39 cycles after the beat that holds the sync
-end was at its input (38 cycles when the sync end is in lane 0), and
-reports are at least 32 cycles apart. The coarse offset is a signed 12-bit
+The report comes 39 cycles after the beat that holds the strongest path's
+sync end was at the detector's input (38 cycles when that end is in lane 0).
+The reported end can lie up to 255 samples earlier (see below), so the
+report comes at most 71 cycles after the beat that holds it. Reports are at
+least 32 cycles apart. The coarse offset is a signed 12-bit
 value with 8 fractional bits. The metric is the peak level of the
 cross-correlation chain (the squared sign correlation over 256), near 500
 at 10 dB SNR and near 2,300 without noise. A sync is reported only when the
@@ -333,11 +335,22 @@ The detector advances only on valid input beats. A cycle without a valid
 beat changes no state, and the report's stamp still names the beat that
 held the sync end.
 
-The reported sync end is that of the path whose sync correlation is
-strongest. When a later path is stronger than the first, the report
-follows the later path, and the first path then arrives up to 255 samples
-before the reported end. A channel whose strongest path lags the first
-by more than the back-off is not supported.
+The reported sync end is that of the first path of the channel: the
+earliest path that lies 8 to 255 samples ahead of the strongest and carries
+at least an eighth of its power, or the strongest path when there is none.
+The sync is periodic, so an echo d samples behind the strongest path has the
+same sync correlation as a path 256 - d samples ahead of it, and only the
+pair's prefix tells the two apart. A path ahead of the strongest is taken
+only when the correlation with the start of the pair's prefix confirms that
+its pair begins there. A first path 6 dB below the strongest is found at
+15 dB SNR. Paths less than 8 samples apart are not separated, and the
+back-off covers them.
+
+The estimator's capture of T1 would begin 59 cycles after the reported end
+on the undelayed stream, before a report on a first path well ahead of the
+strongest can arrive. The detector therefore passes the conditioned stream
+on to the estimator 15 cycles late, with its valid, and the estimator works
+on that stream only (section 6.2).
 
 SNR is the mean power of a data symbol over the noise power in the same
 2,048-bin band at the converter. The sync symbol carries 70 tones at the
@@ -791,8 +804,9 @@ beta = eta cos psi - j sin psi. The I rail has gain (1 + eta) and phase
 6.2 Capture
 -----------
 
-The frame controller starts the capture in the cycle whose beat begins the
-T1 window at the estimator's input. The T1 window is the 256 cycles from
+The estimator's input is the conditioned stream 15 cycles late (section
+5.2). The frame controller starts the capture in the cycle whose beat begins
+the T1 window at the estimator's input. The T1 window is the 256 cycles from
 that beat and the T2 window the 256 cycles after it. The first beat is
 the one that holds sample p + 480, where p is the first sample of the PAIR
 slot with its window position W, so lane 0 lies 32 to 39 samples before
@@ -872,7 +886,8 @@ with 16 fractional bits, and offset_max is in subcarriers with 12 fractional
 bits. An FFT overflow in either capture counts as a flagged window.
 
 The result is ready within 1,000 cycles of the cycle that holds the last T2
-sample. A capture start that arrives while an earlier pair is still being
+sample. That sample reaches the estimator 15 cycles after the block's input
+(section 5.2), and the limit holds from either. A capture start that arrives while an earlier pair is still being
 captured or computed abandons the earlier pair. A result of that pair
 formed in the cycle of the start still leaves in the next cycle, and none
 leaves later.

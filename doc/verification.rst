@@ -86,7 +86,8 @@ sample arrives one sample late.
 ------------
 
 The receiver takes the sync positions from the transmitter, delayed by the
-strongest path of the channel as the detector reports them, and places
+first path of the channel as the detector reports them (section 5.2 of the
+specification), and places
 every window on its own schedule as section 5.10 of the specification
 does. It follows the specification
 throughout. The choices it makes where the specification leaves

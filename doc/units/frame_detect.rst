@@ -28,8 +28,9 @@ advances on every valid input beat. Four blocks are placed in a row:
 
 ``amr_det_peak``
    The metric M = \|head(m - 128)\|^2 + \|tail(m)\|^2 of every sample m,
-   its sum over periods Ms(m) = M(m) + 3/4 Ms(m - 256), and a peak search
-   over a window of 41 beats.
+   its sum over periods Ms(m) = M(m) + 3/4 Ms(m - 256), a peak search
+   over a window of 41 beats, and the first-path search over the lobes of
+   Ms ahead of each peak.
 
 ``amr_det_sync``
    The chain of peaks spaced one segment apart, the lag-256 and lag-128
@@ -39,6 +40,11 @@ advances on every valid input beat. Four blocks are placed in a row:
 Sign quantization makes the cross-correlation independent of the signal
 level, and the correlation with the upper-half segment rejects the image,
 which a plain lag-256 phase would not.
+
+The unit also passes the conditioned stream on to the estimator 15 cycles
+(``EST_DELAY_CYCLES``) late, because a sync reported on a first path ahead
+of the strongest arrives after the T1 capture would have started on the
+undelayed stream.
 
 2. Ports
 ========
@@ -54,11 +60,13 @@ cond_det_beat         in     sample_beat_t  Eight conditioned samples
 ctrl_det_cycle        in     CYCLE_W        Stamp of the input beat
 det_ctrl_valid        out    1              One-cycle pulse per confirmed sync
 det_ctrl_sync         out    det_sync_t     Stamp, lane, coarse offset and metric
+det_est_valid         out    1              Input beat valid, 15 cycles late
+det_est_beat          out    sample_beat_t  Input beat, 15 cycles late
 ====================  =====  =============  ==========================================
 
 The fields of ``det_ctrl_sync`` hold their values until the next report.
-``cycle`` is the stamp of the beat that holds the sync end (the first
-sample of the pair's prefix) and ``lane`` its lane. ``coarse`` is eps_c in
+``cycle`` is the stamp of the beat that holds the sync end of the first
+path (the first sample of its pair's prefix) and ``lane`` its lane. ``coarse`` is eps_c in
 subcarriers, signed, with 8 fraction bits. ``metric`` is the chain level of
 section 4.3 (the squared sign correlation divided by 256). It lies near
 500 at 10 dB SNR and near 2,300 without noise.
@@ -154,19 +162,55 @@ a chain that meets a pair-prefix match 2,048 samples after the sync end,
 where the pair repeats its prefix. That chain is rejected twice, because
 the plateau has ended and because of the level rule.
 
-4.5 Latency
+4.5 First path
+--------------
+
+The sync repeats every 256 samples, so a path s samples ahead of the
+strongest and an echo 256 - s samples behind it leave the same lobe in Ms,
+s samples ahead of each peak. Only the start of the pair's prefix tells
+them apart. A first path's pair begins s samples before the strongest
+path's, where the pair-prefix correlation then peaks, while ahead of an
+echo that correlation sees the sync of the strongest path.
+
+A sample of Ms is a lobe when it exceeds the sample before it and is not
+exceeded by the sample after it. Each beat keeps its largest lobe, and a
+history of 61 beats holds each lobe's level, lane and stamp. When the lobe
+is 16 beats old, the pair-prefix correlation 128 samples after it and at
+the samples on either side is known, and the lobe records whether the
+largest of the three reaches 192 and which one it is.
+
+At the end test of a peak p, the lobes 8 to 255 samples ahead of p are
+examined. The oldest one whose level reaches 1/8 of the peak's Ms and whose
+pair correlation reached 192 is the first path, and its end is the sample
+after it, moved to the sample of the largest pair correlation. Without one
+the end of p is reported. The choice is registered one beat before the end
+test, so the report keeps its latency. The chain, the end test and the
+coarse offset are those of the strongest path.
+
+The levels were taken from the simulations of ``det_stats`` (seeds 1 to 3)
+and ``det_echo`` (seeds 1 to 3). In ``det_stats`` the single-path syncs
+at 10 dB have lobes up to 0.39 of the peak, mostly from echoes that the
+sync's period folds ahead of the peak, but none of them came with a pair
+correlation above 144. In ``det_echo`` the first path, 6 dB below the
+strongest at 15 dB, gave lobes of 0.19 to 0.30 of the peak and pair
+correlations of 297 to 526. The noise mean of the pair correlation is near
+15.
+
+4.6 Latency
 -----------
 
 The input beat, its valid and its stamp are registered first, because the
 valid is the enable of most of the detector. The report comes 39 cycles
-after the cycle in which the beat holding the sync end was at the input,
-or 38 cycles when the sync end is in lane 0.
+after the cycle in which the beat holding the strongest path's sync end
+was at the input, or 38 cycles when that end is in lane 0. A first path up
+to 255 samples ahead puts the report up to 71 cycles after the beat that
+holds the reported end (69 in ``det_echo``).
 
 A new sync can be reported at any time after a report, the next
 superframe's sync included, under the level rule of section 4.4 for the
 first 640 beats.
 
-4.6 Reset and start
+4.7 Reset and start
 -------------------
 
 After reset the detector needs 129 input beats before it can report a
@@ -190,6 +234,8 @@ Period sum delay         32 x 144 bits  ``amr_ram_1r1w`` (register file)
 Pair correlation delay   16 x 128 bits  Flops
 Peak window              41 entries     Flops, about 2,900 bits after
                                         pruning of unused fields
+Lobe history             61 x 41 bits   Flops
+Estimator stream delay   15 x 273 bits  Flops
 =======================  =============  ====================================
 
 The reference levels are constants. The segment levels come from the 8-bit
@@ -200,77 +246,65 @@ computed at elaboration from the training signs with a step of 12.55.
 =================
 
 Synthesis of the unit alone at the slow corner (ASAP7, regular threshold,
-2,222 ps) gives 140,146 cells, of which 24,540 are registers, and an area of
-19,802 um^2. The clock is met by the layout estimate with 9 ps to spare, and
-the latest path runs from the period sum into the peak window. About two
-thirds of the gates are the weighted counts of the three correlators. Layout
-has not been run.
+2,222 ps), before the first-path search and the estimator stream were
+added, gave 140,146 cells, of which 24,540 are registers, and an area of
+19,802 um^2. The clock was met by the layout estimate with 9 ps to spare,
+and the latest path ran from the period sum into the peak window. About two
+thirds of the gates are the weighted counts of the three correlators. The
+first-path search adds about 2,800 flops and 31 comparisons of 18 bits
+ahead of a priority choice, registered one beat ahead of its use, and the
+estimator stream about 4,100 flops. The unit has not been synthesized or
+laid out since.
 
 7. Verification
 ===============
 
-Two tests drive the detector directly with conditioned 16-bit samples built
-by a double-precision generator from the specification. The channel applies
-the offset, r = alpha z + beta z*, multipath with the first path strongest
-and up to three echoes 9 to 26 dB weaker at delays of 6 to 200 samples,
-noise and 12-bit quantization. SNR is the power of a data symbol over the
-noise power. The results on fixed seeds are given in the next table.
+Three tests drive the detector directly with conditioned 16-bit samples
+built by a double-precision generator from the specification. The channel
+applies the offset, r = alpha z + beta z*, multipath, noise and 12-bit
+quantization. SNR is the power of a data symbol over the noise power. The
+results on the fixed seeds of CI are given in the next table.
 
 ===============  ==============================================  ================================
 Test             Conditions                                      Result
 ===============  ==============================================  ================================
 ``det_timing``   11 offsets from -4.49 to 4.49 with 0.49 beside  19 of 19 found on each of seeds
-                 integer steps, 6 dB image rejection, 15 dB SNR  1 to 6, all exact, worst coarse
-                 (one at 10 dB), the next superframe, pairs and  error 0.099, latency 39
+                 integer steps, 6 dB image rejection, 15 dB SNR  1 to 3, all exact, latency 39
+                 (one at 10 dB), first path strongest with up
+                 to three echoes 9 to 26 dB weaker at 6 to 200
+                 samples, the next superframe, pairs and
                  midambles at 25 to 40 dB, reset inside a sync,
                  noise, three input cycles without a valid beat
                  inside an armed sync
 ``det_stats``    200 preambles at 10 dB SNR, offsets to 4.49,    200 of 200 on each of seeds 1 to
-                 image rejection 6 to 24.4 dB, then 200          10, all exact, no false report,
-                 noise-only slots                                no report and no armed cycle in
-                                                                 noise, worst coarse error 0.083
+                 image rejection 6 to 24.4 dB, echoes as in      3, all exact, no false report,
+                 ``det_timing``, then 200 noise-only slots       no report and no armed cycle in
+                                                                 noise
+``det_echo``     Six preambles over two paths 240 samples        6 of 6 on each of seeds 1 to 3,
+                 apart, the later one 6 dB stronger, 15 dB SNR,  all exact on the first path,
+                 10.3 dB image rejection                         latency 69
 ===============  ==============================================  ================================
 
 Each preamble starts at a random sample, so the sync end falls in every
-lane. CI runs seeds 1 to 3 of each test.
-
-A third test, ``det_echo``, sends six preambles over two paths 240
-samples apart, the later one 6 dB stronger, at 15 dB SNR. 240 samples is
-the largest spacing that the default back-off of 16 samples leaves inside
-the 256-sample prefix. The expected sync end is that of the first path.
-The test fails on seeds 1 to 3: every sync is found with the right coarse
-offset, but its end is reported 240 samples late, on the stronger path.
-The same happened with the later path 8, 32, 96 and 160 samples behind.
+lane. 240 samples is the largest spacing that the default back-off of 16
+samples leaves inside the 256-sample prefix.
 
 The checker asserts a one-cycle report, at least 32 cycles between reports,
 peaks at least 21 cycles apart, no report without the plateau, known
-outputs and no report in reset.
+outputs, no report in reset, and the estimator stream's valid exactly 15
+cycles after the input valid.
 
 8. Limits
 =========
 
-The timing is exact when the first path is the strongest. With a later path
-stronger than the first, the reported end follows the stronger path, as
-the functional specification, section 5.2, states. Two obstacles stand
-in the way of timing on a weaker first path. The sync is periodic, so a
-path 240 samples early and one 16 samples late give the same peak pattern,
-and only the pair's prefix tells them apart. And the frame controller starts
-the capture of T1 60 cycles after the reported end, while the end test
-checks the last peak p only when the stream reaches p + 256. With the
-paths 240 samples apart that is 62 cycles after the first path's end, so
-a report that corrects the end then comes too late for the capture. A fix
-needs an end test that decides on the prefix correlation alone, 16 cycles
-earlier, or an earlier capture inside the pair's prefix. Both change the
-detector's latency or the frame controller's schedule, and neither has
-been made.
-
-A trial kept the strongest beat 9 to 159 samples after each chain peak as
-a possible earlier path and tested its pair correlation one period later,
-as the end test does. It reported the first path of ``det_echo`` within
-one sample in 5 of the 6 syncs of seed 1, where that correlation was about
-64 to 71 in metric units. In the single-path syncs of ``det_stats`` at
-10 dB, though, the same test saw noise up to 81 (76 at the 99th
-percentile), and one early report appeared in 200 preambles. A threshold
-cannot separate the two, so the trial was not kept.
+Paths less than 8 samples ahead of the strongest are not separated from it,
+and the back-off covers them. A first path is found only where its own
+pair-prefix correlation reaches 192, which a path 6 dB below the strongest
+did at 15 dB SNR with a margin of 1.9 dB. Weaker first paths, or the same
+path at a lower SNR, can be missed, and the report then falls back to the
+strongest path. The largest pair correlation of a lobe that passed the
+level test in ``det_stats`` was 144, 1.2 dB below the threshold, so a
+false early report at 10 dB is possible, though none was seen in its 600
+preambles.
 
 The detector has not been run below 10 dB SNR in a regression test.
