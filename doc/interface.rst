@@ -162,7 +162,7 @@ Offset      Name            Access  Reset         Content
 0x0E0       EST_NCO_STEP    RO      0x00000000    Last estimate, NCO step
 0x0E4       EVM             RO      0x00000000    Pilot EVM of the last symbol
 0x0E8       LOOP_DELTA      RO      0x00000000    Tracker NCO delta
-0x100       COUNT[0..18]    RW      0x00000000    Event counters, one word each
+0x100       COUNT[0..19]    RW      0x00000000    Event counters, one word each
 ==========  ==============  ======  ============  ==================================
 
 5.3 Control and status
@@ -182,9 +182,9 @@ STATUS          2:0      STATE             0 SEARCH, 1 ACQUIRE, 2 TRACK,
                                            3 HOLDOVER, 4 LOST
 STATUS          15:8     SF_SEQ            Local number of the input-side
                                            superframe
-IRQ_STATUS      18:0     EVENTS            Bit e set by event e (section 5.6)
-IRQ_STATUS      19       LOG_OVERFLOW      An entry was lost to a full log
-IRQ_ENABLE      19:0                       Enable of the IRQ_STATUS bit
+IRQ_STATUS      19:0     EVENTS            Bit e set by event e (section 5.6)
+IRQ_STATUS      20       LOG_OVERFLOW      An entry was lost to a full log
+IRQ_ENABLE      20:0                       Enable of the IRQ_STATUS bit
 LOG_DATA        7:0      SF_SEQ            STATUS.SF_SEQ when logged
 LOG_DATA        20:16    TYPE              Event number (section 5.6)
 LOG_DATA        31       VALID             An entry was read and popped
@@ -289,6 +289,7 @@ Number  Name                 Log   Source
 16      SYM_DROPPED          yes   Symbol dropped or DATA slot abandoned
 17      LOCK_LOST            yes   Lock lost
 18      WATCHDOG             yes   Watchdog expired
+19      WIN_DROPPED          yes   FFT window dropped, any slot type
 ======  ===================  ====  ===========================================
 
 Every event of a logged type is counted. Its log entry is written one
@@ -309,7 +310,7 @@ Counter cleared in the cycle it counts an event   The counter holds that
 IRQ_STATUS bit cleared in the cycle its event     The bit stays set
 sets it
 Log entry written while the log is full           The entry is dropped,
-                                                  OVERFLOW and IRQ bit 19 set
+                                                  OVERFLOW and IRQ bit 20 set
 Log entry written in the cycle a read pops a      Both take effect
 full log
 Superframe boundary in the access cycle of a      The boundary copies the

@@ -237,13 +237,38 @@ this with at least 6 cycles to spare at the pair.
 
 A window whose buffer still holds a symbol that has not been read
 completely is dropped whole. None of its tones leave, and the symbols
-before and after it leave as usual. A dropped DATA window is counted and
-logged as a dropped symbol, and a window of another slot type is dropped
-without a count. The rule above decides exactly which windows are dropped
-when s and d are taken over the windows kept so far: window i + 2 is
-dropped when s(i + 1) + s(i + 2) < 538 + d(i). For example, with d = 0 at
-T1, a CE window 281 cycles after the first beat of T2 is dropped and one
-282 cycles after it is kept.
+before and after it leave as usual. The rule above decides exactly which
+windows are dropped when s and d are taken over the windows kept so far:
+window i + 2 is dropped when s(i + 1) + s(i + 2) < 538 + d(i). For
+example, with d = 0 at T1, a CE window 281 cycles after the first beat of
+T2 is dropped and one 282 cycles after it is kept. A T2 window that
+follows a dropped T1 window is dropped as well, whatever its spacing,
+because a pair is only used whole.
+
+Under the schedule of section 3.1 and the aligner's rules of section 5.5,
+only the windows of a pair timed from a new sync can follow earlier
+windows closely enough to be dropped. The rules below also hold for a
+window of any other type. Every dropped window is counted and logged
+(WIN_DROPPED), and the further action depends on its slot type, as given
+in the next table.
+
+=================  ========================================================
+Dropped window     Action
+=================  ========================================================
+Preamble T1, T2    None. The preamble pair is not used after the FFT.
+Midamble T1, T2    The pair does not refresh the channel and reports no
+                   slip, as for a flagged midamble. The skipped refresh is
+                   counted once a pair (CH_REFRESH_SKIPPED).
+CE                 The superframe's header fails when its verdict is
+                   formed, whatever its CRC and fields, so that no data
+                   symbol is equalized with the channel of an earlier CE.
+HDR                The superframe's header fails at the drop.
+DATA               The symbol is counted and logged as dropped
+                   (SYM_DROPPED).
+=================  ========================================================
+
+A header failed by a drop has every action of a header failure of
+section 8, and it counts towards ``hdr_fail_max``.
 
 4.4 Soft bits
 -------------
@@ -996,7 +1021,7 @@ Uncorrectable channel-store word       The tone's LLRs erased until the word
 FFT overflow                           The symbol is erased. On a CE symbol
                                        it acts as a flagged CE symbol.
 Flagged or overflowed midamble         The pair does not refresh the channel.
-Header failure                         The superframe's data symbols dropped
+Header failure, dropped CE or HDR      The superframe's data symbols dropped
                                        and counted, timing kept.
 Pilot EVM over the erasure threshold   The symbol is erased.
 Pilot EVM over the loss threshold      After ``evm_loss_count`` symbols in a
@@ -1006,9 +1031,9 @@ One-sample slip                        Window moved by one sample at the next
                                        SYNC, HDR or DATA slot, symbols
                                        between erased (section 7.1).
 Output buffer full                     The symbol dropped whole and counted.
-FFT window spacing broken              The window dropped whole. A DATA
-                                       window is counted and logged as a
-                                       dropped symbol (section 4.3).
+FFT window spacing broken              The window dropped whole, counted
+                                       and logged, with the action of its
+                                       slot type (section 4.3).
 Watchdog                               Back to SEARCH.
 DATA slot abandoned                    Counted as a dropped symbol.
 =====================================  =======================================

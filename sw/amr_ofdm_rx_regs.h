@@ -50,17 +50,17 @@
 #define AMR_RX_IRQ_STATUS_OFFSET                     0x010u
 #define AMR_RX_IRQ_STATUS_RESET                      0x00000000u
 #define AMR_RX_IRQ_STATUS_EVENTS_SHIFT               0u
-#define AMR_RX_IRQ_STATUS_EVENTS_MASK                0x0007FFFFu
-#define AMR_RX_IRQ_STATUS_LOG_OVERFLOW_SHIFT         19u
-#define AMR_RX_IRQ_STATUS_LOG_OVERFLOW_MASK          0x00080000u
+#define AMR_RX_IRQ_STATUS_EVENTS_MASK                0x000FFFFFu
+#define AMR_RX_IRQ_STATUS_LOG_OVERFLOW_SHIFT         20u
+#define AMR_RX_IRQ_STATUS_LOG_OVERFLOW_MASK          0x00100000u
 
 /* IRQ_ENABLE */
 #define AMR_RX_IRQ_ENABLE_OFFSET                     0x014u
 #define AMR_RX_IRQ_ENABLE_RESET                      0x00000000u
 #define AMR_RX_IRQ_ENABLE_EVENTS_SHIFT               0u
-#define AMR_RX_IRQ_ENABLE_EVENTS_MASK                0x0007FFFFu
-#define AMR_RX_IRQ_ENABLE_LOG_OVERFLOW_SHIFT         19u
-#define AMR_RX_IRQ_ENABLE_LOG_OVERFLOW_MASK          0x00080000u
+#define AMR_RX_IRQ_ENABLE_EVENTS_MASK                0x000FFFFFu
+#define AMR_RX_IRQ_ENABLE_LOG_OVERFLOW_SHIFT         20u
+#define AMR_RX_IRQ_ENABLE_LOG_OVERFLOW_MASK          0x00100000u
 
 /* LOG_DATA */
 #define AMR_RX_LOG_DATA_OFFSET                       0x018u
@@ -301,8 +301,9 @@
 #define AMR_RX_EVENT_SYM_DROPPED                     16u
 #define AMR_RX_EVENT_LOCK_LOST                       17u
 #define AMR_RX_EVENT_WATCHDOG                        18u
-#define AMR_RX_EVENT_COUNT                           19u
-#define AMR_RX_IRQ_LOG_OVERFLOW                      19u
+#define AMR_RX_EVENT_WIN_DROPPED                     19u
+#define AMR_RX_EVENT_COUNT                           20u
+#define AMR_RX_IRQ_LOG_OVERFLOW                      20u
 
 #define AMR_RX_COUNT_BASE_OFFSET                     0x100u
 #define AMR_RX_COUNT_OFFSET(event)                   (AMR_RX_COUNT_BASE_OFFSET + 4u * (event))

@@ -22,13 +22,16 @@ module amr_frame_ctrl_checker
     input ctrl_state_e               ctrl_regs_state,
     input logic                      lose_lock,
     input logic                      progress,
-    input logic                      watchdog
+    input logic                      watchdog,
+    input logic                      hdr_win_dropped,
+    input logic                      verdict_ok
 );
 
   localparam int unsigned OUTSTANDING_MAX = 8;
   localparam int unsigned MARKER_LATE_MAX = 1100;
   localparam int unsigned RETURN_BOUND = 16;
   localparam int unsigned VERDICT_BOUND = 8;
+  localparam int unsigned DROP_VERDICT_BOUND = 3;
 
   // ==========================================================================
   // Marker order, outstanding count and lateness
@@ -76,9 +79,9 @@ module amr_frame_ctrl_checker
   // ==========================================================================
 
   // The previous marker's slot, and its first beat before a short prefix
-  slot_desc_t         prev_desc;
-  logic [CYCLE_W-1:0] prev_first;
-  logic               any_prev;
+  slot_desc_t               prev_desc;
+  logic       [CYCLE_W-1:0] prev_first;
+  logic                     any_prev;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,6 +180,11 @@ module amr_frame_ctrl_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     dmp_ctrl_hdr_valid && dmp_hdr_last |-> ##[1:VERDICT_BOUND] ctrl_dmp_verdict_valid);
 
+  // A dropped HDR window fails its header at once.
+  a_hdr_drop_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdr_win_dropped |-> ##[1:DROP_VERDICT_BOUND] ctrl_dmp_verdict_valid && !verdict_ok);
+
   c_return :
   cover property (@(posedge clk) disable iff (!rst_n) lose_lock ##[1:$] ctrl_regs_state == ST_SEARCH);
 
@@ -200,5 +208,7 @@ bind amr_frame_ctrl amr_frame_ctrl_checker u_amr_frame_ctrl_checker (
     .ctrl_regs_state       (ctrl_regs_state),
     .lose_lock             (u_state.state_lose_lock),
     .progress              (u_state.progress_c),
-    .watchdog              (ctrl_regs_watchdog)
+    .watchdog              (ctrl_regs_watchdog),
+    .hdr_win_dropped       (fft_ctrl_win_dropped && fft_ctrl_drop_desc.slot_type == SLOT_HDR),
+    .verdict_ok            (ctrl_dmp_verdict.ok)
 );

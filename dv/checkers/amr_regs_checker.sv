@@ -14,8 +14,8 @@ module amr_regs_checker (
     input logic        s_apb_pready,
     input logic        s_apb_pslverr,
     input logic        regs_irq,
-    input logic [19:0] irq_status,
-    input logic [19:0] irq_enable
+    input logic [20:0] irq_status,
+    input logic [20:0] irq_enable
 );
 
   // Master side: an access phase follows its setup phase with stable fields

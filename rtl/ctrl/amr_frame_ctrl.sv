@@ -55,6 +55,8 @@ module amr_frame_ctrl
     input  logic                           dly_ctrl_sym_dropped,
     input  logic                           align_ctrl_sym_dropped,
     input  logic                           fft_ctrl_sym_dropped,
+    input  logic                           fft_ctrl_win_dropped,
+    input  slot_desc_t                     fft_ctrl_drop_desc,
     input  logic                           dmp_ctrl_sym_valid,
     input  logic                           dmp_ctrl_sym_first,
     input  logic                           obuf_ctrl_sym_dropped,
@@ -63,7 +65,9 @@ module amr_frame_ctrl
     input  logic                           axis_ctrl_tlast,
     input  logic         [AXIS_USER_W-1:0] obuf_ctrl_tuser,
     output logic         [AXIS_USER_W-1:0] ctrl_axis_tuser,
-    output logic                           ctrl_regs_sym_dropped
+    output logic                           ctrl_regs_sym_dropped,
+    output logic                           ctrl_regs_win_dropped,
+    output logic                           ctrl_regs_refresh_skipped
 );
 
   localparam logic [CYCLE_W-1:0] EST_MIN_CYCLES = CYCLE_W'(2 * WIN_CYCLES);
@@ -248,9 +252,11 @@ module amr_frame_ctrl
   // Header
   // ==========================================================================
 
-  logic [SF_SEQ_W-1:0] acquire_sf_q;
-  logic [SF_SEQ_W-1:0] verdict_age_c;
-  logic                verdict_current_c;
+  logic                        hdr_verdict_valid;
+  hdr_verdict_t                hdr_verdict;
+  logic         [SF_SEQ_W-1:0] acquire_sf_q;
+  logic         [SF_SEQ_W-1:0] verdict_age_c;
+  logic                        verdict_current_c;
 
   amr_ctrl_header u_header (
       .clk                    (clk),
@@ -261,9 +267,79 @@ module amr_frame_ctrl
       .sched_hdr_copy_mod_mask(sched_hdr_copy_mod_mask),
       .dmp_hdr_valid          (dmp_ctrl_hdr_valid),
       .dmp_hdr_beat           (dmp_ctrl_hdr),
-      .hdr_dmp_verdict_valid  (ctrl_dmp_verdict_valid),
-      .hdr_dmp_verdict        (ctrl_dmp_verdict)
+      .hdr_dmp_verdict_valid  (hdr_verdict_valid),
+      .hdr_dmp_verdict        (hdr_verdict)
   );
+
+  // ==========================================================================
+  // FFT window drops
+  // ==========================================================================
+
+  // A dropped CE window fails the header of its superframe when the verdict
+  // comes, so that no data symbol is equalized with the channel of an
+  // earlier CE. A dropped HDR window gets a failing verdict of its own, in
+  // the first cycle without a verdict of the header check.
+  logic                ce_dropped_q;
+  logic [SF_SEQ_W-1:0] ce_dropped_sf_q;
+  logic                hdr_dropped_q;
+  logic [SF_SEQ_W-1:0] hdr_dropped_sf_q;
+  logic                drop_ce_c;
+  logic                drop_hdr_c;
+  logic [SF_SEQ_W-1:0] ce_drop_age_c;
+  logic                ce_drop_spent_c;
+
+  always_comb begin
+    drop_ce_c       = fft_ctrl_win_dropped && fft_ctrl_drop_desc.slot_type == SLOT_CE;
+    drop_hdr_c      = fft_ctrl_win_dropped && fft_ctrl_drop_desc.slot_type == SLOT_HDR;
+    ce_drop_age_c   = hdr_verdict.sf_seq - ce_dropped_sf_q;
+    ce_drop_spent_c = hdr_verdict_valid && !ce_drop_age_c[SF_SEQ_W-1];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ce_dropped_q     <= 1'b0;
+      ce_dropped_sf_q  <= '0;
+      hdr_dropped_q    <= 1'b0;
+      hdr_dropped_sf_q <= '0;
+    end else begin
+      if (drop_ce_c) begin
+        ce_dropped_q    <= 1'b1;
+        ce_dropped_sf_q <= fft_ctrl_drop_desc.sf_seq;
+      end else if (ce_drop_spent_c) begin
+        ce_dropped_q <= 1'b0;
+      end
+      if (drop_hdr_c) begin
+        hdr_dropped_q    <= 1'b1;
+        hdr_dropped_sf_q <= fft_ctrl_drop_desc.sf_seq;
+      end else if (!hdr_verdict_valid) begin
+        hdr_dropped_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    ctrl_dmp_verdict_valid = hdr_verdict_valid || hdr_dropped_q;
+    ctrl_dmp_verdict       = hdr_verdict;
+    if (!hdr_verdict_valid) begin
+      ctrl_dmp_verdict        = '0;
+      ctrl_dmp_verdict.sf_seq = hdr_dropped_sf_q;
+    end else if (ce_dropped_q && hdr_verdict.sf_seq == ce_dropped_sf_q) begin
+      ctrl_dmp_verdict.ok = 1'b0;
+    end
+  end
+
+  // Every drop is counted, and a midamble pair's skipped refresh once, at
+  // its T2 window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_regs_win_dropped     <= 1'b0;
+      ctrl_regs_refresh_skipped <= 1'b0;
+    end else begin
+      ctrl_regs_win_dropped <= fft_ctrl_win_dropped;
+      ctrl_regs_refresh_skipped <= fft_ctrl_win_dropped && fft_ctrl_drop_desc.midamble
+                                && fft_ctrl_drop_desc.slot_type == SLOT_PAIR2;
+    end
+  end
 
   // Only a header of the acquired superframe or a later one ends ACQUIRE.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -368,7 +444,7 @@ module amr_frame_ctrl
   logic unused_inputs;
   assign unused_inputs = ^{eq_ctrl_status.desc, eq_ctrl_status.evm, eq_ctrl_status.evm_erase,
                            eq_ctrl_status.pilots_short, eq_ctrl_status.slope, state_has_set_q,
-                           eps_round_c[EPS_FRAC-COARSE_FRAC-1:0]};
+                           eps_round_c[EPS_FRAC-COARSE_FRAC-1:0], fft_ctrl_drop_desc};
 
   assign ctrl_regs_sf_boundary = sched_sf_boundary;
   assign ctrl_regs_apply_now = !cfg.enable || state_q == ST_SEARCH;

@@ -23,6 +23,7 @@ module amr_regs
     input  logic           ctrl_regs_apply_now,
     input  status_t        ctrl_regs_status,
     input  events_t        unit_regs_events,
+    input  logic           ctrl_regs_win_dropped,
     output logic           regs_irq
 );
 
@@ -68,7 +69,7 @@ module amr_regs
   localparam logic [11:0] A_LOOP_DELTA = 12'h0E8;
   localparam logic [11:0] A_COUNT_BASE = 12'h100;
 
-  localparam int unsigned EVENTS = 19;
+  localparam int unsigned EVENTS = 20;
   localparam int unsigned IRQ_BITS = EVENTS + 1;
   localparam int unsigned IRQ_LOG_OVERFLOW = EVENTS;
   localparam int unsigned STEP_W = 4;
@@ -96,11 +97,13 @@ module amr_regs
   localparam int unsigned EV_SYM_DROPPED = 16;
   localparam int unsigned EV_LOCK_LOST = 17;
   localparam int unsigned EV_WATCHDOG = 18;
+  localparam int unsigned EV_WIN_DROPPED = 19;
 
   localparam logic [EVENTS-1:0] LOG_MASK = EVENTS'(
       (1 << EV_EST_REJECTED) | (1 << EV_DLY_UNCORRECTABLE) | (1 << EV_FFT_OVERFLOW)
       | (1 << EV_CH_UNCORRECTABLE) | (1 << EV_CH_REFRESH_SKIPPED) | (1 << EV_HDR_FAIL)
-      | (1 << EV_SLIP) | (1 << EV_SYM_DROPPED) | (1 << EV_LOCK_LOST) | (1 << EV_WATCHDOG));
+      | (1 << EV_SLIP) | (1 << EV_SYM_DROPPED) | (1 << EV_LOCK_LOST) | (1 << EV_WATCHDOG)
+      | (1 << EV_WIN_DROPPED));
 
   // ==========================================================================
   // Reset values of the configuration
@@ -478,6 +481,7 @@ module amr_regs
     event_c[EV_SYM_DROPPED]        = unit_regs_events.sym_dropped;
     event_c[EV_LOCK_LOST]          = unit_regs_events.lock_lost;
     event_c[EV_WATCHDOG]           = unit_regs_events.watchdog;
+    event_c[EV_WIN_DROPPED]        = ctrl_regs_win_dropped;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

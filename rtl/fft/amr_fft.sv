@@ -12,7 +12,9 @@ module amr_fft
     output logic       fft_ch_valid,
     output tone_beat_t fft_ch_beat,
     output logic       fft_regs_overflow,
-    output logic       fft_ctrl_sym_dropped
+    output logic       fft_ctrl_sym_dropped,
+    output logic       fft_ctrl_win_dropped,
+    output slot_desc_t fft_ctrl_drop_desc
 );
 
   localparam int unsigned INFO_DEPTH = 2;
@@ -114,7 +116,9 @@ module amr_fft
       .out_valid       (fft_ch_valid),
       .out_beat        (fft_ch_beat),
       .out_overflow    (fft_regs_overflow),
-      .out_data_dropped(fft_ctrl_sym_dropped)
+      .out_data_dropped(fft_ctrl_sym_dropped),
+      .out_win_dropped (fft_ctrl_win_dropped),
+      .out_drop_desc   (fft_ctrl_drop_desc)
   );
 
 endmodule

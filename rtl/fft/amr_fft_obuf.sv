@@ -19,7 +19,9 @@ module amr_fft_obuf
     output logic                                 out_valid,
     output tone_beat_t                           out_beat,
     output logic                                 out_overflow,
-    output logic                                 out_data_dropped
+    output logic                                 out_data_dropped,
+    output logic                                 out_win_dropped,
+    output slot_desc_t                           out_drop_desc
 );
 
   // ==========================================================================
@@ -115,10 +117,14 @@ module amr_fft_obuf
   logic                                                write_buf_q;
 
   logic                                                drop_first;
+  logic                                                partner_drop;
   logic                                                dropping_q;
+  logic                                                pair_dropped_q;
   logic                                                write_keep;
   logic                                                write_last;
   logic                                                drop_pulse_q;
+  logic                                                win_drop_pulse_q;
+  slot_desc_t                                          drop_desc_q;
 
   logic       [       BUFFERS-1:0]                     full_q;
   logic       [       BUFFERS-1:0][         EXP_W-1:0] exp_q;
@@ -239,19 +245,32 @@ module amr_fft_obuf
   // A result whose buffer still holds an unread symbol is dropped whole, so
   // that a schedule that breaks the window spacing rule never corrupts the
   // symbol being read. The decision is taken on the first beat and held.
-  assign drop_first = w1_first_q && full_q[write_buf_q];
-  assign write_keep = w1_valid_q && (w1_first_q ? !full_q[write_buf_q] : !dropping_q);
-  assign write_last = w1_last_q && write_keep;
+  // A T2 result whose T1 was dropped goes too, because a pair is only used
+  // whole, and the T2 window always directly follows its T1.
+  assign partner_drop = pair_dropped_q && info_desc.slot_type == SLOT_PAIR2;
+  assign drop_first   = w1_first_q && (full_q[write_buf_q] || partner_drop);
+  assign write_keep   = w1_valid_q && (w1_first_q ? !drop_first : !dropping_q);
+  assign write_last   = w1_last_q && write_keep;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dropping_q   <= 1'b0;
-      drop_pulse_q <= 1'b0;
+      dropping_q       <= 1'b0;
+      pair_dropped_q   <= 1'b0;
+      drop_pulse_q     <= 1'b0;
+      win_drop_pulse_q <= 1'b0;
     end else begin
-      drop_pulse_q <= drop_first && info_desc.slot_type == SLOT_DATA;
+      drop_pulse_q     <= drop_first && info_desc.slot_type == SLOT_DATA;
+      win_drop_pulse_q <= drop_first;
       if (w1_first_q) begin
-        dropping_q <= drop_first;
+        dropping_q     <= drop_first;
+        pair_dropped_q <= drop_first && info_desc.slot_type == SLOT_PAIR;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drop_first) begin
+      drop_desc_q <= info_desc;
     end
   end
 
@@ -592,5 +611,7 @@ module amr_fft_obuf
   assign out_beat.info    = out_info_q;
   assign out_overflow     = overflow_pulse_q;
   assign out_data_dropped = drop_pulse_q;
+  assign out_win_dropped  = win_drop_pulse_q;
+  assign out_drop_desc    = drop_desc_q;
 
 endmodule

@@ -156,6 +156,10 @@ module amr_ofdm_rx
   logic                           dly_ctrl_sym_dropped;
   logic                           align_ctrl_sym_dropped;
   logic                           fft_ctrl_sym_dropped;
+  logic                           fft_ctrl_win_dropped;
+  slot_desc_t                     fft_ctrl_drop_desc;
+  logic                           ctrl_regs_win_dropped;
+  logic                           ctrl_regs_refresh_skipped;
 
   // ==========================================================================
   // Front end
@@ -259,7 +263,9 @@ module amr_ofdm_rx
       .fft_ch_valid        (fft_ch_valid),
       .fft_ch_beat         (fft_ch_beat),
       .fft_regs_overflow   (fft_regs_overflow),
-      .fft_ctrl_sym_dropped(fft_ctrl_sym_dropped)
+      .fft_ctrl_sym_dropped(fft_ctrl_sym_dropped),
+      .fft_ctrl_win_dropped(fft_ctrl_win_dropped),
+      .fft_ctrl_drop_desc  (fft_ctrl_drop_desc)
   );
 
   amr_channel_est u_channel_est (
@@ -337,65 +343,69 @@ module amr_ofdm_rx
   // ==========================================================================
 
   amr_frame_ctrl u_frame_ctrl (
-      .clk                   (clk),
-      .rst_n                 (dp_rst_n),
-      .rst_full_n            (rst_sync_n),
-      .regs_ctrl_soft_rst    (regs_soft_rst),
-      .cfg                   (regs_cfg.ctrl),
-      .regs_ctrl_timing_on   (regs_cfg.eq.timing_enable),
-      .ctrl_det_cycle        (ctrl_det_cycle),
-      .det_ctrl_valid        (det_ctrl_valid),
-      .det_ctrl_sync         (det_ctrl_sync),
-      .ctrl_est_start        (ctrl_est_start),
-      .ctrl_est_lower_half   (ctrl_est_lower_half),
-      .ctrl_est_coarse       (ctrl_est_coarse),
-      .est_ctrl_valid        (est_ctrl_valid),
-      .est_ctrl_result       (est_ctrl_result),
-      .ctrl_dly_slot_start   (ctrl_dly_slot_start),
-      .ctrl_dly_slot_cycle   (ctrl_dly_slot_cycle),
-      .ctrl_dly_phase        (ctrl_dly_phase),
-      .ctrl_dly_desc         (ctrl_dly_desc),
-      .ctrl_corr_arm         (ctrl_corr_arm),
-      .ctrl_corr_keep        (ctrl_corr_keep),
-      .ctrl_corr_set         (ctrl_corr_set),
-      .ctrl_corr_set_id      (ctrl_corr_set_id),
-      .ctrl_cond_dc_freeze   (ctrl_cond_dc_freeze),
-      .ctrl_cond_gain_allow  (ctrl_cond_gain_allow),
-      .ctrl_eq_loop_clear    (ctrl_eq_loop_clear),
-      .eq_ctrl_valid         (eq_ctrl_valid),
-      .eq_ctrl_status        (eq_ctrl_status),
-      .eq_ctrl_timing        (eq_ctrl_timing),
-      .ch_ctrl_valid         (ch_ctrl_valid),
-      .ch_ctrl_status        (ch_ctrl_status),
-      .dmp_ctrl_hdr_valid    (dmp_ctrl_hdr_valid),
-      .dmp_ctrl_hdr          (dmp_ctrl_hdr),
-      .ctrl_dmp_verdict_valid(ctrl_dmp_verdict_valid),
-      .ctrl_dmp_verdict      (ctrl_dmp_verdict),
-      .ctrl_regs_sf_boundary (ctrl_regs_sf_boundary),
-      .ctrl_regs_apply_now   (ctrl_regs_apply_now),
-      .ctrl_regs_state       (ctrl_regs_state),
-      .ctrl_regs_sf_seq      (ctrl_regs_sf_seq),
-      .ctrl_regs_est         (ctrl_regs_est),
-      .ctrl_regs_sync_found  (ctrl_regs_sync_found),
-      .ctrl_regs_est_done    (ctrl_regs_est_done),
-      .ctrl_regs_est_rejected(ctrl_regs_est_rejected),
-      .ctrl_regs_hdr_ok      (ctrl_regs_hdr_ok),
-      .ctrl_regs_hdr_fail    (ctrl_regs_hdr_fail),
-      .ctrl_regs_slip        (ctrl_regs_slip),
-      .ctrl_regs_lock_lost   (ctrl_regs_lock_lost),
-      .ctrl_regs_watchdog    (ctrl_regs_watchdog),
-      .dly_ctrl_sym_dropped  (dly_ctrl_sym_dropped),
-      .align_ctrl_sym_dropped(align_ctrl_sym_dropped),
-      .fft_ctrl_sym_dropped  (fft_ctrl_sym_dropped),
-      .dmp_ctrl_sym_valid    (dmp_obuf_valid),
-      .dmp_ctrl_sym_first    (dmp_obuf_beat.user.first),
-      .obuf_ctrl_sym_dropped (obuf_regs_dropped),
-      .axis_ctrl_tvalid      (m_axis_tvalid),
-      .axis_ctrl_tready      (m_axis_tready),
-      .axis_ctrl_tlast       (m_axis_tlast),
-      .obuf_ctrl_tuser       (obuf_axis_tuser),
-      .ctrl_axis_tuser       (m_axis_tuser),
-      .ctrl_regs_sym_dropped (ctrl_regs_sym_dropped)
+      .clk                      (clk),
+      .rst_n                    (dp_rst_n),
+      .rst_full_n               (rst_sync_n),
+      .regs_ctrl_soft_rst       (regs_soft_rst),
+      .cfg                      (regs_cfg.ctrl),
+      .regs_ctrl_timing_on      (regs_cfg.eq.timing_enable),
+      .ctrl_det_cycle           (ctrl_det_cycle),
+      .det_ctrl_valid           (det_ctrl_valid),
+      .det_ctrl_sync            (det_ctrl_sync),
+      .ctrl_est_start           (ctrl_est_start),
+      .ctrl_est_lower_half      (ctrl_est_lower_half),
+      .ctrl_est_coarse          (ctrl_est_coarse),
+      .est_ctrl_valid           (est_ctrl_valid),
+      .est_ctrl_result          (est_ctrl_result),
+      .ctrl_dly_slot_start      (ctrl_dly_slot_start),
+      .ctrl_dly_slot_cycle      (ctrl_dly_slot_cycle),
+      .ctrl_dly_phase           (ctrl_dly_phase),
+      .ctrl_dly_desc            (ctrl_dly_desc),
+      .ctrl_corr_arm            (ctrl_corr_arm),
+      .ctrl_corr_keep           (ctrl_corr_keep),
+      .ctrl_corr_set            (ctrl_corr_set),
+      .ctrl_corr_set_id         (ctrl_corr_set_id),
+      .ctrl_cond_dc_freeze      (ctrl_cond_dc_freeze),
+      .ctrl_cond_gain_allow     (ctrl_cond_gain_allow),
+      .ctrl_eq_loop_clear       (ctrl_eq_loop_clear),
+      .eq_ctrl_valid            (eq_ctrl_valid),
+      .eq_ctrl_status           (eq_ctrl_status),
+      .eq_ctrl_timing           (eq_ctrl_timing),
+      .ch_ctrl_valid            (ch_ctrl_valid),
+      .ch_ctrl_status           (ch_ctrl_status),
+      .dmp_ctrl_hdr_valid       (dmp_ctrl_hdr_valid),
+      .dmp_ctrl_hdr             (dmp_ctrl_hdr),
+      .ctrl_dmp_verdict_valid   (ctrl_dmp_verdict_valid),
+      .ctrl_dmp_verdict         (ctrl_dmp_verdict),
+      .ctrl_regs_sf_boundary    (ctrl_regs_sf_boundary),
+      .ctrl_regs_apply_now      (ctrl_regs_apply_now),
+      .ctrl_regs_state          (ctrl_regs_state),
+      .ctrl_regs_sf_seq         (ctrl_regs_sf_seq),
+      .ctrl_regs_est            (ctrl_regs_est),
+      .ctrl_regs_sync_found     (ctrl_regs_sync_found),
+      .ctrl_regs_est_done       (ctrl_regs_est_done),
+      .ctrl_regs_est_rejected   (ctrl_regs_est_rejected),
+      .ctrl_regs_hdr_ok         (ctrl_regs_hdr_ok),
+      .ctrl_regs_hdr_fail       (ctrl_regs_hdr_fail),
+      .ctrl_regs_slip           (ctrl_regs_slip),
+      .ctrl_regs_lock_lost      (ctrl_regs_lock_lost),
+      .ctrl_regs_watchdog       (ctrl_regs_watchdog),
+      .dly_ctrl_sym_dropped     (dly_ctrl_sym_dropped),
+      .align_ctrl_sym_dropped   (align_ctrl_sym_dropped),
+      .fft_ctrl_sym_dropped     (fft_ctrl_sym_dropped),
+      .fft_ctrl_win_dropped     (fft_ctrl_win_dropped),
+      .fft_ctrl_drop_desc       (fft_ctrl_drop_desc),
+      .dmp_ctrl_sym_valid       (dmp_obuf_valid),
+      .dmp_ctrl_sym_first       (dmp_obuf_beat.user.first),
+      .obuf_ctrl_sym_dropped    (obuf_regs_dropped),
+      .axis_ctrl_tvalid         (m_axis_tvalid),
+      .axis_ctrl_tready         (m_axis_tready),
+      .axis_ctrl_tlast          (m_axis_tlast),
+      .obuf_ctrl_tuser          (obuf_axis_tuser),
+      .ctrl_axis_tuser          (m_axis_tuser),
+      .ctrl_regs_sym_dropped    (ctrl_regs_sym_dropped),
+      .ctrl_regs_win_dropped    (ctrl_regs_win_dropped),
+      .ctrl_regs_refresh_skipped(ctrl_regs_refresh_skipped)
   );
 
   // Status and events
@@ -418,7 +428,7 @@ module amr_ofdm_rx
     unit_regs_events.fft_overflow       = fft_regs_overflow;
     unit_regs_events.ch_corrected       = ch_regs_corrected;
     unit_regs_events.ch_uncorrectable   = ch_regs_uncorrectable;
-    unit_regs_events.ch_refresh_skipped = ch_regs_refresh_skipped;
+    unit_regs_events.ch_refresh_skipped = ch_regs_refresh_skipped | ctrl_regs_refresh_skipped;
     unit_regs_events.sym_erased         = dmp_regs_erased;
     unit_regs_events.hdr_ok             = ctrl_regs_hdr_ok;
     unit_regs_events.hdr_fail           = ctrl_regs_hdr_fail;
@@ -448,6 +458,7 @@ module amr_ofdm_rx
       .ctrl_regs_apply_now  (ctrl_regs_apply_now),
       .ctrl_regs_status     (ctrl_regs_status),
       .unit_regs_events     (unit_regs_events),
+      .ctrl_regs_win_dropped(ctrl_regs_win_dropped),
       .regs_irq             (irq)
   );
 

@@ -58,6 +58,8 @@ amr_frame_ctrl dut (
     .dly_ctrl_sym_dropped  (1'b0),
     .align_ctrl_sym_dropped(1'b0),
     .fft_ctrl_sym_dropped  (1'b0),
+    .fft_ctrl_win_dropped  (vif.win_dropped),
+    .fft_ctrl_drop_desc    (vif.drop_desc),
     .dmp_ctrl_sym_valid    (1'b0),
     .dmp_ctrl_sym_first    (1'b0),
     .obuf_ctrl_sym_dropped (1'b0),
@@ -66,5 +68,7 @@ amr_frame_ctrl dut (
     .axis_ctrl_tlast       (1'b0),
     .obuf_ctrl_tuser       ('0),
     .ctrl_axis_tuser       (),
-    .ctrl_regs_sym_dropped (vif.ev_sym_dropped)
+    .ctrl_regs_sym_dropped (vif.ev_sym_dropped),
+    .ctrl_regs_win_dropped (vif.ev_win_dropped),
+    .ctrl_regs_refresh_skipped(vif.ev_refresh_skipped)
 );

@@ -590,11 +590,15 @@ module tb;
     if (env.lock_losts != 1) fail("EVM loss did not drop lock");
     data_seen = 0;
     foreach (env.markers[i]) begin
-      if (env.markers[i].desc.sf_seq == 2 && env.markers[i].desc.slot_type == SLOT_DATA) data_seen++;
+      if (env.markers[i].desc.sf_seq == 2 && env.markers[i].desc.slot_type == SLOT_DATA)
+        data_seen++;
     end
     if (data_seen != 1 || sym_drops != 1) begin
-      fail($sformatf("%0d DATA markers of the cut superframe and %0d drops, expected 1 and 1",
-                     data_seen, sym_drops));
+      fail($sformatf(
+           "%0d DATA markers of the cut superframe and %0d drops, expected 1 and 1",
+           data_seen,
+           sym_drops
+           ));
     end
   endtask
 
@@ -618,28 +622,28 @@ module tb;
     env.add_sync(e0 + 3 * SF_SAMPLES + 2, 20, 0);
     sf1 = floor_div8(e0) + SF_CYCLES;
     run_to(sf1 + 100);
-    ch_send = 1;
-    ch_slip = 2'sd1;
+    ch_send  = 1;
+    ch_slip  = 2'sd1;
     ch_epoch = 0;
     step();
     run_to(sf1 + 1000);
-    eq_send = 1;
-    eq_slip = 2'sd1;
+    eq_send  = 1;
+    eq_slip  = 2'sd1;
     eq_epoch = 0;
     step();
     run_to(sf1 + 1020);
     if (env.slips != 1) fail($sformatf("%0d slips after the stale report", env.slips));
     run_to(sf1 + 1200);
-    eq_send = 1;
-    eq_slip = 2'sd1;
+    eq_send  = 1;
+    eq_slip  = 2'sd1;
     eq_epoch = 1;
     step();
     eq_epoch = 0;
     run_to(floor_div8(e0) + 3 * SF_CYCLES + 200);
     if (env.slips != 2) fail($sformatf("%0d slips taken, expected 2", env.slips));
     hdr_epoch = -1;
-    d0_epoch = -1;
-    d1_epoch = -1;
+    d0_epoch  = -1;
+    d1_epoch  = -1;
     sf2_epoch = -1;
     foreach (env.markers[i]) begin
       slot_desc_t d = env.markers[i].desc;
@@ -659,10 +663,73 @@ module tb;
     end
     if (hdr_epoch != 1 || hdr_offset != 1 || d0_epoch != 1 || d0_offset != 1 || d1_epoch != 2
         || d1_offset != 2 || sf2_epoch != 2) begin
-      fail($sformatf("HDR %0d/%0d, D0 %0d/%0d, D1 %0d/%0d (epoch/offset), next pair epoch %0d",
-                     hdr_epoch, hdr_offset, d0_epoch, d0_offset, d1_epoch, d1_offset, sf2_epoch));
+      fail($sformatf(
+           "HDR %0d/%0d, D0 %0d/%0d, D1 %0d/%0d (epoch/offset), next pair epoch %0d",
+           hdr_epoch,
+           hdr_offset,
+           d0_epoch,
+           d0_offset,
+           d1_epoch,
+           d1_offset,
+           sf2_epoch
+           ));
     end
     if (env.lock_losts != 0 || vif.state != ST_TRACK) fail("lock lost around the slips");
+  endtask
+
+  // FFT window drops of every kind: a dropped CE or HDR window fails its
+  // superframe's header, the HDR one at once, without losing the lock, and
+  // a midamble pair's drop counts one skipped refresh
+  task automatic window_drops();
+    longint     e0 = 8 * 240 + 3;
+    slot_desc_t mid;
+    int         ce_seq = -1;
+    int         hdr_seq = -1;
+    int         fails = 0;
+    start_scenario("FFT window drops");
+    for (int k = 0; k < 7; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
+    env.drop_ce_q = '{0, 0, 1, 0, 0, 0, 0};
+    env.drop_hdr_q = '{0, 0, 0, 0, 1, 0, 0};
+    mid = '0;
+    mid.midamble = 1'b1;
+    mid.slot_type = SLOT_PAIR;
+    env.add_drop(floor_div8(e0) + 3 * SF_CYCLES + 100, mid);
+    mid.slot_type = SLOT_PAIR2;
+    env.add_drop(floor_div8(e0) + 3 * SF_CYCLES + 101, mid);
+    run_to(floor_div8(e0) + 7 * SF_CYCLES - 200);
+
+    foreach (env.dropped[i]) begin
+      if (env.dropped[i].slot_type == SLOT_CE) ce_seq = env.dropped[i].sf_seq;
+      if (env.dropped[i].slot_type == SLOT_HDR) hdr_seq = env.dropped[i].sf_seq;
+    end
+    if (ce_seq < 0 || hdr_seq < 0) fail("the CE or HDR window to drop was never marked");
+    foreach (env.verdicts[i]) begin
+      hdr_verdict_t v = env.verdicts[i].verdict;
+      if (!v.ok) fails++;
+      if (int'(v.sf_seq) == ce_seq && v.ok) fail("header passed after its CE window was dropped");
+      if (int'(v.sf_seq) == hdr_seq && v.ok) fail("header passed after its window was dropped");
+      if (int'(v.sf_seq) != ce_seq && int'(v.sf_seq) != hdr_seq && !v.ok)
+        fail($sformatf("header of superframe %0d failed with no drop", v.sf_seq));
+    end
+    foreach (env.dropped[i]) begin
+      bit found = 0;
+      if (env.dropped[i].slot_type != SLOT_HDR) continue;
+      foreach (env.verdicts[j]) begin
+        if (env.verdicts[j].verdict.sf_seq == env.dropped[i].sf_seq && !env.verdicts[j].verdict.ok
+            && env.verdicts[j].cycle > env.drop_cycles[i]
+            && env.verdicts[j].cycle <= env.drop_cycles[i] + 3)
+          found = 1;
+      end
+      if (!found) fail("no failing verdict within 3 cycles of a dropped HDR window");
+    end
+    $display(
+        "window drops: %0d verdicts, %0d failed, %0d header failures counted, %0d drops, %0d refreshes skipped",
+        env.verdicts.size(), fails, env.hdr_fails, env.win_drops, env.refresh_skips);
+    if (fails != 2 || env.hdr_fails != 2) fail("expected exactly two failed headers");
+    if (env.win_drops != 4) fail($sformatf("%0d drops counted, expected 4", env.win_drops));
+    if (env.refresh_skips != 1)
+      fail($sformatf("%0d refreshes skipped, expected 1", env.refresh_skips));
+    if (env.lock_losts != 0 || vif.state != ST_TRACK) fail("lock lost on dropped windows");
   endtask
 
   initial begin
@@ -689,6 +756,7 @@ module tb;
     slip(0);
     slip_stale();
     slip_epochs();
+    window_drops();
     errors += env.errors;
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);

@@ -123,6 +123,16 @@ package ctrl_env_pkg;
     int seq;
   } hdr_job_t;
 
+  typedef struct {
+    longint when;
+    slot_desc_t desc;
+  } drop_job_t;
+
+  typedef struct {
+    longint cycle;
+    hdr_verdict_t verdict;
+  } verdict_seen_t;
+
   class ctrl_env;
     virtual ctrl_if vif;
     longint now;
@@ -146,6 +156,18 @@ package ctrl_env_pkg;
     hdr_job_t hdr_job_q[$];
     header_source hdr_src;
 
+    // FFT window drops: one flag per CE or HDR marker in order, none when
+    // empty, reported drop_delay cycles after the marker. A dropped HDR
+    // window sends no header.
+    bit drop_ce_q[$];
+    bit drop_hdr_q[$];
+    int drop_delay = 600;
+    drop_job_t drop_job_q[$];
+    slot_desc_t dropped[$];
+    longint drop_cycles[$];
+    verdict_seen_t verdicts[$];
+    int win_drops, refresh_skips;
+
     // Observed outputs
     marker_t markers[$];
     capture_t captures[$];
@@ -156,6 +178,14 @@ package ctrl_env_pkg;
     function new(virtual ctrl_if vif);
       this.vif = vif;
       hdr_src  = new();
+    endfunction
+
+    function void add_drop(longint when, slot_desc_t desc);
+      drop_job_t job;
+      job.when = when;
+      job.desc = desc;
+      drop_job_q.push_back(job);
+      drop_job_q.sort() with (item.when);
     endfunction
 
     function void add_sync(longint e, int latency, int coarse);
@@ -202,6 +232,16 @@ package ctrl_env_pkg;
         end
         if (beat == 265) void'(hdr_job_q.pop_front());
       end
+
+      vif.win_dropped = 1'b0;
+      vif.drop_desc   = '0;
+      if (drop_job_q.size() > 0 && now >= drop_job_q[0].when) begin
+        vif.win_dropped = 1'b1;
+        vif.drop_desc   = drop_job_q[0].desc;
+        dropped.push_back(drop_job_q[0].desc);
+        drop_cycles.push_back(now);
+        void'(drop_job_q.pop_front());
+      end
     endtask
 
     // Runs every cycle on the positive edge and records the outputs
@@ -214,7 +254,24 @@ package ctrl_env_pkg;
         m.desc  = vif.slot_desc;
         markers.push_back(m);
         marker_issue_cycle.push_back(now);
-        if (hdr_enable && vif.slot_desc.slot_type == SLOT_HDR) begin
+        if (vif.slot_desc.slot_type == SLOT_CE && drop_ce_q.size() > 0) begin
+          if (drop_ce_q.pop_front()) add_drop(now + drop_delay, vif.slot_desc);
+        end
+        if (vif.slot_desc.slot_type == SLOT_HDR && drop_hdr_q.size() > 0) begin
+          if (drop_hdr_q.pop_front()) add_drop(now + drop_delay, vif.slot_desc);
+          else if (hdr_enable) begin
+            hdr_job_t job;
+            job.when = now + hdr_delay;
+            job.seq = vif.slot_desc.sf_seq;
+            job.word = hdr_src.word(
+                vif.slot_desc.cfg_n_data,
+                0,
+                vif.slot_desc.sf_seq,
+                hdr_corrupt_q.size() > 0 ? hdr_corrupt_q.pop_front() : 1'b0
+            );
+            hdr_job_q.push_back(job);
+          end
+        end else if (hdr_enable && vif.slot_desc.slot_type == SLOT_HDR) begin
           hdr_job_t job;
           bit corrupt = hdr_corrupt_q.size() > 0 ? hdr_corrupt_q.pop_front() : 1'b0;
           job.when = now + hdr_delay;
@@ -257,6 +314,9 @@ package ctrl_env_pkg;
       if (vif.ev_slip) slips++;
       if (vif.ev_hdr_ok) hdr_oks++;
       if (vif.ev_hdr_fail) hdr_fails++;
+      if (vif.ev_win_dropped) win_drops++;
+      if (vif.ev_refresh_skipped) refresh_skips++;
+      if (vif.verdict_valid) verdicts.push_back('{now, vif.verdict});
     endtask
 
     // Compares observed markers with the expected ones in order

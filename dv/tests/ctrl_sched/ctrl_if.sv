@@ -51,4 +51,8 @@ interface ctrl_if (
   logic                        ev_lock_lost;
   logic                        ev_watchdog;
   logic                        ev_sym_dropped;
+  logic                        win_dropped = 1'b0;
+  slot_desc_t                  drop_desc = '0;
+  logic                        ev_win_dropped;
+  logic                        ev_refresh_skipped;
 endinterface

@@ -14,6 +14,8 @@ interface amr_fft_if
   tone_beat_t fft_ch_beat;
   logic       fft_regs_overflow;
   logic       fft_ctrl_sym_dropped;
+  logic       fft_ctrl_win_dropped;
+  slot_desc_t fft_ctrl_drop_desc;
 endinterface
 
 module tb;
@@ -45,7 +47,9 @@ module tb;
       .fft_ch_valid        (bus.fft_ch_valid),
       .fft_ch_beat         (bus.fft_ch_beat),
       .fft_regs_overflow   (bus.fft_regs_overflow),
-      .fft_ctrl_sym_dropped(bus.fft_ctrl_sym_dropped)
+      .fft_ctrl_sym_dropped(bus.fft_ctrl_sym_dropped),
+      .fft_ctrl_win_dropped(bus.fft_ctrl_win_dropped),
+      .fft_ctrl_drop_desc  (bus.fft_ctrl_drop_desc)
   );
 
   // ==========================================================================
@@ -130,21 +134,23 @@ module tb;
   // ==========================================================================
 
   class scoreboard;
-    symbol pending          [$];
-    symbol expected         [$];
-    int    delivered;
-    int    overflowed;
-    int    overflow_symbols;
-    int    errors;
-    int    max_latency;
-    int    min_latency;
-    int    dropped;
-    int    data_dropped;
-    int    skipped;
-    int    data_skipped;
-    bit    allow_skip;
-    bit    free_latency;
-    int    skipped_ids      [$];
+    symbol      pending          [$];
+    symbol      expected         [$];
+    int         delivered;
+    int         overflowed;
+    int         overflow_symbols;
+    int         errors;
+    int         max_latency;
+    int         min_latency;
+    int         dropped;
+    int         data_dropped;
+    int         skipped;
+    int         data_skipped;
+    bit         allow_skip;
+    bit         free_latency;
+    int         skipped_ids      [$];
+    slot_desc_t skipped_descs    [$];
+    slot_desc_t reported_descs   [$];
 
     function new();
       min_latency = 1 << 30;
@@ -162,6 +168,7 @@ module tb;
 
     function void skip_one();
       skipped_ids.push_back(expected[0].win.id);
+      skipped_descs.push_back(expected[0].desc);
       if (expected[0].desc.slot_type == SLOT_DATA) data_skipped++;
       void'(expected.pop_front());
       skipped++;
@@ -288,6 +295,45 @@ module tb;
       sf_seq++;
     endtask
 
+    // Two DATA windows back to back, then a pair whose T1 starts the given
+    // number of cycles after the second, then a CE and a header
+    task close_t1(input int spacing);
+      idle(SLOT_CYCLES);
+      window_of(SLOT_DATA, 0);
+      window_of(SLOT_DATA, 1);
+      idle(spacing - WIN);
+      window_of(SLOT_PAIR, 0);
+      window_of(SLOT_PAIR2, 0);
+      single_slot(SLOT_CE, 0);
+      single_slot(SLOT_HDR, 0);
+      sf_seq++;
+    endtask
+
+    // Two DATA slots, then a pair whose T1 starts the given number of
+    // cycles after the second
+    task close_t2(input int spacing);
+      idle(SLOT_CYCLES);
+      single_slot(SLOT_DATA, 0);
+      single_slot(SLOT_DATA, 1);
+      idle(spacing - WIN);
+      window_of(SLOT_PAIR, 0);
+      window_of(SLOT_PAIR2, 0);
+      single_slot(SLOT_CE, 0);
+      sf_seq++;
+    endtask
+
+    // A pair and CE symbol, then a header window the given number of cycles
+    // after the first beat of the CE window
+    task close_hdr(input int spacing);
+      idle(SLOT_CYCLES);
+      pair_slots();
+      single_slot(SLOT_CE, 0);
+      idle(spacing - WIN);
+      window_of(SLOT_HDR, 0);
+      for (int d = 0; d < 3; d++) single_slot(SLOT_DATA, d);
+      sf_seq++;
+    endtask
+
     // Windows back to back, far closer than any schedule allows
     task burst(input int windows);
       idle(SLOT_CYCLES);
@@ -379,6 +425,11 @@ module tb;
       if (vif.align_fft_valid && vif.align_fft_beat.first) board.started(cycle);
       if (vif.fft_regs_overflow) board.overflowed++;
       if (vif.fft_ctrl_sym_dropped) board.data_dropped++;
+      if (vif.fft_ctrl_win_dropped) board.reported_descs.push_back(vif.fft_ctrl_drop_desc);
+      if (vif.fft_ctrl_sym_dropped &&
+          !(vif.fft_ctrl_win_dropped && vif.fft_ctrl_drop_desc.slot_type == SLOT_DATA)) begin
+        board.fail("DATA drop without its window drop");
+      end
       if (vif.fft_ch_valid && vif.fft_ch_beat.first && vif.fft_ch_beat.info.overflow) begin
         board.overflow_symbols++;
       end
@@ -466,7 +517,8 @@ module tb;
   // windows that did not leave are exactly the ones dropped, and that the
   // DATA windows among them are exactly the ones counted at the port
   task automatic close_windows(input string name, input int expect_dropped, input int ce_spacing,
-                               input int burst_windows);
+                               input int burst_windows, input int t1_spacing = 0,
+                               input int t2_spacing = 0, input int hdr_spacing = 0);
     int dropped_before = board.dropped;
     int skipped_before = board.skipped;
     int data_dropped_before = board.data_dropped;
@@ -476,7 +528,12 @@ module tb;
     board.allow_skip = 1'b1;
     board.free_latency = (burst_windows > 0);
     u_dut.u_obuf.u_amr_fft_obuf_checker.allow_drop = 1'b1;
+    board.skipped_descs.delete();
+    board.reported_descs.delete();
     if (burst_windows > 0) drv.burst(burst_windows);
+    else if (t1_spacing > 0) drv.close_t1(t1_spacing);
+    else if (t2_spacing > 0) drv.close_t2(t2_spacing);
+    else if (hdr_spacing > 0) drv.close_hdr(hdr_spacing);
     else drv.close_ce(ce_spacing);
     drv.idle(LATENCY + 2 * SLOT_CYCLES);
     board.skip_rest();
@@ -509,6 +566,27 @@ module tb;
     end
     if (expect_dropped < 0 && board.dropped == dropped_before) begin
       board.fail($sformatf("%s: no window dropped", name));
+    end
+    // Every window that did not leave is reported at the port with its
+    // descriptor, in order
+    if (board.reported_descs.size() != board.skipped_descs.size()) begin
+      board.fail($sformatf(
+                 "%s: %0d windows missing but %0d reported",
+                 name,
+                 board.skipped_descs.size(),
+                 board.reported_descs.size()
+                 ));
+    end else begin
+      foreach (board.skipped_descs[i]) begin
+        if (board.reported_descs[i] != board.skipped_descs[i]) begin
+          board.fail($sformatf("%s: drop %0d reported with another descriptor", name, i));
+        end
+      end
+    end
+    foreach (board.skipped_descs[i]) begin
+      if (board.skipped_descs[i].slot_type == SLOT_PAIR &&
+          (i + 1 >= board.skipped_descs.size() || board.skipped_descs[i+1].slot_type != SLOT_PAIR2))
+        board.fail($sformatf("%s: T1 dropped and its T2 kept", name));
     end
     if (ce_spacing > 0 && expect_dropped == 1 && board.skipped_ids.size() > 0 &&
         board.skipped_ids[$] != first_id + 2) begin
@@ -565,6 +643,15 @@ module tb;
     close_windows("CE 282 cycles after T2", 0, 282, 0);
     close_windows("CE 281 cycles after T2", 1, 281, 0);
     close_windows("windows back to back", -1, 0, 10);
+
+    // A dropped T1 takes its T2 with it, a T2 can go alone (at 282 the T1
+    // is kept and its lag drops the T2), and a header window closer than
+    // 274 cycles to the CE window after a pair goes
+    close_windows("T1 270 cycles after two DATA windows back to back", 2, 0, 0, 270);
+    close_windows("T1 282 cycles after two DATA windows back to back", 1, 0, 0, 282);
+    close_windows("T1 260 cycles after a DATA slot", 1, 0, 0, 0, 260);
+    close_windows("header 273 cycles after the CE window", 1, 0, 0, 0, 0, 273);
+    close_windows("header 274 cycles after the CE window", 0, 0, 0, 0, 0, 274);
 
     // Traffic at the normal spacing afterwards
     drv.superframe(8);

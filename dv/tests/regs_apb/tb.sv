@@ -19,7 +19,9 @@ module tb;
     output int shift
   );
 
-  localparam int unsigned EVENTS = 19;
+  localparam int unsigned EVENTS = 20;
+  localparam int unsigned LOG_OVERFLOW_BIT = EVENTS;
+  localparam int unsigned EV_WIN_DROPPED = 19;
   localparam int unsigned LOG_DEPTH = 16;
 
   logic           clk = 1'b0;
@@ -39,6 +41,7 @@ module tb;
   logic           apply_now = 1'b0;
   status_t        status = '0;
   events_t        events = '0;
+  logic           win_dropped = 1'b0;
   logic           irq;
 
   always #1 clk = ~clk;
@@ -62,6 +65,7 @@ module tb;
       .ctrl_regs_apply_now  (apply_now),
       .ctrl_regs_status     (status),
       .unit_regs_events     (events),
+      .ctrl_regs_win_dropped(win_dropped),
       .regs_irq             (irq)
   );
 
@@ -92,8 +96,8 @@ module tb;
       '{"VERSION", 'h004, 'h00010000, 'hFFFFFFFF, K_CONST},
       '{"CTRL", 'h008, 0, 'h00000003, K_CONTROL},
       '{"STATUS", 'h00C, 0, 'h0000FF07, K_STATUS},
-      '{"IRQ_STATUS", 'h010, 0, 'h000FFFFF, K_W1C},
-      '{"IRQ_ENABLE", 'h014, 0, 'h000FFFFF, K_CONTROL},
+      '{"IRQ_STATUS", 'h010, 0, 'h001FFFFF, K_W1C},
+      '{"IRQ_ENABLE", 'h014, 0, 'h001FFFFF, K_CONTROL},
       '{"LOG_DATA", 'h018, 0, 'h801F00FF, K_LOG_DATA},
       '{"LOG_STATUS", 'h01C, 0, 'h0000011F, K_LOG_STATUS},
       '{"COND_GAIN", 'h040, 'h010C0100, 'h030F0FFF, K_CONFIG},
@@ -451,36 +455,42 @@ module tb;
       15: v.sym_delivered = 1;
       16: v.sym_dropped = 1;
       17: v.lock_lost = 1;
-      default: v.watchdog = 1;
+      18: v.watchdog = 1;
+      default: ;
     endcase
     return v;
   endfunction
 
   function automatic bit logged(int e);
-    return e inside {4, 6, 7, 9, 10, 13, 14, 16, 17, 18};
+    return e inside {4, 6, 7, 9, 10, 13, 14, 16, 17, 18, 19};
   endfunction
 
   task automatic counters_and_irq();
     int data;
     // Random events; every field counted, saturated lanes counted per sample
-    write_reg('h014, 'hFFFFF);
+    write_reg('h014, 'h1FFFFF);
     for (int cycle = 0; cycle < 400; cycle++) begin
       events_t v = events_t'({$urandom, $urandom}) & events_t'({$urandom, $urandom});
+      bit      w = 1'($urandom_range(3) == 0);
       @(negedge clk);
       events = v;
+      win_dropped = w;
       model.count[0] += $countones(v.sat_lanes);
       for (int e = 1; e < EVENTS; e++) model.count[e] += $countones(one_event(e) & v);
+      model.count[EV_WIN_DROPPED] += w;
       for (int e = 0; e < EVENTS; e++)
       if ((one_event(e, 8'hFF) & v) != 0) model.irq_status |= 1 << e;
+      if (w) model.irq_status |= 1 << EV_WIN_DROPPED;
     end
     @(negedge clk);
     events = '0;
+    win_dropped = 1'b0;
     repeat (3) @(negedge clk);
     for (int e = 0; e < EVENTS; e++)
       expect_reg('h100 + 4 * e, int'(model.count[e]), $sformatf("counter %0d", e));
     if (irq !== 1'b1) fail("irq low with enabled status bits");
     read_reg('h010, data);
-    if ((data & 'h7FFFF) != model.irq_status)
+    if ((data & 'hFFFFF) != model.irq_status)
       fail($sformatf("IRQ_STATUS %05h, expected %05h", data, model.irq_status));
 
     // Clearing by writing, and a clear that meets an event keeps the event
@@ -515,7 +525,7 @@ module tb;
     expect_reg('h100 + 4 * 2, 'hFFFF_FFFF, "saturated counter");
 
     // Write one to clear, with a bit set again in the same cycle
-    write_reg('h010, 'hFFFFF);
+    write_reg('h010, 'h1FFFFF);
     repeat (2) @(negedge clk);
     expect_reg('h010, 0, "IRQ_STATUS after clearing");
     if (irq !== 1'b0) begin
@@ -537,15 +547,15 @@ module tb;
     repeat (2) @(negedge clk);
     // The hdr_fail entry may find the log full, so the overflow bit is left out
     read_reg('h010, data);
-    if ((data & 'h7FFFF) != 1 << 13) fail($sformatf("W1C meeting an event: %05h", data));
+    if ((data & 'hFFFFF) != 1 << 13) fail($sformatf("W1C meeting an event: %05h", data));
     // Byte strobes limit the clear
-    write_reg('h010, 'hFFFFF, 4'b0000);
+    write_reg('h010, 'h1FFFFF, 4'b0000);
     read_reg('h010, data);
-    if ((data & 'h7FFFF) != 1 << 13) fail($sformatf("W1C without strobes: %05h", data));
+    if ((data & 'hFFFFF) != 1 << 13) fail($sformatf("W1C without strobes: %05h", data));
     write_reg('h014, 0);
     repeat (2) @(negedge clk);
     if (irq !== 1'b0) fail("irq high while disabled");
-    write_reg('h010, 'hFFFFF);
+    write_reg('h010, 'h1FFFFF);
   endtask
 
   task automatic error_log();
@@ -568,8 +578,10 @@ module tb;
       status.sf_seq = 8'($urandom);
       @(negedge clk);
       events = one_event(e) | one_event(3);
+      win_dropped = (e == EV_WIN_DROPPED);
       @(negedge clk);
       events = '0;
+      win_dropped = 1'b0;
       repeat (3) @(negedge clk);
       expected_type.push_back(e);
       expected_seq.push_back(status.sf_seq);
@@ -592,7 +604,7 @@ module tb;
     repeat (3) @(negedge clk);
     expect_reg('h01C, 'h100 | LOG_DEPTH, "log full with overflow");
     read_reg('h010, data);
-    if (!data[19]) fail("no overflow interrupt");
+    if (!data[LOG_OVERFLOW_BIT]) fail("no overflow interrupt");
     write_reg('h01C, 'h100);
     expect_reg('h01C, LOG_DEPTH, "overflow cleared");
     for (int i = 0; i < LOG_DEPTH; i++) begin
