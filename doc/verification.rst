@@ -599,7 +599,7 @@ The untagged check requires every delivered symbol that is not erased to
 agree with the model's confident signs, also near a slip, where the
 scoreboard compares nothing. The framed count requires the DATA slot
 starts seen by the monitor to equal the delivered and the dropped counts.
-In the two tests with a cut superframe it stands in for the header rule of
+In the tests with a cut superframe it stands in for the header rule of
 section 3.4, because the far-off sync ends the cut superframe's schedule
 after about two more data slots than were sent.
 
@@ -658,6 +658,17 @@ top_retime_close          A new sync 1,832 to 1,928 samples after a      Output
                           The unsafe window is the old superframe's
                           last data slot, so the window dropped is the
                           new pair's T2 and no DATA drop is counted.
+top_retime_drop           A superframe of N_data 128 cut after its 64th  FFT
+                          data symbol, where the old grid places a       drops
+                          midamble, and a new sync 1,824 to 1,968
+                          samples after the cut, so that the new T1
+                          window follows the old T2 by 260 to 278
+                          cycles. One lock lost, framed count, later
+                          superframes whole. WIN_DROPPED equals the
+                          windows that the rule of the specification
+                          drops over the aligner's window starts (the
+                          new T1 and its T2), at least one, and the
+                          error log holds a WIN_DROPPED entry.
 top_reset_gain            The scenario of top_reset with a gain-step     Gain
                           level below the signal, so a step down is      steps,
                           requested at each sync. For a delivered        resets

@@ -137,6 +137,10 @@ fft_regs_overflow      out    1                One-cycle pulse per overflowed
                                                symbol
 fft_ctrl_sym_dropped   out    1                One-cycle pulse per dropped
                                                DATA window
+fft_ctrl_win_dropped   out    1                One-cycle pulse per dropped
+                                               window of any slot type
+fft_ctrl_drop_desc     out    ``slot_desc_t``  Descriptor of the dropped
+                                               window, valid with the pulse
 =====================  =====  ===============  ================================
 
 The symbol information (descriptor, exponent, overflow, flagged) is valid
@@ -224,9 +228,14 @@ checks the full flag of the buffer that the result would take. When that
 buffer still holds a symbol, the whole result is dropped: no bank or pilot
 register is written, the exponent, overflow flag and buffer pointer keep
 their values, the entry of the window is taken from the information queue
-and discarded, and for a DATA window ``fft_ctrl_sym_dropped`` pulses once,
-so that the frame controller counts a dropped symbol. The next result tries
-the same buffer again. The information queue is popped at the first beat
+and discarded, ``fft_ctrl_win_dropped`` pulses once with the window's
+descriptor on ``fft_ctrl_drop_desc``, and for a DATA window
+``fft_ctrl_sym_dropped`` pulses in the same cycle, so that the frame
+controller counts a dropped symbol. The next result tries the same buffer
+again. A T2 result that follows a dropped T1 result is dropped in the same
+way whatever the buffer state, because the aligner always sends T2 directly
+after its T1, and the channel estimator must not see half a pair. The frame
+controller decides what a drop of each slot type does. The information queue is popped at the first beat
 of every result, kept or dropped, and a kept result copies its descriptor
 and flagged bit next to its exponent, so the read side never depends on
 the queue.
@@ -270,11 +279,18 @@ fft_path    Three superframes as the aligner sends them (sync slot, pair,
             overflow, exponent and latency are checked. Then three
             schedules that test the overwrite guard: a CE window 282 cycles
             after T2 (nothing dropped), 281 cycles after T2 (exactly the CE
-            window dropped) and ten windows back to back (some dropped),
-            followed by normal traffic. The windows that do not leave must
-            be exactly those that the guard dropped, the DATA windows among
-            them exactly those counted by ``fft_ctrl_sym_dropped``, and the
-            others must leave intact and in order.
+            window dropped), ten windows back to back (some dropped), a T1
+            window 270 cycles after two DATA windows back to back (T1 and
+            its T2 dropped), the same at 282 cycles (T1 kept, T2 dropped),
+            a T1 window 260 cycles after a DATA slot (T2 dropped), and a
+            header window 273 and 274 cycles after the CE window of a pair
+            (dropped and kept), each followed by normal traffic. The
+            windows that do not leave must be exactly those that the guard
+            dropped, each reported on ``fft_ctrl_drop_desc`` with its
+            descriptor and in order, no T1 may be dropped without its T2,
+            the DATA windows among them must be exactly those counted by
+            ``fft_ctrl_sym_dropped``, and the others must leave intact and
+            in order.
 ==========  ===================================================================
 
 Both tests start the design from random state and run on three seeds. The
@@ -307,8 +323,11 @@ Latency of amr_fft                                 550 to 574 cycles
 =================================================  ============================
 
 On seeds 1 to 3 of fft_path the guard dropped 4 of the 26 windows sent
-with the spacing rule broken (the CE window at 281 cycles and 3 of the 10
-back-to-back windows), and none of the others.
+with the spacing rule broken in the first three schedules (the CE window at
+281 cycles and 3 of the 10 back-to-back windows), and in the five schedules
+after them exactly the windows listed in the table above. The T1 schedule
+at 270 cycles fails on the buffer without the pair rule, where its T2
+leaves.
 
 The synthesis figures below predate the overwrite guard and the flush
 input and have not been repeated since. Synthesis of ``amr_fft`` at the

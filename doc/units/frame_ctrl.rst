@@ -295,6 +295,19 @@ whole count into the queue. The queue sends one drop a cycle on
 which passes through, so the SYM_DROPPED counter sees at most one event a
 cycle.
 
+The FFT also reports every window it drops, with its descriptor. Each
+report pulses ``ctrl_regs_win_dropped`` a cycle later, and a midamble's T2
+report also pulses ``ctrl_regs_refresh_skipped``, which the top level adds
+to the channel estimator's CH_REFRESH_SKIPPED event. A dropped CE window
+leaves its superframe number in a register, and the verdict of that
+superframe's header leaves with ``ok`` cleared. The register is cleared by
+any verdict of that superframe or a later one. A dropped HDR window leaves
+its number in a second register, which becomes a failing verdict in the
+next cycle without a verdict from ``amr_ctrl_header``. The verdict port is
+therefore combinational from these registers and the header check's
+output register. Both failures reach the demapper, the state machine and
+the HDR_FAIL event like any other header failure.
+
 The superframe-number base that keeps TUSER sf_seq and STATUS.SF_SEQ rising
 across a soft reset is held here too. It adds the schedule's count plus one
 at each rise of the soft-reset bit, and a packet keeps the base of its
@@ -343,8 +356,14 @@ Test               Checks
                    two-sample tolerance, slips inside and outside a pair,
                    a slip reported by an older superframe, an EVM loss
                    beside a DATA slot whose marker waits, which must count
-                   one drop, and slips from both reporters across
-                   epochs.
+                   one drop, slips from both reporters across epochs, and
+                   FFT window drops: a CE and a header window dropped in
+                   different superframes, whose headers must fail (the
+                   header one within three cycles of the drop) while every
+                   other header passes and the lock holds, and a midamble
+                   T1 and T2 drop that must count one skipped refresh and
+                   four dropped windows. The drop scenario fails on the
+                   controller without the drop rules.
 ``ctrl_account``   ``amr_ctrl_account`` alone with stand-ins: random framed
                    symbols that arrive, are lost by one of four reporters
                    or are in flight at random soft resets, with random
@@ -372,8 +391,8 @@ that a disabled controller is in SEARCH or LOST, that only the five named
 states occur, and that the watchdog fires within its limit. The checker
 asserts the same properties as concurrent SVA in simulation, together with
 the marker order, the 1,100-cycle marker deadline, at most eight
-outstanding markers and a verdict within eight cycles of the last header
-beat.
+outstanding markers, a verdict within eight cycles of the last header
+beat and a failing verdict within three cycles of a dropped HDR window.
 
 ``obuf_order`` feeds ``amr_out_buffer`` tagged symbols of one to three
 beats with random gaps and a random TREADY, and holds the soft reset low.

@@ -21,7 +21,7 @@ specification. The unit is split into the modules of the next table.
 Module                   Content
 =======================  ==================================================
 ``amr_regs``             APB decode, configuration, status, interrupts
-``amr_regs_counters``    Nineteen saturating counters
+``amr_regs_counters``    Twenty saturating counters
 ``amr_regs_log``         Pending event bits and the 16-entry log FIFO
 =======================  ==================================================
 
@@ -53,7 +53,8 @@ be confirmed by the unit designers.
 4. Counters, log and interrupts
 ===============================
 
-The event inputs are registered once. Each counter adds its event's step
+The event inputs are registered once. They come from ``unit_regs_events``
+and, for WIN_DROPPED, from ``ctrl_regs_win_dropped``. Each counter adds its event's step
 (the number of saturated lanes for SAT, otherwise 1) and saturates at
 0xFFFF_FFFF. The log takes the event types listed in the register map. An
 event sets its type's pending bit, and the lowest pending type is written
