@@ -304,9 +304,12 @@ superframe's header leaves with ``ok`` cleared. The register is cleared by
 any verdict of that superframe or a later one. A dropped HDR window leaves
 its number in a second register, which becomes a failing verdict in the
 next cycle without a verdict from ``amr_ctrl_header``. The verdict port is
-therefore combinational from these registers and the header check's
-output register. Both failures reach the demapper, the state machine and
-the HDR_FAIL event like any other header failure.
+registered after these rules, one cycle after the header check's own
+verdict register, which keeps the comparison off the state machine's
+paths. The extra cycle stays inside the demapper's bound of 11 cycles
+after the last header soft bit. Both failures reach the
+demapper, the state machine and the HDR_FAIL event like any other header
+failure.
 
 The superframe-number base that keeps TUSER sf_seq and STATUS.SF_SEQ rising
 across a soft reset is held here too. It adds the schedule's count plus one

@@ -317,14 +317,23 @@ module amr_frame_ctrl
     end
   end
 
-  always_comb begin
-    ctrl_dmp_verdict_valid = hdr_verdict_valid || hdr_dropped_q;
-    ctrl_dmp_verdict       = hdr_verdict;
-    if (!hdr_verdict_valid) begin
-      ctrl_dmp_verdict        = '0;
-      ctrl_dmp_verdict.sf_seq = hdr_dropped_sf_q;
-    end else if (ce_dropped_q && hdr_verdict.sf_seq == ce_dropped_sf_q) begin
-      ctrl_dmp_verdict.ok = 1'b0;
+  // The verdict is registered once more so that the comparison stays off
+  // the state machine's paths. It still reaches the demapper in time for
+  // the first data beat.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_dmp_verdict_valid <= 1'b0;
+      ctrl_dmp_verdict       <= '0;
+    end else begin
+      ctrl_dmp_verdict_valid <= hdr_verdict_valid || hdr_dropped_q;
+      if (hdr_verdict_valid) begin
+        ctrl_dmp_verdict <= hdr_verdict;
+        ctrl_dmp_verdict.ok <= hdr_verdict.ok
+                            && !(ce_dropped_q && hdr_verdict.sf_seq == ce_dropped_sf_q);
+      end else if (hdr_dropped_q) begin
+        ctrl_dmp_verdict        <= '0;
+        ctrl_dmp_verdict.sf_seq <= hdr_dropped_sf_q;
+      end
     end
   end
 
