@@ -246,10 +246,10 @@ follows a dropped T1 window is dropped as well, whatever its spacing,
 because a pair is only used whole.
 
 Under the schedule of section 3.1 and the aligner's rules of section 5.5,
-only the windows of a pair timed from a new sync can follow earlier
-windows closely enough to be dropped. The rules below also hold for a
-window of any other type. Every dropped window is counted and logged
-(WIN_DROPPED), and the further action depends on its slot type, as given
+only the two windows of a pair timed from a new sync can follow earlier
+windows closely enough to be dropped. The actions are nevertheless defined
+for every slot type. Every dropped window is counted and logged
+(WIN_DROPPED), and its further action depends on its slot type, as given
 in the next table.
 
 =================  ========================================================
@@ -258,7 +258,7 @@ Dropped window     Action
 Preamble T1, T2    None. The preamble pair is not used after the FFT.
 Midamble T1, T2    The pair does not refresh the channel and reports no
                    slip, as for a flagged midamble. The skipped refresh is
-                   counted once a pair (CH_REFRESH_SKIPPED).
+                   counted at the drop of T2 (CH_REFRESH_SKIPPED).
 CE                 The superframe's header fails when its verdict is
                    formed, whatever its CRC and fields, so that no data
                    symbol is equalized with the channel of an earlier CE.
