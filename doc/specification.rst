@@ -761,12 +761,16 @@ the fractional offset by -b r / 2,304 subcarrier, where b is the mean bin
 of the populated half with the coarse offset (+280.5 + m_c for the upper
 half, -280.5 + m_c for the lower, m_c as in section 6.3). The estimator
 adds b r / 2,304 to eps_f and wraps the sum modulo one into [-0.5, 0.5)
-before m is formed, and the reported eps_frac is that sum. r is the rate
-of the latest loop state published with ``valid`` set before the cycle of
-the capture start, and 0 after either reset. At an acquisition from
-SEARCH it can still be the rate of the previous lock, because the
-equalizer clears r only at the first HDR or DATA symbol of the new lock.
-The residual-offset loop then removes the difference.
+before m is formed, and the reported eps_frac is that sum. For the pair
+of an acquisition from SEARCH, whose CE carries ``lock_first``, r is 0,
+as in the equalizer's loop, which clears r at that CE. The rate held
+then belongs to the previous lock, whose clock offset can differ. The
+frame controller marks the first capture start after SEARCH as an
+acquisition. For every other pair r is the rate of the latest loop state
+published with ``valid`` set before the cycle of the capture start, and 0
+when none has been published since either reset. The step bias that an
+acquisition's estimate keeps, up to about 0.006 subcarrier at ±20 ppm, is
+removed by the residual-offset loop.
 
 6. IQ and offset estimation
 ===========================
@@ -798,7 +802,9 @@ the one that holds sample p + 480, where p is the first sample of the PAIR
 slot with its window position W, so lane 0 lies 32 to 39 samples before
 the nominal start of T1, inside the pair's prefix, which the estimator's
 arithmetic tolerates. The offset of T1 inside that beat follows p, so a
-slip changes the samples that the estimate is formed from. An optional
+slip changes the samples that the estimate is formed from. The start
+also tells the estimator whether the pair is that of an acquisition, which
+selects the rate of section 5.10. An optional
 Hamming window is applied to both windows. A capture window that holds a
 flagged sample rejects the estimate.
 

@@ -62,18 +62,19 @@ cond_est_beat         in     sample_beat  Eight samples with sat and unc
 ctrl_est_start        in     1            Beat is the first of T1
 ctrl_est_lower_half   in     1            The pair populates k = -1 to -560
 ctrl_est_coarse       in     12           eps_c, 8 fractional bits
+ctrl_est_acquire      in     1            The pair is that of an acquisition
 eq_est_timing         in     timing_t     Published loop state, rate used
 est_ctrl_valid        out    1            One-cycle pulse with a new result
 est_ctrl_result       out    est_result   Coefficients, step, offsets, checks
 ====================  =====  ===========  ====================================
 
-``ctrl_est_start``, ``ctrl_est_lower_half`` and ``ctrl_est_coarse`` are
-taken in the cycle in which both ``ctrl_est_start`` and
-``cond_est_valid`` are high. A start without a valid beat is ignored. Only
+``ctrl_est_start``, ``ctrl_est_lower_half``, ``ctrl_est_coarse`` and
+``ctrl_est_acquire`` are taken in the cycle in which both
+``ctrl_est_start`` and ``cond_est_valid`` are high. A start without a valid beat is ignored. Only
 valid beats are counted into the windows. ``est_ctrl_result`` keeps the
 last result until the next ``est_ctrl_valid``. The rate of the latest
 ``eq_est_timing`` with ``valid`` set is held, and each start takes the
-value held in its cycle.
+value held in its cycle, or zero when ``ctrl_est_acquire`` is high.
 
 3. Operation
 ============
@@ -314,6 +315,13 @@ est_targets   Residual image at 40 dB SNR for 6, 10.3 and 24.4 dB rejection
               -20 ppm sample-clock offset with the rate given as the loop
               holds it, MSE of beta-hat over eight pairs, offset 0.49 beside
               a whole step, saturated training at 6 dB rejection
+est_acquire   Four pairs at a time: the acquisition and a tracked pair of a
+              lock at +20 or -20 ppm, then those of a new lock at the
+              opposite offset, begun while the estimator holds the rate
+              that the first lock published. Both halves, whole offsets 0,
+              +4 and -4. Residual image against the target, eps_hat against
+              the true offset within 0.0025 while tracking, and within the
+              step bias b r / 2,304 plus 0.0025 at an acquisition
 est_checks    Each of the im_beta, image, spread and offset checks alone,
               and weak_tones on a channel of 16 equal paths 10 samples
               apart, rejected at weak_shift 0 and accepted at weak_shift 1
@@ -352,10 +360,18 @@ Lowest residual image, window off           38.4 dB              est_targets
 Lowest residual image, window on            58.4 dB              est_targets
 Lowest residual image at +-20 ppm           41.2 dB              est_targets
 eps_hat against true offset at +-20 ppm     within 0.0017        est_targets
+eps_hat at an acquisition at +-20 ppm       within 0.0068        est_acquire
+Lowest residual image across a new lock     48.1 dB              est_acquire
 beta-hat MSE against the model's            -0.19 to +0.42 dB    est_targets
 eps_hat at 0.49 beside a whole step         within 1e-4          est_targets
 Saturated training at 6 dB rejection        rejected, flagged    est_targets
 ==========================================  ===================  ============
+
+The coefficients do not depend on the rate, so the rate taken at an
+acquisition moves only the offset. Run with the previous lock's rate at
+the acquisition, as the estimator took it before, est_acquire measured the
+same residual images and an eps_hat error of up to 0.0115 subcarrier at
+the acquisitions of the second lock, and failed on every one of them.
 
 The target for the residual image is 35 dB. Without the window the lowest
 figure occurs at a fractional offset of 0.45 with multipath, where leakage

@@ -1086,9 +1086,11 @@ class amr_model_rx;
     place_symbol(sf.sym[0], sf_index);
     place_symbol(sf.sym[1], sf_index);
 
-    // Preamble estimate, armed after the pair and taken at the CE slot
+    // Preamble estimate, armed after the pair and taken at the CE slot. The
+    // pair of an acquisition from SEARCH is estimated with a zero rate.
     eps_c = coarse(st.rx_pos(sf.sym[0].start));
-    e = estimate(sf.sym[1], eps_c, rate_at(cycle_of(capture_start(sf.sym[1]))),
+    e = estimate(sf.sym[1], eps_c,
+                 res.lock_first ? 0.0 : rate_at(cycle_of(capture_start(sf.sym[1]))),
                  capture_start(sf.sym[1]));
     res.est.push_back(e);
     res.est_rejected = e.rejected;

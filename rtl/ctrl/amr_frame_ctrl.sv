@@ -17,6 +17,7 @@ module amr_frame_ctrl
     output logic                           ctrl_est_start,
     output logic                           ctrl_est_lower_half,
     output logic signed  [   COARSE_W-1:0] ctrl_est_coarse,
+    output logic                           ctrl_est_acquire,
     input  logic                           est_ctrl_valid,
     input  est_result_t                    est_ctrl_result,
     output logic                           ctrl_dly_slot_start,
@@ -174,6 +175,23 @@ module amr_frame_ctrl
   );
 
   assign ctrl_est_start = sched_est_start;
+
+  // The first capture after SEARCH is the pair of an acquisition. Its
+  // estimate takes no loop rate, because the rate held belongs to the
+  // previous lock.
+  logic acquire_capture_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acquire_capture_q <= 1'b1;
+    end else if (state_q == ST_SEARCH) begin
+      acquire_capture_q <= 1'b1;
+    end else if (sched_est_start) begin
+      acquire_capture_q <= 1'b0;
+    end
+  end
+
+  assign ctrl_est_acquire = acquire_capture_q;
 
   // ==========================================================================
   // Estimates and corrector arming

@@ -13,6 +13,7 @@ module amr_iq_estimator
     input  logic                        ctrl_est_start,
     input  logic                        ctrl_est_lower_half,
     input  logic signed  [COARSE_W-1:0] ctrl_est_coarse,
+    input  logic                        ctrl_est_acquire,
     input  timing_t                     eq_est_timing,
     output logic                        est_ctrl_valid,
     output est_result_t                 est_ctrl_result
@@ -27,8 +28,10 @@ module amr_iq_estimator
   // Loop rate
   // ==========================================================================
 
-  // The rate of the latest published loop state, taken by each capture start
+  // A capture takes the rate of the latest published loop state, except at
+  // an acquisition, whose rate is zero because the loop clears it there.
   logic signed [RATE_W-1:0] rate_q;
+  logic signed [RATE_W-1:0] start_rate;
   logic                     timing_unused;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -39,6 +42,7 @@ module amr_iq_estimator
     end
   end
 
+  assign start_rate    = ctrl_est_acquire ? '0 : rate_q;
   assign timing_unused = ^{eq_est_timing.sf_seq, eq_est_timing.slot_num, eq_est_timing.tau};
 
   // ==========================================================================
@@ -64,7 +68,7 @@ module amr_iq_estimator
       .ctrl_est_start      (ctrl_est_start),
       .ctrl_est_lower_half (ctrl_est_lower_half),
       .ctrl_est_coarse     (ctrl_est_coarse),
-      .eq_est_rate         (rate_q),
+      .eq_est_rate         (start_rate),
       .capture_restart     (capture_restart),
       .capture_core_valid  (capture_core_valid),
       .capture_core_first  (capture_core_first),

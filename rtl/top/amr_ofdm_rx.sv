@@ -81,6 +81,7 @@ module amr_ofdm_rx
   logic                           ctrl_est_start;
   logic                           ctrl_est_lower_half;
   logic signed  [   COARSE_W-1:0] ctrl_est_coarse;
+  logic                           ctrl_est_acquire;
   logic                           est_ctrl_valid;
   est_result_t                    est_ctrl_result;
 
@@ -200,6 +201,7 @@ module amr_ofdm_rx
       .ctrl_est_start     (ctrl_est_start),
       .ctrl_est_lower_half(ctrl_est_lower_half),
       .ctrl_est_coarse    (ctrl_est_coarse),
+      .ctrl_est_acquire   (ctrl_est_acquire),
       .eq_est_timing      (eq_ctrl_timing),
       .est_ctrl_valid     (est_ctrl_valid),
       .est_ctrl_result    (est_ctrl_result)
@@ -349,6 +351,7 @@ module amr_ofdm_rx
       .ctrl_est_start        (ctrl_est_start),
       .ctrl_est_lower_half   (ctrl_est_lower_half),
       .ctrl_est_coarse       (ctrl_est_coarse),
+      .ctrl_est_acquire      (ctrl_est_acquire),
       .est_ctrl_valid        (est_ctrl_valid),
       .est_ctrl_result       (est_ctrl_result),
       .ctrl_dly_slot_start   (ctrl_dly_slot_start),

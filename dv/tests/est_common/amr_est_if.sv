@@ -14,6 +14,7 @@ interface amr_est_if
   logic                        start;
   logic                        lower_half;
   logic signed  [COARSE_W-1:0] coarse;
+  logic                        acquire;
   timing_t                     timing;
   logic                        result_valid;
   est_result_t                 result;

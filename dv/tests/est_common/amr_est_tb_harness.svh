@@ -16,6 +16,7 @@ amr_iq_estimator u_dut (
     .ctrl_est_start     (bus.start),
     .ctrl_est_lower_half(bus.lower_half),
     .ctrl_est_coarse    (bus.coarse),
+    .ctrl_est_acquire   (bus.acquire),
     .eq_est_timing      (bus.timing),
     .est_ctrl_valid     (bus.result_valid),
     .est_ctrl_result    (bus.result)

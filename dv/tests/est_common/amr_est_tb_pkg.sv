@@ -62,6 +62,7 @@ package amr_est_tb_pkg;
     bit              saturate;
     int              fixed_delays       [$];
     real             ppm                     = 0.0;
+    bit              acquire;
     longint unsigned seed;
     string           name                    = "random";
 
@@ -102,8 +103,14 @@ package amr_est_tb_pkg;
       return -2304.0 * ppm * 1.0e-6;
     endfunction
 
+    // The pair of an acquisition is estimated with a zero rate
+    function real estimate_rate();
+      return acquire ? 0.0 : rate();
+    endfunction
+
     function string describe();
       string drift = (ppm != 0.0) ? $sformatf(", %.0f ppm", ppm) : "";
+      if (acquire) drift = {drift, ", acquisition"};
       return $sformatf(
           "%s: irr %.1f dB psi %.1f deg eps %.3f snr %0d dB %s half, backoff %0d, %0d taps, window %0d%s%s",
           name,
@@ -206,7 +213,7 @@ package amr_est_tb_pkg;
 
       // Model estimate on the same converter samples
       rx = new(st, thr.to_model(c.window_enable, 8 * c.backoff));
-      expected = rx.estimate(pair, coarse, c.rate());
+      expected = rx.estimate(pair, coarse, c.estimate_rate());
 
       // Conditioned beats from a little before T1 to a little after T2
       t1_start = rx.win_start(pair, 0);
@@ -398,6 +405,7 @@ package amr_est_tb_pkg;
       vif.start <= 1'b0;
       vif.lower_half <= 1'b0;
       vif.coarse <= '0;
+      vif.acquire <= 1'b0;
       vif.timing <= '0;
       vif.beat <= '0;
       vif.cfg <= thr.to_cfg(1'b0);
@@ -461,6 +469,7 @@ package amr_est_tb_pkg;
         vif.start <= b == s.start_beat;
         vif.lower_half <= s.c.lower;
         vif.coarse <= s.coarse_q;
+        vif.acquire <= s.c.acquire;
         if (b == s.start_beat) start_cycle = cycle + 1;
         if (b == s.start_beat + 2 * WIN_CYCLES - 1) t0_cycle = cycle + 1;
       end
@@ -493,7 +502,8 @@ package amr_est_tb_pkg;
     task run_pair(est_stimulus s, output est_observed o, input bit from_start = 0,
                   input bit skip_lead = 0);
       int waited = 0;
-      if (s.c.rate() != published_rate) publish_rate(s.c.rate());
+      // An acquisition keeps the rate that the previous lock published
+      if (!s.c.acquire && s.c.rate() != published_rate) publish_rate(s.c.rate());
       results.delete();
       result_cycles.delete();
       drive(s, -1, from_start, skip_lead);
