@@ -112,6 +112,10 @@ it is the last accepted eps_hat rounded to the coarse format
 part, and its offset check compares against the full estimate rather than
 an integer, which a fractional offset near 0.5 would otherwise fail.
 
+``ctrl_est_acquire`` is high from SEARCH until the first capture start after
+it, so that it marks the capture of a pair acquired from SEARCH, whose
+estimate takes no loop rate.
+
 2.4 Timing accumulator
 ----------------------
 
@@ -328,7 +332,8 @@ Test               Checks
 =================  =========================================================
 ``ctrl_sched``     Four superframes with N_data 1, 64, 65 and 130 in random
                    order and a random back-off. Every marker (stamp, phase,
-                   descriptor) and every capture (cycle, half, coarse) is
+                   descriptor) and every capture (cycle, half, coarse,
+                   acquisition mark on the first only) is
                    compared with the slot map, as are the front-end controls
                    (gain steps blocked in sync slots and just after a sync
                    report) and the boundary count.

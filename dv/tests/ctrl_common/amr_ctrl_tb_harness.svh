@@ -20,6 +20,7 @@ amr_frame_ctrl dut (
     .ctrl_est_start        (vif.est_start),
     .ctrl_est_lower_half   (vif.est_lower_half),
     .ctrl_est_coarse       (vif.est_coarse),
+    .ctrl_est_acquire      (vif.est_acquire),
     .est_ctrl_valid        (vif.est_valid),
     .est_ctrl_result       (vif.est_result),
     .ctrl_dly_slot_start   (vif.slot_start),

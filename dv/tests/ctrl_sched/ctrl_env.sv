@@ -25,6 +25,7 @@ package ctrl_env_pkg;
     longint cycle;
     bit     lower_half;
     int     coarse;
+    bit     acquire;
   } capture_t;
 
   typedef struct {
@@ -287,6 +288,7 @@ package ctrl_env_pkg;
         int eps = eps_q.size() > 0 ? eps_q.pop_front() : 1000;
         c.cycle      = now;
         c.lower_half = vif.est_lower_half;
+        c.acquire    = vif.est_acquire;
         c.coarse     = vif.est_coarse;
         captures.push_back(c);
         r.when = now + 516 + $urandom_range(est_latency_min, est_latency_max);
@@ -348,9 +350,11 @@ package ctrl_env_pkg;
       end
       for (int i = 0; i < expected.size() && i < captures.size(); i++) begin
         if (captures[i] != expected[i]) begin
-          $error("%s: capture %0d at %0d lower %0d coarse %0d, expected %0d %0d %0d", label, i,
-                 captures[i].cycle, captures[i].lower_half, captures[i].coarse, expected[i].cycle,
-                 expected[i].lower_half, expected[i].coarse);
+          $error(
+              "%s: capture %0d at %0d lower %0d coarse %0d acquire %0d, expected %0d %0d %0d %0d",
+              label, i, captures[i].cycle, captures[i].lower_half, captures[i].coarse,
+              captures[i].acquire, expected[i].cycle, expected[i].lower_half, expected[i].coarse,
+              expected[i].acquire);
           errors++;
         end
       end

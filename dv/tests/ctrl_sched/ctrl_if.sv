@@ -14,6 +14,7 @@ interface ctrl_if (
   det_sync_t                   det_sync;
   logic                        est_start;
   logic                        est_lower_half;
+  logic                        est_acquire;
   logic signed  [COARSE_W-1:0] est_coarse;
   logic                        est_valid;
   est_result_t                 est_result;

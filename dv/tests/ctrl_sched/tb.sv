@@ -86,6 +86,8 @@ module tb;
         automatic int eps = $urandom_range(0, 32000) - 16000;
         c.cycle      = floor_div8(slots[i].p + 512) - 4;
         c.lower_half = slots[i].lower_half;
+        // Only the pair acquired from SEARCH is marked
+        c.acquire    = expected_captures.size() == 0;
         if (!slots[i].midamble) begin
           c.coarse = coarse_list.pop_front();
         end else begin
