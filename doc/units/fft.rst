@@ -297,8 +297,11 @@ Both tests start the design from random state and run on three seeds. The
 checkers assert window framing, the information queue, that no buffer is
 written while it holds an unread symbol, that a result is kept or dropped
 whole, that no result is dropped unless the test breaks the spacing rule
-on purpose, that the four data tones of a beat use different banks, and
-that the symbol information is held within a symbol. fft_path fails on
+on purpose, that the four data tones of a beat use different banks, that
+the eight bins written in a cycle use eight different banks, each through
+its own write enable, and that the symbol information is held within a
+symbol. The write-bank assertions fire on a copy of the buffer whose lane
+rotation adds k1 instead of subtracting it. fft_path fails on
 the buffer without the guard, where the checker fires and tones of the
 symbols being read are corrupted.
 

@@ -16,7 +16,10 @@ module amr_fft_obuf_checker
     input logic                                      r1_valid_q,
     input logic                                      r1_buf_q,
     input logic [TONES_PER_BEAT-1:0]                 r1_pilot_q,
-    input logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] r1_k_q
+    input logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] r1_k_q,
+    input logic [               7:0]                 w1_bin_low_q,
+    input logic [         LANES-1:0]                 w1_store_q,
+    input logic [         LANES-1:0]                 bank_we
 );
 
   // Read by the testbench so that a failed assertion also fails the test
@@ -85,6 +88,34 @@ module amr_fft_obuf_checker
   // Banks
   // ==========================================================================
 
+  // The eight bins written in one cycle lie 256 apart and take eight
+  // different banks, each through its own write enable.
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    write_bank_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      write_keep && w1_store_q[l] |-> bank_we[bank_of(
+        {3'(l), w1_bin_low_q}
+    )])
+    else begin
+      failures++;
+      $error("lane %0d written without its bank's enable", l);
+    end
+
+    for (genvar m = l + 1; m < LANES; m++) begin : g_other_lane
+      write_banks_differ :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        write_keep && w1_store_q[l] && w1_store_q[m] |-> bank_of(
+          {3'(l), w1_bin_low_q}
+      ) != bank_of(
+          {3'(m), w1_bin_low_q}
+      ))
+      else begin
+        failures++;
+        $error("lanes %0d and %0d of a write cycle share a bank", l, m);
+      end
+    end
+  end
+
   for (genvar i = 0; i < TONES_PER_BEAT; i++) begin : g_tone
     for (genvar j = i + 1; j < TONES_PER_BEAT; j++) begin : g_other
       read_banks_differ :
@@ -105,16 +136,19 @@ module amr_fft_obuf_checker
 endmodule
 
 bind amr_fft_obuf amr_fft_obuf_checker u_amr_fft_obuf_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .w1_valid_q (w1_valid_q),
-    .w1_first_q (w1_first_q),
-    .write_keep (write_keep),
-    .drop_first (drop_first),
-    .write_buf_q(write_buf_q),
-    .full_q     (full_q),
-    .r1_valid_q (r1_valid_q),
-    .r1_buf_q   (r1_buf_q),
-    .r1_pilot_q (r1_pilot_q),
-    .r1_k_q     (r1_k_q)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .w1_valid_q  (w1_valid_q),
+    .w1_first_q  (w1_first_q),
+    .write_keep  (write_keep),
+    .drop_first  (drop_first),
+    .write_buf_q (write_buf_q),
+    .full_q      (full_q),
+    .r1_valid_q  (r1_valid_q),
+    .r1_buf_q    (r1_buf_q),
+    .r1_pilot_q  (r1_pilot_q),
+    .r1_k_q      (r1_k_q),
+    .w1_bin_low_q(w1_bin_low_q),
+    .w1_store_q  (w1_store_q),
+    .bank_we     (bank_we)
 );
