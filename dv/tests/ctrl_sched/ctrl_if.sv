@@ -14,6 +14,7 @@ interface ctrl_if (
   det_sync_t                   det_sync;
   logic                        est_start;
   logic                        est_lower_half;
+  logic                        est_acquire;
   logic signed  [COARSE_W-1:0] est_coarse;
   logic                        est_valid;
   est_result_t                 est_result;
@@ -51,4 +52,8 @@ interface ctrl_if (
   logic                        ev_lock_lost;
   logic                        ev_watchdog;
   logic                        ev_sym_dropped;
+  logic                        win_dropped = 1'b0;
+  slot_desc_t                  drop_desc = '0;
+  logic                        ev_win_dropped;
+  logic                        ev_refresh_skipped;
 endinterface
