@@ -108,3 +108,17 @@ pnr:
 
 equiv:
 	@$(EQUIV_CMD)
+
+# ----------------------------------------------------------------------------
+# Gate-level runs of the synthesized netlist (release steps, outside CI)
+# ----------------------------------------------------------------------------
+
+include tools/gate.mk
+
+.PHONY: gate-sim gate-xstart
+
+gate-sim:
+	@$(GATE_SIM_CMD)
+
+gate-xstart:
+	@$(GATE_XSTART_CMD)

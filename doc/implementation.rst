@@ -250,5 +250,6 @@ The following limits hold for the figures above:
 - Each block was laid out from the RTL of the time of its run, while some
   units were still changing. The cell counts of section 4 and the layout
   figures can therefore differ by a few percent for one block.
-- No gate-level simulation of a netlist has been run, and no netlist has
-  been started from unknown values.
+- The gate-level runs of the verification plan (section 7) use the
+  synthesized netlist of the whole design. No routed netlist has been
+  simulated.

@@ -700,7 +700,54 @@ with its coefficient set and the phase between the design's and the
 model's tones on each half of the band. The end of every run also prints the design's last estimate
 (EST_EPS, EST_BETA_RE, EST_BETA_IM, EST_REJECT) beside the model's.
 
-7. Open points
+7. Gate-level runs
+==================
+
+The netlist that ``make synth`` writes for the whole design is simulated
+with the cell models of the PDK and the macro models of
+``rtl/common/macros``, without timing. Every register and memory word
+starts unknown, with no random start state. Both targets below read the
+netlist of the last ``make synth`` and stay outside CI.
+
+The next table lists the two targets and their pass conditions.
+
+=====================  =====================================================
+Target                 Run and pass condition
+=====================  =====================================================
+``make gate-sim``      One top-level test (``GATE_TEST``, top_smoke by
+                       default) with the testbench, model and port checker
+                       of the RTL runs. It passes as the RTL run does.
+``make gate-xstart``   Idle inputs with TREADY high, ``rst_n`` low for 5
+                       cycles and high for 4,000. TVALID and PREADY must be
+                       low in every reset cycle. TVALID, TLAST, PREADY,
+                       PSLVERR, ``irq``, ``rx_radio_gain_req`` and
+                       ``rx_radio_gain_down`` must be known in every cycle
+                       after reset.
+=====================  =====================================================
+
+The gate-level testbench (``dv/gate/tb.sv``) binds no monitor to internal
+signals of the RTL, because the netlist is flat. The framed-slot count
+that the end of a test checks is taken from the output of the register
+``sched_sym_framed`` of the frame controller, which keeps its RTL name in
+the netlist. The equalizer monitor is left out, so a gate-level run prints
+no EVM figure.
+
+The results of the runs are given in the next table. Wall time includes
+the build of the netlist, which takes about a minute.
+
+======================  ========  ======  ==========  =========
+Target                  Commit    Result  Cycles      Wall time
+======================  ========  ======  ==========  =========
+gate-sim (top_smoke)    4f788aa   pass    11,492      228 s
+gate-xstart             4f788aa   fail    4,005       126 s
+======================  ========  ======  ==========  =========
+
+The failed run found TLAST unknown from the first cycle after reset. TLAST
+was driven by the last-beat bit of the output buffer's beat register
+(``out_beat_q``), which has no reset. TLAST is now held low while TVALID
+is low.
+
+8. Open points
 ==============
 
 The points in the next list are not settled by the specification and are
