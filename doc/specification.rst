@@ -545,6 +545,15 @@ its own and holds both loops. The rule is applied when the symbol's pilot
 results are decided, so a report must arrive before that point for the
 symbol to be covered.
 
+A symbol whose window holds samples from both sides of a slip can show a
+coarse slope inside the slip bound. Such a symbol is recognized by its fine
+residual (section 5.10). When ``timing_enable`` is high, a symbol without a
+slip whose fine residual exceeds a quarter sample in magnitude is erased
+and holds both loops. It reports no slip and sets no slip erasure. Its
+measurement would otherwise move tau by part of the slip, and the next
+symbol or midamble pair would then see less than the half sample that
+reports a slip.
+
 5.9 Demapper and output buffer
 ------------------------------
 
@@ -635,7 +644,10 @@ with the shifts of register EQ_TIMING (1 and 4 after reset), and n = s.
 Both shifted terms are rounded down to the format of their sum, and tau
 and r saturate at their ranges. The loop holds (no update, n unchanged)
 on an erased symbol (descriptor erase, too few valid pilots, pilot EVM
-over the erasure threshold, or the slip erasure of section 5.8). A slip
+over the erasure threshold, a fine residual beyond a quarter sample, or the
+slip erasure of section 5.8). Drift moves the timing by at most 0.046
+samples a slot, and the loop follows it at ±20 ppm to within about 0.07
+samples, so the quarter-sample bound is not reached without a slip. A slip
 is applied even when the pilot EVM erases its symbol, because a
 one-sample slip alone lifts the EVM to about 0.8. A slip that the channel
 estimator reports for a midamble pair adds its ±1 to tau when the report

@@ -133,8 +133,10 @@ evm_loss         EVM above ``cfg.evm_loss`` and not short
 epoch erase      a slip was recorded for the symbol's sf_seq and epoch
 slip             +1 when the slope is below -320, -1 above 320, else 0,
                  never when short or epoch-erased
-erase            channel-stream erase, short, evm_erase, epoch erase or
-                 a slip
+jump             \|e\| above a quarter sample with ``timing_enable`` high,
+                 not short, not epoch-erased and no slip
+erase            channel-stream erase, short, evm_erase, epoch erase, a
+                 slip or a jump
 phase removed    theta, or 0 when short
 timing update    not erased, or a slip
 ===============  ============================================================
@@ -147,6 +149,12 @@ A one-sample slip turns neighbouring pilots by 20 / 2,048 turn, 640 in the
 slope's units. A window one sample early gives a negative slope and a slip
 of +1, which means that the far end's symbols now arrive one sample later,
 as the frame controller counts it.
+
+A window that straddles a slip can show a slope inside ±320 and a fine
+residual of a sample or more. The jump rule erases that symbol and keeps
+the loop where it was, so that the next symbol or the midamble pair sees
+the whole slip. The fine residual is registered when it arrives, nine
+cycles ahead of the symbol's other pilot results.
 
 The published tau is the measured timing tau_p + e, formed beside the
 loop's own tau_p + e 2^-timing_kt, so that no part of a measurement is lost

@@ -196,10 +196,13 @@ class amr_model_rx;
   int                   eq_slip_epoch;
   amr_model_place       place          [amr_model_symbol];
 
-  // Equalizer timing loop and its published states
+  // Equalizer timing loop and its published states. The midamble refresh
+  // takes the latest published tau, which is the measured one.
   real                  tau;
   real                  rate;
   int                   tau_slot;
+  real                  pub_tau;
+  int                   pub_slot;
   amr_model_timing      published      [               $];
   int                   applied;
 
@@ -253,6 +256,8 @@ class amr_model_rx;
     tau = 0.0;
     rate = 0.0;
     tau_slot = 0;
+    pub_tau = 0.0;
+    pub_slot = 0;
     published.delete();
     applied = 0;
   endfunction
@@ -468,10 +473,19 @@ class amr_model_rx;
     return to_format(tau + rate * d, 16);
   endfunction
 
+  // Timing at a slot from the latest published state
+  function real predict_published(int slot);
+    int d = ((slot - pub_slot) % 256 + 256) % 256;
+    if (!cfg.timing_enable) return 0.0;
+    return to_format(pub_tau + rate * d, 16);
+  endfunction
+
   // The CE symbol is the reference of its superframe
   function void timing_rebase(int slot, bit first);
     tau = 0.0;
     tau_slot = slot;
+    pub_tau = 0.0;
+    pub_slot = slot;
     if (first) rate = 0.0;
   endfunction
 
@@ -508,6 +522,8 @@ class amr_model_rx;
     u.rate = rate;
     u.slip = slip;
     published.push_back(u);
+    pub_tau  = u.tau;
+    pub_slot = u.slot;
   endfunction
 
   // Rate of the latest state published by cycle t
@@ -779,7 +795,7 @@ class amr_model_rx;
     cplx_r y1[];
     cplx_r hp[int];
     cplx_r align = c_make(0.0, 0.0), part_a = c_make(0.0, 0.0), part_b = c_make(0.0, 0.0);
-    real ramp_tau = predict(place[s].slot) - place[s].win_offset;
+    real ramp_tau = predict_published(place[s].slot) - place[s].win_offset;
     real slope;
     int  slip;
     if (place[s].erase || (eq_slip_sf == sf_index && eq_slip_epoch == place[s].epoch)) return;
@@ -824,6 +840,8 @@ class amr_model_rx;
     u.rate = rate;
     u.slip = slip;
     published.push_back(u);
+    pub_tau  = u.tau;
+    pub_slot = u.slot;
     eq_slip_sf = sf_index;
     eq_slip_epoch = place[s].epoch;
   endfunction
@@ -878,6 +896,11 @@ class amr_model_rx;
       b_sum += real'(k) * k * pair.re;
     end
     r.fine = (b_sum > 0.0) ? -(N_FFT / (4.0 * PI)) * a_sum / b_sum : 0.0;
+
+    // A residual beyond a quarter sample without a slip comes from a window
+    // across a slip. The symbol is erased and the loop holds, so that the
+    // next symbol or pair sees the whole slip.
+    if (r.slip == 0 && cfg.timing_enable && (r.fine > 0.25 || r.fine < -0.25)) r.erased = 1;
 
     // A slip moves tau even when the pilot EVM erases its symbol, and erases
     // every later symbol of the superframe until the window moves

@@ -33,6 +33,7 @@ module amr_equalizer
   localparam int unsigned RAMP_W = TAU_FRAC + FFT_LOG2;
   localparam int unsigned STEP_W = 3;
   localparam int unsigned FINE_W = 24;
+  localparam int unsigned FINE_FRAC = 22;
 
   // Data beats wait here until their symbol's pilot results and ramp are
   // known.
@@ -41,6 +42,14 @@ module amr_equalizer
   // A one-sample slip turns the pilots by 20 / 2048 turn per pilot step,
   // 640 in the slope's units. Half of that decides.
   localparam logic signed [ANG_W-1:0] SLIP_LIMIT = 16'sd320;
+
+  // Drift moves the timing by at most 0.046 sample a slot, and the loop
+  // follows it to within about 0.07 sample. A fine residual beyond a quarter
+  // sample without a coarse slip comes from a window that straddles a slip.
+  // Such a symbol is erased and holds the loop, because its residual would
+  // take part of the slip into tau and hide the rest from the next symbol
+  // and from the midamble pair's slope.
+  localparam logic signed [FINE_W-1:0] JUMP_LIMIT = FINE_W'(1 << (FINE_FRAC - 2));
 
   // ==========================================================================
   // Input
@@ -179,10 +188,11 @@ module amr_equalizer
   assign ch_slip_valid = ch_eq_status_valid && ch_eq_status.slip != '0;
 
   amr_eq_track #(
-      .RAMP_W(RAMP_W),
-      .STEP_W(STEP_W),
-      .ANG_W (ANG_W),
-      .FINE_W(FINE_W)
+      .RAMP_W   (RAMP_W),
+      .STEP_W   (STEP_W),
+      .ANG_W    (ANG_W),
+      .FINE_W   (FINE_W),
+      .FINE_FRAC(FINE_FRAC)
   ) u_track (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -269,6 +279,17 @@ module amr_equalizer
   logic                       evm_loss;
   logic                       epoch_erase;
   logic signed [  SLIP_W-1:0] slip;
+  logic                       fine_jump_q;
+  logic                       jump;
+
+  // Fine residual, ahead of the symbol's decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_jump_q <= 1'b0;
+    end else if (fine_valid) begin
+      fine_jump_q <= cfg.timing_enable && (fine_e > JUMP_LIMIT || fine_e < -JUMP_LIMIT);
+    end
+  end
 
   assign result_valid = stat_valid;
 
@@ -283,7 +304,8 @@ module amr_equalizer
     slip = '0;
     if (!short && !epoch_erase && slope_q < -SLIP_LIMIT) slip = 2'sd1;
     if (!short && !epoch_erase && slope_q > SLIP_LIMIT) slip = -2'sd1;
-    erase = hold_side_q.desc.erase || short || evm_erase || epoch_erase || slip != '0;
+    jump  = fine_jump_q && !short && !epoch_erase && slip == '0;
+    erase = hold_side_q.desc.erase || short || evm_erase || epoch_erase || slip != '0 || jump;
   end
 
   assign result_slip = slip;
