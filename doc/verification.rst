@@ -644,6 +644,13 @@ top_slip_midamble         A slip in the last data slot before the        DR-6
                           first midamble. One slip, one refresh
                           skipped, untagged check.
 top_slip_midamble_prefix  A slip inside that midamble's prefix           DR-6
+top_slip_midamble_draw    As top_slip_midamble with a fixed stimulus     DR-6,
+                          seed and impairments (offset -1.286, 393 Hz    slip rule
+                          of phase noise, no echo), whose window across
+                          the slip shows a coarse slope inside the
+                          bound and a fine residual above a sample.
+                          One slip, one refresh skipped, untagged
+                          check.
 top_far_sync_stall        A far end that restarts after 20 of 40 data    DR-5,
                           symbols, its new sync 1,000 samples off the    counts
                           old grid, with TREADY low for six slots

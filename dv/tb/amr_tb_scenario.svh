@@ -760,15 +760,20 @@ class amr_tb_scenario_checks;
   // superframe, in the last data slot or in the pair's prefix, with the
   // pilot-EVM erasure off; the pair in the slip interval refreshes nothing
   static task slip_before_midamble(amr_tb_env env, bit in_prefix);
-    amr_tb_scenario      sc = new(env.seed);
-    amr_model_superframe sf;
-
-    sc.n_data = 130;
+    amr_tb_scenario sc = new(env.seed);
     if (!sc.imp.randomize() with {
           snr_db == 40;
           n_echo <= 1;
         })
       $fatal(1, "impairment constraints failed");
+    slip_before_midamble_drawn(env, sc, in_prefix);
+  endtask
+
+  // The same on impairments the caller has drawn
+  static task slip_before_midamble_drawn(amr_tb_env env, amr_tb_scenario sc, bit in_prefix);
+    amr_model_superframe sf;
+
+    sc.n_data = 130;
     sc.imp.apply(sc.channel);
     sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
     sf = sc.add_sf(MOD_QAM256);
