@@ -651,6 +651,9 @@ top_slip_midamble_draw    As top_slip_midamble with a fixed stimulus     DR-6,
                           bound and a fine residual above a sample.
                           One slip, one refresh skipped, untagged
                           check.
+top_slip_midamble_t1      A slip 1,088 samples into that midamble's T1   DR-6
+                          window. One slip, one refresh skipped,
+                          untagged check. Fails, see the known issues.
 top_far_sync_stall        A far end that restarts after 20 of 40 data    DR-5,
                           symbols, its new sync 1,000 samples off the    counts
                           old grid, with TREADY low for six slots

@@ -8,6 +8,13 @@ typedef enum int {
   EXPECT_NONE
 } expect_e;
 
+// Where a slip falls around the first midamble
+typedef enum int {
+  SLIP_LAST_DATA,
+  SLIP_PAIR_PREFIX,
+  SLIP_PAIR_T1
+} slip_place_e;
+
 // ============================================================================
 // Random impairments
 // ============================================================================
@@ -756,21 +763,22 @@ class amr_tb_scenario_checks;
     expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
   endtask
 
-  // A one-sample slip just before the first midamble of a 256-QAM
-  // superframe, in the last data slot or in the pair's prefix, with the
+  // A one-sample slip around the first midamble of a 256-QAM superframe, in
+  // the last data slot, in the pair's prefix or in its T1 window, with the
   // pilot-EVM erasure off; the pair in the slip interval refreshes nothing
-  static task slip_before_midamble(amr_tb_env env, bit in_prefix);
+  static task slip_before_midamble(amr_tb_env env, slip_place_e place);
     amr_tb_scenario sc = new(env.seed);
     if (!sc.imp.randomize() with {
           snr_db == 40;
           n_echo <= 1;
         })
       $fatal(1, "impairment constraints failed");
-    slip_before_midamble_drawn(env, sc, in_prefix);
+    slip_before_midamble_drawn(env, sc, place);
   endtask
 
   // The same on impairments the caller has drawn
-  static task slip_before_midamble_drawn(amr_tb_env env, amr_tb_scenario sc, bit in_prefix);
+  static task slip_before_midamble_drawn(amr_tb_env env, amr_tb_scenario sc,
+                                         slip_place_e place);
     amr_model_superframe sf;
 
     sc.n_data = 130;
@@ -780,9 +788,12 @@ class amr_tb_scenario_checks;
     void'(sc.add_sf(MOD_QAM256));
     if (sf.sym[68].kind != KIND_PAIR) $fatal(1, "slot 68 is not the first midamble");
 
-    // Inside the pair's 512-sample prefix, or in the last data slot
-    if (in_prefix) sc.channel.slip_at = sf.sym[68].start + 300;
-    else sc.channel.slip_at = sf.data_symbol(63).start + 1200;
+    // The pair's prefix holds its first 512 samples, and T1 the next 2,048
+    case (place)
+      SLIP_PAIR_PREFIX: sc.channel.slip_at = sf.sym[68].start + 300;
+      SLIP_PAIR_T1:     sc.channel.slip_at = sf.sym[68].start + 1600;
+      default:          sc.channel.slip_at = sf.data_symbol(63).start + 1200;
+    endcase
     sc.build();
 
     env.start(sc);

@@ -8,7 +8,7 @@ package amr_test_pkg;
 
   class amr_test;
     static task run(amr_tb_env env);
-      amr_tb_scenario_checks::slip_before_midamble(env, 0);
+      amr_tb_scenario_checks::slip_before_midamble(env, SLIP_LAST_DATA);
     endtask
   endclass
 endpackage

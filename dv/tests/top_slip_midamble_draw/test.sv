@@ -24,7 +24,7 @@ package amr_test_pkg;
             pn_linewidth_hz == 393;
           })
         $fatal(1, "impairment constraints failed");
-      amr_tb_scenario_checks::slip_before_midamble_drawn(env, sc, 0);
+      amr_tb_scenario_checks::slip_before_midamble_drawn(env, sc, SLIP_LAST_DATA);
     endtask
   endclass
 endpackage
