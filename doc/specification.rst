@@ -478,6 +478,15 @@ arrived and before the first beat of the next symbol leaves the channel
 estimator. On a nonzero slip the frame controller moves the window and the
 equalizer moves tau by the whole sample.
 
+A slip inside the T1 window can leave the slope inside the bound, and the
+refreshed half then holds part of the slip. When the equalizer reports a
+slip for the first header or data symbol after a pair that refreshed, with
+the pair's ``sf_seq`` and ``epoch``, the stored estimate is therefore lost.
+It is marked invalid between two symbols, so every later symbol is erased
+as while no valid CE is stored, until the next CE symbol. A slip in T2 or
+in that symbol's own window gives up the rest of the superframe in the same
+way, because it cannot be told apart from a slip inside T1.
+
 Data tones are stored in single-port memories banked by k mod 8 with
 SECDED. The 56 pilots are held in flops. Each tone is written within 14
 cycles of arrival, or forwarded. An uncorrectable word marks its tone as

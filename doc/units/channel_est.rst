@@ -231,6 +231,15 @@ the second window, before the next data symbol reads the store.
 The second window is used only for its flags, because the store has one
 port per bank and the data symbol after the pair reads it.
 
+After a refresh the block watches the next equalizer result. When it
+carries a slip of the pair's superframe and epoch, ``store_lost`` pulses
+and the stored estimate is marked invalid at the next symbol boundary (the
+last beat of a symbol, or at once between symbols). Every later symbol then
+leaves the block with ``erase`` set, as while no valid CE is stored, and the
+next CE symbol cancels a loss still waiting. This covers a slip inside T1,
+whose slope can stay inside the bound while the refreshed half holds part
+of the slip.
+
 6. Verification
 ===============
 

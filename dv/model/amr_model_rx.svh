@@ -206,9 +206,14 @@ class amr_model_rx;
   amr_model_timing      published      [               $];
   int                   applied;
 
-  // Channel state
+  // Channel state. A slip in the first symbol after a refresh loses the
+  // store until the next CE, because the refreshed half may hold part of it.
   cplx_r                h[int];
   real                  sigma2;
+  bit                   ch_lost;
+  bit                   lost_watch;
+  int                   lost_watch_sf;
+  int                   lost_watch_epoch;
 
   // Last accepted total offset, in the coarse format
   real                  last_eps;
@@ -260,6 +265,10 @@ class amr_model_rx;
     pub_slot = 0;
     published.delete();
     applied = 0;
+    ch_lost = 0;
+    lost_watch = 0;
+    lost_watch_sf = 0;
+    lost_watch_epoch = 0;
   endfunction
 
   // ==========================================================================
@@ -775,6 +784,8 @@ class amr_model_rx;
     cplx_r y[];
     real resid;
     fft_corrected(win_start(s), y);
+    ch_lost = 0;
+    lost_watch = 0;
     h.delete();
     foreach (amr_model_seq::active_k[a]) begin
       int k = amr_model_seq::active_k[a];
@@ -798,7 +809,8 @@ class amr_model_rx;
     real ramp_tau = predict_published(place[s].slot) - place[s].win_offset;
     real slope;
     int  slip;
-    if (place[s].erase || (eq_slip_sf == sf_index && eq_slip_epoch == place[s].epoch)) return;
+    if (ch_lost || place[s].erase || (eq_slip_sf == sf_index && eq_slip_epoch == place[s].epoch))
+      return;
     fft_corrected(win_start(s, 0), y1);
     for (int kk = 1; kk <= K_MAX; kk++) begin
       int k = s.lower_half ? -kk : kk;
@@ -825,6 +837,9 @@ class amr_model_rx;
     end
 
     foreach (hp[k]) h[k] = c_mul(hp[k], c_expj(-c_arg(align)));
+    lost_watch = 1;
+    lost_watch_sf = sf_index;
+    lost_watch_epoch = place[s].epoch;
   endfunction
 
   // The equalizer moves tau by the slip when the pair's report arrives and
@@ -961,7 +976,7 @@ class amr_model_rx;
     int     m = amr_model_seq::bits_of(res.modulation);
     real    err = 0.0;
     longint w = win_start(s);
-    bit     flagged = flagged_in(w, N_FFT) || res.ce_flagged;
+    bit     flagged = flagged_in(w, N_FFT) || res.ce_flagged || ch_lost;
 
     r.sf_index = sf_index;
     r.data_index = s.data_index;
@@ -1166,6 +1181,10 @@ class amr_model_rx;
         end
         r = data_symbol(s, res, sf_index);
         if (res.header_ok) res.sym.push_back(r);
+        if (lost_watch && r.slip != 0 && lost_watch_sf == sf_index &&
+            lost_watch_epoch == place[s].epoch)
+          ch_lost = 1;
+        lost_watch = 0;
       end
     end
 

@@ -29,6 +29,7 @@ module amr_ch_refresh
     output logic signed [         ANG_W-1:0] refresh_theta,
     output logic                             lower,
     output logic                             skipped,
+    output logic                             store_lost,
     output logic                             status_valid,
     output ch_status_t                       status
 );
@@ -113,6 +114,29 @@ module amr_ch_refresh
   assign decide = t2_seen_q && result_ready_q;
   assign measured = !t1_bad_q && t2_ce_q && !in_interval;
   assign refresh_go = t2_ok_q && slip_q == '0 && !in_interval;
+
+  // A slip inside T1 can leave the pair's slope inside the bound and part of
+  // the slip in the refreshed half. When the first symbol after a refresh
+  // shows a slip of the pair's superframe and epoch, the stored estimate is
+  // given up until the next CE, because that half cannot be trusted.
+  logic watch_q;
+  logic store_lost_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_q      <= 1'b0;
+      store_lost_q <= 1'b0;
+    end else begin
+      store_lost_q <= 1'b0;
+      if (decide && refresh_go) begin
+        watch_q <= 1'b1;
+      end else if (eq_status_valid) begin
+        watch_q <= 1'b0;
+        store_lost_q <= watch_q && eq_status.slip != '0 &&
+            eq_status.desc.sf_seq == pair_desc_q.sf_seq && eq_status.desc.epoch == pair_desc_q.epoch;
+      end
+    end
+  end
 
   // Latest slip found by the equalizer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -237,6 +261,7 @@ module amr_ch_refresh
   assign refresh_theta = theta_q;
   assign lower         = lower_q;
   assign skipped       = skip_pulse_q;
+  assign store_lost    = store_lost_q;
   assign status_valid  = status_valid_q;
   assign status        = status_q;
 

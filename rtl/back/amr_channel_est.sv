@@ -35,6 +35,11 @@ module amr_channel_est
   logic                       sym_bad;
   logic                       ce_valid_q;
   logic                       ce_stored_q;
+  logic                       store_lost;
+  logic                       lost_wait_q;
+  logic                       lost_apply;
+  logic                       in_symbol_q;
+  logic                       between;
   logic       [    EXP_W-1:0] ce_exp_q;
   logic       [BACKOFF_W-1:0] backoff_q;
 
@@ -45,6 +50,24 @@ module amr_channel_est
     sym_bad = info.flagged || info.overflow || info.desc.erase;
   end
 
+  // A lost store takes effect between two symbols, so that no symbol is
+  // erased on part of its beats. A CE that starts meanwhile cancels it.
+  assign between    = fft_ch_valid ? fft_ch_beat.last : !in_symbol_q;
+  assign lost_apply = (store_lost || lost_wait_q) && between;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_symbol_q <= 1'b0;
+      lost_wait_q <= 1'b0;
+    end else begin
+      if (fft_ch_valid) begin
+        in_symbol_q <= !fft_ch_beat.last;
+      end
+      lost_wait_q <= (store_lost || lost_wait_q) && !lost_apply &&
+          !(fft_ch_valid && fft_ch_beat.first && slot == SLOT_CE);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       info_q      <= '0;
@@ -53,18 +76,23 @@ module amr_channel_est
       ce_stored_q <= 1'b0;
       ce_exp_q    <= '0;
       backoff_q   <= '0;
-    end else if (fft_ch_valid) begin
-      info_q <= info;
-      beat_q <= beat;
-      if (fft_ch_beat.first && (slot == SLOT_CE || slot == SLOT_PAIR)) begin
-        backoff_q <= info.desc.backoff;
-      end
-      if (fft_ch_beat.first && slot == SLOT_CE) begin
-        ce_valid_q <= !sym_bad;
-        if (!sym_bad) begin
-          ce_stored_q <= 1'b1;
-          ce_exp_q    <= info.exponent;
+    end else begin
+      if (fft_ch_valid) begin
+        info_q <= info;
+        beat_q <= beat;
+        if (fft_ch_beat.first && (slot == SLOT_CE || slot == SLOT_PAIR)) begin
+          backoff_q <= info.desc.backoff;
         end
+        if (fft_ch_beat.first && slot == SLOT_CE) begin
+          ce_valid_q <= !sym_bad;
+          if (!sym_bad) begin
+            ce_stored_q <= 1'b1;
+            ce_exp_q    <= info.exponent;
+          end
+        end
+      end
+      if (lost_apply) begin
+        ce_valid_q <= 1'b0;
       end
     end
   end
@@ -170,6 +198,7 @@ module amr_channel_est
       .refresh_theta  (refresh_theta),
       .lower          (lower),
       .skipped        (ch_regs_refresh_skipped),
+      .store_lost     (store_lost),
       .status_valid   (ch_status_valid),
       .status         (ch_status)
   );
