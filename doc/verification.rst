@@ -642,7 +642,9 @@ top_slip_points           1024-QAM, a slip in data symbol 5, 21, 47 or   Slip ru
                           off. One slip, untagged check.
 top_slip_midamble         A slip in the last data slot before the        DR-6
                           first midamble. One slip, one refresh
-                          skipped, untagged check.
+                          skipped, untagged check, and every untagged
+                          data symbol after the slip decoded against
+                          the sent bits (at most 1 % wrong).
 top_slip_midamble_prefix  A slip inside that midamble's prefix           DR-6
 top_slip_midamble_draw    As top_slip_midamble with a fixed stimulus     DR-6,
                           seed and impairments (offset -1.286, 393 Hz    slip rule
@@ -652,8 +654,9 @@ top_slip_midamble_draw    As top_slip_midamble with a fixed stimulus     DR-6,
                           One slip, one refresh skipped, untagged
                           check.
 top_slip_midamble_t1      A slip 1,088 samples into that midamble's T1   DR-6
-                          window. One slip, one refresh skipped,
-                          untagged check. Fails, see the known issues.
+                          window, whose slope stays inside the bound.
+                          One slip, the store given up after the pair,
+                          untagged check.
 top_far_sync_stall        A far end that restarts after 20 of 40 data    DR-5,
                           symbols, its new sync 1,000 samples off the    counts
                           old grid, with TREADY low for six slots

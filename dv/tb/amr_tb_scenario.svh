@@ -806,10 +806,35 @@ class amr_tb_scenario_checks;
     play_counting_losses(env, 0);
     env.drain();
 
+    // A slip inside T1 may leave the pair's slope inside the bound, and the
+    // store is then given up after the pair
     expect_count(env, EVENT_SLIP, "SLIP", 1, 1);
-    expect_count(env, SCN_EVENT_CH_REFRESH_SKIPPED, "CH_REFRESH_SKIPPED", 1, 1);
+    expect_count(env, SCN_EVENT_CH_REFRESH_SKIPPED, "CH_REFRESH_SKIPPED",
+                 (place == SLIP_PAIR_T1) ? 0 : 1, 1);
     no_untagged_errors(env);
+    no_wrong_bits_after_slip(env, sf);
   endtask
+
+  // Every data symbol of the slipped superframe that starts after the slip
+  // and leaves without its erasure tag must decode against the sent bits.
+  // The untagged check ties the design to the model, and this ties the
+  // model to the truth.
+  static function void no_wrong_bits_after_slip(amr_tb_env env, amr_model_superframe sf);
+    amr_model_sf_result res = env.sc.rx.result[0];
+    foreach (res.sym[j]) begin
+      amr_model_sym_result r = res.sym[j];
+      int                  wrong = 0;
+      if (r.erased || sf.data_symbol(r.data_index).start < env.sc.channel.slip_at) continue;
+      foreach (r.bits[b]) wrong += (r.llr[b] > 0.0) == r.bits[b];
+      if (wrong * 100 > r.bits.size())
+        env.sb.fail($sformatf(
+                    "data symbol %0d after the slip leaves untagged with %0d of %0d bits wrong",
+                    r.data_index,
+                    wrong,
+                    r.bits.size()
+                    ));
+    end
+  endfunction
 
   // Twelve 16-QAM superframes of N_data 8 with a fault or an intact
   // superframe in turn, on impairments the caller has drawn
