@@ -196,16 +196,24 @@ class amr_model_rx;
   int                   eq_slip_epoch;
   amr_model_place       place          [amr_model_symbol];
 
-  // Equalizer timing loop and its published states
+  // Equalizer timing loop and its published states. The midamble refresh
+  // takes the latest published tau, which is the measured one.
   real                  tau;
   real                  rate;
   int                   tau_slot;
+  real                  pub_tau;
+  int                   pub_slot;
   amr_model_timing      published      [               $];
   int                   applied;
 
-  // Channel state
+  // Channel state. A slip in the first symbol after a refresh loses the
+  // store until the next CE, because the refreshed half may hold part of it.
   cplx_r                h[int];
   real                  sigma2;
+  bit                   ch_lost;
+  bit                   lost_watch;
+  int                   lost_watch_sf;
+  int                   lost_watch_epoch;
 
   // Last accepted total offset, in the coarse format
   real                  last_eps;
@@ -253,8 +261,14 @@ class amr_model_rx;
     tau = 0.0;
     rate = 0.0;
     tau_slot = 0;
+    pub_tau = 0.0;
+    pub_slot = 0;
     published.delete();
     applied = 0;
+    ch_lost = 0;
+    lost_watch = 0;
+    lost_watch_sf = 0;
+    lost_watch_epoch = 0;
   endfunction
 
   // ==========================================================================
@@ -468,10 +482,19 @@ class amr_model_rx;
     return to_format(tau + rate * d, 16);
   endfunction
 
+  // Timing at a slot from the latest published state
+  function real predict_published(int slot);
+    int d = ((slot - pub_slot) % 256 + 256) % 256;
+    if (!cfg.timing_enable) return 0.0;
+    return to_format(pub_tau + rate * d, 16);
+  endfunction
+
   // The CE symbol is the reference of its superframe
   function void timing_rebase(int slot, bit first);
     tau = 0.0;
     tau_slot = slot;
+    pub_tau = 0.0;
+    pub_slot = slot;
     if (first) rate = 0.0;
   endfunction
 
@@ -508,6 +531,8 @@ class amr_model_rx;
     u.rate = rate;
     u.slip = slip;
     published.push_back(u);
+    pub_tau  = u.tau;
+    pub_slot = u.slot;
   endfunction
 
   // Rate of the latest state published by cycle t
@@ -759,6 +784,8 @@ class amr_model_rx;
     cplx_r y[];
     real resid;
     fft_corrected(win_start(s), y);
+    ch_lost = 0;
+    lost_watch = 0;
     h.delete();
     foreach (amr_model_seq::active_k[a]) begin
       int k = amr_model_seq::active_k[a];
@@ -779,10 +806,11 @@ class amr_model_rx;
     cplx_r y1[];
     cplx_r hp[int];
     cplx_r align = c_make(0.0, 0.0), part_a = c_make(0.0, 0.0), part_b = c_make(0.0, 0.0);
-    real ramp_tau = predict(place[s].slot) - place[s].win_offset;
+    real ramp_tau = predict_published(place[s].slot) - place[s].win_offset;
     real slope;
     int  slip;
-    if (place[s].erase || (eq_slip_sf == sf_index && eq_slip_epoch == place[s].epoch)) return;
+    if (ch_lost || place[s].erase || (eq_slip_sf == sf_index && eq_slip_epoch == place[s].epoch))
+      return;
     fft_corrected(win_start(s, 0), y1);
     for (int kk = 1; kk <= K_MAX; kk++) begin
       int k = s.lower_half ? -kk : kk;
@@ -809,6 +837,9 @@ class amr_model_rx;
     end
 
     foreach (hp[k]) h[k] = c_mul(hp[k], c_expj(-c_arg(align)));
+    lost_watch = 1;
+    lost_watch_sf = sf_index;
+    lost_watch_epoch = place[s].epoch;
   endfunction
 
   // The equalizer moves tau by the slip when the pair's report arrives and
@@ -824,6 +855,8 @@ class amr_model_rx;
     u.rate = rate;
     u.slip = slip;
     published.push_back(u);
+    pub_tau  = u.tau;
+    pub_slot = u.slot;
     eq_slip_sf = sf_index;
     eq_slip_epoch = place[s].epoch;
   endfunction
@@ -878,6 +911,11 @@ class amr_model_rx;
       b_sum += real'(k) * k * pair.re;
     end
     r.fine = (b_sum > 0.0) ? -(N_FFT / (4.0 * PI)) * a_sum / b_sum : 0.0;
+
+    // A residual beyond a quarter sample without a slip comes from a window
+    // across a slip. The symbol is erased and the loop holds, so that the
+    // next symbol or pair sees the whole slip.
+    if (r.slip == 0 && cfg.timing_enable && (r.fine > 0.25 || r.fine < -0.25)) r.erased = 1;
 
     // A slip moves tau even when the pilot EVM erases its symbol, and erases
     // every later symbol of the superframe until the window moves
@@ -938,7 +976,7 @@ class amr_model_rx;
     int     m = amr_model_seq::bits_of(res.modulation);
     real    err = 0.0;
     longint w = win_start(s);
-    bit     flagged = flagged_in(w, N_FFT) || res.ce_flagged;
+    bit     flagged = flagged_in(w, N_FFT) || res.ce_flagged || ch_lost;
 
     r.sf_index = sf_index;
     r.data_index = s.data_index;
@@ -1143,6 +1181,10 @@ class amr_model_rx;
         end
         r = data_symbol(s, res, sf_index);
         if (res.header_ok) res.sym.push_back(r);
+        if (lost_watch && r.slip != 0 && lost_watch_sf == sf_index &&
+            lost_watch_epoch == place[s].epoch)
+          ch_lost = 1;
+        lost_watch = 0;
       end
     end
 
