@@ -8,6 +8,13 @@ typedef enum int {
   EXPECT_NONE
 } expect_e;
 
+// Where a slip falls around the first midamble
+typedef enum int {
+  SLIP_LAST_DATA,
+  SLIP_PAIR_PREFIX,
+  SLIP_PAIR_T1
+} slip_place_e;
+
 // ============================================================================
 // Random impairments
 // ============================================================================
@@ -756,28 +763,37 @@ class amr_tb_scenario_checks;
     expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
   endtask
 
-  // A one-sample slip just before the first midamble of a 256-QAM
-  // superframe, in the last data slot or in the pair's prefix, with the
+  // A one-sample slip around the first midamble of a 256-QAM superframe, in
+  // the last data slot, in the pair's prefix or in its T1 window, with the
   // pilot-EVM erasure off; the pair in the slip interval refreshes nothing
-  static task slip_before_midamble(amr_tb_env env, bit in_prefix);
-    amr_tb_scenario      sc = new(env.seed);
-    amr_model_superframe sf;
-
-    sc.n_data = 130;
+  static task slip_before_midamble(amr_tb_env env, slip_place_e place);
+    amr_tb_scenario sc = new(env.seed);
     if (!sc.imp.randomize() with {
           snr_db == 40;
           n_echo <= 1;
         })
       $fatal(1, "impairment constraints failed");
+    slip_before_midamble_drawn(env, sc, place);
+  endtask
+
+  // The same on impairments the caller has drawn
+  static task slip_before_midamble_drawn(amr_tb_env env, amr_tb_scenario sc,
+                                         slip_place_e place);
+    amr_model_superframe sf;
+
+    sc.n_data = 130;
     sc.imp.apply(sc.channel);
     sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
     sf = sc.add_sf(MOD_QAM256);
     void'(sc.add_sf(MOD_QAM256));
     if (sf.sym[68].kind != KIND_PAIR) $fatal(1, "slot 68 is not the first midamble");
 
-    // Inside the pair's 512-sample prefix, or in the last data slot
-    if (in_prefix) sc.channel.slip_at = sf.sym[68].start + 300;
-    else sc.channel.slip_at = sf.data_symbol(63).start + 1200;
+    // The pair's prefix holds its first 512 samples, and T1 the next 2,048
+    case (place)
+      SLIP_PAIR_PREFIX: sc.channel.slip_at = sf.sym[68].start + 300;
+      SLIP_PAIR_T1:     sc.channel.slip_at = sf.sym[68].start + 1600;
+      default:          sc.channel.slip_at = sf.data_symbol(63).start + 1200;
+    endcase
     sc.build();
 
     env.start(sc);
@@ -790,10 +806,35 @@ class amr_tb_scenario_checks;
     play_counting_losses(env, 0);
     env.drain();
 
+    // A slip inside T1 may leave the pair's slope inside the bound, and the
+    // store is then given up after the pair
     expect_count(env, EVENT_SLIP, "SLIP", 1, 1);
-    expect_count(env, SCN_EVENT_CH_REFRESH_SKIPPED, "CH_REFRESH_SKIPPED", 1, 1);
+    expect_count(env, SCN_EVENT_CH_REFRESH_SKIPPED, "CH_REFRESH_SKIPPED",
+                 (place == SLIP_PAIR_T1) ? 0 : 1, 1);
     no_untagged_errors(env);
+    no_wrong_bits_after_slip(env, sf);
   endtask
+
+  // Every data symbol of the slipped superframe that starts after the slip
+  // and leaves without its erasure tag must decode against the sent bits.
+  // The untagged check ties the design to the model, and this ties the
+  // model to the truth.
+  static function void no_wrong_bits_after_slip(amr_tb_env env, amr_model_superframe sf);
+    amr_model_sf_result res = env.sc.rx.result[0];
+    foreach (res.sym[j]) begin
+      amr_model_sym_result r = res.sym[j];
+      int                  wrong = 0;
+      if (r.erased || sf.data_symbol(r.data_index).start < env.sc.channel.slip_at) continue;
+      foreach (r.bits[b]) wrong += (r.llr[b] > 0.0) == r.bits[b];
+      if (wrong * 100 > r.bits.size())
+        env.sb.fail($sformatf(
+                    "data symbol %0d after the slip leaves untagged with %0d of %0d bits wrong",
+                    r.data_index,
+                    wrong,
+                    r.bits.size()
+                    ));
+    end
+  endfunction
 
   // Twelve 16-QAM superframes of N_data 8 with a fault or an intact
   // superframe in turn, on impairments the caller has drawn
