@@ -795,6 +795,144 @@ class amr_tb_scenario_checks;
     no_untagged_errors(env);
   endtask
 
+  // Slot starts of the design against the model's schedule. Every SYNC,
+  // preamble PAIR, CE, HDR and DATA marker must lie at the model's position
+  // (up to one constant offset between stamps and stream samples) and carry
+  // its window offset, epoch and erase bit. Superframes are matched by
+  // sf_seq from the first marker seen.
+  static function int placement(amr_tb_env env, int max_reported = 12);
+    amr_tb_slot_mark prev;
+    longint          p = 0;
+    longint          anchor = 0;
+    bit              anchored = 0;
+    int              first_seq = -1;
+    int              compared = 0;
+    int              mismatches = 0;
+
+    foreach (amr_tb_timing_log::marks[i]) begin
+      amr_tb_slot_mark     m = amr_tb_timing_log::marks[i];
+      amr_model_superframe sf;
+      amr_model_symbol     sym = null;
+      amr_model_place      pl;
+      string               what;
+      int                  index;
+
+      if (i == 0) p = amr_tb_timing_check::position(m);
+      else begin
+        longint step = (m.cycle - prev.cycle) * LANES;
+        p += step + amr_tb_timing_check::wrap_diff(
+            amr_tb_timing_check::position(m) - amr_tb_timing_check::position(prev),
+            int'(step % amr_tb_timing_check::POSITION_MOD));
+      end
+      prev = m;
+      if (first_seq < 0) first_seq = m.sf_seq;
+      index = (m.sf_seq - first_seq) & 8'hFF;
+      if (index >= env.sc.stream.sf.size()) continue;
+      sf = env.sc.stream.sf[index];
+
+      // Symbol of the model for this marker
+      case (m.slot_type)
+        SLOT_SYNC: sym = sf.sym[0];
+        SLOT_PAIR: if (!m.midamble) sym = sf.sym[1];
+        SLOT_CE:   sym = sf.sym[2];
+        SLOT_HDR:  sym = sf.sym[3];
+        SLOT_DATA: sym = sf.data_symbol(m.data_index);
+        default:   sym = null;
+      endcase
+      if (sym == null || !env.sc.rx.place.exists(sym)) continue;
+      pl = env.sc.rx.place[sym];
+      if (!anchored) begin
+        anchor   = pl.start - p;
+        anchored = 1;
+      end
+      compared++;
+
+      what = $sformatf("%s %0d of superframe %0d", m.slot_type.name(), m.data_index, index);
+      if (p + anchor != pl.start || m.win_offset != pl.win_offset ||
+          m.epoch != (pl.epoch & 3) || m.erase != pl.erase) begin
+        mismatches++;
+        if (mismatches <= max_reported)
+          env.sb.fail($sformatf(
+                      "%s: start %0d, win_offset %0d, epoch %0d, erase %0d; model %0d, %0d, %0d, %0d",
+                      what,
+                      p + anchor - sf.start,
+                      m.win_offset,
+                      m.epoch,
+                      m.erase,
+                      pl.start - sf.start,
+                      pl.win_offset,
+                      pl.epoch & 3,
+                      pl.erase
+                      ));
+      end
+    end
+    $display("placement: %0d slot starts compared with the model, %0d differ", compared,
+             mismatches);
+    if (compared == 0) env.sb.fail("placement: no slot start was compared");
+    return mismatches;
+  endfunction
+
+  // Back-to-back 64-QAM superframes of N_data 8 whose far end steps by a
+  // few whole samples at the sync slot of superframe 3. A step of up to two
+  // samples is confirmed and reaches the windows only through the sync
+  // correction. A larger one re-times its superframe.
+  static task sync_step(amr_tb_env env, int step, int superframes = 12);
+    amr_tb_scenario     sc = new(env.seed);
+    amr_tb_timing_check tc;
+    amr_model_superframe sf[$];
+    int                 retimes_expected = (step > 2 || step < -2);
+    int                 net;
+
+    sc.n_data = 8;
+    if (!sc.imp.randomize() with {
+          snr_db == 36;
+          n_echo <= 1;
+        })
+      $fatal(1, "impairment constraints failed");
+    sc.imp.apply(sc.channel);
+    for (int i = 0; i < superframes; i++) sf.push_back(sc.add_sf(MOD_QAM64));
+
+    // The channel's slip shifts every later sample by the step. It falls in
+    // the last eight samples of the previous superframe, which no window
+    // holds, so that the model sees it at the whole sync.
+    sc.channel.slip_at   = sf[3].start - 8;
+    sc.channel.slip_dir  = step;
+    sc.rx_cfg.slip_guard = 0;
+    sc.build();
+    $display("test: far end steps by %0d samples at sample %0d", step, sc.channel.slip_at);
+
+    env.start(sc);
+    env.holdover_max = 0;
+    env.power_on_reset();
+    env.configure();
+    env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+    play_counting_losses(env, 0);
+    env.drain();
+
+    expect_count(env, EVENT_SLIP, "SLIP", 0, 0);
+    expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
+    expect_count(env, SCN_EVENT_SYNC_FOUND, "SYNC_FOUND", superframes, superframes);
+    void'(placement(env));
+
+    // Right after a confirmed step the windows lie up to the step plus half
+    // a sample from the true arrival
+    tc = new(sc);
+    tc.error_limit = (retimes_expected ? 0 : r_abs(step)) + 1.25;
+    tc.run();
+    $display("%s", tc.summary());
+    foreach (tc.failures[i])
+    if (!(retimes_expected && tc.failures[i].substr(0, 12) == "slot start of"))
+      env.sb.fail(tc.failures[i]);
+    if (tc.retimes != retimes_expected)
+      env.sb.fail($sformatf("timing: %0d re-times, expected %0d", tc.retimes, retimes_expected));
+    net = tc.moves_up - tc.moves_down;
+    if (!retimes_expected && net != step)
+      env.sb.fail($sformatf("timing: net window moves %0d after a step of %0d", net, step));
+    if (step > 0 ? tc.moves_down > 0 : tc.moves_up > 0)
+      env.sb.fail($sformatf("timing: %0d moves up and %0d down after a step of %0d",
+                            tc.moves_up, tc.moves_down, step));
+  endtask
+
   // Twelve 16-QAM superframes of N_data 8 with a fault or an intact
   // superframe in turn, on impairments the caller has drawn
   static task recovery_faults(amr_tb_env env, amr_tb_scenario sc);
