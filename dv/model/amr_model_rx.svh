@@ -397,11 +397,12 @@ class amr_model_rx;
     bit     waiting;
     while (applied < published.size() && published[applied].at + 4 <= t) begin
       amr_model_timing u = published[applied++];
-      if (u.slip != 0) begin
-        if (u.sf_index == sf_index && u.at >= slip_quiet && slip_wait == 0) begin
-          slip_wait  = u.slip;
-          slip_quiet = u.at + N_SLOT;
-        end
+      // A slip that is taken drops its own timing state, which belongs to a
+      // slot before the move. One that is not taken, such as a slip of a
+      // superframe that the schedule has left, is an ordinary report.
+      if (u.slip != 0 && u.sf_index == sf_index && u.at >= slip_quiet && slip_wait == 0) begin
+        slip_wait  = u.slip;
+        slip_quiet = u.at + N_SLOT;
         continue;
       end
       if (slip_wait != 0 || u.slot < move_slot) continue;

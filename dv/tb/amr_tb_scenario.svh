@@ -933,6 +933,65 @@ class amr_tb_scenario_checks;
                             tc.moves_up, tc.moves_down, step));
   endtask
 
+  // A one-sample slip whose report arrives after the schedule has moved on
+  // to the next superframe, so that the window is not moved for it. The
+  // slip falls before data symbol data_index of superframe 1 (N_data 8),
+  // or with at_pair in the prefix of the only midamble of superframe 1
+  // (N_data 65), whose report comes from the channel estimator. Later
+  // superframes are timed from their own syncs, one sample off, and the
+  // sync correction pulls the windows over. The pilot-EVM erasure is off.
+  static task stale_slip(amr_tb_env env, bit at_pair, int data_index, int dir,
+                         int superframes = 6, real ppm = 0.0);
+    amr_tb_scenario      sc = new(env.seed);
+    amr_tb_timing_check  tc;
+    amr_model_superframe sf[$];
+
+    sc.n_data = at_pair ? 65 : 8;
+    if (!sc.imp.randomize() with {
+          snr_db == 38;
+          n_echo <= 1;
+        })
+      $fatal(1, "impairment constraints failed");
+    sc.imp.apply(sc.channel);
+    sc.channel.ppm = ppm;
+    sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
+    for (int i = 0; i < superframes; i++) sf.push_back(sc.add_sf(MOD_QAM256));
+    if (at_pair) begin
+      if (sf[1].sym[68].kind != KIND_PAIR) $fatal(1, "slot 68 is not the midamble");
+      sc.channel.slip_at = sc.stream.rx_pos(sf[1].sym[68].start + 300);
+    end else sc.channel.slip_at = sc.stream.rx_pos(sf[1].data_symbol(data_index).start + 100);
+    sc.channel.slip_dir  = dir;
+    sc.rx_cfg.slip_guard = 2;
+    sc.build();
+    $display("test: slip of %0d at sample %0d", dir, sc.channel.slip_at);
+
+    env.start(sc);
+    amr_tb_timing_log::keep_packets = 1;
+    env.holdover_max = 0;
+    env.power_on_reset();
+    env.configure();
+    env.apb.write(SCN_REG_EQ_EVM, 32'hFFFF_FFFF);
+    env.apb.write(SCN_REG_LIMITS, 32'h0000_0030);
+    play_counting_losses(env, 0);
+    env.drain();
+
+    expect_count(env, SCN_EVENT_CH_REFRESH_SKIPPED, "CH_REFRESH_SKIPPED", at_pair, at_pair);
+    expect_count(env, SCN_EVENT_SYNC_FOUND, "SYNC_FOUND", superframes, superframes);
+    no_untagged_errors(env);
+    framed_count(env);
+    void'(placement(env));
+
+    // No re-time, and the windows follow the slip by moves alone
+    tc = new(sc);
+    tc.error_limit += 1.0;
+    tc.run();
+    $display("%s", tc.summary());
+    foreach (tc.failures[i]) env.sb.fail(tc.failures[i]);
+    if (r_abs(tc.moves_up - tc.moves_down - tc.true_shift()) > 0.5)
+      env.sb.fail($sformatf("timing: net window moves %0d for a true shift of %.2f samples",
+                            tc.moves_up - tc.moves_down, tc.true_shift()));
+  endtask
+
   // Twelve 16-QAM superframes of N_data 8 with a fault or an intact
   // superframe in turn, on impairments the caller has drawn
   static task recovery_faults(amr_tb_env env, amr_tb_scenario sc);
