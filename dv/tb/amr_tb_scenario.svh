@@ -799,8 +799,11 @@ class amr_tb_scenario_checks;
   // preamble PAIR, CE, HDR and DATA marker must lie at the model's position
   // (up to one constant offset between stamps and stream samples) and carry
   // its window offset, epoch and erase bit. Superframes are matched by
-  // sf_seq from the first marker seen.
-  static function int placement(amr_tb_env env, int max_reported = 12);
+  // sf_seq from the first marker seen. Up to lag_allowed slot starts may lie
+  // one sample from the model's with the window offset to match, where a
+  // hysteresis move falls a few slots apart because the measured timing
+  // differs from the model's in its last bits.
+  static function int placement(amr_tb_env env, int lag_allowed = 0, int max_reported = 12);
     amr_tb_slot_mark prev;
     longint          p = 0;
     longint          anchor = 0;
@@ -808,6 +811,7 @@ class amr_tb_scenario_checks;
     int              first_seq = -1;
     int              compared = 0;
     int              mismatches = 0;
+    int              lagging = 0;
 
     foreach (amr_tb_timing_log::marks[i]) begin
       amr_tb_slot_mark     m = amr_tb_timing_log::marks[i];
@@ -820,9 +824,11 @@ class amr_tb_scenario_checks;
       if (i == 0) p = amr_tb_timing_check::position(m);
       else begin
         longint step = (m.cycle - prev.cycle) * LANES;
+        int here = amr_tb_timing_check::position(m);
+        int earlier = amr_tb_timing_check::position(prev);
         p += step + amr_tb_timing_check::wrap_diff(
-            amr_tb_timing_check::position(m) - amr_tb_timing_check::position(prev),
-            int'(step % amr_tb_timing_check::POSITION_MOD));
+            here - earlier, int'(step % amr_tb_timing_check::POSITION_MOD)
+        );
       end
       prev = m;
       if (first_seq < 0) first_seq = m.sf_seq;
@@ -848,6 +854,12 @@ class amr_tb_scenario_checks;
       compared++;
 
       what = $sformatf("%s %0d of superframe %0d", m.slot_type.name(), m.data_index, index);
+      if (lagging < lag_allowed && m.epoch == (pl.epoch & 3) && m.erase == pl.erase &&
+          p + anchor - pl.start inside {-1, 1} &&
+          p + anchor - pl.start == m.win_offset - pl.win_offset) begin
+        lagging++;
+        continue;
+      end
       if (p + anchor != pl.start || m.win_offset != pl.win_offset ||
           m.epoch != (pl.epoch & 3) || m.erase != pl.erase) begin
         mismatches++;
@@ -866,8 +878,8 @@ class amr_tb_scenario_checks;
                       ));
       end
     end
-    $display("placement: %0d slot starts compared with the model, %0d differ", compared,
-             mismatches);
+    $display("placement: %0d slot starts compared with the model, %0d one sample apart, %0d differ",
+             compared, lagging, mismatches);
     if (compared == 0) env.sb.fail("placement: no slot start was compared");
     return mismatches;
   endfunction
@@ -877,11 +889,11 @@ class amr_tb_scenario_checks;
   // samples is confirmed and reaches the windows only through the sync
   // correction. A larger one re-times its superframe.
   static task sync_step(amr_tb_env env, int step, int superframes = 12);
-    amr_tb_scenario     sc = new(env.seed);
-    amr_tb_timing_check tc;
-    amr_model_superframe sf[$];
-    int                 retimes_expected = (step > 2 || step < -2);
-    int                 net;
+    amr_tb_scenario      sc = new(env.seed);
+    amr_tb_timing_check  tc;
+    amr_model_superframe sf                                         [$];
+    int                  retimes_expected = (step > 2 || step < -2);
+    int                  net;
 
     sc.n_data = 8;
     if (!sc.imp.randomize() with {
@@ -921,16 +933,18 @@ class amr_tb_scenario_checks;
     tc.run();
     $display("%s", tc.summary());
     foreach (tc.failures[i])
-    if (!(retimes_expected && tc.failures[i].substr(0, 12) == "slot start of"))
-      env.sb.fail(tc.failures[i]);
+      if (!(retimes_expected && tc.failures[i].substr(0, 12) == "slot start of"))
+        env.sb.fail(tc.failures[i]);
     if (tc.retimes != retimes_expected)
       env.sb.fail($sformatf("timing: %0d re-times, expected %0d", tc.retimes, retimes_expected));
     net = tc.moves_up - tc.moves_down;
     if (!retimes_expected && net != step)
       env.sb.fail($sformatf("timing: net window moves %0d after a step of %0d", net, step));
     if (step > 0 ? tc.moves_down > 0 : tc.moves_up > 0)
-      env.sb.fail($sformatf("timing: %0d moves up and %0d down after a step of %0d",
-                            tc.moves_up, tc.moves_down, step));
+      env.sb.fail(
+          $sformatf(
+          "timing: %0d moves up and %0d down after a step of %0d", tc.moves_up, tc.moves_down, step
+          ));
   endtask
 
   // A one-sample slip whose report arrives after the schedule has moved on
@@ -940,11 +954,11 @@ class amr_tb_scenario_checks;
   // (N_data 65), whose report comes from the channel estimator. Later
   // superframes are timed from their own syncs, one sample off, and the
   // sync correction pulls the windows over. The pilot-EVM erasure is off.
-  static task stale_slip(amr_tb_env env, bit at_pair, int data_index, int dir,
-                         int superframes = 6, real ppm = 0.0);
+  static task stale_slip(amr_tb_env env, bit at_pair, int data_index, int dir, int superframes = 6,
+                         real ppm = 0.0);
     amr_tb_scenario      sc = new(env.seed);
     amr_tb_timing_check  tc;
-    amr_model_superframe sf[$];
+    amr_model_superframe sf                 [$];
 
     sc.n_data = at_pair ? 65 : 8;
     if (!sc.imp.randomize() with {
@@ -991,8 +1005,11 @@ class amr_tb_scenario_checks;
     $display("%s", tc.summary());
     foreach (tc.failures[i]) env.sb.fail(tc.failures[i]);
     if (r_abs(tc.moves_up - tc.moves_down - tc.true_shift()) > 0.5)
-      env.sb.fail($sformatf("timing: net window moves %0d for a true shift of %.2f samples",
-                            tc.moves_up - tc.moves_down, tc.true_shift()));
+      env.sb.fail($sformatf(
+                  "timing: net window moves %0d for a true shift of %.2f samples",
+                  tc.moves_up - tc.moves_down,
+                  tc.true_shift()
+                  ));
   endtask
 
   // Twelve 16-QAM superframes of N_data 8 with a fault or an intact
