@@ -598,6 +598,94 @@ class amr_tb_scenario_checks;
     $display("untagged check: %0d packets judged, %0d erased", judged, erased);
   endfunction
 
+  // Every delivered symbol that is not erased agrees with the transmitted
+  // bits wherever its own LLR is confident. Unlike the check above this
+  // does not trust the model, which receives the same corrupted samples.
+  static function int wrong_bits(amr_tb_env env, int margin = 8);
+    int first_seq = -1, judged = 0, failed = 0;
+    foreach (amr_tb_timing_log::packets[i]) begin
+      amr_tb_llr_packet    p = amr_tb_timing_log::packets[i];
+      amr_model_superframe sent;
+      amr_model_symbol     sym;
+      int sf, wrong = 0, confident = 0;
+      if (first_seq < 0) first_seq = p.sf_seq;
+      sf = (p.sf_seq - first_seq) & 8'hFF;
+      if (p.sym_erased || p.truncated || sf >= env.sc.stream.sf.size()) continue;
+      sent = env.sc.stream.sf[sf];
+      sym  = sent.data_symbol(p.data_index);
+      if (sym == null) continue;
+      judged++;
+      foreach (sym.bits[j]) begin
+        int v = p.llr[j];
+        if (j >= p.llr.size() || v == amr_tb_llr_packet::ERASED) continue;
+        if (v > margin || v < -margin) confident++;
+        if (sym.bits[j] == 0 && v < -margin || sym.bits[j] == 1 && v > margin) wrong++;
+      end
+      if (wrong) begin
+        failed++;
+        env.sb.fail($sformatf(
+                    "superframe %0d symbol %0d left untagged with %0d of %0d confident LLRs against the bits sent",
+                    sf,
+                    p.data_index,
+                    wrong,
+                    confident
+                    ));
+      end
+    end
+    $display("bit check: %0d packets judged against the bits sent, %0d with confident wrong LLRs",
+             judged, failed);
+    return failed;
+  endfunction
+
+  // Soft bits state their own reliability. Over the unerased packets of each
+  // superframe the number of LLRs whose sign contradicts the bit sent is
+  // compared with the number that their magnitudes predict, the sum of
+  // 1 / (1 + exp(|L|)) at the default LLR scale. Returns the largest ratio.
+  static function real llr_calibration(amr_tb_env env, real limit = 4.0, int allowance = 20);
+    real predicted[int], ratio, worst = 0.0;
+    int wrong[int], count_[int];
+    int first_seq = -1;
+    foreach (amr_tb_timing_log::packets[i]) begin
+      amr_tb_llr_packet p = amr_tb_timing_log::packets[i];
+      amr_model_symbol sym;
+      int sf;
+      if (first_seq < 0) first_seq = p.sf_seq;
+      sf = (p.sf_seq - first_seq) & 8'hFF;
+      if (p.sym_erased || p.truncated || sf >= env.sc.stream.sf.size()) continue;
+      sym = env.sc.stream.sf[sf].data_symbol(p.data_index);
+      if (sym == null) continue;
+      if (!count_.exists(sf)) begin
+        predicted[sf] = 0.0;
+        wrong[sf] = 0;
+        count_[sf] = 0;
+      end
+      count_[sf]++;
+      foreach (sym.bits[j]) begin
+        int v;
+        if (j >= p.llr.size()) break;
+        v = p.llr[j];
+        if (v == amr_tb_llr_packet::ERASED || v == 0) continue;
+        predicted[sf] += 1.0 / (1.0 + $exp(r_abs(v)));
+        if (sym.bits[j] == 0 && v < 0 || sym.bits[j] == 1 && v > 0) wrong[sf]++;
+      end
+    end
+    foreach (count_[sf]) begin
+      ratio = (wrong[sf] + 1.0) / (predicted[sf] + 1.0);
+      if (ratio > worst) worst = ratio;
+      $display(
+          "LLR calibration, superframe %0d: %0d packets, %0d signs against the bits sent, %.1f predicted by the magnitudes",
+          sf, count_[sf], wrong[sf], predicted[sf]);
+      if (wrong[sf] > limit * predicted[sf] + allowance)
+        env.sb.fail($sformatf(
+                    "superframe %0d: %0d LLR signs against the bits sent where the magnitudes predict %.1f",
+                    sf,
+                    wrong[sf],
+                    predicted[sf]
+                    ));
+    end
+    return worst;
+  endfunction
+
   // Smallest distance in cycles from the first beat of an FFT window to the
   // first beat of the second window after it. Below 538 the earlier symbol
   // is not safe in the FFT output buffer (specification section 4.3).
