@@ -411,11 +411,12 @@ class amr_model_rx;
     bit     waiting;
     while (applied < published.size() && published[applied].at + 4 <= t) begin
       amr_model_timing u = published[applied++];
-      if (u.slip != 0) begin
-        if (u.sf_index == sf_index && u.at >= slip_quiet && slip_wait == 0) begin
-          slip_wait  = u.slip;
-          slip_quiet = u.at + N_SLOT;
-        end
+      // A slip that is taken drops its own timing state, which belongs to a
+      // slot before the move. One that is not taken, such as a slip of a
+      // superframe that the schedule has left, is an ordinary report.
+      if (u.slip != 0 && u.sf_index == sf_index && u.at >= slip_quiet && slip_wait == 0) begin
+        slip_wait  = u.slip;
+        slip_quiet = u.at + N_SLOT;
         continue;
       end
       if (slip_wait != 0 || u.slot < move_slot) continue;
@@ -961,6 +962,11 @@ class amr_model_rx;
       );
     end
     foreach (acc_bit[i]) w[63-i] = (acc_bit[i] < 0.0);
+
+    // An erased header (a slip in its pilots or in its epoch, a slot created
+    // while a slip waits, or its pilot EVM) carries no soft bits, so every
+    // copy sums to zero, each bit decides 1 and the CRC fails
+    if (r.erased) w = '1;
     res.n_data = int'(w[63:54]) + 1;
     res.modulation = int'(w[53:51]);
     res.far_seq = int'(w[50:43]);
