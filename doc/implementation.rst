@@ -298,3 +298,6 @@ The following limits hold for the figures above:
   that RTL differs from the final RTL, section 5.1 says so.
 - A shared module laid out at the parameters of one user stands for the
   instances named in section 4 only.
+- The gate-level runs of the verification plan (section 7) use the
+  synthesized netlist of the whole design. No routed netlist has been
+  simulated.

@@ -516,6 +516,15 @@ arrived and before the first beat of the next symbol leaves the channel
 estimator. On a nonzero slip the frame controller moves the window and the
 equalizer moves tau by the whole sample.
 
+A slip inside the T1 window can leave the slope inside the bound, and the
+refreshed half then holds part of the slip. When the equalizer reports a
+slip for the first header or data symbol after a pair that refreshed, with
+the pair's ``sf_seq`` and ``epoch``, the stored estimate is therefore lost.
+It is marked invalid between two symbols, so every later symbol is erased
+as while no valid CE is stored, until the next CE symbol. A slip in T2 or
+in that symbol's own window gives up the rest of the superframe in the same
+way, because it cannot be told apart from a slip inside T1.
+
 Data tones are stored in single-port memories banked by k mod 8 with
 SECDED. The 56 pilots are held in flops. Each tone is written within 14
 cycles of arrival, or forwarded. An uncorrectable word marks its tone as
@@ -582,6 +591,15 @@ erasure ends at the move. A symbol erased by this rule reports no slip of
 its own and holds both loops. The rule is applied when the symbol's pilot
 results are decided, so a report must arrive before that point for the
 symbol to be covered.
+
+A symbol whose window holds samples from both sides of a slip can show a
+coarse slope inside the slip bound. Such a symbol is recognized by its fine
+residual (section 5.10). When ``timing_enable`` is high, a symbol without a
+slip whose fine residual exceeds a quarter sample in magnitude is erased
+and holds both loops. It reports no slip and sets no slip erasure. Its
+measurement would otherwise move tau by part of the slip, and the next
+symbol or midamble pair would then see less than the half sample that
+reports a slip.
 
 5.9 Demapper and output buffer
 ------------------------------
@@ -673,7 +691,10 @@ with the shifts of register EQ_TIMING (1 and 4 after reset), and n = s.
 Both shifted terms are rounded down to the format of their sum, and tau
 and r saturate at their ranges. The loop holds (no update, n unchanged)
 on an erased symbol (descriptor erase, too few valid pilots, pilot EVM
-over the erasure threshold, or the slip erasure of section 5.8). A slip
+over the erasure threshold, a fine residual beyond a quarter sample, or the
+slip erasure of section 5.8). Drift moves the timing by at most 0.046
+samples a slot, and the loop follows it at ±20 ppm to within about 0.07
+samples, so the quarter-sample bound is not reached without a slip. A slip
 is applied even when the pilot EVM erases its symbol, because a
 one-sample slip alone lifts the EVM to about 0.8. A slip that the channel
 estimator reports for a midamble pair adds its ±1 to tau when the report
