@@ -232,23 +232,37 @@ cells with tap cells, without fill and macros. Area, in square
 micrometres, covers cells and macros. The commit is the one that the run
 started on, and ``rtl/`` was clean in every run.
 
-=================  ======  =====  ========  =======  ========  =======  ===  ======  ===========  ========  =======
-Block              Cells   Area   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)  Commit
-=================  ======  =====  ========  =======  ========  =======  ===  ======  ===========  ========  =======
-amr_corr_matrix    22,245  2,991  163       48       979       19       0    yes     pass         398       0f8eb4b
-amr_corr_rotate    21,022  2,810  177       54       990       19       0    yes     pass         377       aa990c5
-amr_corr_nco       12,397  1,242  192       60       984       31       0    yes     pass         342       8cd2662
-amr_symbol_align   2,253   294    1,360     23       1,556     29       0    yes     pass         172       d062cdc
-amr_ch_noise       4,261   557    296       55       1,043     21       0    yes     pass         157       5f1c83b
-amr_ch_refresh     3,509   2,433  891       37       1,318     28       0    yes     pass         119       d062cdc
-amr_ch_align       20,905  2,869  191       47       998       19       0    yes     pass         341       f1711bb
-amr_ch_lookup      6,241   1,780  937       28       1,221     19       0    yes     pass         142       1280503
-amr_ch_store       24,380  5,904  784       52       1,263     33       0    yes     pass         554       80b72ad
-amr_ch_smooth      10,272  1,476  624       52       1,432     18       0    yes     pass         203       0f8eb4b
-amr_cordic_rot_ch  11,771  1,657  321       66       1,256     24       0    yes     pass         227       0f8eb4b
-amr_cordic_rot_eq  8,450   1,192  464       64       1,340     22       0    yes     pass         182       0f8eb4b
-amr_dmp_pack       10,130  1,250  745       40       1,257     27       0    yes     pass         252       0f8eb4b
-=================  ======  =====  ========  =======  ========  =======  ===  ======  ===========  ========  =======
+==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
+Block               Cells   Area    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)  Commit
+==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
+amr_det_lag         36,168  4,952   258       62       1,049     24       0    yes     pass         408       750f154
+amr_det_sync        14,595  1,960   272       66       1,037     24       0    yes     pass         269       910eb62
+amr_corr_matrix     22,245  2,991   163       48       979       19       0    yes     pass         398       0f8eb4b
+amr_corr_rotate     21,022  2,810   177       54       990       19       0    yes     pass         377       aa990c5
+amr_corr_nco        12,397  1,242   192       60       984       31       0    yes     pass         342       8cd2662
+amr_symbol_align    2,253   294     1,360     23       1,556     29       0    yes     pass         172       d062cdc
+amr_est_capture     17,447  2,107   286       45       1,266     23       0    yes     pass         352       750f154
+amr_est_bins        18,101  6,489   286       64       1,042     17       0    yes     pass         381       670f599
+amr_est_ratio_lane  20,287  2,700   185       63       985       24       0    yes     pass         373       910eb62
+amr_est_post        23,465  3,078   101       43       943       23       0    yes     pass         403       670f599
+amr_ch_noise        4,261   557     296       55       1,043     21       0    yes     pass         157       5f1c83b
+amr_ch_refresh      3,509   2,433   891       37       1,318     28       0    yes     pass         119       d062cdc
+amr_ch_align        20,905  2,869   191       47       998       19       0    yes     pass         341       f1711bb
+amr_ch_lookup       6,241   1,780   937       28       1,221     19       0    yes     pass         142       1280503
+amr_ch_store        24,380  5,904   784       52       1,263     33       0    yes     pass         554       80b72ad
+amr_ch_smooth       10,272  1,476   624       52       1,432     18       0    yes     pass         203       0f8eb4b
+amr_cordic_rot_ch   11,771  1,657   321       66       1,256     24       0    yes     pass         227       0f8eb4b
+amr_eq_tone         21,275  2,788   198       51       1,218     18       0    yes     pass         344       750f154
+amr_eq_track        5,989   782     112       51       955       20       0    yes     pass         215       670f599
+amr_eq_fine         23,627  3,229   202       38       1,232     19       0    yes     pass         399       0f8eb4b
+amr_cordic_rot_eq   8,450   1,192   464       64       1,340     22       0    yes     pass         182       0f8eb4b
+amr_cordic_vec      7,735   1,085   264       63       1,245     23       0    yes     pass         228       670f599
+amr_dmp_llr         19,054  2,527   204       51       1,212     20       0    yes     pass         389       0f8eb4b
+amr_dmp_pack        10,130  1,250   745       40       1,257     27       0    yes     pass         252       0f8eb4b
+amr_out_buffer      29,413  20,298  1,098     59       1,450     8        0    yes     pass         530       670f599
+amr_frame_ctrl      15,710  2,108   180       36       1,048     22       0    yes     pass         241       750f154
+amr_regs            8,776   1,216   214       64       1,020     22       0    yes     pass         176       910eb62
+==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 
 Every run in the table ended with all nets routed, no violation from the
 router, no negative slack at either corner, and the routed netlist proved
@@ -258,30 +272,25 @@ not yet been laid out on this RTL.
 5.2 Full design
 ---------------
 
-The next table gives the figures of ``make synth`` for ``amr_ofdm_rx``,
-measured on an earlier commit, before the sample-clock tracking, the
-recovery changes and the file splits. Slack is the synthesis estimate of
-the layout, with wires, port buffers and a clock tree included.
+The next table gives the figures of ``make synth`` for ``amr_ofdm_rx`` on
+commit 745f136, with four threads on a shared machine. Slack is the
+synthesis estimate of the layout, with wires, port buffers and a clock
+tree included.
 
 =================================  ================
 Figure                             Value
 =================================  ================
-Cells, macros included             919,644
-Registers                          157,789
-Area                               198,030 um2
-Worst setup slack, slow corner     69 ps
-Run time, eight threads            33 minutes
+Cells, macros included             1,054,419
+Registers                          185,526
+Area                               219,272 um2
+Worst setup slack, slow corner     28 ps
+Run time, four threads             50 minutes
+Peak memory                        9.1 GB
 =================================  ================
 
-The latest path runs from the corrector coefficient register ``c21_q``
-through a lane multiplier of ``amr_corr_matrix`` to ``p21_q``. Synthesis
-warns that the pipeline reset of the estimator (``u_pipe_reset``) is
-requested by a register, ``restart_s1`` of the capture stage, so that a
-clock edge can pulse the asynchronous clear of the transform and the
-ratio lanes. The request lasts at least one cycle and the synchronizer holds the
-reset for two more, so the pulse is not short. No block run times the
-recovery of that internal reset, because the estimator is laid out in
-parts.
+The latest path is a micro-rotation stage of a rotator that returns the
+channel estimate from the timing ramp (``u_channel_est.g_back[0].u_rot``,
+``z_q[11]`` to ``x_q[12]``).
 
 6. Limits
 =========
