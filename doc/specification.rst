@@ -804,9 +804,9 @@ the nominal start of T1, inside the pair's prefix, which the estimator's
 arithmetic tolerates. The offset of T1 inside that beat follows p, so a
 slip changes the samples that the estimate is formed from. The start
 also tells the estimator whether the pair is that of an acquisition, which
-selects the rate of section 5.10. An optional
-Hamming window is applied to both windows. A capture window that holds a
-flagged sample rejects the estimate.
+selects the rate of section 5.10. An optional Hamming window is applied to
+both windows. A capture window that holds a flagged sample rejects the
+estimate.
 
 6.3 Estimator
 -------------
