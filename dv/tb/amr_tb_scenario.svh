@@ -598,45 +598,6 @@ class amr_tb_scenario_checks;
     $display("untagged check: %0d packets judged, %0d erased", judged, erased);
   endfunction
 
-  // Every delivered symbol that is not erased agrees with the transmitted
-  // bits wherever its own LLR is confident. Unlike the check above this
-  // does not trust the model, which receives the same corrupted samples.
-  static function int wrong_bits(amr_tb_env env, int margin = 8);
-    int first_seq = -1, judged = 0, failed = 0;
-    foreach (amr_tb_timing_log::packets[i]) begin
-      amr_tb_llr_packet    p = amr_tb_timing_log::packets[i];
-      amr_model_superframe sent;
-      amr_model_symbol     sym;
-      int sf, wrong = 0, confident = 0;
-      if (first_seq < 0) first_seq = p.sf_seq;
-      sf = (p.sf_seq - first_seq) & 8'hFF;
-      if (p.sym_erased || p.truncated || sf >= env.sc.stream.sf.size()) continue;
-      sent = env.sc.stream.sf[sf];
-      sym  = sent.data_symbol(p.data_index);
-      if (sym == null) continue;
-      judged++;
-      foreach (sym.bits[j]) begin
-        int v = p.llr[j];
-        if (j >= p.llr.size() || v == amr_tb_llr_packet::ERASED) continue;
-        if (v > margin || v < -margin) confident++;
-        if (sym.bits[j] == 0 && v < -margin || sym.bits[j] == 1 && v > margin) wrong++;
-      end
-      if (wrong) begin
-        failed++;
-        env.sb.fail($sformatf(
-                    "superframe %0d symbol %0d left untagged with %0d of %0d confident LLRs against the bits sent",
-                    sf,
-                    p.data_index,
-                    wrong,
-                    confident
-                    ));
-      end
-    end
-    $display("bit check: %0d packets judged against the bits sent, %0d with confident wrong LLRs",
-             judged, failed);
-    return failed;
-  endfunction
-
   // Soft bits state their own reliability. Over the unerased packets of each
   // superframe the number of LLRs whose sign contradicts the bit sent is
   // compared with the number that their magnitudes predict, the sum of

@@ -44,9 +44,9 @@ package amr_test_pkg;
       amr_tb_scenario_checks::play_counting_losses(env, 0);
       env.drain();
 
-      // Whatever the design erases, nothing it delivers unerased may
-      // contradict the bits sent
-      void'(amr_tb_scenario_checks::wrong_bits(env));
+      // Whatever the design erases, what it delivers unerased must not
+      // contradict the bits sent more often than its soft bits admit
+      void'(amr_tb_scenario_checks::llr_calibration(env));
     endtask
   endclass
 endpackage

@@ -26,9 +26,9 @@ package amr_test_pkg;
       sf[3] = sc.add_sf(MOD_QAM256);
 
       // The slip falls within 200 samples of an edge of the CE window of
-      // superframe 1, which
-      // has no midamble, so the channel that its data symbols are equalized
-      // with is taken half before and half after the slip
+      // superframe 1, which has no midamble. Early in the window the header
+      // passes and the data are equalized with a channel taken mostly after
+      // the slip. Late in it the header shows the slip.
       offset = sc.rng.range(0, 1) ? N_CP - 16 + int'(sc.rng.range(8, 200)) :
           N_CP + N_FFT - 16 - int'(sc.rng.range(8, 200));
       sc.channel.slip_at = sf[1].sym[2].start + offset;
@@ -46,8 +46,8 @@ package amr_test_pkg;
       amr_tb_scenario_checks::play_counting_losses(env, 0);
       env.drain();
 
-      // Whatever the design erases, nothing it delivers unerased may
-      // contradict the bits sent
+      // Whatever the design erases, what it delivers unerased must not
+      // contradict the bits sent more often than its soft bits admit
       void'(amr_tb_scenario_checks::llr_calibration(env));
     endtask
   endclass
