@@ -164,7 +164,7 @@ class amr_model_channel;
 
   function void apply(ref cplx_r tx_far[], ref int adc_i[], ref int adc_q[], ref bit ovr[]);
     amr_rng rng = new(seed);
-    cplx_r  tx[];
+    cplx_r tx[];
     cplx_r a = alpha(), b = beta();
     real    g = gain();
     real    nv;
@@ -249,16 +249,24 @@ class amr_model_stream;
   // nearest sample under a sample-clock offset
   function longint rx_pos(longint pos);
     longint n = (channel.ppm != 0.0) ? longint'(channel.rx_time(pos)) : pos;
-    if (channel.slip_at >= 0 && n + channel.slip_dir >= channel.slip_at)
-      return n + channel.slip_dir;
+    if (slipped(n)) return n + channel.slip_dir;
     return n;
   endfunction
 
   // The same without rounding
   function real rx_time(longint pos);
     real t = channel.rx_time(pos);
-    if (channel.slip_at >= 0 && pos + channel.slip_dir >= channel.slip_at) t += channel.slip_dir;
+    if (slipped(pos)) t += channel.slip_dir;
     return t;
+  endfunction
+
+  // A sample that a skip of the sample clock drops is placed where it would
+  // have arrived, so that a symbol whose first samples are dropped still has
+  // its position
+  function bit slipped(longint pos);
+    if (channel.slip_at < 0) return 0;
+    return pos + channel.slip_dir >= channel.slip_at ||
+        channel.slip_dir < 0 && pos >= channel.slip_at;
   endfunction
 
   function void render();

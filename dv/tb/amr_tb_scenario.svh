@@ -258,6 +258,7 @@ endclass
 // Registers that the scenario tests set beyond the common configuration
 localparam logic [11:0] SCN_REG_LIMITS = 12'h084;
 localparam logic [11:0] SCN_REG_EQ_EVM = 12'h090;
+localparam logic [11:0] SCN_REG_EQ_TIMING = 12'h098;
 localparam int SCN_EVENT_SYNC_FOUND = 2;
 localparam int SCN_EVENT_CH_REFRESH_SKIPPED = 10;
 
@@ -933,15 +934,17 @@ class amr_tb_scenario_checks;
     return mismatches;
   endfunction
 
-  // Back-to-back 64-QAM superframes of N_data 8 whose far end steps by a
-  // few whole samples at the sync slot of superframe 3. A step of up to two
+  // Back-to-back 64-QAM superframes of N_data 8 whose far end steps by
+  // whole samples at the sync slot of superframe 3. A step of up to two
   // samples is confirmed and reaches the windows only through the sync
-  // correction. A larger one re-times its superframe.
-  static task sync_step(amr_tb_env env, int step, int superframes = 12);
+  // correction, and not at all with timing off. A step of up to one prefix
+  // re-times its superframe, and a larger one drops the lock and acquires.
+  static task sync_step(amr_tb_env env, int step, int superframes = 12, bit timing_off = 0);
     amr_tb_scenario      sc = new(env.seed);
     amr_tb_timing_check  tc;
     amr_model_superframe sf                                         [$];
     int                  retimes_expected = (step > 2 || step < -2);
+    int                  losses = (step > N_CP || step < -N_CP);
     int                  net;
 
     sc.n_data = 8;
@@ -956,23 +959,33 @@ class amr_tb_scenario_checks;
     // The channel's slip shifts every later sample by the step. It falls in
     // the last eight samples of the previous superframe, which no window
     // holds, so that the model sees it at the whole sync.
-    sc.channel.slip_at   = sf[3].start - 8;
-    sc.channel.slip_dir  = step;
+    sc.channel.slip_at = sf[3].start - 8;
+    sc.channel.slip_dir = step;
     sc.rx_cfg.slip_guard = 0;
+    sc.rx_cfg.timing_enable = !timing_off;
     sc.build();
     $display("test: far end steps by %0d samples at sample %0d", step, sc.channel.slip_at);
 
     env.start(sc);
     env.holdover_max = 0;
+
+    // An acquisition from a far-off sync takes a new sequence number,
+    // because the predicted superframe has already issued its sync slot
+    if (losses) env.sb.seq_strict = 0;
     env.power_on_reset();
     env.configure();
     env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
-    play_counting_losses(env, 0);
+    if (timing_off) env.apb.write(SCN_REG_EQ_TIMING, 32'h0000_0410);
+    play_counting_losses(env, losses);
     env.drain();
 
     expect_count(env, EVENT_SLIP, "SLIP", 0, 0);
     expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
     expect_count(env, SCN_EVENT_SYNC_FOUND, "SYNC_FOUND", superframes, superframes);
+    // Both the schedule check and the window check match superframes by
+    // sequence number, which a far-off sync skips. There the scoreboard,
+    // which matches packets by content, checks the data alone.
+    if (losses) return;
     void'(placement(env));
 
     // Right after a confirmed step the windows lie up to the step plus half
@@ -987,7 +1000,7 @@ class amr_tb_scenario_checks;
     if (tc.retimes != retimes_expected)
       env.sb.fail($sformatf("timing: %0d re-times, expected %0d", tc.retimes, retimes_expected));
     net = tc.moves_up - tc.moves_down;
-    if (!retimes_expected && net != step)
+    if (!retimes_expected && net != (timing_off ? 0 : step))
       env.sb.fail($sformatf("timing: net window moves %0d after a step of %0d", net, step));
     if (step > 0 ? tc.moves_down > 0 : tc.moves_up > 0)
       env.sb.fail(
