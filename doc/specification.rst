@@ -237,13 +237,38 @@ this with at least 6 cycles to spare at the pair.
 
 A window whose buffer still holds a symbol that has not been read
 completely is dropped whole. None of its tones leave, and the symbols
-before and after it leave as usual. A dropped DATA window is counted and
-logged as a dropped symbol, and a window of another slot type is dropped
-without a count. The rule above decides exactly which windows are dropped
-when s and d are taken over the windows kept so far: window i + 2 is
-dropped when s(i + 1) + s(i + 2) < 538 + d(i). For example, with d = 0 at
-T1, a CE window 281 cycles after the first beat of T2 is dropped and one
-282 cycles after it is kept.
+before and after it leave as usual. The rule above decides exactly which
+windows are dropped when s and d are taken over the windows kept so far:
+window i + 2 is dropped when s(i + 1) + s(i + 2) < 538 + d(i). For
+example, with d = 0 at T1, a CE window 281 cycles after the first beat of
+T2 is dropped and one 282 cycles after it is kept. A T2 window that
+follows a dropped T1 window is dropped as well, whatever its spacing,
+because a pair is only used whole.
+
+Under the schedule of section 3.1 and the aligner's rules of section 5.5,
+only the two windows of a pair timed from a new sync can follow earlier
+windows closely enough to be dropped. The actions are nevertheless defined
+for every slot type. Every dropped window is counted and logged
+(WIN_DROPPED), and its further action depends on its slot type, as given
+in the next table.
+
+=================  ========================================================
+Dropped window     Action
+=================  ========================================================
+Preamble T1, T2    None. The preamble pair is not used after the FFT.
+Midamble T1, T2    The pair does not refresh the channel and reports no
+                   slip, as for a flagged midamble. The skipped refresh is
+                   counted at the drop of T2 (CH_REFRESH_SKIPPED).
+CE                 The superframe's header fails when its verdict is
+                   formed, whatever its CRC and fields, so that no data
+                   symbol is equalized with the channel of an earlier CE.
+HDR                The superframe's header fails at the drop.
+DATA               The symbol is counted and logged as dropped
+                   (SYM_DROPPED).
+=================  ========================================================
+
+A header failed by a drop has every action of a header failure of
+section 8, and it counts towards ``hdr_fail_max``.
 
 4.4 Soft bits
 -------------
@@ -478,6 +503,15 @@ arrived and before the first beat of the next symbol leaves the channel
 estimator. On a nonzero slip the frame controller moves the window and the
 equalizer moves tau by the whole sample.
 
+A slip inside the T1 window can leave the slope inside the bound, and the
+refreshed half then holds part of the slip. When the equalizer reports a
+slip for the first header or data symbol after a pair that refreshed, with
+the pair's ``sf_seq`` and ``epoch``, the stored estimate is therefore lost.
+It is marked invalid between two symbols, so every later symbol is erased
+as while no valid CE is stored, until the next CE symbol. A slip in T2 or
+in that symbol's own window gives up the rest of the superframe in the same
+way, because it cannot be told apart from a slip inside T1.
+
 Data tones are stored in single-port memories banked by k mod 8 with
 SECDED. The 56 pilots are held in flops. Each tone is written within 14
 cycles of arrival, or forwarded. An uncorrectable word marks its tone as
@@ -544,6 +578,15 @@ erasure ends at the move. A symbol erased by this rule reports no slip of
 its own and holds both loops. The rule is applied when the symbol's pilot
 results are decided, so a report must arrive before that point for the
 symbol to be covered.
+
+A symbol whose window holds samples from both sides of a slip can show a
+coarse slope inside the slip bound. Such a symbol is recognized by its fine
+residual (section 5.10). When ``timing_enable`` is high, a symbol without a
+slip whose fine residual exceeds a quarter sample in magnitude is erased
+and holds both loops. It reports no slip and sets no slip erasure. Its
+measurement would otherwise move tau by part of the slip, and the next
+symbol or midamble pair would then see less than the half sample that
+reports a slip.
 
 5.9 Demapper and output buffer
 ------------------------------
@@ -635,7 +678,10 @@ with the shifts of register EQ_TIMING (1 and 4 after reset), and n = s.
 Both shifted terms are rounded down to the format of their sum, and tau
 and r saturate at their ranges. The loop holds (no update, n unchanged)
 on an erased symbol (descriptor erase, too few valid pilots, pilot EVM
-over the erasure threshold, or the slip erasure of section 5.8). A slip
+over the erasure threshold, a fine residual beyond a quarter sample, or the
+slip erasure of section 5.8). Drift moves the timing by at most 0.046
+samples a slot, and the loop follows it at ±20 ppm to within about 0.07
+samples, so the quarter-sample bound is not reached without a slip. A slip
 is applied even when the pilot EVM erases its symbol, because a
 one-sample slip alone lifts the EVM to about 0.8. A slip that the channel
 estimator reports for a midamble pair adds its ±1 to tau when the report
@@ -761,12 +807,16 @@ the fractional offset by -b r / 2,304 subcarrier, where b is the mean bin
 of the populated half with the coarse offset (+280.5 + m_c for the upper
 half, -280.5 + m_c for the lower, m_c as in section 6.3). The estimator
 adds b r / 2,304 to eps_f and wraps the sum modulo one into [-0.5, 0.5)
-before m is formed, and the reported eps_frac is that sum. r is the rate
-of the latest loop state published with ``valid`` set before the cycle of
-the capture start, and 0 after either reset. At an acquisition from
-SEARCH it can still be the rate of the previous lock, because the
-equalizer clears r only at the first HDR or DATA symbol of the new lock.
-The residual-offset loop then removes the difference.
+before m is formed, and the reported eps_frac is that sum. For the pair
+of an acquisition from SEARCH, whose CE carries ``lock_first``, r is 0,
+as in the equalizer's loop, which clears r at that CE. The rate held
+then belongs to the previous lock, whose clock offset can differ. The
+frame controller marks the first capture start after SEARCH as an
+acquisition. For every other pair r is the rate of the latest loop state
+published with ``valid`` set before the cycle of the capture start, and 0
+when none has been published since either reset. The step bias that an
+acquisition's estimate keeps, up to about 0.006 subcarrier at ±20 ppm, is
+removed by the residual-offset loop.
 
 6. IQ and offset estimation
 ===========================
@@ -798,7 +848,9 @@ the one that holds sample p + 480, where p is the first sample of the PAIR
 slot with its window position W, so lane 0 lies 32 to 39 samples before
 the nominal start of T1, inside the pair's prefix, which the estimator's
 arithmetic tolerates. The offset of T1 inside that beat follows p, so a
-slip changes the samples that the estimate is formed from. An optional
+slip changes the samples that the estimate is formed from. The start
+also tells the estimator whether the pair is that of an acquisition, which
+selects the rate of section 5.10. An optional
 Hamming window is applied to both windows. A capture window that holds a
 flagged sample rejects the estimate.
 
@@ -996,7 +1048,7 @@ Uncorrectable channel-store word       The tone's LLRs erased until the word
 FFT overflow                           The symbol is erased. On a CE symbol
                                        it acts as a flagged CE symbol.
 Flagged or overflowed midamble         The pair does not refresh the channel.
-Header failure                         The superframe's data symbols dropped
+Header failure, dropped CE or HDR      The superframe's data symbols dropped
                                        and counted, timing kept.
 Pilot EVM over the erasure threshold   The symbol is erased.
 Pilot EVM over the loss threshold      After ``evm_loss_count`` symbols in a
@@ -1006,9 +1058,9 @@ One-sample slip                        Window moved by one sample at the next
                                        SYNC, HDR or DATA slot, symbols
                                        between erased (section 7.1).
 Output buffer full                     The symbol dropped whole and counted.
-FFT window spacing broken              The window dropped whole. A DATA
-                                       window is counted and logged as a
-                                       dropped symbol (section 4.3).
+FFT window spacing broken              The window dropped whole, counted
+                                       and logged, with the action of its
+                                       slot type (section 4.3).
 Watchdog                               Back to SEARCH.
 DATA slot abandoned                    Counted as a dropped symbol.
 =====================================  =======================================
