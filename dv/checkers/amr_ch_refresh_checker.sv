@@ -11,6 +11,7 @@ module amr_ch_refresh_checker
     input logic              refresh_start,
     input logic signed [1:0] slip,
     input logic              skipped,
+    input logic              store_lost,
     input logic              status_valid,
     input ch_status_t        status
 );
@@ -51,6 +52,28 @@ module amr_ch_refresh_checker
   c_slip_reported :
   cover property (@(posedge clk) disable iff (!rst_n) status_valid && status.slip != 2'sd0);
 
+  // ==========================================================================
+  // Store lost after a refresh
+  // ==========================================================================
+
+  logic refreshed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refreshed_q <= 1'b0;
+    end else if (refresh_start) begin
+      refreshed_q <= 1'b1;
+    end else if (t1_first) begin
+      refreshed_q <= 1'b0;
+    end
+  end
+
+  a_lost_after_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n) store_lost |-> refreshed_q);
+
+  c_store_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) store_lost);
+
 endmodule
 
 bind amr_ch_refresh amr_ch_refresh_checker u_checker (
@@ -60,6 +83,7 @@ bind amr_ch_refresh amr_ch_refresh_checker u_checker (
     .refresh_start(decide && refresh_go),
     .slip         (slip_q),
     .skipped      (skipped),
+    .store_lost   (store_lost),
     .status_valid (status_valid),
     .status       (status)
 );
