@@ -625,6 +625,9 @@ top_drift_short           48 superframes of N_data 1 at +20 ppm back     DR-15
                           to back. No lock lost, one sync found a
                           superframe, timing check.
 top_drift_short2          44 superframes of N_data 2 at -20 ppm          DR-15
+top_drift_short2_draw     As top_drift_short2 with a fixed stimulus      DR-15
+                          seed and impairments (offset -4.131, one
+                          echo). Fails, see the known issues.
 top_drift_pair2 (long)    One superframe of N_data 1,024 with a move     DR-14
                           due every 22.5 slots, so that one falls due
                           inside a midamble pair. Timing check, no

@@ -738,14 +738,19 @@ class amr_tb_scenario_checks;
   // alone erases nothing and takes no slip
   static task back_to_back_drift(amr_tb_env env, real ppm, int n_data, int superframes, mod_e mod);
     amr_tb_scenario sc = new(env.seed);
-
-    sc.n_data = n_data;
     if (!sc.imp.randomize() with {
           snr_db == 36;
           n_echo == 1;
           pn_linewidth_hz inside {[50 : 200]};
         })
       $fatal(1, "impairment constraints failed");
+    back_to_back_drift_drawn(env, sc, ppm, n_data, superframes, mod);
+  endtask
+
+  // The same on impairments the caller has drawn
+  static task back_to_back_drift_drawn(amr_tb_env env, amr_tb_scenario sc, real ppm, int n_data,
+                                       int superframes, mod_e mod);
+    sc.n_data = n_data;
     sc.imp.apply(sc.channel);
     sc.channel.ppm = ppm;
     for (int i = 0; i < superframes; i++) void'(sc.add_sf(mod));
