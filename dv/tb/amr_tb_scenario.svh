@@ -605,6 +605,94 @@ class amr_tb_scenario_checks;
     $display("untagged check: %0d packets judged, %0d erased", judged, erased);
   endfunction
 
+  // Every delivered symbol that is not erased agrees with the transmitted
+  // bits wherever its own LLR is confident. Unlike the check above this
+  // does not trust the model, which receives the same corrupted samples.
+  static function int wrong_bits(amr_tb_env env, int margin = 8);
+    int first_seq = -1, judged = 0, failed = 0;
+    foreach (amr_tb_timing_log::packets[i]) begin
+      amr_tb_llr_packet    p = amr_tb_timing_log::packets[i];
+      amr_model_superframe sent;
+      amr_model_symbol     sym;
+      int sf, wrong = 0, confident = 0;
+      if (first_seq < 0) first_seq = p.sf_seq;
+      sf = (p.sf_seq - first_seq) & 8'hFF;
+      if (p.sym_erased || p.truncated || sf >= env.sc.stream.sf.size()) continue;
+      sent = env.sc.stream.sf[sf];
+      sym  = sent.data_symbol(p.data_index);
+      if (sym == null) continue;
+      judged++;
+      foreach (sym.bits[j]) begin
+        int v = p.llr[j];
+        if (j >= p.llr.size() || v == amr_tb_llr_packet::ERASED) continue;
+        if (v > margin || v < -margin) confident++;
+        if (sym.bits[j] == 0 && v < -margin || sym.bits[j] == 1 && v > margin) wrong++;
+      end
+      if (wrong) begin
+        failed++;
+        env.sb.fail($sformatf(
+                    "superframe %0d symbol %0d left untagged with %0d of %0d confident LLRs against the bits sent",
+                    sf,
+                    p.data_index,
+                    wrong,
+                    confident
+                    ));
+      end
+    end
+    $display("bit check: %0d packets judged against the bits sent, %0d with confident wrong LLRs",
+             judged, failed);
+    return failed;
+  endfunction
+
+  // Soft bits state their own reliability. Over the unerased packets of each
+  // superframe the number of LLRs whose sign contradicts the bit sent is
+  // compared with the number that their magnitudes predict, the sum of
+  // 1 / (1 + exp(|L|)) at the default LLR scale. Returns the largest ratio.
+  static function real llr_calibration(amr_tb_env env, real limit = 4.0, int allowance = 20);
+    real predicted[int], ratio, worst = 0.0;
+    int wrong[int], count_[int];
+    int first_seq = -1;
+    foreach (amr_tb_timing_log::packets[i]) begin
+      amr_tb_llr_packet p = amr_tb_timing_log::packets[i];
+      amr_model_symbol sym;
+      int sf;
+      if (first_seq < 0) first_seq = p.sf_seq;
+      sf = (p.sf_seq - first_seq) & 8'hFF;
+      if (p.sym_erased || p.truncated || sf >= env.sc.stream.sf.size()) continue;
+      sym = env.sc.stream.sf[sf].data_symbol(p.data_index);
+      if (sym == null) continue;
+      if (!count_.exists(sf)) begin
+        predicted[sf] = 0.0;
+        wrong[sf] = 0;
+        count_[sf] = 0;
+      end
+      count_[sf]++;
+      foreach (sym.bits[j]) begin
+        int v;
+        if (j >= p.llr.size()) break;
+        v = p.llr[j];
+        if (v == amr_tb_llr_packet::ERASED || v == 0) continue;
+        predicted[sf] += 1.0 / (1.0 + $exp(r_abs(v)));
+        if (sym.bits[j] == 0 && v < 0 || sym.bits[j] == 1 && v > 0) wrong[sf]++;
+      end
+    end
+    foreach (count_[sf]) begin
+      ratio = (wrong[sf] + 1.0) / (predicted[sf] + 1.0);
+      if (ratio > worst) worst = ratio;
+      $display(
+          "LLR calibration, superframe %0d: %0d packets, %0d signs against the bits sent, %.1f predicted by the magnitudes",
+          sf, count_[sf], wrong[sf], predicted[sf]);
+      if (wrong[sf] > limit * predicted[sf] + allowance)
+        env.sb.fail($sformatf(
+                    "superframe %0d: %0d LLR signs against the bits sent where the magnitudes predict %.1f",
+                    sf,
+                    wrong[sf],
+                    predicted[sf]
+                    ));
+    end
+    return worst;
+  endfunction
+
   // Smallest distance in cycles from the first beat of an FFT window to the
   // first beat of the second window after it. Below 538 the earlier symbol
   // is not safe in the FFT output buffer (specification section 4.3).
@@ -840,6 +928,223 @@ class amr_tb_scenario_checks;
                     ));
     end
   endfunction
+
+  // Slot starts of the design against the model's schedule. Every SYNC,
+  // preamble PAIR, CE, HDR and DATA marker must lie at the model's position
+  // (up to one constant offset between stamps and stream samples) and carry
+  // its window offset, epoch and erase bit. Superframes are matched by
+  // sf_seq from the first marker seen. Up to lag_allowed slot starts may lie
+  // one sample from the model's with the window offset to match, where a
+  // hysteresis move falls a few slots apart because the measured timing
+  // differs from the model's in its last bits.
+  static function int placement(amr_tb_env env, int lag_allowed = 0, int max_reported = 12);
+    amr_tb_slot_mark prev;
+    longint          p = 0;
+    longint          anchor = 0;
+    bit              anchored = 0;
+    int              first_seq = -1;
+    int              compared = 0;
+    int              mismatches = 0;
+    int              lagging = 0;
+
+    foreach (amr_tb_timing_log::marks[i]) begin
+      amr_tb_slot_mark     m = amr_tb_timing_log::marks[i];
+      amr_model_superframe sf;
+      amr_model_symbol     sym = null;
+      amr_model_place      pl;
+      string               what;
+      int                  index;
+
+      if (i == 0) p = amr_tb_timing_check::position(m);
+      else begin
+        longint step = (m.cycle - prev.cycle) * LANES;
+        int here = amr_tb_timing_check::position(m);
+        int earlier = amr_tb_timing_check::position(prev);
+        p += step + amr_tb_timing_check::wrap_diff(
+            here - earlier, int'(step % amr_tb_timing_check::POSITION_MOD)
+        );
+      end
+      prev = m;
+      if (first_seq < 0) first_seq = m.sf_seq;
+      index = (m.sf_seq - first_seq) & 8'hFF;
+      if (index >= env.sc.stream.sf.size()) continue;
+      sf = env.sc.stream.sf[index];
+
+      // Symbol of the model for this marker
+      case (m.slot_type)
+        SLOT_SYNC: sym = sf.sym[0];
+        SLOT_PAIR: if (!m.midamble) sym = sf.sym[1];
+        SLOT_CE:   sym = sf.sym[2];
+        SLOT_HDR:  sym = sf.sym[3];
+        SLOT_DATA: sym = sf.data_symbol(m.data_index);
+        default:   sym = null;
+      endcase
+      if (sym == null || !env.sc.rx.place.exists(sym)) continue;
+      pl = env.sc.rx.place[sym];
+      if (!anchored) begin
+        anchor   = pl.start - p;
+        anchored = 1;
+      end
+      compared++;
+
+      what = $sformatf("%s %0d of superframe %0d", m.slot_type.name(), m.data_index, index);
+      if (lagging < lag_allowed && m.epoch == (pl.epoch & 3) && m.erase == pl.erase &&
+          p + anchor - pl.start inside {-1, 1} &&
+          p + anchor - pl.start == m.win_offset - pl.win_offset) begin
+        lagging++;
+        continue;
+      end
+      if (p + anchor != pl.start || m.win_offset != pl.win_offset ||
+          m.epoch != (pl.epoch & 3) || m.erase != pl.erase) begin
+        mismatches++;
+        if (mismatches <= max_reported)
+          env.sb.fail($sformatf(
+                      "%s: start %0d, win_offset %0d, epoch %0d, erase %0d; model %0d, %0d, %0d, %0d",
+                      what,
+                      p + anchor - sf.start,
+                      m.win_offset,
+                      m.epoch,
+                      m.erase,
+                      pl.start - sf.start,
+                      pl.win_offset,
+                      pl.epoch & 3,
+                      pl.erase
+                      ));
+      end
+    end
+    $display("placement: %0d slot starts compared with the model, %0d one sample apart, %0d differ",
+             compared, lagging, mismatches);
+    if (compared == 0) env.sb.fail("placement: no slot start was compared");
+    return mismatches;
+  endfunction
+
+  // Back-to-back 64-QAM superframes of N_data 8 whose far end steps by a
+  // few whole samples at the sync slot of superframe 3. A step of up to two
+  // samples is confirmed and reaches the windows only through the sync
+  // correction. A larger one re-times its superframe.
+  static task sync_step(amr_tb_env env, int step, int superframes = 12);
+    amr_tb_scenario      sc = new(env.seed);
+    amr_tb_timing_check  tc;
+    amr_model_superframe sf                                         [$];
+    int                  retimes_expected = (step > 2 || step < -2);
+    int                  net;
+
+    sc.n_data = 8;
+    if (!sc.imp.randomize() with {
+          snr_db == 36;
+          n_echo <= 1;
+        })
+      $fatal(1, "impairment constraints failed");
+    sc.imp.apply(sc.channel);
+    for (int i = 0; i < superframes; i++) sf.push_back(sc.add_sf(MOD_QAM64));
+
+    // The channel's slip shifts every later sample by the step. It falls in
+    // the last eight samples of the previous superframe, which no window
+    // holds, so that the model sees it at the whole sync.
+    sc.channel.slip_at   = sf[3].start - 8;
+    sc.channel.slip_dir  = step;
+    sc.rx_cfg.slip_guard = 0;
+    sc.build();
+    $display("test: far end steps by %0d samples at sample %0d", step, sc.channel.slip_at);
+
+    env.start(sc);
+    env.holdover_max = 0;
+    env.power_on_reset();
+    env.configure();
+    env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+    play_counting_losses(env, 0);
+    env.drain();
+
+    expect_count(env, EVENT_SLIP, "SLIP", 0, 0);
+    expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
+    expect_count(env, SCN_EVENT_SYNC_FOUND, "SYNC_FOUND", superframes, superframes);
+    void'(placement(env));
+
+    // Right after a confirmed step the windows lie up to the step plus half
+    // a sample from the true arrival
+    tc = new(sc);
+    tc.error_limit = (retimes_expected ? 0 : r_abs(step)) + 1.25;
+    tc.run();
+    $display("%s", tc.summary());
+    foreach (tc.failures[i])
+      if (!(retimes_expected && tc.failures[i].substr(0, 12) == "slot start of"))
+        env.sb.fail(tc.failures[i]);
+    if (tc.retimes != retimes_expected)
+      env.sb.fail($sformatf("timing: %0d re-times, expected %0d", tc.retimes, retimes_expected));
+    net = tc.moves_up - tc.moves_down;
+    if (!retimes_expected && net != step)
+      env.sb.fail($sformatf("timing: net window moves %0d after a step of %0d", net, step));
+    if (step > 0 ? tc.moves_down > 0 : tc.moves_up > 0)
+      env.sb.fail(
+          $sformatf(
+          "timing: %0d moves up and %0d down after a step of %0d", tc.moves_up, tc.moves_down, step
+          ));
+  endtask
+
+  // A one-sample slip whose report arrives after the schedule has moved on
+  // to the next superframe, so that the window is not moved for it. The
+  // slip falls before data symbol data_index of superframe 1 (N_data 8),
+  // or with at_pair in the prefix of the only midamble of superframe 1
+  // (N_data 65), whose report comes from the channel estimator. Later
+  // superframes are timed from their own syncs, one sample off, and the
+  // sync correction pulls the windows over. The pilot-EVM erasure is off.
+  static task stale_slip(amr_tb_env env, bit at_pair, int data_index, int dir, int superframes = 6,
+                         real ppm = 0.0);
+    amr_tb_scenario      sc = new(env.seed);
+    amr_tb_timing_check  tc;
+    amr_model_superframe sf                 [$];
+
+    sc.n_data = at_pair ? 65 : 8;
+    if (!sc.imp.randomize() with {
+          snr_db == 38;
+          n_echo <= 1;
+        })
+      $fatal(1, "impairment constraints failed");
+    sc.imp.apply(sc.channel);
+    sc.channel.ppm = ppm;
+    sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
+    for (int i = 0; i < superframes; i++) sf.push_back(sc.add_sf(MOD_QAM256));
+    if (at_pair) begin
+      if (sf[1].sym[68].kind != KIND_PAIR) $fatal(1, "slot 68 is not the midamble");
+      sc.channel.slip_at = sc.stream.rx_pos(sf[1].sym[68].start + 300);
+    end else sc.channel.slip_at = sc.stream.rx_pos(sf[1].data_symbol(data_index).start + 100);
+    sc.channel.slip_dir  = dir;
+    sc.rx_cfg.slip_guard = 2;
+    sc.build();
+    $display("test: slip of %0d at sample %0d", dir, sc.channel.slip_at);
+
+    env.start(sc);
+    amr_tb_timing_log::keep_packets = 1;
+    env.holdover_max = 0;
+    env.power_on_reset();
+    env.configure();
+    env.apb.write(SCN_REG_EQ_EVM, 32'hFFFF_FFFF);
+    env.apb.write(SCN_REG_LIMITS, 32'h0000_0030);
+    play_counting_losses(env, 0);
+    env.drain();
+
+    expect_count(env, SCN_EVENT_CH_REFRESH_SKIPPED, "CH_REFRESH_SKIPPED", at_pair, at_pair);
+    expect_count(env, SCN_EVENT_SYNC_FOUND, "SYNC_FOUND", superframes, superframes);
+    no_untagged_errors(env);
+    framed_count(env);
+
+    // Under drift a move can fall one slot apart from the model's, where
+    // the detector's whole-sample sync position differs from the model's
+    if (ppm == 0.0) void'(placement(env));
+
+    // No re-time, and the windows follow the slip by moves alone
+    tc = new(sc);
+    tc.error_limit += 1.0;
+    tc.run();
+    $display("%s", tc.summary());
+    foreach (tc.failures[i]) env.sb.fail(tc.failures[i]);
+    if (r_abs(tc.moves_up - tc.moves_down - tc.true_shift()) > 0.5)
+      env.sb.fail($sformatf(
+                  "timing: net window moves %0d for a true shift of %.2f samples",
+                  tc.moves_up - tc.moves_down,
+                  tc.true_shift()
+                  ));
+  endtask
 
   // Twelve 16-QAM superframes of N_data 8 with a fault or an intact
   // superframe in turn, on impairments the caller has drawn
