@@ -785,8 +785,6 @@ class amr_model_rx;
     cplx_r y[];
     real resid;
     fft_corrected(win_start(s), y);
-    ch_lost = 0;
-    lost_watch = 0;
     h.delete();
     foreach (amr_model_seq::active_k[a]) begin
       int k = amr_model_seq::active_k[a];
@@ -1152,10 +1150,14 @@ class amr_model_rx;
       last_eps = coarse_format(e.eps_hat);
     end
 
-    channel_from_ce(sf.sym[2]);
+    // A flagged CE leaves the stored estimate in place, and the header is
+    // equalized with it
+    res.ce_flagged = flagged_in(win_start(sf.sym[2]), N_FFT);
+    ch_lost = 0;
+    lost_watch = 0;
+    if (!res.ce_flagged || h.size() == 0) channel_from_ce(sf.sym[2]);
     timing_rebase(place[sf.sym[2]].slot, res.lock_first);
     res.sigma2 = sigma2;
-    res.ce_flagged = flagged_in(win_start(sf.sym[2]), N_FFT);
     place_symbol(sf.sym[3], sf_index);
     res.header_ok = decode_header(sf.sym[3], sf_index, res);
 
@@ -1170,7 +1172,7 @@ class amr_model_rx;
       if (s.kind == KIND_PAIR) begin
         e = estimate(s, last_eps, rate_at(cycle_of(capture_start(s))), capture_start(s));
         res.est.push_back(e);
-        if (!flagged_in(win_start(s), 2 * N_FFT)) refresh(s, sf_index);
+        if (!flagged_in(win_start(s), 2 * N_FFT) && !res.ce_flagged) refresh(s, sf_index);
         pending = null;
         if (!armed(s)) continue;
         if (e.rejected) res.est_rejected = 1;
