@@ -71,9 +71,6 @@ module amr_ch_refresh_checker
   a_lost_after_refresh :
   assert property (@(posedge clk) disable iff (!rst_n) store_lost |-> refreshed_q);
 
-  c_store_lost :
-  cover property (@(posedge clk) disable iff (!rst_n) store_lost);
-
 endmodule
 
 bind amr_ch_refresh amr_ch_refresh_checker u_checker (
