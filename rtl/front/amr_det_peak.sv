@@ -258,39 +258,64 @@ module amr_det_peak
   // ==========================================================================
 
   // A sample is a lobe when its sum exceeds the sample before it and is not
-  // exceeded by the sample after it. Each beat keeps its largest lobe, one
-  // beat after its sums, when the next beat's lane 0 is known.
+  // exceeded by the sample after it. The tests inside a beat are registered
+  // with its sums, and only lane 7 waits for the next beat's lane 0. Each
+  // beat keeps its largest lobe, the lower lane on a tie.
+  typedef struct packed {
+    logic              found;
+    logic [PSUM_W-1:0] psum;
+    logic [LANE_W-1:0] lane;
+  } lobe_pick_t;
+
+  function automatic lobe_pick_t lobe_larger(input lobe_pick_t lower, input lobe_pick_t upper);
+    if (!upper.found) return lower;
+    if (!lower.found) return upper;
+    return upper.psum > lower.psum ? upper : lower;
+  endfunction
+
   psum_lanes_t lobe_psum_q;
-  logic [PSUM_W-1:0] lobe_left_q;
+  logic [LANES-1:0] lobe_early_q;
   logic [CYCLE_W-1:0] lobe_stamp_q;
-  logic [LANES-1:0] lobe_mark;
+  logic [LANES-1:0] lobe_early;
+  lobe_pick_t [LANES-1:0] lobe_lane;
+  lobe_pick_t [LANES/2-1:0] lobe_pair;
+  lobe_pick_t [LANES/4-1:0] lobe_quad;
+  lobe_pick_t lobe_best;
   lobe_t lobe_new;
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      lobe_early[l] = psum_q[l] > (l == 0 ? lobe_psum_q[LANES-1] : psum_q[(l+LANES-1)%LANES])
+                    && (l == LANES - 1 || psum_q[l] >= psum_q[(l+1)%LANES]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (advance) begin
       lobe_psum_q  <= psum_q;
-      lobe_left_q  <= lobe_psum_q[LANES-1];
+      lobe_early_q <= lobe_early;
       lobe_stamp_q <= stamp_s3_q;
     end
   end
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
-      lobe_mark[l] = lobe_psum_q[l] > (l == 0 ? lobe_left_q : lobe_psum_q[(l+LANES-1)%LANES])
-                   && lobe_psum_q[l] >= (l == LANES - 1 ? psum_q[0] : lobe_psum_q[(l+1)%LANES]);
+      lobe_lane[l].found = lobe_early_q[l] && (l != LANES - 1 || lobe_psum_q[l] >= psum_q[0]);
+      lobe_lane[l].psum  = lobe_psum_q[l];
+      lobe_lane[l].lane  = LANE_W'(l);
     end
-  end
-
-  always_comb begin
+    for (int unsigned i = 0; i < LANES / 2; i++) begin
+      lobe_pair[i] = lobe_larger(lobe_lane[2*i], lobe_lane[2*i+1]);
+    end
+    for (int unsigned i = 0; i < LANES / 4; i++) begin
+      lobe_quad[i] = lobe_larger(lobe_pair[2*i], lobe_pair[2*i+1]);
+    end
+    lobe_best      = lobe_larger(lobe_quad[0], lobe_quad[1]);
     lobe_new       = '0;
+    lobe_new.found = lobe_best.found;
+    lobe_new.psum  = lobe_best.psum;
+    lobe_new.lane  = lobe_best.lane;
     lobe_new.stamp = lobe_stamp_q;
-    for (int unsigned l = 0; l < LANES; l++) begin
-      if (lobe_mark[l] && (!lobe_new.found || lobe_psum_q[l] > lobe_new.psum)) begin
-        lobe_new.found = 1'b1;
-        lobe_new.psum  = lobe_psum_q[l];
-        lobe_new.lane  = LANE_W'(l);
-      end
-    end
   end
 
   // ==========================================================================
