@@ -61,10 +61,15 @@ module amr_det_peak
   localparam int unsigned FIRST_SHIFT = 3;
   localparam logic [METRIC_W-1:0] FIRST_PAIR = METRIC_W'(192);
 
+  // Move of a lobe's end to the best pair correlation
+  localparam logic signed [1:0] MOVE_EARLIER = -2'sd1;
+  localparam logic signed [1:0] MOVE_NONE = 2'sd0;
+  localparam logic signed [1:0] MOVE_LATER = 2'sd1;
+
   typedef struct packed {
     logic               found;
     logic               paired;
-    logic [1:0]         adjust;
+    logic signed [1:0]  move;
     logic [PSUM_W-1:0]  psum;
     logic [LANE_W-1:0]  lane;
     logic [CYCLE_W-1:0] stamp;
@@ -323,8 +328,8 @@ module amr_det_peak
   // ==========================================================================
 
   lobe_t [FIRST_FAR:1] lobe_q;
-  logic [METRIC_W-1:0] pair_best;
-  logic [1:0] pair_adjust;
+  logic pair_found;
+  logic signed [1:0] pair_move;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -332,8 +337,8 @@ module amr_det_peak
       for (int unsigned k = 2; k <= FIRST_FAR; k++) begin
         lobe_q[k] <= lobe_q[k-1];
       end
-      lobe_q[PAIR_AGE+2].paired <= pair_best >= FIRST_PAIR;
-      lobe_q[PAIR_AGE+2].adjust <= pair_adjust;
+      lobe_q[PAIR_AGE+2].paired <= pair_found;
+      lobe_q[PAIR_AGE+2].move   <= pair_move;
     end
   end
 
@@ -353,22 +358,18 @@ module amr_det_peak
     end
   end
 
-  assign pair_lane   = lobe_q[PAIR_AGE+1].lane;
-  assign pair_early  = pair_lane == '0 ? pair_last_q : pair_prev_q[pair_lane-1'b1];
+  assign pair_lane = lobe_q[PAIR_AGE+1].lane;
+  assign pair_early = pair_lane == '0 ? pair_last_q : pair_prev_q[pair_lane-1'b1];
   assign pair_centre = pair_prev_q[pair_lane];
-  assign pair_late   = pair_lane == LANE_W'(LANES - 1) ? pair_q[0] : pair_prev_q[pair_lane+1'b1];
+  assign pair_late = pair_lane == LANE_W'(LANES - 1) ? pair_q[0] : pair_prev_q[pair_lane+1'b1];
+
+  assign pair_found = pair_early >= FIRST_PAIR || pair_centre >= FIRST_PAIR
+                    || pair_late >= FIRST_PAIR;
 
   always_comb begin
-    pair_best   = pair_centre;
-    pair_adjust = 2'b00;
-    if (pair_early > pair_best) begin
-      pair_best   = pair_early;
-      pair_adjust = 2'b11;
-    end
-    if (pair_late > pair_best) begin
-      pair_best   = pair_late;
-      pair_adjust = 2'b01;
-    end
+    pair_move = MOVE_NONE;
+    if (pair_early > pair_centre && pair_early >= pair_late) pair_move = MOVE_EARLIER;
+    if (pair_late > pair_centre && pair_late > pair_early) pair_move = MOVE_LATER;
   end
 
   // ==========================================================================
@@ -395,7 +396,8 @@ module amr_det_peak
       if (lobe_q[k].found && lobe_q[k].paired && lobe_q[k].psum >= first_threshold
           && (k > END_AGE || lobe_q[k].lane <= lobe_q[END_AGE-1].lane)) begin
         first_hit = 1'b1;
-        first_pos   = {1'b0, lobe_q[k].lane} + (LANE_W + 1)'(1) + {{(LANE_W - 1){lobe_q[k].adjust[1]}}, lobe_q[k].adjust};
+        first_pos = (LANE_W + 1)'(lobe_q[k].lane) + (LANE_W + 1)'(1)
+                  + (LANE_W + 1)'(lobe_q[k].move);
         first_stamp = first_pos[LANE_W] ? lobe_q[k-1].stamp : lobe_q[k].stamp;
         first_lane = first_pos[LANE_W-1:0];
       end

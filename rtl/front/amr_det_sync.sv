@@ -416,7 +416,8 @@ module amr_det_sync
   assign level_strong = {pend_q.level, HOLD_SHIFT'(0)}
                       >= (METRIC_W + HOLD_SHIFT)'(last_level_q * HOLD_NUM);
   assign pair_next = pair_lanes[pend_q.lane];
-  assign end_shape    = pair_next >= PAIR_HIGH || (pair_next >= PAIR_LOW && next_scaled < level_scaled);
+  assign end_shape    = pair_next >= PAIR_HIGH
+                      || (pair_next >= PAIR_LOW && next_scaled < level_scaled);
   assign end_pass     = check && lag_armed && end_shape && pend_q.chain >= CHAIN_MIN
                       && pend_q.coarse_ok && (holdoff_q == '0 || level_strong);
 
