@@ -246,15 +246,12 @@ computed at elaboration from the training signs with a step of 12.55.
 =================
 
 Synthesis of the unit alone at the slow corner (ASAP7, regular threshold,
-2,222 ps), before the first-path search and the estimator stream were
-added, gave 140,146 cells, of which 24,540 are registers, and an area of
-19,802 um^2. The clock was met by the layout estimate with 9 ps to spare,
-and the latest path ran from the period sum into the peak window. About two
-thirds of the gates are the weighted counts of the three correlators. The
-first-path search adds about 2,800 flops and 31 comparisons of 18 bits
-ahead of a priority choice, registered one beat ahead of its use, and the
-estimator stream about 4,100 flops. The unit has not been synthesized or
-laid out since.
+2,222 ps) gives 164,370 cells, of which 31,894 are registers, and an area
+of 23,393 um^2. The clock is met by the layout estimate with 6 ps to spare,
+and the latest path runs from the period sum into the peak window. About
+two thirds of the gates are the weighted counts of the three correlators.
+The first-path search holds about 2,800 of the registers and the
+estimator stream about 4,100. Layout has not been run.
 
 7. Verification
 ===============
