@@ -313,28 +313,6 @@ sync end, the first sample of the pair's prefix, as a cycle stamp and a
 lane. The cycle stamp is the value of the frame controller's free-running
 cycle counter in the cycle that sample was at the detector's input.
 
-The detector also reports the coarse offset eps_c in subcarriers (signed,
-8 fractional bits). The lag-256 phase alone aliases at ±4 subcarriers, and
-the detector resolves the branch over the whole range below 4.5
-subcarriers. The coarse error budget is 0.25 subcarrier at 10 dB SNR with
-image rejection down to 6 dB and any fractional offset.
-
-The report comes 39 cycles after the beat that holds the strongest path's
-sync end was at the detector's input (38 cycles when that end is in lane 0).
-The reported end can lie up to 255 samples earlier (see below), so the
-report comes at most 71 cycles after the beat that holds it. Reports are at
-least 32 cycles apart. The coarse offset is a signed 12-bit
-value with 8 fractional bits. The metric is the peak level of the
-cross-correlation chain (the squared sign correlation over 256), near 500
-at 10 dB SNR and near 2,300 without noise. A sync is reported only when the
-known start of the pair's prefix follows it, and for 640 beats after a
-report a new chain must reach 3/8 of the reported level, because the pair's
-tones at multiples of 8 carry a weak copy of the sync segment.
-
-The detector advances only on valid input beats. A cycle without a valid
-beat changes no state, and the report's stamp still names the beat that
-held the sync end.
-
 The reported sync end is that of the first path of the channel: the
 earliest path that lies 8 to 255 samples ahead of the strongest and carries
 at least an eighth of its power, or the strongest path when there is none.
@@ -345,6 +323,28 @@ only when the correlation with the start of the pair's prefix confirms that
 its pair begins there. A first path 6 dB below the strongest is found at
 15 dB SNR. Paths less than 8 samples apart are not separated, and the
 back-off covers them.
+
+The detector also reports the coarse offset eps_c in subcarriers (signed,
+8 fractional bits). The lag-256 phase alone aliases at ±4 subcarriers, and
+the detector resolves the branch over the whole range below 4.5
+subcarriers. The coarse error budget is 0.25 subcarrier at 10 dB SNR with
+image rejection down to 6 dB and any fractional offset.
+
+The report comes 39 cycles after the beat that holds the strongest path's
+sync end was at the detector's input (38 cycles when that end is in lane 0).
+The reported end can lie up to 255 samples earlier, so the report comes at
+most 71 cycles after the beat that holds it. Reports are at least 32 cycles
+apart. The coarse offset is a signed 12-bit value with 8 fractional bits.
+The metric is the peak level of the cross-correlation chain (the squared
+sign correlation over 256), near 500 at 10 dB SNR and near 2,300 without
+noise. A sync is reported only when the
+known start of the pair's prefix follows it, and for 640 beats after a
+report a new chain must reach 3/8 of the reported level, because the pair's
+tones at multiples of 8 carry a weak copy of the sync segment.
+
+The detector advances only on valid input beats. A cycle without a valid
+beat changes no state, and the report's stamp still names the beat that
+held the sync end.
 
 The estimator's capture of T1 would begin 59 cycles after the reported end
 on the undelayed stream, before a report on a first path well ahead of the
