@@ -133,8 +133,10 @@ evm_loss         EVM above ``cfg.evm_loss`` and not short
 epoch erase      a slip was recorded for the symbol's sf_seq and epoch
 slip             +1 when the slope is below -320, -1 above 320, else 0,
                  never when short or epoch-erased
-erase            channel-stream erase, short, evm_erase, epoch erase or
-                 a slip
+jump             \|e\| above a quarter sample with ``timing_enable`` high,
+                 not short, not epoch-erased and no slip
+erase            channel-stream erase, short, evm_erase, epoch erase, a
+                 slip or a jump
 phase removed    theta, or 0 when short
 timing update    not erased, or a slip
 ===============  ============================================================
@@ -147,6 +149,12 @@ A one-sample slip turns neighbouring pilots by 20 / 2,048 turn, 640 in the
 slope's units. A window one sample early gives a negative slope and a slip
 of +1, which means that the far end's symbols now arrive one sample later,
 as the frame controller counts it.
+
+A window that straddles a slip can show a slope inside ±320 and a fine
+residual of a sample or more. The jump rule erases that symbol and keeps
+the loop where it was, so that the next symbol or the midamble pair sees
+the whole slip. The fine residual is registered when it arrives, nine
+cycles ahead of the symbol's other pilot results.
 
 The published tau is the measured timing tau_p + e, formed beside the
 loop's own tau_p + e 2^-timing_kt, so that no part of a measurement is lost
@@ -192,9 +200,11 @@ add of up to 40 bits, a three-operand add of 26 bits (the timing state), or
 a constant product of three terms. The 35-bit sums of the complex product
 are split at bit 18 with a registered carry, and the residual-offset loop
 forms its shifted terms two cycles before the decision. Synthesis of the
-whole unit at the slow corner met 2,222 ps with 16 ps to spare by the
-layout estimate (198,074 cells), on the gain product of a data-tone
-rotator. The unit has not been laid out.
+whole unit at the slow corner met 2,222 ps with 19 ps to spare by the
+layout estimate (199,326 cells), on a neighbour product of the pilot
+statistics. The rotators remove their gain with a carry-save sum, which
+took the gain product of the data-tone rotators off the latest paths. The
+unit has not been laid out.
 
 7. Verification
 ===============
