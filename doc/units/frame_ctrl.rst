@@ -87,7 +87,7 @@ A slot's marker carries stamp floor((P - b) / 8) and phase (P - b) mod 8,
 with b the back-off of the superframe. A slot with ``prefix_short`` set
 carries a stamp one higher. It is issued 96 cycles after the
 stamp floor(P / 8) of the slot's nominal start. The lag exists because a
-sync is reported up to 48 cycles after its end, and the pair marker of a
+sync is reported up to 72 cycles after its end, and the pair marker of a
 newly detected superframe must not be overtaken by a marker of the
 schedule it replaces. At a rebase, a waiting marker whose stamp lies before
 the new pair's stamp is issued at once, so that the slot drains. One at or
