@@ -963,7 +963,7 @@ lock reaches SEARCH within 16 cycles.
 
 A sync within two samples of its prediction keeps the predicted grid and
 window position, not the detector's position, which enters only through the
-correction of section 5.10. The confirmation window closes 96 cycles after
+correction of section 5.10. The confirmation window closes 104 cycles after
 the predicted pair start. A re-timed superframe keeps its sequence number
 while none of its markers has been issued. Estimator results that arrive
 less than 512 cycles after the latest capture start are counted but not

@@ -158,7 +158,8 @@ against it compares D + r with ±7/8 instead of ±5/8.
 
 When the schedule enters the sync slot after the last data symbol, it
 predicts the next pair at P_sync + 2,304 and opens a confirmation window,
-which closes 96 cycles after the predicted pair's stamp. A detection is
+which closes 104 cycles after the predicted pair's stamp, one prefix plus
+the detector's longest report latency. A detection is
 handled by the rules of the next table.
 
 =====================================  ======================================

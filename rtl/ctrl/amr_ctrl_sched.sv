@@ -59,9 +59,11 @@ module amr_ctrl_sched
   // The start is registered, so it is launched one cycle earlier.
   localparam logic [CYCLE_W-1:0] CAPTURE_LEAD = CYCLE_W'(PAIR_CP_CYCLES - 4 - 1);
 
-  // A predicted sync may be reported up to one prefix late plus the
-  // detector's latency.
-  localparam logic [CYCLE_W-1:0] CONFIRM_WAIT = CYCLE_W'(96);
+  // A predicted sync may arrive up to one prefix late, and the detector
+  // reports it up to 72 cycles after its end when the first path leads the
+  // strongest one by most of a prefix.
+  localparam int unsigned REPORT_LATENCY_MAX = 72;
+  localparam logic [CYCLE_W-1:0] CONFIRM_WAIT = CYCLE_W'(CP_CYCLES + REPORT_LATENCY_MAX);
 
   localparam logic [SAMPLE_IDX_W-1:0] CONFIRM_TOL = SAMPLE_IDX_W'(2);
   localparam logic [SAMPLE_IDX_W-1:0] RETIME_TOL = SAMPLE_IDX_W'(CP_LEN);

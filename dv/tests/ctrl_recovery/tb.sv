@@ -223,7 +223,7 @@ module tb;
     run_to(floor_div8(e0) + 6 * SF_CYCLES);
     miss = first_state_cycle(ST_HOLDOVER);
     lost = first_state_cycle(ST_LOST);
-    if (miss < 0 || miss > floor_div8(e0) + 2 * SF_CYCLES + 100)
+    if (miss < 0 || miss > floor_div8(e0) + 2 * SF_CYCLES + 108)
       fail($sformatf("HOLDOVER at %0d", miss));
     if (lost < 0 || lost != miss + 2 * SF_CYCLES)
       fail($sformatf("LOST at %0d, HOLDOVER at %0d", lost, miss));
