@@ -265,6 +265,7 @@ endclass
 // Registers that the scenario tests set beyond the common configuration
 localparam logic [11:0] SCN_REG_LIMITS = 12'h084;
 localparam logic [11:0] SCN_REG_EQ_EVM = 12'h090;
+localparam logic [11:0] SCN_REG_EQ_TIMING = 12'h098;
 localparam int SCN_EVENT_SYNC_FOUND = 2;
 localparam int SCN_EVENT_CH_REFRESH_SKIPPED = 10;
 
@@ -605,45 +606,6 @@ class amr_tb_scenario_checks;
     $display("untagged check: %0d packets judged, %0d erased", judged, erased);
   endfunction
 
-  // Every delivered symbol that is not erased agrees with the transmitted
-  // bits wherever its own LLR is confident. Unlike the check above this
-  // does not trust the model, which receives the same corrupted samples.
-  static function int wrong_bits(amr_tb_env env, int margin = 8);
-    int first_seq = -1, judged = 0, failed = 0;
-    foreach (amr_tb_timing_log::packets[i]) begin
-      amr_tb_llr_packet    p = amr_tb_timing_log::packets[i];
-      amr_model_superframe sent;
-      amr_model_symbol     sym;
-      int sf, wrong = 0, confident = 0;
-      if (first_seq < 0) first_seq = p.sf_seq;
-      sf = (p.sf_seq - first_seq) & 8'hFF;
-      if (p.sym_erased || p.truncated || sf >= env.sc.stream.sf.size()) continue;
-      sent = env.sc.stream.sf[sf];
-      sym  = sent.data_symbol(p.data_index);
-      if (sym == null) continue;
-      judged++;
-      foreach (sym.bits[j]) begin
-        int v = p.llr[j];
-        if (j >= p.llr.size() || v == amr_tb_llr_packet::ERASED) continue;
-        if (v > margin || v < -margin) confident++;
-        if (sym.bits[j] == 0 && v < -margin || sym.bits[j] == 1 && v > margin) wrong++;
-      end
-      if (wrong) begin
-        failed++;
-        env.sb.fail($sformatf(
-                    "superframe %0d symbol %0d left untagged with %0d of %0d confident LLRs against the bits sent",
-                    sf,
-                    p.data_index,
-                    wrong,
-                    confident
-                    ));
-      end
-    end
-    $display("bit check: %0d packets judged against the bits sent, %0d with confident wrong LLRs",
-             judged, failed);
-    return failed;
-  endfunction
-
   // Soft bits state their own reliability. Over the unerased packets of each
   // superframe the number of LLRs whose sign contradicts the bit sent is
   // compared with the number that their magnitudes predict, the sum of
@@ -826,14 +788,19 @@ class amr_tb_scenario_checks;
   // alone erases nothing and takes no slip
   static task back_to_back_drift(amr_tb_env env, real ppm, int n_data, int superframes, mod_e mod);
     amr_tb_scenario sc = new(env.seed);
-
-    sc.n_data = n_data;
     if (!sc.imp.randomize() with {
           snr_db == 36;
           n_echo == 1;
           pn_linewidth_hz inside {[50 : 200]};
         })
       $fatal(1, "impairment constraints failed");
+    back_to_back_drift_drawn(env, sc, ppm, n_data, superframes, mod);
+  endtask
+
+  // The same on impairments the caller has drawn
+  static task back_to_back_drift_drawn(amr_tb_env env, amr_tb_scenario sc, real ppm, int n_data,
+                                       int superframes, mod_e mod);
+    sc.n_data = n_data;
     sc.imp.apply(sc.channel);
     sc.channel.ppm = ppm;
     for (int i = 0; i < superframes; i++) void'(sc.add_sf(mod));
@@ -1013,15 +980,17 @@ class amr_tb_scenario_checks;
     return mismatches;
   endfunction
 
-  // Back-to-back 64-QAM superframes of N_data 8 whose far end steps by a
-  // few whole samples at the sync slot of superframe 3. A step of up to two
+  // Back-to-back 64-QAM superframes of N_data 8 whose far end steps by
+  // whole samples at the sync slot of superframe 3. A step of up to two
   // samples is confirmed and reaches the windows only through the sync
-  // correction. A larger one re-times its superframe.
-  static task sync_step(amr_tb_env env, int step, int superframes = 12);
+  // correction, and not at all with timing off. A step of up to one prefix
+  // re-times its superframe, and a larger one drops the lock and acquires.
+  static task sync_step(amr_tb_env env, int step, int superframes = 12, bit timing_off = 0);
     amr_tb_scenario      sc = new(env.seed);
     amr_tb_timing_check  tc;
     amr_model_superframe sf                                         [$];
     int                  retimes_expected = (step > 2 || step < -2);
+    int                  losses = (step > N_CP || step < -N_CP);
     int                  net;
 
     sc.n_data = 8;
@@ -1036,23 +1005,33 @@ class amr_tb_scenario_checks;
     // The channel's slip shifts every later sample by the step. It falls in
     // the last eight samples of the previous superframe, which no window
     // holds, so that the model sees it at the whole sync.
-    sc.channel.slip_at   = sf[3].start - 8;
-    sc.channel.slip_dir  = step;
+    sc.channel.slip_at = sf[3].start - 8;
+    sc.channel.slip_dir = step;
     sc.rx_cfg.slip_guard = 0;
+    sc.rx_cfg.timing_enable = !timing_off;
     sc.build();
     $display("test: far end steps by %0d samples at sample %0d", step, sc.channel.slip_at);
 
     env.start(sc);
     env.holdover_max = 0;
+
+    // An acquisition from a far-off sync takes a new sequence number,
+    // because the predicted superframe has already issued its sync slot
+    if (losses) env.sb.seq_strict = 0;
     env.power_on_reset();
     env.configure();
     env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
-    play_counting_losses(env, 0);
+    if (timing_off) env.apb.write(SCN_REG_EQ_TIMING, 32'h0000_0410);
+    play_counting_losses(env, losses);
     env.drain();
 
     expect_count(env, EVENT_SLIP, "SLIP", 0, 0);
     expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
     expect_count(env, SCN_EVENT_SYNC_FOUND, "SYNC_FOUND", superframes, superframes);
+    // Both the schedule check and the window check match superframes by
+    // sequence number, which a far-off sync skips. There the scoreboard,
+    // which matches packets by content, checks the data alone.
+    if (losses) return;
     void'(placement(env));
 
     // Right after a confirmed step the windows lie up to the step plus half
@@ -1067,7 +1046,7 @@ class amr_tb_scenario_checks;
     if (tc.retimes != retimes_expected)
       env.sb.fail($sformatf("timing: %0d re-times, expected %0d", tc.retimes, retimes_expected));
     net = tc.moves_up - tc.moves_down;
-    if (!retimes_expected && net != step)
+    if (!retimes_expected && net != (timing_off ? 0 : step))
       env.sb.fail($sformatf("timing: net window moves %0d after a step of %0d", net, step));
     if (step > 0 ? tc.moves_down > 0 : tc.moves_up > 0)
       env.sb.fail(
