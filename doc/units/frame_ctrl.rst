@@ -87,7 +87,7 @@ A slot's marker carries stamp floor((P - b) / 8) and phase (P - b) mod 8,
 with b the back-off of the superframe. A slot with ``prefix_short`` set
 carries a stamp one higher. It is issued 96 cycles after the
 stamp floor(P / 8) of the slot's nominal start. The lag exists because a
-sync is reported up to 48 cycles after its end, and the pair marker of a
+sync is reported up to 72 cycles after its end, and the pair marker of a
 newly detected superframe must not be overtaken by a marker of the
 schedule it replaces. At a rebase, a waiting marker whose stamp lies before
 the new pair's stamp is issued at once, so that the slot drains. One at or
@@ -158,7 +158,8 @@ against it compares D + r with ±7/8 instead of ±5/8.
 
 When the schedule enters the sync slot after the last data symbol, it
 predicts the next pair at P_sync + 2,304 and opens a confirmation window,
-which closes 96 cycles after the predicted pair's stamp. A detection is
+which closes 104 cycles after the predicted pair's stamp, one prefix plus
+the detector's longest report latency. A detection is
 handled by the rules of the next table.
 
 =====================================  ======================================
