@@ -76,6 +76,7 @@ module amr_eq_tone
 
   logic [POWER_W-1:0] power_s3;
   logic [POWER_W-1:0] noise_s3;
+  logic [  POWER_W:0] den_sum_s4;
   logic [POWER_W-1:0] den_s4;
   logic [POWER_W-1:0] power_s4;
   logic [POWER_W-1:0] noise_s4;
@@ -93,14 +94,17 @@ module amr_eq_tone
   assign den_valid_s4 = valid_q[3];
 
   always_ff @(posedge clk) begin
-    logic [POWER_W:0] sum;
-    power_s3 <= hre_sq_s2 + him_sq_s2;
-    noise_s3 <= noise_s2;
-    sum = {1'b0, power_s3} + {1'b0, noise_s3};
-    den_s4   <= sum[POWER_W] ? '1 : sum[POWER_W-1:0];
-    power_s4 <= power_s3;
-    noise_s4 <= noise_s3;
+    power_s3   <= hre_sq_s2 + him_sq_s2;
+    noise_s3   <= noise_s2;
+    den_sum_s4 <= {1'b0, power_s3} + {1'b0, noise_s3};
+    power_s4   <= power_s3;
+    noise_s4   <= noise_s3;
   end
+
+  // The sum saturates after its register, ahead of the leading-one search
+  // of the reciprocal, because the select on the carry did not fit behind
+  // the add in the whole-design synthesis.
+  assign den_s4 = den_sum_s4[POWER_W] ? '1 : den_sum_s4[POWER_W-1:0];
 
   // ==========================================================================
   // Reciprocals
