@@ -200,11 +200,13 @@ add of up to 40 bits, a three-operand add of 26 bits (the timing state), or
 a constant product of three terms. The 35-bit sums of the complex product
 are split at bit 18 with a registered carry, and the residual-offset loop
 forms its shifted terms two cycles before the decision. Synthesis of the
-whole unit at the slow corner met 2,222 ps with 19 ps to spare by the
-layout estimate (199,326 cells), on a neighbour product of the pilot
-statistics. The rotators remove their gain with a carry-save sum, which
-took the gain product of the data-tone rotators off the latest paths. The
-unit has not been laid out.
+whole unit at the slow corner met 2,222 ps with 27 ps to spare by the
+layout estimate (200,655 cells), on a mirror product of the fine timing.
+The rotators remove their gain with a carry-save sum, and the MMSE
+denominator saturates after its register, ahead of the reciprocal. These
+took the gain product of the data-tone rotators and the denominator add,
+which missed by 6 ps in the whole-design synthesis, off the latest paths.
+The unit has not been laid out.
 
 7. Verification
 ===============
