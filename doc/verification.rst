@@ -756,20 +756,26 @@ that the end of a test checks is taken from the output of the register
 the netlist. The equalizer monitor is left out, so a gate-level run prints
 no EVM figure.
 
-The results of the runs are given in the next table. Wall time includes
-the build of the netlist, which takes about a minute.
+The results of the runs are given in the next table. The netlist of
+7fdafab has 1,051,656 cells. Its build takes about 40 s and 2.6 GB, and it
+then runs at about 50 cycles a second, so a test of 100,000 cycles would
+take about half an hour. Wall time includes the build and varied with the
+load of the machine.
 
-======================  ========  ======  ==========  =========
-Target                  Commit    Result  Cycles      Wall time
-======================  ========  ======  ==========  =========
-gate-sim (top_smoke)    4f788aa   pass    11,492      228 s
-gate-xstart             4f788aa   fail    4,005       126 s
-======================  ========  ======  ==========  =========
+==============================  ========  ======  ======  =========
+Target                          Commit    Result  Cycles  Wall time
+==============================  ========  ======  ======  =========
+gate-sim, top_smoke, seed 1     4f788aa   pass    11,492  228 s
+gate-xstart                     4f788aa   fail    4,005   126 s
+gate-sim, top_smoke, seed 1     7fdafab   pass    11,492  279 s
+gate-sim, top_smoke, seed 2     7fdafab   pass    11,492  226 s
+gate-xstart                     7fdafab   pass    4,005   194 s
+==============================  ========  ======  ======  =========
 
-The failed run found TLAST unknown from the first cycle after reset. TLAST
-was driven by the last-beat bit of the output buffer's beat register
-(``out_beat_q``), which has no reset. TLAST is now held low while TVALID
-is low.
+The failed run found TLAST unknown in every cycle after reset. TLAST was
+driven through one inverter by the last-beat bit of the output buffer's
+beat register (``out_beat_q``), which has no reset. TLAST is now held low
+while TVALID is low, and the run of 7fdafab passes.
 
 8. Open points
 ==============
