@@ -785,8 +785,6 @@ class amr_model_rx;
     cplx_r y[];
     real resid;
     fft_corrected(win_start(s), y);
-    ch_lost = 0;
-    lost_watch = 0;
     h.delete();
     foreach (amr_model_seq::active_k[a]) begin
       int k = amr_model_seq::active_k[a];
@@ -963,10 +961,10 @@ class amr_model_rx;
     end
     foreach (acc_bit[i]) w[63-i] = (acc_bit[i] < 0.0);
 
-    // An erased header (a slip in its pilots or in its epoch, a slot created
-    // while a slip waits, or its pilot EVM) carries no soft bits, so every
-    // copy sums to zero, each bit decides 1 and the CRC fails
-    if (r.erased) w = '1;
+    // A header erased by the slip rule (a slip in its own pilots or earlier
+    // in its epoch, or a slot created while a slip waits) carries no soft
+    // bits, so every copy sums to zero, each bit decides 1 and the CRC fails
+    if (place[s].erase || (eq_slip_sf == sf_index && eq_slip_epoch == place[s].epoch)) w = '1;
     res.n_data = int'(w[63:54]) + 1;
     res.modulation = int'(w[53:51]);
     res.far_seq = int'(w[50:43]);
@@ -1152,10 +1150,14 @@ class amr_model_rx;
       last_eps = coarse_format(e.eps_hat);
     end
 
-    channel_from_ce(sf.sym[2]);
+    // A flagged CE leaves the stored estimate in place, and the header is
+    // equalized with it
+    res.ce_flagged = flagged_in(win_start(sf.sym[2]), N_FFT);
+    ch_lost = 0;
+    lost_watch = 0;
+    if (!res.ce_flagged || h.size() == 0) channel_from_ce(sf.sym[2]);
     timing_rebase(place[sf.sym[2]].slot, res.lock_first);
     res.sigma2 = sigma2;
-    res.ce_flagged = flagged_in(win_start(sf.sym[2]), N_FFT);
     place_symbol(sf.sym[3], sf_index);
     res.header_ok = decode_header(sf.sym[3], sf_index, res);
 
@@ -1170,7 +1172,7 @@ class amr_model_rx;
       if (s.kind == KIND_PAIR) begin
         e = estimate(s, last_eps, rate_at(cycle_of(capture_start(s))), capture_start(s));
         res.est.push_back(e);
-        if (!flagged_in(win_start(s), 2 * N_FFT)) refresh(s, sf_index);
+        if (!flagged_in(win_start(s), 2 * N_FFT) && !res.ce_flagged) refresh(s, sf_index);
         pending = null;
         if (!armed(s)) continue;
         if (e.rejected) res.est_rejected = 1;
