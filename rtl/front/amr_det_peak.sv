@@ -61,10 +61,15 @@ module amr_det_peak
   localparam int unsigned FIRST_SHIFT = 3;
   localparam logic [METRIC_W-1:0] FIRST_PAIR = METRIC_W'(192);
 
+  // Move of a lobe's end to the best pair correlation
+  localparam logic signed [1:0] MOVE_EARLIER = -2'sd1;
+  localparam logic signed [1:0] MOVE_NONE = 2'sd0;
+  localparam logic signed [1:0] MOVE_LATER = 2'sd1;
+
   typedef struct packed {
     logic               found;
     logic               paired;
-    logic [1:0]         adjust;
+    logic signed [1:0]  move;
     logic [PSUM_W-1:0]  psum;
     logic [LANE_W-1:0]  lane;
     logic [CYCLE_W-1:0] stamp;
@@ -258,39 +263,64 @@ module amr_det_peak
   // ==========================================================================
 
   // A sample is a lobe when its sum exceeds the sample before it and is not
-  // exceeded by the sample after it. Each beat keeps its largest lobe, one
-  // beat after its sums, when the next beat's lane 0 is known.
+  // exceeded by the sample after it. The tests inside a beat are registered
+  // with its sums, and only lane 7 waits for the next beat's lane 0. Each
+  // beat keeps its largest lobe, the lower lane on a tie.
+  typedef struct packed {
+    logic              found;
+    logic [PSUM_W-1:0] psum;
+    logic [LANE_W-1:0] lane;
+  } lobe_pick_t;
+
+  function automatic lobe_pick_t lobe_larger(input lobe_pick_t lower, input lobe_pick_t upper);
+    if (!upper.found) return lower;
+    if (!lower.found) return upper;
+    return upper.psum > lower.psum ? upper : lower;
+  endfunction
+
   psum_lanes_t lobe_psum_q;
-  logic [PSUM_W-1:0] lobe_left_q;
+  logic [LANES-1:0] lobe_early_q;
   logic [CYCLE_W-1:0] lobe_stamp_q;
-  logic [LANES-1:0] lobe_mark;
+  logic [LANES-1:0] lobe_early;
+  lobe_pick_t [LANES-1:0] lobe_lane;
+  lobe_pick_t [LANES/2-1:0] lobe_pair;
+  lobe_pick_t [LANES/4-1:0] lobe_quad;
+  lobe_pick_t lobe_best;
   lobe_t lobe_new;
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      lobe_early[l] = psum_q[l] > (l == 0 ? lobe_psum_q[LANES-1] : psum_q[(l+LANES-1)%LANES])
+                    && (l == LANES - 1 || psum_q[l] >= psum_q[(l+1)%LANES]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (advance) begin
       lobe_psum_q  <= psum_q;
-      lobe_left_q  <= lobe_psum_q[LANES-1];
+      lobe_early_q <= lobe_early;
       lobe_stamp_q <= stamp_s3_q;
     end
   end
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
-      lobe_mark[l] = lobe_psum_q[l] > (l == 0 ? lobe_left_q : lobe_psum_q[(l+LANES-1)%LANES])
-                   && lobe_psum_q[l] >= (l == LANES - 1 ? psum_q[0] : lobe_psum_q[(l+1)%LANES]);
+      lobe_lane[l].found = lobe_early_q[l] && (l != LANES - 1 || lobe_psum_q[l] >= psum_q[0]);
+      lobe_lane[l].psum  = lobe_psum_q[l];
+      lobe_lane[l].lane  = LANE_W'(l);
     end
-  end
-
-  always_comb begin
+    for (int unsigned i = 0; i < LANES / 2; i++) begin
+      lobe_pair[i] = lobe_larger(lobe_lane[2*i], lobe_lane[2*i+1]);
+    end
+    for (int unsigned i = 0; i < LANES / 4; i++) begin
+      lobe_quad[i] = lobe_larger(lobe_pair[2*i], lobe_pair[2*i+1]);
+    end
+    lobe_best      = lobe_larger(lobe_quad[0], lobe_quad[1]);
     lobe_new       = '0;
+    lobe_new.found = lobe_best.found;
+    lobe_new.psum  = lobe_best.psum;
+    lobe_new.lane  = lobe_best.lane;
     lobe_new.stamp = lobe_stamp_q;
-    for (int unsigned l = 0; l < LANES; l++) begin
-      if (lobe_mark[l] && (!lobe_new.found || lobe_psum_q[l] > lobe_new.psum)) begin
-        lobe_new.found = 1'b1;
-        lobe_new.psum  = lobe_psum_q[l];
-        lobe_new.lane  = LANE_W'(l);
-      end
-    end
   end
 
   // ==========================================================================
@@ -298,8 +328,8 @@ module amr_det_peak
   // ==========================================================================
 
   lobe_t [FIRST_FAR:1] lobe_q;
-  logic [METRIC_W-1:0] pair_best;
-  logic [1:0] pair_adjust;
+  logic pair_found;
+  logic signed [1:0] pair_move;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -307,8 +337,8 @@ module amr_det_peak
       for (int unsigned k = 2; k <= FIRST_FAR; k++) begin
         lobe_q[k] <= lobe_q[k-1];
       end
-      lobe_q[PAIR_AGE+2].paired <= pair_best >= FIRST_PAIR;
-      lobe_q[PAIR_AGE+2].adjust <= pair_adjust;
+      lobe_q[PAIR_AGE+2].paired <= pair_found;
+      lobe_q[PAIR_AGE+2].move   <= pair_move;
     end
   end
 
@@ -328,22 +358,18 @@ module amr_det_peak
     end
   end
 
-  assign pair_lane   = lobe_q[PAIR_AGE+1].lane;
-  assign pair_early  = pair_lane == '0 ? pair_last_q : pair_prev_q[pair_lane-1'b1];
+  assign pair_lane = lobe_q[PAIR_AGE+1].lane;
+  assign pair_early = pair_lane == '0 ? pair_last_q : pair_prev_q[pair_lane-1'b1];
   assign pair_centre = pair_prev_q[pair_lane];
-  assign pair_late   = pair_lane == LANE_W'(LANES - 1) ? pair_q[0] : pair_prev_q[pair_lane+1'b1];
+  assign pair_late = pair_lane == LANE_W'(LANES - 1) ? pair_q[0] : pair_prev_q[pair_lane+1'b1];
+
+  assign pair_found = pair_early >= FIRST_PAIR || pair_centre >= FIRST_PAIR
+                    || pair_late >= FIRST_PAIR;
 
   always_comb begin
-    pair_best   = pair_centre;
-    pair_adjust = 2'b00;
-    if (pair_early > pair_best) begin
-      pair_best   = pair_early;
-      pair_adjust = 2'b11;
-    end
-    if (pair_late > pair_best) begin
-      pair_best   = pair_late;
-      pair_adjust = 2'b01;
-    end
+    pair_move = MOVE_NONE;
+    if (pair_early > pair_centre && pair_early >= pair_late) pair_move = MOVE_EARLIER;
+    if (pair_late > pair_centre && pair_late > pair_early) pair_move = MOVE_LATER;
   end
 
   // ==========================================================================
@@ -370,7 +396,8 @@ module amr_det_peak
       if (lobe_q[k].found && lobe_q[k].paired && lobe_q[k].psum >= first_threshold
           && (k > END_AGE || lobe_q[k].lane <= lobe_q[END_AGE-1].lane)) begin
         first_hit = 1'b1;
-        first_pos   = {1'b0, lobe_q[k].lane} + (LANE_W + 1)'(1) + {{(LANE_W - 1){lobe_q[k].adjust[1]}}, lobe_q[k].adjust};
+        first_pos = (LANE_W + 1)'(lobe_q[k].lane) + (LANE_W + 1)'(1)
+                  + (LANE_W + 1)'(lobe_q[k].move);
         first_stamp = first_pos[LANE_W] ? lobe_q[k-1].stamp : lobe_q[k].stamp;
         first_lane = first_pos[LANE_W-1:0];
       end
