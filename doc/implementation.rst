@@ -235,19 +235,26 @@ started on, and ``rtl/`` was clean in every run.
 ==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 Block               Cells   Area    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)  Commit
 ==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
+amr_input_cond      24,225  3,846   159       54       978       17       0    yes     pass         309       7efdc54
 amr_det_lag         36,168  4,952   258       62       1,049     24       0    yes     pass         408       750f154
+amr_det_xcorr       60,889  7,434   713       66       1,298     25       0    yes     pass         2,463     7efdc54
+amr_det_peak        61,892  8,698   296       55       1,083     19       0    yes     pass         739       910eb62
 amr_det_sync        14,595  1,960   272       66       1,037     24       0    yes     pass         269       910eb62
+amr_delay_line      21,930  20,472  658       40       1,421     21       0    yes     pass         329       7efdc54
 amr_corr_matrix     22,245  2,991   163       48       979       19       0    yes     pass         398       0f8eb4b
 amr_corr_rotate     21,022  2,810   177       54       990       19       0    yes     pass         377       aa990c5
 amr_corr_nco        12,397  1,242   192       60       984       31       0    yes     pass         342       8cd2662
-amr_symbol_align    2,253   294     1,360     23       1,556     29       0    yes     pass         172       d062cdc
+amr_symbol_align    2,253   294     1,360     23       1,556     29       0    yes     pass         112       7efdc54
 amr_est_capture     17,447  2,107   286       45       1,266     23       0    yes     pass         352       750f154
 amr_est_bins        18,101  6,489   286       64       1,042     17       0    yes     pass         381       670f599
 amr_est_ratio_lane  20,287  2,700   185       63       985       24       0    yes     pass         373       910eb62
 amr_est_post        23,465  3,078   101       43       943       23       0    yes     pass         403       670f599
+amr_fft_butterfly   4,879   1,892   680       49       1,229     16       0    yes     pass         122       7efdc54
+amr_fft_bf2         5,074   1,723   401       46       1,072     22       0    yes     pass         139       7efdc54
+amr_fft_rotate      20,555  2,800   244       48       1,234     19       0    yes     pass         328       7efdc54
 amr_ch_noise        4,261   557     296       55       1,043     21       0    yes     pass         157       5f1c83b
 amr_ch_refresh      3,509   2,433   891       37       1,318     28       0    yes     pass         119       d062cdc
-amr_ch_align        20,905  2,869   191       47       998       19       0    yes     pass         341       f1711bb
+amr_ch_align        20,558  2,835   176       50       982       19       0    yes     pass         309       5f5ff2b
 amr_ch_lookup       6,241   1,780   937       28       1,221     19       0    yes     pass         142       1280503
 amr_ch_store        24,380  5,904   784       52       1,263     33       0    yes     pass         554       80b72ad
 amr_ch_smooth       10,272  1,476   624       52       1,432     18       0    yes     pass         203       0f8eb4b
@@ -266,8 +273,21 @@ amr_regs            8,776   1,216   214       64       1,020     22       0    y
 
 Every run in the table ended with all nets routed, no violation from the
 router, no negative slack at either corner, and the routed netlist proved
-equal to its RTL. The blocks and parts of section 4 that have no row have
-not yet been laid out on this RTL.
+equal to its RTL. The final RTL is that of commit 9945e56. The following
+rows were laid out on RTL that differs from it in the files named, so
+their figures do not hold for the final RTL:
+
+- ``amr_det_peak``: ``amr_det_peak.sv``
+- ``amr_det_sync``: ``amr_det_sync.sv``
+- ``amr_ch_refresh``: ``amr_ch_pkg.sv``, ``amr_ch_refresh.sv`` and ``amr_pkg.sv``
+- ``amr_eq_tone``: ``amr_eq_tone.sv``
+- ``amr_frame_ctrl``: ``amr_ctrl_sched.sv``
+
+The following parts have not been laid out on any commit of this round, so
+they have no figures: ``amr_fft_bf3``, ``amr_fft_bf4``, ``amr_fft_bf5``,
+``amr_fft_bf6``, ``amr_fft_bf7``, ``amr_fft_bf8``, ``amr_fft_rot2``,
+``amr_fft_rot3``, ``amr_fft_rot4``, ``amr_fft_dft8``, ``amr_fft_obuf``,
+``amr_eq_ramp_pilot``, ``amr_eq_ramp_rotate`` and ``amr_ch_delay_eq``.
 
 5.2 Full design
 ---------------
