@@ -128,39 +128,40 @@ are then reached from outside the macro, and both blocks route clean.
 ===============
 
 The next table lists how each block is laid out. Cell counts are those of
-``make synth UNIT=<module>``, macros included, on commit 1280503.
+``make synth UNIT=<module>``, macros included, on the final RTL
+(commit 9945e56).
 
 ====================  ========  =======================================================
 Block                 Cells     Laid out as
 ====================  ========  =======================================================
 amr_input_cond        20,127    Whole
-amr_frame_detect      139,952   ``amr_det_lag``, ``amr_det_xcorr``, ``amr_det_peak``,
+amr_frame_detect      164,370   ``amr_det_lag``, ``amr_det_xcorr``, ``amr_det_peak``,
                                 ``amr_det_sync``
 amr_delay_line        11,233    Whole
 amr_corrector         51,609    ``amr_corr_matrix``, ``amr_corr_rotate``,
                                 ``amr_corr_nco``
 amr_symbol_align      1,297     Whole
-amr_iq_estimator      197,513   ``amr_est_capture``, ``amr_est_bins``,
+amr_iq_estimator      195,855   ``amr_est_capture``, ``amr_est_bins``,
                                 ``amr_est_ratio_lane``, ``amr_est_post``, and the
                                 FFT parts below for its transform
-amr_fft               151,888   ``amr_fft_butterfly``, ``amr_fft_bf2`` to
+amr_fft               151,643   ``amr_fft_butterfly``, ``amr_fft_bf2`` to
                                 ``amr_fft_bf8``, ``amr_fft_rotate``, ``amr_fft_rot2``
                                 to ``amr_fft_rot4``, ``amr_fft_dft8``,
                                 ``amr_fft_obuf``
-amr_channel_est       149,148   ``amr_ch_noise``, ``amr_ch_refresh``, ``amr_ch_align``,
+amr_channel_est       149,027   ``amr_ch_noise``, ``amr_ch_refresh``, ``amr_ch_align``,
                                 ``amr_ch_lookup``, ``amr_ch_store``, and for
                                 ``amr_ch_front`` (59,855) ``amr_ch_smooth`` and
                                 ``amr_cordic_rot_ch``
-amr_equalizer         197,911   ``amr_eq_tone``, ``amr_eq_track``, and for
-                                ``amr_eq_pilot`` (82,746) ``amr_eq_fine``,
+amr_equalizer         200,655   ``amr_eq_tone``, ``amr_eq_track``, and for
+                                ``amr_eq_pilot`` (83,926) ``amr_eq_fine``,
                                 ``amr_cordic_rot_eq``, ``amr_cordic_vec``,
                                 ``amr_eq_ramp_pilot``, and for ``amr_eq_rotate``
-                                (42,426) ``amr_cordic_rot_eq``, ``amr_ch_delay_eq``,
+                                (42,938) ``amr_cordic_rot_eq``, ``amr_ch_delay_eq``,
                                 ``amr_eq_ramp_rotate``
 amr_demapper          80,834    ``amr_dmp_llr``, ``amr_dmp_pack``
-amr_out_buffer        18,338    Whole
-amr_frame_ctrl        12,649    Whole
-amr_regs              6,802     Whole
+amr_out_buffer        18,347    Whole
+amr_frame_ctrl        12,820    Whole
+amr_regs              7,050     Whole
 ====================  ========  =======================================================
 
 The estimator post stage (``amr_est_post``) contains ``amr_est_passes``,
@@ -206,12 +207,12 @@ is given as none of size.
 ==================  ===================================  ==============
 Module              Logic in no part                     Cells
 ==================  ===================================  ==============
-amr_frame_detect    Own logic                            None of size
+amr_frame_detect    Own logic (estimator stream delay)   6,400
 amr_corrector       Own logic (coefficient sets)         3,300
 amr_iq_estimator    Own logic                            None of size
 amr_fft             Own logic and info FIFO              None of size
 amr_fft_core        Own logic                            None of size
-amr_channel_est     Own logic                            3,100
+amr_channel_est     Own logic                            3,200
 amr_ch_front        Own logic                            9,600
 amr_equalizer       Own logic                            None of size
 amr_eq_pilot        Own logic                            19,000
@@ -238,8 +239,8 @@ Block               Cells   Area    Setup WC  Hold WC  Setup BC  Hold BC  DRC  R
 amr_input_cond      24,225  3,846   159       54       978       17       0    yes     pass         309       7efdc54
 amr_det_lag         36,168  4,952   258       62       1,049     24       0    yes     pass         408       750f154
 amr_det_xcorr       60,889  7,434   713       66       1,298     25       0    yes     pass         2,463     7efdc54
-amr_det_peak        61,892  8,698   296       55       1,083     19       0    yes     pass         739       910eb62
-amr_det_sync        14,595  1,960   272       66       1,037     24       0    yes     pass         269       910eb62
+amr_det_peak        61,416  8,650   252       51       1,067     17       0    yes     pass         209       315b5ee
+amr_det_sync        14,595  1,960   272       66       1,037     24       0    yes     pass         149       315b5ee
 amr_delay_line      21,930  20,472  658       40       1,421     21       0    yes     pass         329       7efdc54
 amr_corr_matrix     22,245  2,991   163       48       979       19       0    yes     pass         398       0f8eb4b
 amr_corr_rotate     21,022  2,810   177       54       990       19       0    yes     pass         377       aa990c5
@@ -252,65 +253,61 @@ amr_est_post        23,465  3,078   101       43       943       23       0    y
 amr_fft_butterfly   4,879   1,892   680       49       1,229     16       0    yes     pass         122       7efdc54
 amr_fft_bf2         5,074   1,723   401       46       1,072     22       0    yes     pass         139       7efdc54
 amr_fft_rotate      20,555  2,800   244       48       1,234     19       0    yes     pass         328       7efdc54
+amr_fft_dft8        10,062  1,384   489       41       1,182     19       0    yes     pass         146       315b5ee
 amr_ch_noise        4,261   557     296       55       1,043     21       0    yes     pass         157       5f1c83b
-amr_ch_refresh      3,509   2,433   891       37       1,318     28       0    yes     pass         119       d062cdc
+amr_ch_refresh      3,231   2,418   948       28       1,344     28       0    yes     pass         123       5f5ff2b
 amr_ch_align        20,558  2,835   176       50       982       19       0    yes     pass         309       5f5ff2b
 amr_ch_lookup       6,241   1,780   937       28       1,221     19       0    yes     pass         142       1280503
 amr_ch_store        24,380  5,904   784       52       1,263     33       0    yes     pass         554       80b72ad
 amr_ch_smooth       10,272  1,476   624       52       1,432     18       0    yes     pass         203       0f8eb4b
 amr_cordic_rot_ch   11,771  1,657   321       66       1,256     24       0    yes     pass         227       0f8eb4b
-amr_eq_tone         21,275  2,788   198       51       1,218     18       0    yes     pass         344       750f154
+amr_eq_tone         21,356  2,788   159       52       1,204     19       0    yes     pass         325       5f5ff2b
 amr_eq_track        5,989   782     112       51       955       20       0    yes     pass         215       670f599
 amr_eq_fine         23,627  3,229   202       38       1,232     19       0    yes     pass         399       0f8eb4b
 amr_cordic_rot_eq   8,450   1,192   464       64       1,340     22       0    yes     pass         182       0f8eb4b
 amr_cordic_vec      7,735   1,085   264       63       1,245     23       0    yes     pass         228       670f599
+amr_eq_ramp_pilot   1,458   182     493       37       1,349     33       0    yes     pass         84        315b5ee
 amr_dmp_llr         19,054  2,527   204       51       1,212     20       0    yes     pass         389       0f8eb4b
 amr_dmp_pack        10,130  1,250   745       40       1,257     27       0    yes     pass         252       0f8eb4b
 amr_out_buffer      29,413  20,298  1,098     59       1,450     8        0    yes     pass         530       670f599
-amr_frame_ctrl      15,710  2,108   180       36       1,048     22       0    yes     pass         241       750f154
+amr_frame_ctrl      16,038  2,132   199       44       1,050     23       0    yes     pass         179       315b5ee
 amr_regs            8,776   1,216   214       64       1,020     22       0    yes     pass         176       910eb62
 ==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 
 Every run in the table ended with all nets routed, no violation from the
 router, no negative slack at either corner, and the routed netlist proved
-equal to its RTL. The final RTL is that of commit 9945e56. The following
-rows were laid out on RTL that differs from it in the files named, so
-their figures do not hold for the final RTL:
-
-- ``amr_det_peak``: ``amr_det_peak.sv``
-- ``amr_det_sync``: ``amr_det_sync.sv``
-- ``amr_ch_refresh``: ``amr_ch_pkg.sv``, ``amr_ch_refresh.sv`` and ``amr_pkg.sv``
-- ``amr_eq_tone``: ``amr_eq_tone.sv``
-- ``amr_frame_ctrl``: ``amr_ctrl_sched.sv``
+equal to its RTL. The final RTL is that of commit 9945e56.
 
 The following parts have not been laid out on any commit of this round, so
 they have no figures: ``amr_fft_bf3``, ``amr_fft_bf4``, ``amr_fft_bf5``,
 ``amr_fft_bf6``, ``amr_fft_bf7``, ``amr_fft_bf8``, ``amr_fft_rot2``,
-``amr_fft_rot3``, ``amr_fft_rot4``, ``amr_fft_dft8``, ``amr_fft_obuf``,
-``amr_eq_ramp_pilot``, ``amr_eq_ramp_rotate`` and ``amr_ch_delay_eq``.
+``amr_fft_rot3``, ``amr_fft_rot4``, ``amr_fft_obuf``,
+``amr_eq_ramp_rotate`` and ``amr_ch_delay_eq``.
 
 5.2 Full design
 ---------------
 
 The next table gives the figures of ``make synth`` for ``amr_ofdm_rx`` on
-commit 745f136, with four threads on a shared machine. Slack is the
+commit c443509, with four threads on a shared machine. That commit holds
+every RTL change of the release but the first-path search of the frame
+detector and its schedule change in the frame controller. The search adds
+about 24,000 cells to the detector. Slack is the
 synthesis estimate of the layout, with wires, port buffers and a clock
 tree included.
 
 =================================  ================
 Figure                             Value
 =================================  ================
-Cells, macros included             1,054,419
-Registers                          185,526
-Area                               219,272 um2
-Worst setup slack, slow corner     28 ps
-Run time, four threads             50 minutes
-Peak memory                        9.1 GB
+Cells, macros included             1,050,443
+Registers                          185,394
+Area                               218,637 um2
+Worst setup slack, slow corner     5 ps
+Run time, four threads             29 minutes
+Peak memory                        6.8 GB
 =================================  ================
 
-The latest path is a micro-rotation stage of a rotator that returns the
-channel estimate from the timing ramp (``u_channel_est.g_back[0].u_rot``,
-``z_q[11]`` to ``x_q[12]``).
+The latest path runs inside an LLR lane of the demapper
+(``u_demapper.g_tone[3].u_llr``, ``weight_mant_s6`` to ``mag_s7``).
 
 6. Limits
 =========
