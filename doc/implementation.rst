@@ -252,8 +252,13 @@ amr_est_ratio_lane  20,287  2,700   185       63       985       24       0    y
 amr_est_post        23,465  3,078   101       43       943       23       0    yes     pass         403       670f599
 amr_fft_butterfly   4,879   1,892   680       49       1,229     16       0    yes     pass         122       7efdc54
 amr_fft_bf2         5,074   1,723   401       46       1,072     22       0    yes     pass         139       7efdc54
+amr_fft_bf3         5,221   1,267   512       43       1,148     21       0    yes     pass         141       50e3449
+amr_fft_bf6         8,082   1,017   436       37       1,109     19       0    yes     pass         78        50e3449
+amr_fft_bf7         4,998   632     622       48       1,194     24       0    yes     pass         131       50e3449
 amr_fft_rotate      20,555  2,800   244       48       1,234     19       0    yes     pass         328       7efdc54
+amr_fft_rot2        20,201  2,774   262       50       1,245     21       0    yes     pass         154       50e3449
 amr_fft_dft8        10,062  1,384   489       41       1,182     19       0    yes     pass         146       315b5ee
+amr_fft_obuf        54,950  18,039  392       55       1,218     21       0    yes     pass         272       315b5ee
 amr_ch_noise        4,261   557     296       55       1,043     21       0    yes     pass         157       5f1c83b
 amr_ch_refresh      3,231   2,418   948       28       1,344     28       0    yes     pass         123       5f5ff2b
 amr_ch_align        20,558  2,835   176       50       982       19       0    yes     pass         309       5f5ff2b
@@ -267,6 +272,7 @@ amr_eq_fine         23,627  3,229   202       38       1,232     19       0    y
 amr_cordic_rot_eq   8,450   1,192   464       64       1,340     22       0    yes     pass         182       0f8eb4b
 amr_cordic_vec      7,735   1,085   264       63       1,245     23       0    yes     pass         228       670f599
 amr_eq_ramp_pilot   1,458   182     493       37       1,349     33       0    yes     pass         84        315b5ee
+amr_ch_delay_eq     2,375   1,325   1,367     21       1,434     21       0    yes     pass         71        50e3449
 amr_dmp_llr         19,054  2,527   204       51       1,212     20       0    yes     pass         389       0f8eb4b
 amr_dmp_pack        10,130  1,250   745       40       1,257     27       0    yes     pass         252       0f8eb4b
 amr_out_buffer      29,413  20,298  1,098     59       1,450     8        0    yes     pass         530       670f599
@@ -279,10 +285,8 @@ router, no negative slack at either corner, and the routed netlist proved
 equal to its RTL. The final RTL is that of commit 9945e56.
 
 The following parts have not been laid out on any commit of this round, so
-they have no figures: ``amr_fft_bf3``, ``amr_fft_bf4``, ``amr_fft_bf5``,
-``amr_fft_bf6``, ``amr_fft_bf7``, ``amr_fft_bf8``, ``amr_fft_rot2``,
-``amr_fft_rot3``, ``amr_fft_rot4``, ``amr_fft_obuf``,
-``amr_eq_ramp_rotate`` and ``amr_ch_delay_eq``.
+they have no figures: ``amr_fft_bf4``, ``amr_fft_bf5``, ``amr_fft_bf8``,
+``amr_fft_rot3``, ``amr_fft_rot4`` and ``amr_eq_ramp_rotate``.
 
 5.2 Full design
 ---------------
