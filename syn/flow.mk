@@ -113,8 +113,9 @@ UNIT_LISTS.amr_fft_rot2       := rtl/fft.f
 UNIT_LISTS.amr_fft_rot3       := rtl/fft.f
 UNIT_LISTS.amr_fft_rot4       := rtl/fft.f
 
-# A block laid out at a reduced size names its top parameters as
-# UNIT_PARAMETERS.<module> := NAME=VALUE ...
+# A block laid out at a reduced size, or at the parameters of its one
+# user, names its top parameters as UNIT_PARAMETERS.<module> := NAME=VALUE ...
+UNIT_PARAMETERS.amr_ch_smooth      := IN_W=21 SIDE_W=63 ERR_DROP=2
 
 # A shared module laid out at the parameters of one user is given a run
 # name of its own, which names the module in UNIT_MODULE.<name>.
