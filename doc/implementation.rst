@@ -23,7 +23,8 @@ and constraints. A submodule above 40,000 cells is in turn laid out as its
 own submodules, unless it has none of size.
 
 The steps and their make targets are listed in the next table. ``UNIT``
-names the module and defaults to ``amr_ofdm_rx``.
+names the module, or the run name of a part (section 4), and defaults to
+``amr_ofdm_rx``.
 
 ===========================  ==============================  ========================
 Steps                        Target                          Output folder
@@ -70,10 +71,11 @@ Output load                     2 fF        All outputs
 
 Every block input comes from a register of a neighbouring block, and
 every output goes to one. The wiring and the neighbouring block are
-therefore given a fifth of the period on each side of a boundary. The minimum input delay stands for the insertion delay of
-the shared clock tree ahead of the driving register, which the ideal input
-clock of a block run leaves out. Without it, the layout would add hold
-buffers on every input for a race that the full design does not have.
+therefore given a fifth of the period on each side of a boundary. The
+minimum input delay stands for the insertion delay of the shared clock
+tree ahead of the driving register, which the ideal input clock of a
+block run leaves out. Without it, the layout would add hold buffers on
+every input for a race that the full design does not have.
 
 The one exception is a false path from ``rst_n``. The reset is asserted
 asynchronously, and its net is not buffered before placement. Its release
@@ -190,9 +192,12 @@ out at their default parameters, which match the first butterfly
 (``u_bf1``), the first rotator (``u_rot1``) and the DFT8 of
 ``amr_fft_core``. The other butterflies and rotators of the core are laid
 out as ``amr_fft_bf2`` to ``amr_fft_bf8`` and ``amr_fft_rot2`` to
-``amr_fft_rot4``, at the parameters of the instance of the same number.
-``amr_cordic_vec`` is laid out at its default parameters, which match
-both vectoring units of ``amr_eq_pilot``. ``amr_det_xcorr``,
+``amr_fft_rot4``, at the parameters of the instance of the same number
+(``u_bf2``, ``u_rot2`` and so on). ``amr_cordic_vec`` is laid out at its
+default parameters, which match both vectoring units of ``amr_eq_pilot``.
+``amr_ch_smooth`` is laid out at the parameters of its one instance
+(``u_smooth`` of ``amr_ch_front``). The instances of every other part
+share one set of parameters, and the part is laid out at that set. ``amr_det_xcorr``,
 ``amr_det_peak`` and ``amr_fft_obuf`` are above 40,000 cells but have no
 submodules of size and no parameter that reduces them, so they are laid
 out whole.
@@ -213,7 +218,7 @@ amr_iq_estimator    Own logic                            None of size
 amr_fft             Own logic and info FIFO              None of size
 amr_fft_core        Own logic                            None of size
 amr_channel_est     Own logic                            3,200
-amr_ch_front        Own logic                            9,600
+amr_ch_front        Own logic                            7,700
 amr_equalizer       Own logic                            None of size
 amr_eq_pilot        Own logic                            19,000
 amr_eq_rotate       Own logic (result sets)              11,400
@@ -253,10 +258,15 @@ amr_est_post        23,465  3,078   101       43       943       23       0    y
 amr_fft_butterfly   4,879   1,892   680       49       1,229     16       0    yes     pass         122       7efdc54
 amr_fft_bf2         5,074   1,723   401       46       1,072     22       0    yes     pass         139       7efdc54
 amr_fft_bf3         5,221   1,267   512       43       1,148     21       0    yes     pass         141       50e3449
+amr_fft_bf4         6,507   1,476   304       44       1,021     24       0    yes     pass         144       50e3449
+amr_fft_bf5         11,250  1,453   648       32       1,212     18       0    yes     pass         129       4f45bf3
 amr_fft_bf6         8,082   1,017   436       37       1,109     19       0    yes     pass         78        50e3449
 amr_fft_bf7         4,998   632     622       48       1,194     24       0    yes     pass         131       50e3449
+amr_fft_bf8         4,986   598     446       47       1,103     30       0    yes     pass         129       50e3449
 amr_fft_rotate      20,555  2,800   244       48       1,234     19       0    yes     pass         328       7efdc54
 amr_fft_rot2        20,201  2,774   262       50       1,245     21       0    yes     pass         154       50e3449
+amr_fft_rot3        18,850  2,538   304       35       1,258     20       0    yes     pass         234       4f45bf3
+amr_fft_rot4        25,703  3,224   224       54       1,231     20       0    yes     pass         358       4f45bf3
 amr_fft_dft8        10,062  1,384   489       41       1,182     19       0    yes     pass         146       315b5ee
 amr_fft_obuf        54,950  18,039  392       55       1,218     21       0    yes     pass         272       315b5ee
 amr_ch_noise        4,261   557     296       55       1,043     21       0    yes     pass         157       5f1c83b
@@ -264,7 +274,7 @@ amr_ch_refresh      3,231   2,418   948       28       1,344     28       0    y
 amr_ch_align        20,558  2,835   176       50       982       19       0    yes     pass         309       5f5ff2b
 amr_ch_lookup       6,241   1,780   937       28       1,221     19       0    yes     pass         142       1280503
 amr_ch_store        24,380  5,904   784       52       1,263     33       0    yes     pass         554       80b72ad
-amr_ch_smooth       10,272  1,476   624       52       1,432     18       0    yes     pass         203       0f8eb4b
+amr_ch_smooth       12,759  1,790   577       51       1,390     19       0    yes     pass         132       ddf6fba
 amr_cordic_rot_ch   11,771  1,657   321       66       1,256     24       0    yes     pass         227       0f8eb4b
 amr_eq_tone         21,356  2,788   159       52       1,204     19       0    yes     pass         325       5f5ff2b
 amr_eq_track        5,989   782     112       51       955       20       0    yes     pass         215       670f599
@@ -272,6 +282,7 @@ amr_eq_fine         23,627  3,229   202       38       1,232     19       0    y
 amr_cordic_rot_eq   8,450   1,192   464       64       1,340     22       0    yes     pass         182       0f8eb4b
 amr_cordic_vec      7,735   1,085   264       63       1,245     23       0    yes     pass         228       670f599
 amr_eq_ramp_pilot   1,458   182     493       37       1,349     33       0    yes     pass         84        315b5ee
+amr_eq_ramp_rotate  2,366   294     337       35       1,278     33       0    yes     pass         105       4f45bf3
 amr_ch_delay_eq     2,375   1,325   1,367     21       1,434     21       0    yes     pass         71        50e3449
 amr_dmp_llr         19,054  2,527   204       51       1,212     20       0    yes     pass         389       0f8eb4b
 amr_dmp_pack        10,130  1,250   745       40       1,257     27       0    yes     pass         252       0f8eb4b
@@ -282,11 +293,13 @@ amr_regs            8,776   1,216   214       64       1,020     22       0    y
 
 Every run in the table ended with all nets routed, no violation from the
 router, no negative slack at either corner, and the routed netlist proved
-equal to its RTL. The final RTL is that of commit 9945e56.
+equal to its RTL. The final RTL is that of commit 9945e56. The RTL files
+of every row are the same at the commit of its run as at that commit, so
+every figure in the table holds for the final RTL.
 
-The following parts have not been laid out on any commit of this round, so
-they have no figures: ``amr_fft_bf4``, ``amr_fft_bf5``, ``amr_fft_bf8``,
-``amr_fft_rot3``, ``amr_fft_rot4`` and ``amr_eq_ramp_rotate``.
+Every block and part of section 4 has a row. The runs shared the machine
+with other jobs, so their times vary by several times with its load. Most
+of the time of ``amr_det_xcorr`` went to its equivalence check.
 
 5.2 Full design
 ---------------
