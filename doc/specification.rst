@@ -478,10 +478,19 @@ tones and (1 2 1) / 4 on k = ±2 and ±559. The edge tones ±1 and ±560 take
 the one-sided filter (10 6 3 0 -3) / 16 over the edge tone and the four
 tones inward of it, which is exact for a channel linear in k and keeps 0.60
 of the least-squares noise power (the 5-tap filter keeps 0.22). With
-smoothing disabled every tone keeps its least-squares value. The noise
-variance is the mean squared residual of the 5-tap smoother over the 1,112
-tones k = ±3 to ±558, divided by 46/64 to account for the smoother's own
-share. The edge and near-edge filters do not enter it.
+smoothing disabled every tone keeps its least-squares value.
+
+The smoother assumes that the channel varies slowly across tones. A path
+tau samples after the one that the window is timed on turns by
+2 pi tau / 2,048 a tone, and the 5-tap smoother passes it with a gain of
+(2 + 4 cos theta + 2 cos 2 theta) / 8 at theta = 2 pi tau / 2,048. That
+gain is 0.993 at 32 samples, 0.97 at 64 and 0.65 at 240. Smoothing must be
+disabled (``SMOOTH_ENABLE`` cleared) on a channel with a path of
+significant power more than about 32 samples after the first.
+
+The noise variance is the mean squared residual of the 5-tap smoother over
+the 1,112 tones k = ±3 to ±558, divided by 46/64 to account for the
+smoother's own share. The edge and near-edge filters do not enter it.
 
 A midamble pair refreshes the half it populates from the T1 window's
 values, and T2 supplies only its flags. The pair's timing ramp is removed

@@ -11,6 +11,11 @@ package amr_test_pkg;
   // that leaves every window free of the neighbouring symbols
   localparam int SPREAD = N_CP - 16;
 
+  // Channel smoothing off, as the specification requires for a path this far
+  // from the first
+  localparam logic [11:0] EQ_LOOP_ADDR = 12'h094;
+  localparam logic [31:0] EQ_LOOP_UNSMOOTHED = 32'h0014_0F28;
+
   class amr_test;
     static task run(amr_tb_env env);
       amr_tb_scenario sc = new(env.seed);
@@ -29,6 +34,7 @@ package amr_test_pkg;
       gains.push_back(c_make(0.0, 1.0));
       sc.channel.set_taps(delays, gains);
       repeat (3) void'(sc.add_sf(MOD_QAM64));
+      sc.rx_cfg.smooth_enable = 0;
       sc.build();
 
       env.start(sc);
@@ -36,6 +42,7 @@ package amr_test_pkg;
       env.power_on_reset();
       env.configure();
       env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+      env.apb.write(EQ_LOOP_ADDR, EQ_LOOP_UNSMOOTHED);
       env.play();
       env.drain();
 
