@@ -72,8 +72,9 @@ A row whose test does not exist yet says so.
        erased.
      - ``ch_eq`` (slip in the last data slot before a midamble and in a
        midamble's prefix), ``ctrl_recovery`` (window and timebase moved),
-       ``top_slip_midamble_prefix``, ``top_slip_midamble`` (fails on two
-       LLR magnitudes near DC, see the known issues)
+       ``top_slip_midamble_prefix``, ``top_slip_midamble``,
+       ``top_slip_midamble_draw`` and ``top_slip_midamble_t1`` (see DR-24
+       and DR-25)
    * - DR-7
      - An uncorrectable channel-store word on a pilot still feeds every
        pilot statistic and turns every tone by 0.055 rad, unflagged.
@@ -106,7 +107,8 @@ A row whose test does not exist yet says so.
      - medium
      - Header tones multiplied by a known ±1 sequence, removed in the
        combiner.
-     - ``ctrl_header``
+     - ``ctrl_header`` (sequence removed and copies combined). No test
+       measures the header's peak-to-average or clipping.
    * - DR-12
      - At a 0.45 fractional offset the leakage near DC exceeds the image, and
        a spread bound set from noise alone rejects valid estimates.
@@ -157,7 +159,8 @@ A row whose test does not exist yet says so.
        same k mod 8 bank of the output buffer.
      - high
      - Output buffer banked by (k + floor(k / 256)) mod 8.
-     - ``fft_path`` (bank conflicts asserted)
+     - ``fft_path`` (distinct banks asserted for the eight bins written
+       and the four tones read in each cycle)
 
 2. Sample-clock tracking
 ========================
@@ -215,3 +218,110 @@ and each fix is in the specification.
      - ``est_targets`` at +20 and -20 ppm, ``top_drift`` (EVM of the first
        ten symbols after each midamble against the model)
 
+3. Sync correction and recovery rules
+=====================================
+
+The correction of the timing accumulator from confirmed syncs, the wider
+bound for a move against the latest one, and the recovery rules of section
+7.1 of the specification (erasure by descriptor after a slip, the slip from
+a midamble pair, the FFT output buffer's guard and the accounting of
+abandoned slots) were reviewed after they were built, from the
+specification alone. Cases that hold are listed too, with the test that
+runs them. The last two rows were found while debugging a slip before a
+midamble.
+
+.. list-table:: Findings on the sync correction and recovery rules
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-17
+     - N_data 100 and a one-sample slip early in the header slot, so that
+       the CE window has the old timing and the header window the new. The
+       header's pilots show the slip, the slip rule erases the header, the
+       header fails and all 100 data symbols are dropped and counted (1,024
+       at the longest superframe).
+     - medium (symbols lost, counted)
+     - Proposed: the header is not erased by its own slip, by the slip
+       rule of its epoch or by its pilot EVM. Its tones are turned with the
+       updated tau and the CRC decides. Not built.
+     - ``top_slip_in_header`` (fails, see the known issues)
+   * - DR-18
+     - N_data 8 and a slip of +1 before data symbol 3. The equalizer's
+       report arrives while the next superframe's pair is created, so the
+       slip is not taken, but its timing report still moves the accumulator
+       one sample and the next header moves. With N_data 65 the report
+       arrives after the next CE slot, and the 7/8 bound holds off a move
+       back.
+     - none, holds
+     - None. A slip that is not taken leaves its timing report to be
+       applied as usual.
+     - ``top_slip_stale_eq``, ``top_slip_stale_eq_early``,
+       ``top_slip_stale_pair``, ``top_slip_stale_pair_early``,
+       ``top_slip_stale_pair_drift`` (20 ppm)
+   * - DR-19
+     - The far end steps by two samples at a sync. The sync is confirmed,
+       the windows stay two samples off, and the correction moves the
+       accumulator by 0.5, 0.375, 0.28 and so on, giving two moves and no
+       erasure. A step of three samples and one of 256 re-time, one of -257
+       drops lock and acquires again, and nothing moves with the timing
+       loop off.
+     - none, holds
+     - None.
+     - ``top_sync_step_p2``, ``top_sync_step_m2``, ``top_sync_step_p3``,
+       ``top_sync_step_m3``, ``top_sync_step_prefix``,
+       ``top_sync_step_far``, ``top_sync_step_untimed``
+   * - DR-20
+     - A step of +1 at superframe 3 and -1 at superframe 8. The move back
+       runs against the latest move and waits for the 7/8 bound, about six
+       superframes against about two with 5/8.
+     - none, holds
+     - None.
+     - ``top_sync_step_back`` (slot starts against the model's schedule)
+   * - DR-21
+     - At 20 ppm three superframes of N_data 200 take the accumulator about
+       30 samples from the acquisition grid. The far end restarts after data
+       symbol 100, and late reports of the old superframe, one of them a
+       slip measured on a window that holds the new preamble, arrive after
+       the far-off sync.
+     - none, holds
+     - None. 54 moves for a drift of 53.5 samples, largest window error
+       1.05 samples.
+     - ``top_restart_drift``
+   * - DR-22
+     - A slip inside the CE window. Late in the window the header shows it,
+       and the superframe is dropped and counted. In its first 200 samples
+       the header passes, and the data leave unerased at -12 to -17 dB EVM
+       in the model, with soft bits that predict more wrong signs than occur.
+     - low (degraded, not flagged)
+     - None.
+     - ``top_slip_in_ce``, ``top_slip_in_ce_edge``
+   * - DR-23
+     - A -1 lane-wrap move at the first DATA slot after a midamble pair
+       leaves the FFT output buffer 5 cycles to spare, not 6.
+     - none, holds
+     - The figure in the specification is corrected.
+     - ``top_drift_wrap`` (``make test-long``)
+   * - DR-24
+     - A slip in the middle of the last data window before a midamble gives
+       a coarse pilot slope inside its bound and a fine residual of 2.8
+       samples. The loop takes it into tau, the pair's ramp is removed with
+       that tau, its slope misses the slip, the half is refreshed with the
+       slip in it and later symbols leave with wrong timing, untagged.
+     - high
+     - A symbol without a slip whose fine residual exceeds a quarter sample
+       is erased and holds both loops.
+     - ``top_slip_midamble_draw``, ``top_slip_midamble`` (coverage build)
+   * - DR-25
+     - A slip inside the T1 window keeps the pair's slope inside its bound
+       and refreshes a half with part of the slip, and symbols leave after
+       the window move with a timing error in that half, untagged.
+     - high
+     - When the first symbol after a refresh reports a slip of the pair's
+       superframe and epoch, the stored estimate is given up and the rest
+       of the superframe is erased until the next CE.
+     - ``top_slip_midamble_t1``

@@ -233,7 +233,8 @@ cycles between the first beats of windows i - 1 and i, and
 d(i) = max(0, d(i - 1) + 280 - s(i)) the read lag, symbol i has been read
 completely before window i + 2 needs its buffer if
 s(i + 1) + s(i + 2) >= 538 + d(i). The schedule of section 3.1 meets
-this with at least 6 cycles to spare at the pair.
+this with at least 5 cycles to spare at the pair. The least margin comes
+from a move of -1 with a lane wrap at the first DATA slot after the pair.
 
 A window whose buffer still holds a symbol that has not been read
 completely is dropped whole. None of its tones leave, and the symbols
