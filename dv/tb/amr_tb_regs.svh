@@ -29,7 +29,8 @@ localparam int          EVENT_SLIP            = 14;
 localparam int          EVENT_SYM_DELIVERED   = 15;
 localparam int          EVENT_SYM_DROPPED     = 16;
 localparam int          EVENT_LOCK_LOST       = 17;
-localparam int          EVENT_COUNT           = 19;
+localparam int          EVENT_WIN_DROPPED     = 19;
+localparam int          EVENT_COUNT           = 20;
 
 function automatic logic [11:0] count_addr(int event_index);
   return REG_COUNT_BASE + 12'(4 * event_index);

@@ -8,7 +8,6 @@ package amr_test_pkg;
   import amr_tb_pkg::*;
 
   class amr_test;
-    localparam int EVENT_WIN_DROPPED = 19;
     localparam logic [11:0] REG_LOG_DATA = 12'h018;
     localparam int LOG_DEPTH = 16;
     localparam int TONE_BEATS_READ = 280;
