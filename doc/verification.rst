@@ -760,8 +760,8 @@ that the end of a test checks is taken from the output of the register
 the netlist. The equalizer monitor is left out, so a gate-level run prints
 no EVM figure.
 
-The results of the runs are given in the next table. The netlist of
-7fdafab has 1,051,656 cells. Its build takes about 40 s and 2.6 GB, and it
+The results of the runs are given in the next table. The netlists of
+7fdafab and c443509 have 1,051,656 and 1,050,443 cells. Its build takes about 40 s and 2.6 GB, and it
 then runs at about 50 cycles a second, so a test of 100,000 cycles would
 take about half an hour. Wall time includes the build and varied with the
 load of the machine.
@@ -774,6 +774,9 @@ gate-xstart                     4f788aa   fail    4,005   126 s
 gate-sim, top_smoke, seed 1     7fdafab   pass    11,492  279 s
 gate-sim, top_smoke, seed 2     7fdafab   pass    11,492  226 s
 gate-xstart                     7fdafab   pass    4,005   194 s
+gate-sim, top_smoke, seed 1     c443509   pass    11,492  144 s
+gate-sim, top_smoke, seed 2     c443509   pass    11,492  129 s
+gate-xstart                     c443509   pass    4,005   79 s
 ==============================  ========  ======  ======  =========
 
 The failed run found TLAST unknown in every cycle after reset. TLAST was
