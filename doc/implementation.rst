@@ -305,26 +305,24 @@ of the time of ``amr_det_xcorr`` went to its equivalence check.
 ---------------
 
 The next table gives the figures of ``make synth`` for ``amr_ofdm_rx`` on
-commit c443509, with four threads on a shared machine. That commit holds
-every RTL change of the release but the first-path search of the frame
-detector and its schedule change in the frame controller. The search adds
-about 24,000 cells to the detector. Slack is the
-synthesis estimate of the layout, with wires, port buffers and a clock
-tree included.
+commit 9945e56, the final RTL, with six threads on a shared machine. Slack
+is the synthesis estimate of the layout, with wires, port buffers and a
+clock tree included.
 
 =================================  ================
 Figure                             Value
 =================================  ================
-Cells, macros included             1,050,443
-Registers                          185,394
-Area                               218,637 um2
+Cells, macros included             1,073,919
+Registers                          192,897
+Area                               222,701 um2
 Worst setup slack, slow corner     5 ps
-Run time, four threads             29 minutes
-Peak memory                        6.8 GB
+Run time, six threads              24 minutes
+Peak memory                        10.1 GB
 =================================  ================
 
-The latest path runs inside an LLR lane of the demapper
-(``u_demapper.g_tone[3].u_llr``, ``weight_mant_s6`` to ``mag_s7``).
+The latest path is a micro-rotation stage of a rotator that returns the
+channel estimate from the timing ramp (``u_channel_est.g_back[1].u_rot``,
+``z_q[20]`` to ``x_q[21]``). No timing exception was added for it.
 
 6. Limits
 =========

@@ -761,7 +761,8 @@ the netlist. The equalizer monitor is left out, so a gate-level run prints
 no EVM figure.
 
 The results of the runs are given in the next table. The netlists of
-7fdafab and c443509 have 1,051,656 and 1,050,443 cells. Its build takes about 40 s and 2.6 GB, and it
+7fdafab, c443509 and 9945e56 (the final RTL) have 1,051,656, 1,050,443 and
+1,073,919 cells. A build takes about 40 s and 2.6 GB, and the netlist
 then runs at about 50 cycles a second, so a test of 100,000 cycles would
 take about half an hour. Wall time includes the build and varied with the
 load of the machine.
@@ -777,6 +778,9 @@ gate-xstart                     7fdafab   pass    4,005   194 s
 gate-sim, top_smoke, seed 1     c443509   pass    11,492  144 s
 gate-sim, top_smoke, seed 2     c443509   pass    11,492  129 s
 gate-xstart                     c443509   pass    4,005   79 s
+gate-sim, top_smoke, seed 1     9945e56   pass    11,492  112 s
+gate-sim, top_smoke, seed 2     9945e56   pass    11,492  112 s
+gate-xstart                     9945e56   pass    4,005   45 s
 ==============================  ========  ======  ======  =========
 
 The failed run found TLAST unknown in every cycle after reset. TLAST was
