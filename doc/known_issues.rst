@@ -19,23 +19,15 @@ The tests and targets below fail at this commit. A listed test stays in
 
    * - Item
      - Reason
-   * - ``det_echo``
-     - The detector reports the sync end of the strongest path. With a
-       second path 6 dB stronger and 240 samples behind the first, every
-       sync is reported 240 samples late (also at 8, 32, 96 and 160
-       samples). The test expects the first path. A first-path rule was
-       tried once and could not be separated from noise at 10 dB SNR
-       (``det_stats``), and the corrected end would be known only about
-       62 cycles after the first path's end, later than the T1 capture
-       starts. The specification (section 5.2) states that a strongest
-       path lagging the first by more than the back-off is not supported.
-       A fix needs an earlier end test or a later capture start, which
-       changes the acquisition timing and needs a review first.
-   * - ``top_two_path``
-     - The same cause at the top level. With the later path 6 dB stronger
-       and 240 samples behind, the windows follow the later path, the first
-       path's next symbol enters every window, and the design and the model
-       differ in which symbols they erase (the design erases 173 of them).
+   * - ``top_slip_in_header``
+     - A one-sample slip early in the header slot leaves the CE window with
+       the old timing and the header window with the new. The header's
+       pilots show the slip, the slip rule of section 5.8 erases the header,
+       the header fails and all data symbols of the superframe are dropped
+       and counted (100 of 100 on both seeds). Nothing leaves unflagged.
+       The proposed fix (review finding DR-17) lets the CRC decide on a
+       header turned with the updated tau. It changes the specification
+       first and is not built.
    * - ``top_drift_short``
      - Forty-eight superframes of N_data 1 at +20 ppm. No re-time, no
        spurious move and no LLR difference against the model, but one CE
@@ -44,65 +36,50 @@ The tests and targets below fail at this commit. A listed test stays in
        and converges over several superframes, and the offset that builds
        up meanwhile is pulled back by the sync correction (section 5.10) at
        a gain of 1/4 only. A gain of 1/2 passes this test but moves the
-       windows after a single sync two samples off. The test takes the
-       integer offset of its reference from the first slot it sees, which
-       its author gives as uncertain by up to half a sample. That was not
-       checked.
+       windows after a single sync two samples off.
+   * - ``top_drift_short2_draw``, and ``top_drift_short2`` in the coverage
+       build
+     - The same scenario at -20 ppm with one echo at 46 samples, on the
+       draw of the coverage build (fixed in ``top_drift_short2_draw`` so
+       that it fails in the simulator too). One CE window lies 1.29 samples
+       from the true arrival, and two LLRs on tone 4 in superframe 1 differ
+       from the model (-16 against -7, and 4 against -6). The window lag is
+       likely the cause of ``top_drift_short``. The LLRs are not explained.
    * - ``top_drift_pair2`` (``make test-long``)
      - A full superframe of 1024-QAM with a drift rate that makes moves
        fall due inside midamble pairs. Moves, windows and the EVM agree
        with the model (both -34.91 dB), but two single LLRs near zero, in
        data symbols 605 and 657, differ from the model by 5 units against a
-       tolerance of 4 plus a quarter of the model's value. The design's
-       tones within ±8 of DC are 0.26 dB better than the model's in this
-       run. The cause is not found. The test passed before the sync
-       correction and the model's capture and DC-rounding changes were
-       merged, and it runs outside CI.
-   * - ``top_slip_midamble`` in the coverage build
-     - The coverage build draws other impairments from the same seed (SNR
-       40 dB, offset -1.29, 393 Hz of phase noise, a rejected estimate).
-       The slip in the last data slot before the first midamble is not
-       found by the design (SLIP 0, no refresh skipped, nothing erased),
-       and from data symbol 72 on about 650 LLRs a symbol leave with
-       confident signs opposite to the model's. Either the design passes
-       corrupted data unflagged or the model is wrong here. The cause is not
-       found. In the simulator the test passes. Listed in
-       ``dv/tests/known_fail_coverage.list``.
-   * - ``top_drift_short2`` in the coverage build
-     - With the other draw, one CE window lies 1.29 samples from the true
-       arrival against the limit of 1.25, and two LLR magnitudes in
-       superframe 1 differ from the model. The same cause as
-       ``top_drift_short`` is likely. Listed in
-       ``dv/tests/known_fail_coverage.list``.
-   * - Channel estimator timing
-     - A synthesis of the channel estimator alone after this change misses
-       the 2,222 ps clock by 37 ps (layout estimate of the synthesis). The
-       path is the gain multiply of the shared ``amr_cordic_rot``, whose
-       inputs grew from 18 to 20 bits. Splitting that multiply over one more
-       stage is the likely fix. Not laid out.
+       tolerance of 4 plus a quarter of the model's value. The cause is not
+       found. It was not run again at this commit.
 
-2. Features not yet built
-=========================
+2. Limits of operation
+======================
 
-The features below are specified or planned but not built.
+The limits below are stated in the specification and hold by design.
 
-.. list-table:: Features not yet built
+.. list-table:: Limits of operation
    :header-rows: 1
    :widths: 25 75
 
-   * - Feature
-     - State
+   * - Limit
+     - Reason
+   * - Channel smoothing on long channels
+     - The 5-tap smoother passes a path 240 samples after the first with a
+       gain of 0.65, so smoothing must be disabled for channels with a
+       strong path more than about 32 samples late (section 5.7).
+       ``top_two_path`` runs with smoothing off.
    * - First-path timing
-     - See ``det_echo`` above.
-   * - Gate-level checks
-     - The synthesized netlist has not been simulated, and no netlist has
-       been started from unknown values.
+     - A first path is taken when it reaches 1/8 of the strongest path's
+       level and its pair-prefix correlation passes a fixed threshold
+       (section 5.2). A weaker first path is not found, and the windows then
+       follow the strongest path.
 
 3. Weaknesses
 =============
 
-The weaknesses below were found by tests, by the designers or by reasoning.
-None of them fails a test at this commit.
+The weaknesses below were found by tests, by the designers, by the review
+or by reasoning. None of them fails a test at this commit.
 
 .. list-table:: Weaknesses
    :header-rows: 1
@@ -110,6 +87,30 @@ None of them fails a test at this commit.
 
    * - Item
      - Reason
+   * - Slip near the end of a window
+     - A data symbol whose window holds only its last few samples past a
+       slip shows a fine residual below a quarter sample and is not erased
+       by the slip rules. Its bits are degraded in proportion to the part
+       past the slip, and it is erased only when its pilot EVM exceeds
+       ``EVM_ERASE``. With 1024-QAM the threshold must be set low for such
+       symbols to be erased. The bit check of the slip tests leaves that
+       symbol out.
+   * - Slip early in the CE window
+     - A slip in the first 200 samples of the CE window passes the header,
+       and the superframe's data leave unerased at -12 to -17 dB EVM in the
+       model, with soft bits that predict more wrong signs than occur
+       (review finding DR-22).
+   * - Soft bits on clean superframes
+     - On seed 3 of ``top_slip_in_ce_edge``, clean superframes had more
+       wrong-sign soft bits than their magnitudes predict (18 against 1.0,
+       and 40 against 6.7). Not investigated.
+   * - First-path margins
+     - The first-path test has 1.9 dB of margin for a path 6 dB down at
+       15 dB SNR, and the worst false candidate seen at 10 dB SNR was
+       1.2 dB below the threshold. Only seeds 1 to 3 of ``det_echo`` and
+       ``det_stats`` were run. The DC window can take up to five beats of a
+       leading first path's pair. The change of acquisition timing has not
+       had a design review.
    * - Tones near DC at some offsets
      - At carrier offsets halfway between multiples of 8/7 subcarrier
        (near 0.57, 1.71, 2.86 and 4.0) the sync-slot DC mean leaks part of
@@ -124,30 +125,22 @@ None of them fails a test at this commit.
        sync slot while the receiver searches is not prevented and biases
        only that superframe's DC estimate. The radio stub of the testbench
        applies no step, so the bias is not measured.
-   * - Rate after an acquisition
-     - The equalizer's rate is cleared by the first CE of a lock, but the
-       estimator takes the rate of the latest published loop state at its
-       capture start. The preamble estimate of a new lock therefore uses the
-       rate of the previous lock. The estimator cannot tell an acquisition
-       from SEARCH without a signal from the frame controller.
-   * - Sync correction not reviewed
-     - The correction of the timing accumulator from confirmed syncs and
-       the wider bound for a move against the latest one (section 5.10) were
-       added after the review of the sample-clock tracking change, and have
-       not had that review.
    * - False slips at low SNR
      - The coarse pilot slope reports false slips when the pilots' SNR
-       falls below about 25 dB. A false slip now also moves the loop's tau
-       by one sample and erases the rest of its epoch until the window
-       moves.
+       falls below about 25 dB. A false slip also moves the loop's tau by
+       one sample and erases the rest of its epoch until the window moves.
+       At low pilot SNR the fine residual can also pass a quarter sample and
+       erase single symbols. Neither was measured below 25 dB.
    * - ``ch_eq`` on other seeds
      - About 15 % of seeds outside the test's seed list fail on the
        equalizer's loop-delta check, and seed 38 on an EVM erasure. Both
        fail on the earlier design too. The cause is not found.
-   * - FFT drops of other slots
-     - The FFT output buffer's guard drops a window that would overwrite an
-       unread symbol. Only a dropped DATA window is counted and logged. A
-       dropped PAIR, CE or header window is not.
+   * - Window drops at the top level
+     - By the spacing rule, only the windows of a pair timed from a new sync
+       can be dropped by the FFT output buffer at the top level
+       (``top_retime_drop``). The rules for a dropped CE, header or
+       midamble window are tested at unit level only (``fft_path``,
+       ``ctrl_recovery``).
    * - Late midamble result
      - With N_data 65 a midamble's estimate is ready only about 70 cycles
        before the next sync's capture starts when it takes 560 cycles. The
@@ -159,18 +152,20 @@ None of them fails a test at this commit.
    * - Early tracking
      - The preamble offset error is about 0.005 subcarrier and the residual
        offset loop settles for about 30 symbols.
-   * - Layout coverage
-     - Blocks above 40,000 cells are laid out as their parts. The logic that
-       joins the parts, and hold between blocks, is timed only in the
-       whole-design synthesis.
    * - Channel store area
      - The store uses 40 small single-port macros.
-   * - File size
-     - ``amr_est_post.sv`` holds 676 lines and ``amr_ctrl_sched.sv`` 617,
-       past the house limit of about 600 lines of logic a file.
-   * - Timing of this change
-     - The whole-design synthesis and layout figures of the README were
-       taken before the sample-clock tracking, the recovery changes and the
-       file splits. Only the channel estimator (see above) and the
-       equalizer (met with 16 ps to spare, layout estimate) were
-       synthesized alone since.
+   * - Layout coverage
+     - Blocks above 40,000 cells are laid out as their parts. The logic that
+       joins the parts (about 19,000 cells in the equalizer's pilot stage,
+       11,400 in its rotation stage, 7,700 in the channel estimator's front
+       end and 6,400 in the frame detector, less elsewhere), and hold between
+       blocks, are timed only in the whole-design synthesis.
+   * - Whole-design timing margin
+     - The whole design meets 450 MHz by 5 ps in the synthesis estimate of
+       the layout (``make synth``). Synthesis trades spare time for area, so
+       the figure is small by construction, but the design has not been laid
+       out in one piece.
+   * - Header peak-to-average
+     - The header's ±1 sequence (review finding DR-11) is checked for
+       removal and combining only. No test measures the header's
+       peak-to-average or clipping.

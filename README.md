@@ -22,7 +22,8 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
 ## Features
 
 - Superframe sync from a lag-256 plateau and a cross-correlation chain, with
-  sample-exact timing and a coarse offset over ±4.5 subcarriers.
+  sample-exact timing on the first path of the channel and a coarse offset
+  over ±4.5 subcarriers.
 - IQ-imbalance and fractional-offset estimate from the training pair with an
   optional Hamming window, four fixed-point passes and sanity checks.
 - Eight-lane widely linear correction and a phase-continuous 32-bit NCO.
@@ -38,9 +39,13 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
   one input-side timing accumulator, corrected from confirmed syncs, and
   the rate term in the estimator's offset.
 - Slip detection from the pilots and from a midamble pair against the
-  stored half, with erasure of every symbol taken with the old timing.
+  stored half, with erasure of every symbol taken with the old timing, of
+  every symbol whose fine timing residual exceeds a quarter sample, and of
+  the rest of a superframe whose refreshed half holds a slip.
 - Exact symbol accounting: every framed data symbol is delivered or
-  counted as dropped, abandoned slots and FFT drops included.
+  counted as dropped, abandoned slots and FFT drops included. Every window
+  that the FFT output buffer drops is counted and logged, and a dropped CE
+  or header window fails its superframe's header.
 - Max-log LLRs for BPSK to 1024-QAM, 48 per beat, erasure bit per LLR in
   TUSER, four-symbol output buffer that drops whole symbols.
 - APB4 registers with shadowed configuration, counters, an error log and
@@ -74,7 +79,8 @@ Each figure names the make target that measured it and the test inside it.
 
 | Figure | Target | Result |
 |---|---|---|
-| Estimate ready after the last T2 sample (limit 1,000 cycles) | `make test` (`est_basic`) | 570 cycles |
+| Estimate ready after the last T2 sample (limit 1,000 cycles) | `make test` (`est_basic`) | 570 cycles, plus the fixed 15-cycle delay of the estimator's stream at the top level |
+| Offset estimate at an acquisition after a lock at the opposite ±20 ppm offset | `make test` (`est_acquire`, seeds 1 to 3) | within 0.0068 subcarrier, residual image 48.1 dB worst |
 | Residual image, 6 to 24.4 dB input image rejection, 40 dB SNR (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) | 58.4 dB worst with the window, 38.4 dB without |
 | Residual image at +20 and -20 ppm sample-clock offset (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) | 41.2 dB worst |
 | MSE of beta-hat against the model's (limit 1 dB) | `make test` (`est_targets`, seeds 1 to 5) | within -0.19 to +0.42 dB |
@@ -86,24 +92,22 @@ Each figure names the make target that measured it and the test inside it.
 | Same at -20 ppm and +1 ppm, full superframe | `make test-long` (`top_drift_m20`, `top_drift_p1`) | within 0.01 dB of the model |
 | Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` | 99.5 % of lines, 98.5 % of branches |
 | One-line RTL faults of the mutant table | `make mutants` | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
-| Whole design at the slow corner, 450 MHz, before this release's timing, recovery and split changes | `make synth` | 919,644 cells, 198,030 um2, +69 ps estimated setup slack |
-| Layout of every block or its parts, slow and fast corners, before the same changes | `make pnr UNIT=<module>` | all routed, no router violation, no negative setup or hold slack, each netlist proved equal to its RTL (smallest setup slack 95 ps) |
+| Whole design at the slow corner, 450 MHz | `make synth` on 9945e56 | 1,073,919 cells, 222,701 um2, +5 ps estimated setup slack |
+| Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>`, 48 runs, RTL of 9945e56 | all routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL (smallest setup slack 101 ps, smallest hold slack 8 ps) |
+| Synthesized whole-design netlist in a top-level test | `make gate-sim` on 9945e56 (`top_smoke`, seeds 1 and 2) | pass, 11,492 cycles each |
+| Synthesized netlist started from unknown values | `make gate-xstart` on 9945e56 | pass: TVALID and PREADY low during reset, every control output known in the 4,000 cycles after it |
 
 `make pnr UNIT=<module>` lays out one block from one configuration
 (`pnr/config.mk`) and one constraint file (`syn/amr_block.sdc`). The input
 conditioning, delay line, symbol aligner, output buffer, frame controller
 and registers are laid out whole. The frame detector, corrector, estimator,
 FFT, channel estimator, equalizer and demapper are above 40,000 cells and
-are laid out as their submodules, listed in `doc/implementation.rst`, which
-also gives every figure and the limits of these runs.
+are laid out as their submodules, and the channel estimator's front end and
+the equalizer's pilot and rotation stages as their own parts in turn. The
+parts, the parameters at which shared modules are laid out, the logic that
+no part covers and every figure are given in `doc/implementation.rst`.
 
-The synthesis and layout figures were measured on an earlier commit and
-have not been taken again since the sample-clock tracking, the recovery
-changes and the file splits. A synthesis of the channel estimator alone
-now misses the clock by 37 ps. The following also fail at this commit: the
-first-path detector test and its top-level case (a stronger later path more
-than the back-off behind the first is not supported), one window-distance
-check of the short-superframe drift tests, and, in the coverage build
-only, the slip-before-midamble test, where confident LLRs after the
-midamble disagree with the model. These and the other open items are
+The synthesis, layout and gate-level figures were taken on commit
+9945e56. Later commits of this release change no RTL. The tests that fail
+at this commit, the limits of operation and the known weaknesses are
 listed in `doc/known_issues.rst`.
