@@ -45,6 +45,15 @@ The tests and targets below fail at this commit. A listed test stays in
        from the true arrival, and two LLRs on tone 4 in superframe 1 differ
        from the model (-16 against -7, and 4 against -6). The window lag is
        likely the cause of ``top_drift_short``. The LLRs are not explained.
+   * - ``top_slip_in_ce`` in the coverage build
+     - A slip inside the CE window on the coverage build's draw (40 dB,
+       offset -1.29, 393 Hz of phase noise). The design fails the header of
+       the slipped superframe and drops its 40 data symbols, counted, while
+       the model passes the header and delivers them at -6.4 dB EVM with
+       about a third of their bits wrong. The test expects the design to pass
+       every header that the model passes. Neither side follows a rule of the
+       specification for this case (review finding DR-22), which must be
+       settled first. Listed in ``dv/tests/known_fail_coverage.list``.
    * - ``top_drift_pair2`` (``make test-long``)
      - A full superframe of 1024-QAM with a drift rate that makes moves
        fall due inside midamble pairs. Moves, windows and the EVM agree
@@ -98,8 +107,11 @@ or by reasoning. None of them fails a test at this commit.
    * - Slip early in the CE window
      - A slip in the first 200 samples of the CE window passes the header,
        and the superframe's data leave unerased at -12 to -17 dB EVM in the
-       model, with soft bits that predict more wrong signs than occur
-       (review finding DR-22).
+       model and the design alike, with soft bits that predict more wrong
+       signs than occur (review finding DR-22). This is corrupted data
+       that leaves unflagged, and the reason that this commit is not a
+       release. A CE window taken across a slip needs a test of its own, for
+       example the pilot slope of the CE symbol against the header's.
    * - Soft bits on clean superframes
      - On seed 3 of ``top_slip_in_ce_edge``, clean superframes had more
        wrong-sign soft bits than their magnitudes predict (18 against 1.0,

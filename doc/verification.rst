@@ -753,8 +753,9 @@ Target                 Run and pass condition
                        after reset.
 =====================  =====================================================
 
-The gate-level testbench (``dv/gate/tb.sv``) binds no monitor to internal
-signals of the RTL, because the netlist is flat. The framed-slot count
+A gate-level run uses the top-level testbench (``dv/tb/tb.sv``) with
+``AMR_TB_NETLIST`` defined, which leaves out the monitors that bind to
+internal signals of the RTL, because the netlist is flat. The framed-slot count
 that the end of a test checks is taken from the output of the register
 ``sched_sym_framed`` of the frame controller, which keeps its RTL name in
 the netlist. The equalizer monitor is left out, so a gate-level run prints
@@ -781,7 +782,13 @@ gate-xstart                     c443509   pass    4,005   79 s
 gate-sim, top_smoke, seed 1     9945e56   pass    11,492  112 s
 gate-sim, top_smoke, seed 2     9945e56   pass    11,492  112 s
 gate-xstart                     9945e56   pass    4,005   45 s
+gate-sim, top_smoke, seed 1     9945e56   pass    11,495  113 s
 ==============================  ========  ======  ======  =========
+
+The last row was run with the top-level testbench of the RTL runs, which
+the gate-level runs now share. It ends in the same cycle as the RTL run of
+the test. The earlier rows used a copy of that testbench without the
+monitors, which ended three cycles earlier.
 
 The failed run found TLAST unknown in every cycle after reset. TLAST was
 driven through one inverter by the last-beat bit of the output buffer's

@@ -4,9 +4,12 @@
 
 `timescale 1ns / 1ps
 
-// Every top-level test gets the monitors without its own file list
+// Every top-level test gets the monitors without its own file list. They
+// bind to RTL signals, so a run of the flat netlist leaves them out.
+`ifndef AMR_TB_NETLIST
 `include "amr_tb_eq_monitor.sv"
 `include "amr_tb_count_monitor.sv"
+`endif
 
 module tb;
   import amr_pkg::*;
