@@ -24,7 +24,7 @@ gate_run        = mkdir -p $(GATE_DIR) && \
                   [ $$status -eq 0 ] && grep -q 'TEST PASSED' $(1)
 
 GATE_SIM_CMD    = $(call gate_run,$(GATE_DIR)/$(GATE_TEST).$(SEED).log,\
-                    -f dv/gate/top.f dv/tests/$(GATE_TEST)/test.sv dv/gate/tb.sv --top tb --seed $(SEED))
+                    -f dv/gate/top.f +define+AMR_TB_NETLIST dv/tests/$(GATE_TEST)/test.sv dv/tb/tb.sv --top tb --seed $(SEED))
 
 # No random start: every register and memory word begins unknown.
 GATE_XSTART_CMD = $(call gate_run,$(GATE_DIR)/xstart.log,\
