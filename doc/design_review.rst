@@ -297,9 +297,11 @@ midamble.
        and the superframe is dropped and counted. In its first 200 samples
        the header passes, and the data leave unerased at -12 to -17 dB EVM
        in the model, with soft bits that predict more wrong signs than occur.
-     - low (degraded, not flagged)
-     - None.
-     - ``top_slip_in_ce``, ``top_slip_in_ce_edge``
+     - high (data unflagged)
+     - None yet. A CE window taken across a slip needs a rule of its own,
+       to be settled in the specification first (see the known issues).
+     - ``top_slip_in_ce``, ``top_slip_in_ce_edge`` (``top_slip_in_ce``
+       fails in the coverage build)
    * - DR-23
      - A -1 lane-wrap move at the first DATA slot after a midamble pair
        leaves the FFT output buffer 5 cycles to spare, not 6.
