@@ -196,7 +196,7 @@ and each fix is in the specification.
        position, and a move due there waits for the next such slot.
      - ``ctrl_timing`` (move due on a PAIR2), ``top_drift`` (three moves
        deferred past a pair); outside CI ``top_drift_pair2`` (two moves
-       deferred, fails on two LLRs near zero, see the known issues)
+       deferred)
    * - DR-15
      - Resetting the timing at each CE loses the fraction. With N_data 1 at
        20 ppm the sync is re-timed after about ten superframes, and the

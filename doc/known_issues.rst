@@ -54,13 +54,6 @@ The tests and targets below fail at this commit. A listed test stays in
        every header that the model passes. Neither side follows a rule of the
        specification for this case (review finding DR-22), which must be
        settled first. Listed in ``dv/tests/known_fail_coverage.list``.
-   * - ``top_drift_pair2`` (``make test-long``)
-     - A full superframe of 1024-QAM with a drift rate that makes moves
-       fall due inside midamble pairs. Moves, windows and the EVM agree
-       with the model (both -34.91 dB), but two single LLRs near zero, in
-       data symbols 605 and 657, differ from the model by 5 units against a
-       tolerance of 4 plus a quarter of the model's value. The cause is not
-       found. It was not run again at this commit.
 
 2. Limits of operation
 ======================
