@@ -62,37 +62,38 @@ the missed lines and branches of each file to build/coverage/uncovered.txt.
 ==========
 
 The figures in the next table were measured by ``make coverage`` on eight
-cores, over the 43 runs that passed, on the commit before the re-timed
-recovery test joined the shared top-level build. The shared top-level build
-took 15 minutes and the longest top-level run (``top_drift``) 191 seconds.
+cores in a clean-checkout run of CI, over the 66 runs that passed, on the
+RTL of the final commit. The shared top-level build took about 12 minutes
+and the longest top-level run (``top_drift``) 172 seconds.
 
 ==============  ===============  ========  ===============  ========
 Unit            Lines            %         Branches         %
 ==============  ===============  ========  ===============  ========
 input_cond      91 / 91          100.0     38 / 38          100.0
-frame_detect    176 / 176        100.0     147 / 147        100.0
+frame_detect    217 / 217        100.0     183 / 183        100.0
 delay_line      30 / 30          100.0     40 / 40          100.0
-iq_estimator    570 / 578        98.6      190 / 199        95.5
+iq_estimator    545 / 553        98.6      212 / 221        95.9
 corrector       98 / 98          100.0     55 / 56          98.2
 symbol_align    49 / 49          100.0     24 / 24          100.0
-fft             346 / 346        100.0     116 / 116        100.0
-channel_est     314 / 317        99.1      171 / 176        97.2
-equalizer       379 / 383        99.0      251 / 254        98.8
-demapper        221 / 221        100.0     89 / 90          98.9
+fft             347 / 347        100.0     118 / 118        100.0
+channel_est     305 / 305        100.0     180 / 184        97.8
+equalizer       377 / 387        97.4      249 / 252        98.8
+demapper        223 / 223        100.0     89 / 90          98.9
 out_buffer      86 / 86          100.0     51 / 52          98.1
-frame_ctrl      383 / 383        100.0     192 / 195        98.5
-regs            250 / 250        100.0     44 / 44          100.0
+frame_ctrl      406 / 408        99.5      206 / 209        98.6
+regs            251 / 251        100.0     44 / 44          100.0
 top             27 / 27          100.0     0 / 0            100.0
-common          109 / 109        100.0     112 / 112        100.0
-Total           3,129 / 3,144    99.5      1,520 / 1,543    98.5
+common          120 / 120        100.0     114 / 114        100.0
+Total           3,172 / 3,192    99.4      1,603 / 1,625    98.6
 ==============  ===============  ========  ===============  ========
 
-Both figures clear the 90 % target. Four test folders fail under Verilator.
-det_echo and top_two_path fail in the project simulator too. top_slip_midamble
-and top_drift_short2 pass there but fail with the impairments that the coverage
-build draws. Their data is left out of the figures. All four are known
-issues, and the last two are listed with their reasons in
-dv/tests/known_fail_coverage.list.
+Both figures clear the 90 % target. Four test folders fail under Verilator,
+and their data is left out of the figures. top_drift_short2_draw and
+top_slip_in_header fail in the project simulator too. top_drift_short2 and
+top_slip_in_ce pass there but fail with the impairments that the coverage
+build draws. All four are known issues, and the last two are listed with
+their reasons in dv/tests/known_fail_coverage.list. Every cover point of
+the bound checkers is reached.
 
 3. Exclusions
 =============

@@ -90,7 +90,7 @@ Each figure names the make target that measured it and the test inside it.
 | Equalized 1024-QAM EVM at 32 dB SNR against the model (limit 0.5 dB), image, offset, multipath, phase noise and DC on | `make test` (`top_evm`, seeds 1 to 3) | design -30.33 to -32.34 dB, within 0.01 dB of the model; tones within ±8 of DC within 0.04 dB |
 | Same over one superframe of 1,024 symbols at +20 ppm | `make test` (`top_drift`) | design -30.74 dB, model -30.75 dB; first ten symbols after each midamble 0.01 dB apart |
 | Same at -20 ppm and +1 ppm, full superframe | `make test-long` (`top_drift_m20`, `top_drift_p1`) | design -30.65 and -31.71 dB, equal to the model's to 0.01 dB |
-| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` | 99.5 % of lines, 98.5 % of branches |
+| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` | 99.4 % of lines, 98.6 % of branches over 66 runs, every cover point reached |
 | One-line RTL faults of the mutant table | `make mutants` | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
 | Whole design at the slow corner, 450 MHz | `make synth` on 9945e56 | 1,073,919 cells, 222,701 um2, +5 ps estimated setup slack |
 | Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>`, 48 runs, RTL of 9945e56 | all routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL (smallest setup slack 101 ps, smallest hold slack 8 ps) |
