@@ -832,8 +832,7 @@ class amr_tb_scenario_checks;
   endtask
 
   // The same on impairments the caller has drawn
-  static task slip_before_midamble_drawn(amr_tb_env env, amr_tb_scenario sc,
-                                         slip_place_e place);
+  static task slip_before_midamble_drawn(amr_tb_env env, amr_tb_scenario sc, slip_place_e place);
     amr_model_superframe sf;
 
     sc.n_data = 130;
@@ -868,6 +867,56 @@ class amr_tb_scenario_checks;
                  (place == SLIP_PAIR_T1) ? 0 : 1, 1);
     no_untagged_errors(env);
     no_wrong_bits_after_slip(env, sf);
+  endtask
+
+  // One-sample slip in the CE window of superframe 1 of four, which has no
+  // midamble, so its data are equalized with a channel taken across the
+  // slip. In the middle of the window the channel is half before and half
+  // after it. Within 200 samples of an edge, early in the window the header
+  // passes with a channel taken mostly after the slip, and late in it the
+  // header shows the slip. What leaves unerased must not contradict the
+  // bits sent more often than its soft bits admit.
+  static task slip_in_ce(amr_tb_env env, bit near_edge);
+    amr_tb_scenario      sc = new(env.seed);
+    amr_model_superframe sf                 [4];
+    int                  offset;
+
+    sc.n_data = 40;
+    if (!sc.imp.randomize() with {
+          snr_db == 40;
+          n_echo <= 1;
+        })
+      $fatal(1, "impairment constraints failed");
+    sc.imp.apply(sc.channel);
+    sf[0] = sc.add_sf(MOD_QAM256);
+    sf[1] = sc.add_sf(MOD_QAM256, EXPECT_ANY);
+    sf[2] = sc.add_sf(MOD_QAM256);
+    sf[3] = sc.add_sf(MOD_QAM256);
+
+    if (near_edge)
+      offset = sc.rng.range(
+          0, 1
+      ) ? N_CP - 16 + int'(sc.rng.range(
+          8, 200
+      )) : N_CP + N_FFT - 16 - int'(sc.rng.range(
+          8, 200
+      ));
+    else offset = N_CP + 824 + int'(sc.rng.range(0, 400));
+    sc.channel.slip_at  = sf[1].sym[2].start + offset;
+    sc.channel.slip_dir = sc.rng.range(0, 1) ? 1 : -1;
+    sc.build();
+    $display("test: slip of %0d at sample %0d of the CE slot", sc.channel.slip_dir, offset);
+
+    env.start(sc);
+    amr_tb_timing_log::keep_packets = 1;
+    env.exact_drops = 0;
+    env.holdover_max = 0;
+    env.power_on_reset();
+    env.configure();
+    env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+    play_counting_losses(env, 0);
+    env.drain();
+    void'(llr_calibration(env));
   endtask
 
   // Every data symbol of the slipped superframe that starts after the slip
