@@ -171,8 +171,8 @@ The converter delivers 12-bit two's complement I and Q per lane and an
 overrange bit per lane. Lane 0 holds the earliest sample of a cycle. After
 input conditioning, samples are 16-bit two's complement (``cplx_t``) with
 the converter value in bits 15 to 4 at unit gain. Every sample carries two
-flags, ``sat`` (saturated at the converter or in the conditioning) and
-``unc`` (an uncorrectable delay-line word).
+flags, ``sat`` (saturated at the converter, in the conditioning or in the
+corrector) and ``unc`` (an uncorrectable delay-line word).
 
 4.2 Slot descriptor
 -------------------
@@ -420,7 +420,12 @@ Each sample r = I + jQ is corrected as
 with the coefficients of section 6.4 (18-bit, 14 fractional bits), then
 derotated by a 32-bit phase accumulator, y(n) = (I' + jQ') exp(j 2 pi
 phi(n) / 2^32) with phi(n + 1) = phi(n) + step. The step is the sum of the
-estimator's absolute step and the tracker's delta.
+estimator's absolute step and the tracker's delta. The matrix and the
+derotation each round every rail half up to 16 bits and saturate it, and a
+saturated rail sets the sample's ``sat`` flag. The derotation keeps the
+magnitude, so a sample whose magnitude exceeds a rail's full scale
+saturates at some phases of the NCO. The estimator takes the stream before
+the corrector and does not see these flags.
 
 Coefficients and step change only at a delayed slot start. An estimator
 set that the frame controller arms is taken at the first delayed slot start
