@@ -287,10 +287,29 @@ class amr_model_rx;
     return re > 32767.0 || re < -32768.0 || im > 32767.0 || im < -32768.0;
   endfunction
 
-  function bit flagged_in(longint first, longint count);
+  // A rail that saturates in the corrector's matrix or derotation also
+  // flags the sample (specification 5.4). Both round half up to 16 bits.
+  // The set and NCO phase are those in force when the sample passes.
+  function bit corr_sat_at(longint n);
+    real   scale = 16.0 * cfg.digital_gain / 256.0;
+    real   i = $floor((st.adc_i[n] - dc.re) * scale + 0.5);
+    real   q = $floor((st.adc_q[n] - dc.im) * scale + 0.5);
+    cplx_r y, z;
+    y.re = $floor(set_c[0] * i + set_c[1] * q + 0.5);
+    y.im = $floor(set_c[2] * i + set_c[3] * q + 0.5);
+    if (y.re > 32767.0 || y.re < -32768.0 || y.im > 32767.0 || y.im < -32768.0) return 1;
+    z = c_mul(y, c_expj(nco_at(n)));
+    z.re = $floor(z.re + 0.5);
+    z.im = $floor(z.im + 0.5);
+    return z.re > 32767.0 || z.re < -32768.0 || z.im > 32767.0 || z.im < -32768.0;
+  endfunction
+
+  // The estimator's capture takes the conditioned stream, before the
+  // corrector
+  function bit flagged_in(longint first, longint count, bit corrected = 1);
     if (st.sat_in(first, count)) return 1;
     for (longint n = first; n < first + count; n++)
-    if (n >= 0 && n < st.length && cond_sat_at(n)) return 1;
+    if (n >= 0 && n < st.length && (cond_sat_at(n) || corrected && corr_sat_at(n))) return 1;
     return 0;
   endfunction
 
@@ -721,7 +740,7 @@ class amr_model_rx;
     if (c_abs2(e.beta) > cfg.image_max) e.reason = {e.reason, " image"};
     if (e.spread > cfg.spread_max) e.reason = {e.reason, " spread"};
     if (r_abs(eps_c - e.eps_hat) > cfg.offset_max) e.reason = {e.reason, " offset"};
-    if (flagged_in(w1, 2 * N_FFT)) e.reason = {e.reason, " flagged"};
+    if (flagged_in(w1, 2 * N_FFT, 0)) e.reason = {e.reason, " flagged"};
     if (e.used < cfg.min_tones) e.reason = {e.reason, " weak_tones"};
     e.rejected = (e.reason != "");
     return e;
