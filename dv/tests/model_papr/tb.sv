@@ -36,7 +36,9 @@ module tb;
 
   // Peak power of the symbol body against its mean power, complex and per
   // rail, in dB. The rail figure compares the larger rail's peak with the
-  // mean power of one rail, which is what a converter clips on.
+  // mean power of one rail. The converter clips a rail, but the corrector's
+  // derotation turns every sample to any phase and clips on the magnitude,
+  // so the limit is set on the complex figure.
   function automatic peak_t measure(amr_model_symbol s, int which = 0);
     cplx_r x[];
     int    first = ((s.kind == KIND_PAIR) ? 2 * N_CP : N_CP) + which * N_FFT;
