@@ -165,9 +165,9 @@ module tb;
     real   data_power;
     peak_t p;
     bit [63:0] worst_word;
-    real   worst_papr = -1.0;
+    automatic real worst_papr = -1.0;
     amr_model_symbol worst_data;
-    real   worst_data_papr = -1.0;
+    automatic real worst_data_papr = -1.0;
     amr_model_superframe sf;
 
     // Header builder against the transmitter
@@ -224,7 +224,7 @@ module tb;
 
     // Header words with valid fields, then any 64 bits
     for (int i = 0; i < VALID_WORDS; i++) begin
-      bit [63:0] word = amr_model_seq::header_word(
+      automatic bit [63:0] word = amr_model_seq::header_word(
           rng.range(1, 1024), rng.range(0, 5), rng.range(0, 255)
       );
       p = measure(header_symbol(word));
@@ -236,7 +236,7 @@ module tb;
       end
     end
     for (int i = 0; i < RANDOM_WORDS; i++) begin
-      bit [63:0] word = rng.next();
+      automatic bit [63:0] word = rng.next();
       p = measure(header_symbol(word));
       any_papr.push_back(p.papr);
       any_rail.push_back(p.rail);
@@ -250,7 +250,7 @@ module tb;
       any_rail.push_back(valid_rail[i]);
     end
     for (int i = 0; i < 2; i++) begin
-      bit [63:0] word = (i == 1) ? ~64'h0 : 64'h0;
+      automatic bit [63:0] word = (i == 1) ? ~64'h0 : 64'h0;
       p = measure(header_symbol(word));
       $display("header %h: PAPR %.2f dB, rail %.2f dB", word, p.papr, p.rail);
       any_papr.push_back(p.papr);
