@@ -150,7 +150,7 @@ Offset      Name            Access  Reset         Content
 0x090       EQ_EVM          RW      0x40002000    EVM thresholds
 0x094       EQ_LOOP         RW      0x01140F28    Pilots and loop gains
 0x098       EQ_TIMING       RW      0x00000411    Sample-clock timing loop
-0x0A0       DMP             RW      0x00000010    LLR scale
+0x0A0       DMP             RW      0x00000610    LLR scale and DC guard
 0x0C0       EST_EPS         RO      0x00000000    Last estimate, offsets
 0x0C4       EST_BETA_RE     RO      0x00000000    Last estimate, Re beta
 0x0C8       EST_BETA_IM     RO      0x00000000    Last estimate, Im beta
@@ -244,6 +244,7 @@ EQ_TIMING       0        TIMING_ENABLE     1         Timing loop and ramp on
 EQ_TIMING       7:4      TIMING_KT         1         Timing gain shift
 EQ_TIMING       11:8     TIMING_KR         4         Rate gain shift
 DMP             7:0      LLR_SCALE         16        LLR scale, 4 fraction bits
+DMP             11:8     DC_GUARD          6         Data tones erased near DC
 ==============  =======  ================  ========  ===========================
 
 The formats of the thresholds are those of the units in the functional

@@ -624,6 +624,16 @@ the output buffer. LLRs round half away from zero. Symbols of a superframe
 whose estimate was rejected are not erased for that reason alone and carry
 only the ``est_rejected`` bit.
 
+Every LLR of a data tone with \|k\| <= ``DC_GUARD`` (6 after reset) leaves
+erased, in data symbols only. The DC offset that the input conditioning
+leaves is moved by the derotation to -eps subcarriers, anywhere within
+±4.5 of DC, and at offsets where the sync-slot mean takes up part of the
+sync (section 5.1) it lands on the nearest tone with up to 200 times that
+tone's noise variance. Its soft bits would then be confidently wrong. The
+default covers the whole offset range with one tone to spare on each side,
+at a cost of 12 of the 1,064 data tones. The header keeps these tones,
+because its CRC protects it.
+
 The output buffer holds four symbols. A symbol that cannot be taken whole
 when its first beat arrives is dropped whole and counted. No partial symbol
 ever leaves, TVALID is never withdrawn before its handshake, and symbols

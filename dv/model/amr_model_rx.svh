@@ -16,6 +16,7 @@ class amr_model_rx_cfg;
   real offset_max          = 0.375;
   int  min_tones           = 64;
   int  llr_scale           = 16;
+  int  dc_guard            = 6;
   int  slip_guard          = 10;
   bit  smooth_enable       = 1;
   real evm_erase           = 0.125;
@@ -79,6 +80,7 @@ class amr_model_sym_result;
   bit    est_rejected;
   real   llr[];
   int    llr_q[];
+  bit    llr_erased[];
   int    bits[];
   real   evm_db;
   real   pilot_evm;
@@ -999,13 +1001,17 @@ class amr_model_rx;
     loop_measure(cycle_of(slot_start(s)) + DELAY_CYCLES, r.cpe, r.erased, r.loop_delta);
     if (!res.header_ok) return r;
 
-    r.llr   = new[m * N_DATA_TONE];
-    r.llr_q = new[m * N_DATA_TONE];
+    r.llr        = new[m * N_DATA_TONE];
+    r.llr_q      = new[m * N_DATA_TONE];
+    r.llr_erased = new[m * N_DATA_TONE];
     foreach (r.eq[d]) begin
+      int k = amr_model_seq::data_k[d];
+      bit near_dc = (k < 0 ? -k : k) <= cfg.dc_guard;
       amr_model_seq::llr_tone(r.eq[d], m, var_eq[d], l);
       foreach (l[i]) begin
-        r.llr[m*d+i]   = l[i];
-        r.llr_q[m*d+i] = quantize(l[i]);
+        r.llr[m*d+i]        = near_dc ? 0.0 : l[i];
+        r.llr_q[m*d+i]      = near_dc ? 0 : quantize(l[i]);
+        r.llr_erased[m*d+i] = near_dc;
       end
       err += c_abs2(c_sub(r.eq[d], amr_model_seq::map_point(s.bits, m * d, m)));
     end

@@ -190,7 +190,9 @@ class amr_tb_scenario;
       int                 errs = 0;
       foreach (r.sym[j]) begin
         evm += $pow(10.0, r.sym[j].evm_db / 10.0);
-        foreach (r.sym[j].bits[b]) errs += (r.sym[j].llr[b] > 0.0) == r.sym[j].bits[b];
+        foreach (r.sym[j].bits[b])
+        if (b >= r.sym[j].llr_erased.size() || !r.sym[j].llr_erased[b])
+          errs += (r.sym[j].llr[b] > 0.0) == r.sym[j].bits[b];
       end
       $display(
           "  superframe %0d at sample %0d: modulation %0d n_data %0d acquired %0d header %0d rejected %0d",
@@ -929,7 +931,7 @@ class amr_tb_scenario_checks;
       amr_model_sym_result r = res.sym[j];
       int                  wrong = 0;
       if (r.erased || sf.data_symbol(r.data_index).start < env.sc.channel.slip_at) continue;
-      foreach (r.bits[b]) wrong += (r.llr[b] > 0.0) == r.bits[b];
+      foreach (r.bits[b]) if (!r.llr_erased[b]) wrong += (r.llr[b] > 0.0) == r.bits[b];
       if (wrong * 100 > r.bits.size())
         env.sb.fail($sformatf(
                     "data symbol %0d after the slip leaves untagged with %0d of %0d bits wrong",

@@ -256,12 +256,17 @@ class amr_tb_scoreboard;
 
   // Signs where the model is confident, magnitudes within tolerance
   function void check_llrs(amr_tb_packet p, amr_model_sym_result r, string tag, bit hard);
-    int n_erase = 0, n_sign = 0, n_mag = 0, n_bit = 0;
-    string first_sign = "", first_mag = "", first_bit = "";
+    int n_erase = 0, n_sign = 0, n_mag = 0, n_bit = 0, n_near_dc = 0;
+    string first_sign = "", first_mag = "", first_bit = "", first_near_dc = "";
     foreach (r.llr_q[j]) begin
       int v = p.llr(j);
       int q = r.llr_q[j];
       int tol = tol_abs + ((q < 0) ? -q : q) / tol_div;
+      if (j < r.llr_erased.size() && r.llr_erased[j]) begin
+        if (!p.erased(j) && n_near_dc++ == 0)
+          first_near_dc = $sformatf("LLR %0d seen %0d", j, v);
+        continue;
+      end
       if (p.erased(j)) begin
         n_erase++;
         continue;
@@ -278,6 +283,9 @@ class amr_tb_scoreboard;
       end
     end
     if (n_erase) fail($sformatf("%s: %0d LLRs erased, none expected", tag, n_erase));
+    if (n_near_dc)
+      fail($sformatf(
+           "%s: %0d LLRs near DC not erased, first %s", tag, n_near_dc, first_near_dc));
     if (n_sign)
       fail($sformatf(
            "%s: %0d confident LLR signs differ from the model, first %s", tag, n_sign, first_sign));

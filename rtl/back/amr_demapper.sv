@@ -90,18 +90,29 @@ module amr_demapper
   // Symbol decisions
   // ==========================================================================
 
-  logic                header;
-  logic                data_ok;
-  logic                keep_q;
-  mod_e                mod_q;
-  logic  [INDEX_W-1:0] index_q;
-  logic                keep;
-  mod_e                modulation;
-  logic  [INDEX_W-1:0] index;
-  logic                sym_erased;
-  side_t               side_in;
+  logic                       header;
+  logic                       data_ok;
+  logic                       keep_q;
+  mod_e                       mod_q;
+  logic  [       INDEX_W-1:0] index_q;
+  logic                       keep;
+  mod_e                       modulation;
+  logic  [       INDEX_W-1:0] index;
+  logic                       sym_erased;
+  logic  [TONES_PER_BEAT-1:0] near_dc;
+  side_t                      side_in;
 
   assign header = !data_valid_q[DATA_DELAY-1];
+
+  // Data tones that the DC residual can reach, wherever the carrier offset
+  // puts it, leave erased
+  for (genvar tone = 0; tone < TONES_PER_BEAT; tone++) begin : g_near_dc
+    logic signed [TONE_IDX_W-1:0] k;
+    logic        [TONE_IDX_W-1:0] k_abs;
+    assign k = beat.k[tone];
+    assign k_abs = k[TONE_IDX_W-1] ? TONE_IDX_W'(-k) : TONE_IDX_W'(k);
+    assign near_dc[tone] = !header && (k_abs <= TONE_IDX_W'(cfg.dc_guard));
+  end
 
   // Data symbols go out only under a passing verdict for their superframe.
   assign data_ok = verdict_valid_q && verdict_q.ok && (verdict_q.sf_seq == beat.desc.sf_seq) &&
@@ -123,7 +134,7 @@ module amr_demapper
     side_in.drop              = !header && beat.first && !data_ok;
     side_in.first             = beat.first;
     side_in.last              = beat.last;
-    side_in.erase             = beat.erase | {TONES_PER_BEAT{sym_erased}};
+    side_in.erase             = beat.erase | near_dc | {TONES_PER_BEAT{sym_erased}};
     side_in.index             = index;
     side_in.info.sf_seq       = beat.desc.sf_seq;
     side_in.info.data_index   = beat.desc.data_index;
@@ -147,7 +158,7 @@ module amr_demapper
   // Pilots never reach the demapper, and the header length is checked by
   // the frame controller.
   logic unused_inputs;
-  assign unused_inputs = ^{beat.pilot, beat.k, verdict_q.n_data};
+  assign unused_inputs = ^{beat.pilot, verdict_q.n_data};
 
   // ==========================================================================
   // Soft bits, one lane per tone

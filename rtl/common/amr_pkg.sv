@@ -45,6 +45,7 @@ package amr_pkg;
   localparam int unsigned SAMPLE_W = 16;
   localparam int unsigned TONE_W = 16;
   localparam int unsigned TONE_IDX_W = 11;
+  localparam int unsigned DC_GUARD_W = 4;
   localparam int unsigned EXP_W = 4;
   localparam int unsigned COEF_W = 18;
   localparam int unsigned COEF_FRAC = 14;
@@ -390,7 +391,10 @@ package amr_pkg;
     logic [3:0]       timing_kr;
   } cfg_eq_t;
 
-  typedef struct packed {logic [7:0] llr_scale;} cfg_dmp_t;
+  typedef struct packed {
+    logic [DC_GUARD_W-1:0] dc_guard;
+    logic [7:0]            llr_scale;
+  } cfg_dmp_t;
 
   typedef struct packed {
     cfg_cond_t cond;

@@ -142,6 +142,7 @@ module amr_regs
     value.eq.timing_enable    = 1'b1;
     value.eq.timing_kt        = 4'd1;
     value.eq.timing_kr        = 4'd4;
+    value.dmp.dc_guard        = DC_GUARD_W'(6);
     value.dmp.llr_scale       = 8'd16;
     return value;
   endfunction
@@ -279,7 +280,7 @@ module amr_regs
       read_mux_c = {
         20'd0, staged_q.eq.timing_kr, staged_q.eq.timing_kt, 3'd0, staged_q.eq.timing_enable
       };
-      A_DMP: read_mux_c = {24'd0, staged_q.dmp.llr_scale};
+      A_DMP: read_mux_c = {20'd0, staged_q.dmp.dc_guard, staged_q.dmp.llr_scale};
       A_EST_EPS: begin
         read_mux_c  = {ctrl_regs_status.est.eps_frac, ctrl_regs_status.est.eps_hat};
         read_only_c = 1'b1;
@@ -423,7 +424,10 @@ module amr_regs
           staged_q.eq.timing_kt     <= write_word_c[7:4];
           staged_q.eq.timing_kr     <= write_word_c[11:8];
         end
-        A_DMP:         staged_q.dmp.llr_scale <= write_word_c[7:0];
+        A_DMP: begin
+          staged_q.dmp.llr_scale <= write_word_c[7:0];
+          staged_q.dmp.dc_guard  <= write_word_c[11:8];
+        end
         default:       ;
       endcase
     end

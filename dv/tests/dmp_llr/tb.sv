@@ -209,12 +209,30 @@ module tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Data tone indices in stream order: k = -560 to 560 without DC and the
+  // pilots at +-(10 + 20 i)
+  int data_k[DATA_TONES];
+
+  initial begin
+    automatic int d = 0;
+    for (int k = -560; k <= 560; k++) begin
+      automatic int a = (k < 0) ? -k : k;
+      if (k == 0 || (a >= 10 && (a - 10) % 20 == 0)) continue;
+      data_k[d++] = k;
+    end
+  end
+
+  function automatic bit near_dc(int d, int guard);
+    return ((data_k[d] < 0) ? -data_k[d] : data_k[d]) <= guard;
+  endfunction
+
   function automatic void fail(string text);
     errors++;
     if (errors < 20) $error("%s", text);
   endfunction
 
-  function automatic void build_expect(dmp_symbol sym, int scale, mod_e modulation, bit keep);
+  function automatic void build_expect(dmp_symbol sym, int scale, int guard, mod_e modulation,
+                                       bit keep);
     int bits = tone_bits(sym.header ? MOD_BPSK : modulation);
     bit sym_erased = sym.sym_erase || sym.desc_erase;
     int llr                                                  [10];
@@ -244,7 +262,7 @@ module tb;
           tone_llrs(modulation, sym.tone[d].re / 8192.0, sym.tone[d].im / 8192.0, snr_value(
                     sym.snr[d]), scale, llr);
           for (int i = 0; i < bits; i++) begin
-            bit erased = sym.erase[d] || sym_erased;
+            bit erased = sym.erase[d] || sym_erased || near_dc(d, guard);
             e.erase.push_back(erased);
             e.llr.push_back(erased ? 0 : llr[i]);
           end
@@ -373,6 +391,7 @@ module tb;
         eq_dmp_beat.tone[l]  <= sym.tone[4*b+l];
         eq_dmp_beat.snr[l]   <= sym.snr[4*b+l];
         eq_dmp_beat.erase[l] <= sym.erase[4*b+l];
+        eq_dmp_beat.k[l]     <= TONE_IDX_W'(data_k[4*b+l]);
       end
       @(posedge clk);
     end
@@ -404,12 +423,13 @@ module tb;
       automatic bit   ok = (sf % 5) != 3;
       automatic int   data_symbols = 1 + $urandom_range(0, 1);
       cfg.llr_scale <= 8'(scales[$urandom_range(0, 5)]);
+      cfg.dc_guard  <= DC_GUARD_W'($urandom_range(0, 15));
       @(posedge clk);
 
       sym = new();
       if (!sym.randomize() with {header == 1;}) $fatal(1, "randomize failed");
       sym.sf_seq = 8'(sf + 3);
-      build_expect(sym, cfg.llr_scale, MOD_BPSK, 1'b1);
+      build_expect(sym, cfg.llr_scale, cfg.dc_guard, MOD_BPSK, 1'b1);
       send_symbol(sym);
 
       // Verdict up to 8 cycles after the last header soft bit, while the
@@ -435,7 +455,7 @@ module tb;
         end
         sym.sf_seq     = 8'(sf + 3);
         sym.data_index = 10'(n);
-        build_expect(sym, cfg.llr_scale, modulation, ok);
+        build_expect(sym, cfg.llr_scale, cfg.dc_guard, modulation, ok);
         send_symbol(sym);
       end
     end

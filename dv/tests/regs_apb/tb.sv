@@ -113,7 +113,7 @@ module tb;
       '{"EQ_EVM", 'h090, 'h40002000, 'hFFFFFFFF, K_CONFIG},
       '{"EQ_LOOP", 'h094, 'h01140F28, 'h011F1F3F, K_CONFIG},
       '{"EQ_TIMING", 'h098, 'h00000411, 'h00000FF1, K_CONFIG},
-      '{"DMP", 'h0A0, 'h00000010, 'h000000FF, K_CONFIG},
+      '{"DMP", 'h0A0, 'h00000610, 'h00000FFF, K_CONFIG},
       '{"EST_EPS", 'h0C0, 0, 'hFFFFFFFF, K_STATUS},
       '{"EST_BETA_RE", 'h0C4, 0, 'hFFFFFFFF, K_STATUS},
       '{"EST_BETA_IM", 'h0C8, 0, 'hFFFFFFFF, K_STATUS},
@@ -194,7 +194,9 @@ module tb;
       c.eq.timing_enable = v[0];
       c.eq.timing_kt = v[7:4];
       c.eq.timing_kr = v[11:8];
-      c.dmp.llr_scale = 8'(staged_active['h0A0]);
+      v = staged_active['h0A0];
+      c.dmp.llr_scale = v[7:0];
+      c.dmp.dc_guard = v[11:8];
       c.ctrl.enable = enable;
       return c;
     endfunction
