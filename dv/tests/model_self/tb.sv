@@ -41,10 +41,11 @@ module tb;
     return rx;
   endfunction
 
-  // Every LLR sign equal to the sent bit, no erasure
+  // Every LLR sign equal to the sent bit, no erasure but near DC
   function automatic int bit_errors(amr_model_sym_result r);
     int count = 0;
-    foreach (r.bits[i]) if ((r.llr[i] > 0.0) == r.bits[i] || r.llr[i] == 0.0) count++;
+    foreach (r.bits[i])
+    if (!r.llr_erased[i] && ((r.llr[i] > 0.0) == r.bits[i] || r.llr[i] == 0.0)) count++;
     return count;
   endfunction
 
