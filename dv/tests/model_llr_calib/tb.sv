@@ -1,0 +1,257 @@
+// ============================================================================
+// tb.sv : soft-bit calibration of the reference model
+// ============================================================================
+
+module tb;
+  import amr_model_pkg::*;
+
+  // Wrong signs against the count that the LLR magnitudes predict, on a
+  // channel without phase noise and with smoothing on. The LLR variance
+  // leaves out the channel estimate's own error, which raises the count by
+  // about 1.4 to 1.55 at these SNRs.
+  localparam real CAL_LIMIT = 1.6;
+
+  // Channel estimate error over the noise of each tone, with the 5-tap
+  // smoother and without smoothing
+  localparam real SHARE_SMOOTH = 0.219;
+  localparam real SHARE_LS = 1.0;
+  localparam real SHARE_TOL = 0.05;
+  localparam real SHARE_LS_TOL = 0.15;
+
+  // A multiple of 8/7 subcarrier, where the sync leaves no DC residual
+  localparam real EPS = 16.0 / 7.0;
+
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%s", msg);
+  endfunction
+
+  // ==========================================================================
+  // Figures of one case
+  // ==========================================================================
+
+  class calib_figures;
+    string name;
+    int    symbols;
+    int    wrong;
+    real   predicted;
+    int    confident;
+    real   share_sum;
+    int    share_count;
+    real   noise_sum;
+    int    noise_count;
+    real   symbol_noise[$];
+    int    symbol_wrong[$];
+    real   sf_ratio    [$];
+
+    function new(string name);
+      this.name = name;
+    endfunction
+
+    function real ratio();
+      return (wrong + 1.0) / (predicted + 1.0);
+    endfunction
+
+    function real share();
+      return (share_count > 0) ? share_sum / share_count : 0.0;
+    endfunction
+
+    // Share of the wrong signs that fall in the tenth of the symbols with
+    // the largest noise
+    function real worst_tenth_share();
+      real sorted  [$] = symbol_noise;
+      real limit;
+      int  top = 0;
+      if (wrong == 0) return 0.0;
+      sorted.rsort();
+      limit = sorted[(sorted.size()-1)/10];
+      foreach (symbol_noise[i]) if (symbol_noise[i] >= limit) top += symbol_wrong[i];
+      return real'(top) / wrong;
+    endfunction
+
+    function real noise_percentile(real fraction);
+      real sorted[$] = symbol_noise;
+      int  index;
+      if (sorted.size() == 0) return 0.0;
+      sorted.sort();
+      index = int'(fraction * (sorted.size() - 1));
+      return sorted[index];
+    endfunction
+
+    function void report();
+      real sorted[$] = sf_ratio;
+      if (sorted.size() == 0) sorted.push_back(0.0);
+      sorted.sort();
+      $display(
+          "%s: %0d symbols, %0d signs against the bits sent, %.1f predicted, ratio %.2f (%.2f to %.2f by superframe), %0d wrong with |LLR| >= 10",
+          name, symbols, wrong, predicted, ratio(), sorted[0], sorted[$], confident);
+      $display(
+          "%s: channel estimate error %.3f of the noise, total noise %.2f of the LLR variance, per symbol %.2f to %.2f (5 %% to 95 %%), worst tenth of the symbols holds %.0f %% of the wrong signs",
+          name, share(), (noise_count > 0) ? noise_sum / noise_count : 0.0, noise_percentile(0.05),
+          noise_percentile(0.95), 100.0 * worst_tenth_share());
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // One superframe against the bits sent
+  // ==========================================================================
+
+  // The noise variance of each data tone after equalization is the one
+  // that scales its LLRs. The error that the channel
+  // estimate leaves is the static part of each tone over the superframe,
+  // less the share that the tone's own noise contributes to that mean.
+  function automatic void measure(amr_model_rx rx, amr_model_sf_result res, calib_figures f);
+    int    m = amr_model_seq::bits_of(res.modulation);
+    real   v                                          [N_DATA_TONE];
+    cplx_r gain                                       [N_DATA_TONE];
+    real   power                                      [N_DATA_TONE];
+    int    used = 0;
+    int    wrong_before = f.wrong;
+    real   predicted_before = f.predicted;
+
+    foreach (amr_model_seq::data_k[d]) begin
+      real g = c_abs2(rx.h[amr_model_seq::data_k[d]]);
+      v[d] = rx.sigma2 * g / ((g + rx.sigma2) ** 2);
+      gain[d] = c_make(0.0, 0.0);
+      power[d] = 0.0;
+    end
+
+    // Signs and noise of each symbol
+    foreach (res.sym[j]) begin
+      amr_model_sym_result r = res.sym[j];
+      real noise = 0.0;
+      int wrong = 0;
+      if (r.erased) continue;
+      used++;
+      foreach (r.eq[d]) begin
+        cplx_r s = amr_model_seq::map_point(r.bits, m * d, m);
+        gain[d] = c_add(gain[d], c_mul(r.eq[d], c_conj(s)));
+        power[d] += c_abs2(s);
+        noise += c_abs2(c_sub(r.eq[d], s)) / v[d];
+      end
+      foreach (r.llr_q[i]) begin
+        int q = r.llr_q[i];
+        int magnitude = (q < 0) ? -q : q;
+        if (q == 0) continue;
+        f.predicted += 1.0 / (1.0 + $exp(magnitude));
+        if (r.bits[i] == 0 && q < 0 || r.bits[i] == 1 && q > 0) begin
+          wrong++;
+          if (magnitude >= 10) f.confident++;
+        end
+      end
+      f.wrong += wrong;
+      f.noise_sum += noise;
+      f.noise_count += N_DATA_TONE;
+      f.symbol_noise.push_back(noise / N_DATA_TONE);
+      f.symbol_wrong.push_back(wrong);
+    end
+    f.symbols += used;
+    f.sf_ratio.push_back((f.wrong - wrong_before + 1.0) / (f.predicted - predicted_before + 1.0));
+    if (used < 2) return;
+
+    // Static error of the tones that the 5-tap smoother covers
+    foreach (amr_model_seq::data_k[d]) begin
+      int    k = amr_model_seq::data_k[d];
+      int    a = (k < 0) ? -k : k;
+      cplx_r c;
+      if (a < 3 || a > K_MAX - 2) continue;
+      c = c_sub(c_scale(gain[d], 1.0 / power[d]), c_make(1.0, 0.0));
+      f.share_sum += (c_abs2(c) - v[d] / power[d]) / v[d];
+      f.share_count++;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+
+  function automatic calib_figures run_case(string name, int modulation, real snr_db,
+                                            real linewidth, bit smooth, int superframes, int n_data,
+                                            longint unsigned seed);
+    amr_model_channel ch = new();
+    amr_model_stream  st;
+    amr_model_rx_cfg  cfg = new();
+    amr_model_rx      rx;
+    calib_figures     f = new(name);
+
+    ch.psi_deg = 3.0;
+    ch.set_image_rejection(25.0);
+    ch.eps = EPS;
+    ch.dc = c_make(12.0, -8.0);
+    ch.snr_db = snr_db;
+    ch.pn_linewidth = linewidth;
+    ch.seed = seed;
+    ch.set_taps('{0, 12}, '{c_make(1.0, 0.0), c_make(0.15, -0.10)});
+
+    st = new(ch);
+    st.add_gap(3 * N_SLOT);
+    for (int i = 0; i < superframes; i++) begin
+      amr_model_superframe sf = new();
+      sf.n_data = n_data;
+      sf.modulation = modulation;
+      sf.far_seq = i;
+      sf.payload_seed = seed * 100 + i;
+      st.add(sf);
+    end
+    st.add_gap(N_SLOT);
+    st.render();
+
+    // The store is read after each superframe, before the next CE replaces it
+    cfg.smooth_enable = smooth;
+    rx = new(st, cfg);
+    foreach (st.sf[i]) begin
+      amr_model_sf_result res = rx.run_superframe(st.sf[i], i);
+      rx.result.push_back(res);
+      if (!res.header_ok) fail($sformatf("%s: header of superframe %0d failed", name, i));
+      else measure(rx, res, f);
+    end
+    f.report();
+    return f;
+  endfunction
+
+  // Soft bits are calibrated when the noise is white and smoothing is on
+  task automatic calibrated();
+    calib_figures f;
+    f = run_case("1024-QAM 30 dB", 5, 30.0, 0.0, 1, 4, 24, 11);
+    if (f.ratio() > CAL_LIMIT || f.ratio() < 1.0 / CAL_LIMIT)
+      fail($sformatf("%s: %0d wrong signs where %.1f are predicted", f.name, f.wrong, f.predicted));
+    if (f.share() > SHARE_SMOOTH + SHARE_TOL || f.share() < SHARE_SMOOTH - SHARE_TOL)
+      fail($sformatf(
+           "%s: channel estimate error %.3f of the noise with smoothing", f.name, f.share()));
+    f = run_case("256-QAM 26 dB", 4, 26.0, 0.0, 1, 4, 24, 12);
+    if (f.ratio() > CAL_LIMIT || f.ratio() < 1.0 / CAL_LIMIT)
+      fail($sformatf("%s: %0d wrong signs where %.1f are predicted", f.name, f.wrong, f.predicted));
+  endtask
+
+  // Without smoothing the estimate carries the full noise of the CE symbol,
+  // which the LLR variance leaves out
+  task automatic unsmoothed();
+    calib_figures f;
+    f = run_case("1024-QAM 30 dB unsmoothed", 5, 30.0, 0.0, 0, 4, 24, 13);
+    if (f.share() > SHARE_LS + SHARE_LS_TOL || f.share() < SHARE_LS - SHARE_LS_TOL)
+      fail($sformatf(
+           "%s: channel estimate error %.3f of the noise without smoothing", f.name, f.share()));
+  endtask
+
+  // Phase noise makes the noise of each symbol differ from that of the CE
+  // symbol, so these figures are reported and not judged
+  task automatic phase_noise();
+    void'(run_case("1024-QAM 40 dB 450 Hz", 5, 40.0, 450.0, 1, 4, 24, 14));
+    void'(run_case("256-QAM 40 dB 450 Hz", 4, 40.0, 450.0, 1, 4, 24, 15));
+  endtask
+
+  initial begin : main
+    calibrated();
+    unsmoothed();
+    phase_noise();
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin : watchdog
+    #10ms;
+    $fatal(1, "watchdog");
+  end
+endmodule
