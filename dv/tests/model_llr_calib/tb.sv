@@ -38,13 +38,15 @@ module tb;
     int    wrong;
     real   predicted;
     int    confident;
+    int    wrong_dc;
+    real   predicted_dc;
     real   share_sum;
     int    share_count;
     real   noise_sum;
     int    noise_count;
-    real   symbol_noise[$];
-    int    symbol_wrong[$];
-    real   sf_ratio    [$];
+    real   symbol_noise [$];
+    int    symbol_wrong [$];
+    real   sf_ratio     [$];
 
     function new(string name);
       this.name = name;
@@ -87,6 +89,8 @@ module tb;
       $display(
           "%s: %0d symbols, %0d signs against the bits sent, %.1f predicted, ratio %.2f (%.2f to %.2f by superframe), %0d wrong with |LLR| >= 10",
           name, symbols, wrong, predicted, ratio(), sorted[0], sorted[$], confident);
+      $display("%s: %0d of the wrong signs on the tones within 8 of DC, where %.1f are predicted",
+               name, wrong_dc, predicted_dc);
       $display(
           "%s: channel estimate error %.3f of the noise, total noise %.2f of the LLR variance, per symbol %.2f to %.2f (5 %% to 95 %%), worst tenth of the symbols holds %.0f %% of the wrong signs",
           name, share(), (noise_count > 0) ? noise_sum / noise_count : 0.0, noise_percentile(0.05),
@@ -134,10 +138,14 @@ module tb;
       foreach (r.llr_q[i]) begin
         int q = r.llr_q[i];
         int magnitude = (q < 0) ? -q : q;
+        int k = amr_model_seq::data_k[i/m];
+        bit near_dc = k >= -8 && k <= 8;
         if (q == 0) continue;
         f.predicted += 1.0 / (1.0 + $exp(magnitude));
+        if (near_dc) f.predicted_dc += 1.0 / (1.0 + $exp(magnitude));
         if (r.bits[i] == 0 && q < 0 || r.bits[i] == 1 && q > 0) begin
           wrong++;
+          if (near_dc) f.wrong_dc++;
           if (magnitude >= 10) f.confident++;
         end
       end
@@ -169,7 +177,7 @@ module tb;
 
   function automatic calib_figures run_case(string name, int modulation, real snr_db,
                                             real linewidth, bit smooth, int superframes, int n_data,
-                                            longint unsigned seed);
+                                            longint unsigned seed, input real eps = EPS);
     amr_model_channel ch = new();
     amr_model_stream  st;
     amr_model_rx_cfg  cfg = new();
@@ -178,7 +186,7 @@ module tb;
 
     ch.psi_deg = 3.0;
     ch.set_image_rejection(25.0);
-    ch.eps = EPS;
+    ch.eps = eps;
     ch.dc = c_make(12.0, -8.0);
     ch.snr_db = snr_db;
     ch.pn_linewidth = linewidth;
@@ -242,10 +250,18 @@ module tb;
     void'(run_case("256-QAM 40 dB 450 Hz", 4, 40.0, 450.0, 1, 4, 24, 15));
   endtask
 
+  // Halfway between multiples of 8/7 subcarrier the sync leaks into the DC
+  // estimate, and the residual lands on the tone nearest -eps. Reported, not
+  // judged.
+  task automatic dc_leak();
+    void'(run_case("256-QAM 40 dB offset -4.167", 4, 40.0, 0.0, 1, 2, 24, 16, -4.167));
+  endtask
+
   initial begin : main
     calibrated();
     unsmoothed();
     phase_noise();
+    dc_leak();
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
