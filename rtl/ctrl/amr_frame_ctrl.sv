@@ -454,7 +454,9 @@ module amr_frame_ctrl
       ctrl_regs_hdr_ok       <= 1'b0;
       ctrl_regs_hdr_fail     <= 1'b0;
     end else begin
-      ctrl_cond_dc_freeze <= state_q != ST_SEARCH;
+      // The freeze starts with the report, because the state leaves SEARCH
+      // only after it and the IIR would otherwise move the loaded mean
+      ctrl_cond_dc_freeze <= state_q != ST_SEARCH || det_ctrl_valid || det_valid_q;
       ctrl_cond_gain_allow   <= (state_q == ST_SEARCH || !sched_gain_block) && !det_ctrl_valid
                              && gain_hold_q == '0;
       ctrl_regs_sync_found <= det_ctrl_valid;
