@@ -11,10 +11,11 @@ package amr_test_pkg;
 
   // The stimulus seed and impairments are fixed, so both simulators run the
   // same draw, on which one CE window lies 1.29 samples from the true
-  // arrival. Superframe 1's pair arrives 0.55 samples after sample 27,648.
-  // The detector reports 27,648 and the model takes 27,649, so the DC window
-  // starts one beat earlier in the design. Near 4 subcarriers the sync leaks
-  // into that mean, and bit 7 of tone 4 differs from the model.
+  // arrival. Superframe 1's pair arrives 0.55 samples after sample 27,648,
+  // which the detector reports where the model takes 27,649. The DC window
+  // then starts one beat earlier, and near 4 subcarriers the sync leaks into
+  // that mean, so tone 4 differs from the model. The DC guard erases its
+  // soft bits.
   localparam longint unsigned STIMULUS_SEED = 64'd17315545913994921040;
 
   class amr_test;
