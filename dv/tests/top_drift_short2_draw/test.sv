@@ -11,7 +11,11 @@ package amr_test_pkg;
 
   // The stimulus seed and impairments are fixed, so both simulators run the
   // same draw, on which one CE window lies 1.29 samples from the true
-  // arrival and two LLRs near DC differ from the model
+  // arrival. Superframe 1's pair arrives 0.55 samples after sample 27,648,
+  // which the detector reports where the model takes 27,649. The DC window
+  // then starts one beat earlier, and near 4 subcarriers the sync leaks into
+  // that mean, so tone 4 differs from the model. The DC guard erases its
+  // soft bits.
   localparam longint unsigned STIMULUS_SEED = 64'd17315545913994921040;
 
   class amr_test;
