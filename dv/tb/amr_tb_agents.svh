@@ -309,6 +309,12 @@ class amr_tb_monitor;
     endcase
   endfunction
 
+  // TREADY held low for a number of cycles from a given cycle on
+  function void stall(longint from, longint cycles);
+    stall_from.push_back(from);
+    stall_len.push_back(cycles);
+  endfunction
+
   // A packet cut by rst_n is closed here so that the scoreboard sees it
   function void cut();
     if (open != null) begin

@@ -120,6 +120,52 @@ class amr_tb_env;
     configure();
   endtask
 
+  // rst_n alone during the data of a superframe, between packets and once
+  // the superframe before it has left whole, whatever the latency of the
+  // data path
+  task rst_n_in_data(int sf_index);
+    longint limit;
+    clock.wait_until(driver.cycle_of(sc.stream.sf[sf_index].data_symbol(2).start));
+    limit = clock.cycle + 3 * SLOT_CYCLES;
+    while (clock.cycle < limit && (monitor.open != null || !delivered_whole(sf_index - 1)))
+      @(negedge vif.clk);
+    $display("test: rst_n at cycle %0d", clock.cycle);
+    pulse_rst_n();
+  endtask
+
+  // Soft reset while a packet of a superframe is half sent, once the
+  // superframe before it has left whole. The packet cut is returned.
+  task soft_reset_mid_packet(int sf_index, output amr_tb_packet cut_packet);
+    longint limit;
+    clock.wait_until(driver.cycle_of(sc.stream.sf[sf_index].data_symbol(1).start));
+    limit = clock.cycle + 8 * SLOT_CYCLES;
+    while (clock.cycle < limit &&
+           (monitor.open == null || monitor.open.data.size() < 8 || !delivered_whole(sf_index - 1)))
+      @(negedge vif.clk);
+    cut_packet = monitor.open;
+    if (cut_packet == null) sb.fail("no packet in flight for the soft reset");
+    $display("test: soft reset at cycle %0d", clock.cycle);
+    soft_reset();
+  endtask
+
+  // The packet open at a soft reset is finished, erased from the reset on
+  // and truncated
+  function void check_truncated(amr_tb_packet cut_packet);
+    axis_user_t user;
+    if (cut_packet == null) return;
+    user = cut_packet.info(cut_packet.user.size() - 1);
+    if (monitor.open == cut_packet || !user.truncated)
+      sb.fail($sformatf(
+              "packet open at the soft reset ended with %0d beats, truncated %0d",
+              cut_packet.data.size(),
+              user.truncated
+              ));
+  endfunction
+
+  function bit delivered_whole(int sf_index);
+    return sb.delivered.exists(sf_index) && sb.delivered[sf_index].size() >= sc.n_data;
+  endfunction
+
   task soft_reset(int cycles = 5);
     logic [31:0] data;
     apb.read(REG_CTRL, data);
@@ -143,6 +189,16 @@ class amr_tb_env;
     if (gain_steps) apb.write(REG_COND_GAIN, COND_GAIN_RESET | (32'd1 << COND_GAIN_STEP_ENABLE));
     apb.write(REG_CTRL, 32'd1 << CTRL_ENABLE);
   endtask
+
+  // A superframe cut part way by a reset or a far-end restart passes its
+  // header but frames fewer data slots than it promises, and the design may
+  // number superframes of its own, so drops, framed counts per header and
+  // sequence steps are not exact
+  function void allow_cut_superframe();
+    exact_drops   = 0;
+    exact_headers = 0;
+    sb.seq_strict = 0;
+  endfunction
 
   // ==========================================================================
   // Counters
@@ -277,6 +333,14 @@ class amr_tb_env;
       driver.play(sc.stream);
       if (end_disable) disable_at_end();
     join
+  endtask
+
+  // Returns once the first sample has been driven
+  task play_in_background();
+    fork
+      play();
+    join_none
+    wait (driver.start_cycle >= 0);
   endtask
 
   // Disabling a locked receiver counts one LOCK_LOST, so the state and the

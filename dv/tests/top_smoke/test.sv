@@ -31,17 +31,12 @@ package amr_test_pkg;
       env.sb.hard_check = 1;
       env.power_on_reset();
       env.configure();
-      fork
-        env.play();
-      join_none
-      wait (env.driver.start_cycle >= 0);
+      env.play_in_background();
 
       // One stall of 40 cycles inside the first packet, which the output
       // buffer absorbs
-      while (env.monitor.open == null || env.monitor.open.data.size() < 8)
-        @(negedge env.vif.clk);
-      env.monitor.stall_from.push_back(env.clock.cycle + 1);
-      env.monitor.stall_len.push_back(40);
+      while (env.monitor.open == null || env.monitor.open.data.size() < 8) @(negedge env.vif.clk);
+      env.monitor.stall(env.clock.cycle + 1, 40);
       wait (!env.driver.playing);
       env.drain();
     endtask
