@@ -125,6 +125,16 @@ class amr_tb_scenario;
     imp.apply(channel);
   endfunction
 
+  // At one SNR with at most one echo, the rest at random
+  function void draw_impairments(int snr);
+    if (!imp.randomize() with {
+          snr_db == snr;
+          n_echo <= 1;
+        })
+      $fatal(1, "impairment constraints failed");
+    imp.apply(channel);
+  endfunction
+
   function amr_model_superframe add_sf(int modulation, expect_e expect_ = EXPECT_ALL,
                                        bit corrupt = 0, int cut_after = -1);
     amr_model_superframe sf = new();
@@ -144,6 +154,16 @@ class amr_tb_scenario;
 
   function void add_gap(longint samples);
     stream.add_gap(samples);
+  endfunction
+
+  // Four superframes, the second cut after cut_after data symbols by a far
+  // end that restarts gap samples later
+  function void add_restart(int modulation, int cut_after, longint gap);
+    void'(add_sf(modulation));
+    void'(add_sf(modulation, EXPECT_ANY, 0, cut_after));
+    add_gap(gap);
+    void'(add_sf(modulation));
+    void'(add_sf(modulation));
   endfunction
 
   // Drive a range of the converter stream to full scale with overrange
@@ -515,15 +535,28 @@ class amr_tb_scenario_checks;
       env.sb.fail($sformatf("counter %s is %0d, expected %0d to %0d", name, value, low, high));
   endtask
 
+  // Resets and enables the receiver for a run without holdover after the
+  // last superframe, which would take longer than the run itself. With
+  // evm_checks off, neither the pilot-EVM erasure nor the EVM loss of lock
+  // can fire.
+  static task start_without_holdover(amr_tb_env env, amr_tb_scenario sc, bit evm_checks = 1);
+    env.start(sc);
+    env.holdover_max = 0;
+    env.power_on_reset();
+    env.configure();
+    if (evm_checks) env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+    else begin
+      env.apb.write(SCN_REG_EQ_EVM, 32'hFFFF_FFFF);
+      env.apb.write(SCN_REG_LIMITS, 32'h0000_0030);
+    end
+  endtask
+
   // Plays the stream and reads LOCK_LOST where the last superframe ends,
   // before the missing next sync takes the lock away
   static task play_counting_losses(amr_tb_env env, int unsigned expected_losses);
     amr_model_superframe last = env.sc.stream.sf[env.sc.stream.sf.size()-1];
     int unsigned         lost;
-    fork
-      env.play();
-    join_none
-    wait (env.driver.start_cycle >= 0);
+    env.play_in_background();
     env.clock.wait_until(env.driver.cycle_of(last.start + last.samples()));
     count(env, EVENT_LOCK_LOST, lost);
     $display("counter LOCK_LOST at the end of the last superframe: %0d", lost);
@@ -762,19 +795,12 @@ class amr_tb_scenario_checks;
     void'(sc.add_sf(MOD_QAM1024));
     sc.build();
 
-    env.start(sc);
+    start_without_holdover(env, sc);
     void'(env.evm.add_group("all data symbols", 0, 0, 0.5));
     after_midamble = env.evm.add_group("first ten data symbols after each midamble", 0, 0, 0.5);
     after_midamble.first_index = 0;
     after_midamble.last_index = 9;
     after_midamble.period = 64;
-
-    // No holdover after the last superframe, which would take longer
-    // than the run itself
-    env.holdover_max = 0;
-    env.power_on_reset();
-    env.configure();
-    env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
     play_counting_losses(env, 0);
     env.drain();
 
@@ -806,11 +832,7 @@ class amr_tb_scenario_checks;
     for (int i = 0; i < superframes; i++) void'(sc.add_sf(mod));
     sc.build();
 
-    env.start(sc);
-    env.holdover_max = 0;
-    env.power_on_reset();
-    env.configure();
-    env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+    start_without_holdover(env, sc);
     play_counting_losses(env, 0);
     env.drain();
 
@@ -850,13 +872,8 @@ class amr_tb_scenario_checks;
     endcase
     sc.build();
 
-    env.start(sc);
     amr_tb_timing_log::keep_packets = 1;
-    env.holdover_max = 0;
-    env.power_on_reset();
-    env.configure();
-    env.apb.write(SCN_REG_EQ_EVM, 32'hFFFF_FFFF);
-    env.apb.write(SCN_REG_LIMITS, 32'h0000_0030);
+    start_without_holdover(env, sc, 0);
     play_counting_losses(env, 0);
     env.drain();
 
@@ -1043,12 +1060,7 @@ class amr_tb_scenario_checks;
     int                  net;
 
     sc.n_data = 8;
-    if (!sc.imp.randomize() with {
-          snr_db == 36;
-          n_echo <= 1;
-        })
-      $fatal(1, "impairment constraints failed");
-    sc.imp.apply(sc.channel);
+    sc.draw_impairments(36);
     for (int i = 0; i < superframes; i++) sf.push_back(sc.add_sf(MOD_QAM64));
 
     // The channel's slip shifts every later sample by the step. It falls in
@@ -1061,15 +1073,11 @@ class amr_tb_scenario_checks;
     sc.build();
     $display("test: far end steps by %0d samples at sample %0d", step, sc.channel.slip_at);
 
-    env.start(sc);
-    env.holdover_max = 0;
+    start_without_holdover(env, sc);
 
     // An acquisition from a far-off sync takes a new sequence number,
     // because the predicted superframe has already issued its sync slot
     if (losses) env.sb.seq_strict = 0;
-    env.power_on_reset();
-    env.configure();
-    env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
     if (timing_off) env.apb.write(SCN_REG_EQ_TIMING, 32'h0000_0410);
     play_counting_losses(env, losses);
     env.drain();
@@ -1118,12 +1126,7 @@ class amr_tb_scenario_checks;
     amr_model_superframe sf                 [$];
 
     sc.n_data = at_pair ? 65 : 8;
-    if (!sc.imp.randomize() with {
-          snr_db == 38;
-          n_echo <= 1;
-        })
-      $fatal(1, "impairment constraints failed");
-    sc.imp.apply(sc.channel);
+    sc.draw_impairments(38);
     sc.channel.ppm = ppm;
     sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
     for (int i = 0; i < superframes; i++) sf.push_back(sc.add_sf(MOD_QAM256));
@@ -1136,13 +1139,8 @@ class amr_tb_scenario_checks;
     sc.build();
     $display("test: slip of %0d at sample %0d", dir, sc.channel.slip_at);
 
-    env.start(sc);
     amr_tb_timing_log::keep_packets = 1;
-    env.holdover_max = 0;
-    env.power_on_reset();
-    env.configure();
-    env.apb.write(SCN_REG_EQ_EVM, 32'hFFFF_FFFF);
-    env.apb.write(SCN_REG_LIMITS, 32'h0000_0030);
+    start_without_holdover(env, sc, 0);
     play_counting_losses(env, 0);
     env.drain();
 
@@ -1208,15 +1206,38 @@ class amr_tb_scenario_checks;
     sc.build();
 
     env.start(sc);
-    env.exact_drops   = 0;
 
     // The far-end restart loses lock part way through superframe 8, whose
     // later data slots are never framed
-    env.exact_headers = 0;
-    env.sb.seq_strict = 0;
+    env.allow_cut_superframe();
     env.power_on_reset();
     env.configure();
     env.play();
     env.drain();
+  endtask
+
+  // A far end that restarts after cut_after data symbols of the second of
+  // four superframes, with its new sync first_gap to last_gap samples after
+  // the cut in steps of a cycle. The cut superframe passes its header and
+  // then loses its lock to the far-off sync, once.
+  static task retime_after_cut(amr_tb_env env, int n_data, int modulation, int cut_after,
+                               int first_gap, int last_gap);
+    amr_tb_scenario sc = new(env.seed);
+    int             gap;
+
+    sc.n_data = n_data;
+    sc.draw_impairments(35);
+    gap = first_gap + LANES * sc.rng.range(0, (last_gap - first_gap) / LANES);
+    sc.add_restart(modulation, cut_after, longint'(gap));
+    $display("test: new superframe %0d samples after the cut", gap);
+    sc.build();
+
+    env.start(sc);
+    env.allow_cut_superframe();
+    env.power_on_reset();
+    env.configure();
+    play_counting_losses(env, 1);
+    env.drain();
+    framed_count(env);
   endtask
 endclass

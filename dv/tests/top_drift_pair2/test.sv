@@ -29,11 +29,7 @@ package amr_test_pkg;
       void'(sc.add_sf(MOD_QAM256));
       sc.build();
 
-      env.start(sc);
-      env.holdover_max = 0;
-      env.power_on_reset();
-      env.configure();
-      env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+      amr_tb_scenario_checks::start_without_holdover(env, sc);
       amr_tb_scenario_checks::play_counting_losses(env, 0);
       env.drain();
 

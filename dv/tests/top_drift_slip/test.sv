@@ -27,12 +27,8 @@ package amr_test_pkg;
       sc.channel.slip_at = sc.stream.rx_pos(sf.data_symbol(40).start + 1000);
       sc.build();
 
-      env.start(sc);
       amr_tb_timing_log::keep_packets = 1;
-      env.holdover_max = 0;
-      env.power_on_reset();
-      env.configure();
-      env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+      amr_tb_scenario_checks::start_without_holdover(env, sc);
       amr_tb_scenario_checks::play_counting_losses(env, 0);
       env.drain();
 

@@ -17,12 +17,7 @@ package amr_test_pkg;
       int                  net;
 
       sc.n_data = N_DATA;
-      if (!sc.imp.randomize() with {
-            snr_db == 36;
-            n_echo <= 1;
-          })
-        $fatal(1, "impairment constraints failed");
-      sc.imp.apply(sc.channel);
+      sc.draw_impairments(36);
       sc.channel.ppm = 20.0;
 
       // Three superframes take the timing accumulator about 30 samples
@@ -37,14 +32,8 @@ package amr_test_pkg;
       sf[5] = sc.add_sf(MOD_QAM64);
       sc.build();
 
-      env.start(sc);
-      env.exact_drops   = 0;
-      env.exact_headers = 0;
-      env.sb.seq_strict = 0;
-      env.holdover_max  = 0;
-      env.power_on_reset();
-      env.configure();
-      env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+      amr_tb_scenario_checks::start_without_holdover(env, sc);
+      env.allow_cut_superframe();
       amr_tb_scenario_checks::play_counting_losses(env, 1);
       env.drain();
 

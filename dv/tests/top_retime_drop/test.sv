@@ -48,51 +48,18 @@ package amr_test_pkg;
     endfunction
 
     static task run(amr_tb_env env);
-      amr_tb_scenario sc = new(env.seed);
-      amr_model_superframe sf[4];
-      longint gap;
-      int expected;
-      int unsigned counted;
-      int logged = 0;
-      int entries = 0;
-      logic [31:0] data;
-      string list;
-
-      sc.n_data = 128;
-      if (!sc.imp.randomize() with {
-            snr_db == 35;
-            n_echo <= 1;
-          })
-        $fatal(1, "impairment constraints failed");
-      sc.imp.apply(sc.channel);
+      int           expected;
+      int           logged = 0;
+      int           entries = 0;
+      logic  [31:0] data;
+      string        list;
 
       // Superframe 1 stops after its first 64 data symbols, where the old
       // grid places a midamble. The next sync is placed so that the new
       // pair starts 516 to 534 cycles after that midamble's slot, so that
       // its T1 window follows the old T2 by 260 to 278 cycles and breaks
       // the spacing rule.
-      gap   = 1824 + LANES * sc.rng.range(0, 18);
-      sf[0] = sc.add_sf(MOD_QAM16);
-      sf[1] = sc.add_sf(MOD_QAM16, EXPECT_ANY, 0, 64);
-      sc.add_gap(gap);
-      sf[2] = sc.add_sf(MOD_QAM16);
-      sf[3] = sc.add_sf(MOD_QAM16);
-      $display("test: new superframe %0d samples after the cut", gap);
-      sc.build();
-
-      env.start(sc);
-      env.exact_drops   = 0;
-
-      // The cut superframe passes its header and then loses its lock to
-      // the far-off sync, so its framed count is not N_data
-      env.exact_headers = 0;
-      env.sb.seq_strict = 0;
-      env.power_on_reset();
-      env.configure();
-      amr_tb_scenario_checks::play_counting_losses(env, 1);
-      env.drain();
-
-      amr_tb_scenario_checks::framed_count(env);
+      amr_tb_scenario_checks::retime_after_cut(env, 128, MOD_QAM16, 64, 1824, 1968);
 
       // Every window that the rule drops is counted, and logged
       expected = expected_drops(list);

@@ -20,12 +20,7 @@ package amr_test_pkg;
       int unsigned         dropped;
 
       sc.n_data = N_DATA;
-      if (!sc.imp.randomize() with {
-            snr_db == 38;
-            n_echo <= 1;
-          })
-        $fatal(1, "impairment constraints failed");
-      sc.imp.apply(sc.channel);
+      sc.draw_impairments(38);
       sf[0] = sc.add_sf(MOD_QAM256);
       sf[1] = sc.add_sf(MOD_QAM256, EXPECT_ANY);
       sf[2] = sc.add_sf(MOD_QAM256);
@@ -39,13 +34,9 @@ package amr_test_pkg;
       sc.build();
       $display("test: slip of %0d in the header slot", sc.channel.slip_dir);
 
-      env.start(sc);
       amr_tb_timing_log::keep_packets = 1;
       env.exact_drops = 0;
-      env.holdover_max = 0;
-      env.power_on_reset();
-      env.configure();
-      env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+      amr_tb_scenario_checks::start_without_holdover(env, sc);
       amr_tb_scenario_checks::play_counting_losses(env, 0);
       env.drain();
 

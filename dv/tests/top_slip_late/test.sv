@@ -13,12 +13,7 @@ package amr_test_pkg;
       amr_model_superframe sf                 [3];
 
       sc.n_data = 6;
-      if (!sc.imp.randomize() with {
-            snr_db == 35;
-            n_echo <= 1;
-          })
-        $fatal(1, "impairment constraints failed");
-      sc.imp.apply(sc.channel);
+      sc.draw_impairments(35);
       foreach (sf[i]) sf[i] = sc.add_sf(MOD_QAM64);
 
       // The model marks the symbols within ten slots of the slip as free, which

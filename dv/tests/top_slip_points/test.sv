@@ -15,12 +15,7 @@ package amr_test_pkg;
       int                  point;
 
       sc.n_data = 80;
-      if (!sc.imp.randomize() with {
-            snr_db == 40;
-            n_echo <= 1;
-          })
-        $fatal(1, "impairment constraints failed");
-      sc.imp.apply(sc.channel);
+      sc.draw_impairments(40);
 
       // The pilot-EVM erasure never fires, so only the slip handling can
       // keep a shifted symbol from leaving untagged
@@ -32,13 +27,8 @@ package amr_test_pkg;
       $display("test: slip in data symbol %0d at sample %0d", point, sc.channel.slip_at);
       sc.build();
 
-      env.start(sc);
       amr_tb_timing_log::keep_packets = 1;
-      env.holdover_max = 0;
-      env.power_on_reset();
-      env.configure();
-      env.apb.write(SCN_REG_EQ_EVM, 32'hFFFF_FFFF);
-      env.apb.write(SCN_REG_LIMITS, 32'h0000_0030);
+      amr_tb_scenario_checks::start_without_holdover(env, sc, 0);
       amr_tb_scenario_checks::play_counting_losses(env, 0);
       env.drain();
 

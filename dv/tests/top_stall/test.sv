@@ -13,12 +13,7 @@ package amr_test_pkg;
       amr_model_superframe sf                 [4];
 
       sc.n_data = 66;
-      if (!sc.imp.randomize() with {
-            snr_db == 35;
-            n_echo <= 1;
-          })
-        $fatal(1, "impairment constraints failed");
-      sc.imp.apply(sc.channel);
+      sc.draw_impairments(35);
 
       // 0: stall across its midamble, 1: intact, 2: saturated midamble, 3: intact
       foreach (sf[i]) sf[i] = sc.add_sf(MOD_QAM64);
@@ -35,16 +30,12 @@ package amr_test_pkg;
       env.monitor.ready_percent = 95;
       env.power_on_reset();
       env.configure();
-      fork
-        env.play();
-      join_none
-      wait (env.driver.start_cycle >= 0);
+      env.play_in_background();
 
       // TREADY low for seven slots from about the output of data symbol 60,
       // whose latency is taken as 1,700 cycles, so that the buffer overflows
       // while the midamble passes
-      env.monitor.stall_from.push_back(env.driver.cycle_of(sf[0].data_symbol(60).start) + 1700);
-      env.monitor.stall_len.push_back(7 * SLOT_CYCLES);
+      env.monitor.stall(env.driver.cycle_of(sf[0].data_symbol(60).start) + 1700, 7 * SLOT_CYCLES);
       wait (!env.driver.playing);
       env.drain();
     endtask

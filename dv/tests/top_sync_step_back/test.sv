@@ -18,12 +18,7 @@ package amr_test_pkg;
       amr_model_superframe sf                 [$];
 
       sc.n_data = 8;
-      if (!sc.imp.randomize() with {
-            snr_db == 36;
-            n_echo <= 1;
-          })
-        $fatal(1, "impairment constraints failed");
-      sc.imp.apply(sc.channel);
+      sc.draw_impairments(36);
 
       // One sample of gap delays the far end from superframe 3 on, and a
       // slip of -1 in the last samples before superframe 8 takes it back.
@@ -38,11 +33,7 @@ package amr_test_pkg;
       sc.rx_cfg.slip_guard = 0;
       sc.build();
 
-      env.start(sc);
-      env.holdover_max = 0;
-      env.power_on_reset();
-      env.configure();
-      env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+      amr_tb_scenario_checks::start_without_holdover(env, sc);
       amr_tb_scenario_checks::play_counting_losses(env, 0);
       env.drain();
 

@@ -37,11 +37,7 @@ package amr_test_pkg;
       sc.rx_cfg.smooth_enable = 0;
       sc.build();
 
-      env.start(sc);
-      env.holdover_max = 0;
-      env.power_on_reset();
-      env.configure();
-      env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+      amr_tb_scenario_checks::start_without_holdover(env, sc);
       env.apb.write(EQ_LOOP_ADDR, EQ_LOOP_UNSMOOTHED);
       env.play();
       env.drain();
