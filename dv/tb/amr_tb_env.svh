@@ -24,6 +24,8 @@ class amr_tb_env;
   logic      [31:0] end_lock_lost;
   ctrl_state_e      end_state            = ST_SEARCH;
   bit               gain_steps           = 0;
+  bit               write_gain_levels    = 0;
+  logic      [31:0] gain_levels;
   int               holdover_max         = 2;
 
   function new(amr_tb_vif vif);
@@ -188,6 +190,7 @@ class amr_tb_env;
         32'(sc.n_data) | (32'h3F << FRAME_MOD_MASK) | (32'(sc.rx_cfg.backoff) << FRAME_BACKOFF));
     if (gain_steps) apb.write(REG_COND_GAIN, COND_GAIN_RESET | (32'd1 << COND_GAIN_STEP_ENABLE));
     apb.write(REG_CTRL, 32'd1 << CTRL_ENABLE);
+    if (write_gain_levels) apb.write(REG_COND_LEVEL, gain_levels);
   endtask
 
   // A superframe cut part way by a reset or a far-end restart passes its

@@ -11,6 +11,7 @@ localparam logic [11:0] REG_STATUS            = 12'h00C;
 localparam logic [11:0] REG_COND_GAIN         = 12'h040;
 localparam logic [31:0] COND_GAIN_RESET       = 32'h010C_0100;
 localparam int          COND_GAIN_STEP_ENABLE = 25;
+localparam logic [11:0] REG_COND_LEVEL        = 12'h044;
 localparam logic [11:0] REG_FRAME             = 12'h080;
 localparam int          FRAME_MOD_MASK        = 16;
 localparam int          FRAME_BACKOFF         = 24;

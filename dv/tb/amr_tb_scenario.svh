@@ -517,6 +517,7 @@ endclass
 
 typedef class amr_tb_env;
 typedef class amr_tb_evm_group;
+typedef class amr_tb_packet;
 
 class amr_tb_scenario_checks;
 
@@ -1214,6 +1215,30 @@ class amr_tb_scenario_checks;
     env.configure();
     env.play();
     env.drain();
+  endtask
+
+  // Six 64-QAM superframes of N_data 10 with gain steps enabled, on
+  // impairments the caller has drawn. rst_n cuts the second and a soft
+  // reset the fourth, whose open packet must end truncated.
+  static task resets_in_traffic(amr_tb_env env, amr_tb_scenario sc);
+    amr_tb_packet cut_packet;
+
+    sc.n_data = 10;
+    for (int i = 0; i < 6; i++)
+      void'(sc.add_sf(MOD_QAM64, (i == 1 || i == 3) ? EXPECT_ANY : EXPECT_ALL));
+    sc.build();
+
+    env.start(sc);
+    env.allow_cut_superframe();
+    env.gain_steps = 1;
+    env.power_on_reset();
+    env.configure();
+    env.play_in_background();
+    env.rst_n_in_data(1);
+    env.soft_reset_mid_packet(3, cut_packet);
+    wait (!env.driver.playing);
+    env.drain();
+    env.check_truncated(cut_packet);
   endtask
 
   // A far end that restarts after cut_after data symbols of the second of

@@ -10,7 +10,6 @@ package amr_test_pkg;
   // GAIN_HIGH below the level of the signal and GAIN_LOW at zero, so that a
   // step down is requested whenever steps are allowed and a sync arrives
   localparam logic [31:0] LEVELS = 32'h0002_0000;
-  localparam logic [11:0] REG_COND_LEVEL = 12'h044;
 
   class amr_test;
     // No request may rise between a sync report, taken 40 cycles after the
@@ -56,10 +55,7 @@ package amr_test_pkg;
 
     static task run(amr_tb_env env);
       amr_tb_scenario sc = new(env.seed);
-      amr_tb_packet   cut_packet;
 
-      // Six superframes, the second cut by rst_n and the fourth by a soft reset
-      sc.n_data = 10;
       if (!sc.imp.randomize() with {
             snr_db == 35;
             eps_milli inside {[-3000 : 3000]};
@@ -68,26 +64,10 @@ package amr_test_pkg;
           })
         $fatal(1, "impairment constraints failed");
       sc.imp.apply(sc.channel);
-      for (int i = 0; i < 6; i++)
-        void'(sc.add_sf(MOD_QAM64, (i == 1 || i == 3) ? EXPECT_ANY : EXPECT_ALL));
-      sc.build();
+      env.write_gain_levels = 1;
+      env.gain_levels = LEVELS;
+      amr_tb_scenario_checks::resets_in_traffic(env, sc);
 
-      env.start(sc);
-      env.allow_cut_superframe();
-      env.gain_steps = 1;
-      env.power_on_reset();
-      env.configure();
-      env.apb.write(REG_COND_LEVEL, LEVELS);
-      env.play_in_background();
-
-      // rst_n in superframe 1, soft reset in superframe 3. rst_n clears the
-      // levels.
-      env.rst_n_in_data(1);
-      env.apb.write(REG_COND_LEVEL, LEVELS);
-      env.soft_reset_mid_packet(3, cut_packet);
-      wait (!env.driver.playing);
-      env.drain();
-      env.check_truncated(cut_packet);
       if (env.radio.request_cycle.size() == 0) env.sb.fail("no gain step was requested");
       sync_window_check(env);
     endtask
