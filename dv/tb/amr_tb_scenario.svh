@@ -841,6 +841,13 @@ class amr_tb_scenario_checks;
     expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
   endtask
 
+  // The lock is held throughout, with one sync found a superframe, and the
+  // windows follow the drift
+  static task lock_held(amr_tb_env env, int superframes);
+    expect_count(env, SCN_EVENT_SYNC_FOUND, "SYNC_FOUND", superframes, superframes);
+    void'(timing(env));
+  endtask
+
   // A one-sample slip around the first midamble of a 256-QAM superframe, in
   // the last data slot, in the pair's prefix or in its T1 window, with the
   // pilot-EVM erasure off; the pair in the slip interval refreshes nothing
