@@ -961,10 +961,11 @@ class amr_model_rx;
     end
     foreach (acc_bit[i]) w[63-i] = (acc_bit[i] < 0.0);
 
-    // A header erased by the slip rule (a slip in its own pilots or earlier
-    // in its epoch, or a slot created while a slip waits) carries no soft
-    // bits, so every copy sums to zero, each bit decides 1 and the CRC fails
-    if (place[s].erase || (eq_slip_sf == sf_index && eq_slip_epoch == place[s].epoch)) w = '1;
+    // An erased header (pilot EVM, fine residual, a slip in its own pilots
+    // or earlier in its epoch, or a slot created while a slip waits) carries
+    // no soft bits, so every copy sums to zero, each bit decides 1 and the
+    // CRC fails
+    if (r.erased) w = '1;
     res.n_data = int'(w[63:54]) + 1;
     res.modulation = int'(w[53:51]);
     res.far_seq = int'(w[50:43]);
