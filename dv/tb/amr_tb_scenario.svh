@@ -878,21 +878,11 @@ class amr_tb_scenario_checks;
   // bits sent more often than its soft bits admit.
   static task slip_in_ce(amr_tb_env env, bit near_edge);
     amr_tb_scenario      sc = new(env.seed);
-    amr_model_superframe sf                 [4];
+    amr_model_superframe slipped;
     int                  offset;
+    int                  dir;
 
-    sc.n_data = 40;
-    if (!sc.imp.randomize() with {
-          snr_db == 40;
-          n_echo <= 1;
-        })
-      $fatal(1, "impairment constraints failed");
-    sc.imp.apply(sc.channel);
-    sf[0] = sc.add_sf(MOD_QAM256);
-    sf[1] = sc.add_sf(MOD_QAM256, EXPECT_ANY);
-    sf[2] = sc.add_sf(MOD_QAM256);
-    sf[3] = sc.add_sf(MOD_QAM256);
-
+    slipped = slip_in_ce_stream(sc, 40, MOD_QAM256);
     if (near_edge)
       offset = sc.rng.range(
           0, 1
@@ -902,12 +892,40 @@ class amr_tb_scenario_checks;
           8, 200
       ));
     else offset = N_CP + 824 + int'(sc.rng.range(0, 400));
-    sc.channel.slip_at  = sf[1].sym[2].start + offset;
-    sc.channel.slip_dir = sc.rng.range(0, 1) ? 1 : -1;
+    dir = sc.rng.range(0, 1) ? 1 : -1;
+    slip_in_ce_at(env, sc, slipped, offset, dir);
+  endtask
+
+  // Four superframes of 40 data symbols at one SNR and modulation. Returns
+  // superframe 1, whose CE window takes the slip.
+  static function amr_model_superframe slip_in_ce_stream(amr_tb_scenario sc, int snr, mod_e mod);
+    amr_model_superframe slipped;
+
+    sc.n_data = 40;
+    if (!sc.imp.randomize() with {
+          snr_db == snr;
+          n_echo <= 1;
+        })
+      $fatal(1, "impairment constraints failed");
+    sc.imp.apply(sc.channel);
+    void'(sc.add_sf(mod));
+    slipped = sc.add_sf(mod, EXPECT_ANY);
+    void'(sc.add_sf(mod));
+    void'(sc.add_sf(mod));
+    return slipped;
+  endfunction
+
+  // Slip of dir at sample offset of the slipped superframe's CE slot
+  static task slip_in_ce_at(amr_tb_env env, amr_tb_scenario sc, amr_model_superframe slipped,
+                            int offset, int dir);
+    sc.channel.slip_at  = slipped.sym[2].start + offset;
+    sc.channel.slip_dir = dir;
     sc.build();
     $display("test: slip of %0d at sample %0d of the CE slot", sc.channel.slip_dir, offset);
 
     env.start(sc);
+    void'(env.evm.add_group("all superframes", 0, sc.stream.sf.size() - 1));
+    void'(env.evm.add_group("slipped superframe", 1, 1));
     amr_tb_timing_log::keep_packets = 1;
     env.exact_drops = 0;
     env.holdover_max = 0;
@@ -917,7 +935,47 @@ class amr_tb_scenario_checks;
     play_counting_losses(env, 0);
     env.drain();
     void'(llr_calibration(env));
+    slipped_calibration(env, 1);
   endtask
+
+  // The unerased soft bits of the slipped superframe must not contradict
+  // the bits sent more often than their magnitudes predict, plus an
+  // allowance. Such data are then marked unreliable by their own soft
+  // values, where llr_calibration allows four times the prediction.
+  static function void slipped_calibration(amr_tb_env env, int sf_index, int allowance = 20);
+    real predicted = 0.0;
+    int wrong = 0, packets = 0, unerased = 0, first_seq = -1;
+    foreach (amr_tb_timing_log::packets[i]) begin
+      amr_tb_llr_packet p = amr_tb_timing_log::packets[i];
+      amr_model_symbol  sym;
+      if (first_seq < 0) first_seq = p.sf_seq;
+      if (((p.sf_seq - first_seq) & 8'hFF) != sf_index) continue;
+      packets++;
+      if (p.sym_erased || p.truncated) continue;
+      sym = env.sc.stream.sf[sf_index].data_symbol(p.data_index);
+      if (sym == null) continue;
+      unerased++;
+      foreach (sym.bits[j]) begin
+        int v;
+        if (j >= p.llr.size()) break;
+        v = p.llr[j];
+        if (v == amr_tb_llr_packet::ERASED || v == 0) continue;
+        predicted += 1.0 / (1.0 + $exp(r_abs(v)));
+        if (sym.bits[j] == 0 && v < 0 || sym.bits[j] == 1 && v > 0) wrong++;
+      end
+    end
+    $display(
+        "slipped superframe %0d: header %s by the design (%0d packets, %0d unerased), %s by the model, %0d signs against the bits sent, %.1f predicted",
+        sf_index, (packets > 0) ? "passed" : "failed", packets, unerased,
+        env.sc.rx.result[sf_index].header_ok ? "passed" : "failed", wrong, predicted);
+    if (wrong > predicted + allowance)
+      env.sb.fail($sformatf(
+                  "slipped superframe %0d: %0d LLR signs against the bits sent where the magnitudes predict %.1f",
+                  sf_index,
+                  wrong,
+                  predicted
+                  ));
+  endfunction
 
   // Every data symbol of the slipped superframe that starts after the slip
   // and leaves without its erasure tag must decode against the sent bits.
