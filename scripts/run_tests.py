@@ -24,6 +24,21 @@ def read_list(path):
     return names
 
 
+def read_long(path):
+    """Tests of long.list with the seeds given after each name as ranges
+    (1-66), or none where the test's seeds file applies."""
+    runs = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if words:
+                runs[words[0]] = []
+                for field in words[1:]:
+                    first, _, last = field.partition("-")
+                    runs[words[0]] += range(int(first), int(last or first) + 1)
+    return runs
+
+
 def seeds_of(test):
     path = TESTS / test / "seeds"
     if not path.exists():
@@ -67,20 +82,23 @@ def main():
     args = parser.parse_args()
 
     found = sorted(p.parent.name for p in TESTS.glob("*/files.f"))
-    long_runs = read_list(TESTS / "long.list")
+    # A long run given with seeds of its own also runs in make test, on its
+    # seeds file
+    long_runs = read_long(TESTS / "long.list")
     if args.tests:
         tests = args.tests
     elif args.long:
         tests = [t for t in found if t in long_runs]
     else:
-        tests = [t for t in found if t not in long_runs]
+        tests = [t for t in found if t not in long_runs or long_runs[t]]
     missing = [t for t in tests if t not in found]
     if missing:
         print("unknown tests: " + " ".join(missing))
         return 2
     known = read_list(TESTS / "known_fail.list")
 
-    jobs = [(t, s) for t in tests for s in seeds_of(t)]
+    jobs = [(t, s) for t in tests
+            for s in (args.long and long_runs.get(t)) or seeds_of(t)]
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, t, s, args.timeout) for t, s in jobs]
