@@ -146,9 +146,10 @@ equalized with the last stored channel estimate. Before the first CE
 symbol is stored after a reset, the header is erased and fails.
 
 The other erasure rules of section 5.8 (pilot EVM, too few valid pilots, a
-slip and the fine residual) apply to the header as to a data symbol. An
-erased header reaches the frame controller as zero LLRs, so every bit
-decides 1, the CRC fails and the header fails.
+slip and the fine residual) apply to the header as to a data symbol. A
+header erased by them, or by the ``erase`` bit of its descriptor (section
+7.1), reaches the frame controller as zero LLRs, so every bit decides 1 and
+the CRC fails.
 
 3.4 Constellations
 ------------------
