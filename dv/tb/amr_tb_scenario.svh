@@ -125,6 +125,16 @@ class amr_tb_scenario;
     imp.apply(channel);
   endfunction
 
+  // At one SNR with at most one echo, the rest at random
+  function void draw_impairments(int snr);
+    if (!imp.randomize() with {
+          snr_db == snr;
+          n_echo <= 1;
+        })
+      $fatal(1, "impairment constraints failed");
+    imp.apply(channel);
+  endfunction
+
   function amr_model_superframe add_sf(int modulation, expect_e expect_ = EXPECT_ALL,
                                        bit corrupt = 0, int cut_after = -1);
     amr_model_superframe sf = new();
@@ -144,6 +154,16 @@ class amr_tb_scenario;
 
   function void add_gap(longint samples);
     stream.add_gap(samples);
+  endfunction
+
+  // Four superframes, the second cut after cut_after data symbols by a far
+  // end that restarts gap samples later
+  function void add_restart(int modulation, int cut_after, longint gap);
+    void'(add_sf(modulation));
+    void'(add_sf(modulation, EXPECT_ANY, 0, cut_after));
+    add_gap(gap);
+    void'(add_sf(modulation));
+    void'(add_sf(modulation));
   endfunction
 
   // Drive a range of the converter stream to full scale with overrange
@@ -499,6 +519,7 @@ endclass
 
 typedef class amr_tb_env;
 typedef class amr_tb_evm_group;
+typedef class amr_tb_packet;
 
 class amr_tb_scenario_checks;
 
@@ -517,15 +538,28 @@ class amr_tb_scenario_checks;
       env.sb.fail($sformatf("counter %s is %0d, expected %0d to %0d", name, value, low, high));
   endtask
 
+  // Resets and enables the receiver for a run without holdover after the
+  // last superframe, which would take longer than the run itself. With
+  // evm_checks off, neither the pilot-EVM erasure nor the EVM loss of lock
+  // can fire.
+  static task start_without_holdover(amr_tb_env env, amr_tb_scenario sc, bit evm_checks = 1);
+    env.start(sc);
+    env.holdover_max = 0;
+    env.power_on_reset();
+    env.configure();
+    if (evm_checks) env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+    else begin
+      env.apb.write(SCN_REG_EQ_EVM, 32'hFFFF_FFFF);
+      env.apb.write(SCN_REG_LIMITS, 32'h0000_0030);
+    end
+  endtask
+
   // Plays the stream and reads LOCK_LOST where the last superframe ends,
   // before the missing next sync takes the lock away
   static task play_counting_losses(amr_tb_env env, int unsigned expected_losses);
     amr_model_superframe last = env.sc.stream.sf[env.sc.stream.sf.size()-1];
     int unsigned         lost;
-    fork
-      env.play();
-    join_none
-    wait (env.driver.start_cycle >= 0);
+    env.play_in_background();
     env.clock.wait_until(env.driver.cycle_of(last.start + last.samples()));
     count(env, EVENT_LOCK_LOST, lost);
     $display("counter LOCK_LOST at the end of the last superframe: %0d", lost);
@@ -764,19 +798,12 @@ class amr_tb_scenario_checks;
     void'(sc.add_sf(MOD_QAM1024));
     sc.build();
 
-    env.start(sc);
+    start_without_holdover(env, sc);
     void'(env.evm.add_group("all data symbols", 0, 0, 0.5));
     after_midamble = env.evm.add_group("first ten data symbols after each midamble", 0, 0, 0.5);
     after_midamble.first_index = 0;
     after_midamble.last_index = 9;
     after_midamble.period = 64;
-
-    // No holdover after the last superframe, which would take longer
-    // than the run itself
-    env.holdover_max = 0;
-    env.power_on_reset();
-    env.configure();
-    env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
     play_counting_losses(env, 0);
     env.drain();
 
@@ -808,16 +835,19 @@ class amr_tb_scenario_checks;
     for (int i = 0; i < superframes; i++) void'(sc.add_sf(mod));
     sc.build();
 
-    env.start(sc);
-    env.holdover_max = 0;
-    env.power_on_reset();
-    env.configure();
-    env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+    start_without_holdover(env, sc);
     play_counting_losses(env, 0);
     env.drain();
 
     expect_count(env, EVENT_SLIP, "SLIP", 0, 0);
     expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
+  endtask
+
+  // The lock is held throughout, with one sync found a superframe, and the
+  // windows follow the drift
+  static task lock_held(amr_tb_env env, int superframes);
+    expect_count(env, SCN_EVENT_SYNC_FOUND, "SYNC_FOUND", superframes, superframes);
+    void'(timing(env));
   endtask
 
   // A one-sample slip around the first midamble of a 256-QAM superframe, in
@@ -852,13 +882,8 @@ class amr_tb_scenario_checks;
     endcase
     sc.build();
 
-    env.start(sc);
     amr_tb_timing_log::keep_packets = 1;
-    env.holdover_max = 0;
-    env.power_on_reset();
-    env.configure();
-    env.apb.write(SCN_REG_EQ_EVM, 32'hFFFF_FFFF);
-    env.apb.write(SCN_REG_LIMITS, 32'h0000_0030);
+    start_without_holdover(env, sc, 0);
     play_counting_losses(env, 0);
     env.drain();
 
@@ -880,21 +905,11 @@ class amr_tb_scenario_checks;
   // bits sent more often than its soft bits admit.
   static task slip_in_ce(amr_tb_env env, bit near_edge);
     amr_tb_scenario      sc = new(env.seed);
-    amr_model_superframe sf                 [4];
+    amr_model_superframe slipped;
     int                  offset;
+    int                  dir;
 
-    sc.n_data = 40;
-    if (!sc.imp.randomize() with {
-          snr_db == 40;
-          n_echo <= 1;
-        })
-      $fatal(1, "impairment constraints failed");
-    sc.imp.apply(sc.channel);
-    sf[0] = sc.add_sf(MOD_QAM256);
-    sf[1] = sc.add_sf(MOD_QAM256, EXPECT_ANY);
-    sf[2] = sc.add_sf(MOD_QAM256);
-    sf[3] = sc.add_sf(MOD_QAM256);
-
+    slipped = slip_in_ce_stream(sc, 40, MOD_QAM256);
     if (near_edge)
       offset = sc.rng.range(
           0, 1
@@ -904,12 +919,40 @@ class amr_tb_scenario_checks;
           8, 200
       ));
     else offset = N_CP + 824 + int'(sc.rng.range(0, 400));
-    sc.channel.slip_at  = sf[1].sym[2].start + offset;
-    sc.channel.slip_dir = sc.rng.range(0, 1) ? 1 : -1;
+    dir = sc.rng.range(0, 1) ? 1 : -1;
+    slip_in_ce_at(env, sc, slipped, offset, dir);
+  endtask
+
+  // Four superframes of 40 data symbols at one SNR and modulation. Returns
+  // superframe 1, whose CE window takes the slip.
+  static function amr_model_superframe slip_in_ce_stream(amr_tb_scenario sc, int snr, mod_e mod);
+    amr_model_superframe slipped;
+
+    sc.n_data = 40;
+    if (!sc.imp.randomize() with {
+          snr_db == snr;
+          n_echo <= 1;
+        })
+      $fatal(1, "impairment constraints failed");
+    sc.imp.apply(sc.channel);
+    void'(sc.add_sf(mod));
+    slipped = sc.add_sf(mod, EXPECT_ANY);
+    void'(sc.add_sf(mod));
+    void'(sc.add_sf(mod));
+    return slipped;
+  endfunction
+
+  // Slip of dir at sample offset of the slipped superframe's CE slot
+  static task slip_in_ce_at(amr_tb_env env, amr_tb_scenario sc, amr_model_superframe slipped,
+                            int offset, int dir);
+    sc.channel.slip_at  = slipped.sym[2].start + offset;
+    sc.channel.slip_dir = dir;
     sc.build();
     $display("test: slip of %0d at sample %0d of the CE slot", sc.channel.slip_dir, offset);
 
     env.start(sc);
+    void'(env.evm.add_group("all superframes", 0, sc.stream.sf.size() - 1));
+    void'(env.evm.add_group("slipped superframe", 1, 1));
     amr_tb_timing_log::keep_packets = 1;
     env.exact_drops = 0;
     env.holdover_max = 0;
@@ -919,7 +962,47 @@ class amr_tb_scenario_checks;
     play_counting_losses(env, 0);
     env.drain();
     void'(llr_calibration(env));
+    slipped_calibration(env, 1);
   endtask
+
+  // The unerased soft bits of the slipped superframe must not contradict
+  // the bits sent more often than their magnitudes predict, plus an
+  // allowance. Such data are then marked unreliable by their own soft
+  // values, where llr_calibration allows four times the prediction.
+  static function void slipped_calibration(amr_tb_env env, int sf_index, int allowance = 20);
+    real predicted = 0.0;
+    int wrong = 0, packets = 0, unerased = 0, first_seq = -1;
+    foreach (amr_tb_timing_log::packets[i]) begin
+      amr_tb_llr_packet p = amr_tb_timing_log::packets[i];
+      amr_model_symbol  sym;
+      if (first_seq < 0) first_seq = p.sf_seq;
+      if (((p.sf_seq - first_seq) & 8'hFF) != sf_index) continue;
+      packets++;
+      if (p.sym_erased || p.truncated) continue;
+      sym = env.sc.stream.sf[sf_index].data_symbol(p.data_index);
+      if (sym == null) continue;
+      unerased++;
+      foreach (sym.bits[j]) begin
+        int v;
+        if (j >= p.llr.size()) break;
+        v = p.llr[j];
+        if (v == amr_tb_llr_packet::ERASED || v == 0) continue;
+        predicted += 1.0 / (1.0 + $exp(r_abs(v)));
+        if (sym.bits[j] == 0 && v < 0 || sym.bits[j] == 1 && v > 0) wrong++;
+      end
+    end
+    $display(
+        "slipped superframe %0d: header %s by the design (%0d packets, %0d unerased), %s by the model, %0d signs against the bits sent, %.1f predicted",
+        sf_index, (packets > 0) ? "passed" : "failed", packets, unerased,
+        env.sc.rx.result[sf_index].header_ok ? "passed" : "failed", wrong, predicted);
+    if (wrong > predicted + allowance)
+      env.sb.fail($sformatf(
+                  "slipped superframe %0d: %0d LLR signs against the bits sent where the magnitudes predict %.1f",
+                  sf_index,
+                  wrong,
+                  predicted
+                  ));
+  endfunction
 
   // Every data symbol of the slipped superframe that starts after the slip
   // and leaves without its erasure tag must decode against the sent bits.
@@ -1045,12 +1128,7 @@ class amr_tb_scenario_checks;
     int                  net;
 
     sc.n_data = 8;
-    if (!sc.imp.randomize() with {
-          snr_db == 36;
-          n_echo <= 1;
-        })
-      $fatal(1, "impairment constraints failed");
-    sc.imp.apply(sc.channel);
+    sc.draw_impairments(36);
     for (int i = 0; i < superframes; i++) sf.push_back(sc.add_sf(MOD_QAM64));
 
     // The channel's slip shifts every later sample by the step. It falls in
@@ -1063,15 +1141,11 @@ class amr_tb_scenario_checks;
     sc.build();
     $display("test: far end steps by %0d samples at sample %0d", step, sc.channel.slip_at);
 
-    env.start(sc);
-    env.holdover_max = 0;
+    start_without_holdover(env, sc);
 
     // An acquisition from a far-off sync takes a new sequence number,
     // because the predicted superframe has already issued its sync slot
     if (losses) env.sb.seq_strict = 0;
-    env.power_on_reset();
-    env.configure();
-    env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
     if (timing_off) env.apb.write(SCN_REG_EQ_TIMING, 32'h0000_0410);
     play_counting_losses(env, losses);
     env.drain();
@@ -1120,12 +1194,7 @@ class amr_tb_scenario_checks;
     amr_model_superframe sf                 [$];
 
     sc.n_data = at_pair ? 65 : 8;
-    if (!sc.imp.randomize() with {
-          snr_db == 38;
-          n_echo <= 1;
-        })
-      $fatal(1, "impairment constraints failed");
-    sc.imp.apply(sc.channel);
+    sc.draw_impairments(38);
     sc.channel.ppm = ppm;
     sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
     for (int i = 0; i < superframes; i++) sf.push_back(sc.add_sf(MOD_QAM256));
@@ -1138,13 +1207,8 @@ class amr_tb_scenario_checks;
     sc.build();
     $display("test: slip of %0d at sample %0d", dir, sc.channel.slip_at);
 
-    env.start(sc);
     amr_tb_timing_log::keep_packets = 1;
-    env.holdover_max = 0;
-    env.power_on_reset();
-    env.configure();
-    env.apb.write(SCN_REG_EQ_EVM, 32'hFFFF_FFFF);
-    env.apb.write(SCN_REG_LIMITS, 32'h0000_0030);
+    start_without_holdover(env, sc, 0);
     play_counting_losses(env, 0);
     env.drain();
 
@@ -1210,15 +1274,62 @@ class amr_tb_scenario_checks;
     sc.build();
 
     env.start(sc);
-    env.exact_drops   = 0;
 
     // The far-end restart loses lock part way through superframe 8, whose
     // later data slots are never framed
-    env.exact_headers = 0;
-    env.sb.seq_strict = 0;
+    env.allow_cut_superframe();
     env.power_on_reset();
     env.configure();
     env.play();
     env.drain();
+  endtask
+
+  // Six 64-QAM superframes of N_data 10 with gain steps enabled, on
+  // impairments the caller has drawn. rst_n cuts the second and a soft
+  // reset the fourth, whose open packet must end truncated.
+  static task resets_in_traffic(amr_tb_env env, amr_tb_scenario sc);
+    amr_tb_packet cut_packet;
+
+    sc.n_data = 10;
+    for (int i = 0; i < 6; i++)
+      void'(sc.add_sf(MOD_QAM64, (i == 1 || i == 3) ? EXPECT_ANY : EXPECT_ALL));
+    sc.build();
+
+    env.start(sc);
+    env.allow_cut_superframe();
+    env.gain_steps = 1;
+    env.power_on_reset();
+    env.configure();
+    env.play_in_background();
+    env.rst_n_in_data(1);
+    env.soft_reset_mid_packet(3, cut_packet);
+    wait (!env.driver.playing);
+    env.drain();
+    env.check_truncated(cut_packet);
+  endtask
+
+  // A far end that restarts after cut_after data symbols of the second of
+  // four superframes, with its new sync first_gap to last_gap samples after
+  // the cut in steps of a cycle. The cut superframe passes its header and
+  // then loses its lock to the far-off sync, once.
+  static task retime_after_cut(amr_tb_env env, int n_data, int modulation, int cut_after,
+                               int first_gap, int last_gap);
+    amr_tb_scenario sc = new(env.seed);
+    int             gap;
+
+    sc.n_data = n_data;
+    sc.draw_impairments(35);
+    gap = first_gap + LANES * sc.rng.range(0, (last_gap - first_gap) / LANES);
+    sc.add_restart(modulation, cut_after, longint'(gap));
+    $display("test: new superframe %0d samples after the cut", gap);
+    sc.build();
+
+    env.start(sc);
+    env.allow_cut_superframe();
+    env.power_on_reset();
+    env.configure();
+    play_counting_losses(env, 1);
+    env.drain();
+    framed_count(env);
   endtask
 endclass
