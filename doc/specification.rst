@@ -320,8 +320,10 @@ acknowledged step.
 The conditioned stream leaves 5 cycles after the converter beat. The
 measurement window holds the 224 conditioned beats that left from 290 to 67
 cycles before the cycle of the report, which leaves at least 36 beats of
-the strongest path's sync slot before the window and 27 after it. The mean is taken of the
-converter codes before correction. The loaded estimate first corrects the
+the strongest path's sync slot before the window and 27 after it. A sync
+end reported one sample apart can move this window by one beat, and at an
+offset where the sync leaks into the mean the loaded estimate moves with
+it. The mean is taken of the converter codes before correction. The loaded estimate first corrects the
 beat that leaves 4 cycles after the report. A report less than 290 cycles
 after the conditioned stream becomes valid loads nothing. The DC estimate
 is rounded half up before it is subtracted, and ``dc_enable`` low holds it
@@ -343,7 +345,9 @@ plateau that the repeated segments make, and finds the sample-accurate end
 of the sync by cross-correlation with the known segment. It reports the
 sync end, the first sample of the pair's prefix, as a cycle stamp and a
 lane. The cycle stamp is the value of the frame controller's free-running
-cycle counter in the cycle that sample was at the detector's input.
+cycle counter in the cycle that sample was at the detector's input. When
+the first path arrives between two samples, either of them can be reported,
+so the reported end lies within one sample of the arrival.
 
 The reported sync end is that of the first path of the channel: the
 earliest path that lies 8 to 255 samples ahead of the strongest and carries
@@ -975,6 +979,15 @@ captured or computed abandons the earlier pair. A result of that pair
 formed in the cycle of the start still leaves in the next cycle, and none
 leaves later.
 
+A midamble's result is therefore lost when it is not formed by the next
+capture start. When one data symbol follows the last midamble
+(N_data = 64k + 1) that start comes 636 cycles after the last T2 sample at
+the estimator's input (637 when the pair starts in lane 0), and 924 cycles
+when two follow. The estimator is ready within 570 cycles, so every
+midamble's set is used. A result that came later than the start would be
+lost, and the data symbols after that midamble would keep the previous set
+and the loop delta.
+
 7. Frame control
 ================
 
@@ -1013,7 +1026,8 @@ correction of section 5.10. The confirmation window closes 104 cycles after
 the predicted pair start. A re-timed superframe keeps its sequence number
 while none of its markers has been issued. Estimator results that arrive
 less than 512 cycles after the latest capture start are counted but not
-applied. A rejected estimate after an earlier valid one keeps the old set
+applied. A result that arrives in the cycle of a capture start is judged
+against the earlier start. A rejected estimate after an earlier valid one keeps the old set
 and the current state. A limit of zero disables the header-failure,
 EVM-loss and watchdog rules. A header bit whose copies sum to zero decides
 1. The loop-clear pulse is sent when a new set is armed. A result is armed
