@@ -107,8 +107,12 @@ A row whose test does not exist yet says so.
      - medium
      - Header tones multiplied by a known ±1 sequence, removed in the
        combiner.
-     - ``ctrl_header`` (sequence removed and copies combined). No test
-       measures the header's peak-to-average or clipping.
+     - ``model_papr`` (every one of 2,002 header words within 1 dB of the
+       data's 99.9th-percentile peak-to-average, worst 11.53 dB against
+       11.60 dB, and 25 to 30 dB without the sequence), ``top_hdr_clip``
+       (with the largest data sample at full scale the header peaks 2.2 to
+       2.6 dB below it and passes unsaturated), ``ctrl_header`` (sequence
+       removed and copies combined)
    * - DR-12
      - At a 0.45 fractional offset the leakage near DC exceeds the image, and
        a spread bound set from noise alone rejects valid estimates.

@@ -450,31 +450,43 @@ a_gain_hold               Request and direction held until acknowledged
 
 The model's own tests are listed in the next table.
 
-==============  ============================================================
-Test            Checks
-==============  ============================================================
-model_fft       Forward and inverse transforms of sizes 2,048, 256 and 8 on
-                random, single-tone and impulse vectors, written to the
-                simulation folder and compared with numpy.fft by post.py
-                (relative error below 10^-12)
-model_channel   Resampler error floor against the exactly delayed signal
-                at random positions and over whole streams at ±20 ppm and
-                1,000 ppm (limit -80 dB), and the arrival of a late
-                symbol at ±20 ppm found by correlation where the stream's
-                received position puts it
-model_self      Ideal channel recovers every bit for all six modulations.
-                Residual image at least 35 dB in the 18 cases of 2.4, no
-                estimate rejected, offset within 0.01 subcarrier. An
-                offset error of 0.01 subcarrier is removed by the
-                residual-offset loop, every delta follows the loop
-                equation, and the common phase steps fit the three-slot
-                delay better than one slot less or more. At ±20 ppm
-                without noise the timing loop follows the true timing
-                within 0.02 sample, the windows stay within the move
-                threshold, 256-QAM carries no bit error, and the midamble
-                offsets lie within 0.001 subcarrier. Reports beta-hat MSE
-                and 1024-QAM EVM.
-==============  ============================================================
+================  ============================================================
+Test              Checks
+================  ============================================================
+model_fft         Forward and inverse transforms of sizes 2,048, 256 and 8 on
+                  random, single-tone and impulse vectors, written to the
+                  simulation folder and compared with numpy.fft by post.py
+                  (relative error below 10^-12)
+model_channel     Resampler error floor against the exactly delayed signal
+                  at random positions and over whole streams at ±20 ppm and
+                  1,000 ppm (limit -80 dB), and the arrival of a late
+                  symbol at ±20 ppm found by correlation where the stream's
+                  received position puts it
+model_self        Ideal channel recovers every bit for all six modulations.
+                  Residual image at least 35 dB in the 18 cases of 2.4, no
+                  estimate rejected, offset within 0.01 subcarrier. An
+                  offset error of 0.01 subcarrier is removed by the
+                  residual-offset loop, every delta follows the loop
+                  equation, and the common phase steps fit the three-slot
+                  delay better than one slot less or more. At ±20 ppm
+                  without noise the timing loop follows the true timing
+                  within 0.02 sample, the windows stay within the move
+                  threshold, 256-QAM carries no bit error, and the midamble
+                  offsets lie within 0.001 subcarrier. Reports beta-hat MSE
+                  and 1024-QAM EVM.
+model_papr        Peak-to-average of 4,096 data symbols of each modulation
+                  and of 2,002 header words (1,000 valid, 1,000 random, all
+                  zeros, all ones) from the testbench's transmitter. Every
+                  header lies within 1 dB of the data's 99.9th percentile
+                  (limit 12.60 dB, worst header 11.53 dB)
+model_llr_calib   Wrong soft-bit signs against the count that the LLR
+                  magnitudes predict, on a fixed channel at an offset of 16/7
+                  subcarrier. Ratio within 1.6 for 1024-QAM at 30 dB and
+                  256-QAM at 26 dB with smoothing on. The channel estimate's
+                  own error is 0.219 ± 0.05 of the noise with smoothing and
+                  1.0 ± 0.15 without. Reports the phase-noise and
+                  unsmoothed cases and an offset of -4.167 without a limit
+================  ============================================================
 
 5.2 Top-level tests
 -------------------
@@ -482,64 +494,78 @@ model_self      Ideal channel recovers every bit for all six modulations.
 The top-level tests are listed in the next table. Every test runs with
 assertions on and from a random start state.
 
-==============  ========================================  ==================
-Test            Stimulus and checks                       Covers
-==============  ========================================  ==================
-top_smoke       Two 64-QAM superframes, N_data 4, mild    Chain end to end
-                impairments, TREADY low for 40 cycles
-                inside the first packet. All symbols
-                delivered once, in order, hard decisions
-                equal to the sent bits.
-top_e2e         Three superframes, N_data 65, 10 dB       Requirements'
-                image, offset 2.3, three echoes, phase    targets, DR-2,
-                noise, random TREADY (92 %). 64-QAM at    DR-4, DR-9, DR-10,
-                30 dB with hard decisions, then 1024-QAM  DR-11
-                at 40 dB against the model's confident
-                signs and magnitudes. Seeds 1, 2 and 3.
-top_reset       Six superframes, N_data 10, gain steps    Reset rules, DR-8,
-                enabled. rst_n alone during the data of   gain-step windows
-                the second, between packets once the
-                first has left whole, the soft reset
-                alone while a packet of the fourth is
-                half sent once the third has left whole,
-                each followed by an APB access in the
-                first cycle after it. The open packet
-                must finish truncated and erased. The
-                next intact superframe is delivered
-                complete.
-top_recovery    Twelve superframes at 6 dB image: a       DR-5, DR-12,
-                saturated T1 (rejected estimate, kept     SR-3, SR-5,
-                coefficients), a corrupted header, a      recovery rules
-                saturated CE symbol (data erased), a
-                timing change of 100 samples, a far end
-                restarting after three data symbols, a
-                slip mid-superframe. The superframe
-                after each fault is delivered complete.
-                Seeds 1, 2 and 3.
-top_stall       Four superframes, N_data 66. TREADY low   Output buffer,
-                for seven slots across the first          SR-1, DR-6
-                midamble, drops allowed there only. A
-                saturated midamble in the third, which
-                must not refresh the channel. Seeds 1,
-                2 and 3.
-top_drift       1024-QAM over one superframe of 1,024     SR-2, DR-13,
-                data symbols at +20 ppm, 32 dB SNR,       DR-16
-                with image, offset, multipath, phase
-                noise and DC. See section 5.4.
-top_slip_late   A slip in the last data symbol of a       SR-4
-                superframe. The next two superframes are
-                delivered complete and correct.
-top_evm         Six 1024-QAM superframes at 32 dB SNR,    Requirements'
-                N_data 32, image rejection 6 to 15 dB,    EVM target, DC
-                two or three echoes, 50 to 500 Hz phase   estimate with a
-                noise, DC of 15 to 40 codes per rail.     carrier offset
-                Superframes 0 and 1 at a drawn offset of
-                1 to 4 whole plus 0.05 to 0.45
-                subcarrier, 2 to 5 at 0.57, 1.71, 2.86
-                and 4.0 subcarriers with a drawn sign.
-                EVM of each part within 0.5 dB of the
-                model. Seeds 1, 2 and 3.
-==============  ========================================  ==================
+================  ========================================  ==================
+Test              Stimulus and checks                       Covers
+================  ========================================  ==================
+top_smoke         Two 64-QAM superframes, N_data 4, mild    Chain end to end
+                  impairments, TREADY low for 40 cycles
+                  inside the first packet. All symbols
+                  delivered once, in order, hard decisions
+                  equal to the sent bits.
+top_e2e           Three superframes, N_data 65, 10 dB       Requirements'
+                  image, offset 2.3, three echoes, phase    targets, DR-2,
+                  noise, random TREADY (92 %). 64-QAM at    DR-4, DR-9, DR-10,
+                  30 dB with hard decisions, then 1024-QAM  DR-11
+                  at 40 dB against the model's confident
+                  signs and magnitudes. Seeds 1, 2 and 3.
+top_reset         Six superframes, N_data 10, gain steps    Reset rules, DR-8,
+                  enabled. rst_n alone during the data of   gain-step windows
+                  the second, between packets once the
+                  first has left whole, the soft reset
+                  alone while a packet of the fourth is
+                  half sent once the third has left whole,
+                  each followed by an APB access in the
+                  first cycle after it. The open packet
+                  must finish truncated and erased. The
+                  next intact superframe is delivered
+                  complete.
+top_recovery      Twelve superframes at 6 dB image: a       DR-5, DR-12,
+                  saturated T1 (rejected estimate, kept     SR-3, SR-5,
+                  coefficients), a corrupted header, a      recovery rules
+                  saturated CE symbol (data erased), a
+                  timing change of 100 samples, a far end
+                  restarting after three data symbols, a
+                  slip mid-superframe. The superframe
+                  after each fault is delivered complete.
+                  Seeds 1, 2 and 3.
+top_stall         Four superframes, N_data 66. TREADY low   Output buffer,
+                  for seven slots across the first          SR-1, DR-6
+                  midamble, drops allowed there only. A
+                  saturated midamble in the third, which
+                  must not refresh the channel. Seeds 1,
+                  2 and 3.
+top_drift         1024-QAM over one superframe of 1,024     SR-2, DR-13,
+                  data symbols at +20 ppm, 32 dB SNR,       DR-16
+                  with image, offset, multipath, phase
+                  noise and DC. See section 5.4.
+top_slip_late     A slip in the last data symbol of a       SR-4
+                  superframe. The next two superframes are
+                  delivered complete and correct.
+top_evm           Six 1024-QAM superframes at 32 dB SNR,    Requirements'
+                  N_data 32, image rejection 6 to 15 dB,    EVM target, DC
+                  two or three echoes, 50 to 500 Hz phase   estimate with a
+                  noise, DC of 15 to 40 codes per rail.     carrier offset
+                  Superframes 0 and 1 at a drawn offset of
+                  1 to 4 whole plus 0.05 to 0.45
+                  subcarrier, 2 to 5 at 0.57, 1.71, 2.86
+                  and 4.0 subcarriers with a drawn sign.
+                  EVM of each part within 0.5 dB of the
+                  model. Seeds 1, 2 and 3.
+top_hdr_clip      One superframe, N_data 64, the gain set   DR-11
+                  so that the largest data sample just
+                  reaches full scale on the rails and in
+                  magnitude after the corrector. No sample
+                  saturates, no window is flagged, and the
+                  header passes. Seeds 1 and 2.
+top_hdr_clip_adc  The same with the gain set on the         Corrector
+                  converter rails alone. Samples that       saturation
+                  saturate in the corrector flag and erase
+                  their symbols in design and model alike.
+                  Seeds 1 and 2.
+top_mid_result    N_data 65. Data symbols 0 to 63 take the  Midamble set
+                  preamble's coefficient set and symbol 64  timing
+                  the last midamble's. Seeds 1 and 2.
+================  ========================================  ==================
 
 The FFT output banking (SR-6), the estimator deadline (DR-1), the pilot
 flop arrays (DR-3) and the channel-store faults (DR-7) are not visible at
