@@ -1,0 +1,212 @@
+// ============================================================================
+// tb.sv : frame detector choice of the first path
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb;
+  import amr_pkg::*;
+  import amr_det_tb_pkg::*;
+
+  // ==========================================================================
+  // Clock, interface and design
+  // ==========================================================================
+
+  `include "amr_det_tb_harness.svh"
+
+  initial begin
+    #4000000;
+    $fatal(1, "watchdog: the test did not finish");
+  end
+
+  // ==========================================================================
+  // Reports as seen at the port
+  // ==========================================================================
+
+  // The stamp of a report is turned into a sample index after the run. The
+  // stamp is 16 bits wide and wraps within the run, so only the beats just
+  // before the report are searched.
+  det_env             env;
+  logic [CYCLE_W-1:0] report_stamp[$];
+  int                 report_lane [$];
+  int                 report_beats[$];
+
+  always @(posedge clk) begin
+    if (vif.det_valid === 1'b1) begin
+      report_stamp.push_back(vif.det_sync.cycle);
+      report_lane.push_back(int'(vif.det_sync.lane));
+      report_beats.push_back(env.beat_stamp.size());
+    end
+  end
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+
+  // Each case is a channel of up to three paths, given by delay and by power
+  // relative to the strongest, and the path whose sync end the rule of the
+  // specification names.
+  typedef struct {
+    string name;
+    int    delay[3];
+    real   power_db[3];
+    int    paths;
+    int    expected;
+    real   snr_db;
+  } path_case_t;
+
+  localparam real NONE = -300.0;
+
+`ifdef DET_FIRST_PATH_RULE
+  // Channels that the rule decides and the detector did not on every draw:
+  // a first path 6 dB down at the SNR of the specification's figure across
+  // the range of 8 to 255 samples and just outside it, paths at one eighth
+  // and one sixteenth of the strongest, and strong echoes behind. The end
+  // must be exact.
+  localparam int TOLERANCE = 0;
+
+  path_case_t cases[] = '{
+      '{"path 7 ahead", '{0, 7, 0}, '{-6.0, 0.0, NONE}, 2, 1, 15.0},
+      '{"first path 8 ahead", '{0, 8, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
+      '{"first path 12 ahead", '{0, 12, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
+      '{"first path 16 ahead", '{0, 16, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
+      '{"first path 24 ahead", '{0, 24, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
+      '{"first path 32 ahead", '{0, 32, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
+      '{"first path 64 ahead", '{0, 64, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
+      '{"first path 250 ahead", '{0, 250, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
+      '{"first path 252 ahead", '{0, 252, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
+      '{"first path 254 ahead", '{0, 254, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
+      '{"first path 255 ahead", '{0, 255, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
+      '{"path 256 ahead", '{0, 256, 0}, '{-6.0, 0.0, NONE}, 2, 1, 15.0},
+      '{"first path 100 ahead at one eighth", '{0, 100, 0}, '{-9.03, 0.0, NONE}, 2, 0, 40.0},
+      '{"path 100 ahead at one sixteenth", '{0, 100, 0}, '{-12.04, 0.0, NONE}, 2, 1, 40.0},
+      '{"echo 40 behind, 3 dB down", '{0, 40, 0}, '{0.0, -3.0, NONE}, 2, 0, 30.0},
+      '{"echo 200 behind, 6 dB down, 10 dB SNR", '{0, 200, 0}, '{0.0, -6.0, NONE}, 2, 0, 10.0},
+      '{"echo 128 behind, 1 dB down", '{0, 128, 0}, '{0.0, -1.0, NONE}, 2, 0, 30.0},
+      '{"echo 128 behind, 1 dB down, 10 dB SNR", '{0, 128, 0}, '{0.0, -1.0, NONE}, 2, 0, 10.0}
+  };
+`else
+  // Channels that the rule decides away from the ends of its range. The end
+  // is judged within one sample, because the exact end of a first path is
+  // the subject of det_echo.
+  localparam int TOLERANCE = 1;
+
+  path_case_t cases[] = '{
+      '{"first path 128 ahead, 6 dB down", '{0, 128, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
+      '{"first path 200 ahead, 6 dB down", '{0, 200, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
+      '{"first path 240 ahead, 6 dB down", '{0, 240, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
+      '{"echo 200 behind, 6 dB down", '{0, 200, 0}, '{0.0, -6.0, NONE}, 2, 0, 30.0},
+      '{"two first paths 200 and 100 ahead", '{0, 100, 200}, '{-6.0, -6.0, 0.0}, 3, 0, 30.0},
+      '{"echo fold 200 ahead, first path 100 ahead", '{0, 100, 156}, '{-6.0, 0.0, -6.0}, 3, 0,
+        30.0}
+  };
+`endif
+
+  real offsets[] = '{0.3, -2.49, 1.7, -4.2};
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+
+  initial begin
+    det_stimulus   stim;
+    det_scoreboard board;
+    det_scene      scene;
+    int            failures;
+    int            index   [$];
+    longint        reported[$];
+    real           total;
+    real           amplitude;
+    longint        sample_end;
+    longint        nominal;
+    longint        error;
+    path_case_t    pc;
+
+    cfg.threshold   = 16'h2666;
+    cfg.plateau_min = 8'd48;
+    vif.rst_n       = 1'b1;
+    vif.valid       = 1'b0;
+    vif.beat        = '0;
+    vif.cycle       = '0;
+
+    stim            = new();
+    board           = new(71);
+    board.verbose   = 1'b1;
+    scene           = new();
+    scene.set_image(10.3, 0.5);
+
+    // Channel of each case, normalized to unit power
+    foreach (cases[c]) begin
+      foreach (offsets[o]) begin
+        total = 0.0;
+        scene.tap_delay.delete();
+        scene.tap_gain.delete();
+        for (int t = 0; t < cases[c].paths; t++) total += $pow(10.0, cases[c].power_db[t] / 10.0);
+        for (int t = 0; t < cases[c].paths; t++) begin
+          amplitude = $sqrt($pow(10.0, cases[c].power_db[t] / 10.0) / total);
+          scene.tap_delay.push_back(cases[c].delay[t]);
+          scene.tap_gain.push_back(c_scale(c_expj(rand_unit()), amplitude));
+        end
+        scene.snr_db   = cases[c].snr_db;
+        scene.eps      = offsets[o];
+        scene.phase0   = rand_unit();
+        scene.level_db = rand_range(-15.0, -9.0);
+        stim.add_preamble(scene, 1, 2 * SLOT, $urandom_range(255));
+        board.expect_sync(stim.sync_end[$] + cases[c].delay[cases[c].expected], scene.eps, 1'b1);
+        index.push_back(c);
+      end
+    end
+    stim.pad();
+
+    env = new(vif, stim, board);
+    #0.1 vif.rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    env.run();
+    board.finish();
+
+    // Each report matched to its preamble within one segment
+    foreach (board.expect_end[i]) reported.push_back(-1);
+    foreach (report_stamp[r]) begin
+      sample_end = -1;
+      for (int b = report_beats[r] - 1; b >= 0 && b >= report_beats[r] - 200; b--) begin
+        if (env.beat_stamp[b] == report_stamp[r] && env.beat_time[b] >= 0) begin
+          sample_end = 8 * longint'(b) + report_lane[r];
+          break;
+        end
+      end
+      foreach (board.expect_end[i]) begin
+        if (sample_end > board.expect_end[i] - SEG - 8 && sample_end < board.expect_end[i] + SEG &&
+            reported[i] < 0)
+          reported[i] = sample_end;
+      end
+    end
+
+    // Every preamble against the path that the rule names
+    failures = 0;
+    foreach (index[i]) begin
+      pc = cases[index[i]];
+      nominal = board.expect_end[i] - pc.delay[pc.expected];
+      error = reported[i] - board.expect_end[i];
+      if (reported[i] < 0) begin
+        failures++;
+        $display("FAIL %s: no report", pc.name);
+      end else if (error > TOLERANCE || error < -TOLERANCE) begin
+        failures++;
+        $display("FAIL %s: end of delay %0d reported, expected %0d", pc.name,
+                 reported[i] - nominal, pc.delay[pc.expected]);
+      end else begin
+        $display("ok   %s: end of delay %0d reported", pc.name, reported[i] - nominal);
+      end
+    end
+
+    $display("cases %0d, failed %0d, worst latency %0d", index.size(), failures,
+             board.worst_latency);
+    if (failures == 0 && board.late == 0 && board.coarse_over == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED: %0d preambles not reported on the path that the rule names", failures);
+    end
+    $finish;
+  end
+
+endmodule
