@@ -331,3 +331,117 @@ midamble.
        superframe and epoch, the stored estimate is given up and the rest
        of the superframe is erased until the next CE.
      - ``top_slip_midamble_t1``
+
+4. First-path acquisition
+=========================
+
+The first-path rule of the frame detector, the 15-cycle delay of the
+estimator's stream and the longer capture lead (sections 5.2, 6.2 and 7.1
+of the specification) were reviewed after they were built, from the
+specification, the model and the testbench, without the RTL bodies. The
+findings are given in the next table. None of them is fixed in the RTL at
+this commit, and each is also listed in the known issues.
+
+.. list-table:: Findings on the first-path acquisition
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-26
+     - Two paths, the earlier 6 dB down, s samples apart, 15 dB SNR. The
+       first path is found in 20 of 20 draws for s from 128 to 248, but in
+       9 to 14 for s from 8 to 32, 19 at 64, 14 at 250 and 5 to 12 from
+       252 to 255. The other draws report the strongest path. At the top
+       level with s = 252 and a back-off of 0, a missed first path left 3.7
+       to 4.7 times more wrong-sign soft bits than their magnitudes
+       predict. Misses at s of 16 to 48 with the default back-off left no
+       more wrong signs than predicted.
+     - high (data unflagged for s above 248)
+     - Proposed: the lobe history keeps the largest lobe of each beat away
+       from the strongest path's own peaks, or two lobes per beat. Not
+       built.
+     - ``det_first_path_rule`` (fails)
+   * - DR-27
+     - A path 256 samples ahead is reported as the first path, where the
+       rule names the strongest, and a path 255 ahead is reported at 256.
+       Both reports come from the end test of the strongest path's previous
+       period.
+     - low
+     - Proposed with DR-26: no first path within 2 samples of p - 256.
+     - ``det_first_path_rule`` (fails)
+   * - DR-28
+     - An echo 3 dB down 40 samples behind the strongest path at 30 dB SNR
+       is reported as a first path 217 samples ahead in 1 of 24 draws, and
+       an echo 1 dB down 128 behind once 140 samples ahead. The echo's
+       continuing sync correlates with the training tones at multiples of
+       8 in the pair-prefix reference. The windows then take 17 samples of
+       the echo's previous symbol. Not reproduced at the top level in 32
+       superframes.
+     - medium (rare, data unflagged)
+     - Proposed: the pair-prefix reference without the tones at multiples
+       of 8, with the first-path margins measured again. Not built.
+     - ``det_first_path_rule`` (case kept, not drawn on seeds 1 to 3)
+   * - DR-29
+     - An echo 1 dB down 128 samples behind at 10 dB SNR. The preamble is
+       missed in 9 of 24 draws, against the requirement of 198 in 200. Not
+       shown to come from the first-path change.
+     - medium (preamble missed, nothing delivered)
+     - None yet. The cause is not found.
+     - ``det_first_path_rule`` (fails)
+   * - DR-30
+     - A path at 1/16 of the strongest's power 100 samples ahead at 40 dB
+       is taken as the first path in 4 of 24 draws, and one at exactly 1/8
+       is missed in 2. The rule is stated in power but applied to the
+       detector's metric.
+     - low
+     - Proposed: state the 1/8 rule on the metric.
+     - ``det_first_path_rule`` (fails)
+   * - DR-31
+     - The first path's reported end is one sample off on one preamble of
+       seeds 6, 7, 11, 12 and 16 of ``det_echo``, and two samples off in 7
+       of 380 draws near 253 ahead. A confirmed sync then moves the timing
+       accumulator by up to 3/8 or 5/8 sample, not the 1/8 of section 5.10,
+       and one sync can move the windows by a sample.
+     - low (one-sample move, nothing erased)
+     - Proposed: correct the figure in the specification.
+     - ``det_echo_jitter`` (fails)
+   * - DR-32
+     - The noise variance is the 5-tap smoother's residual even with
+       smoothing disabled. On a two-path channel (first path 6 dB down, 240
+       samples ahead) at 35 dB SNR it comes out at -8.5 dB of the mean
+       \|H\|^2 against a true -35 dB, the MMSE filter shrinks every tone,
+       and the EVM is -13.7 dB in design and model alike. About 1,350 of
+       6,384 64-QAM hard decisions per symbol are wrong. The soft bits
+       predict more wrong signs than occur (1,849 against 15,851 for
+       64-QAM, 534 against 12,616 for 256-QAM).
+     - high (64-QAM and above unusable on such a channel, soft bits not
+       over-confident)
+     - Proposed: with smoothing off, the noise variance from the difference
+       of the preamble's T1 and T2 or from the pilots. Not built.
+     - ``top_two_path_bits`` (fails). ``top_two_path`` passes because it
+       compares with the model.
+   * - DR-33
+     - In SEARCH a gain step requested up to 14 cycles before a sync report
+       lands inside the T1 capture (46 cycles with a first path 255 ahead),
+       against section 7.3, which keeps the pair free of steps from the
+       report on. T1 and T2 then differ in gain, which biases the
+       acquisition's estimate.
+     - medium (not measured)
+     - Proposed: hold gain requests while the detector's plateau test is
+       armed. Not built.
+     - None. The radio stub of the testbench applies no gain step.
+
+The cases that hold were worked as well: two first-path candidates (the
+earliest is taken), an echo's fold lobe older than a true first path, echoes
+6 dB down 200 behind and 3 dB down 40 behind (the strongest is reported in
+``det_first_path``), a first path 248 samples ahead with no back-off at the
+top level (``top_first_path_far``), the report latency of at most 71 cycles
+after the reported end, a sync one prefix late with a first path 255 ahead
+(reported 103 cycles after the predicted pair start, inside the 104-cycle
+window), and the estimator's budget of 585 cycles. On seeds 4 to 20,
+``det_stats`` found 3,400 of 3,400 preambles exactly with no false report,
+and ``det_echo`` found 97 of 102 exactly and the rest one sample off.

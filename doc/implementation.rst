@@ -130,8 +130,10 @@ are then reached from outside the macro, and both blocks route clean.
 ===============
 
 The next table lists how each block is laid out. Cell counts are those of
-``make synth UNIT=<module>``, macros included, on the final RTL
-(commit 9945e56).
+``make synth UNIT=<module>``, macros included, on commit 9945e56, whose
+RTL is the final RTL for every block but the demapper, the frame controller
+and the registers. Those three were counted again on the final RTL (commit
+4625bdc).
 
 ====================  ========  =======================================================
 Block                 Cells     Laid out as
@@ -160,10 +162,10 @@ amr_equalizer         200,655   ``amr_eq_tone``, ``amr_eq_track``, and for
                                 ``amr_eq_ramp_pilot``, and for ``amr_eq_rotate``
                                 (42,938) ``amr_cordic_rot_eq``, ``amr_ch_delay_eq``,
                                 ``amr_eq_ramp_rotate``
-amr_demapper          80,834    ``amr_dmp_llr``, ``amr_dmp_pack``
+amr_demapper          81,713    ``amr_dmp_llr``, ``amr_dmp_pack``
 amr_out_buffer        18,347    Whole
-amr_frame_ctrl        12,820    Whole
-amr_regs              7,050     Whole
+amr_frame_ctrl        12,822    Whole
+amr_regs              7,092     Whole
 ====================  ========  =======================================================
 
 The estimator post stage (``amr_est_post``) contains ``amr_est_passes``,
@@ -287,15 +289,18 @@ amr_ch_delay_eq     2,375   1,325   1,367     21       1,434     21       0    y
 amr_dmp_llr         19,054  2,527   204       51       1,212     20       0    yes     pass         389       0f8eb4b
 amr_dmp_pack        10,130  1,250   745       40       1,257     27       0    yes     pass         252       0f8eb4b
 amr_out_buffer      29,413  20,298  1,098     59       1,450     8        0    yes     pass         530       670f599
-amr_frame_ctrl      16,038  2,132   199       44       1,050     23       0    yes     pass         179       315b5ee
-amr_regs            8,776   1,216   214       64       1,020     22       0    yes     pass         176       910eb62
+amr_frame_ctrl      15,781  2,112   221       38       1,050     22       0    yes     pass         169       4625bdc
+amr_regs            8,961   1,235   351       54       1,084     27       0    yes     pass         213       375304a
 ==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 
 Every run in the table ended with all nets routed, no violation from the
 router, no negative slack at either corner, and the routed netlist proved
-equal to its RTL. The final RTL is that of commit 9945e56. The RTL files
-of every row are the same at the commit of its run as at that commit, so
-every figure in the table holds for the final RTL.
+equal to its RTL. The final RTL is that of commit 4625bdc. The RTL files
+of every row are the same at the commit of its run as at that commit, apart
+from the package ``amr_pkg``, whose only change since the earlier runs (the
+demapper's configuration field ``dc_guard``) is read by ``amr_regs`` and the
+demapper's own logic alone, so every figure in the table holds for the final
+RTL.
 
 Every block and part of section 4 has a row. The runs shared the machine
 with other jobs, so their times vary by several times with its load. Most
@@ -305,24 +310,24 @@ of the time of ``amr_det_xcorr`` went to its equivalence check.
 ---------------
 
 The next table gives the figures of ``make synth`` for ``amr_ofdm_rx`` on
-commit 9945e56, the final RTL, with six threads on a shared machine. Slack
+commit 4625bdc, the final RTL, with four threads on a shared machine. Slack
 is the synthesis estimate of the layout, with wires, port buffers and a
 clock tree included.
 
 =================================  ================
 Figure                             Value
 =================================  ================
-Cells, macros included             1,073,919
-Registers                          192,897
-Area                               222,701 um2
-Worst setup slack, slow corner     5 ps
-Run time, six threads              24 minutes
-Peak memory                        10.1 GB
+Cells, macros included             1,078,064
+Registers                          194,124
+Area                               223,339 um2
+Worst setup slack, slow corner     20 ps
+Run time, four threads             8 minutes
+Peak memory                        6.7 GB
 =================================  ================
 
-The latest path is a micro-rotation stage of a rotator that returns the
-channel estimate from the timing ramp (``u_channel_est.g_back[1].u_rot``,
-``z_q[20]`` to ``x_q[21]``). No timing exception was added for it.
+The latest path runs from a configuration register to the digital gain
+product of the input conditioning (``u_regs.active_q[281]`` to
+``u_input_cond.prod_s4_q[347]``). No timing exception was added for it.
 
 6. Limits
 =========

@@ -7,55 +7,98 @@
 Known issues
 =============
 
-1. Failing tests and missed targets
-===================================
+1. Open findings that block a release
+=====================================
 
-The tests and targets below fail at this commit. A listed test stays in
-``make test`` and is reported as a known failure.
+The findings below can hand the decoder soft bits that are more confident
+than their errors allow, or have not been measured well enough to rule that
+out. Each has a proposed fix that changes the RTL, and none is built at this
+commit. The review record (section 4) gives the cases in full.
 
-.. list-table:: Failing tests and missed targets
+.. list-table:: Findings that block a release
    :header-rows: 1
    :widths: 25 75
 
    * - Item
      - Reason
+   * - First path missed near 250 samples ahead (DR-26)
+     - A first path 6 dB down is found in only 5 to 14 of 20 draws when it
+       lies 250 to 255 samples ahead of the strongest path. With a back-off
+       below 16 samples the windows then follow the strongest path, take
+       most of the first path's next prefix, and the soft bits carry 3.7 to
+       4.7 times more wrong signs than their magnitudes predict
+       (``det_first_path_rule``, fails). The lobe history of the detector
+       must keep lobes away from the strongest path's own peaks.
+   * - Echo behind taken as a first path (DR-28)
+     - A strong echo behind the strongest path is reported as a first path
+       ahead of it in about 1 of 24 draws at 30 dB SNR (an echo 3 dB down
+       40 samples behind). The windows then take 17 samples of the echo's
+       previous symbol. The soft bits of that case were not measured,
+       because the top level did not draw it in 32 superframes. The
+       pair-prefix reference must leave out the sync's tones.
+   * - Gain step before a sync report in SEARCH (DR-33)
+     - A gain step requested up to 14 cycles before a sync report (46 with
+       a first path 255 ahead) lands inside the T1 capture, so T1 and T2
+       differ in gain and the acquisition's estimate is biased. Not
+       measured, because the testbench's radio applies no gain step. Gain
+       requests must be held while the detector is armed.
+
+2. Failing tests and missed targets
+===================================
+
+The tests below fail at this commit. A listed test stays in ``make test``
+and is reported as a known failure (``dv/tests/known_fail.list``, and
+``dv/tests/known_fail_coverage.list`` for the coverage build).
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Reason
+   * - ``det_first_path_rule``
+     - The first path 6 dB down is missed near both ends of its range
+       (DR-26), a path 256 ahead is reported as a first path (DR-27), a
+       path at 1/16 is taken and one at 1/8 missed (DR-30), and with an
+       echo 1 dB down 128 behind at 10 dB SNR the preamble is missed in 9
+       of 24 draws (DR-29).
+   * - ``det_echo_jitter``
+     - The first path's reported end is one sample off on one preamble of
+       each seed (DR-31).
+   * - ``top_two_path_bits``
+     - With smoothing off, the noise variance is still the smoother's
+       residual, which on a channel with a strong path 240 samples late
+       holds the channel's own variation. The MMSE filter shrinks every
+       tone and 64-QAM at 35 dB SNR equalizes at -13.7 dB EVM with hard
+       decisions wrong (DR-32). The soft bits predict more wrong signs than
+       occur.
    * - ``top_slip_in_header``
      - A one-sample slip early in the header slot leaves the CE window with
        the old timing and the header window with the new. The header's
        pilots show the slip, the slip rule of section 5.8 erases the header,
        the header fails and all data symbols of the superframe are dropped
        and counted (100 of 100 on both seeds). Nothing leaves unflagged.
-       The proposed fix (review finding DR-17) lets the CRC decide on a
-       header turned with the updated tau. It changes the specification
-       first and is not built.
+       The proposed fix (DR-17) lets the CRC decide on a header turned with
+       the updated tau.
    * - ``top_drift_short``
-     - Forty-eight superframes of N_data 1 at +20 ppm. No re-time, no
-       spurious move and no LLR difference against the model, but one CE
-       window lies 1.26 samples from the true arrival against the test's
-       limit of 1.25. The equalizer's rate starts at 0 after an acquisition
-       and converges over several superframes, and the offset that builds
-       up meanwhile is pulled back by the sync correction (section 5.10) at
-       a gain of 1/4 only. A gain of 1/2 passes this test but moves the
-       windows after a single sync two samples off.
+     - Forty-eight superframes of N_data 1 at +20 ppm. One CE window lies
+       1.26 samples from the true arrival against the test's limit of 1.25.
+       The equalizer's rate starts at 0 after an acquisition and converges
+       over several superframes, and the offset that builds up meanwhile is
+       pulled back by the sync correction (section 5.10) at a gain of 1/4
+       only. A gain of 1/2 passes this test but moves the windows after a
+       single sync two samples off.
    * - ``top_drift_short2_draw``, and ``top_drift_short2`` in the coverage
        build
      - The same scenario at -20 ppm with one echo at 46 samples, on the
-       draw of the coverage build (fixed in ``top_drift_short2_draw`` so
-       that it fails in the simulator too). One CE window lies 1.29 samples
-       from the true arrival, and two LLRs on tone 4 in superframe 1 differ
-       from the model (-16 against -7, and 4 against -6). The window lag is
-       likely the cause of ``top_drift_short``. The LLRs are not explained.
-   * - ``top_slip_in_ce`` in the coverage build
-     - A slip inside the CE window on the coverage build's draw (40 dB,
-       offset -1.29, 393 Hz of phase noise). The design fails the header of
-       the slipped superframe and drops its 40 data symbols, counted, while
-       the model passes the header and delivers them at -6.4 dB EVM with
-       about a third of their bits wrong. The test expects the design to pass
-       every header that the model passes. Neither side follows a rule of the
-       specification for this case (review finding DR-22), which must be
-       settled first. Listed in ``dv/tests/known_fail_coverage.list``.
+       coverage build's draw. One CE window lies 1.29 samples from the true
+       arrival. Superframe 1's pair also arrives 0.55 samples after a
+       sample that the detector reports, where the model takes the nearer
+       one, so the design's DC window starts one beat earlier and the DC
+       estimates differ. Both are allowed (section 5.2), and the tone that
+       this moved (k = 4) is erased by the DC guard.
 
-2. Limits of operation
+3. Limits of operation
 ======================
 
 The limits below are stated in the specification and hold by design.
@@ -66,18 +109,35 @@ The limits below are stated in the specification and hold by design.
 
    * - Limit
      - Reason
-   * - Channel smoothing on long channels
+   * - Long channels
      - The 5-tap smoother passes a path 240 samples after the first with a
        gain of 0.65, so smoothing must be disabled for channels with a
-       strong path more than about 32 samples late (section 5.7).
-       ``top_two_path`` runs with smoothing off.
+       strong path more than about 32 samples late (section 5.7). With
+       smoothing off the noise variance is still taken from the smoother's
+       residual and is overestimated (DR-32), so 64-QAM and above do not
+       work on such channels. The soft bits stay pessimistic.
    * - First-path timing
      - A first path is taken when it reaches 1/8 of the strongest path's
        level and its pair-prefix correlation passes a fixed threshold
        (section 5.2). A weaker first path is not found, and the windows then
-       follow the strongest path.
+       follow the strongest path. A path 6 dB down is found reliably from
+       64 to 248 samples ahead (DR-26). Closer misses are covered by the
+       back-off up to 16 samples, and at 24 to 48 samples they left no more
+       wrong signs than predicted.
+   * - Tones near DC
+     - Every data tone with \|k\| <= ``DC_GUARD`` (6 after reset) leaves
+       erased, 12 of the 1,064 data tones, because the DC residual lands on
+       the tone nearest -eps with up to 200 times its noise variance at
+       offsets where the sync leaks into the DC mean (section 5.9).
+   * - Clip level
+     - The corrector flags a sample whose corrected or derotated rail
+       saturates (section 5.4). The NCO turns every sample to any phase, so
+       the gain must keep the sample's magnitude, not only the converter's
+       rails, below full scale, which can take up to 3 dB more back-off.
+       ``top_hdr_clip_adc`` seed 2 erases 2 of 64 data symbols at a gain set
+       on the rails alone.
 
-3. Weaknesses
+4. Weaknesses
 =============
 
 The weaknesses below were found by tests, by the designers, by the review
@@ -89,41 +149,52 @@ or by reasoning. None of them fails a test at this commit.
 
    * - Item
      - Reason
+   * - Soft bits under phase noise
+     - The LLR noise variance of section 4.4 is one figure per superframe,
+       measured on the CE symbol, while every data symbol carries its own
+       intercarrier interference from phase noise. At 450 Hz the symbols'
+       noise ranges from 0.2 to 4 times the CE figure, and most wrong signs
+       fall in the noisiest symbols. In ``model_llr_calib`` 1024-QAM at
+       40 dB shows 3,005 wrong signs where their magnitudes predict 1,180
+       (1.3 to 5.7 times by superframe, 355 of them with \|LLR\| of 10 or
+       more), and 256-QAM at 40 dB fewer than predicted. Without phase noise
+       the wrong signs are 1.3 to 1.6 times the prediction with smoothing
+       on and 2.5 to 4.4 times with smoothing off, because the LLR variance
+       leaves out the channel estimate's own error (0.22 and 1.0 of the
+       noise). A per-symbol factor from the pilot EVM brings every case
+       measured in the model within 1.6 times the prediction. It is
+       proposed for section 4.4 and not built.
+   * - Slip early in the CE window
+     - A slip in about the first 450 samples of the CE window (250 with
+       smoothing off) passes the header, and the superframe's data leave
+       unerased at -18 to -12 dB EVM in the model and the design alike
+       (DR-22). The slip's interference enters the CE symbol's noise
+       variance, so their soft bits predict more wrong signs than occur
+       (3.5 to 8 times with smoothing, 1.5 to 2 times without).
+       ``top_slip_in_ce``, ``top_slip_in_ce_edge`` and
+       ``top_slip_in_ce_sweep`` check that no such superframe carries more
+       wrong signs than predicted. A later slip fails the header.
    * - Slip near the end of a window
      - A data symbol whose window holds only its last few samples past a
        slip shows a fine residual below a quarter sample and is not erased
        by the slip rules. Its bits are degraded in proportion to the part
        past the slip, and it is erased only when its pilot EVM exceeds
-       ``EVM_ERASE``. With 1024-QAM the threshold must be set low for such
-       symbols to be erased. The bit check of the slip tests leaves that
-       symbol out.
-   * - Slip early in the CE window
-     - A slip in the first 200 samples of the CE window passes the header,
-       and the superframe's data leave unerased at -12 to -17 dB EVM in the
-       model and the design alike, with soft bits that predict more wrong
-       signs than occur (review finding DR-22). This is corrupted data
-       that leaves unflagged, and the reason that this commit is not a
-       release. A CE window taken across a slip needs a test of its own, for
-       example the pilot slope of the CE symbol against the header's.
-   * - Soft bits on clean superframes
-     - On seed 3 of ``top_slip_in_ce_edge``, clean superframes had more
-       wrong-sign soft bits than their magnitudes predict (18 against 1.0,
-       and 40 against 6.7). Not investigated.
-   * - First-path margins
-     - The first-path test has 1.9 dB of margin for a path 6 dB down at
-       15 dB SNR, and the worst false candidate seen at 10 dB SNR was
-       1.2 dB below the threshold. Only seeds 1 to 3 of ``det_echo`` and
-       ``det_stats`` were run. The DC window can take up to five beats of a
-       leading first path's pair. The change of acquisition timing has not
-       had a design review.
+       ``EVM_ERASE``. The bit check of the slip tests leaves that symbol
+       out.
    * - Tones near DC at some offsets
      - At carrier offsets halfway between multiples of 8/7 subcarrier
        (near 0.57, 1.71, 2.86 and 4.0) the sync-slot DC mean leaks part of
        the sync, and the 1024-QAM EVM of the tones within ±8 of DC is up to
        3.8 dB worse than the band's, in the design and the model alike
-       (``top_evm``). A least-squares estimate over the seven period sums
-       would remove the leak but adds about 2.3 dB of noise at 0.57
-       subcarrier, by calculation. Not built.
+       (``top_evm``). The tones within ±6 are erased. A least-squares
+       estimate over the seven period sums would remove the leak but adds
+       about 2.3 dB of noise at 0.57 subcarrier, by calculation.
+   * - First-path margins
+     - The first-path test has 1.9 dB of margin for a path 6 dB down at
+       15 dB SNR, and the worst false candidate seen at 10 dB SNR was
+       1.2 dB below the threshold. Neither figure was measured again after
+       seeds 4 to 20 were added to ``det_echo`` and ``det_stats``. The DC
+       window can take up to five beats of a leading first path's pair.
    * - Gain step in a sync slot
      - Gain steps are blocked for 576 cycles after every sync report and,
        while locked, allowed only in DATA slots. A step that lands in a
@@ -147,10 +218,17 @@ or by reasoning. None of them fails a test at this commit.
        midamble window are tested at unit level only (``fft_path``,
        ``ctrl_recovery``).
    * - Late midamble result
-     - With N_data 65 a midamble's estimate is ready only about 70 cycles
-       before the next sync's capture starts when it takes 560 cycles. The
-       specification allows 1,000 cycles, and a result that late would be
-       dropped by the capture rule of section 6.5. Not tested.
+     - With N_data 64k + 1 the next capture starts 636 cycles after a
+       midamble's last T2 sample (924 with 64k + 2). A later result is
+       lost (section 6.5), and the data symbols after that midamble keep
+       the previous set. The estimator takes 570 cycles, so the 1,000-cycle
+       limit of the requirements alone does not guarantee the set
+       (``ctrl_late_result``, ``top_mid_result``).
+   * - Sync end in the model
+     - The model predicts the sync end from the rounded slot start, not
+       from the rounded arrival of the pair. At ±20 ppm the two differ for
+       slot-start fractions within 0.046 of one half. Not changed, because
+       it could move other tests' verdicts.
    * - Output buffer bursts
      - A symbol is stored whole before it is sent, so symbols closer than
        one symbol apart can drop under backpressure.
@@ -166,11 +244,7 @@ or by reasoning. None of them fails a test at this commit.
        end and 6,400 in the frame detector, less elsewhere), and hold between
        blocks, are timed only in the whole-design synthesis.
    * - Whole-design timing margin
-     - The whole design meets 450 MHz by 5 ps in the synthesis estimate of
+     - The whole design meets 450 MHz by 20 ps in the synthesis estimate of
        the layout (``make synth``). Synthesis trades spare time for area, so
        the figure is small by construction, but the design has not been laid
        out in one piece.
-   * - Header peak-to-average
-     - The header's ±1 sequence (review finding DR-11) is checked for
-       removal and combining only. No test measures the header's
-       peak-to-average or clipping.

@@ -47,7 +47,8 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
   that the FFT output buffer drops is counted and logged, and a dropped CE
   or header window fails its superframe's header.
 - Max-log LLRs for BPSK to 1024-QAM, 48 per beat, erasure bit per LLR in
-  TUSER, four-symbol output buffer that drops whole symbols.
+  TUSER, erasure of the data tones near DC where the DC residual can land,
+  four-symbol output buffer that drops whole symbols.
 - APB4 registers with shadowed configuration, counters, an error log and
   interrupts, and a C register header (`sw/amr_ofdm_rx_regs.h`).
 
