@@ -297,15 +297,20 @@ midamble.
        1.05 samples.
      - ``top_restart_drift``
    * - DR-22
-     - A slip inside the CE window. Late in the window the header shows it,
-       and the superframe is dropped and counted. In its first 200 samples
-       the header passes, and the data leave unerased at -12 to -17 dB EVM
-       in the model, with soft bits that predict more wrong signs than occur.
-     - high (data unflagged)
-     - None yet. A CE window taken across a slip needs a rule of its own,
-       to be settled in the specification first (see the known issues).
-     - ``top_slip_in_ce``, ``top_slip_in_ce_edge`` (``top_slip_in_ce``
-       fails in the coverage build)
+     - A slip inside the CE window. From about 450 samples into the window
+       (250 with smoothing off) the header's pilots show it, the header is
+       erased and fails, and the superframe is dropped and counted. Earlier
+       the header passes, and the data leave unerased at -18 to -12 dB EVM
+       in design and model alike. The model decoded a header that its own
+       pilots had erased, so the two differed on the middle of the window.
+     - medium (data degraded, soft bits pessimistic)
+     - The slip's interference enters the CE symbol's noise variance, so
+       the soft bits of such a superframe predict 3.5 to 8 times more wrong
+       signs than occur (1.5 to 2 times with smoothing off), which the tests
+       now require. The model fails an erased header, as the design does
+       (section 3.3).
+     - ``top_slip_in_ce``, ``top_slip_in_ce_edge``,
+       ``top_slip_in_ce_sweep`` (the slip across the whole window)
    * - DR-23
      - A -1 lane-wrap move at the first DATA slot after a midamble pair
        leaves the FFT output buffer 5 cycles to spare, not 6.

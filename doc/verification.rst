@@ -728,6 +728,49 @@ top_recovery_retime       top_recovery with impairments drawn so that    Saturat
                           must leave erased.
 ========================  =============================================  ==========
 
+5.5 Review scenarios
+--------------------
+
+The top-level tests that run the cases of the review record are listed in
+the next table, with the review finding that each covers.
+
+============================  ============================================================  ======
+Test                          Stimulus and checks                                           Covers
+============================  ============================================================  ======
+top_sync_step_p2              The far end steps by +2 samples at a sync. Confirmed,         DR-19
+                              corrected over a few superframes, no erasure
+top_sync_step_m2              The same at -2                                                DR-19
+top_sync_step_p3              A step of +3 re-times its superframe                          DR-19
+top_sync_step_m3              The same at -3                                                DR-19
+top_sync_step_prefix          A step of one prefix re-times its superframe                  DR-19
+top_sync_step_far             A step beyond one prefix drops lock and acquires              DR-19
+top_sync_step_untimed         A step of two with the timing loop off moves nothing          DR-19
+top_sync_step_back            A step of +1 and later -1. The move back waits for the        DR-20
+                              7/8 bound. Slot starts against the model's schedule
+top_restart_drift             Far end restarts mid-superframe after 30 samples of drift,    DR-21
+                              late reports after the far-off sync
+top_slip_stale_eq             A slip of +1 found by the equalizer after its superframe      DR-18
+top_slip_stale_eq_early       The same with a slip of -1 (one sample early)                 DR-18
+top_slip_stale_pair           A slip of +1 in the last midamble, reported after its         DR-18
+                              superframe
+top_slip_stale_pair_early     The same with a slip of -1 (one sample early)                 DR-18
+top_slip_stale_pair_drift     The slip of top_slip_stale_pair at 20 ppm                     DR-18
+top_slip_in_header            A slip early in the header slot. Fails (see the known         DR-17
+                              issues)
+top_slip_in_ce                A slip in the middle of the CE window. The superframes        DR-22
+                              after it are delivered complete, and a slipped superframe
+                              that leaves carries no more wrong-sign soft bits than its
+                              magnitudes predict
+top_slip_in_ce_edge           The same within 200 samples of either end of the window       DR-22
+top_slip_in_ce_sweep          The same with the slip's place and direction set by the       DR-22
+                              seed, 12 seeds across the window in CI and the whole
+                              window in steps of 64 samples in make test-long
+top_first_path_far            A first path 248 samples ahead with no back-off. Windows      DR-26
+                              on the first path, LLRs against the model
+top_two_path_bits             The channel of top_two_path with hard decisions against       DR-32
+                              the sent bits. Fails (see the known issues)
+============================  ============================================================  ======
+
 6. Measured EVM
 ===============
 

@@ -87,7 +87,7 @@ A slot's marker carries stamp floor((P - b) / 8) and phase (P - b) mod 8,
 with b the back-off of the superframe. A slot with ``prefix_short`` set
 carries a stamp one higher. It is issued 96 cycles after the
 stamp floor(P / 8) of the slot's nominal start. The lag exists because a
-sync is reported up to 72 cycles after its end, and the pair marker of a
+sync is reported up to 71 cycles after its end, and the pair marker of a
 newly detected superframe must not be overtaken by a marker of the
 schedule it replaces. At a rebase, a waiting marker whose stamp lies before
 the new pair's stamp is issued at once, so that the slot drains. One at or
@@ -143,7 +143,7 @@ clears D only.
 
 A confirmed sync registers its offset E - P (3 bits), and D is captured as
 each preamble PAIR slot is created. Two free-running stages form
-d = (E - P) - D_P and d / 2 rounded half up, which are settled long before
+d = (E - P) - D_P and d / 4 rounded half up, which are settled long before
 the CE slot. The cycle after a CE slot created with a confirmation pending
 adds the correction to D and to the D_CE of all four entries. A report in
 its second or third step at that cycle repeats the second step, as for a
@@ -328,57 +328,63 @@ The tests are listed in the next table. Every test runs with
 the checker ``amr_frame_ctrl_checker`` bound in, from a random two-state
 start, on seeds 1 to 3.
 
-=================  =========================================================
-Test               Checks
-=================  =========================================================
-``ctrl_sched``     Four superframes with N_data 1, 64, 65 and 130 in random
-                   order and a random back-off. Every marker (stamp, phase,
-                   descriptor) and every capture (cycle, half, coarse,
-                   acquisition mark on the first only) is
-                   compared with the slot map, as are the front-end controls
-                   (gain steps blocked in sync slots and just after a sync
-                   report) and the boundary count.
-``ctrl_timing``    A far end drifting by -0.046 and +0.046 sample a slot,
-                   with an ideal equalizer stand-in that reports its timing
-                   against each superframe's CE symbol 1,700 cycles after
-                   each HDR and DATA marker. 40 short superframes (N_data 1
-                   and 2) and two with midambles (N_data 130) each way, one
-                   rate whose third move falls due on a midamble's PAIR2,
-                   and a slip of +1 under drift that the stand-in reports
-                   with the first symbol after it, together with a timing
-                   report that holds the step. Every marker stays within one
-                   sample of the far end's timing since the first CE, never
-                   moves on PAIR, PAIR2 or CE, moves only towards the far
-                   end and never back (the slip's own move aside), and
-                   carries the right slot_num, win_offset, epoch, erase,
-                   lock_first and prefix_short (a lane wrap is required). No
-                   sync is re-timed, no lock is lost, and the slip gives
-                   exactly one move up.
-``ctrl_header``    60 headers with random fields, amplitude, noise and up to
-                   30 % erasures, bit errors and field mismatches. Verdict
-                   and latency against a model with its own table CRC.
-``ctrl_recovery``  Rejected first estimate, holdover to LOST, a sync up to
-                   one prefix off, a far-off sync, EVM loss, watchdog, reset
-                   in mid-traffic with a sync in the first cycle after it,
-                   header failures, a rejected estimate while tracking, a
-                   sync reported while the state passes through LOST, the
-                   two-sample tolerance, slips inside and outside a pair,
-                   a slip reported by an older superframe, an EVM loss
-                   beside a DATA slot whose marker waits, which must count
-                   one drop, slips from both reporters across epochs, and
-                   FFT window drops: a CE and a header window dropped in
-                   different superframes, whose headers must fail (the
-                   header one within three cycles of the drop) while every
-                   other header passes and the lock holds, and a midamble
-                   T1 and T2 drop that must count one skipped refresh and
-                   four dropped windows. The drop scenario fails on the
-                   controller without the drop rules.
-``ctrl_account``   ``amr_ctrl_account`` alone with stand-ins: random framed
-                   symbols that arrive, are lost by one of four reporters
-                   or are in flight at random soft resets, with random
-                   output-buffer drops. The drop count, STATUS sf_seq and
-                   the packet sf_seq are checked exactly.
-=================  =========================================================
+====================  =========================================================
+Test                  Checks
+====================  =========================================================
+``ctrl_sched``        Four superframes with N_data 1, 64, 65 and 130 in random
+                      order and a random back-off. Every marker (stamp, phase,
+                      descriptor) and every capture (cycle, half, coarse,
+                      acquisition mark on the first only) is
+                      compared with the slot map, as are the front-end controls
+                      (gain steps blocked in sync slots and just after a sync
+                      report) and the boundary count.
+``ctrl_timing``       A far end drifting by -0.046 and +0.046 sample a slot,
+                      with an ideal equalizer stand-in that reports its timing
+                      against each superframe's CE symbol 1,700 cycles after
+                      each HDR and DATA marker. 40 short superframes (N_data 1
+                      and 2) and two with midambles (N_data 130) each way, one
+                      rate whose third move falls due on a midamble's PAIR2,
+                      and a slip of +1 under drift that the stand-in reports
+                      with the first symbol after it, together with a timing
+                      report that holds the step. Every marker stays within one
+                      sample of the far end's timing since the first CE, never
+                      moves on PAIR, PAIR2 or CE, moves only towards the far
+                      end and never back (the slip's own move aside), and
+                      carries the right slot_num, win_offset, epoch, erase,
+                      lock_first and prefix_short (a lane wrap is required). No
+                      sync is re-timed, no lock is lost, and the slip gives
+                      exactly one move up.
+``ctrl_header``       60 headers with random fields, amplitude, noise and up to
+                      30 % erasures, bit errors and field mismatches. Verdict
+                      and latency against a model with its own table CRC.
+``ctrl_recovery``     Rejected first estimate, holdover to LOST, a sync up to
+                      one prefix off, a far-off sync, EVM loss, watchdog, reset
+                      in mid-traffic with a sync in the first cycle after it,
+                      header failures, a rejected estimate while tracking, a
+                      sync reported while the state passes through LOST, the
+                      two-sample tolerance, slips inside and outside a pair,
+                      a slip reported by an older superframe, an EVM loss
+                      beside a DATA slot whose marker waits, which must count
+                      one drop, slips from both reporters across epochs, and
+                      FFT window drops: a CE and a header window dropped in
+                      different superframes, whose headers must fail (the
+                      header one within three cycles of the drop) while every
+                      other header passes and the lock holds, and a midamble
+                      T1 and T2 drop that must count one skipped refresh and
+                      four dropped windows. The drop scenario fails on the
+                      controller without the drop rules.
+``ctrl_account``      ``amr_ctrl_account`` alone with stand-ins: random framed
+                      symbols that arrive, are lost by one of four reporters
+                      or are in flight at random soft resets, with random
+                      output-buffer drops. The drop count, STATUS sf_seq and
+                      the packet sf_seq are checked exactly.
+``ctrl_late_result``  A midamble's estimator result at N_data 65 that arrives
+                      570 cycles after T2, and 2, 1 and 0 cycles before, and 1,
+                      2, 363 and 511 cycles after the next capture start. The
+                      earlier ones are applied, the later ones counted only,
+                      and the next preamble's result is always applied with
+                      lock held.
+====================  =========================================================
 
 The proofs in ``formal/`` are run by ``formal/run.sh``, which fails unless
 every one passes. They are listed in the next table.

@@ -262,25 +262,35 @@ applies the offset, r = alpha z + beta z*, multipath, noise and 12-bit
 quantization. SNR is the power of a data symbol over the noise power. The
 results on the fixed seeds of CI are given in the next table.
 
-===============  ==============================================  ================================
-Test             Conditions                                      Result
-===============  ==============================================  ================================
-``det_timing``   11 offsets from -4.49 to 4.49 with 0.49 beside  19 of 19 found on each of seeds
-                 integer steps, 6 dB image rejection, 15 dB SNR  1 to 3, all exact, latency 39
-                 (one at 10 dB), first path strongest with up
-                 to three echoes 9 to 26 dB weaker at 6 to 200
-                 samples, the next superframe, pairs and
-                 midambles at 25 to 40 dB, reset inside a sync,
-                 noise, three input cycles without a valid beat
-                 inside an armed sync
-``det_stats``    200 preambles at 10 dB SNR, offsets to 4.49,    200 of 200 on each of seeds 1 to
-                 image rejection 6 to 24.4 dB, echoes as in      3, all exact, no false report,
-                 ``det_timing``, then 200 noise-only slots       no report and no armed cycle in
-                                                                 noise
-``det_echo``     Six preambles over two paths 240 samples        6 of 6 on each of seeds 1 to 3,
-                 apart, the later one 6 dB stronger, 15 dB SNR,  all exact on the first path,
-                 10.3 dB image rejection                         latency 69
-===============  ==============================================  ================================
+========================  ==============================================  ================================
+Test                      Conditions                                      Result
+========================  ==============================================  ================================
+``det_timing``            11 offsets from -4.49 to 4.49 with 0.49 beside  19 of 19 found on each of seeds
+                          integer steps, 6 dB image rejection, 15 dB SNR  1 to 3, all exact, latency 39
+                          (one at 10 dB), first path strongest with up
+                          to three echoes 9 to 26 dB weaker at 6 to 200
+                          samples, the next superframe, pairs and
+                          midambles at 25 to 40 dB, reset inside a sync,
+                          noise, three input cycles without a valid beat
+                          inside an armed sync
+``det_stats``             200 preambles at 10 dB SNR, offsets to 4.49,    200 of 200 on each of seeds 1 to
+                          image rejection 6 to 24.4 dB, echoes as in      20, all exact, no false report,
+                          ``det_timing``, then 200 noise-only slots       no report and no armed cycle in
+                                                                          noise
+``det_echo``              Six preambles over two paths 240 samples        6 of 6 on each of seeds 1 to 5,
+                          apart, the later one 6 dB stronger, 15 dB SNR,  8 to 10, 13 to 15 and 17 to 20,
+                          10.3 dB image rejection                         all exact on the first path,
+                                                                          latency 69
+``det_echo_jitter``       The scenario of ``det_echo`` on seeds 6, 7,     Fails: one preamble of each seed
+                          11, 12 and 16                                   one sample off (DR-31)
+``det_first_path``        Two candidates, an echo's fold lobe older than  Passes on seeds 1 to 6
+                          a true first path, echoes 6 dB down 200 behind
+                          and 3 dB down 40 behind at 30 dB, first paths
+                          128, 200 and 240 ahead at 15 dB
+``det_first_path_rule``   A first path 6 dB down at every spacing from 7  Fails (DR-26, DR-27, DR-29,
+                          to 256, paths at 1/8 and 1/16, strong echoes    DR-30)
+                          behind, an echo 1 dB down 128 behind at 10 dB
+========================  ==============================================  ================================
 
 Each preamble starts at a random sample, so the sync end falls in every
 lane. 240 samples is the largest spacing that the default back-off of 16
@@ -302,6 +312,9 @@ path at a lower SNR, can be missed, and the report then falls back to the
 strongest path. The largest pair correlation of a lobe that passed the
 level test in ``det_stats`` was 144, 1.2 dB below the threshold, so a
 false early report at 10 dB is possible, though none was seen in its 600
-preambles.
+preambles. A first path 6 dB down is found in every draw only from 64 to
+248 samples ahead of the strongest path, and nearer either end of its range
+it is missed in up to three of four draws (``det_first_path_rule``, review
+finding DR-26).
 
 The detector has not been run below 10 dB SNR in a regression test.
