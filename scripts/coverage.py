@@ -531,7 +531,14 @@ def main():
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
 
-    long_runs = read_list(LONG_RUNS)
+    # A long run given with seeds of its own also runs in make test, and so
+    # here
+    long_runs = set()
+    if LONG_RUNS.exists():
+        for line in LONG_RUNS.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if len(words) == 1:
+                long_runs.add(words[0])
     found = sorted(p.parent.name for p in TESTS.glob("*/files.f"))
     tests = args.tests or [t for t in found if t not in long_runs]
     missing = [t for t in tests if t not in found]
