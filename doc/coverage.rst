@@ -49,7 +49,8 @@ file list otherwise are built once, with each test package renamed and the
 test chosen by ``+TEST``, because one build of the whole design takes most
 of the target's time. Every test still runs on its own seed in its own
 process. The full-length runs listed in dv/tests/long.list are left out,
-as in ``make test``.
+as in ``make test``, except a long run given with seed ranges, which runs
+its own seeds file in both.
 
 The target fails when a test fails or does not build (unless it is listed
 in dv/tests/known_fail.list or dv/tests/known_fail_coverage.list), when line or branch coverage is below 90 %,

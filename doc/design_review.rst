@@ -309,8 +309,12 @@ midamble.
        signs than occur (1.5 to 2 times with smoothing off), which the tests
        now require. The model fails an erased header, as the design does
        (section 3.3).
-     - ``top_slip_in_ce``, ``top_slip_in_ce_edge``,
-       ``top_slip_in_ce_sweep`` (the slip across the whole window)
+     - ``top_slip_in_ce``, ``top_slip_in_ce_edge`` and
+       ``top_slip_in_ce_sweep`` (slip place and direction by seed across the
+       whole window, 11 seeds in ``make test`` and 66 in ``make test-long``).
+       In each, the slipped superframe's unerased soft bits may carry no
+       more wrong signs than their magnitudes predict, plus 20.
+       ``top_slip_in_ce_lost`` fails (see the known issues).
    * - DR-23
      - A -1 lane-wrap move at the first DATA slot after a midamble pair
        leaves the FFT output buffer 5 cycles to spare, not 6.

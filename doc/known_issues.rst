@@ -13,7 +13,7 @@ Known issues
 The findings below can hand the decoder soft bits that are more confident
 than their errors allow, or have not been measured well enough to rule that
 out. Each has a proposed fix that changes the RTL, and none is built at this
-commit. The review record (section 4) gives the cases in full.
+commit. The review record (section 4) gives the detector cases in full.
 
 .. list-table:: Findings that block a release
    :header-rows: 1
@@ -36,6 +36,25 @@ commit. The review record (section 4) gives the cases in full.
        previous symbol. The soft bits of that case were not measured,
        because the top level did not draw it in 32 superframes. The
        pair-prefix reference must leave out the sync's tones.
+   * - Soft bits under phase noise
+     - The LLR noise variance of section 4.4 is one figure per superframe,
+       measured on the CE symbol, while every data symbol carries its own
+       intercarrier interference from phase noise. At 450 Hz the symbols'
+       noise ranges from 0.2 to 4 times the CE figure, and most wrong signs
+       fall in the noisiest symbols. In ``model_llr_calib`` 1024-QAM at
+       40 dB shows 3,005 wrong signs where their magnitudes predict 1,180
+       (1.3 to 5.7 times by superframe, 355 of them with \|LLR\| of 10 or
+       more), and the 1024-QAM runs of the CE-window slip sweep (seeds 101
+       to 166, outside the test lists) exceed the limit of
+       ``llr_calibration`` on about half the seeds, up to 961 wrong signs
+       where 89 are predicted. 256-QAM at 40 dB shows fewer wrong signs than
+       predicted. Without phase noise the wrong signs are 1.3 to 1.6 times
+       the prediction with smoothing on and 2.5 to 4.4 times with smoothing
+       off, because the LLR variance leaves out the channel estimate's own
+       error (0.22 and 1.0 of the noise). A per-symbol factor from the pilot
+       EVM brings every case measured in the model within 1.6 times the
+       prediction. It is proposed for section 4.4 and needs the equalizer and
+       the demapper to carry it.
    * - Gain step before a sync report in SEARCH (DR-33)
      - A gain step requested up to 14 cycles before a sync report (46 with
        a first path 255 ahead) lands inside the T1 capture, so T1 and T2
@@ -72,6 +91,15 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
        tone and 64-QAM at 35 dB SNR equalizes at -13.7 dB EVM with hard
        decisions wrong (DR-32). The soft bits predict more wrong signs than
        occur.
+   * - ``top_slip_in_ce_lost``
+     - Seed 35 of the CE-window slip sweep, with the slip 1,088 samples into
+       the window. Both sides fail the slipped superframe's header, and the
+       design then returns to search by the EVM-loss rule of section 8,
+       because 16 data symbols of the dropped superframe in a row exceed
+       ``EVM_LOSS``. The drops are counted exactly and the next superframe
+       is delivered complete. The model has no EVM-loss rule, so the test
+       expects no lock loss. Seeds 32 and 36 of the sweep in ``make
+       test-long`` fail in the same way.
    * - ``top_slip_in_header``
      - A one-sample slip early in the header slot leaves the CE window with
        the old timing and the header window with the new. The header's
@@ -149,28 +177,14 @@ or by reasoning. None of them fails a test at this commit.
 
    * - Item
      - Reason
-   * - Soft bits under phase noise
-     - The LLR noise variance of section 4.4 is one figure per superframe,
-       measured on the CE symbol, while every data symbol carries its own
-       intercarrier interference from phase noise. At 450 Hz the symbols'
-       noise ranges from 0.2 to 4 times the CE figure, and most wrong signs
-       fall in the noisiest symbols. In ``model_llr_calib`` 1024-QAM at
-       40 dB shows 3,005 wrong signs where their magnitudes predict 1,180
-       (1.3 to 5.7 times by superframe, 355 of them with \|LLR\| of 10 or
-       more), and 256-QAM at 40 dB fewer than predicted. Without phase noise
-       the wrong signs are 1.3 to 1.6 times the prediction with smoothing
-       on and 2.5 to 4.4 times with smoothing off, because the LLR variance
-       leaves out the channel estimate's own error (0.22 and 1.0 of the
-       noise). A per-symbol factor from the pilot EVM brings every case
-       measured in the model within 1.6 times the prediction. It is
-       proposed for section 4.4 and not built.
    * - Slip early in the CE window
      - A slip in about the first 450 samples of the CE window (250 with
        smoothing off) passes the header, and the superframe's data leave
        unerased at -18 to -12 dB EVM in the model and the design alike
        (DR-22). The slip's interference enters the CE symbol's noise
        variance, so their soft bits predict more wrong signs than occur
-       (3.5 to 8 times with smoothing, 1.5 to 2 times without).
+       (3 to 9 times with smoothing at 256-QAM and 1024-QAM, 1.5 to 2 times
+       without).
        ``top_slip_in_ce``, ``top_slip_in_ce_edge`` and
        ``top_slip_in_ce_sweep`` check that no such superframe carries more
        wrong signs than predicted. A later slip fails the header.

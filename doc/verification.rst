@@ -632,7 +632,9 @@ after about two more data slots than were sent.
 
 The tests are listed in the next table. The tests marked long run only in
 ``make test-long`` and not in CI (file dv/tests/long.list), because each
-takes one to three minutes of one core.
+takes one to three minutes of one core. A name in that file followed by seed
+ranges runs those seeds in ``make test-long`` and its own seeds file in
+``make test`` and the coverage build.
 
 ========================  =============================================  ==========
 Test                      Stimulus and checks                            Covers
@@ -763,8 +765,10 @@ top_slip_in_ce                A slip in the middle of the CE window. The superfr
                               magnitudes predict
 top_slip_in_ce_edge           The same within 200 samples of either end of the window       DR-22
 top_slip_in_ce_sweep          The same with the slip's place and direction set by the       DR-22
-                              seed, 12 seeds across the window in CI and the whole
+                              seed, 11 seeds across the window in CI and the whole
                               window in steps of 64 samples in make test-long
+top_slip_in_ce_lost           Seed 35 of the sweep, where the design returns to search      DR-22
+                              by the EVM-loss rule. Fails (see the known issues)
 top_first_path_far            A first path 248 samples ahead with no back-off. Windows      DR-26
                               on the first path, LLRs against the model
 top_two_path_bits             The channel of top_two_path with hard decisions against       DR-32
@@ -831,8 +835,9 @@ the netlist. The equalizer monitor is left out, so a gate-level run prints
 no EVM figure.
 
 The results of the runs are given in the next table. The netlists of
-7fdafab, c443509 and 9945e56 (the final RTL) have 1,051,656, 1,050,443 and
-1,073,919 cells. A build takes about 40 s and 2.6 GB, and the netlist
+7fdafab, c443509, 9945e56 and 4625bdc have 1,051,656, 1,050,443, 1,073,919
+and 1,078,064 cells. The runs on 7c3db01 use the netlist of 4625bdc, the
+final RTL, with the testbench of that later commit. A build takes about 40 s and 2.6 GB, and the netlist
 then runs at about 50 cycles a second, so a test of 100,000 cycles would
 take about half an hour. Wall time includes the build and varied with the
 load of the machine.
@@ -852,6 +857,12 @@ gate-sim, top_smoke, seed 1     9945e56   pass    11,492  112 s
 gate-sim, top_smoke, seed 2     9945e56   pass    11,492  112 s
 gate-xstart                     9945e56   pass    4,005   45 s
 gate-sim, top_smoke, seed 1     9945e56   pass    11,495  113 s
+gate-sim, top_smoke, seed 1     4625bdc   pass    11,495  124 s
+gate-sim, top_smoke, seed 2     4625bdc   pass    11,495  118 s
+gate-xstart                     4625bdc   pass    4,005   50 s
+gate-sim, top_smoke, seed 1     7c3db01   pass    11,495  307 s
+gate-sim, top_smoke, seed 2     7c3db01   pass    11,495  107 s
+gate-xstart                     7c3db01   pass    4,005   51 s
 ==============================  ========  ======  ======  =========
 
 The last row was run with the top-level testbench of the RTL runs, which
