@@ -63,9 +63,9 @@ the missed lines and branches of each file to build/coverage/uncovered.txt.
 ==========
 
 The figures in the next table were measured by ``make coverage`` on eight
-cores in a clean-checkout run of CI, over the 66 runs that passed, on the
-RTL of the final commit. The shared top-level build took about 12 minutes
-and the longest top-level run (``top_drift``) 172 seconds.
+cores in a clean-checkout run of CI on commit df58f66, over the 75 runs that
+passed, on the final RTL. The shared top-level build took about 14 minutes
+and the longest top-level run (``top_drift``) 147 seconds.
 
 ==============  ===============  ========  ===============  ========
 Unit            Lines            %         Branches         %
@@ -77,42 +77,45 @@ iq_estimator    545 / 553        98.6      212 / 221        95.9
 corrector       98 / 98          100.0     55 / 56          98.2
 symbol_align    49 / 49          100.0     24 / 24          100.0
 fft             347 / 347        100.0     118 / 118        100.0
-channel_est     305 / 305        100.0     180 / 184        97.8
+channel_est     305 / 305        100.0     182 / 184        98.9
 equalizer       377 / 387        97.4      249 / 252        98.8
-demapper        223 / 223        100.0     89 / 90          98.9
+demapper        223 / 223        100.0     91 / 92          98.9
 out_buffer      86 / 86          100.0     51 / 52          98.1
 frame_ctrl      406 / 408        99.5      206 / 209        98.6
-regs            251 / 251        100.0     44 / 44          100.0
+regs            254 / 254        100.0     44 / 44          100.0
 top             27 / 27          100.0     0 / 0            100.0
 common          120 / 120        100.0     114 / 114        100.0
-Total           3,172 / 3,192    99.4      1,603 / 1,625    98.6
+Total           3,175 / 3,195    99.4      1,607 / 1,627    98.8
 ==============  ===============  ========  ===============  ========
 
-Both figures clear the 90 % target. Four test folders fail under Verilator,
-and their data is left out of the figures. top_drift_short2_draw and
-top_slip_in_header fail in the project simulator too. top_drift_short2 and
-top_slip_in_ce pass there but fail with the impairments that the coverage
-build draws. All four are known issues, and the last two are listed with
-their reasons in dv/tests/known_fail_coverage.list. Every cover point of
-the bound checkers is reached.
+Both figures clear the 90 % target. Six test folders fail under Verilator,
+and their data is left out of the figures. det_first_path_rule,
+top_drift_short2_draw, top_slip_in_ce_lost, top_slip_in_header and
+top_two_path_bits fail in the project simulator too and are listed in
+dv/tests/known_fail.list. top_drift_short2 passes there but fails with the
+impairments that the coverage build draws, and is listed with its reason in
+dv/tests/known_fail_coverage.list. Every cover point of the bound checkers
+is reached.
 
 3. Exclusions
 =============
 
 Exclusions are kept in dv/coverage_waivers.txt, one a line, as a file
 pattern, a line, a range or the word ``return``, and a reason. They fall
-into the three groups of the next table.
+into the three groups of the next table, with the points that each took out
+of the run of section 2 (``build/coverage/report.txt``). Three ranges match
+no point in that build and are kept for other Verilator releases.
 
 =============================  ==========  =================================
 Group                          Points      Reason
 =============================  ==========  =================================
-Return statements              99          Verilator 5.052 never counts an
+Return statements              172         Verilator 5.052 never counts an
                                            ``if`` or ``case`` arm whose
                                            first statement is a ``return``
-Constant functions             102         Functions that only set a
+Constant functions             71          Functions that only set a
                                            localparam run at elaboration
                                            and never in simulation
-Default state arm              2           amr_ctrl_state loads only its
+Default state arm              0           amr_ctrl_state loads only its
                                            five named states
 =============================  ==========  =================================
 
@@ -132,7 +135,7 @@ Cover point             Hits
 ======================  ======
 c_stall_mid_packet      3,739
 c_truncated             2
-c_erased_symbol         45
-c_rejected_estimate     10
+c_erased_symbol         154
+c_rejected_estimate     18
 c_gain_step             26
 ======================  ======

@@ -22,8 +22,9 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
 ## Features
 
 - Superframe sync from a lag-256 plateau and a cross-correlation chain, with
-  sample-exact timing on the first path of the channel and a coarse offset
-  over ±4.5 subcarriers.
+  timing on the first path of the channel (found reliably from 64 to 248
+  samples ahead of the strongest path, see the known issues) and a coarse
+  offset over ±4.5 subcarriers.
 - IQ-imbalance and fractional-offset estimate from the training pair with an
   optional Hamming window, four fixed-point passes and sanity checks.
 - Eight-lane widely linear correction and a phase-continuous 32-bit NCO.
@@ -70,33 +71,49 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
 
 `make ci` runs `make lint`, `make test`, `make elab`, `make mutants`, `make formal`
 and `make coverage` (line and branch coverage, see `doc/coverage.rst`).
-`make test-long` runs the full-length drift runs listed in
-`dv/tests/long.list`, which CI leaves out. The tool-specific commands are
+`make test-long` runs the full-length drift runs and the whole CE-window
+slip sweep listed in `dv/tests/long.list`, which CI leaves out. A name in
+that file followed by seed ranges runs those seeds there and its own seeds
+file in `make test`. The tool-specific commands are
 in `tools/`.
+
+## Status
+
+This commit is not a release. The review of the first-path acquisition
+and a calibration of the soft bits found cases in which soft bits can
+leave more confident than their errors allow, or in which that was not
+measured: a first path near 250 samples ahead, a strong echo behind the
+strongest path taken as a first path, a gain step just before a sync
+report, and the noisiest symbols under phase noise. Each needs an RTL
+change, and until then the release is held. They are listed first in
+`doc/known_issues.rst`, with the failing tests, the limits of operation and
+the known weaknesses.
 
 ## Measured results
 
-Each figure names the make target that measured it and the test inside it.
+Each figure names the make target that measured it, the test inside it and
+the commit it ran on. The RTL of commit 4625bdc is the RTL of this commit.
 
 | Figure | Target | Result |
 |---|---|---|
-| Estimate ready after the last T2 sample (limit 1,000 cycles) | `make test` (`est_basic`) | 570 cycles, plus the fixed 15-cycle delay of the estimator's stream at the top level |
-| Offset estimate at an acquisition after a lock at the opposite ±20 ppm offset | `make test` (`est_acquire`, seeds 1 to 3) | within 0.0068 subcarrier, residual image 48.1 dB worst |
-| Residual image, 6 to 24.4 dB input image rejection, 40 dB SNR (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) | 58.4 dB worst with the window, 38.4 dB without |
-| Residual image at +20 and -20 ppm sample-clock offset (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) | 41.2 dB worst |
-| MSE of beta-hat against the model's (limit 1 dB) | `make test` (`est_targets`, seeds 1 to 5) | within -0.19 to +0.42 dB |
-| Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`) | 200 of 200, none |
-| FFT quantization noise at -12 dBFS RMS | `make test` (`fft_core`) | 70.4 dB below the signal |
-| NCO error power | `make test` (`corr_basic`) | -67.1 dB |
-| Equalized 1024-QAM EVM at 32 dB SNR against the model (limit 0.5 dB), image, offset, multipath, phase noise and DC on | `make test` (`top_evm`, seeds 1 to 3) | design -30.33 to -32.34 dB, within 0.01 dB of the model; tones within ±8 of DC within 0.04 dB |
-| Same over one superframe of 1,024 symbols at +20 ppm | `make test` (`top_drift`) | design -30.74 dB, model -30.75 dB; first ten symbols after each midamble 0.01 dB apart |
-| Same at -20 ppm and +1 ppm, full superframe | `make test-long` (`top_drift_m20`, `top_drift_p1`) | design -30.65 and -31.71 dB, equal to the model's to 0.01 dB |
-| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` | 99.4 % of lines, 98.6 % of branches over 66 runs, every cover point reached |
-| One-line RTL faults of the mutant table | `make mutants` | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
-| Whole design at the slow corner, 450 MHz | `make synth` on 9945e56 | 1,073,919 cells, 222,701 um2, +5 ps estimated setup slack |
-| Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>`, 48 runs, RTL of 9945e56 | all routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL (smallest setup slack 101 ps, smallest hold slack 8 ps) |
-| Synthesized whole-design netlist in a top-level test | `make gate-sim` on 9945e56 (`top_smoke`, seeds 1 and 2) | pass, 11,492 cycles each |
-| Synthesized netlist started from unknown values | `make gate-xstart` on 9945e56 | pass: TVALID and PREADY low during reset, every control output known in the 4,000 cycles after it |
+| Estimate ready after the last T2 sample (limit 1,000 cycles) | `make test` (`est_basic`) on df58f66 | 570 cycles, plus the fixed 15-cycle delay of the estimator's stream at the top level |
+| Offset estimate at an acquisition after a lock at the opposite ±20 ppm offset | `make test` (`est_acquire`, seeds 1 to 3) on df58f66 | within 0.0068 subcarrier, residual image 48.1 dB worst |
+| Residual image, 6 to 24.4 dB input image rejection, 40 dB SNR (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on df58f66 | 58.4 dB worst with the window, 38.4 dB without |
+| Residual image at +20 and -20 ppm sample-clock offset (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on df58f66 | 41.2 dB worst |
+| MSE of beta-hat against the model's (limit 1 dB) | `make test` (`est_targets`, seeds 1 to 5) on df58f66 | within -0.19 to +0.42 dB |
+| Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`, seeds 1 to 20) on df58f66 | 200 of 200 on every seed, all exact, none |
+| FFT quantization noise at -12 dBFS RMS | `make test` (`fft_core`) on df58f66 | 70.45 dB below the signal |
+| NCO error power | `make test` (`corr_basic`) on df58f66 | -67.08 dB |
+| Equalized 1024-QAM EVM at 32 dB SNR against the model (limit 0.5 dB), image, offset, multipath, phase noise and DC on | `make test` (`top_evm`, seeds 1 to 3) on df58f66 | design -30.33 to -32.40 dB, within 0.01 dB of the model; tones within ±8 of DC within 0.12 dB |
+| Same over one superframe of 1,024 symbols at +20 ppm | `make test` (`top_drift`) on df58f66 | design -30.74 dB, model -30.75 dB; first ten symbols after each midamble 0.01 dB apart |
+| Same at -20 ppm and +1 ppm, full superframe | `make test-long` (`top_drift_m20`, `top_drift_p1`) on df58f66 | design -30.65 and -31.71 dB, equal to the model's to 0.01 dB |
+| Header peak-to-average (DR-11), limit 1 dB over the data's 99.9th percentile | `make test` (`model_papr`) on df58f66 | worst header 11.53 dB against 11.60 dB for data |
+| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on df58f66 | 99.4 % of lines, 98.8 % of branches over 75 runs, every cover point reached |
+| One-line RTL faults of the mutant table | `make mutants` on df58f66 | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
+| Whole design at the slow corner, 450 MHz | `make synth` on 4625bdc | 1,078,064 cells, 223,339 um2, +20 ps estimated setup slack |
+| Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>`, 48 runs, final RTL (`amr_regs` on 375304a, `amr_frame_ctrl` on 4625bdc, the others on the commits of `doc/implementation.rst`) | all routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL (smallest setup slack 101 ps, smallest hold slack 8 ps) |
+| Synthesized whole-design netlist in a top-level test | `make gate-sim` with the netlist of 4625bdc on 7c3db01 (`top_smoke`, seeds 1 and 2) | pass, 11,495 cycles each |
+| Synthesized netlist started from unknown values | `make gate-xstart` with the netlist of 4625bdc on 7c3db01 | pass: TVALID and PREADY low during reset, every control output known in the 4,000 cycles after it |
 
 `make pnr UNIT=<module>` lays out one block from one configuration
 (`pnr/config.mk`) and one constraint file (`syn/amr_block.sdc`). The input
@@ -107,8 +124,3 @@ are laid out as their submodules, and the channel estimator's front end and
 the equalizer's pilot and rotation stages as their own parts in turn. The
 parts, the parameters at which shared modules are laid out, the logic that
 no part covers and every figure are given in `doc/implementation.rst`.
-
-The synthesis, layout and gate-level figures were taken on commit
-9945e56. Later commits of this release change no RTL. The tests that fail
-at this commit, the limits of operation and the known weaknesses are
-listed in `doc/known_issues.rst`.
