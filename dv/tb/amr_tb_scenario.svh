@@ -287,6 +287,7 @@ endclass
 // Registers that the scenario tests set beyond the common configuration
 localparam logic [11:0] SCN_REG_LIMITS = 12'h084;
 localparam logic [11:0] SCN_REG_EQ_EVM = 12'h090;
+localparam logic [11:0] SCN_REG_EQ_LOOP = 12'h094;
 localparam logic [11:0] SCN_REG_EQ_TIMING = 12'h098;
 localparam int SCN_EVENT_SYNC_FOUND = 2;
 localparam int SCN_EVENT_CH_REFRESH_SKIPPED = 10;
@@ -542,6 +543,35 @@ class amr_tb_scenario_checks;
   // last superframe, which would take longer than the run itself. With
   // evm_checks off, neither the pilot-EVM erasure nor the EVM loss of lock
   // can fire.
+  // Two paths spread samples apart, the first 6 dB below the later, at
+  // 35 dB SNR with image and phase noise kept small, and channel smoothing
+  // off, as the specification requires for a path this far from the first.
+  // The EQ_LOOP value clears only SMOOTH_ENABLE.
+  localparam logic [31:0] EQ_LOOP_UNSMOOTHED = 32'h0014_0F28;
+
+  static function void two_path_stream(amr_tb_scenario sc, int spread, int superframes,
+                                       mod_e mod);
+    int    delays[$] = '{0, spread};
+    cplx_r gains [$];
+    if (!sc.imp.randomize() with {
+          snr_db == 35;
+          irr_decidb >= 200;
+          pn_linewidth_hz <= 100;
+        })
+      $fatal(1, "impairment constraints failed");
+    sc.imp.apply(sc.channel);
+    gains.push_back(c_make(0.5, 0.0));
+    gains.push_back(c_make(0.0, 1.0));
+    sc.channel.set_taps(delays, gains);
+    repeat (superframes) void'(sc.add_sf(mod));
+    sc.rx_cfg.smooth_enable = 0;
+  endfunction
+
+  static task start_unsmoothed(amr_tb_env env, amr_tb_scenario sc);
+    start_without_holdover(env, sc);
+    env.apb.write(SCN_REG_EQ_LOOP, EQ_LOOP_UNSMOOTHED);
+  endtask
+
   static task start_without_holdover(amr_tb_env env, amr_tb_scenario sc, bit evm_checks = 1);
     env.start(sc);
     env.holdover_max = 0;
