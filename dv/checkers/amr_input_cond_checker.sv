@@ -11,6 +11,7 @@ module amr_input_cond_checker
     input logic                     ctrl_cond_dc_freeze,
     input logic                     det_cond_sync_valid,
     input logic                     ctrl_cond_gain_allow,
+    input logic                     det_cond_armed,
     input logic                     cond_radio_gain_req,
     input logic                     cond_radio_gain_down,
     input logic                     radio_cond_gain_ack,
@@ -64,6 +65,14 @@ module amr_input_cond_checker
   ))
   else $error("amr_input_cond: request while not allowed");
 
+  a_armed_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      cond_radio_gain_req
+  ) |-> $past(
+      !det_cond_armed
+  ))
+  else $error("amr_input_cond: request while the detector is armed");
+
   a_step_event :
   assert property (@(posedge clk) disable iff (!rst_n) cond_regs_gain_step == $past(
       cond_radio_gain_req && radio_cond_gain_ack
@@ -108,7 +117,7 @@ module amr_input_cond_checker
 
   a_report_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {det_cond_sync_valid, ctrl_cond_dc_freeze}
+      {det_cond_sync_valid, ctrl_cond_dc_freeze, det_cond_armed}
   ))
   else $error("amr_input_cond: sync report or freeze unknown");
 

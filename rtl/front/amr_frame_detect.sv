@@ -14,6 +14,7 @@ module amr_frame_detect
     input  logic         [CYCLE_W-1:0] ctrl_det_cycle,
     output logic                       det_ctrl_valid,
     output det_sync_t                  det_ctrl_sync,
+    output logic                       det_cond_armed,
     output logic                       det_est_valid,
     output sample_beat_t               det_est_beat
 );
@@ -70,6 +71,10 @@ module amr_frame_detect
   // ==========================================================================
 
   logic lag_armed;
+
+  // Gain steps are held while the plateau test is armed, so that none lands
+  // in the pair of the sync that may follow.
+  assign det_cond_armed = lag_armed;
 
   amr_det_lag u_lag (
       .clk      (clk),

@@ -14,6 +14,7 @@ module amr_input_cond
     input  logic                                ctrl_cond_dc_freeze,
     input  logic                                det_cond_sync_valid,
     input  logic                                ctrl_cond_gain_allow,
+    input  logic                                det_cond_armed,
     output logic                                cond_radio_gain_req,
     output logic                                cond_radio_gain_down,
     input  logic                                radio_cond_gain_ack,
@@ -467,7 +468,7 @@ module amr_input_cond
       if (step_acked) begin
         cond_radio_gain_req <= 1'b0;
       end else if (!cond_radio_gain_req && pow_ready_q && cfg.gain_step_enable
-                   && ctrl_cond_gain_allow && settle_q == '0) begin
+                   && ctrl_cond_gain_allow && !det_cond_armed && settle_q == '0) begin
         if (pow_level_q > cfg.gain_high) begin
           cond_radio_gain_req  <= 1'b1;
           cond_radio_gain_down <= 1'b1;

@@ -77,6 +77,7 @@ module amr_ofdm_rx
   logic         [    CYCLE_W-1:0] ctrl_det_cycle;
   logic                           det_ctrl_valid;
   det_sync_t                      det_ctrl_sync;
+  logic                           det_cond_armed;
   logic                           det_est_valid;
   sample_beat_t                   det_est_beat;
 
@@ -178,6 +179,7 @@ module amr_ofdm_rx
       .ctrl_cond_dc_freeze (ctrl_cond_dc_freeze),
       .det_cond_sync_valid (det_ctrl_valid),
       .ctrl_cond_gain_allow(ctrl_cond_gain_allow),
+      .det_cond_armed      (det_cond_armed),
       .cond_radio_gain_req (rx_radio_gain_req),
       .cond_radio_gain_down(rx_radio_gain_down),
       .radio_cond_gain_ack (radio_rx_gain_ack),
@@ -196,6 +198,7 @@ module amr_ofdm_rx
       .ctrl_det_cycle(ctrl_det_cycle),
       .det_ctrl_valid(det_ctrl_valid),
       .det_ctrl_sync (det_ctrl_sync),
+      .det_cond_armed(det_cond_armed),
       .det_est_valid (det_est_valid),
       .det_est_beat  (det_est_beat)
   );

@@ -17,6 +17,7 @@ interface cond_tb_if
   logic                                freeze;
   logic                                sync_valid;
   logic                                allow;
+  logic                                armed;
   logic                                req;
   logic                                down;
   logic                                ack;
@@ -165,6 +166,7 @@ module tb;
       .ctrl_cond_dc_freeze (vif.freeze),
       .det_cond_sync_valid (vif.sync_valid),
       .ctrl_cond_gain_allow(vif.allow),
+      .det_cond_armed      (vif.armed),
       .cond_radio_gain_req (vif.req),
       .cond_radio_gain_down(vif.down),
       .radio_cond_gain_ack (vif.ack),
@@ -461,6 +463,7 @@ module tb;
     loads_checked        = 0;
     make_sync_segment();
     vif.allow = 1'b0;
+    vif.armed = 1'b0;
     vif.ack   = 1'b0;
     vif.adc_i = '0;
     vif.adc_q = '0;
@@ -574,7 +577,19 @@ module tb;
       errors++;
       $error("request while not allowed");
     end
+
+    // Allowed but held while the detector is armed
     vif.allow = 1'b1;
+    vif.armed = 1'b1;
+    repeat (2000) begin
+      run(1);
+      if (vif.req) req_seen++;
+    end
+    if (req_seen != 0) begin
+      errors++;
+      $error("request while the detector is armed");
+    end
+    vif.armed = 1'b0;
     repeat (900) begin
       run(1);
       if (vif.req) req_seen++;
