@@ -348,8 +348,8 @@ The first-path rule of the frame detector, the 15-cycle delay of the
 estimator's stream and the longer capture lead (sections 5.2, 6.2 and 7.1
 of the specification) were reviewed after they were built, from the
 specification, the model and the testbench, without the RTL bodies. The
-findings are given in the next table. None of them is fixed in the RTL at
-this commit, and each is also listed in the known issues.
+findings are given in the next table. Only DR-33 is fixed in the RTL at
+this commit. The others are also listed in the known issues.
 
 .. list-table:: Findings on the first-path acquisition
    :header-rows: 1
@@ -391,15 +391,24 @@ this commit, and each is also listed in the known issues.
        the echo's previous symbol. Not reproduced at the top level in 32
        superframes.
      - medium (rare, data unflagged)
-     - Proposed: the pair-prefix reference without the tones at multiples
-       of 8, with the first-path margins measured again. Not built.
+     - Not built. Leaving the tones at multiples of 8 out of the reference
+       would lower the leak by about 0.3 dB only, because a 128-sample
+       reference resolves 16 bins and each sync tone leaks into its 15
+       neighbours as much as into its own bin. Proposed instead: a candidate
+       must also rise against the pair correlation one period earlier,
+       which the periodic sync leaves unchanged and a pair start does not.
      - ``det_first_path_rule`` (case kept, not drawn on seeds 1 to 3)
    * - DR-29
      - An echo 1 dB down 128 samples behind at 10 dB SNR. The preamble is
        missed in 9 of 24 draws, against the requirement of 198 in 200. Not
        shown to come from the first-path change.
      - medium (preamble missed, nothing delivered)
-     - None yet. The cause is not found.
+     - Cause found, fix not built. The peak of a period moves between the
+       strongest path and the echo, so two peaks lie 384 or 128 samples
+       apart and the chain of 6 peaks breaks (on seed 1 a chain of 5 was
+       broken one period before the end). Linking any spacing below two
+       periods while the plateau is armed still missed the preamble in 1
+       to 3 of 4 draws on seeds 2 and 3, and was not kept.
      - ``det_first_path_rule`` (fails)
    * - DR-30
      - A path at 1/16 of the strongest's power 100 samples ahead at 40 dB
@@ -440,9 +449,12 @@ this commit, and each is also listed in the known issues.
        report on. T1 and T2 then differ in gain, which biases the
        acquisition's estimate.
      - medium (not measured)
-     - Proposed: hold gain requests while the detector's plateau test is
-       armed. Not built.
-     - None. The radio stub of the testbench applies no gain step.
+     - Built. The detector's armed state leaves on ``det_cond_armed``, and
+       the input conditioning raises no request while it is high (section
+       7.3 of the specification states the condition at the ports).
+     - ``cond_basic`` (no request while armed) and the checker of the input
+       conditioning. A step landing in T1 is not measured, because the
+       radio stub of the testbench applies no gain step.
 
 The cases that hold were worked as well: two first-path candidates (the
 earliest is taken), an echo's fold lobe older than a true first path, echoes

@@ -55,12 +55,13 @@ commit. The review record (section 4) gives the detector cases in full.
        EVM brings every case measured in the model within 1.6 times the
        prediction. It is proposed for section 4.4 and needs the equalizer and
        the demapper to carry it.
-   * - Gain step before a sync report in SEARCH (DR-33)
-     - A gain step requested up to 14 cycles before a sync report (46 with
-       a first path 255 ahead) lands inside the T1 capture, so T1 and T2
-       differ in gain and the acquisition's estimate is biased. Not
-       measured, because the testbench's radio applies no gain step. Gain
-       requests must be held while the detector is armed.
+   * - Gain step before a late arming (DR-33)
+     - Gain requests are held while the detector is armed. A step raised
+       just before the detector arms can still land in the pair when the
+       detector arms less than 30 cycles before the pair's first sample
+       (section 7.3 of the specification). How late the detector arms on a
+       sync at 10 dB SNR was not measured, and the testbench's radio applies
+       no gain step.
 
 2. Failing tests and missed targets
 ===================================
@@ -80,7 +81,8 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
        (DR-26), a path 256 ahead is reported as a first path (DR-27), a
        path at 1/16 is taken and one at 1/8 missed (DR-30), and with an
        echo 1 dB down 128 behind at 10 dB SNR the preamble is missed in 9
-       of 24 draws (DR-29).
+       of 24 draws, because the peak of a period moves to the echo and
+       breaks the chain (DR-29).
    * - ``det_echo_jitter``
      - The first path's reported end is one sample off on one preamble of
        each seed (DR-31).

@@ -314,8 +314,8 @@ proportion to \|sin(7 pi eps / 8)\|, which vanishes at multiples of 8/7
 subcarrier and is largest halfway between them. The residual lands on the
 tones nearest DC after derotation. A digital gain with 8 fractional bits
 follows. Gain steps are requested from the radio only while the frame
-controller allows them (section 7.3), with a settle time after each
-acknowledged step.
+controller allows them and the detector is not armed (section 7.3), with a
+settle time after each acknowledged step.
 
 The conditioned stream leaves 5 cycles after the converter beat. The
 measurement window holds the 224 conditioned beats that left from 290 to 67
@@ -333,8 +333,9 @@ The power figure for gain steps is the mean of I^2 + Q^2 of the raw
 converter codes over 2,048 samples, in units of 2,048 code^2, saturated to
 12 bits, so a full-scale sine reads 2,048. A step down is requested above
 ``gain_high`` and a step up below ``gain_low``. A new measurement starts
-after each settle time. The allow signal gates only the raising of a
-request, and an open request stays open if it falls.
+after each settle time. The allow signal and the detector's armed state
+gate only the raising of a request, and an open request stays open if
+either changes.
 
 5.2 Frame detector
 ------------------
@@ -1078,11 +1079,24 @@ that follows it. A request raised at the end of a DATA slot lands in the
 first beats of the next slot, which for a sync slot the DC measurement
 leaves out as long as the radio acknowledges within 30 cycles.
 
-In SEARCH a step can land anywhere in a sync slot, because the sync is not
-known before its report. Such a step is not prevented. It biases only the
-DC estimate taken from that sync slot, because the block from the report
-keeps the pair free of steps, and the estimate is measured afresh in every
-sync slot while lock is held.
+In every state a request is also held while the frame detector is armed,
+which is while its plateau test passes and for 48 beats after it last
+passed (the frame detector's unit notes, section 4.1). The condition at the
+ports of the input conditioning is exact: ``cond_radio_gain_req`` rises
+only at a clock edge at which ``ctrl_cond_gain_allow`` and
+``gain_step_enable`` are high and ``det_cond_armed`` is low. A report needs
+the detector armed, so every request raised before the report of an
+acquisition was raised before the detector armed on that sync. The step
+therefore cannot land in the pair of an acquisition when the radio
+acknowledges within 30 cycles and the detector armed at least 30 cycles
+before the first sample of the pair's prefix. The detector arms only after
+``plateau_min`` beats of plateau inside the sync slot, and a sync that arms
+it later than that is not covered.
+
+In SEARCH a step can still land anywhere in a sync slot before the
+detector arms, because the sync is not known before its report. It biases
+only the DC estimate taken from that sync slot, and the estimate is
+measured afresh in every sync slot while lock is held.
 
 8. Errors and recovery
 ======================

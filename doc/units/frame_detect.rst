@@ -60,6 +60,7 @@ cond_det_beat         in     sample_beat_t  Eight conditioned samples
 ctrl_det_cycle        in     CYCLE_W        Stamp of the input beat
 det_ctrl_valid        out    1              One-cycle pulse per confirmed sync
 det_ctrl_sync         out    det_sync_t     Stamp, lane, coarse offset and metric
+det_cond_armed        out    1              Plateau test armed (section 4.1)
 det_est_valid         out    1              Input beat valid, 15 cycles late
 det_est_beat          out    sample_beat_t  Input beat, 15 cycles late
 ====================  =====  =============  ==========================================
@@ -101,7 +102,8 @@ to about 0.2, which sets the default threshold.
 The detector is armed when the plateau test has held for ``plateau_min``
 consecutive beats. It stays armed for 48 beats after the last beat that
 passed the test, so that dips at low SNR do not disarm it. A report needs
-the detector armed.
+the detector armed. The armed state leaves on ``det_cond_armed``, which
+holds the gain-step requests of the input conditioning.
 
 4.2 Peaks
 ---------

@@ -46,6 +46,7 @@ adc_cond_ovr            in     8               Converter overrange per lane
 ctrl_cond_dc_freeze     in     1               Hold the IIR (high outside SEARCH)
 det_cond_sync_valid     in     1               Sync report, loads the window mean
 ctrl_cond_gain_allow    in     1               Gain steps may be requested
+det_cond_armed          in     1               Detector armed, gain requests held
 cond_radio_gain_req     out    1               Gain-step request
 cond_radio_gain_down    out    1               Direction, 1 = lower the gain
 radio_cond_gain_ack     in     1               Step done
@@ -164,14 +165,14 @@ describes the converter loading.
 
 Blocks run back to back while no request is open and no settle time is
 running, and restart from the beginning after either. At the end of a block,
-with ``gain_step_enable`` and ``ctrl_cond_gain_allow`` high, the unit
-requests a lower gain when P exceeds ``gain_high`` and a higher gain when P
+with ``gain_step_enable`` and ``ctrl_cond_gain_allow`` high and
+``det_cond_armed`` low, the unit requests a lower gain when P exceeds ``gain_high`` and a higher gain when P
 is below ``gain_low``. The handshake follows the interface description,
 section 3. The request and its direction hold until the acknowledge, an
 acknowledge without a request is ignored, and ``gain_settle`` cycles follow
-each acknowledged step with no new request. ``ctrl_cond_gain_allow`` gates
-only the raising of a request. An open request stays open when the allow
-falls.
+each acknowledged step with no new request. ``ctrl_cond_gain_allow`` and
+``det_cond_armed`` gate only the raising of a request. An open request stays
+open when the allow falls or the detector arms.
 
 5. Configuration
 ================
