@@ -355,6 +355,7 @@ package amr_det_tb_pkg;
     real    expect_eps    [$];
     bit     expect_must   [$];
     bit     expect_seen   [$];
+    longint seen_end      [$];
     int     found;
     int     exact;
     int     missed;
@@ -377,6 +378,7 @@ package amr_det_tb_pkg;
       expect_eps.push_back(eps);
       expect_must.push_back(must);
       expect_seen.push_back(0);
+      seen_end.push_back(-1);
     endfunction
 
     // A report is matched to the expected sync end within one segment
@@ -396,6 +398,7 @@ package amr_det_tb_pkg;
         return;
       end
       expect_seen[hit] = 1;
+      seen_end[hit] = sample_end;
       found++;
       if (verbose) begin
         $display("  sync end %0d (lane %0d): offset %0d, coarse %.3f for %.3f, latency %0d",

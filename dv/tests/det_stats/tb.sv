@@ -32,6 +32,54 @@ module tb;
   localparam int NOISE_STRETCH = 10;
   localparam real SNR_DB = 10.0;
 
+`ifdef DET_STATS_ECHO
+  // A first path up to 255 samples ahead delays the report
+  localparam int MAX_LATENCY = 71;
+
+  // ==========================================================================
+  // One echo within the prefix
+  // ==========================================================================
+
+  // The echo lies 1 to 255 samples from the main path, ahead of it or
+  // behind, at 15 dB below it up to equal power. Each delay is kept as an
+  // offset from the sync end of the earlier path.
+  int  rule_delay     [$];
+  int  strongest_delay[$];
+  int  echo_delay     [$];
+  bit  echo_ahead     [$];
+  real echo_db        [$];
+
+  function automatic void one_echo(det_scene scene);
+    int  delay = $urandom_range(255, 1);
+    bit  ahead = $urandom_range(1);
+    real power_db = rand_range(-15.0, 0.0);
+    real power = $pow(10.0, power_db / 10.0);
+    int  main_at = ahead ? delay : 0;
+
+    scene.tap_delay.delete();
+    scene.tap_gain.delete();
+    scene.tap_delay.push_back(main_at);
+    scene.tap_gain.push_back(c_scale(c_expj(rand_unit()), $sqrt(1.0 / (1.0 + power))));
+    scene.tap_delay.push_back(ahead ? 0 : delay);
+    scene.tap_gain.push_back(c_scale(c_expj(rand_unit()), $sqrt(power / (1.0 + power))));
+
+    // Earliest path 8 to 255 samples ahead of the strongest with at least
+    // an eighth of its power, or the strongest
+    strongest_delay.push_back(main_at);
+    rule_delay.push_back((ahead && delay >= 8 && power >= 0.125) ? 0 : main_at);
+    echo_delay.push_back(delay);
+    echo_ahead.push_back(ahead);
+    echo_db.push_back(power_db);
+  endfunction
+
+  function automatic string echo_text(int i);
+    return $sformatf("echo %0d samples %s at %.1f dB", echo_delay[i],
+                     echo_ahead[i] ? "ahead" : "behind", echo_db[i]);
+  endfunction
+`else
+  localparam int MAX_LATENCY = 48;
+`endif
+
   // Cycles armed by the plateau while only noise is driven. The hold of the
   // last preamble's plateau may reach 48 beats into the noise.
   int noise_armed;
@@ -46,6 +94,14 @@ module tb;
     det_scene      scene;
     int            noise_false;
     int            preamble_false;
+`ifdef DET_STATS_ECHO
+    int            misplaced = 0;
+    int            one_off = 0;
+    int            fallback = 0;
+    int            earlier = 0;
+    longint        clean_end;
+    longint        seen;
+`endif
 
     cfg.threshold   = 16'h2666;
     cfg.plateau_min = 8'd48;
@@ -55,7 +111,7 @@ module tb;
     vif.cycle       = '0;
 
     stim            = new();
-    board           = new(48);
+    board           = new(MAX_LATENCY);
     scene           = new();
 
     // Each trial is a data slot, the sync and the whole pair. Offsets cover
@@ -72,9 +128,15 @@ module tb;
       scene.snr_db   = SNR_DB;
       scene.level_db = rand_range(-15.0, -9.0);
       scene.set_image(rand_range(6.0, 24.4), rand_unit());
+`ifdef DET_STATS_ECHO
+      one_echo(scene);
+      stim.add_preamble(scene, 1, 2 * SLOT, $urandom_range(255));
+      board.expect_sync(stim.sync_end[$] + rule_delay[i], scene.eps, 1'b1);
+`else
       scene.random_multipath();
       stim.add_preamble(scene, 1, 2 * SLOT, $urandom_range(255));
       board.expect_sync(stim.sync_end[$], scene.eps, 1'b1);
+`endif
     end
 
     env = new(vif, stim, board);
@@ -83,6 +145,32 @@ module tb;
     env.run();
     board.finish();
     preamble_false = board.false_alarm;
+
+`ifdef DET_STATS_ECHO
+    // Reports on the path that the rule names, within a sample, or on the
+    // strongest path where an earlier one was missed, or on an earlier path
+    // below the rule's level. A report on the later, weaker path or between
+    // the paths fails.
+    foreach (board.expect_end[i]) begin
+      clean_end = board.expect_end[i] - rule_delay[i];
+      seen = board.seen_end[i];
+      if (seen < 0) $display("  missed with an %s", echo_text(i));
+      else if (seen >= board.expect_end[i] - 1 && seen <= board.expect_end[i] + 1)
+        one_off += (seen != board.expect_end[i]);
+      else if (seen >= clean_end + strongest_delay[i] - 1 &&
+               seen <= clean_end + strongest_delay[i] + 1) begin
+        fallback++;
+        $display("  strongest path reported with an %s", echo_text(i));
+      end else if (seen >= clean_end - 1 && seen <= clean_end + 1) begin
+        earlier++;
+        $display("  earlier path reported with an %s", echo_text(i));
+      end else begin
+        misplaced++;
+        $display("  end %0d samples from the earlier path reported with an %s",
+                 seen - clean_end, echo_text(i));
+      end
+    end
+`endif
 
     // Noise alone at the same noise level, in stretches of ten slots
     stim = new();
@@ -108,8 +196,15 @@ module tb;
              noise_armed);
     $display("worst coarse error %.3f subcarrier, over budget %0d, worst latency %0d cycles",
              board.worst_coarse, board.coarse_over, board.worst_latency);
+`ifdef DET_STATS_ECHO
+    $display("echo channel: %0d one sample off the rule's path, %0d on the strongest path, %0d on an earlier weak path, %0d elsewhere",
+             one_off, fallback, earlier, misplaced);
+    if (board.found >= 198 && noise_false == 0 && preamble_false == 0 && noise_armed < 100 &&
+        misplaced == 0 && board.coarse_over == 0 && board.late == 0) begin
+`else
     if (board.found >= 198 && noise_false == 0 && preamble_false == 0 && noise_armed < 100 &&
         board.exact == board.found && board.coarse_over == 0 && board.late == 0) begin
+`endif
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED");
