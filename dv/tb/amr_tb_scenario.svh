@@ -572,6 +572,27 @@ class amr_tb_scenario_checks;
     env.apb.write(SCN_REG_EQ_LOOP, EQ_LOOP_UNSMOOTHED);
   endtask
 
+  // Three QPSK superframes over a first path 6 dB below the strongest and
+  // spread samples ahead of it, with no back-off, so both paths stay inside
+  // the prefix only when the windows follow the first path. With bits set
+  // the soft bits are also judged against the bits sent.
+  static task first_path_ahead(amr_tb_env env, int spread, bit bits = 0);
+    amr_tb_scenario sc = new(env.seed);
+
+    sc.n_data = 20;
+    two_path_stream(sc, spread, 3, MOD_QPSK);
+    sc.rx_cfg.backoff = 0;
+    sc.build();
+
+    start_unsmoothed(env, sc);
+    amr_tb_timing_log::keep_packets = bits;
+    env.play();
+    env.drain();
+
+    expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
+    if (bits) void'(llr_calibration(env));
+  endtask
+
   static task start_without_holdover(amr_tb_env env, amr_tb_scenario sc, bit evm_checks = 1);
     env.start(sc);
     env.holdover_max = 0;
@@ -684,8 +705,11 @@ class amr_tb_scenario_checks;
       amr_tb_llr_packet p = amr_tb_timing_log::packets[i];
       amr_model_symbol sym;
       int sf;
+      // Superframes as the scoreboard matched them, which holds where the
+      // first superframes deliver nothing
       if (first_seq < 0) first_seq = p.sf_seq;
-      sf = (p.sf_seq - first_seq) & 8'hFF;
+      if (env.sb.seq_to_sf.exists(p.sf_seq)) sf = env.sb.seq_to_sf[p.sf_seq];
+      else sf = (p.sf_seq - first_seq) & 8'hFF;
       if (p.sym_erased || p.truncated || sf >= env.sc.stream.sf.size()) continue;
       sym = env.sc.stream.sf[sf].data_symbol(p.data_index);
       if (sym == null) continue;

@@ -85,6 +85,15 @@ module tb;
       '{"echo 128 behind, 1 dB down", '{0, 128, 0}, '{0.0, -1.0, NONE}, 2, 0, 30.0},
       '{"echo 128 behind, 1 dB down, 10 dB SNR", '{0, 128, 0}, '{0.0, -1.0, NONE}, 2, 0, 10.0}
   };
+`elsif DET_ECHO_BEHIND
+  // Strong echoes behind the strongest path, drawn 1 to 3 dB down and 20 to
+  // 200 samples behind at 30 dB SNR. The sync correlation of such an echo is
+  // that of a path 256 less its delay ahead, so only the pair's prefix
+  // keeps it from being taken as a first path.
+  localparam int TOLERANCE = 1;
+  localparam int DRAWS = 40;
+
+  path_case_t cases[];
 `else
   // Channels that the rule decides away from the ends of its range. The end
   // is judged within one sample, because the exact end of a first path is
@@ -134,6 +143,19 @@ module tb;
     board.verbose   = 1'b1;
     scene           = new();
     scene.set_image(10.3, 0.5);
+
+`ifdef DET_ECHO_BEHIND
+    cases = new[DRAWS];
+    foreach (cases[c]) begin
+      cases[c].delay    = '{0, $urandom_range(200, 20), 0};
+      cases[c].power_db = '{0.0, -rand_range(1.0, 3.0), NONE};
+      cases[c].paths    = 2;
+      cases[c].expected = 0;
+      cases[c].snr_db   = 30.0;
+      cases[c].name = $sformatf("echo %0d behind, %.2f dB down", cases[c].delay[1],
+                                -cases[c].power_db[1]);
+    end
+`endif
 
     // Channel of each case, normalized to unit power
     foreach (cases[c]) begin

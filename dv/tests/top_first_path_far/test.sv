@@ -15,18 +15,7 @@ package amr_test_pkg;
 
   class amr_test;
     static task run(amr_tb_env env);
-      amr_tb_scenario sc = new(env.seed);
-
-      sc.n_data = 20;
-      amr_tb_scenario_checks::two_path_stream(sc, SPREAD, 3, MOD_QPSK);
-      sc.rx_cfg.backoff = 0;
-      sc.build();
-
-      amr_tb_scenario_checks::start_unsmoothed(env, sc);
-      env.play();
-      env.drain();
-
-      amr_tb_scenario_checks::expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
+      amr_tb_scenario_checks::first_path_ahead(env, SPREAD);
     endtask
   endclass
 endpackage
