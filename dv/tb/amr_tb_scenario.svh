@@ -699,18 +699,17 @@ class amr_tb_scenario_checks;
   // 1 / (1 + exp(|L|)) at the default LLR scale. Returns the largest ratio.
   static function real llr_calibration(amr_tb_env env, real limit = 4.0, int allowance = 20);
     real predicted[int], ratio, worst = 0.0;
-    int wrong[int], count_[int];
+    int wrong[int], count_[int], seq_sf[int];
     int first_seq = -1;
     foreach (amr_tb_timing_log::packets[i]) begin
       amr_tb_llr_packet p = amr_tb_timing_log::packets[i];
       amr_model_symbol sym;
       int sf;
-      // Superframes as the scoreboard matched them, which holds where the
-      // first superframes deliver nothing
       if (first_seq < 0) first_seq = p.sf_seq;
-      if (env.sb.seq_to_sf.exists(p.sf_seq)) sf = env.sb.seq_to_sf[p.sf_seq];
-      else sf = (p.sf_seq - first_seq) & 8'hFF;
-      if (p.sym_erased || p.truncated || sf >= env.sc.stream.sf.size()) continue;
+      if (p.sym_erased || p.truncated) continue;
+      if (!seq_sf.exists(p.sf_seq)) seq_sf[p.sf_seq] = sent_superframe(env, p, first_seq);
+      sf = seq_sf[p.sf_seq];
+      if (sf < 0) continue;
       sym = env.sc.stream.sf[sf].data_symbol(p.data_index);
       if (sym == null) continue;
       if (!count_.exists(sf)) begin
@@ -743,6 +742,33 @@ class amr_tb_scenario_checks;
                     ));
     end
     return worst;
+  endfunction
+
+  // Superframe of a packet's sf_seq, counted from the first packet seen or
+  // as the scoreboard matched it, whichever sent bits its signs contradict
+  // less often. The count fails where the first superframes deliver nothing,
+  // and the scoreboard's match where a superframe's first packet is erased.
+  static function int sent_superframe(amr_tb_env env, amr_tb_llr_packet p, int first_seq);
+    int candidates[$] = '{(p.sf_seq - first_seq) & 8'hFF};
+    int best = -1, best_wrong = 0;
+    if (env.sb.seq_to_sf.exists(p.sf_seq)) candidates.push_back(env.sb.seq_to_sf[p.sf_seq]);
+    foreach (candidates[c]) begin
+      amr_model_symbol sym;
+      int wrong = 0;
+      if (candidates[c] >= env.sc.stream.sf.size()) continue;
+      sym = env.sc.stream.sf[candidates[c]].data_symbol(p.data_index);
+      if (sym == null) continue;
+      foreach (sym.bits[j]) begin
+        int v = (j < p.llr.size()) ? p.llr[j] : 0;
+        if (v != amr_tb_llr_packet::ERASED && (sym.bits[j] == 0 && v < 0 || sym.bits[j] == 1 && v > 0))
+          wrong++;
+      end
+      if (best < 0 || wrong < best_wrong) begin
+        best = candidates[c];
+        best_wrong = wrong;
+      end
+    end
+    return best;
   endfunction
 
   // Smallest distance in cycles from the first beat of an FFT window to the

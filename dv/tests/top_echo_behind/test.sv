@@ -17,12 +17,14 @@ package amr_test_pkg;
       int             delay;
       real            down_db;
 
-      // One echo 1 to 3 dB down, 20 to 200 samples behind
+      // One echo 1 to 3 dB down, 20 to 200 samples behind, and the image
+      // rejection over its whole range, because the image's pair correlation
+      // can add to the echo's
       sc.n_data = 8;
+      sc.imp.c_mild.constraint_mode(0);
       if (!sc.imp.randomize() with {
             snr_db == 30;
             n_echo == 0;
-            irr_decidb >= 200;
             pn_linewidth_hz <= 100;
           })
         $fatal(1, "impairment constraints failed");
@@ -47,12 +49,13 @@ package amr_test_pkg;
       env.drain();
 
       // Every sync is taken on the strongest path, so the windows keep the
-      // model's schedule and the grid never moves
+      // model's schedule and the grid never moves. At the low end of the
+      // image rejection the corrector can clip and flag a window, which the
+      // scoreboard matches against the model's erasures.
       amr_tb_scenario_checks::expect_count(env, SCN_EVENT_SYNC_FOUND, "SYNC_FOUND", SUPERFRAMES,
                                            SUPERFRAMES);
-      amr_tb_scenario_checks::expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
       void'(amr_tb_scenario_checks::placement(env));
-      void'(amr_tb_scenario_checks::timing(env));
+      void'(amr_tb_scenario_checks::timing(env, 1));
       amr_tb_scenario_checks::framed_count(env);
       void'(amr_tb_scenario_checks::llr_calibration(env));
     endtask
