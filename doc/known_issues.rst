@@ -125,6 +125,33 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
        one, so the design's DC window starts one beat earlier and the DC
        estimates differ. Both are allowed (section 5.2), and the tone that
        this moved (k = 4) is erased by the DC guard.
+   * - ``det_stats_echo``
+     - At 10 dB SNR over one echo within the prefix, 186 to 196 of 200
+       preambles are found on seeds 1 to 10, against the 198 of the
+       specification (DR-29). Every missed preamble had its echo within
+       2.5 dB of the main path, ahead of it or behind. Seeds 1 and 9 also
+       show one report more than a segment from every sync end, and seed 3
+       one report 210 samples ahead of an echo that was itself the earliest
+       path.
+   * - ``det_echo_behind``
+     - An echo 1 to 3 dB down and 20 to 200 samples behind the strongest
+       path at 30 dB SNR is reported as a first path ahead of it in 10 of
+       800 draws (DR-28). Six of them lie 139 or 140 samples ahead whatever
+       the echo's delay, three at 256 less the echo's delay and one at 256
+       (DR-27).
+   * - ``top_echo_behind``, seeds 57 and 80
+     - The DR-28 report at the top level. Windows of 5 of 16 superframes
+       (seed 57) and of 1 (seed 80) are re-timed 138 to 140 samples early,
+       and their soft bits differ from the model's. Their wrong signs stay
+       below the count that their magnitudes predict.
+   * - ``top_first_path_252``
+     - A first path 6 dB down 252 samples ahead with no back-off. Half of
+       the headers fail where the model passes them, and the superframes
+       that leave have symbols erased that the model keeps, as when the
+       windows follow the strongest path after a missed first path (DR-26).
+       The windows' position was not logged.
+       Their unerased soft bits carry up to 2.0 times the wrong signs that
+       their magnitudes predict, inside the limit of the soft-bit check.
 
 3. Limits of operation
 ======================

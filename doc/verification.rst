@@ -773,7 +773,99 @@ top_first_path_far            A first path 248 samples ahead with no back-off. W
                               on the first path, LLRs against the model
 top_two_path_bits             The channel of top_two_path with hard decisions against       DR-32
                               the sent bits. Fails (see the known issues)
+top_first_path_252            The scenario of top_first_path_far with the first path 252    DR-26
+                              samples ahead, and the soft bits of every superframe
+                              against the bits sent (``llr_calibration``). Fails (see
+                              the known issues)
+top_echo_behind               Sixteen 16-QAM superframes of N_data 8 at 30 dB SNR over      DR-28
+                              one echo 1 to 3 dB below the strongest path and 20 to 200
+                              samples behind it, with the image rejection drawn over
+                              6 to 24.4 dB and smoothing off. One sync found a
+                              superframe, slot starts on the model's schedule, no
+                              re-time, and the soft bits of every superframe against
+                              the bits sent. Fails on seeds 57 and 80 (see the known
+                              issues)
 ============================  ============================================================  ======
+
+The soft bits are judged by the sum over a superframe's unerased LLRs of
+1 / (1 + exp(\|L\|)), the number of wrong signs that their magnitudes
+predict. A superframe fails when the signs that contradict the bits sent
+exceed four times that number plus 20. Each packet's sf_seq is matched to
+the superframe whose sent bits its signs contradict least, of the one that
+the scoreboard assigned and the one counted from the first packet.
+
+5.6 Frame detector scenarios
+----------------------------
+
+The frame detector's own tests are described with its microarchitecture.
+The two tests below drive the detector alone in the same way and measure
+the first-path findings of the review on drawn channels. Each preamble is
+placed at a random sample, so the sync end falls in every lane.
+
+===================  ===========================================================  ======
+Test                 Stimulus and checks                                          Covers
+===================  ===========================================================  ======
+det_stats_echo       The 200 preambles and 200 noise-only slots of det_stats at   DR-29
+                     10 dB SNR, each preamble over two paths. The echo lies 1 to
+                     255 samples from the main path (uniform), ahead of it or
+                     behind with equal chance, at a power drawn uniformly in dB
+                     from 15 dB below the main path up to equal, each path at
+                     a random phase. At least 198 preambles found and no false
+                     report. Every report lies within one sample of the path
+                     that the rule of section 5.2 names, of the strongest path
+                     or of the earlier path. Coarse offset within 0.25
+                     subcarrier, report at most 71 cycles after the beat that
+                     holds the reported end. Seeds 1 to 10.
+det_echo_behind      40 channels a seed, each at the four offsets of              DR-28
+                     det_first_path, with one echo 1 to 3 dB below the
+                     strongest path and 20 to 200 samples behind it (both
+                     uniform), 30 dB SNR, 10.3 dB image rejection. The
+                     strongest path's end is reported within one sample.
+                     Seeds 1 to 5.
+===================  ===========================================================  ======
+
+The results on the RTL of this commit are given in the next table. The
+top-level tests of section 5.5 that cover the same findings are included.
+
+===================  =========  ==================================================
+Test                 Seeds      Result
+===================  =========  ==================================================
+det_stats_echo       1 to 10    Fails on every seed. 1,908 of 2,000 preambles
+                                found (186 to 196 a seed). Every missed preamble
+                                had its echo within 2.5 dB of the main path, 57
+                                ahead and 35 behind, 6 to 250 samples apart. No
+                                report in the noise slots. One report on each of
+                                seeds 1 and 9 lay more than a segment from every
+                                sync end, on seed 1 2,048 samples after a missed
+                                sync end. On seed 3 an echo 41 samples ahead at
+                                -8 dB was reported 210 samples ahead of itself.
+                                Worst coarse error 0.166 subcarrier, latency at
+                                most 70 cycles.
+det_echo_behind      1 to 5     Fails on every seed. 10 of 800 preambles were
+                                reported ahead of the strongest path: 139 or
+                                140 samples ahead in 6 (echoes 51 to 127
+                                behind), 256 less the echo's delay in 3 (echoes
+                                40, 47 and 63 behind) and 256 ahead in 1 (echo
+                                93 behind).
+top_echo_behind      1 to 8     Passes. Seeds 1 to 80 were also run. Only seeds
+                                57 and 80 re-timed, seed 57 in 5 of its 16
+                                superframes (140 samples early, echo 53 behind,
+                                2.4 dB down, 6.9 dB image rejection) and seed 80
+                                in its last (138 samples early, echo 71 behind,
+                                1.1 dB down, 24.1 dB image rejection).
+top_echo_behind      57, 80     Fails on the re-time, the slot starts and the
+                                comparison with the model. The re-timed
+                                superframes carry 524 to 1,043 wrong signs where
+                                their magnitudes predict 914 to 1,153, so no
+                                soft bit is more confident than its errors allow.
+top_first_path_252   1 to 4     Fails on every seed. 6 of 12 headers fail where
+                                the model passes them, and the superframes that
+                                leave have symbols erased that the model keeps
+                                and confident signs against the model's. Their
+                                unerased soft bits carry 1.4 to 2.0 times the
+                                wrong signs that their magnitudes predict (45
+                                to 209 against 31 to 127), inside the limit.
+===================  =========  ==================================================
 
 6. Measured EVM
 ===============
