@@ -25,6 +25,8 @@ class amr_model_channel;
   longint          burst_start      = -1;
   longint          burst_len        = 0;
   real             burst_gain       = 1.0;
+  longint          level_from       = -1;
+  real             level_db         = 0.0;
   longint unsigned seed             = 1;
 
   localparam real SAMPLE_RATE = 3.6e9;
@@ -163,6 +165,17 @@ class amr_model_channel;
   // ==========================================================================
 
   function void apply(ref cplx_r tx_far[], ref int adc_i[], ref int adc_q[], ref bit ovr[]);
+    cplx_r r[];
+    front_end(tx_far, r);
+    adc_i = new[r.size()];
+    adc_q = new[r.size()];
+    ovr   = new[r.size()];
+    foreach (r[n]) convert(r[n], adc_i[n], adc_q[n], ovr[n]);
+  endfunction
+
+  // Converter input before quantization, kept so that a gain applied at
+  // run time can be converted again
+  function void front_end(ref cplx_r tx_far[], ref cplx_r analog[]);
     amr_rng rng = new(seed);
     cplx_r tx[];
     cplx_r a = alpha(), b = beta();
@@ -175,13 +188,10 @@ class amr_model_channel;
     if (ppm != 0.0) resample(tx_far, tx);
     else tx = tx_far;
 
-    adc_i = new[total];
-    adc_q = new[total];
-    ovr   = new[total];
+    analog = new[total];
     for (longint n = 0; n < total; n++) begin
       cplx_r y = c_make(0.0, 0.0), z, r;
       longint src = n;
-      int qi, qq;
 
       // Slip of the sample clock
       if (slip_at >= 0 && n >= slip_at) src = n - slip_dir;
@@ -192,6 +202,7 @@ class amr_model_channel;
         if (s >= 0 && s < total) y = c_add(y, c_mul(tx[s], tap_gain[t]));
       end
       y  = c_scale(y, g);
+      if (level_from >= 0 && n >= level_from) y = c_scale(y, $pow(10.0, level_db / 20.0));
 
       // Noise, offset and phase noise
       nv = noise_var(n);
@@ -204,12 +215,17 @@ class amr_model_channel;
       r = c_add(r, dc);
       if (burst_start >= 0 && n >= burst_start && n < burst_start + burst_len)
         r = c_scale(r, burst_gain);
-      qi = round_int(r.re);
-      qq = round_int(r.im);
-      ovr[n] = (qi > ADC_MAX) || (qi < -ADC_MAX - 1) || (qq > ADC_MAX) || (qq < -ADC_MAX - 1);
-      adc_i[n] = (qi > ADC_MAX) ? ADC_MAX : (qi < -ADC_MAX - 1) ? -ADC_MAX - 1 : qi;
-      adc_q[n] = (qq > ADC_MAX) ? ADC_MAX : (qq < -ADC_MAX - 1) ? -ADC_MAX - 1 : qq;
+      analog[n] = r;
     end
+  endfunction
+
+  // 12-bit converter with overrange
+  static function void convert(cplx_r r, output int adc_i, output int adc_q, output bit ovr);
+    int qi = round_int(r.re);
+    int qq = round_int(r.im);
+    ovr   = (qi > ADC_MAX) || (qi < -ADC_MAX - 1) || (qq > ADC_MAX) || (qq < -ADC_MAX - 1);
+    adc_i = (qi > ADC_MAX) ? ADC_MAX : (qi < -ADC_MAX - 1) ? -ADC_MAX - 1 : qi;
+    adc_q = (qq > ADC_MAX) ? ADC_MAX : (qq < -ADC_MAX - 1) ? -ADC_MAX - 1 : qq;
   endfunction
 endclass
 
@@ -224,6 +240,7 @@ class amr_model_stream;
   int                  adc_i   [];
   int                  adc_q   [];
   bit                  ovr     [];
+  cplx_r               analog  [];
   amr_model_channel    channel;
 
   function new(amr_model_channel channel);
@@ -280,7 +297,16 @@ class amr_model_stream;
         foreach (x[m]) tx[s.start+m] = x[m];
       end
     end
-    channel.apply(tx, adc_i, adc_q, ovr);
+    channel.front_end(tx, analog);
+    adc_i = new[length];
+    adc_q = new[length];
+    ovr   = new[length];
+    foreach (analog[n]) amr_model_channel::convert(analog[n], adc_i[n], adc_q[n], ovr[n]);
+  endfunction
+
+  // Converter sample n again under a gain applied at the converter input
+  function void reconvert(longint n, real gain);
+    amr_model_channel::convert(c_scale(analog[n], gain), adc_i[n], adc_q[n], ovr[n]);
   endfunction
 
   function bit sat_at(longint n);

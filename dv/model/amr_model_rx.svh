@@ -137,6 +137,8 @@ class amr_model_sf_result;
   real                 sigma2;
   bit                  lock_first;
   int                  ce_w;
+  cplx_r               dc;
+  longint              dc_first;
   amr_model_est        est          [$];
   amr_model_sym_result sym          [$];
 endclass
@@ -1139,29 +1141,35 @@ class amr_model_rx;
     return first;
   endfunction
 
+  // First sample of the sync-slot DC mean, placed in the slot as the
+  // conditioning places its window relative to the detector's report
+  localparam int DC_SAMPLES = 1792;
+
+  function longint dc_window(amr_model_superframe sf);
+    longint sync = st.rx_pos(sf.sym[0].start) + strongest_path();
+    longint lane = (sync + N_SLOT) % 8;
+    return (lane == 0) ? sync + 288 : sync + 296 - lane;
+  endfunction
+
   function amr_model_sf_result run_superframe(amr_model_superframe sf, int sf_index);
     amr_model_sf_result res = new();
     amr_model_est       e;
-    longint             sync = st.rx_pos(sf.sym[0].start) + strongest_path();
     cplx_r              sum = c_make(0.0, 0.0);
     amr_model_est       pending;
     real                eps_c;
     int                 first_slot;
 
-    // DC from seven sync periods, placed in the slot as the conditioning
-    // places its window relative to the detector's report
+    // DC from seven sync periods
     dc = c_make(0.0, 0.0);
-    begin
-      longint lane = (sync + N_SLOT) % 8;
-      longint first = (lane == 0) ? sync + 288 : sync + 296 - lane;
-      for (longint n = first; n < first + 1792; n++) sum = c_add(sum, raw(n));
-    end
-    dc = c_scale(sum, 1.0 / 1792.0);
+    res.dc_first = dc_window(sf);
+    for (longint n = res.dc_first; n < res.dc_first + DC_SAMPLES; n++) sum = c_add(sum, raw(n));
+    dc = c_scale(sum, 1.0 / DC_SAMPLES);
 
     // The conditioning subtracts the estimate rounded half up to whole
     // output units (1/16 code). The rounding error lands near DC after
     // derotation, where it moves the soft bits of the 1024-QAM points.
     dc = c_make($floor(dc.re * 16.0 + 0.5) / 16.0, $floor(dc.im * 16.0 + 0.5) / 16.0);
+    res.dc = dc;
 
     // Sync and pair on the schedule
     res.lock_first = follow_sync(st.rx_pos(sf.sym[0].start) + first_path(), sf_index);

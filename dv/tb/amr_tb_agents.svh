@@ -41,9 +41,12 @@ endclass
 // Converter driver
 // ============================================================================
 
+typedef class amr_tb_radio;
+
 class amr_tb_driver;
   amr_tb_vif   vif;
   amr_tb_clock clock;
+  amr_tb_radio radio;
   longint      start_cycle = -1;
   bit          playing;
 
@@ -58,22 +61,31 @@ class amr_tb_driver;
     vif.adc_rx_ovr = '0;
   endtask
 
-  // Sample 8c + l of the stream goes to lane l in cycle start_cycle + c
+  task next_beat();
+    @(negedge vif.clk);
+    if (radio != null && radio.running) radio.wait_tick();
+  endtask
+
+  // Sample 8c + l of the stream goes to lane l in cycle start_cycle + c. A
+  // gain step of the radio converts the samples again, and the stream keeps
+  // what was driven.
   task play(amr_model_stream st);
     longint total = (st.length + LANES - 1) / LANES;
     playing = 1;
-    @(negedge vif.clk);
+    next_beat();
     start_cycle = clock.cycle + 1;
     for (longint c = 0; c < total; c++) begin
       logic [LANES-1:0][ADC_W-1:0] lane_i;
       logic [LANES-1:0][ADC_W-1:0] lane_q;
       logic [LANES-1:0]            lane_ovr;
+      real                         gain = (radio != null) ? radio.gain() : 1.0;
       lane_i   = '0;
       lane_q   = '0;
       lane_ovr = '0;
       for (int l = 0; l < LANES; l++) begin
         longint n = c * LANES + l;
         if (n < st.length) begin
+          if (gain != 1.0) st.reconvert(n, gain);
           lane_i[l]   = ADC_W'(st.adc_i[n]);
           lane_q[l]   = ADC_W'(st.adc_q[n]);
           lane_ovr[l] = st.ovr[n];
@@ -84,7 +96,7 @@ class amr_tb_driver;
       vif.adc_rx_i   = lane_i;
       vif.adc_rx_q   = lane_q;
       vif.adc_rx_ovr = lane_ovr;
-      @(negedge vif.clk);
+      next_beat();
     end
     idle();
     playing = 0;
@@ -100,18 +112,34 @@ class amr_tb_driver;
 endclass
 
 // ============================================================================
-// Radio stub
+// Radio
 // ============================================================================
 
-// Acknowledges gain steps after a random delay. The stream is computed ahead
-// of time, so the step is recorded but not applied to the signal.
+// Each step is acknowledged 0 to 30 cycles after the request is seen, and
+// with apply_steps set it scales the converter input from the beat that is
+// sampled with the acknowledge. The driver waits for the radio's decision in
+// every cycle, so that a step and the beat it first touches cannot race.
 class amr_tb_radio;
+  localparam real STEP_DB = 6.0;
+  localparam int LATENCY_MAX = 30;
+
   amr_tb_vif   vif;
   amr_tb_clock clock;
   amr_rng      rng;
-  longint      request_cycle[$];
-  bit          request_down [$];
+  bit          apply_steps;
+  bit          running;
+  longint      tick_cycle         = -1;
+  real         gain_db;
+  longint      request_cycle [$];
+  bit          request_down  [$];
+  longint      step_cycle    [$];
+  real         step_gain_db  [$];
   int          errors;
+
+  // Handshake
+  int          wait_left          = -1;
+  bit          served;
+  bit          down;
 
   function new(amr_tb_vif vif, amr_tb_clock clock, longint unsigned seed);
     this.vif = vif;
@@ -120,37 +148,61 @@ class amr_tb_radio;
   endfunction
 
   task run();
-    bit served = 0;
     vif.radio_rx_gain_ack = 1'b0;
+    running = 1;
     forever begin
       @(negedge vif.clk);
-      if (vif.rst_n !== 1'b1 || vif.rx_radio_gain_req !== 1'b1) begin
-        served = 0;
-        continue;
-      end
-      if (served) continue;
-      begin
-        int unsigned delay = rng.range(1, 24);
-        bit          down = vif.rx_radio_gain_down;
-        request_cycle.push_back(clock.cycle);
-        request_down.push_back(down);
-        repeat (delay) begin
-          @(negedge vif.clk);
-          if (vif.rst_n !== 1'b1) break;
-          if (vif.rx_radio_gain_req !== 1'b1 || vif.rx_radio_gain_down !== down) begin
-            errors++;
-            $error("radio: gain request withdrawn or changed before its acknowledge at cycle %0d",
-                   clock.cycle);
-            break;
-          end
-        end
-        vif.radio_rx_gain_ack = 1'b1;
-        @(negedge vif.clk);
-        vif.radio_rx_gain_ack = 1'b0;
-        served = 1;
-      end
+      tick();
     end
   endtask
+
+  function void tick();
+    vif.radio_rx_gain_ack = 1'b0;
+    tick_cycle = clock.cycle;
+    if (vif.rst_n !== 1'b1) begin
+      wait_left = -1;
+      served = 0;
+      return;
+    end
+
+    // New request, or the open one still held
+    if (wait_left < 0) begin
+      if (vif.rx_radio_gain_req !== 1'b1) begin
+        served = 0;
+        return;
+      end
+      if (served) return;
+      down = vif.rx_radio_gain_down;
+      request_cycle.push_back(clock.cycle);
+      request_down.push_back(down);
+      wait_left = rng.range(0, LATENCY_MAX);
+    end else if (vif.rx_radio_gain_req !== 1'b1 || vif.rx_radio_gain_down !== down) begin
+      errors++;
+      $error("radio: gain request withdrawn or changed before its acknowledge at cycle %0d",
+             clock.cycle);
+      wait_left = -1;
+      return;
+    end else wait_left--;
+
+    // Acknowledge, with the step on the beat sampled in the same cycle
+    if (wait_left == 0) begin
+      vif.radio_rx_gain_ack = 1'b1;
+      wait_left = -1;
+      served = 1;
+      if (apply_steps) gain_db += down ? -STEP_DB : STEP_DB;
+      step_cycle.push_back(clock.cycle + 1);
+      step_gain_db.push_back(gain_db);
+    end
+  endfunction
+
+  // Waits for this cycle's decision
+  task wait_tick();
+    wait (tick_cycle == clock.cycle);
+  endtask
+
+  function real gain();
+    return $pow(10.0, gain_db / 20.0);
+  endfunction
 endclass
 
 // ============================================================================

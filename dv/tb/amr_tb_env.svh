@@ -42,6 +42,7 @@ class amr_tb_env;
     apb = new(vif);
     apb.clock = clock;
     radio = new(vif, clock, seed ^ 64'h5A5A);
+    driver.radio = radio;
     monitor = new(vif, clock, seed ^ 64'hA5A5);
     vif.rst_n = 1'b1;
     vif.adc_rx_i = '0;
@@ -66,7 +67,7 @@ class amr_tb_env;
     this.sc = sc;
     sb = new(sc);
     evm = new(sc, sb);
-    sc.report();
+    if (sc.rx != null) sc.report();
     watchdog_cycles = sc.cycles() + 40000 + settle_cycles();
     fork
       clock.run();
@@ -77,10 +78,11 @@ class amr_tb_env;
     join_none
   endtask
 
+  // Packets wait for a model that runs after the stream
   task pump();
     forever begin
       @(negedge vif.clk);
-      while (monitor.done.size() > 0) sb.check_packet(monitor.done.pop_front());
+      while (sc.rx != null && monitor.done.size() > 0) sb.check_packet(monitor.done.pop_front());
     end
   endtask
 
@@ -336,7 +338,19 @@ class amr_tb_env;
       driver.play(sc.stream);
       if (end_disable) disable_at_end();
     join
+    if (sc.rx == null) begin
+      sc.run_model();
+      sc.report();
+    end
   endtask
+
+  // Gain steps on and applied to the signal. The scenario must have been
+  // built with its model run after the stream.
+  function void close_gain_loop();
+    if (!sc.model_after_play) $fatal(1, "gain loop closed on a model that ran ahead of the stream");
+    gain_steps = 1;
+    radio.apply_steps = 1;
+  endfunction
 
   // Returns once the first sample has been driven
   task play_in_background();

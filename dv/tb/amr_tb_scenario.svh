@@ -109,6 +109,7 @@ class amr_tb_scenario;
   longint            tail          = 8 * N_SLOT;
   longint            sat_from [$];
   longint            sat_len  [$];
+  bit                model_after_play;
 
   function new(longint unsigned seed);
     rng = new(seed);
@@ -172,16 +173,24 @@ class amr_tb_scenario;
     sat_len.push_back(count);
   endfunction
 
-  // Render the converter stream and run the model over it
+  // Render the converter stream and run the model over it. Where the
+  // radio's gain steps change the stream as it is played, the model runs
+  // on what was driven, after the stream.
   function void build();
     stream.add_gap(tail);
     stream.render();
+    if (model_after_play && sat_from.size() > 0)
+      $fatal(1, "forced saturation is not kept when the stream is converted again");
     foreach (sat_from[i])
     for (longint n = sat_from[i]; n < sat_from[i] + sat_len[i]; n++) begin
       stream.adc_i[n] = 2047;
       stream.ovr[n]   = 1'b1;
     end
     rx_cfg.disable_at = disable_sample();
+    if (!model_after_play) run_model();
+  endfunction
+
+  function void run_model();
     rx = new(stream, rx_cfg);
     rx.run();
     foreach (rx.result[i])
