@@ -344,11 +344,10 @@ class amr_tb_env;
     end
   endtask
 
-  // Gain steps on and applied to the signal. The scenario must have been
-  // built with its model run after the stream.
+  // Gain steps applied to the signal. The scenario must have been built
+  // with its model run after the stream.
   function void close_gain_loop();
     if (!sc.model_after_play) $fatal(1, "gain loop closed on a model that ran ahead of the stream");
-    gain_steps = 1;
     radio.apply_steps = 1;
   endfunction
 

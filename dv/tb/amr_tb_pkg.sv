@@ -12,5 +12,6 @@ package amr_tb_pkg;
   `include "amr_tb_scoreboard.svh"
   `include "amr_tb_evm.svh"
   `include "amr_tb_env.svh"
+  `include "amr_tb_gain.svh"
 
 endpackage
