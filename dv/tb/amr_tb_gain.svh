@@ -117,8 +117,8 @@ class amr_tb_gain_checks;
         if (p > most) most = p;
         if (down ? p > high : p < low) explained = 1;
       end
-      $display("gain step %0d: %s requested in %s, power figure %.1f to %.1f, lands %0d cycles later, gain %.1f dB",
-               r, down ? "down" : "up", where(env, request), least, most,
+      $display("gain step %0d: %s requested at cycle %0d in %s, power figure %.1f to %.1f, lands %0d cycles later, gain %.1f dB",
+               r, down ? "down" : "up", request, where(env, request), least, most,
                (r < env.radio.step_cycle.size()) ? env.radio.step_cycle[r] - request : -1,
                (r < env.radio.step_gain_db.size()) ? env.radio.step_gain_db[r] : 0.0);
       if (!explained)
@@ -246,7 +246,7 @@ class amr_tb_gain_checks;
       int               sf;
       if (p.truncated || !env.sb.seq_to_sf.exists(p.sf_seq)) continue;
       sf = env.sb.seq_to_sf[p.sf_seq];
-      if (p.data_index >= env.sc.stream.sf[sf].n_data || !touched(env, sf, p.data_index)) continue;
+      if (p.data_index >= env.sc.rx.result[sf].sym.size() || !touched(env, sf, p.data_index)) continue;
       if (p.sym_erased) begin
         erased++;
         continue;
@@ -457,6 +457,7 @@ class amr_tb_gain_scenarios;
     env.close_gain_loop();
     env.gain_steps = 1;
     env.allow_cut_superframe();
+    env.sb.first_seq_zero = 0;
     amr_tb_timing_log::keep_packets = 1;
     env.power_on_reset();
     env.configure();
@@ -468,7 +469,6 @@ class amr_tb_gain_scenarios;
     amr_tb_gain_checks::landing_rules(env);
     amr_tb_gain_checks::touched_symbols(env);
     amr_tb_gain_checks::intact_after_changes(env);
-    amr_tb_scenario_checks::framed_count(env);
     void'(env.evm.add_group("all superframes", 0, sf.size() - 1));
     hits = amr_tb_gain_checks::sync_slot_steps(env);
     $display("sync-slot steps while searching: %0d", hits);

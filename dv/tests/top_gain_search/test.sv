@@ -9,7 +9,7 @@ package amr_test_pkg;
 
   class amr_test;
     static task run(amr_tb_env env);
-      amr_tb_gain_scenarios::level_change_search(env, 10.0);
+      amr_tb_gain_scenarios::level_change_search(env, -10.0);
     endtask
   endclass
 endpackage
