@@ -43,10 +43,10 @@ Class                    Function
 ``amr_model_tx``         Superframes of section 3 of the specification,
                          midambles with alternating halves, cut superframes
 ``amr_model_channel``    Multipath within the prefix, gain to the converter
-                         back-off, AWGN, carrier offset, Wiener phase noise,
-                         IQ imbalance, DC offset, saturation bursts, one
-                         sample slip, sample-clock offset, 12-bit converter
-                         with overrange
+                         back-off, change of level, AWGN, carrier offset,
+                         Wiener phase noise, IQ imbalance, DC offset,
+                         saturation bursts, one sample slip, sample-clock
+                         offset, 12-bit converter with overrange
 ``amr_model_stream``     Superframes and gaps rendered to one converter
                          stream
 ``amr_model_rx``         Receiver of sections 4 to 6 and expected soft bits
@@ -56,14 +56,17 @@ Class                    Function
 -----------
 
 The channel applies, per converter sample n, in this order: the far-end
-sample clock, multipath taps, the converter gain, AWGN, the carrier offset and phase noise
+sample clock, multipath taps, the converter gain, an optional change of
+level from a given sample, AWGN, the carrier offset and phase noise
 (z = y exp(j (2 pi eps n / N + phi(n)))), the IQ imbalance r = alpha z +
 beta z* of section 6.1 of the specification, the DC offset, an optional
 gain burst and the converter. The SNR is the mean power of a data symbol
 over the noise power per sample, both before the IQ imbalance. The back-off
 is the RMS of one rail of a data symbol below converter full scale and is
 16 dB unless a test sets it. A sample is marked saturated when the
-converter value lies outside -2,048 to 2,047.
+converter value lies outside -2,048 to 2,047. The converter input is kept
+with the stream, so that a gain step of the radio can be converted again
+while the stream is played (section 5.6).
 
 A sample-clock offset delta (``ppm`` x 10^-6) resamples the transmitted
 waveform, so that local sample n takes the far-end waveform at
@@ -275,9 +278,10 @@ Class                    Function
                          expectation per superframe, model run
 ``amr_tb_driver``        Converter stream into adc_rx_i, adc_rx_q and
                          adc_rx_ovr, sample 8c + l on lane l of cycle c
-``amr_tb_radio``         Acknowledges each gain step after 1 to 24 cycles
-                         and records it. The step is not applied, because
-                         the stream is computed ahead.
+``amr_tb_radio``         Acknowledges each gain step 0 to 30 cycles after
+                         the request is seen and records it. Applies the
+                         step to the converter input in the tests of
+                         section 5.6, and in no other test.
 ``amr_tb_apb``           APB4 reads and writes, PSLVERR and timeout checks
 ``amr_tb_monitor``       TREADY always, random, or random with long stalls,
                          plus stalls at fixed cycles. Collects packets.
@@ -586,7 +590,8 @@ c_stall_mid_packet        top_smoke, top_stall
 c_truncated               top_reset
 c_erased_symbol           top_recovery, top_stall
 c_rejected_estimate       top_recovery, top_stall
-c_gain_step               top_reset
+c_gain_step               top_reset, top_gain_fade, top_gain_rise,
+                          top_gain_search
 ========================  ==================================================
 
 5.4 Sample-clock and recovery scenarios
@@ -774,6 +779,104 @@ top_first_path_far            A first path 248 samples ahead with no back-off. W
 top_two_path_bits             The channel of top_two_path with hard decisions against       DR-32
                               the sent bits. Fails (see the known issues)
 ============================  ============================================================  ======
+
+5.6 Gain-step scenarios
+-----------------------
+
+In these tests the gain-step loop is closed. The radio applies every
+acknowledged step of 6 dB to the whole converter input, DC offset and noise
+included, as a baseband gain stage ahead of the converter would. The step
+takes effect on the beat that the design samples together with the
+acknowledge, 0 to 30 cycles after the request is seen, with the latency
+drawn per step. The driver converts each sample again under the gain in
+force and keeps the codes it drives, and the model runs on those codes once
+the stream has been played. Packets are held until then, so that the design
+and the model see exactly the same samples.
+
+The checks of ``amr_tb_gain_checks`` work from the ports, the codes driven
+and the transmitter's slot positions. The reports of the detector and the
+design's power blocks are not visible there, so each check allows for the
+latencies given in the next table.
+
+==============================  =========  ===================================================
+Quantity                        Value      Use
+==============================  =========  ===================================================
+Power block                     256 beats  Power figure of the converter codes, in units of
+                                           2,048 code^2, saturated at 4,095
+Block end to request            0 to 16    A request is explained by any block that ends in
+                                cycles     this range before it
+Sync end to report              44 cycles  Conditioning (5) and detector (39) latency
+Report block                    576        No request may rise from 3 to 576 cycles after the
+                                cycles     report of a superframe the design delivered from
+DATA slot end to request        12 cycles  A request of a locked superframe lies in a DATA
+                                           slot or this far after one
+Pair windows                    62 cycles  From this far into the pair slot to its end, the
+                                           windows of T1 and T2 with the back-off of 16
+                                           samples
+Sync lead                       36 cycles  Beats at the start of a sync slot that the DC
+                                           window leaves out
+==============================  =========  ===================================================
+
+The rules checked in every test of this section are listed in the next
+table.
+
+=====================  =====================================================
+Check                  Rule
+=====================  =====================================================
+Direction              A step down follows a power figure above GAIN_HIGH
+                       and a step up one below GAIN_LOW
+Settle                 A request rises at least GAIN_SETTLE plus one block
+                       after the step before it. GAIN_STEP counts every
+                       acknowledge.
+Allow                  The report block above, and inside a superframe held
+                       in lock only DATA slots. A superframe is taken as
+                       held from its sync slot when the one before it left
+                       whole, and otherwise from its report.
+Landing                No step lands in the windows of a preamble or
+                       midamble pair of a superframe the design delivered
+                       from, including the pair of an acquisition from
+                       SEARCH (DR-33), and none in the sync-slot DC window
+                       of a superframe held in lock. The DC window is the
+                       model's placement of the conditioning's window.
+Touched symbols        A data symbol whose window, or the CE symbol it is
+                       equalized with, lies after a change of level in the
+                       same superframe leaves erased or without an LLR of
+                       magnitude above 8 against the bit sent, and its
+                       wrong signs stay within 4 times the prediction of
+                       its magnitudes plus 20.
+Intact superframe      The first superframe after the last change that no
+                       change touches from its 37th sync-slot beat on
+                       leaves whole.
+=====================  =====================================================
+
+The tests are listed in the next table. Each also runs the scoreboard
+against the model and the counter checks of section 3.4.
+
+================  ==================================================  =========
+Test              Stimulus and checks                                 Covers
+================  ==================================================  =========
+top_gain_fade     Four 16-QAM superframes of N_data 24 at 35 dB SNR,  Gain steps
+                  the level falling by 10 dB at a drawn sample of     while
+                  data symbol 12 of the second. Steps are enabled     locked
+                  during the first and taken from the second on, so
+                  every step is taken in lock. Two steps up inside
+                  the superframes, LLR calibration of every
+                  superframe. Seeds 1, 2 and 3.
+top_gain_rise     The same with a rise of 10 dB, which saturates the  Gain steps,
+                  converters before the step. One step down inside    saturation
+                  the superframes, and a saturated sample between
+                  the rise and the step. Seeds 1, 2 and 3.
+top_gain_search   Six 16-QAM superframes of N_data 8 after a lead-in  Gain steps
+                  of 4 to 6 slots drawn by seed, steps on from        in SEARCH,
+                  reset, the level falling by 10 dB at a drawn        DR-33
+                  sample from two slots before the first sync to
+                  the end of its pair. The
+                  noise of the lead-in and the weak sync raise the
+                  gain while the receiver searches. Reports each step
+                  that lands in the DC window of an acquisition from
+                  SEARCH, with the DC estimate against the offset at
+                  the converter and the EVM of that superframe.
+================  ==================================================  =========
 
 6. Measured EVM
 ===============

@@ -15,6 +15,8 @@ class amr_tb_gain_checks;
   localparam int SLOT_SLACK = 12;
   localparam int PAIR_WINDOW = 62;
   localparam int SYNC_LEAD = 36;
+  localparam int MARK_LATENCY = 101;
+  localparam int MARK_SLACK = 32;
   localparam int GAIN_LOW = 64;
   localparam int GAIN_HIGH = 516;
   localparam int GAIN_SETTLE = 1024;
@@ -70,6 +72,20 @@ class amr_tb_gain_checks;
   // A superframe counts as entered locked when the one before it left whole
   static function bit locked_at_sync(amr_tb_env env, int i);
     return i > 0 && env.delivered_whole(i - 1);
+  endfunction
+
+  // The design scheduled a superframe's preamble pair when the slot
+  // monitor saw its marker, issued 96 cycles after the slot's nominal start
+  // on the conditioned stream
+  static function bit pair_scheduled(amr_tb_env env, int i);
+    longint expected = cycle_of(env, env.sc.stream.sf[i].sym[1].start) + MARK_LATENCY;
+    foreach (amr_tb_timing_log::marks[m]) begin
+      amr_tb_slot_mark mark = amr_tb_timing_log::marks[m];
+      if (mark.slot_type == SLOT_PAIR && !mark.midamble &&
+          mark.cycle >= expected - MARK_SLACK && mark.cycle <= expected + MARK_SLACK)
+        return 1;
+    end
+    return 0;
   endfunction
 
   static function bit in_data_slot(amr_tb_env env, longint cycle);
@@ -139,10 +155,20 @@ class amr_tb_gain_checks;
                     ));
     end
 
-    env.apb.read(count_addr(EVENT_GAIN_STEP), counted);
-    if (counted != env.radio.step_cycle.size())
-      env.sb.fail($sformatf("GAIN_STEP counts %0d, %0d steps acknowledged", counted,
-                            env.radio.step_cycle.size()));
+    // Steps go on after the stream, so the count is bounded by the
+    // acknowledges before and after the read
+    begin
+      longint read_from = env.clock.cycle;
+      int     low = 0, high = 0;
+      env.apb.read(count_addr(EVENT_GAIN_STEP), counted);
+      foreach (env.radio.step_cycle[k]) begin
+        low  += env.radio.step_cycle[k] < read_from;
+        high += env.radio.step_cycle[k] <= env.clock.cycle;
+      end
+      if (counted < low || counted > high)
+        env.sb.fail($sformatf("GAIN_STEP counts %0d, %0d to %0d steps acknowledged", counted, low,
+                              high));
+    end
   endtask
 
   // A sync report blocks requests for 576 cycles, and a superframe held
@@ -177,18 +203,22 @@ class amr_tb_gain_checks;
 
   // No step lands in a pair's windows or, while locked, in the sync-slot
   // DC window. A step that lands in the pair of an acquisition from SEARCH
-  // was requested before the sync report.
+  // was requested before the sync report. Such an acquisition may fail on
+  // the step, so its superframe is found by the pair's marker and not by
+  // what it delivered.
   static function void landing_rules(amr_tb_env env);
     foreach (env.radio.step_cycle[k]) begin
       longint step = env.radio.step_cycle[k];
       foreach (env.sc.stream.sf[i]) begin
         amr_model_superframe sf = env.sc.stream.sf[i];
         bit                  locked = locked_at_sync(env, i);
+        bit                  delivered = env.sb.delivered.exists(i);
+        bit                  acquiring = !locked && pair_scheduled(env, i);
         longint              dc_first;
-        if (!env.sb.delivered.exists(i)) continue;
+        if (!delivered && !acquiring) continue;
         foreach (sf.sym[j]) begin
           longint first;
-          if (sf.sym[j].kind != KIND_PAIR) continue;
+          if (sf.sym[j].kind != KIND_PAIR || !delivered && sf.sym[j].midamble) continue;
           first = cycle_of(env, sf.sym[j].start);
           if (step >= first + PAIR_WINDOW && step < first + 2 * SLOT_CYCLES)
             env.sb.fail($sformatf(
