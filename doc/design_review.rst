@@ -439,10 +439,10 @@ this commit, and each is also listed in the known issues.
        against section 7.3, which keeps the pair free of steps from the
        report on. T1 and T2 then differ in gain, which biases the
        acquisition's estimate.
-     - medium (not measured)
+     - medium (an acquisition lost in 2 of 160 seeds)
      - Proposed: hold gain requests while the detector's plateau test is
        armed. Not built.
-     - None. The radio stub of the testbench applies no gain step.
+     - ``top_gain_search`` (fails on seeds 34 and 51)
 
 The cases that hold were worked as well: two first-path candidates (the
 earliest is taken), an echo's fold lobe older than a true first path, echoes

@@ -58,9 +58,55 @@ commit. The review record (section 4) gives the detector cases in full.
    * - Gain step before a sync report in SEARCH (DR-33)
      - A gain step requested up to 14 cycles before a sync report (46 with
        a first path 255 ahead) lands inside the T1 capture, so T1 and T2
-       differ in gain and the acquisition's estimate is biased. Not
-       measured, because the testbench's radio applies no gain step. Gain
-       requests must be held while the detector is armed.
+       differ in gain. In ``top_gain_search`` seeds 34 and 51 (2 of seeds 1
+       to 160) a step requested 2 and 3 cycles before the report lands 71
+       and 69 cycles into the pair, and the acquisition's estimate is
+       rejected in the design and the model alike, so its superframe is
+       lost. Gain requests must be held while the detector is armed.
+   * - Gain step inside a data window
+     - A step taken in lock lands inside a DATA slot and most often inside
+       that symbol's FFT window, which then holds two gains. Its pilot EVM stays
+       below ``EVM_ERASE`` and the symbol leaves unerased with confident
+       wrong soft bits. In ``top_gain_fade`` seed 1 the symbol whose window
+       holds the second step shows a pilot EVM of 0.071 and 77 LLR signs
+       against the bits sent where its magnitudes predict 0.6, 72 of them
+       above 8 (seed 2: 10 and 9). The model does the same, so the design
+       follows the specification. The symbols after a step are equalized
+       with a channel of the old gain and are erased by their pilot EVM,
+       unless the step restores a level close to that of the CE symbol.
+       Allowing steps in lock only in the first beats of the sync slot,
+       ahead of the DC window, would keep every symbol of the next
+       superframe on one gain.
+   * - DC offset after a gain step
+     - The DC estimate holds in lock and is loaded only from the sync slot.
+       Where the DC offset arises ahead of the stepped gain, a step by g
+       changes the offset at the converter by (g - 1) times its value, and
+       the rest of the superframe carries that residual. The derotation
+       moves it to -eps, and at a fractional offset its leakage passes the
+       DC guard. In ``top_gain_fade`` seed 2 (offset (24, -4) codes, two
+       steps up, eps -2.6) the data symbols after the steps carry 1 to 3
+       LLRs above 8 against the bits sent at \|k\| = 7 to 12, and in
+       ``top_gain_search`` seed 96 a step that lands in the last 16 cycles
+       of the sync slot, after the DC window, does the same at \|k\| = 7
+       and 8. The specification does not say where the step acts in the
+       radio. The testbench's radio scales the whole converter input.
+       Allowing steps in lock only at the start of the sync slot removes
+       the residual in lock.
+   * - Gain step in a sync slot
+     - A step that lands inside the sync-slot DC window of an acquisition
+       from SEARCH is not prevented (section 7.3), and the DC estimate then
+       mixes two offsets. In seeds 1 to 160 of ``top_gain_search``, 71 such
+       steps landed in 64 seeds. The estimate missed the offset at the
+       converter by 1.6 to 192 codes, 1 % to 50 % of it, growing with the
+       part of the window before the step. In the 36 of those superframes
+       that were delivered, the EVM of the tones within ±8 of DC was -25.5
+       to +5.7 dB (median -4.0 dB) and that of the band -26.0 to -12.3 dB
+       (median -20.5 dB), against about -26 dB for both without a step.
+       Design and model agree within 0.5 dB in 30 of them and differ by up
+       to 7.9 dB where the residual on the erased tones near DC is largest.
+       Seed 19 leaves 2 LLRs above 8 against the bits sent at \|k\| = 7.
+       A step acknowledged inside the window could void the window's mean,
+       so that the search-mode estimate is kept instead.
 
 2. Failing tests and missed targets
 ===================================
@@ -108,6 +154,17 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
        and counted (100 of 100 on both seeds). Nothing leaves unflagged.
        The proposed fix (DR-17) lets the CRC decide on a header turned with
        the updated tau.
+   * - ``top_gain_fade``
+     - Seeds 1 and 2. The second step up after the fade lands inside a data
+       symbol's window, which leaves unerased with confident wrong soft
+       bits, and on seed 2 the DC offset changed by the steps leaves
+       confident wrong soft bits next to the DC guard (section 1, gain step
+       inside a data window, DC offset after a gain step).
+   * - ``top_gain_search``
+     - Seeds 34 and 51: a step lands in T1 of an acquisition from SEARCH
+       (DR-33). Seed 19: a step in the sync-slot DC window, and seed 96: a
+       step after it, leave confident wrong soft bits at \|k\| = 7 and 8
+       (section 1).
    * - ``top_drift_short``
      - Forty-eight superframes of N_data 1 at +20 ppm. One CE window lies
        1.26 samples from the true arrival against the test's limit of 1.25.
@@ -209,12 +266,6 @@ or by reasoning. None of them fails a test at this commit.
        1.2 dB below the threshold. Neither figure was measured again after
        seeds 4 to 20 were added to ``det_echo`` and ``det_stats``. The DC
        window can take up to five beats of a leading first path's pair.
-   * - Gain step in a sync slot
-     - Gain steps are blocked for 576 cycles after every sync report and,
-       while locked, allowed only in DATA slots. A step that lands in a
-       sync slot while the receiver searches is not prevented and biases
-       only that superframe's DC estimate. The radio stub of the testbench
-       applies no step, so the bias is not measured.
    * - False slips at low SNR
      - The coarse pilot slope reports false slips when the pilots' SNR
        falls below about 25 dB. A false slip also moves the loop's tau by

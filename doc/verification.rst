@@ -834,10 +834,15 @@ Allow                  The report block above, and inside a superframe held
                        whole, and otherwise from its report.
 Landing                No step lands in the windows of a preamble or
                        midamble pair of a superframe the design delivered
-                       from, including the pair of an acquisition from
-                       SEARCH (DR-33), and none in the sync-slot DC window
-                       of a superframe held in lock. The DC window is the
-                       model's placement of the conditioning's window.
+                       from, nor in the preamble pair of an acquisition
+                       from SEARCH (DR-33), and none in the sync-slot DC
+                       window of a superframe held in lock. The DC window
+                       is the model's placement of the conditioning's
+                       window. An acquisition is recognized by the marker
+                       of its pair in the slot monitor (``amr_tb_timing_log``),
+                       issued 101 cycles after the pair's first converter
+                       beat, within 32 cycles, because a step in its pair
+                       can cost the acquisition.
 Touched symbols        A data symbol whose window, or the CE symbol it is
                        equalized with, lies after a change of level in the
                        same superframe leaves erased or without an LLR of
@@ -875,7 +880,11 @@ top_gain_search   Six 16-QAM superframes of N_data 8 after a lead-in  Gain steps
                   gain while the receiver searches. Reports each step
                   that lands in the DC window of an acquisition from
                   SEARCH, with the DC estimate against the offset at
-                  the converter and the EVM of that superframe.
+                  the converter and the EVM of that superframe. Seeds
+                  2, 11, 19, 34, 51 and 96, chosen from a run of
+                  seeds 1 to 160 to hold a clean case, steps inside
+                  the DC window, steps in the pair of an acquisition
+                  and a step after the DC window.
 ================  ==================================================  =========
 
 6. Measured EVM
@@ -1003,6 +1012,12 @@ assumed as stated by the testbench.
   symbol and to leave the noise variance as the CE symbol set it.
 * The noise variance after equalization is taken as the variance of the
   noise term of the MMSE output, sigma^2 \|H\|^2 / (\|H\|^2 + sigma^2)^2.
+* The size of a gain step is not given. The radio applies 6 dB, which
+  keeps a level inside the band from GAIN_LOW to GAIN_HIGH (9.1 dB wide at
+  the reset values) after one step.
+* Where the step acts in the radio is not given. The radio scales the whole
+  converter input, DC offset included, so a step also changes the DC
+  offset that the conditioning must remove.
 * A read in the first cycle after rst_n is taken to be held off with
   PREADY low until the register block leaves reset, and then to return the
   register value.
