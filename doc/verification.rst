@@ -857,12 +857,12 @@ Intact superframe      The first superframe after the last change that no
 The tests are listed in the next table. Each also runs the scoreboard
 against the model and the counter checks of section 3.4.
 
-================  ==================================================  =========
+================  ==================================================  ===========
 Test              Stimulus and checks                                 Covers
-================  ==================================================  =========
+================  ==================================================  ===========
 top_gain_fade     Four 16-QAM superframes of N_data 24 at 35 dB SNR,  Gain steps
-                  the level falling by 10 dB at a drawn sample of     while
-                  data symbol 12 of the second. Steps are enabled     locked
+                  the level falling by 10 dB at a drawn sample of     in lock
+                  data symbol 12 of the second. Steps are enabled
                   during the first and taken from the second on, so
                   every step is taken in lock. Two steps up inside
                   the superframes, LLR calibration of every
@@ -874,18 +874,18 @@ top_gain_rise     The same with a rise of 10 dB, which saturates the  Gain steps
 top_gain_search   Six 16-QAM superframes of N_data 8 after a lead-in  Gain steps
                   of 4 to 6 slots drawn by seed, steps on from        in SEARCH,
                   reset, the level falling by 10 dB at a drawn        DR-33
-                  sample from two slots before the first sync to
-                  the end of its pair. The
-                  noise of the lead-in and the weak sync raise the
-                  gain while the receiver searches. Reports each step
-                  that lands in the DC window of an acquisition from
-                  SEARCH, with the DC estimate against the offset at
-                  the converter and the EVM of that superframe. Seeds
-                  2, 11, 19, 34, 51 and 96, chosen from a run of
-                  seeds 1 to 160 to hold a clean case, steps inside
-                  the DC window, steps in the pair of an acquisition
-                  and a step after the DC window.
-================  ==================================================  =========
+                  sample from two slots before the first sync to the
+                  end of its pair. The noise of the lead-in and the
+                  weak sync raise the gain while the receiver
+                  searches. Reports each step that lands in the DC
+                  window of an acquisition from SEARCH, with the DC
+                  estimate against the offset at the converter and
+                  the EVM of that superframe. Seeds 2, 11, 19, 34,
+                  51 and 96, chosen from a run of seeds 1 to 160 to
+                  hold a clean case, steps inside the DC window,
+                  steps in the pair of an acquisition and a step
+                  after the DC window.
+================  ==================================================  ===========
 
 6. Measured EVM
 ===============

@@ -5,7 +5,7 @@
 class amr_tb_gain_checks;
 
   // ==========================================================================
-  // Timing taken from the specification
+  // Timing and levels
   // ==========================================================================
 
   localparam int BLOCK_BEATS = 256;
@@ -364,6 +364,14 @@ class amr_tb_gain_checks;
     end
   endfunction
 
+  static task all_rules(amr_tb_env env);
+    request_rules(env);
+    allow_rules(env);
+    landing_rules(env);
+    touched_symbols(env);
+    intact_after_changes(env);
+  endtask
+
   // ==========================================================================
   // Sync-slot steps while searching
   // ==========================================================================
@@ -441,11 +449,7 @@ class amr_tb_gain_scenarios;
     wait (!env.driver.playing);
     env.drain();
 
-    amr_tb_gain_checks::request_rules(env);
-    amr_tb_gain_checks::allow_rules(env);
-    amr_tb_gain_checks::landing_rules(env);
-    amr_tb_gain_checks::touched_symbols(env);
-    amr_tb_gain_checks::intact_after_changes(env);
+    amr_tb_gain_checks::all_rules(env);
     amr_tb_scenario_checks::framed_count(env);
     void'(amr_tb_scenario_checks::llr_calibration(env));
     amr_tb_gain_checks::step_counts(env, 0, sf.size() - 1, up, down);
@@ -494,11 +498,7 @@ class amr_tb_gain_scenarios;
     env.play();
     env.drain();
 
-    amr_tb_gain_checks::request_rules(env);
-    amr_tb_gain_checks::allow_rules(env);
-    amr_tb_gain_checks::landing_rules(env);
-    amr_tb_gain_checks::touched_symbols(env);
-    amr_tb_gain_checks::intact_after_changes(env);
+    amr_tb_gain_checks::all_rules(env);
     void'(env.evm.add_group("all superframes", 0, sf.size() - 1));
     hits = amr_tb_gain_checks::sync_slot_steps(env);
     $display("sync-slot steps while searching: %0d", hits);
