@@ -452,9 +452,9 @@ this commit. The others are also listed in the known issues.
      - Built. The detector's armed state leaves on ``det_cond_armed``, and
        the input conditioning raises no request while it is high (section
        7.3 of the specification states the condition at the ports).
-     - ``cond_basic`` (no request while armed) and the checker of the input
-       conditioning. A step landing in T1 is not measured, because the
-       radio stub of the testbench applies no gain step.
+     - ``cond_basic`` (no request while armed), the checker of the input
+       conditioning, and ``top_gain_search`` (steps landed in T1 on seeds 34
+       and 51 before the hold)
 
 The cases that hold were worked as well: two first-path candidates (the
 earliest is taken), an echo's fold lobe older than a true first path, echoes
