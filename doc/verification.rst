@@ -66,7 +66,7 @@ is the RMS of one rail of a data symbol below converter full scale and is
 16 dB unless a test sets it. A sample is marked saturated when the
 converter value lies outside -2,048 to 2,047. The converter input is kept
 with the stream, so that a gain step of the radio can be converted again
-while the stream is played (section 5.6).
+while the stream is played (section 5.7).
 
 A sample-clock offset delta (``ppm`` x 10^-6) resamples the transmitted
 waveform, so that local sample n takes the far-end waveform at
@@ -281,7 +281,7 @@ Class                    Function
 ``amr_tb_radio``         Acknowledges each gain step 0 to 30 cycles after
                          the request is seen and records it. Applies the
                          step to the converter input in the tests of
-                         section 5.6, and in no other test.
+                         section 5.7, and in no other test.
 ``amr_tb_apb``           APB4 reads and writes, PSLVERR and timeout checks
 ``amr_tb_monitor``       TREADY always, random, or random with long stalls,
                          plus stalls at fixed cycles. Collects packets.
