@@ -239,7 +239,7 @@ EQ_EVM          31:16    EVM_LOSS          0x4000    Loss threshold
 EQ_LOOP         5:0      MIN_PILOTS        40        Minimum valid pilots
 EQ_LOOP         12:8     LOOP_KP           15        Loop proportional gain
 EQ_LOOP         20:16    LOOP_KI           20        Loop integral gain
-EQ_LOOP         24       SMOOTH_ENABLE     1         Channel smoothing on
+EQ_LOOP         24       SMOOTH_ENABLE     1         Channel smoothing allowed
 EQ_TIMING       0        TIMING_ENABLE     1         Timing loop and ramp on
 EQ_TIMING       7:4      TIMING_KT         1         Timing gain shift
 EQ_TIMING       11:8     TIMING_KR         4         Rate gain shift

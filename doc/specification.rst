@@ -146,7 +146,9 @@ equalized with the last stored channel estimate. Before the first CE
 symbol is stored after a reset, the header is erased and fails.
 
 The other erasure rules of section 5.8 (pilot EVM, too few valid pilots, a
-slip and the fine residual) apply to the header as to a data symbol. A
+slip erasure of an earlier symbol and the fine residual) apply to the header
+as to a data symbol. A slip found in the header's own pilots does not erase
+it (section 5.8). A
 header erased by them, or by the ``erase`` bit of its descriptor (section
 7.1), reaches the frame controller as zero LLRs, so every bit decides 1 and
 the CRC fails.
@@ -283,8 +285,15 @@ section 8, and it counts towards ``hdr_fail_max``.
 The demapper computes max-log LLRs in the unit-power constellation,
 L = (min |y - s|^2 over points with the bit set - min |y - s|^2 over points
 with the bit clear) / sigma^2, where y is the equalized tone and sigma^2 its
-noise variance after equalization, sigma_n^2 \|H\|^2 / (\|H\|^2 +
-sigma_n^2)^2 for a channel H and a noise variance sigma_n^2. A positive LLR favours bit 0. The output
+error variance after equalization,
+
+   sigma^2 = f v(k) \|H\|^2 / (\|H\|^2 + sigma_n^2)^2.
+
+Here H is the stored channel estimate of the tone, sigma_n^2 the noise
+variance of section 5.7, v(k) = sigma_n^2 + e(k) the noise variance plus
+the error variance e(k) of the channel estimate itself (section 5.7), and f
+the symbol's noise factor (section 5.8), which is 1 for the header. A
+positive LLR favours bit 0. The output
 is round(L x llr_scale / 16) saturated to -31 to +31, in 6-bit two's
 complement. The value -32 is never sent.
 
@@ -500,18 +509,62 @@ The smoother assumes that the channel varies slowly across tones. A path
 tau samples after the one that the window is timed on turns by
 2 pi tau / 2,048 a tone, and the 5-tap smoother passes it with a gain of
 (2 + 4 cos theta + 2 cos 2 theta) / 8 at theta = 2 pi tau / 2,048. That
-gain is 0.993 at 32 samples, 0.97 at 64 and 0.65 at 240. Smoothing must be
-disabled (``SMOOTH_ENABLE`` cleared) on a channel with a path of
-significant power more than about 32 samples after the first.
+gain is 0.993 at 32 samples, 0.97 at 64 and 0.65 at 240, so a CE symbol is
+smoothed only when its channel is known to be smooth enough.
 
-The noise variance is the mean squared residual of the 5-tap smoother over
-the 1,112 tones k = ±3 to ±558, divided by 46/64 to account for the
-smoother's own share. The edge and near-edge filters do not enter it.
+Noise variance. The noise variance sigma_n^2 does not come from the
+smoother, because the smoother's residual holds the channel's own variation
+when the channel is not smooth across tones. It comes from the training
+pair of the superframe's preamble, whose two symbols are identical, so that
+their difference holds only noise and interference whatever the channel
+(section 6.3). The pair is measured for every superframe, also at an
+acquisition, before its CE symbol reaches the channel estimator. The
+pilots were the other candidate. They are not used, because a pilot error
+also holds the channel estimate's error and the common phase removal, and
+the 56 pilots of one symbol come after the CE symbol that needs the figure.
+The estimator gives the ratio q of noise to signal power per tone of the
+pair. The channel estimator takes the mean M of \|H(k)\|^2 over the
+least-squares estimates of the CE symbol for k = 12 to 550, the tones that
+the preamble pair populates, and sets
+
+   sigma_n^2 = q M / (1 + q),
+
+which removes the noise's own share of M. The training and CE tones have
+equal power (section 3.2). The q of the set taken at the CE slot is used,
+which is the preamble's own when its estimate passed and the previous one
+when it was rejected (section 6.5).
+
+Smoothing choice. The smoother's residual r is the mean squared difference
+between the least-squares and the 5-tap smoothed values over the 1,112
+tones k = ±3 to ±558, divided by 46/64, the smoother's own share of white
+noise. For a smooth channel r equals sigma_n^2, and a channel that the
+smoother distorts by a mean squared error d^2 raises it to
+sigma_n^2 + d^2 x 64/46. It is measured on every CE symbol, smoothed or
+not. A CE symbol is smoothed when ``SMOOTH_ENABLE`` is set and the last
+stored CE symbol before it gave r <= 2 sigma_n^2, with both figures from
+that symbol. Smoothing then leaves an estimate error of 0.22 sigma_n^2 + d^2
+on the inner tones against sigma_n^2 without it, and the bound 2 sigma_n^2
+is where the two are about equal. After ``rst_n`` or a soft reset the first
+stored CE symbol is not smoothed. The choice holds for the CE symbol and
+every midamble refresh of its superframe. With ``SMOOTH_ENABLE`` clear no
+symbol is smoothed.
+
+Estimate error. The error variance of each tone's stored estimate is
+
+   e(k) = sigma_n^2                     without smoothing,
+   e(k) = c(k) sigma_n^2 + D            with smoothing,
+
+where D = max(0, r - sigma_n^2) x 46/64 is the smoother's distortion
+measured on the same CE symbol and c(k) is the share of white noise that
+the tone's filter keeps: 0.22 for \|k\| = 3 to 558, 0.375 for \|k\| = 2
+and 559, and 0.60 for \|k\| = 1 and 560. The figures sigma_n^2, D and the
+choice are set by the CE symbol and hold until the next one. They are
+carried to the equalizer with every tone (section 4.4).
 
 A midamble pair refreshes the half it populates from the T1 window's
 values, and T2 supplies only its flags. The pair's timing ramp is removed
-first (section 5.10). The half then goes through the same smoother as the
-CE symbol and leaves the noise variance as the CE symbol set it. Each
+first (section 5.10). The half is smoothed when the CE symbol was, and the
+noise figures stay as the CE symbol set them. Each
 refreshed half is rotated by -arg(sum of H_pair H_stored*) over that half,
 so that the pair's own common phase error does not enter the estimate.
 
@@ -561,7 +614,8 @@ for a flagged or overflowed symbol and while no valid CE is stored.
 -------------------------
 
 Each tone is equalized by the one-tap MMSE filter
-y = Y H* / (\|H\|^2 + sigma^2) scaled by 2^(e_sym - e_CE). The common phase
+y = Y H* / (\|H\|^2 + sigma_n^2) scaled by 2^(e_sym - e_CE), with the
+noise variance sigma_n^2 of section 5.7. The common phase
 error of a symbol is the angle of the sum of y_p P_p* over its valid pilots
 p, and it is removed from the symbol's data tones. A pilot is invalid when
 its channel word is bad or the symbol is erased. With fewer valid pilots
@@ -577,7 +631,20 @@ the window assumes, which gives a negative slope. A slip found in a symbol
 is applied only while the input-side schedule is still creating the slots
 of that symbol's superframe. A later superframe is timed from its own sync.
 
-The EVM is measured after the common phase is removed. The loop delta is
+The EVM is measured after the common phase is removed.
+
+Noise factor. Phase noise gives every symbol its own intercarrier
+interference, which the superframe's figures of section 5.7 do not hold.
+Each data symbol therefore scales its LLR variance by the factor
+f = max(1, E / E_p), where E is its pilot EVM and E_p the EVM that the
+figures predict, the mean over its valid pilots of
+v(p) \|H_p\|^2 / (\|H_p\|^2 + sigma_n^2)^2 (section 4.4). The pilots of a
+symbol leave the FFT before its data tones (section 4.3), so the factor
+applies to the symbol that measured it, and no filtering across symbols
+is needed. The floor of 1 keeps the soft bits from growing more confident
+than the figures of section 5.7 allow, at the cost of about 0.3 dB of LLR
+magnitude on symbols that the figures describe well. An erased symbol and
+the header use f = 1. The loop delta is
 -(e 2^-kp + I) in 2^-32 turns per sample, where e is the common phase error in
 2^-32 turns and the integrator I adds e 2^-ki per data symbol before the
 delta is formed. It holds on erased symbols, and a delta is sent once per
@@ -606,9 +673,14 @@ pair therefore update the integrator after its clear, with common phase
 errors measured under the old set, and their deltas are dropped when the set
 is taken.
 
-Slip erasure. A slip found in a symbol's pilots erases that symbol, and
-every later header or data symbol with the same ``sf_seq`` and ``epoch``
-is erased by that rule alone, whatever its pilot EVM. A slip that the
+Slip erasure. A slip found in a data symbol's pilots erases that symbol,
+and every later header or data symbol with the same ``sf_seq`` and
+``epoch`` is erased by that rule alone, whatever its pilot EVM. A slip
+found in the header's own pilots does not erase the header. Its common
+phase and its tones are taken with the ramp of the updated tau, which
+includes the whole-sample move, so that a header whose window lies mostly
+after the slip still decodes, and the CRC decides. The slip is reported and erases the later
+symbols of its epoch as for a data symbol. A slip that the
 channel estimator reports for a midamble pair erases every later header
 or data symbol with the pair's ``sf_seq`` and ``epoch`` in the same way.
 The frame controller advances the epoch when it moves the window, so the
@@ -938,6 +1010,22 @@ total offset is eps_hat = m + eps_f with m = round(eps_c - eps_f), where a
 half rounds up. The reported alpha is that of the fourth pass and beta is
 rho alpha*, so beta / alpha* equals rho exactly.
 
+The noise ratio of the pair is formed from the same used bins, with
+C = sum of R1*(b) R2(b) and P = sum of (\|R1(b)\|^2 + \|R2(b)\|^2):
+
+   q = (P - 2 \|C\|) / (2 \|C\|),
+
+the noise power per bin over the signal power per bin. T2 equals T1 turned
+by the offset, so P - 2 \|C\| holds only what differs between the two
+windows: noise, phase noise and what the sample clock moves. It is
+saturated at 0 from below and carries at least 8 significant bits down to
+2^-20. The estimator works on uncorrected samples, so the image of the
+noise on the empty mirror tones adds to it, which raises q by
+1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB image rejection). A sample
+clock offset turns T2 against T1 by a ramp of 2,048 r samples across the
+tones, which raises q by about 2 x 10^-4 at 20 ppm. Both errors make the
+soft bits slightly pessimistic, never confident.
+
 6.4 Corrector coefficients
 --------------------------
 
@@ -954,8 +1042,8 @@ step is -eps_hat x 2^21, in units of 2^-32 turns per sample.
 ----------
 
 An estimate is rejected when any check in the next table fails. A rejected
-estimate keeps the previous coefficients and step and flags the
-superframe's symbols.
+estimate keeps the previous coefficients, step and noise ratio and flags
+the superframe's symbols.
 
 =================  ====================================================
 Check              Fails when
@@ -1111,8 +1199,10 @@ Flagged or overflowed midamble         The pair does not refresh the channel.
 Header failure, dropped CE or HDR      The superframe's data symbols dropped
                                        and counted, timing kept.
 Pilot EVM over the erasure threshold   The symbol is erased.
-Pilot EVM over the loss threshold      After ``evm_loss_count`` symbols in a
-                                       row, back to SEARCH.
+Pilot EVM over the loss threshold      After ``evm_loss_count`` data symbols
+                                       in a row, back to SEARCH. Symbols of
+                                       a superframe whose header failed are
+                                       left out of the count.
 Sync more than a prefix off            Lock dropped, acquisition from it.
 One-sample slip                        Window moved by one sample at the next
                                        SYNC, HDR or DATA slot, symbols
@@ -1124,6 +1214,15 @@ FFT window spacing broken              The window dropped whole, counted
 Watchdog                               Back to SEARCH.
 DATA slot abandoned                    Counted as a dropped symbol.
 =====================================  =======================================
+
+The EVM-loss rule counts the data symbols in a row whose pilot EVM exceeds
+``evm_loss``, and any data symbol below it restarts the count. The data
+symbols of a superframe whose header failed neither count nor restart it,
+because a failed header drops the superframe but keeps timing (for
+example after a slip in the CE window), and its data symbols were equalized
+with a channel estimate that the failed header already discredits. Lock is
+still given up by the header-failure rule after ``hdr_fail_max`` failed
+headers in a row.
 
 A DATA slot that the schedule has created counts as framed. It either leaves
 as a packet, is dropped by the output buffer, or is abandoned, and every
