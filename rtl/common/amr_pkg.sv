@@ -73,6 +73,7 @@ package amr_pkg;
   localparam int unsigned NOISE_MANT_W = 11;
   localparam int unsigned NOISE_EXP_W = 5;
   localparam int unsigned NOISE_VAR_W = NOISE_MANT_W + NOISE_EXP_W;
+  localparam int unsigned NOISE_RATIO_W = 16;
 
   // Sample-clock timing
   localparam int unsigned SLOT_NUM_W = 8;
@@ -247,6 +248,7 @@ package amr_pkg;
     logic signed [EPS_W-1:0]  eps_frac;
     logic signed [BETA_W-1:0] beta_re;
     logic signed [BETA_W-1:0] beta_im;
+    logic [NOISE_RATIO_W-1:0] noise_ratio;
     est_reject_t              reject;
   } est_result_t;
 
@@ -304,6 +306,8 @@ package amr_pkg;
     cplx_t [TONES_PER_BEAT-1:0] h;
     logic [TONES_PER_BEAT-1:0]  h_bad;
     logic [NOISE_VAR_W-1:0]     noise_var;
+    logic [NOISE_VAR_W-1:0]     distortion;
+    logic                       smoothed;
   } ch_beat_t;
 
   typedef struct packed {
