@@ -148,7 +148,7 @@ symbol is stored after a reset, the header is erased and fails.
 The other erasure rules of section 5.8 (pilot EVM, too few valid pilots, a
 slip erasure of an earlier symbol and the fine residual) apply to the header
 as to a data symbol. A slip found in the header's own pilots does not erase
-it (section 5.8). A
+it, and such a header is not erased for its pilot EVM either (section 5.8). A
 header erased by them, or by the ``erase`` bit of its descriptor (section
 7.1), reaches the frame controller as zero LLRs, so every bit decides 1 and
 the CRC fails.
@@ -545,21 +545,31 @@ stored CE symbol before it gave r <= 2 sigma_n^2, with both figures from
 that symbol. Smoothing then leaves an estimate error of 0.22 sigma_n^2 + d^2
 on the inner tones against sigma_n^2 without it, and the bound 2 sigma_n^2
 is where the two are about equal. After ``rst_n`` or a soft reset the first
-stored CE symbol is not smoothed. The choice holds for the CE symbol and
-every midamble refresh of its superframe. With ``SMOOTH_ENABLE`` clear no
-symbol is smoothed.
+stored CE symbol is not smoothed. The choice, with ``SMOOTH_ENABLE``, is
+latched when the CE symbol reaches the channel estimator and holds for that
+symbol and every midamble refresh until the next CE symbol, so a write to
+``SMOOTH_ENABLE`` takes effect at the first CE symbol that arrives after
+the register's shadow is updated. With it clear no symbol is smoothed.
 
 Estimate error. The error variance of each tone's stored estimate is
 
    e(k) = sigma_n^2                     without smoothing,
    e(k) = c(k) sigma_n^2 + D            with smoothing,
 
-where D = max(0, r - sigma_n^2) x 46/64 is the smoother's distortion
-measured on the same CE symbol and c(k) is the share of white noise that
-the tone's filter keeps: 0.22 for \|k\| = 3 to 558, 0.375 for \|k\| = 2
-and 559, and 0.60 for \|k\| = 1 and 560. The figures sigma_n^2, D and the
-choice are set by the CE symbol and hold until the next one. They are
-carried to the equalizer with every tone (section 4.4).
+where c(k) is the share of white noise that the tone's filter keeps: 0.22
+for \|k\| = 3 to 558, 0.375 for \|k\| = 2 and 559, and 0.60 for \|k\| = 1
+and 560. D is the smoother's distortion, measured on the same CE symbol in
+groups of 16 adjacent tones (\|k\| = 1 to 16, 17 to 32 and so on in each
+half), because it follows the channel's own shape
+across the band. A group's residual r_g is the mean squared difference
+between the least-squares and the 5-tap smoothed values over its tones with
+\|k\| from 3 to 558 (14 in the first and last group of a half, 16 in the
+others), divided by 46/64, and D = max(0, r_g - sigma_n^2) x 46/64 for
+every tone of the group, except that tones
+\|k\| = 1 and 560 take 1.6 times their group's D, because the edge filter
+passes a late path's error up to 1.56 times as strongly. The figures
+sigma_n^2, D and the choice are set by the CE symbol and hold until the
+next one. They are carried to the equalizer with every tone (section 4.4).
 
 A midamble pair refreshes the half it populates from the T1 window's
 values, and T2 supplies only its flags. The pair's timing ramp is removed
@@ -636,15 +646,20 @@ The EVM is measured after the common phase is removed.
 Noise factor. Phase noise gives every symbol its own intercarrier
 interference, which the superframe's figures of section 5.7 do not hold.
 Each data symbol therefore scales its LLR variance by the factor
-f = max(1, E / E_p), where E is its pilot EVM and E_p the EVM that the
-figures predict, the mean over its valid pilots of
-v(p) \|H_p\|^2 / (\|H_p\|^2 + sigma_n^2)^2 (section 4.4). The pilots of a
-symbol leave the FFT before its data tones (section 4.3), so the factor
-applies to the symbol that measured it, and no filtering across symbols
-is needed. The floor of 1 keeps the soft bits from growing more confident
-than the figures of section 5.7 allow, at the cost of about 0.3 dB of LLR
-magnitude on symbols that the figures describe well. An erased symbol and
-the header use f = 1. The loop delta is
+f = max(1, E / E_p), where E is the sum of \|y_p - P_p\|^2 over its valid
+pilots and E_p the sum that the figures predict,
+v(p) \|H_p\|^2 / (\|H_p\|^2 + sigma_n^2)^2 over the same pilots (section
+4.4). Both sums are taken before any rounding to the EVM format, and E,
+E_p and the quotient carry at least 8 significant bits, because at 40 dB
+SNR the predicted EVM is only a few LSBs of that format. The quotient may
+be rounded up, never down. The pilots of a symbol leave the FFT before its
+data tones (section 4.3), so the factor applies to the symbol that
+measured it. The floor of 1 keeps the soft bits from growing more
+confident than the figures of section 5.7 allow, at the cost of about
+0.3 dB of LLR magnitude on symbols that the figures describe well. An
+erased symbol and the header use f = 1.
+
+The loop delta is
 -(e 2^-kp + I) in 2^-32 turns per sample, where e is the common phase error in
 2^-32 turns and the integrator I adds e 2^-ki per data symbol before the
 delta is formed. It holds on erased symbols, and a delta is sent once per
@@ -679,7 +694,9 @@ and every later header or data symbol with the same ``sf_seq`` and
 found in the header's own pilots does not erase the header. Its common
 phase and its tones are taken with the ramp of the updated tau, which
 includes the whole-sample move, so that a header whose window lies mostly
-after the slip still decodes, and the CRC decides. The slip is reported and erases the later
+after the slip still decodes, and the CRC decides. Its pilot EVM, measured
+against the old ramp, is about 0.8 and would erase it, so the EVM erasure
+does not apply to such a header. The slip is reported and erases the later
 symbols of its epoch as for a data symbol. A slip that the
 channel estimator reports for a midamble pair erases every later header
 or data symbol with the pair's ``sf_seq`` and ``epoch`` in the same way.
@@ -1010,21 +1027,25 @@ total offset is eps_hat = m + eps_f with m = round(eps_c - eps_f), where a
 half rounds up. The reported alpha is that of the fourth pass and beta is
 rho alpha*, so beta / alpha* equals rho exactly.
 
-The noise ratio of the pair is formed from the same used bins, with
-C = sum of R1*(b) R2(b) and P = sum of (\|R1(b)\|^2 + \|R2(b)\|^2):
+The noise ratio of the pair is formed from the same used bins. They are
+split by \|b\| into 8 groups, \|b\| = 12 + 67 j to 78 + 67 j for j = 0 to 6
+and 481 to 550 for j = 7. With C_j the sum of R1*(b) R2(b) over group j and
+P the sum of (\|R1(b)\|^2 + \|R2(b)\|^2) over all used bins,
 
-   q = (P - 2 \|C\|) / (2 \|C\|),
+   q = (P - 2 S) / (2 S),  S = sum of \|C_j\| over j = 0 to 7,
 
 the noise power per bin over the signal power per bin. T2 equals T1 turned
-by the offset, so P - 2 \|C\| holds only what differs between the two
-windows: noise, phase noise and what the sample clock moves. It is
-saturated at 0 from below and carries at least 8 significant bits down to
-2^-20. The estimator works on uncorrected samples, so the image of the
-noise on the empty mirror tones adds to it, which raises q by
-1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB image rejection). A sample
-clock offset turns T2 against T1 by a ramp of 2,048 r samples across the
-tones, which raises q by about 2 x 10^-4 at 20 ppm. Both errors make the
-soft bits slightly pessimistic, never confident.
+by the offset, so P - 2 S holds only what differs between the two windows:
+noise and phase noise. The sample clock moves T2 against T1 by 2,048 r /
+2,304 samples (0.036 at 20 ppm), which turns the bins by a ramp. Taken over
+all bins at once it would raise q by 1.9 x 10^-4 at 20 ppm, about four
+times the noise ratio at 40 dB SNR. The groups are short enough that the
+ramp raises q by less than 3 x 10^-6. q is saturated at 0 from below and
+carries at least 8 significant bits down to 2^-20. The estimator works on
+uncorrected samples, so the image of the noise on the empty mirror tones
+adds to it, which raises q by 1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB
+image rejection). This keeps the soft bits slightly pessimistic, never
+confident.
 
 6.4 Corrector coefficients
 --------------------------
@@ -1216,13 +1237,16 @@ DATA slot abandoned                    Counted as a dropped symbol.
 =====================================  =======================================
 
 The EVM-loss rule counts the data symbols in a row whose pilot EVM exceeds
-``evm_loss``, and any data symbol below it restarts the count. The data
+``evm_loss``, and any data symbol below it restarts the count. While the
+header-failure rule is enabled (``hdr_fail_max`` above 0), the data
 symbols of a superframe whose header failed neither count nor restart it,
 because a failed header drops the superframe but keeps timing (for
 example after a slip in the CE window), and its data symbols were equalized
 with a channel estimate that the failed header already discredits. Lock is
-still given up by the header-failure rule after ``hdr_fail_max`` failed
-headers in a row.
+then given up by the header-failure rule after ``hdr_fail_max`` failed
+headers in a row. The first data symbols' EVM results can reach the frame
+controller before their header's verdict, so each result waits until the
+verdict of its superframe's header is known and is applied in order.
 
 A DATA slot that the schedule has created counts as framed. It either leaves
 as a packet, is dropped by the output buffer, or is abandoned, and every
