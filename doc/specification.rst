@@ -1027,10 +1027,14 @@ total offset is eps_hat = m + eps_f with m = round(eps_c - eps_f), where a
 half rounds up. The reported alpha is that of the fourth pass and beta is
 rho alpha*, so beta / alpha* equals rho exactly.
 
-The noise ratio of the pair is formed from the same used bins. They are
-split by \|b\| into 8 groups, \|b\| = 12 + 67 j to 78 + 67 j for j = 0 to 6
+The noise ratio of the pair is formed from every candidate bin
+12 <= \|b\| <= 550, whether or not it passes the weak-tone test. Noise is
+equal in every bin, so a ratio over the strong bins alone would come out
+low (by about a quarter with the window on, where a bin between two equal
+training values keeps 0.0064 of a tone's power). The bins are split by
+\|b\| into 8 groups, \|b\| = 12 + 67 j to 78 + 67 j for j = 0 to 6
 and 481 to 550 for j = 7. With C_j the sum of R1*(b) R2(b) over group j and
-P the sum of (\|R1(b)\|^2 + \|R2(b)\|^2) over all used bins,
+P the sum of (\|R1(b)\|^2 + \|R2(b)\|^2) over all of them,
 
    q = (P - 2 S) / (2 S),  S = sum of \|C_j\| over j = 0 to 7,
 
@@ -1041,7 +1045,8 @@ noise and phase noise. The sample clock moves T2 against T1 by 2,048 r /
 all bins at once it would raise q by 1.9 x 10^-4 at 20 ppm, about four
 times the noise ratio at 40 dB SNR. The groups are short enough that the
 ramp raises q by less than 3 x 10^-6. q is saturated at 0 from below and
-carries at least 8 significant bits down to 2^-20. The estimator works on
+carries at least 8 significant bits down to 2^-20. A q of 0 gives
+sigma_n^2 = 0, and every LLR then saturates. The estimator works on
 uncorrected samples, so the image of the noise on the empty mirror tones
 adds to it, which raises q by 1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB
 image rejection). This keeps the soft bits slightly pessimistic, never
@@ -1244,9 +1249,12 @@ because a failed header drops the superframe but keeps timing (for
 example after a slip in the CE window), and its data symbols were equalized
 with a channel estimate that the failed header already discredits. Lock is
 then given up by the header-failure rule after ``hdr_fail_max`` failed
-headers in a row. The first data symbols' EVM results can reach the frame
-controller before their header's verdict, so each result waits until the
-verdict of its superframe's header is known and is applied in order.
+headers in a row. A data symbol without an EVM of its own (erased before its pilots are
+measured, by its descriptor, the slip rule or too few valid pilots) neither
+counts nor restarts it either. The first data symbols' EVM results can
+reach the frame controller before their header's verdict, so each result
+waits until the verdict of its superframe's header is known and is applied
+in order.
 
 A DATA slot that the schedule has created counts as framed. It either leaves
 as a packet, is dropped by the output buffer, or is abandoned, and every
