@@ -20,6 +20,8 @@ class amr_model_rx_cfg;
   int  slip_guard          = 10;
   bit  smooth_enable       = 1;
   real evm_erase           = 0.125;
+  real evm_loss            = 0.25;
+  int  evm_loss_count      = 16;
   int  loop_kp             = 15;
   int  loop_ki             = 20;
   int  digital_gain        = 256;
@@ -54,6 +56,15 @@ class amr_model_rx_cfg;
   // Input sample at which the receiver is disabled, or -1. A set that is
   // ready only after it is never armed, because lock is lost by then.
   longint disable_at       = -1;
+
+  // Superframes whose CE symbol is the first stored after a reset of the
+  // design, which the model itself does not see
+  int     fresh_sf         [$];
+
+  // Smooth the first CE symbol as if one that allowed it had been stored
+  // before. Not a state of the design. A self-test sets it to watch a
+  // single superframe as it runs in steady state.
+  bit     smooth_first     = 0;
 endclass
 
 class amr_model_est;
@@ -69,6 +80,7 @@ class amr_model_est;
   bit    rejected;
   string reason;
   real   c[4];
+  real   q;
 endclass
 
 class amr_model_sym_result;
@@ -84,6 +96,9 @@ class amr_model_sym_result;
   int    bits[];
   real   evm_db;
   real   pilot_evm;
+  real   pilot_evm_pred;
+  real   noise_factor;
+  bit    pilots_valid;
   real   cpe;
   real   loop_delta;
   int    slot;
@@ -135,7 +150,12 @@ class amr_model_sf_result;
   bit                  est_rejected;
   bit                  ce_flagged;
   real                 sigma2;
+  real                 noise_ratio;
+  real                 resid;
+  real                 distortion;
+  bit                  smoothed;
   bit                  lock_first;
+  bit                  lock_lost;
   int                  ce_w;
   amr_model_est        est          [$];
   amr_model_sym_result sym          [$];
@@ -220,6 +240,19 @@ class amr_model_rx;
   // Last accepted total offset, in the coarse format
   real                  last_eps;
 
+  // Noise ratio of the set in force, and the figures of the stored CE
+  // symbol: the smoothing choice, the residual r and the distortion D
+  real                  set_q;
+  bit                   smooth_next;
+  bit                   smoothed;
+  real                  resid;
+  real                  distortion;
+
+  // Data symbols in a row over the EVM-loss threshold, and the lock losses
+  // they caused
+  int                   evm_run;
+  int                   lock_losses;
+
   function new(amr_model_stream st, amr_model_rx_cfg cfg = null);
     this.st  = st;
     this.cfg = cfg;
@@ -271,6 +304,13 @@ class amr_model_rx;
     lost_watch = 0;
     lost_watch_sf = 0;
     lost_watch_epoch = 0;
+    set_q = 0.0;
+    smooth_next = cfg.smooth_first;
+    smoothed = 0;
+    resid = 0.0;
+    distortion = 0.0;
+    evm_run = 0;
+    lock_losses = 0;
   endfunction
 
   // ==========================================================================
@@ -333,6 +373,7 @@ class amr_model_rx;
     corr_delta = 0.0;
     drop_pending(cycle_of(n) + DELAY_CYCLES);
     set_c = e.c;
+    set_q = e.q;
     set_valid = 1;
     retune(n);
   endfunction
@@ -407,6 +448,7 @@ class amr_model_rx;
     end
 
     locked = 1;
+    evm_run = 0;
     grid = det;
     slot_next = 0;
     lock_sf = sf_index;
@@ -703,6 +745,18 @@ class amr_model_rx;
       moose   = c_add(moose, c_mul(c_conj(r1[bin_of(b)]), r2[bin_of(b)]));
     end
     e.used   = rho.size();
+
+    // Noise ratio over the same bins. Both windows hold the same tones, so
+    // what P holds beyond 2 |C| is the difference between them.
+    begin
+      real p = 0.0;
+      real c;
+      foreach (used_bins[i])
+      if (p1[i] >= thr) p += p1[i] + c_abs2(r2[bin_of(used_bins[i])]);
+      c = $sqrt(c_abs2(moose));
+      e.q = (c > 0.0) ? (p - 2.0 * c) / (2.0 * c) : 0.0;
+      if (e.q < 0.0) e.q = 0.0;
+    end
     e.beta0  = c_scale(rho_sum, 1.0 / ((e.used > 0) ? e.used : 1));
     e.spread = 0.0;
     foreach (rho[i]) e.spread += c_abs2(c_sub(rho[i], e.beta0));
@@ -769,11 +823,11 @@ class amr_model_rx;
     return c_expj(-2.0 * PI * k * cfg.backoff / N_FFT);
   endfunction
 
-  // Smooth one half of hl in place and return the squared 5-tap residual.
-  // Each half is smoothed on its own, because DC and the band edge both end
-  // the run of tones. The two end tones of a half take a one-sided filter
-  // that follows a linear slope.
-  function real smooth_half(bit upper, ref cplx_r hl[int]);
+  // Return the squared 5-tap residual of one half of hl, and smooth the
+  // half in place when apply is set. Each half is smoothed on its own,
+  // because DC and the band edge both end the run of tones. The two end
+  // tones of a half take a one-sided filter that follows a linear slope.
+  function real smooth_half(bit upper, bit apply, ref cplx_r hl[int]);
     cplx_r flat[K_MAX], out[K_MAX];
     real resid = 0.0;
 
@@ -794,31 +848,63 @@ class amr_model_rx;
       end
     end
 
-    if (cfg.smooth_enable)
-      foreach (out[i]) hl[half_k(upper, i)] = c_mul(out[i], ramp(half_k(upper, i)));
+    if (apply) foreach (out[i]) hl[half_k(upper, i)] = c_mul(out[i], ramp(half_k(upper, i)));
     return resid;
   endfunction
 
-  // LS estimate from the CE symbol, smoothed per half. The noise variance
-  // is the mean 5-tap residual over 1,112 tones, over the residual's own
-  // share 46/64 of white noise.
-  function void channel_from_ce(amr_model_symbol s);
+  // LS estimate from the CE symbol. The noise variance comes from the
+  // noise ratio of the set in force and the mean LS power over the tones
+  // that the preamble pair populates. The choice to smooth rests on the
+  // residual and noise variance of the CE symbol stored before this one.
+  function void channel_from_ce(amr_model_symbol s, int sf_index);
     cplx_r y[];
-    real resid;
+    real   power = 0.0;
+
     fft_corrected(win_start(s), y);
     h.delete();
     foreach (amr_model_seq::active_k[a]) begin
       int k = amr_model_seq::active_k[a];
       h[k] = c_scale(y[bin_of(k)], amr_model_seq::ce_value(a));
     end
-    resid = smooth_half(0, h);
-    resid += smooth_half(1, h);
-    sigma2 = resid / (2 * (K_MAX - 4)) / (46.0 / 64.0);
+
+    // Noise variance
+    for (int k = 12; k <= 550; k++) power += c_abs2(h[k]);
+    power /= 539.0;
+
+    // Noise variance and smoothing choice
+    if (sf_index inside {cfg.fresh_sf}) smooth_next = 0;
+    sigma2 = set_q * power / (1.0 + set_q);
+    smoothed = cfg.smooth_enable && smooth_next;
+
+    // Residual and distortion, measured whether or not the symbol is smoothed
+    resid = smooth_half(0, smoothed, h);
+    resid += smooth_half(1, smoothed, h);
+    resid = resid / (2 * (K_MAX - 4)) / (46.0 / 64.0);
+    distortion = ((resid > sigma2) ? resid - sigma2 : 0.0) * 46.0 / 64.0;
+    smooth_next = (resid <= 2.0 * sigma2);
+  endfunction
+
+  // Error variance of the stored estimate of tone k
+  function real estimate_error(int k);
+    int a = (k < 0) ? -k : k;
+    if (!smoothed) return sigma2;
+    if (a <= 1 || a >= K_MAX) return 0.60 * sigma2 + distortion;
+    if (a == 2 || a == K_MAX - 1) return 0.375 * sigma2 + distortion;
+    return 0.22 * sigma2 + distortion;
+  endfunction
+
+  // Error variance of an equalized tone with noise factor f. A stream
+  // without noise gives q = 0 and a variance of 0, so the variance is
+  // floored to keep the LLRs finite. They then saturate.
+  function real tone_variance(int k, real f = 1.0);
+    real g = c_abs2(h[k]);
+    real v = f * (sigma2 + estimate_error(k)) * g / ((g + sigma2) ** 2);
+    return (v > 1.0e-200) ? v : 1.0e-200;
   endfunction
 
   // Midamble refresh of the populated half from T1 alone, with the pair's
-  // timing ramp removed and smoothed like the CE, then rotated onto the
-  // stored half. The noise variance stays. A pair in a slip interval, or
+  // timing ramp removed and smoothed when the CE symbol was, then rotated
+  // onto the stored half. The noise figures stay. A pair in a slip interval, or
   // of the epoch of a slip that the equalizer found, does not refresh. A
   // pair whose slope against the stored half shows a slip does not
   // refresh either, and reports the slip.
@@ -837,7 +923,7 @@ class amr_model_rx;
       hp[k] = c_scale(y1[bin_of(k)], amr_model_seq::train_value(k, s.lower_half));
       hp[k] = c_mul(hp[k], c_expj(2.0 * PI * k * ramp_tau / N_FFT));
     end
-    void'(smooth_half(!s.lower_half, hp));
+    void'(smooth_half(!s.lower_half, smoothed, hp));
 
     // Slope between the halves of the half band nearer and further from
     // k = -560, 280 tones apart, in 2^-16 turns
@@ -885,14 +971,35 @@ class amr_model_rx;
   // Equalization of a header or data symbol
   // ==========================================================================
 
-  // Equalized data tones and their noise variance. The pilots, with the
+  // Pilots equalized with the timing ramp ramp_tau removed, their common
+  // phase error and their EVM after it
+  function void pilot_phase(ref cplx_r y[], input real ramp_tau, ref cplx_r z[N_PILOT],
+                            output real cpe, output real evm);
+    cplx_r common = c_make(0.0, 0.0), rot;
+    foreach (amr_model_seq::pilot_k[p]) begin
+      int k = amr_model_seq::pilot_k[p];
+      z[p] = c_mul(mmse(y[bin_of(k)], h[k]), c_expj(2.0 * PI * k * ramp_tau / N_FFT));
+      z[p] = c_scale(z[p], amr_model_seq::pilot_value(p));
+      common = c_add(common, z[p]);
+    end
+    cpe = c_arg(common);
+    rot = c_expj(-cpe);
+    evm = 0.0;
+    foreach (z[p]) evm += c_abs2(c_sub(c_mul(z[p], rot), c_make(1.0, 0.0)));
+    evm /= N_PILOT;
+  endfunction
+
+  // Equalized data tones and their error variance. The pilots, with the
   // predicted timing ramp removed, give the common phase error, the pilot
   // EVM and both slopes, and update the timing loop unless the symbol is
-  // erased. The data tones take the ramp of the updated timing.
+  // erased. The data tones take the ramp of the updated timing. A header
+  // whose own pilots show a slip is not erased by it. Its common phase,
+  // pilot EVM and tones are taken again with the moved tau, and the CRC
+  // decides.
   function void equalize(amr_model_symbol s, int sf_index, bit erase_in, amr_model_sym_result r,
-                         ref real var_eq[]);
+                         ref real var_eq[], input bit header = 0);
     cplx_r y[], z[N_PILOT];
-    cplx_r common = c_make(0.0, 0.0), neighbours = c_make(0.0, 0.0), rot;
+    cplx_r neighbours = c_make(0.0, 0.0);
     real a_sum = 0.0, b_sum = 0.0, ramp_tau;
     bit slip_erased;
     amr_model_place pl = place[s];
@@ -903,21 +1010,11 @@ class amr_model_rx;
     r.tau_p = predict(pl.slot);
 
     // Pilots
-    foreach (amr_model_seq::pilot_k[p]) begin
-      int k = amr_model_seq::pilot_k[p];
-      z[p] =
-          c_mul(mmse(y[bin_of(k)], h[k]), c_expj(2.0 * PI * k * (r.tau_p - pl.win_offset) / N_FFT));
-      z[p] = c_scale(z[p], amr_model_seq::pilot_value(p));
-      common = c_add(common, z[p]);
-      if (p > 0) neighbours = c_add(neighbours, c_mul(z[p], c_conj(z[p-1])));
-    end
-    r.cpe = c_arg(common);
-    rot = c_expj(-r.cpe);
-    r.pilot_evm = 0.0;
-    foreach (z[p]) r.pilot_evm += c_abs2(c_sub(c_mul(z[p], rot), c_make(1.0, 0.0)));
-    r.pilot_evm /= N_PILOT;
+    pilot_phase(y, r.tau_p - pl.win_offset, z, r.cpe, r.pilot_evm);
+    for (int p = 1; p < N_PILOT; p++) neighbours = c_add(neighbours, c_mul(z[p], c_conj(z[p-1])));
     erase_in |= pl.erase;
     slip_erased = (eq_slip_sf == sf_index && eq_slip_epoch == pl.epoch);
+    r.pilots_valid = !(erase_in || slip_erased);
     r.erased = erase_in || slip_erased || r.pilot_evm > cfg.evm_erase;
 
     // Coarse slope in 2^-16 turns per 20 tones, fine residual in samples
@@ -944,6 +1041,10 @@ class amr_model_rx;
       r.erased = 1;
       eq_slip_sf = sf_index;
       eq_slip_epoch = pl.epoch;
+      if (header) begin
+        pilot_phase(y, tau - pl.win_offset, z, r.cpe, r.pilot_evm);
+        r.erased = r.pilot_evm > cfg.evm_erase;
+      end
     end else if (!r.erased) begin
       timing_update(s, sf_index, r.tau_p, r.fine, 0);
     end
@@ -952,14 +1053,21 @@ class amr_model_rx;
     ramp_tau = (r.erased ? r.tau_p : tau) - pl.win_offset;
     if (!cfg.timing_enable) ramp_tau = 0.0;
 
+    // Noise factor against the EVM that the CE figures predict
+    r.pilot_evm_pred = 0.0;
+    foreach (amr_model_seq::pilot_k[p]) r.pilot_evm_pred += tone_variance(amr_model_seq::pilot_k[p]);
+    r.pilot_evm_pred /= N_PILOT;
+    r.noise_factor = 1.0;
+    if (!header && !r.erased && r.pilot_evm > r.pilot_evm_pred)
+      r.noise_factor = r.pilot_evm / r.pilot_evm_pred;
+
     // Data tones
     r.eq   = new[N_DATA_TONE];
     var_eq = new[N_DATA_TONE];
     foreach (amr_model_seq::data_k[d]) begin
-      int  k = amr_model_seq::data_k[d];
-      real g = c_abs2(h[k]);
+      int k = amr_model_seq::data_k[d];
       r.eq[d]   = c_mul(mmse(y[bin_of(k)], h[k]), c_expj(2.0 * PI * k * ramp_tau / N_FFT - r.cpe));
-      var_eq[d] = sigma2 * g / ((g + sigma2) ** 2);
+      var_eq[d] = tone_variance(k, r.noise_factor);
     end
   endfunction
 
@@ -972,7 +1080,7 @@ class amr_model_rx;
     real                        var_eq    [];
     real                        acc_bit   [64];
     bit                  [63:0] w;
-    equalize(s, sf_index, 0, r, var_eq);
+    equalize(s, sf_index, 0, r, var_eq, 1);
     foreach (acc_bit[i]) acc_bit[i] = 0.0;
     for (int d = 0; d < N_DATA_TONE; d++) begin
       int hbit = (d < 1024) ? (d % 64) : 0;
@@ -982,10 +1090,9 @@ class amr_model_rx;
     end
     foreach (acc_bit[i]) w[63-i] = (acc_bit[i] < 0.0);
 
-    // An erased header (pilot EVM, fine residual, a slip in its own pilots
-    // or earlier in its epoch, or a slot created while a slip waits) carries
-    // no soft bits, so every copy sums to zero, each bit decides 1 and the
-    // CRC fails
+    // An erased header (pilot EVM, fine residual, a slip earlier in its
+    // epoch, or a slot created while a slip waits) carries no soft bits, so
+    // every copy sums to zero, each bit decides 1 and the CRC fails
     if (r.erased) w = '1;
     res.n_data = int'(w[63:54]) + 1;
     res.modulation = int'(w[53:51]);
@@ -1053,10 +1160,10 @@ class amr_model_rx;
   endfunction
 
   function int quantize(real l);
-    int q = round_int(l * cfg.llr_scale / 16.0);
-    if (q > 31) q = 31;
-    if (q < -31) q = -31;
-    return q;
+    real x = l * cfg.llr_scale / 16.0;
+    if (x > 31.0) return 31;
+    if (x < -31.0) return -31;
+    return round_int(x);
   endfunction
 
   // ==========================================================================
@@ -1196,9 +1303,13 @@ class amr_model_rx;
     res.ce_flagged = flagged_in(win_start(sf.sym[2]), N_FFT);
     ch_lost = 0;
     lost_watch = 0;
-    if (!res.ce_flagged || h.size() == 0) channel_from_ce(sf.sym[2]);
+    if (!res.ce_flagged || h.size() == 0) channel_from_ce(sf.sym[2], sf_index);
     timing_rebase(place[sf.sym[2]].slot, res.lock_first);
     res.sigma2 = sigma2;
+    res.noise_ratio = set_q;
+    res.resid = resid;
+    res.distortion = distortion;
+    res.smoothed = smoothed;
     place_symbol(sf.sym[3], sf_index);
     res.header_ok = decode_header(sf.sym[3], sf_index, res);
 
@@ -1232,6 +1343,7 @@ class amr_model_rx;
         end
         r = data_symbol(s, res, sf_index);
         if (res.header_ok) res.sym.push_back(r);
+        if (res.header_ok && !res.lock_lost) evm_loss_step(r, res);
         if (lost_watch && r.slip != 0 && lost_watch_sf == sf_index &&
             lost_watch_epoch == place[s].epoch)
           ch_lost = 1;
@@ -1245,6 +1357,23 @@ class amr_model_rx;
       int extra;
       void'(create_slot(1, sf_index, extra));
     end
+
+    // The symbols after an EVM loss are still formed above, because the
+    // design may deliver the few already in flight. The next sync then
+    // starts an acquisition.
+    if (res.lock_lost) locked = 0;
     return res;
+  endfunction
+
+  // EVM-loss count over the data symbols of superframes whose header
+  // passed. A symbol without valid pilots has no pilot EVM and leaves the
+  // count as it is.
+  function void evm_loss_step(amr_model_sym_result r, amr_model_sf_result res);
+    if (!r.pilots_valid) return;
+    evm_run = (r.pilot_evm > cfg.evm_loss) ? evm_run + 1 : 0;
+    if (cfg.evm_loss_count == 0 || evm_run < cfg.evm_loss_count) return;
+    res.lock_lost = 1;
+    lock_losses++;
+    evm_run = 0;
   endfunction
 endclass

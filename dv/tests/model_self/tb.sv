@@ -27,7 +27,7 @@ module tb;
   endfunction
 
   function automatic amr_model_rx run_stream(amr_model_channel ch, amr_model_superframe list[$],
-                                             bit window = 0);
+                                             bit window = 0, bit smooth_first = 0);
     amr_model_stream st = new(ch);
     amr_model_rx_cfg cfg = new();
     amr_model_rx     rx;
@@ -36,6 +36,7 @@ module tb;
     st.add_gap(N_SLOT);
     st.render();
     cfg.window_enable = window;
+    cfg.smooth_first = smooth_first;
     rx = new(st, cfg);
     rx.run();
     return rx;
@@ -226,7 +227,9 @@ module tb;
   // threshold of 5/8, plus one slot of drift and 0.02 sample, of the true
   // timing less the CE symbol's own offset from its window. 1024-QAM is
   // not used, because the scaled tone spacing leaves interference of about
-  // -34 dB at the band edges at 20 ppm.
+  // -34 dB at the band edges at 20 ppm. The first CE symbol is smoothed
+  // as in steady state, because that interference also leaves a few bit
+  // errors on an estimate that is not.
   task automatic drift_case(real ppm, int n_data, int count, longint unsigned seed);
     amr_model_channel    ch = new();
     amr_model_superframe list       [$];
@@ -238,7 +241,7 @@ module tb;
     ch.ppm = ppm;
     ch.seed = seed;
     for (int i = 0; i < count; i++) list.push_back(make_sf(n_data, 4, seed + i));
-    rx = run_stream(ch, list);
+    rx = run_stream(ch, list, 0, 1);
     drift = -2304.0 * ppm * 1.0e-6;
     foreach (rx.result[i]) begin
       amr_model_sf_result res = rx.result[i];
@@ -322,7 +325,8 @@ module tb;
   // the common phase errors, and the steps of the common phase error must
   // fit the delta of three symbols back, taken at the slot start 1,024
   // samples after the centre of the previous window, better than a delay
-  // one slot shorter or longer.
+  // one slot shorter or longer. The CE symbol is smoothed as in steady
+  // state.
   task automatic loop_settles();
     amr_model_channel    ch = new();
     amr_model_superframe list                           [$];
@@ -344,6 +348,7 @@ module tb;
     st.add_gap(N_SLOT);
     st.render();
     cfg.eps_bias = 0.01;
+    cfg.smooth_first = 1;
     rx = new(st, cfg);
     rx.run();
     res = rx.result[0];
