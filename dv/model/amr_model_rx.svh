@@ -22,6 +22,7 @@ class amr_model_rx_cfg;
   real evm_erase           = 0.125;
   real evm_loss            = 0.25;
   int  evm_loss_count      = 16;
+  int  hdr_fail_max        = 3;
   int  loop_kp             = 15;
   int  loop_ki             = 20;
   int  digital_gain        = 256;
@@ -241,12 +242,13 @@ class amr_model_rx;
   real                  last_eps;
 
   // Noise ratio of the set in force, and the figures of the stored CE
-  // symbol: the smoothing choice, the residual r and the distortion D
+  // symbol: the smoothing choice, the residual r and the distortion D of
+  // each tone
   real                  set_q;
   bit                   smooth_next;
   bit                   smoothed;
   real                  resid;
-  real                  distortion;
+  real                  distortion     [int];
 
   // Data symbols in a row over the EVM-loss threshold, and the lock losses
   // they caused
@@ -308,7 +310,7 @@ class amr_model_rx;
     smooth_next = cfg.smooth_first;
     smoothed = 0;
     resid = 0.0;
-    distortion = 0.0;
+    distortion.delete();
     evm_run = 0;
     lock_losses = 0;
   endfunction
@@ -747,14 +749,23 @@ class amr_model_rx;
     e.used   = rho.size();
 
     // Noise ratio over the same bins. Both windows hold the same tones, so
-    // what P holds beyond 2 |C| is the difference between them.
+    // what P holds beyond 2 S is the difference between them. C is summed
+    // in eight groups of |b|, so that the sample clock's ramp across the
+    // band does not cancel part of it.
     begin
-      real p = 0.0;
-      real c;
-      foreach (used_bins[i])
-      if (p1[i] >= thr) p += p1[i] + c_abs2(r2[bin_of(used_bins[i])]);
-      c = $sqrt(c_abs2(moose));
-      e.q = (c > 0.0) ? (p - 2.0 * c) / (2.0 * c) : 0.0;
+      real   p = 0.0, sum = 0.0;
+      cplx_r group[8];
+      foreach (group[j]) group[j] = c_make(0.0, 0.0);
+      foreach (used_bins[i]) begin
+        int b = used_bins[i];
+        int j = (((b < 0) ? -b : b) - 12) / 67;
+        if (p1[i] < thr) continue;
+        if (j > 7) j = 7;
+        p += p1[i] + c_abs2(r2[bin_of(b)]);
+        group[j] = c_add(group[j], c_mul(c_conj(r1[bin_of(b)]), r2[bin_of(b)]));
+      end
+      foreach (group[j]) sum += $sqrt(c_abs2(group[j]));
+      e.q = (sum > 0.0) ? (p - 2.0 * sum) / (2.0 * sum) : 0.0;
       if (e.q < 0.0) e.q = 0.0;
     end
     e.beta0  = c_scale(rho_sum, 1.0 / ((e.used > 0) ? e.used : 1));
@@ -823,17 +834,19 @@ class amr_model_rx;
     return c_expj(-2.0 * PI * k * cfg.backoff / N_FFT);
   endfunction
 
-  // Return the squared 5-tap residual of one half of hl, and smooth the
-  // half in place when apply is set. Each half is smoothed on its own,
-  // because DC and the band edge both end the run of tones. The two end
-  // tones of a half take a one-sided filter that follows a linear slope.
-  function real smooth_half(bit upper, bit apply, ref cplx_r hl[int]);
+  // Return the squared 5-tap residual of one half of hl, tone by tone in
+  // tone_resid and summed, and smooth the half in place when apply is set.
+  // Each half is smoothed on its own, because DC and the band edge both end
+  // the run of tones. The two end tones of a half take a one-sided filter
+  // that follows a linear slope.
+  function real smooth_half(bit upper, bit apply, ref cplx_r hl[int], ref real tone_resid[K_MAX]);
     cplx_r flat[K_MAX], out[K_MAX];
     real resid = 0.0;
 
     foreach (flat[i]) flat[i] = c_mul(hl[half_k(upper, i)], c_conj(ramp(half_k(upper, i))));
 
     foreach (flat[i]) begin
+      tone_resid[i] = 0.0;
       if (i == 0 || i == K_MAX - 1) begin
         int step = (i == 0) ? 1 : -1;
         cplx_r near = c_add(c_scale(flat[i], 10.0), c_scale(flat[i+step], 6.0));
@@ -844,7 +857,8 @@ class amr_model_rx;
       end else begin
         cplx_r inner = c_add(c_add(flat[i-1], flat[i]), flat[i+1]);
         out[i] = c_scale(c_add(c_add(flat[i-2], flat[i+2]), c_scale(inner, 2.0)), 0.125);
-        resid += c_abs2(c_sub(flat[i], out[i]));
+        tone_resid[i] = c_abs2(c_sub(flat[i], out[i]));
+        resid += tone_resid[i];
       end
     end
 
@@ -876,11 +890,28 @@ class amr_model_rx;
     sigma2 = set_q * power / (1.0 + set_q);
     smoothed = cfg.smooth_enable && smooth_next;
 
-    // Residual and distortion, measured whether or not the symbol is smoothed
-    resid = smooth_half(0, smoothed, h);
-    resid += smooth_half(1, smoothed, h);
+    // Residual and distortion, measured whether or not the symbol is
+    // smoothed. The distortion is taken in groups of 16 tones of each half.
+    distortion.delete();
+    resid = 0.0;
+    for (int upper = 0; upper <= 1; upper++) begin
+      real tone_resid[K_MAX];
+      resid += smooth_half(upper, smoothed, h, tone_resid);
+      for (int g = 0; g < K_MAX / 16; g++) begin
+        real sum = 0.0, d;
+        int  count = 0;
+        for (int i = 16 * g; i < 16 * g + 16; i++)
+        if (i >= 2 && i <= K_MAX - 3) begin
+          sum += tone_resid[i];
+          count++;
+        end
+        sum = sum / count / (46.0 / 64.0);
+        d = ((sum > sigma2) ? sum - sigma2 : 0.0) * 46.0 / 64.0;
+        for (int i = 16 * g; i < 16 * g + 16; i++)
+          distortion[half_k(upper, i)] = (i == 0 || i == K_MAX - 1) ? 1.6 * d : d;
+      end
+    end
     resid = resid / (2 * (K_MAX - 4)) / (46.0 / 64.0);
-    distortion = ((resid > sigma2) ? resid - sigma2 : 0.0) * 46.0 / 64.0;
     smooth_next = (resid <= 2.0 * sigma2);
   endfunction
 
@@ -888,9 +919,9 @@ class amr_model_rx;
   function real estimate_error(int k);
     int a = (k < 0) ? -k : k;
     if (!smoothed) return sigma2;
-    if (a <= 1 || a >= K_MAX) return 0.60 * sigma2 + distortion;
-    if (a == 2 || a == K_MAX - 1) return 0.375 * sigma2 + distortion;
-    return 0.22 * sigma2 + distortion;
+    if (a <= 1 || a >= K_MAX) return 0.60 * sigma2 + distortion[k];
+    if (a == 2 || a == K_MAX - 1) return 0.375 * sigma2 + distortion[k];
+    return 0.22 * sigma2 + distortion[k];
   endfunction
 
   // Error variance of an equalized tone with noise factor f. A stream
@@ -914,6 +945,7 @@ class amr_model_rx;
     cplx_r align = c_make(0.0, 0.0), part_a = c_make(0.0, 0.0), part_b = c_make(0.0, 0.0);
     real ramp_tau = predict_published(place[s].slot) - place[s].win_offset;
     real slope;
+    real tone_resid[K_MAX];
     int  slip;
     if (ch_lost || place[s].erase || (eq_slip_sf == sf_index && eq_slip_epoch == place[s].epoch))
       return;
@@ -923,7 +955,7 @@ class amr_model_rx;
       hp[k] = c_scale(y1[bin_of(k)], amr_model_seq::train_value(k, s.lower_half));
       hp[k] = c_mul(hp[k], c_expj(2.0 * PI * k * ramp_tau / N_FFT));
     end
-    void'(smooth_half(!s.lower_half, smoothed, hp));
+    void'(smooth_half(!s.lower_half, smoothed, hp, tone_resid));
 
     // Slope between the halves of the half band nearer and further from
     // k = -560, 280 tones apart, in 2^-16 turns
@@ -993,9 +1025,9 @@ class amr_model_rx;
   // predicted timing ramp removed, give the common phase error, the pilot
   // EVM and both slopes, and update the timing loop unless the symbol is
   // erased. The data tones take the ramp of the updated timing. A header
-  // whose own pilots show a slip is not erased by it. Its common phase,
-  // pilot EVM and tones are taken again with the moved tau, and the CRC
-  // decides.
+  // whose own pilots show a slip is not erased by it nor by its pilot EVM.
+  // Its common phase and tones are taken again with the moved tau, and the
+  // CRC decides.
   function void equalize(amr_model_symbol s, int sf_index, bit erase_in, amr_model_sym_result r,
                          ref real var_eq[], input bit header = 0);
     cplx_r y[], z[N_PILOT];
@@ -1043,7 +1075,7 @@ class amr_model_rx;
       eq_slip_epoch = pl.epoch;
       if (header) begin
         pilot_phase(y, tau - pl.win_offset, z, r.cpe, r.pilot_evm);
-        r.erased = r.pilot_evm > cfg.evm_erase;
+        r.erased = 0;
       end
     end else if (!r.erased) begin
       timing_update(s, sf_index, r.tau_p, r.fine, 0);
@@ -1308,7 +1340,8 @@ class amr_model_rx;
     res.sigma2 = sigma2;
     res.noise_ratio = set_q;
     res.resid = resid;
-    res.distortion = distortion;
+    res.distortion = 0.0;
+    foreach (distortion[k]) res.distortion += distortion[k] / distortion.size();
     res.smoothed = smoothed;
     place_symbol(sf.sym[3], sf_index);
     res.header_ok = decode_header(sf.sym[3], sf_index, res);
@@ -1343,7 +1376,7 @@ class amr_model_rx;
         end
         r = data_symbol(s, res, sf_index);
         if (res.header_ok) res.sym.push_back(r);
-        if (res.header_ok && !res.lock_lost) evm_loss_step(r, res);
+        if ((res.header_ok || cfg.hdr_fail_max == 0) && !res.lock_lost) evm_loss_step(r, res);
         if (lost_watch && r.slip != 0 && lost_watch_sf == sf_index &&
             lost_watch_epoch == place[s].epoch)
           ch_lost = 1;
@@ -1366,8 +1399,9 @@ class amr_model_rx;
   endfunction
 
   // EVM-loss count over the data symbols of superframes whose header
-  // passed. A symbol without valid pilots has no pilot EVM and leaves the
-  // count as it is.
+  // passed, or of every superframe while the header-failure rule is off.
+  // A symbol without valid pilots has no pilot EVM and leaves the count as
+  // it is.
   function void evm_loss_step(amr_model_sym_result r, amr_model_sf_result res);
     if (!r.pilots_valid) return;
     evm_run = (r.pilot_evm > cfg.evm_loss) ? evm_run + 1 : 0;
