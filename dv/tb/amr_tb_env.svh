@@ -257,6 +257,13 @@ class amr_tb_env;
     apb.read(count_addr(EVENT_HDR_FAIL), hdr_fail);
     apb.read(count_addr(EVENT_EST_REJECTED), rejected);
     model_ok = sb.headers_passed();
+
+    // A lock lost by the EVM-loss rule abandons the rest of its superframe's
+    // slots, which are never framed
+    if (sc.rx.lock_losses > 0) begin
+      exact_drops   = 0;
+      exact_headers = 0;
+    end
     $display(
         "counters: delivered %0d, dropped %0d, framed %0d, headers passed %0d, failed %0d, rejected estimates %0d",
         delivered, dropped, framed, hdr_ok, hdr_fail, rejected);

@@ -184,8 +184,10 @@ class amr_tb_scenario;
     rx_cfg.disable_at = disable_sample();
     rx = new(stream, rx_cfg);
     rx.run();
-    foreach (rx.result[i])
-    if (!rx.result[i].acquired || !rx.result[i].header_ok) expect_sf[i] = EXPECT_NONE;
+    foreach (rx.result[i]) begin
+      if (!rx.result[i].acquired || !rx.result[i].header_ok) expect_sf[i] = EXPECT_NONE;
+      else if (rx.result[i].lock_lost && expect_sf[i] == EXPECT_ALL) expect_sf[i] = EXPECT_ANY;
+    end
   endfunction
 
   // The receiver is disabled once the last data slot has left the delay
@@ -579,16 +581,20 @@ class amr_tb_scenario_checks;
     env.configure();
     if (evm_checks) env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
     else begin
+      if (sc.rx_cfg.evm_loss_count != 0)
+        $fatal(1, "the model runs the EVM-loss rule that this run turns off");
       env.apb.write(SCN_REG_EQ_EVM, 32'hFFFF_FFFF);
       env.apb.write(SCN_REG_LIMITS, 32'h0000_0030);
     end
   endtask
 
   // Plays the stream and reads LOCK_LOST where the last superframe ends,
-  // before the missing next sync takes the lock away
+  // before the missing next sync takes the lock away. The losses that the
+  // model's EVM-loss rule gives are expected on top of the scenario's own.
   static task play_counting_losses(amr_tb_env env, int unsigned expected_losses);
     amr_model_superframe last = env.sc.stream.sf[env.sc.stream.sf.size()-1];
     int unsigned         lost;
+    expected_losses += env.sc.rx.lock_losses;
     env.play_in_background();
     env.clock.wait_until(env.driver.cycle_of(last.start + last.samples()));
     count(env, EVENT_LOCK_LOST, lost);
@@ -676,7 +682,7 @@ class amr_tb_scenario_checks;
   // superframe the number of LLRs whose sign contradicts the bit sent is
   // compared with the number that their magnitudes predict, the sum of
   // 1 / (1 + exp(|L|)) at the default LLR scale. Returns the largest ratio.
-  static function real llr_calibration(amr_tb_env env, real limit = 4.0, int allowance = 20);
+  static function real llr_calibration(amr_tb_env env, real limit = 2.0, int allowance = 20);
     real predicted[int], ratio, worst = 0.0;
     int wrong[int], count_[int];
     int first_seq = -1;
@@ -900,6 +906,7 @@ class amr_tb_scenario_checks;
     sc.n_data = 130;
     sc.imp.apply(sc.channel);
     sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
+    sc.rx_cfg.evm_loss_count = 0;
     sf = sc.add_sf(MOD_QAM256);
     void'(sc.add_sf(MOD_QAM256));
     if (sf.sym[68].kind != KIND_PAIR) $fatal(1, "slot 68 is not the first midamble");
@@ -1018,7 +1025,7 @@ class amr_tb_scenario_checks;
   // The unerased soft bits of the slipped superframe must not contradict
   // the bits sent more often than their magnitudes predict, plus an
   // allowance. Such data are then marked unreliable by their own soft
-  // values, where llr_calibration allows four times the prediction.
+  // values, where llr_calibration allows twice the prediction.
   static function void slipped_calibration(amr_tb_env env, int sf_index, int allowance = 20);
     real predicted = 0.0;
     int wrong = 0, packets = 0, unerased = 0, first_seq = -1;
@@ -1247,6 +1254,7 @@ class amr_tb_scenario_checks;
     sc.draw_impairments(38);
     sc.channel.ppm = ppm;
     sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
+    sc.rx_cfg.evm_loss_count = 0;
     for (int i = 0; i < superframes; i++) sf.push_back(sc.add_sf(MOD_QAM256));
     if (at_pair) begin
       if (sf[1].sym[68].kind != KIND_PAIR) $fatal(1, "slot 68 is not the midamble");
@@ -1343,6 +1351,7 @@ class amr_tb_scenario_checks;
     sc.n_data = 10;
     for (int i = 0; i < 6; i++)
       void'(sc.add_sf(MOD_QAM64, (i == 1 || i == 3) ? EXPECT_ANY : EXPECT_ALL));
+    sc.rx_cfg.fresh_sf = '{2, 4};
     sc.build();
 
     env.start(sc);

@@ -20,6 +20,7 @@ package amr_test_pkg;
       // The pilot-EVM erasure never fires, so only the slip handling can
       // keep a shifted symbol from leaving untagged
       sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
+      sc.rx_cfg.evm_loss_count = 0;
       sf = sc.add_sf(MOD_QAM1024);
       void'(sc.add_sf(MOD_QAM1024));
       point = points[sc.rng.range(0, points.size()-1)];
