@@ -37,24 +37,31 @@ commit. The review record (section 4) gives the detector cases in full.
        because the top level did not draw it in 32 superframes. The
        pair-prefix reference must leave out the sync's tones.
    * - Soft bits under phase noise
-     - The LLR noise variance of section 4.4 is one figure per superframe,
-       measured on the CE symbol, while every data symbol carries its own
-       intercarrier interference from phase noise. At 450 Hz the symbols'
-       noise ranges from 0.2 to 4 times the CE figure, and most wrong signs
-       fall in the noisiest symbols. In ``model_llr_calib`` 1024-QAM at
-       40 dB shows 3,005 wrong signs where their magnitudes predict 1,180
-       (1.3 to 5.7 times by superframe, 355 of them with \|LLR\| of 10 or
-       more), and the 1024-QAM runs of the CE-window slip sweep (seeds 101
-       to 166, outside the test lists) exceed the limit of
-       ``llr_calibration`` on about half the seeds, up to 961 wrong signs
-       where 89 are predicted. 256-QAM at 40 dB shows fewer wrong signs than
-       predicted. Without phase noise the wrong signs are 1.3 to 1.6 times
-       the prediction with smoothing on and 2.5 to 4.4 times with smoothing
-       off, because the LLR variance leaves out the channel estimate's own
-       error (0.22 and 1.0 of the noise). A per-symbol factor from the pilot
-       EVM brings every case measured in the model within 1.6 times the
-       prediction. It is proposed for section 4.4 and needs the equalizer and
-       the demapper to carry it.
+     - Section 4.4 of the specification now scales the LLR variance of each
+       data symbol by its noise factor and adds the channel estimate's own
+       error, and the model follows it. In ``model_llr_calib`` every
+       superframe of 1024-QAM and 256-QAM at 40 dB with 450 Hz of phase
+       noise meets the rule of ``llr_calibration`` (4,262 wrong signs where
+       3,880 are predicted at 1024-QAM, at most 2,104 against 1,604 in one
+       superframe). The design at this commit does not carry the factor or
+       the estimate error, and its LLRs are up to 31 where the model's are
+       17 to 21 (``top_e2e``, ``top_evm``).
+   * - Noise ratio biased low with the window on
+     - Section 6.3 of the specification forms q over the bins that pass the
+       weak-tone test. With the Hamming window on (its reset value), a bin
+       whose two neighbours carry the same training value as itself keeps
+       0.0064 of a tone's power and fails that test, which leaves about 379
+       of the 539 bins. The noise is the same in every bin, so q over the
+       stronger bins that remain is about 0.75 of the noise ratio. On a flat
+       channel at 30 dB the model's r / sigma_n^2 is 1.21 to 1.44 with the
+       window and 0.95 to 1.01 without it, and sums over all 539 bins of the
+       same samples give q within 6 % of the unwindowed figure. The noise
+       factor takes most of the error back (a mean of 1.16 to 1.32 on white
+       noise), but the estimate error measures 0.31 and 1.33 of
+       sigma_n^2 where 0.22 and 1.0 are specified (``model_llr_calib``,
+       fails), and the smoothing bound of 2 sigma_n^2 is reached at lower
+       distortion than intended. Forming P and C over every bin with
+       12 <= \|b\| <= 550 would remove the bias.
    * - Gain step before a sync report in SEARCH (DR-33)
      - A gain step requested up to 14 cycles before a sync report (46 with
        a first path 255 ahead) lands inside the T1 capture, so T1 and T2
@@ -85,29 +92,34 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
      - The first path's reported end is one sample off on one preamble of
        each seed (DR-31).
    * - ``top_two_path_bits``
-     - With smoothing off, the noise variance is still the smoother's
-       residual, which on a channel with a strong path 240 samples late
-       holds the channel's own variation. The MMSE filter shrinks every
-       tone and 64-QAM at 35 dB SNR equalizes at -13.7 dB EVM with hard
-       decisions wrong (DR-32). The soft bits predict more wrong signs than
-       occur.
+     - The design at this commit still takes the noise variance from the
+       smoother's residual, which on a channel with a strong path 240
+       samples late holds the channel's own variation, so its hard
+       decisions are wrong (DR-32) and no packet matches the model. The
+       model, with the noise variance of section 5.7, equalizes both
+       superframes at -30.0 and -31.6 dB with no bit error.
+   * - ``model_llr_calib``
+     - The estimate error measures 0.307 of sigma_n^2 with smoothing
+       (limit 0.219 ± 0.05) and 1.327 without (limit 1.0 ± 0.15), because
+       the noise ratio is biased low with the window on (section 1). The
+       wrong-sign limits of the test hold in every case.
    * - ``top_slip_in_ce_lost``
      - Seed 35 of the CE-window slip sweep, with the slip 1,088 samples into
-       the window. Both sides fail the slipped superframe's header, and the
-       design then returns to search by the EVM-loss rule of section 8,
-       because 16 data symbols of the dropped superframe in a row exceed
-       ``EVM_LOSS``. The drops are counted exactly and the next superframe
-       is delivered complete. The model has no EVM-loss rule, so the test
-       expects no lock loss. Seeds 32 and 36 of the sweep in ``make
-       test-long`` fail in the same way.
+       the window. The header window lies wholly after the slip and shows
+       it in its own pilots. The model passes that header (section 5.8) and
+       erases every data symbol of the superframe, most of them by the slip
+       rule, which leaves its EVM-loss count at 1, so it keeps lock. The
+       design at this commit fails the header and returns to search by the
+       EVM-loss rule over the dropped superframe's data, which section 8
+       now leaves out of the count. Seeds 32 and 36 of the sweep in ``make
+       test-long`` were not run again.
    * - ``top_slip_in_header``
      - A one-sample slip early in the header slot leaves the CE window with
-       the old timing and the header window with the new. The header's
-       pilots show the slip, the slip rule of section 5.8 erases the header,
-       the header fails and all data symbols of the superframe are dropped
-       and counted (100 of 100 on both seeds). Nothing leaves unflagged.
-       The proposed fix (DR-17) lets the CRC decide on a header turned with
-       the updated tau.
+       the old timing and the header window with the new. The model passes
+       the header as section 5.8 now requires. The design at this commit
+       still erases it, fails the header and drops the superframe's 100
+       data symbols (seeds 1 and 2), and its LLRs of the other superframes
+       exceed the model's magnitude tolerance on many symbols.
    * - ``top_drift_short``
      - Forty-eight superframes of N_data 1 at +20 ppm. One CE window lies
        1.26 samples from the true arrival against the test's limit of 1.25.
@@ -139,11 +151,18 @@ The limits below are stated in the specification and hold by design.
      - Reason
    * - Long channels
      - The 5-tap smoother passes a path 240 samples after the first with a
-       gain of 0.65, so smoothing must be disabled for channels with a
-       strong path more than about 32 samples late (section 5.7). With
-       smoothing off the noise variance is still taken from the smoother's
-       residual and is overestimated (DR-32), so 64-QAM and above do not
-       work on such channels. The soft bits stay pessimistic.
+       gain of 0.65, so a CE symbol is smoothed only when the one before it
+       showed a residual within 2 sigma_n^2 (section 5.7). On a first path
+       6 dB down 240 samples ahead the residual is 600 to 730 times the
+       noise variance and no CE symbol is smoothed, and 64-QAM and 256-QAM
+       at 35 dB meet the soft-bit rule in the model (``model_llr_calib``).
+   * - First superframe after a reset
+     - The first CE symbol stored after a reset is not smoothed (section
+       5.7), so its estimate carries the full noise of the CE symbol. The
+       model's 1024-QAM EVM at 32 dB SNR is then -31.6 dB against -33.5 dB
+       smoothed, and noise-free 256-QAM at ±20 ppm shows 1 and 3 bit
+       errors in that superframe (``model_self``, which smooths its single
+       CE symbol for these cases).
    * - First-path timing
      - A first path is taken when it reaches 1/8 of the strongest path's
        level and its pair-prefix correlation passes a fixed threshold

@@ -165,14 +165,32 @@ Channel estimate           Least squares H = Y C from the CE symbol. With
                            k = ±2 and ±559, and by the one-sided
                            (10 6 3 0 -3) / 16 inward from k = ±1 and ±560.
                            The ramp is then put back.
-Noise variance             Mean of \|H_LS - H_5tap\|^2 over the 1,112 tones
-                           from k = 3 to 558 in each half, divided by 46/64.
-                           A midamble does not change it.
+Noise ratio                q = (P - 2 S) / (2 S) over the bins that pass
+                           the weak-tone test, with C summed in the eight
+                           groups of \|b\| and S the sum of their
+                           magnitudes, floored at 0. A rejected estimate
+                           keeps the q of the set in force.
+Noise variance             q M / (1 + q), with M the mean \|H_LS\|^2 over
+                           k = 12 to 550 of the CE symbol and q that of the
+                           set taken at the CE slot. A midamble does not
+                           change it.
+Smoothing choice           The residual r (mean \|H_LS - H_5tap\|^2 over the
+                           1,112 tones k = ±3 to ±558, divided by 46/64) is
+                           measured on every stored CE symbol. The next CE
+                           symbol is smoothed when SMOOTH_ENABLE is set and
+                           r <= 2 sigma_n^2 held on the last stored one. The
+                           first CE symbol of a run, and of a superframe
+                           that a test names as the first after a reset
+                           (``fresh_sf``), is not smoothed.
+Estimate error             e(k) = sigma_n^2 without smoothing, and
+                           c(k) sigma_n^2 + D with it, with D from groups of
+                           16 tones of each half and 1.6 D on k = ±1 and
+                           ±560
 Midamble refresh           LS values of the T1 window on the populated half,
                            with the ramp of the predicted timing removed,
                            rotated by -arg(sum H_pair H_stored*) and then
-                           smoothed like the CE. Skipped when either window
-                           holds a saturated sample.
+                           smoothed when the CE symbol was. Skipped when
+                           either window holds a saturated sample.
 Equalizer                  MMSE, common phase error from all 56 pilots
 Residual-offset loop       Section 5.8 in double precision, integrator
                            added before the delta is formed. A DATA slot
@@ -188,7 +206,25 @@ Loop clear                 A passing estimate is armed 575 cycles after the
                            estimate clears nothing.
 Pilot EVM                  Mean of \|y_p - P_p\|^2 after the common phase
                            is removed. A data symbol above 0.125 is erased.
-Noise after equalization   sigma^2 \|H\|^2 / (\|H\|^2 + sigma^2)^2 per tone
+Noise after equalization   f (sigma_n^2 + e(k)) \|H\|^2 /
+                           (\|H\|^2 + sigma_n^2)^2 per tone, floored at
+                           10^-200 so that a stream without noise (q = 0)
+                           gives saturated LLRs and not a division by zero
+Noise factor               f = max(1, E / E_p) from all 56 pilots of a data
+                           symbol that is not erased, 1 for the header and
+                           erased symbols
+Header across a slip       A header whose own pilots show a slip is not
+                           erased by it nor by its pilot EVM. Its common
+                           phase and tones are taken again with the moved
+                           tau, and the slip erases the later symbols of
+                           its epoch.
+EVM loss                   Data symbols in a row with a pilot EVM above
+                           evm_loss (0.25) are counted over superframes whose
+                           header passed, or over every superframe when
+                           hdr_fail_max is 0. A symbol without valid pilots
+                           leaves the count as it is. At evm_loss_count (16)
+                           the lock is lost, the superframe's later symbols
+                           are still formed, and the next sync acquires.
 est_rejected               Set on every data symbol of a superframe whose
                            preamble estimate was rejected, and on the data
                            symbols after a rejected midamble estimate
@@ -201,6 +237,12 @@ average with a 9/8 noise scale, the mean of both pair windows for the
 refresh, a swap at the window start and the preamble's coarse offset for
 every midamble. The smoother no longer shortens at the band edge, which
 had biased the estimate of the outermost data tones.
+
+Two settings of the model are not states of the design. ``fresh_sf``
+names the superframes whose CE symbol is the first stored after a reset
+that the testbench applies, and ``smooth_first`` smooths the first CE
+symbol of a run as in steady state. Only the loop and timing cases of
+``model_self`` set the latter.
 
 The model uses the reset values of the configuration fields in the
 interface specification: im_beta_max 0.9375, image_max 0.5 and spread_max
@@ -232,12 +274,18 @@ Figure                                                  Value
 Residual image, 18 cases, no window (worst)             39.8 dB
 Residual image, 18 cases, Hamming window (worst)        57.1 dB
 Residual image at fractional offsets of 0.05 (worst)    57.7 dB
-MSE of beta-hat, psi 15 degrees, eta 15 %, 40 dB        -57.5 dB
-MSE of beta-hat, psi 15 degrees, eta 15 %, 20 dB        -46.4 dB
-1024-QAM EVM at 32 dB SNR, 10.3 dB image, 2.3 sc        -33.6 dB
-EVM with an ideal channel (converter only)              -62.5 dB
+MSE of beta-hat, psi 15 degrees, eta 15 %, 40 dB        -56.1 dB
+MSE of beta-hat, psi 15 degrees, eta 15 %, 20 dB        -46.7 dB
+1024-QAM EVM at 32 dB SNR, 10.3 dB image, 2.3 sc        -31.6 dB
+EVM with an ideal channel (converter only)              -60.4 dB
 Spread at 10 dB SNR, 6 dB image, offset 0.45 (worst)    0.051
 ======================================================  ==================
+
+The EVM and ideal-channel figures come from a single superframe, whose CE
+symbol is not smoothed because it is the first after a reset. Smoothed,
+the 1024-QAM figure was -33.5 dB. The residual-image figures were not
+measured again for this revision, which leaves the estimator's own path
+unchanged.
 
 The 18 image cases cover image rejection of 6, 10.3 and 24.4 dB, offsets of
 0.05 and 0.45 subcarrier plus 0 and 4 whole subcarriers of either sign, at
@@ -365,6 +413,11 @@ Sign                     Equal to the model where \|model\| > 8
 Magnitude                \|seen - model\| <= 4 + \|model\| / 4
 Hard decision            In tests that ask for it, every LLR sign equal to
                          the sent bit and no LLR of zero
+Soft-bit calibration     In tests that ask for it (``llr_calibration``),
+                         per superframe, the unerased LLRs whose sign
+                         contradicts the sent bit number at most twice the
+                         sum of 1 / (1 + exp(\|L\|)) over those LLRs, plus
+                         20
 Truncation               Only within a soft reset, every LLR erased from
                          the first truncated beat, counted as dropped
 Gain steps               No request rises from 64 cycles into the pair to
@@ -384,6 +437,11 @@ Counters                 At the end, SYM_DELIVERED equals the whole
                          corrupted header and the symbols missing where
                          drops are allowed.
 =======================  ===================================================
+
+The calibration limit was four times the prediction until the soft bits
+took the channel estimate's error and the per-symbol noise factor into
+their variance (section 4.4 of the specification). It is now twice the
+prediction.
 
 The sign margin of 8 keeps decisions that noise can move between the model
 and the design out of the sign check. The magnitude tolerance allows for
@@ -472,8 +530,9 @@ model_self        Ideal channel recovers every bit for all six modulations.
                   without noise the timing loop follows the true timing
                   within 0.02 sample, the windows stay within the move
                   threshold, 256-QAM carries no bit error, and the midamble
-                  offsets lie within 0.001 subcarrier. Reports beta-hat MSE
-                  and 1024-QAM EVM.
+                  offsets lie within 0.001 subcarrier. The loop and timing
+                  cases smooth their single CE symbol as in steady state.
+                  Reports beta-hat MSE and 1024-QAM EVM.
 model_papr        Peak-to-average of 4,096 data symbols of each modulation
                   and of 2,002 header words (1,000 valid, 1,000 random, all
                   zeros, all ones) from the testbench's transmitter. Every
@@ -481,11 +540,19 @@ model_papr        Peak-to-average of 4,096 data symbols of each modulation
                   (limit 12.60 dB, worst header 11.53 dB)
 model_llr_calib   Wrong soft-bit signs against the count that the LLR
                   magnitudes predict, on a fixed channel at an offset of 16/7
-                  subcarrier. Ratio within 1.6 for 1024-QAM at 30 dB and
-                  256-QAM at 26 dB with smoothing on. The channel estimate's
-                  own error is 0.219 ± 0.05 of the noise with smoothing and
-                  1.0 ± 0.15 without. Reports the phase-noise and
-                  unsmoothed cases and an offset of -4.167 without a limit
+                  subcarrier, four superframes of 24 data symbols a case.
+                  Ratio within 1.6 for 1024-QAM at 30 dB, 256-QAM at 26 dB
+                  and 1024-QAM at 30 dB with smoothing off. The channel
+                  estimate's own error is 0.219 ± 0.05 of sigma_n^2 on the
+                  smoothed superframes and 1.0 ± 0.15 without smoothing.
+                  The rule of ``llr_calibration`` holds in every superframe
+                  of 1024-QAM and 256-QAM at 40 dB with 450 Hz of phase
+                  noise, 1024-QAM at 32 dB with every impairment (10.3 dB
+                  image, three echoes, 450 Hz, DC, +20 ppm), and 64-QAM and
+                  256-QAM at 35 dB on a first path 6 dB down 240 samples
+                  ahead, whose CE symbols must not be smoothed. Reports an
+                  offset of -4.167 without a limit. Fails, see the known
+                  issues
 ================  ============================================================
 
 5.2 Top-level tests
@@ -767,8 +834,9 @@ top_slip_in_ce_edge           The same within 200 samples of either end of the w
 top_slip_in_ce_sweep          The same with the slip's place and direction set by the       DR-22
                               seed, 11 seeds across the window in CI and the whole
                               window in steps of 64 samples in make test-long
-top_slip_in_ce_lost           Seed 35 of the sweep, where the design returns to search      DR-22
-                              by the EVM-loss rule. Fails (see the known issues)
+top_slip_in_ce_lost           Seed 35 of the sweep, whose header window shows the slip.     DR-22
+                              Lock kept unless the model loses it by the EVM-loss rule.
+                              Fails (see the known issues)
 top_first_path_far            A first path 248 samples ahead with no back-off. Windows      DR-26
                               on the first path, LLRs against the model
 top_two_path_bits             The channel of top_two_path with hard decisions against       DR-32
@@ -896,8 +964,16 @@ assumed as stated by the testbench.
 * The smoother is taken to run on each half of the band separately, with
   k = ±1 and ±560 as the edge tones and k = ±2 and ±559 next to them. This
   is the only reading that leaves 1,112 tones for the 5-tap residual.
-* A midamble refresh is taken to pass through the same smoother as the CE
-  symbol and to leave the noise variance as the CE symbol set it.
+* A data symbol without valid pilots (erased on input or by the slip rule)
+  is taken to leave the EVM-loss count as it is, because it has no pilot
+  EVM.
+* A noise ratio of 0 gives a noise variance of 0, and the LLR variance of
+  section 4.4 of the specification is then 0. The model floors it, so the
+  LLRs saturate.
+* The lock loss of the EVM-loss rule is taken to abandon the rest of its
+  superframe's slots. The scenario then expects any of that superframe's
+  symbols, and the counter checks that rest on whole superframes are not
+  made.
 * The noise variance after equalization is taken as the variance of the
   noise term of the MMSE output, sigma^2 \|H\|^2 / (\|H\|^2 + sigma^2)^2.
 * A read in the first cycle after rst_n is taken to be held off with
