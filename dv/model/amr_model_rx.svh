@@ -881,7 +881,7 @@ class amr_model_rx;
       h[k] = c_scale(y[bin_of(k)], amr_model_seq::ce_value(a));
     end
 
-    // Noise variance
+    // Mean power over the tones of the preamble pair
     for (int k = 12; k <= 550; k++) power += c_abs2(h[k]);
     power /= 539.0;
 
