@@ -685,7 +685,9 @@ the following:
   sample is saturated and no slip is sent.
 
 Lock losses are read where the last superframe of the stream ends,
-because the missing next sync takes the lock away afterwards. The drift
+because the missing next sync takes the lock away afterwards. Each lock
+loss of the model's EVM-loss rule is expected on top of those that the
+scenario causes. The drift
 runs set HOLDOVER_MAX to 0, so that a run ends without carrying a full
 superframe forward.
 
