@@ -748,10 +748,10 @@ class amr_model_rx;
     end
     e.used   = rho.size();
 
-    // Noise ratio over the same bins. Both windows hold the same tones, so
-    // what P holds beyond 2 S is the difference between them. C is summed
-    // in eight groups of |b|, so that the sample clock's ramp across the
-    // band does not cancel part of it.
+    // Noise ratio over every candidate bin, weak or not, because noise is
+    // equal in every bin and the weak-tone test would keep only the strong
+    // ones. C is summed in eight groups of |b|, so that the sample clock's
+    // ramp across the band does not cancel part of it.
     begin
       real   p = 0.0, sum = 0.0;
       cplx_r group[8];
@@ -759,7 +759,6 @@ class amr_model_rx;
       foreach (used_bins[i]) begin
         int b = used_bins[i];
         int j = (((b < 0) ? -b : b) - 12) / 67;
-        if (p1[i] < thr) continue;
         if (j > 7) j = 7;
         p += p1[i] + c_abs2(r2[bin_of(b)]);
         group[j] = c_add(group[j], c_mul(c_conj(r1[bin_of(b)]), r2[bin_of(b)]));
