@@ -46,23 +46,6 @@ commit. The review record (section 4) gives the detector cases in full.
        superframe). The design at this commit does not carry the factor or
        the estimate error, and its LLRs are up to 31 where the model's are
        17 to 21 (``top_e2e``, ``top_evm``).
-   * - Noise ratio biased low with the window on
-     - Section 6.3 of the specification forms q over the bins that pass the
-       weak-tone test. With the Hamming window on (its reset value), a bin
-       whose two neighbours carry the same training value as itself keeps
-       0.0064 of a tone's power and fails that test, which leaves about 379
-       of the 539 bins. The noise is the same in every bin, so q over the
-       stronger bins that remain is about 0.75 of the noise ratio. On a flat
-       channel at 30 dB the model's r / sigma_n^2 is 1.21 to 1.44 with the
-       window and 0.95 to 1.01 without it, and sums over all 539 bins of the
-       same samples give q within 6 % of the unwindowed figure. The noise
-       factor takes most of the error back (a mean of 1.16 to 1.32 on white
-       noise), but the estimate error measures 0.31 and 1.33 of
-       sigma_n^2 where 0.22 and 1.0 are specified (``model_llr_calib``,
-       fails), and the smoothing bound of 2 sigma_n^2 is reached at lower
-       distortion than intended. Forming P and C over every bin with
-       12 <= \|b\| <= 550 removes the bias. With that change the model
-       measures 0.204 and 0.988 and ``model_llr_calib`` passes.
    * - Gain step before a sync report in SEARCH (DR-33)
      - A gain step requested up to 14 cycles before a sync report (46 with
        a first path 255 ahead) lands inside the T1 capture, so T1 and T2
@@ -99,11 +82,6 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
        decisions are wrong (DR-32) and no packet matches the model. The
        model, with the noise variance of section 5.7, equalizes both
        superframes at -30.0 and -31.6 dB with no bit error.
-   * - ``model_llr_calib``
-     - The estimate error measures 0.307 of sigma_n^2 with smoothing
-       (limit 0.219 ± 0.05) and 1.327 without (limit 1.0 ± 0.15), because
-       the noise ratio is biased low with the window on (section 1). The
-       wrong-sign limits of the test hold in every case.
    * - ``top_slip_in_ce_lost``
      - Seed 35 of the CE-window slip sweep, with the slip 1,088 samples into
        the window. The header window lies wholly after the slip and shows
