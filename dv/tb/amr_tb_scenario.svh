@@ -539,16 +539,8 @@ class amr_tb_scenario_checks;
       env.sb.fail($sformatf("counter %s is %0d, expected %0d to %0d", name, value, low, high));
   endtask
 
-  // Resets and enables the receiver for a run without holdover after the
-  // last superframe, which would take longer than the run itself. With
-  // evm_checks off, neither the pilot-EVM erasure nor the EVM loss of lock
-  // can fire.
   // Two paths spread samples apart, the first 6 dB below the later, at
-  // 35 dB SNR with image and phase noise kept small, and channel smoothing
-  // off, as the specification requires for a path this far from the first.
-  // The EQ_LOOP value clears only SMOOTH_ENABLE.
-  localparam logic [31:0] EQ_LOOP_UNSMOOTHED = 32'h0014_0F28;
-
+  // 35 dB SNR with image and phase noise kept small
   static function void two_path_stream(amr_tb_scenario sc, int spread, int superframes,
                                        mod_e mod);
     int    delays[$] = '{0, spread};
@@ -564,14 +556,45 @@ class amr_tb_scenario_checks;
     gains.push_back(c_make(0.0, 1.0));
     sc.channel.set_taps(delays, gains);
     repeat (superframes) void'(sc.add_sf(mod));
-    sc.rx_cfg.smooth_enable = 0;
   endfunction
 
+  // The spread of 240 samples is the prefix less the back-off, the largest
+  // that leaves every window free of the neighbouring symbols. The receiver
+  // keeps its reset configuration and chooses the smoothing itself. With
+  // bits set, the soft bits are also judged against the bits sent: every
+  // hard decision up to 64-QAM, and for denser constellations no confident
+  // sign against the bit and no more wrong signs than the magnitudes admit.
+  static task two_path(amr_tb_env env, int n_data, int superframes, mod_e mod, bit bits = 0);
+    amr_tb_scenario sc = new(env.seed);
+
+    sc.n_data = n_data;
+    two_path_stream(sc, N_CP - 16, superframes, mod);
+    sc.build();
+
+    start_without_holdover(env, sc);
+    env.sb.hard_check = bits && mod <= MOD_QAM64;
+    amr_tb_timing_log::keep_packets = bits;
+    env.play();
+    env.drain();
+
+    expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
+    if (bits) void'(llr_calibration(env, .confident_check(1)));
+  endtask
+
+  // Channel smoothing off in the design. The model must have been run with
+  // it off too. The EQ_LOOP value clears only SMOOTH_ENABLE.
+  localparam logic [31:0] EQ_LOOP_UNSMOOTHED = 32'h0014_0F28;
+
   static task start_unsmoothed(amr_tb_env env, amr_tb_scenario sc);
+    if (sc.rx_cfg.smooth_enable) $fatal(1, "the model was run with smoothing on");
     start_without_holdover(env, sc);
     env.apb.write(SCN_REG_EQ_LOOP, EQ_LOOP_UNSMOOTHED);
   endtask
 
+  // Resets and enables the receiver for a run without holdover after the
+  // last superframe, which would take longer than the run itself. With
+  // evm_checks off, neither the pilot-EVM erasure nor the EVM loss of lock
+  // can fire.
   static task start_without_holdover(amr_tb_env env, amr_tb_scenario sc, bit evm_checks = 1);
     env.start(sc);
     env.holdover_max = 0;
@@ -676,9 +699,15 @@ class amr_tb_scenario_checks;
   // superframe the number of LLRs whose sign contradicts the bit sent is
   // compared with the number that their magnitudes predict, the sum of
   // 1 / (1 + exp(|L|)) at the default LLR scale. Returns the largest ratio.
-  static function real llr_calibration(amr_tb_env env, real limit = 4.0, int allowance = 20);
+  // A wrong sign at |L| of CONFIDENT_LLR or more has odds of about 1 in
+  // 9 x 10^6, so none is expected in a run of a few 10^5 soft bits, and with
+  // confident_check set any such sign fails.
+  localparam int CONFIDENT_LLR = 16;
+
+  static function real llr_calibration(amr_tb_env env, real limit = 4.0, int allowance = 20,
+                                       bit confident_check = 0);
     real predicted[int], ratio, worst = 0.0;
-    int wrong[int], count_[int];
+    int wrong[int], confident[int], count_[int];
     int first_seq = -1;
     foreach (amr_tb_timing_log::packets[i]) begin
       amr_tb_llr_packet p = amr_tb_timing_log::packets[i];
@@ -692,6 +721,7 @@ class amr_tb_scenario_checks;
       if (!count_.exists(sf)) begin
         predicted[sf] = 0.0;
         wrong[sf] = 0;
+        confident[sf] = 0;
         count_[sf] = 0;
       end
       count_[sf]++;
@@ -701,21 +731,34 @@ class amr_tb_scenario_checks;
         v = p.llr[j];
         if (v == amr_tb_llr_packet::ERASED || v == 0) continue;
         predicted[sf] += 1.0 / (1.0 + $exp(r_abs(v)));
-        if (sym.bits[j] == 0 && v < 0 || sym.bits[j] == 1 && v > 0) wrong[sf]++;
+        if (sym.bits[j] == 0 && v < 0 || sym.bits[j] == 1 && v > 0) begin
+          wrong[sf]++;
+          if (v >= CONFIDENT_LLR || v <= -CONFIDENT_LLR) confident[sf]++;
+        end
       end
     end
+    if (count_.size() == 0) env.sb.fail("LLR calibration: no unerased packet was kept");
     foreach (count_[sf]) begin
+      mod_e mod = mod_e'(env.sc.stream.sf[sf].modulation);
       ratio = (wrong[sf] + 1.0) / (predicted[sf] + 1.0);
       if (ratio > worst) worst = ratio;
       $display(
-          "LLR calibration, superframe %0d: %0d packets, %0d signs against the bits sent, %.1f predicted by the magnitudes",
-          sf, count_[sf], wrong[sf], predicted[sf]);
+          "LLR calibration, superframe %0d (%s): %0d packets, %0d signs against the bits sent, %.1f predicted by the magnitudes, ratio %.2f, %0d wrong with |LLR| >= %0d",
+          sf, mod.name(), count_[sf], wrong[sf], predicted[sf], ratio,
+          confident[sf], CONFIDENT_LLR);
       if (wrong[sf] > limit * predicted[sf] + allowance)
         env.sb.fail($sformatf(
                     "superframe %0d: %0d LLR signs against the bits sent where the magnitudes predict %.1f",
                     sf,
                     wrong[sf],
                     predicted[sf]
+                    ));
+      if (confident_check && confident[sf] > 0)
+        env.sb.fail($sformatf(
+                    "superframe %0d: %0d LLR signs against the bits sent with |LLR| of %0d or more",
+                    sf,
+                    confident[sf],
+                    CONFIDENT_LLR
                     ));
     end
     return worst;
@@ -806,7 +849,8 @@ class amr_tb_scenario_checks;
     end
   endfunction
   // One 1024-QAM superframe of 1,024 data symbols at a sample-clock
-  // offset, with every impairment on; drift alone erases nothing
+  // offset, with every impairment on. Drift alone erases nothing, and the
+  // soft bits stay calibrated.
   static task full_superframe_drift(amr_tb_env env, real ppm);
     amr_tb_scenario     sc = new(env.seed);
     amr_tb_timing_check tc;
@@ -834,6 +878,7 @@ class amr_tb_scenario_checks;
     after_midamble.first_index = 0;
     after_midamble.last_index = 9;
     after_midamble.period = 64;
+    amr_tb_timing_log::keep_packets = 1;
     play_counting_losses(env, 0);
     env.drain();
 
@@ -842,6 +887,7 @@ class amr_tb_scenario_checks;
     expect_count(env, SCN_EVENT_CH_REFRESH_SKIPPED, "CH_REFRESH_SKIPPED", 0, 0);
     tc = timing(env);
     pilot_evm(env);
+    void'(llr_calibration(env));
   endtask
   // Back-to-back superframes at a sample-clock offset with one echo; drift
   // alone erases nothing and takes no slip

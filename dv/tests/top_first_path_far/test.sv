@@ -20,6 +20,10 @@ package amr_test_pkg;
       sc.n_data = 20;
       amr_tb_scenario_checks::two_path_stream(sc, SPREAD, 3, MOD_QPSK);
       sc.rx_cfg.backoff = 0;
+
+      // Smoothing stays off here, so that one top-level run keeps
+      // SMOOTH_ENABLE clear
+      sc.rx_cfg.smooth_enable = 0;
       sc.build();
 
       amr_tb_scenario_checks::start_unsmoothed(env, sc);
