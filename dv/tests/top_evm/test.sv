@@ -80,10 +80,13 @@ package amr_test_pkg;
       env.evm.add_group("DC worst offsets", 2, 5, 0.5);
       foreach (part_eps[i])
       if (i >= 2) env.evm.add_group($sformatf("offset %.2f", part_eps[i]), i, i);
+      amr_tb_timing_log::keep_packets = 1;
       env.power_on_reset();
       env.configure();
       env.play();
       env.drain();
+
+      void'(amr_tb_scenario_checks::llr_calibration(env));
     endtask
   endclass
 endpackage
