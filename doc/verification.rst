@@ -411,6 +411,34 @@ superframes, optionally restricted to a range of data_index (modulo the
 midamble period for the symbols after each midamble), and check each
 group's two figures against a limit. The requirement's limit is 0.5 dB.
 
+3.6 Soft-bit calibration
+------------------------
+
+The soft bits of the design are also judged against the bits sent, without
+the model. Over the unerased packets of each superframe the number of LLRs
+whose sign contradicts the bit sent (wrong signs) is counted, and so is the
+number that their magnitudes predict, the sum of 1 / (1 + exp(\|L\|)) over
+the same LLRs at the reset value of ``LLR_SCALE``. LLRs of zero and erased
+LLRs are left out. The checks of ``llr_calibration`` are listed in the next
+table.
+
+======================  ====================================================
+Check                   Rule
+======================  ====================================================
+Calibration             Wrong signs at most 4 times the predicted count
+                        plus 20, in every superframe
+Confident signs         Where a test asks for it, no wrong sign with
+                        \|L\| of 16 or more, whose odds are about 1 in
+                        9 x 10^6
+Kept packets            At least one unerased packet
+======================  ====================================================
+
+Every run of a test with the check prints, for each superframe, its
+modulation, the wrong signs, the predicted count, their ratio and the wrong
+signs with \|L\| of 16 or more. The check bounds over-confident soft bits
+only. Pessimistic soft bits, which predict more wrong signs than occur, are
+reported and not judged.
+
 4. Port checks
 ==============
 
@@ -536,7 +564,7 @@ top_stall         Four superframes, N_data 66. TREADY low   Output buffer,
                   2 and 3.
 top_drift         1024-QAM over one superframe of 1,024     SR-2, DR-13,
                   data symbols at +20 ppm, 32 dB SNR,       DR-16
-                  with image, offset, multipath, phase
+                  with image, offset, multipath, phase      calibration
                   noise and DC. See section 5.4.
 top_slip_late     A slip in the last data symbol of a       SR-4
                   superframe. The next two superframes are
@@ -550,7 +578,8 @@ top_evm           Six 1024-QAM superframes at 32 dB SNR,    Requirements'
                   subcarrier, 2 to 5 at 0.57, 1.71, 2.86
                   and 4.0 subcarriers with a drawn sign.
                   EVM of each part within 0.5 dB of the
-                  model. Seeds 1, 2 and 3.
+                  model, soft-bit calibration (section
+                  3.6). Seeds 1, 2 and 3.
 top_hdr_clip      One superframe, N_data 64, the gain set   DR-11
                   so that the largest data sample just
                   reaches full scale on the rails and in
@@ -565,6 +594,17 @@ top_hdr_clip_adc  The same with the gain set on the         Corrector
 top_mid_result    N_data 65. Data symbols 0 to 63 take the  Midamble set
                   preamble's coefficient set and symbol 64  timing
                   the last midamble's. Seeds 1 and 2.
+top_pn_calib      Six superframes of N_data 64, 1024-QAM    Noise factor,
+                  and 256-QAM in turn, at 40 dB SNR with    soft-bit
+                  450 Hz phase noise, image rejection 6 to  calibration
+                  24.4 dB, an offset of 0.05 to 0.45
+                  subcarrier plus whole ones, two or three
+                  echoes, DC of 15 to 40 codes per rail,
+                  and the reset configuration. No symbol
+                  erased, EVM of each superframe within
+                  0.5 dB of the model, soft-bit
+                  calibration (section 3.6). Seeds 1, 2
+                  and 3.
 ================  ========================================  ==================
 
 The FFT output banking (SR-6), the estimator deadline (DR-1), the pilot
@@ -648,6 +688,7 @@ top_drift                 One superframe of 1,024 1024-QAM data          DR-13,
                           of all data symbols and of the first ten
                           after each midamble, and the pilot EVM of
                           the latter, within 0.5 dB of the model.
+                          Soft-bit calibration (section 3.6).
 top_drift_m20 (long)      The same at -20 ppm                            DR-16
 top_drift_p1 (long)       The same at +1 ppm
 top_drift_short           48 superframes of N_data 1 at +20 ppm back     DR-15
@@ -722,8 +763,10 @@ top_reset_gain            The scenario of top_reset with a gain-step     Gain
                           and none in its sync slot when the one
                           before was delivered with no reset between.
 top_two_path              Two paths 240 samples apart (the prefix less   Timing
-                          the back-off), the later 6 dB stronger. No     on the
-                          symbol erased, LLRs against the model.         first path
+                          the back-off), the later 6 dB stronger, at     on the
+                          the reset configuration, so the receiver       first path,
+                          chooses the smoothing. No symbol erased,       smoothing
+                          LLRs against the model.                        choice
 top_recovery_retime       top_recovery with impairments drawn so that    Saturation
                           the DC removal saturates a sample of a data    in the
                           symbol of the re-timed superframe, which       conditioning
@@ -769,10 +812,16 @@ top_slip_in_ce_sweep          The same with the slip's place and direction set b
                               window in steps of 64 samples in make test-long
 top_slip_in_ce_lost           Seed 35 of the sweep, where the design returns to search      DR-22
                               by the EVM-loss rule. Fails (see the known issues)
-top_first_path_far            A first path 248 samples ahead with no back-off. Windows      DR-26
-                              on the first path, LLRs against the model
-top_two_path_bits             The channel of top_two_path with hard decisions against       DR-32
-                              the sent bits. Fails (see the known issues)
+top_first_path_far            A first path 248 samples ahead with no back-off and           DR-26
+                              SMOOTH_ENABLE clear. Windows on the first path, LLRs
+                              against the model
+top_two_path_bits             The channel of top_two_path, 64-QAM at 35 dB SNR at the       DR-32
+                              reset configuration. Every hard decision equal to the sent
+                              bit, soft-bit calibration with confident signs (section
+                              3.6)
+top_two_path_bits256          The same with 256-QAM, whose weakest tones make hard          DR-32
+                              decision errors. Soft-bit calibration with confident
+                              signs. Seeds 1 and 2
 ============================  ============================================================  ======
 
 6. Measured EVM
