@@ -425,7 +425,7 @@ table.
 ======================  ====================================================
 Check                   Rule
 ======================  ====================================================
-Calibration             Wrong signs at most 4 times the predicted count
+Calibration             Wrong signs at most twice the predicted count
                         plus 20, in every superframe
 Confident signs         Where a test asks for it, no wrong sign with
                         \|L\| of 16 or more, whose odds are about 1 in
