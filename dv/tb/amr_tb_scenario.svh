@@ -222,6 +222,8 @@ class amr_tb_scenario;
           r.header_ok, r.est_rejected);
       $display("    expect %s, model EVM %.1f dB, model bit errors %0d", expect_sf[i].name(),
                r.sym.size() ? db10(evm / r.sym.size()) : 0.0, errs);
+      $display("    model noise variance %.2f dB, noise ratio %.2f dB, residual %.2f dB, smoothed %0d",
+               db10(r.sigma2), db10(r.noise_ratio), db10(r.resid), r.smoothed);
     end
   endfunction
 endclass
