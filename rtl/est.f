@@ -6,5 +6,6 @@ rtl/est/amr_est_offset.sv
 rtl/est/amr_est_passes.sv
 rtl/est/amr_est_coef.sv
 rtl/est/amr_est_checks.sv
+rtl/est/amr_est_noise.sv
 rtl/est/amr_est_post.sv
 rtl/est/amr_iq_estimator.sv

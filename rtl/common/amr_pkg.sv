@@ -73,7 +73,15 @@ package amr_pkg;
   localparam int unsigned NOISE_MANT_W = 11;
   localparam int unsigned NOISE_EXP_W = 5;
   localparam int unsigned NOISE_VAR_W = NOISE_MANT_W + NOISE_EXP_W;
-  localparam int unsigned NOISE_RATIO_W = 16;
+
+  // Noise ratio of the training pair as mantissa x 2^-(exponent + 10), with
+  // the mantissa in bits 10 to 0 and the exponent in bits 15 to 11. The
+  // mantissa is normalized (bit 10 set) below exponent 31, so the format
+  // holds 11 bits from 2047/1024 down to 2^-31.
+  localparam int unsigned NOISE_RATIO_MANT_W = 11;
+  localparam int unsigned NOISE_RATIO_EXP_W = 5;
+  localparam int unsigned NOISE_RATIO_BIAS = 10;
+  localparam int unsigned NOISE_RATIO_W = NOISE_RATIO_MANT_W + NOISE_RATIO_EXP_W;
 
   // Sample-clock timing
   localparam int unsigned SLOT_NUM_W = 8;

@@ -7,6 +7,7 @@ module amr_est_post
 #(
     parameter int unsigned RHO_SUM_W = 26,
     parameter int unsigned ACC_W = 32,
+    parameter int unsigned WIDE_W = 43,
     parameter int unsigned COUNT_W = 10
 ) (
     input  logic                                      clk,
@@ -22,8 +23,9 @@ module amr_est_post
     input  logic signed [         1:0][RHO_SUM_W-1:0] lane_post_rho_re,
     input  logic signed [         1:0][RHO_SUM_W-1:0] lane_post_rho_im,
     input  logic        [         1:0][    ACC_W-1:0] lane_post_rho_power,
-    input  logic signed [         1:0][    ACC_W-1:0] lane_post_moose_re,
-    input  logic signed [         1:0][    ACC_W-1:0] lane_post_moose_im,
+    input  logic signed [         1:0][   WIDE_W-1:0] lane_post_moose_re,
+    input  logic signed [         1:0][   WIDE_W-1:0] lane_post_moose_im,
+    input  logic        [         1:0][   WIDE_W-1:0] lane_post_power,
     input  logic        [         1:0][  COUNT_W-1:0] lane_post_count,
     output logic                                      post_valid,
     output est_result_t                               post_result
@@ -43,7 +45,7 @@ module amr_est_post
   localparam int unsigned ROOT_W = 16;
   localparam int unsigned CORDIC_W = 18;
   localparam int unsigned ANG_W = 16;
-  localparam int unsigned MOOSE_W = ACC_W + 1;
+  localparam int unsigned MOOSE_W = WIDE_W + 1;
   localparam int unsigned POWER_SUM_W = ACC_W + 1;
   localparam int unsigned EPS16_W = 24;
   localparam int unsigned PASSES = 4;
@@ -180,36 +182,39 @@ module amr_est_post
   // State
   // ==========================================================================
 
-  state_e                        state_q;
-  logic        [            1:0] pass_q;
-  logic signed [    RHO_SUM_W:0] sum_rho_re_q;
-  logic signed [    RHO_SUM_W:0] sum_rho_im_q;
-  logic        [POWER_SUM_W-1:0] sum_rho_power_q;
-  logic signed [    MOOSE_W-1:0] sum_moose_re_q;
-  logic signed [    MOOSE_W-1:0] sum_moose_im_q;
-  logic        [      COUNT_W:0] count_q;
-  logic        [    SHIFT_W-1:0] moose_shift_q;
-  logic        [      VAL_W-1:0] mant_q;
-  logic        [    SHIFT_W-1:0] shift_q;
-  logic signed [      VAL_W-1:0] rho_re_q;
-  logic signed [      VAL_W-1:0] rho_im_q;
-  logic signed [      VAL_W-1:0] cross_q;
-  logic        [       PROD_W:0] rho0_power_q;
-  logic signed [      VAL_W-1:0] beta_re_q;
-  logic signed [      VAL_W-1:0] beta_im_q;
-  logic signed [      VAL_W-1:0] alpha_re_q;
-  logic signed [      VAL_W-1:0] alpha_im_q;
-  logic signed [      VAL_W-1:0] coef_num_q      [4];
-  logic signed [     PROD_W+1:0] det_q;
-  logic        [       PROD_W:0] beta_power_q;
-  logic signed [     COEF_W-1:0] coef_q          [4];
-  logic                          offset_ready;
-  logic signed [      ANG_W-1:0] offset_frac16;
-  logic signed [    EPS16_W-1:0] offset_hat16;
-  logic signed [    EPS16_W-1:0] coarse16;
-  logic        [    MOOSE_W-2:0] moose_level;
-  logic        [    SHIFT_W-1:0] moose_msb;
-  logic        [      COUNT_W:0] count_sum;
+  state_e                          state_q;
+  logic        [              1:0] pass_q;
+  logic signed [      RHO_SUM_W:0] sum_rho_re_q;
+  logic signed [      RHO_SUM_W:0] sum_rho_im_q;
+  logic        [  POWER_SUM_W-1:0] sum_rho_power_q;
+  logic signed [      MOOSE_W-1:0] sum_moose_re_q;
+  logic signed [      MOOSE_W-1:0] sum_moose_im_q;
+  logic        [      MOOSE_W-1:0] sum_power_q;
+  logic        [        COUNT_W:0] count_q;
+  logic        [      SHIFT_W-1:0] moose_shift_q;
+  logic        [        VAL_W-1:0] mant_q;
+  logic        [      SHIFT_W-1:0] shift_q;
+  logic signed [        VAL_W-1:0] rho_re_q;
+  logic signed [        VAL_W-1:0] rho_im_q;
+  logic signed [        VAL_W-1:0] cross_q;
+  logic        [         PROD_W:0] rho0_power_q;
+  logic signed [        VAL_W-1:0] beta_re_q;
+  logic signed [        VAL_W-1:0] beta_im_q;
+  logic signed [        VAL_W-1:0] alpha_re_q;
+  logic signed [        VAL_W-1:0] alpha_im_q;
+  logic signed [        VAL_W-1:0] coef_num_q      [4];
+  logic signed [       PROD_W+1:0] det_q;
+  logic        [         PROD_W:0] beta_power_q;
+  logic signed [       COEF_W-1:0] coef_q          [4];
+  logic                            offset_ready;
+  logic signed [        ANG_W-1:0] offset_frac16;
+  logic signed [      EPS16_W-1:0] offset_hat16;
+  logic signed [      EPS16_W-1:0] coarse16;
+  logic        [      MOOSE_W-2:0] moose_level;
+  logic        [      SHIFT_W-1:0] moose_msb;
+  logic        [        COUNT_W:0] count_sum;
+  logic                            noise_ready;
+  logic        [NOISE_RATIO_W-1:0] noise_ratio;
 
   assign count_sum = (COUNT_W + 1)'(lane_post_count[0]) + (COUNT_W + 1)'(lane_post_count[1]);
 
@@ -320,7 +325,7 @@ module amr_est_post
         S_COEF_B: state_q <= S_COEF_C;
         S_COEF_C: state_q <= S_COEF_D;
         S_COEF_D: begin
-          if (offset_ready) begin
+          if (offset_ready && noise_ready) begin
             state_q <= S_EPS_A;
           end
         end
@@ -363,6 +368,7 @@ module amr_est_post
       )) + MOOSE_W'($signed(
           lane_post_moose_im[1]
       ));
+      sum_power_q <= MOOSE_W'(lane_post_power[0]) + MOOSE_W'(lane_post_power[1]);
       count_q <= count_sum;
     end
   end
@@ -524,12 +530,34 @@ module amr_est_post
   );
 
   // ==========================================================================
+  // Noise ratio
+  // ==========================================================================
+
+  amr_est_noise #(
+      .SUM_W  (MOOSE_W),
+      .MAG_W  (CORDIC_W + 1),
+      .SHIFT_W(SHIFT_W)
+  ) u_noise (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flush               (flush),
+      .post_noise_start    (state_q == S_PREP),
+      .post_noise_power    (sum_power_q),
+      .post_noise_moose_re (sum_moose_re_q),
+      .post_noise_moose_im (sum_moose_im_q),
+      .post_noise_mag_valid(cordic_valid && state_q != S_IDLE),
+      .post_noise_mag      (cordic_mag),
+      .post_noise_mag_shift(moose_shift_q),
+      .noise_post_ready    (noise_ready),
+      .noise_post_ratio    (noise_ratio)
+  );
+
+  // ==========================================================================
   // Offset and checks
   // ==========================================================================
 
   logic signed [EPS_W-1:0] eps_hat_round;
   logic signed [EPS_W-1:0] eps_frac_round;
-  logic                    post_unused;
   est_reject_t             reject;
 
   amr_est_offset #(
@@ -584,7 +612,6 @@ module amr_est_post
 
   assign eps_hat_round  = EPS_W'((offset_hat16 + EPS16_W'(8)) >>> 4);
   assign eps_frac_round = EPS_W'((EPS16_W'(offset_frac16) + EPS16_W'(8)) >>> 4);
-  assign post_unused    = ^{cordic_mag};
 
   always_ff @(posedge clk) begin
     if (state_q == S_CHECK) begin
@@ -597,6 +624,7 @@ module amr_est_post
       post_result.eps_frac     <= eps_frac_round;
       post_result.beta_re      <= BETA_W'(beta_re_q) <<< (BETA_FRAC - FRAC);
       post_result.beta_im      <= BETA_W'(beta_im_q) <<< (BETA_FRAC - FRAC);
+      post_result.noise_ratio  <= noise_ratio;
       post_result.reject       <= reject;
     end
   end

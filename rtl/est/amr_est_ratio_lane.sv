@@ -8,6 +8,7 @@ module amr_est_ratio_lane
     parameter int unsigned POWER_W = 32,
     parameter int unsigned RHO_SUM_W = 26,
     parameter int unsigned ACC_W = 32,
+    parameter int unsigned WIDE_W = 43,
     parameter int unsigned COUNT_W = 10
 ) (
     input  logic                        clk,
@@ -26,8 +27,9 @@ module amr_est_ratio_lane
     output logic signed [RHO_SUM_W-1:0] lane_post_rho_re,
     output logic signed [RHO_SUM_W-1:0] lane_post_rho_im,
     output logic        [    ACC_W-1:0] lane_post_rho_power,
-    output logic signed [    ACC_W-1:0] lane_post_moose_re,
-    output logic signed [    ACC_W-1:0] lane_post_moose_im,
+    output logic signed [   WIDE_W-1:0] lane_post_moose_re,
+    output logic signed [   WIDE_W-1:0] lane_post_moose_im,
+    output logic        [   WIDE_W-1:0] lane_post_power,
     output logic        [  COUNT_W-1:0] lane_post_count
 );
 
@@ -39,7 +41,6 @@ module amr_est_ratio_lane
   localparam int unsigned NUM_W = PROD_W + 2;
   localparam int unsigned POWER_SHIFT = 9;
   localparam int unsigned TONE_POWER_W = PROD_W - POWER_SHIFT;
-  localparam int unsigned MOOSE_SHIFT = 10;
   localparam int unsigned RHO_FRAC = 14;
   localparam int unsigned NUM_FRAC = 13;
   localparam int unsigned RHO_POWER_SHIFT = 2 * RHO_FRAC - 18;
@@ -241,21 +242,23 @@ module amr_est_ratio_lane
   // Stage 4 and 5: weak-tone test
   // ==========================================================================
 
-  logic                               valid_s4;
-  logic                               last_s4;
-  logic                               used_s4;
-  logic        [         POWER_W-1:0] scaled_power_s4;
-  logic signed [           NUM_W-1:0] num_re_s4;
-  logic signed [           NUM_W-1:0] num_im_s4;
-  logic signed [            PROD_W:0] moose_re_s4;
-  logic signed [            PROD_W:0] moose_im_s4;
-  logic                               valid_s5;
-  logic                               last_s5;
-  logic                               used_s5;
-  logic signed [           NUM_W-1:0] num_re_s5;
-  logic signed [           NUM_W-1:0] num_im_s5;
-  logic signed [PROD_W-MOOSE_SHIFT:0] moose_re_s5;
-  logic signed [PROD_W-MOOSE_SHIFT:0] moose_im_s5;
+  logic                      valid_s4;
+  logic                      last_s4;
+  logic                      used_s4;
+  logic        [POWER_W-1:0] scaled_power_s4;
+  logic signed [  NUM_W-1:0] num_re_s4;
+  logic signed [  NUM_W-1:0] num_im_s4;
+  logic signed [   PROD_W:0] moose_re_s4;
+  logic signed [   PROD_W:0] moose_im_s4;
+  logic        [ PROD_W-1:0] den_s4;
+  logic                      valid_s5;
+  logic                      last_s5;
+  logic                      used_s5;
+  logic signed [  NUM_W-1:0] num_re_s5;
+  logic signed [  NUM_W-1:0] num_im_s5;
+  logic signed [   PROD_W:0] moose_re_s5;
+  logic signed [   PROD_W:0] moose_im_s5;
+  logic        [ PROD_W-1:0] den_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,6 +292,7 @@ module amr_est_ratio_lane
       num_im_s4       <= num_im_s3;
       moose_re_s4     <= moose_re_s3;
       moose_im_s4     <= moose_im_s3;
+      den_s4          <= den_s3;
     end
   end
 
@@ -296,27 +300,33 @@ module amr_est_ratio_lane
     if (valid_s4) begin
       num_re_s5   <= num_re_s4;
       num_im_s5   <= num_im_s4;
-      moose_re_s5 <= (PROD_W - MOOSE_SHIFT + 1)'(moose_re_s4 >>> MOOSE_SHIFT);
-      moose_im_s5 <= (PROD_W - MOOSE_SHIFT + 1)'(moose_im_s4 >>> MOOSE_SHIFT);
+      moose_re_s5 <= moose_re_s4;
+      moose_im_s5 <= moose_im_s4;
+      den_s5      <= den_s4;
     end
   end
 
   // ==========================================================================
-  // Moose sum and tone count
+  // Moose sum, pair power and tone count
   // ==========================================================================
 
+  // Both sums are kept exact, because the noise ratio is the small
+  // difference between the power and twice the magnitude of the Moose sum.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_post_moose_re <= '0;
       lane_post_moose_im <= '0;
+      lane_post_power    <= '0;
       lane_post_count    <= '0;
     end else if (flush) begin
       lane_post_moose_re <= '0;
       lane_post_moose_im <= '0;
+      lane_post_power    <= '0;
       lane_post_count    <= '0;
     end else if (valid_s5 && used_s5) begin
-      lane_post_moose_re <= lane_post_moose_re + ACC_W'(moose_re_s5);
-      lane_post_moose_im <= lane_post_moose_im + ACC_W'(moose_im_s5);
+      lane_post_moose_re <= lane_post_moose_re + WIDE_W'(moose_re_s5);
+      lane_post_moose_im <= lane_post_moose_im + WIDE_W'(moose_im_s5);
+      lane_post_power    <= lane_post_power + WIDE_W'(den_s5);
       lane_post_count    <= lane_post_count + 1'b1;
     end
   end

@@ -22,6 +22,7 @@ module amr_iq_estimator
   localparam int unsigned POWER_W = 32;
   localparam int unsigned RHO_SUM_W = 26;
   localparam int unsigned ACC_W = 32;
+  localparam int unsigned WIDE_W = 43;
   localparam int unsigned COUNT_W = 10;
 
   // ==========================================================================
@@ -172,8 +173,9 @@ module amr_iq_estimator
   logic signed [1:0][RHO_SUM_W-1:0] lane_post_rho_re;
   logic signed [1:0][RHO_SUM_W-1:0] lane_post_rho_im;
   logic        [1:0][    ACC_W-1:0] lane_post_rho_power;
-  logic signed [1:0][    ACC_W-1:0] lane_post_moose_re;
-  logic signed [1:0][    ACC_W-1:0] lane_post_moose_im;
+  logic signed [1:0][   WIDE_W-1:0] lane_post_moose_re;
+  logic signed [1:0][   WIDE_W-1:0] lane_post_moose_im;
+  logic        [1:0][   WIDE_W-1:0] lane_post_power;
   logic        [1:0][  COUNT_W-1:0] lane_post_count;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
@@ -181,6 +183,7 @@ module amr_iq_estimator
         .POWER_W  (POWER_W),
         .RHO_SUM_W(RHO_SUM_W),
         .ACC_W    (ACC_W),
+        .WIDE_W   (WIDE_W),
         .COUNT_W  (COUNT_W)
     ) u_lane (
         .clk                (clk),
@@ -201,6 +204,7 @@ module amr_iq_estimator
         .lane_post_rho_power(lane_post_rho_power[lane]),
         .lane_post_moose_re (lane_post_moose_re[lane]),
         .lane_post_moose_im (lane_post_moose_im[lane]),
+        .lane_post_power    (lane_post_power[lane]),
         .lane_post_count    (lane_post_count[lane])
     );
   end
@@ -215,6 +219,7 @@ module amr_iq_estimator
   amr_est_post #(
       .RHO_SUM_W(RHO_SUM_W),
       .ACC_W    (ACC_W),
+      .WIDE_W   (WIDE_W),
       .COUNT_W  (COUNT_W)
   ) u_post (
       .clk                 (clk),
@@ -232,6 +237,7 @@ module amr_iq_estimator
       .lane_post_rho_power (lane_post_rho_power),
       .lane_post_moose_re  (lane_post_moose_re),
       .lane_post_moose_im  (lane_post_moose_im),
+      .lane_post_power     (lane_post_power),
       .lane_post_count     (lane_post_count),
       .post_valid          (post_valid),
       .post_result         (post_result)
