@@ -17,6 +17,9 @@ module amr_ch_lookup
     input  cplx_t      [TONES_PER_BEAT-1:0]                 rd_h,
     input  logic       [TONES_PER_BEAT-1:0]                 rd_bad,
     input  logic       [   NOISE_VAR_W-1:0]                 noise_var,
+    input  logic                                            smoothed,
+    input  fig_t       [TONES_PER_BEAT-1:0]                 distortion,
+    output logic       [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] look_k,
     output logic       [TONES_PER_BEAT-1:0]                 lk_rd_valid,
     output logic       [TONES_PER_BEAT-1:0]                 lk_pilot,
     output logic       [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] lk_index,
@@ -79,6 +82,7 @@ module amr_ch_lookup
   );
 
   assign look = tone_beat_t'(look_bits);
+  assign look_k = look.k;
   assign look_beat = look.first ? '0 : look_beat_q + BEAT_W'(1);
 
   always_comb begin
@@ -113,6 +117,10 @@ module amr_ch_lookup
     ch_eq_beat.h         <= rd_h;
     ch_eq_beat.h_bad     <= rd_bad;
     ch_eq_beat.noise_var <= noise_var;
+    ch_eq_beat.smoothed  <= smoothed;
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      ch_eq_beat.distortion[l] <= fig_float(distortion[l]);
+    end
   end
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// amr_ch_noise.sv : noise variance from the smoother residual
+// amr_ch_noise.sv : noise variance and smoothing choice of a CE symbol
 // ============================================================================
 
 module amr_ch_noise
@@ -8,47 +8,336 @@ module amr_ch_noise
 (
     input  logic                                        clk,
     input  logic                                        rst_n,
+    input  logic                                        ce_valid,
+    input  logic                                        ce_first,
+    input  logic                                        ce_last,
+    input  tone_beat_t                                  ce_beat,
+    input  logic        [ NOISE_RATIO_W-1:0]            ce_ratio,
+    input  logic                                        ce_smoothed,
     input  logic                                        smooth_valid,
     input  est_side_t                                   smooth_side,
     input  logic signed [TONES_PER_BEAT-1:0][ERR_W-1:0] smooth_err_re,
     input  logic signed [TONES_PER_BEAT-1:0][ERR_W-1:0] smooth_err_im,
     input  logic        [TONES_PER_BEAT-1:0]            smooth_interior,
-    output logic        [   NOISE_VAR_W-1:0]            noise_var
+    output logic                                        residual_valid,
+    output logic        [    TONE_IDX_W-1:0]            residual_active,
+    output logic        [    RES_BEAT_W-1:0]            residual_sum,
+    output logic                                        noise_publish,
+    output logic        [   NOISE_VAR_W-1:0]            noise_var,
+    output logic                                        noise_smoothed,
+    output logic                                        noise_smooth_next,
+    output fig_t                                        noise_sigma,
+    output fig_t                                        noise_sigma_edge
 );
 
-  // Noise from the 5-tap residual: 1112 interior tones, residual power
-  // 46/64 of the noise, squares taken 2^-6. Scale in Q16.
-  localparam int unsigned NOISE_DROP = 6;
-  localparam int unsigned NOISE_SCALE = 5248;
-  localparam int unsigned SCALE_W = 13;
-  localparam int unsigned SCALE_FRAC = 16;
-  localparam int unsigned NOISE_ACC_W = 40;
-  localparam int unsigned NORM_W = 16;
-  localparam int unsigned SHIFT_W = 6;
-  localparam int unsigned PROD_W = NORM_W + SCALE_W;
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
 
-  logic [   NOISE_ACC_W-1:0]       noise_beat_q;
-  logic                            noise_beat_valid_q;
-  logic                            noise_beat_last_q;
-  logic                            noise_beat_first_q;
-  logic [   NOISE_ACC_W-1:0]       noise_acc_q;
-  logic                            noise_done_q;
-  logic [        NORM_W-1:0]       noise_mant_q;
-  logic [       SHIFT_W-1:0]       noise_exp_q;
-  logic                            noise_norm_q;
-  logic [        PROD_W-1:0]       noise_prod_q;
-  logic [       SHIFT_W-1:0]       noise_prod_exp_q;
-  logic                            noise_prod_q_valid;
-  logic [   NOISE_VAR_W-1:0]       noise_var_q;
+  localparam int unsigned SQ_W = 2 * TONE_W;
+  localparam int unsigned POWER_ACC_W = SQ_W + 10;
+  localparam int unsigned RES_ACC_W = SQ_W + 11;
+  localparam int unsigned VAL_W = 16;
+  localparam int unsigned MANT_W = 18;
+  localparam int unsigned EXP_W8 = 8;
+  localparam int unsigned LEAD_W = 6;
 
-  // Squares, lane sums, pair sums and the beat sum, one stage each
-  logic [TONES_PER_BEAT-1:0][31:0] noise_re_sq_q;
-  logic [TONES_PER_BEAT-1:0][31:0] noise_im_sq_q;
-  logic [TONES_PER_BEAT-1:0][31:0] noise_lane_q;
-  logic [               1:0][32:0] noise_pair_q;
-  logic [               2:0]       noise_side_valid_q;
-  logic [               2:0]       noise_side_first_q;
-  logic [               2:0]       noise_side_last_q;
+  // Mean over the 539 tones k = 12 to 550 as 2^25 / 539
+  localparam int unsigned MEAN_TONES = 539;
+  localparam logic [VAL_W-1:0] MEAN_SCALE = VAL_W'((2 ** 25 + MEAN_TONES / 2) / MEAN_TONES);
+  localparam int K_FIRST = 12;
+  localparam int K_LAST = 550;
+
+  // Constants on sigma^2: 2 x 1112 x 46/64 for the choice, 46/64 x 2^4 as
+  // 23 / 2, and 1.6 times that as 37683 / 2^11
+  localparam logic [VAL_W-1:0] CHOICE_SCALE = VAL_W'(3197);
+  localparam logic [VAL_W-1:0] SIGMA_SCALE = VAL_W'(23);
+  localparam int SIGMA_SHIFT = 1;
+  localparam logic [VAL_W-1:0] EDGE_SCALE = VAL_W'(37683);
+  localparam int EDGE_SHIFT = 11;
+
+  function automatic logic [LEAD_W-1:0] lead_one(input logic [63:0] value);
+    logic [LEAD_W-1:0] position;
+    position = '0;
+    for (int unsigned i = 0; i < 64; i++) begin
+      if (value[i]) position = LEAD_W'(i);
+    end
+    return position;
+  endfunction
+
+  // value x 2^shift into width bits, saturated
+  function automatic logic [63:0] place(input logic [2*VAL_W-1:0] value,
+                                        input logic signed [EXP_W8-1:0] shift, input int width);
+    int          amount;
+    logic [95:0] wide;
+    amount = int'(shift);
+    if (amount <= -int'(2 * VAL_W)) return '0;
+    if (amount < 0) return 64'(value >> (-amount));
+    if (value == '0) return '0;
+    if (amount >= width) return ~(64'('1) << width);
+    wide = 96'(value) << amount;
+    if ((wide >> width) != '0) return ~(64'('1) << width);
+    return 64'(wide);
+  endfunction
+
+  // ==========================================================================
+  // Mean channel power over k = 12 to 550
+  // ==========================================================================
+
+  logic [TONES_PER_BEAT-1:0][SQ_W-1:0] power_sq_re_q;
+  logic [TONES_PER_BEAT-1:0][SQ_W-1:0] power_sq_im_q;
+  logic [TONES_PER_BEAT-1:0][  SQ_W:0] power_tone_q;
+  logic [               1:0][SQ_W+1:0] power_pair_q;
+  logic [          SQ_W+2:0]           power_beat_q;
+  logic [   POWER_ACC_W-1:0]           power_acc_q;
+  logic [               3:0]           power_valid_q;
+  logic [               3:0]           power_first_q;
+  logic [               3:0]           power_last_q;
+  logic                                power_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_valid_q <= '0;
+      power_first_q <= '0;
+      power_last_q  <= '0;
+      power_done_q  <= 1'b0;
+      power_acc_q   <= '0;
+    end else begin
+      power_valid_q <= {power_valid_q[2:0], ce_valid};
+      power_first_q <= {power_first_q[2:0], ce_valid && ce_first};
+      power_last_q  <= {power_last_q[2:0], ce_valid && ce_last};
+      power_done_q  <= power_valid_q[3] && power_last_q[3];
+      if (power_valid_q[3]) begin
+        power_acc_q <= (power_first_q[3] ? '0 : power_acc_q) + POWER_ACC_W'(power_beat_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      logic signed [TONE_IDX_W-1:0] k;
+      logic                         used;
+      k    = $signed(ce_beat.k[l]);
+      used = k >= TONE_IDX_W'(K_FIRST) && k <= TONE_IDX_W'(K_LAST);
+      power_sq_re_q[l] <= used ? SQ_W'(ce_beat.tone[l].re * ce_beat.tone[l].re) : '0;
+      power_sq_im_q[l] <= used ? SQ_W'(ce_beat.tone[l].im * ce_beat.tone[l].im) : '0;
+      power_tone_q[l]  <= (SQ_W + 1)'(power_sq_re_q[l]) + (SQ_W + 1)'(power_sq_im_q[l]);
+    end
+    power_pair_q[0] <= (SQ_W + 2)'(power_tone_q[0]) + (SQ_W + 2)'(power_tone_q[1]);
+    power_pair_q[1] <= (SQ_W + 2)'(power_tone_q[2]) + (SQ_W + 2)'(power_tone_q[3]);
+    power_beat_q    <= (SQ_W + 3)'(power_pair_q[0]) + (SQ_W + 3)'(power_pair_q[1]);
+  end
+
+  // ==========================================================================
+  // Share of noise q / (1 + q) over 539 tones
+  // ==========================================================================
+
+  // With q = m 2^-(e + 10), 1 + q is formed with 30 fractional bits. The
+  // share times 2^25 / 539 is gk 2^(6 - rs - e), rs the reciprocal's shift.
+  logic        [NOISE_RATIO_MANT_W-1:0] ratio_mant_q;
+  logic        [ NOISE_RATIO_EXP_W-1:0] ratio_exp_q;
+  logic                                 ratio_go_q;
+  logic        [                  31:0] ratio_plus;
+  logic                                 recip_valid;
+  logic        [            MANT_W-1:0] recip_mant;
+  logic        [                   5:0] recip_shift;
+  logic        [             VAL_W-1:0] recip_mant16;
+  logic                                 share_valid_q;
+  logic        [           2*VAL_W-1:0] share_q;
+  logic        [                   5:0] share_shift_q;
+  logic        [           2*VAL_W-1:0] scaled_share_q;
+  logic signed [            EXP_W8-1:0] scaled_exp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ratio_go_q    <= 1'b0;
+      share_valid_q <= 1'b0;
+    end else begin
+      ratio_go_q    <= ce_valid && ce_first;
+      share_valid_q <= recip_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ce_valid && ce_first) begin
+      ratio_mant_q <= ce_ratio[NOISE_RATIO_MANT_W-1:0];
+      ratio_exp_q  <= ce_ratio[NOISE_RATIO_W-1:NOISE_RATIO_MANT_W];
+    end
+  end
+
+  always_comb begin
+    if (ratio_exp_q <= NOISE_RATIO_EXP_W'(20)) begin
+      ratio_plus = (32'd1 << 30) + (32'(ratio_mant_q) << (5'd20 - ratio_exp_q));
+    end else begin
+      ratio_plus = (32'd1 << 30) + (32'(ratio_mant_q) >> (ratio_exp_q - 5'd20));
+    end
+  end
+
+  amr_recip #(
+      .IN_W (32),
+      .OUT_W(MANT_W)
+  ) u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ratio_go_q),
+      .in_x     (ratio_plus),
+      .out_valid(recip_valid),
+      .out_mant (recip_mant),
+      .out_shift(recip_shift)
+  );
+
+  // The mantissa lies in (2^16, 2^17], so two bits off leaves 16 bits.
+  assign recip_mant16 = VAL_W'((recip_mant + MANT_W'(2)) >> 2);
+
+  always_ff @(posedge clk) begin
+    if (recip_valid) begin
+      share_q       <= (2 * VAL_W)'(ratio_mant_q) * (2 * VAL_W)'(recip_mant16);
+      share_shift_q <= recip_shift;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (share_valid_q) begin
+      scaled_share_q <= (2 * VAL_W)'(share_q[25:10]) * (2 * VAL_W)'(MEAN_SCALE);
+      scaled_exp_q   <= EXP_W8'(6) - EXP_W8'(share_shift_q) - EXP_W8'(ratio_exp_q);
+    end
+  end
+
+  // ==========================================================================
+  // sigma^2 = q M / (1 + q)
+  // ==========================================================================
+
+  logic        [     LEAD_W-1:0] power_lead;
+  logic                          sigma_norm_q;
+  logic        [      VAL_W-1:0] power_mant_q;
+  logic signed [     EXP_W8-1:0] power_exp_q;
+  logic                          sigma_prod_valid_q;
+  logic        [    2*VAL_W-1:0] sigma_prod_q;
+  logic signed [     EXP_W8-1:0] sigma_prod_exp_q;
+  logic                          sigma_mant_valid_q;
+  logic        [      VAL_W-1:0] sigma_mant_q;
+  logic signed [     EXP_W8-1:0] sigma_exp_q;
+  logic        [NOISE_VAR_W-1:0] sigma_float_q;
+  logic                          sigma_const_valid_q;
+  logic        [    2*VAL_W-1:0] choice_prod_q;
+  logic        [    2*VAL_W-1:0] sigma_fig_prod_q;
+  logic        [    2*VAL_W-1:0] edge_fig_prod_q;
+  logic signed [     EXP_W8-1:0] const_exp_q;
+  logic                          sigma_ready_q;
+  logic        [    RES_ACC_W:0] choice_limit_q;
+  fig_t                          sigma_fig_q;
+  fig_t                          edge_fig_q;
+  logic        [     LEAD_W-1:0] sigma_lead;
+
+  assign power_lead = lead_one(64'(power_acc_q));
+  assign sigma_lead = lead_one(64'(sigma_prod_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sigma_norm_q        <= 1'b0;
+      sigma_prod_valid_q  <= 1'b0;
+      sigma_mant_valid_q  <= 1'b0;
+      sigma_const_valid_q <= 1'b0;
+      sigma_ready_q       <= 1'b0;
+    end else begin
+      sigma_norm_q        <= power_done_q;
+      sigma_prod_valid_q  <= sigma_norm_q;
+      sigma_mant_valid_q  <= sigma_prod_valid_q;
+      sigma_const_valid_q <= sigma_mant_valid_q;
+      if (ce_valid && ce_first) begin
+        sigma_ready_q <= 1'b0;
+      end else if (sigma_const_valid_q) begin
+        sigma_ready_q <= 1'b1;
+      end
+    end
+  end
+
+  // Sum of |H|^2 as a 16-bit mantissa
+  always_ff @(posedge clk) begin
+    if (power_done_q) begin
+      if (power_lead > LEAD_W'(VAL_W - 1)) begin
+        power_mant_q <= VAL_W'(power_acc_q >> (power_lead - LEAD_W'(VAL_W - 1)));
+        power_exp_q  <= EXP_W8'(power_lead) - EXP_W8'(VAL_W - 1);
+      end else begin
+        power_mant_q <= VAL_W'(power_acc_q);
+        power_exp_q  <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sigma_norm_q) begin
+      sigma_prod_q     <= (2 * VAL_W)'(scaled_share_q[31:16]) * (2 * VAL_W)'(power_mant_q);
+      sigma_prod_exp_q <= scaled_exp_q + power_exp_q;
+    end
+  end
+
+  // sigma^2 = sigma_prod 2^sigma_prod_exp, kept as a 16-bit mantissa and as
+  // the variance's own float format
+  always_ff @(posedge clk) begin
+    if (sigma_prod_valid_q) begin
+      logic signed [EXP_W8-1:0] exp_out;
+      if (sigma_lead > LEAD_W'(VAL_W - 1)) begin
+        sigma_mant_q <= VAL_W'(sigma_prod_q >> (sigma_lead - LEAD_W'(VAL_W - 1)));
+        sigma_exp_q  <= sigma_prod_exp_q + EXP_W8'(sigma_lead) - EXP_W8'(VAL_W - 1);
+      end else begin
+        sigma_mant_q <= VAL_W'(sigma_prod_q);
+        sigma_exp_q  <= sigma_prod_exp_q;
+      end
+      exp_out = sigma_prod_exp_q + EXP_W8'(sigma_lead) - EXP_W8'(NOISE_MANT_W - 1);
+      if (sigma_prod_q == '0) begin
+        sigma_float_q <= '0;
+      end else if (exp_out > EXP_W8'((1 << NOISE_EXP_W) - 1)) begin
+        sigma_float_q <= '1;
+      end else if (exp_out >= 0 && sigma_lead >= LEAD_W'(NOISE_MANT_W - 1)) begin
+        sigma_float_q <= {
+          NOISE_EXP_W'(exp_out),
+          NOISE_MANT_W'(sigma_prod_q >> (sigma_lead - LEAD_W'(NOISE_MANT_W - 1)))
+        };
+      end else if (exp_out >= 0) begin
+        sigma_float_q <= {
+          NOISE_EXP_W'(exp_out),
+          NOISE_MANT_W'(sigma_prod_q << (LEAD_W'(NOISE_MANT_W - 1) - sigma_lead))
+        };
+      end else begin
+        sigma_float_q <= {
+          NOISE_EXP_W'(0), NOISE_MANT_W'(place(sigma_prod_q, sigma_prod_exp_q, 32))
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sigma_mant_valid_q) begin
+      choice_prod_q    <= (2 * VAL_W)'(sigma_mant_q) * (2 * VAL_W)'(CHOICE_SCALE);
+      sigma_fig_prod_q <= (2 * VAL_W)'(sigma_mant_q) * (2 * VAL_W)'(SIGMA_SCALE);
+      edge_fig_prod_q  <= (2 * VAL_W)'(sigma_mant_q) * (2 * VAL_W)'(EDGE_SCALE);
+      const_exp_q      <= sigma_exp_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sigma_const_valid_q) begin
+      choice_limit_q <= (RES_ACC_W + 1)'(place(choice_prod_q, const_exp_q, RES_ACC_W + 1));
+      sigma_fig_q    <= FIG_W'(place(sigma_fig_prod_q, const_exp_q - EXP_W8'(SIGMA_SHIFT), FIG_W));
+      edge_fig_q     <= FIG_W'(place(edge_fig_prod_q, const_exp_q - EXP_W8'(EDGE_SHIFT), FIG_W));
+    end
+  end
+
+  // ==========================================================================
+  // Smoother residual
+  // ==========================================================================
+
+  logic [TONES_PER_BEAT-1:0][SQ_W-1:0] res_sq_re_q;
+  logic [TONES_PER_BEAT-1:0][SQ_W-1:0] res_sq_im_q;
+  logic [TONES_PER_BEAT-1:0][  SQ_W:0] res_tone_q;
+  logic [               1:0][SQ_W+1:0] res_pair_q;
+  logic [               2:0]           res_valid_q;
+  logic [               3:0]           res_first_q;
+  logic [               3:0]           res_last_q;
+  logic [    TONE_IDX_W-1:0]           res_active_q[4];
+  logic [     RES_ACC_W-1:0]           res_acc_q;
+  logic                                res_done_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
@@ -56,91 +345,68 @@ module amr_ch_noise
       logic signed [ERR_W-1:0] err_im;
       err_re = $signed(smooth_err_re[l]);
       err_im = $signed(smooth_err_im[l]);
-      noise_re_sq_q[l] <= smooth_interior[l] ? 32'(err_re * err_re) : '0;
-      noise_im_sq_q[l] <= smooth_interior[l] ? 32'(err_im * err_im) : '0;
-      noise_lane_q[l]  <= (noise_re_sq_q[l] + noise_im_sq_q[l]) >> NOISE_DROP;
+      res_sq_re_q[l] <= smooth_interior[l] ? SQ_W'(err_re * err_re) : '0;
+      res_sq_im_q[l] <= smooth_interior[l] ? SQ_W'(err_im * err_im) : '0;
+      res_tone_q[l]  <= (SQ_W + 1)'(res_sq_re_q[l]) + (SQ_W + 1)'(res_sq_im_q[l]);
     end
-    noise_pair_q[0] <= 33'(noise_lane_q[0]) + 33'(noise_lane_q[1]);
-    noise_pair_q[1] <= 33'(noise_lane_q[2]) + 33'(noise_lane_q[3]);
-    noise_beat_q    <= NOISE_ACC_W'(noise_pair_q[0]) + NOISE_ACC_W'(noise_pair_q[1]);
+    res_pair_q[0] <= (SQ_W + 2)'(res_tone_q[0]) + (SQ_W + 2)'(res_tone_q[1]);
+    res_pair_q[1] <= (SQ_W + 2)'(res_tone_q[2]) + (SQ_W + 2)'(res_tone_q[3]);
+    residual_sum  <= RES_BEAT_W'(res_pair_q[0]) + RES_BEAT_W'(res_pair_q[1]);
+    res_active_q  <= '{smooth_side.active, res_active_q[0], res_active_q[1], res_active_q[2]};
   end
+
+  assign residual_active = res_active_q[3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      noise_side_valid_q <= '0;
-      noise_side_first_q <= '0;
-      noise_side_last_q  <= '0;
-      noise_beat_valid_q <= 1'b0;
-      noise_beat_last_q  <= 1'b0;
-      noise_beat_first_q <= 1'b0;
-      noise_acc_q        <= '0;
-      noise_done_q       <= 1'b0;
-      noise_norm_q       <= 1'b0;
-      noise_mant_q       <= '0;
-      noise_exp_q        <= '0;
-      noise_prod_q       <= '0;
-      noise_prod_exp_q   <= '0;
-      noise_prod_q_valid <= 1'b0;
-      noise_var_q        <= '0;
+      res_valid_q    <= '0;
+      res_first_q    <= '0;
+      res_last_q     <= '0;
+      residual_valid <= 1'b0;
+      res_acc_q      <= '0;
+      res_done_q     <= 1'b0;
     end else begin
-      noise_side_valid_q <= {noise_side_valid_q[1:0], smooth_valid && smooth_side.kind == PASS_CE};
-      noise_side_first_q <= {noise_side_first_q[1:0], smooth_side.first};
-      noise_side_last_q  <= {noise_side_last_q[1:0], smooth_side.last};
-      noise_beat_valid_q <= noise_side_valid_q[2];
-      noise_beat_last_q  <= noise_side_last_q[2];
-      noise_beat_first_q <= noise_side_first_q[2];
-      if (noise_beat_valid_q) begin
-        noise_acc_q <= (noise_beat_first_q ? '0 : noise_acc_q) + noise_beat_q;
+      res_valid_q    <= {res_valid_q[1:0], smooth_valid && smooth_side.kind == PASS_CE};
+      res_first_q    <= {res_first_q[2:0], smooth_side.first};
+      res_last_q     <= {res_last_q[2:0], smooth_side.last};
+      residual_valid <= res_valid_q[2];
+      if (residual_valid) begin
+        res_acc_q <= (res_first_q[3] ? '0 : res_acc_q) + RES_ACC_W'(residual_sum);
       end
-      noise_done_q <= noise_beat_valid_q && noise_beat_last_q;
+      res_done_q <= residual_valid && res_last_q[3];
+    end
+  end
 
-      // Mantissa of the sum, then the scale
-      noise_norm_q <= noise_done_q;
-      if (noise_done_q) begin
-        logic [SHIFT_W-1:0] msb;
-        msb = '0;
-        for (int unsigned i = 0; i < NOISE_ACC_W; i++) begin
-          if (noise_acc_q[i]) msb = SHIFT_W'(i);
-        end
-        noise_exp_q <= (msb > SHIFT_W'(NORM_W - 1)) ? msb - SHIFT_W'(NORM_W - 1) : '0;
-        noise_mant_q <= NORM_W'(noise_acc_q >> ((msb > SHIFT_W'(NORM_W - 1)) ? msb - SHIFT_W'(NORM_W - 1) : SHIFT_W'(0)));
-      end
-      noise_prod_q_valid <= noise_norm_q;
-      if (noise_norm_q) begin
-        noise_prod_q     <= noise_mant_q * SCALE_W'(NOISE_SCALE);
-        noise_prod_exp_q <= noise_exp_q;
-      end
-      if (noise_prod_q_valid) begin
-        noise_var_q <= noise_float(noise_prod_q, noise_prod_exp_q);
+  // ==========================================================================
+  // Published figures
+  // ==========================================================================
+
+  // The figures of a CE symbol replace the last ones together, after its
+  // residual is complete and well before the header is looked up.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_publish     <= 1'b0;
+      noise_var         <= '0;
+      noise_smoothed    <= 1'b0;
+      noise_smooth_next <= 1'b0;
+      noise_sigma       <= '0;
+      noise_sigma_edge  <= '0;
+    end else begin
+      noise_publish <= res_done_q;
+      if (res_done_q) begin
+        noise_var         <= sigma_float_q;
+        noise_smoothed    <= ce_smoothed;
+        noise_smooth_next <= sigma_ready_q && (RES_ACC_W + 1)'(res_acc_q) <= choice_limit_q;
+        noise_sigma       <= sigma_fig_q;
+        noise_sigma_edge  <= edge_fig_q;
       end
     end
   end
 
-  // Variance as mant x 2^exp (11-bit mantissa, 5-bit exponent) in squared
-  // mantissa units of the CE symbol. The scale already holds the 2^6 of the
-  // dropped bits, so the product carries 2^(exp - 16).
-  function automatic logic [NOISE_VAR_W-1:0] noise_float(input logic [PROD_W-1:0] product,
-                                                         input logic [SHIFT_W-1:0] exp_in);
-    int unsigned msb;
-    int          exp_out;
-    int unsigned shift;
-    msb = 0;
-    for (int unsigned i = 0; i < PROD_W; i++) begin
-      if (product[i]) msb = i;
-    end
-    shift   = (msb > NOISE_MANT_W - 1) ? msb - (NOISE_MANT_W - 1) : 0;
-    exp_out = int'(exp_in) - SCALE_FRAC + int'(shift);
-    if (exp_out < 0) begin
-      shift   = shift + unsigned'(-exp_out);
-      exp_out = 0;
-    end
-    if (exp_out > (1 << NOISE_EXP_W) - 1) return '1;
-    return {NOISE_EXP_W'(exp_out), NOISE_MANT_W'(product >> shift)};
-  endfunction
-
-  assign noise_var = noise_var_q;
-
-  logic unused_side;
-  assign unused_side = ^{smooth_side.active, smooth_side.k, smooth_side.pilot};
+  logic unused_signals;
+  assign unused_signals = ^{
+      smooth_side.k, smooth_side.pilot, ce_beat.pilot, ce_beat.first, ce_beat.last, ce_beat.info,
+      share_q[31:26], share_q[9:0], scaled_share_q[15:0]
+  };
 
 endmodule

@@ -47,6 +47,39 @@ package amr_ch_pkg;
   localparam int unsigned SIDE_W = $bits(est_side_t);
 
   // ==========================================================================
+  // Noise figures
+  // ==========================================================================
+
+  // Fixed-point figures are in squared mantissa units with four fractional
+  // bits. Distortion is measured in groups of 16 tones by |k|, 35 a half.
+  localparam int unsigned FIG_FRAC = 4;
+  localparam int unsigned FIG_W = 32;
+  localparam int unsigned GROUP_TONES = 16;
+  localparam int unsigned GROUPS = ACTIVE_TONES / GROUP_TONES;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned RES_BEAT_W = 2 * TONE_W + 3;
+
+  typedef logic [FIG_W-1:0] fig_t;
+
+  // Fixed figure to mant x 2^exp, truncated, exponent saturated
+  function automatic logic [NOISE_VAR_W-1:0] fig_float(input fig_t value);
+    int unsigned msb;
+    int          exp_out;
+    int unsigned shift;
+    msb = 0;
+    for (int unsigned i = 0; i < FIG_W; i++) begin
+      if (value[i]) msb = i;
+    end
+    shift   = (msb > NOISE_MANT_W - 1) ? msb - (NOISE_MANT_W - 1) : 0;
+    exp_out = int'(shift) - int'(FIG_FRAC);
+    if (exp_out < 0) begin
+      shift   = FIG_FRAC;
+      exp_out = 0;
+    end
+    return {NOISE_EXP_W'(exp_out), NOISE_MANT_W'(value >> shift)};
+  endfunction
+
+  // ==========================================================================
   // Saturation
   // ==========================================================================
 

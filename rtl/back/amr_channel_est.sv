@@ -6,21 +6,24 @@ module amr_channel_est
   import amr_pkg::*;
   import amr_ch_pkg::*;
 (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  cfg_eq_t    cfg,
-    input  logic       fft_ch_valid,
-    input  tone_beat_t fft_ch_beat,
-    input  timing_t    eq_timing,
-    input  logic       eq_ctrl_valid,
-    input  eq_status_t eq_ctrl_status,
-    output logic       ch_eq_valid,
-    output ch_beat_t   ch_eq_beat,
-    output logic       ch_regs_corrected,
-    output logic       ch_regs_uncorrectable,
-    output logic       ch_regs_refresh_skipped,
-    output logic       ch_status_valid,
-    output ch_status_t ch_status
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  cfg_eq_t                        cfg,
+    input  logic                           fft_ch_valid,
+    input  tone_beat_t                     fft_ch_beat,
+    input  timing_t                        eq_timing,
+    input  logic                           ctrl_ch_set_valid,
+    input  logic       [              1:0] ctrl_ch_set_id,
+    input  logic       [NOISE_RATIO_W-1:0] ctrl_ch_noise_ratio,
+    input  logic                           eq_ctrl_valid,
+    input  eq_status_t                     eq_ctrl_status,
+    output logic                           ch_eq_valid,
+    output ch_beat_t                       ch_eq_beat,
+    output logic                           ch_regs_corrected,
+    output logic                           ch_regs_uncorrectable,
+    output logic                           ch_regs_refresh_skipped,
+    output logic                           ch_status_valid,
+    output ch_status_t                     ch_status
 );
 
   // ==========================================================================
@@ -98,6 +101,42 @@ module amr_channel_est
   end
 
   // ==========================================================================
+  // Noise ratio by coefficient set, smoothing choice
+  // ==========================================================================
+
+  // The corrector stamps the set it used on the CE slot, so the ratio of
+  // that set is found by its number even when a later set has been armed
+  // since. A rejected estimate arms the old number and ratio again.
+  logic [NOISE_RATIO_W-1:0] ratio_table_q   [4];
+  logic                     ce_in;
+  logic                     ce_start;
+  logic                     smooth_choice_q;
+  logic                     smooth_next;
+
+  assign ce_in    = fft_ch_valid && slot == SLOT_CE && !sym_bad;
+  assign ce_start = ce_in && fft_ch_beat.first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < 4; i++) begin
+        ratio_table_q[i] <= '0;
+      end
+    end else if (ctrl_ch_set_valid) begin
+      ratio_table_q[ctrl_ch_set_id] <= ctrl_ch_noise_ratio;
+    end
+  end
+
+  // Latched with the CE symbol, so the symbol and every refresh until the
+  // next CE symbol are smoothed alike
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      smooth_choice_q <= 1'b0;
+    end else if (ce_start) begin
+      smooth_choice_q <= cfg.smooth_enable && smooth_next;
+    end
+  end
+
+  // ==========================================================================
   // Least squares, ramp removal and smoothing
   // ==========================================================================
 
@@ -114,7 +153,7 @@ module amr_channel_est
   amr_ch_front u_front (
       .clk            (clk),
       .rst_n          (rst_n),
-      .smooth_enable  (cfg.smooth_enable),
+      .smooth_enable  (smooth_choice_q),
       .fft_ch_valid   (fft_ch_valid),
       .fft_ch_beat    (fft_ch_beat),
       .info           (info),
@@ -139,20 +178,55 @@ module amr_channel_est
   end
 
   // ==========================================================================
-  // Noise variance
+  // Noise variance, smoothing choice and distortion
   // ==========================================================================
 
-  logic [NOISE_VAR_W-1:0] noise_var;
+  logic                                      residual_valid;
+  logic [    TONE_IDX_W-1:0]                 residual_active;
+  logic [    RES_BEAT_W-1:0]                 residual_sum;
+  logic                                      noise_publish;
+  logic [   NOISE_VAR_W-1:0]                 noise_var;
+  logic                                      noise_smoothed;
+  fig_t                                      noise_sigma;
+  fig_t                                      noise_sigma_edge;
+  logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] look_k;
+  fig_t [TONES_PER_BEAT-1:0]                 distortion;
 
   amr_ch_noise u_noise (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .smooth_valid   (smooth_valid),
-      .smooth_side    (smooth_side),
-      .smooth_err_re  (smooth_err_re),
-      .smooth_err_im  (smooth_err_im),
-      .smooth_interior(smooth_interior),
-      .noise_var      (noise_var)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ce_valid         (ce_in),
+      .ce_first         (fft_ch_beat.first),
+      .ce_last          (fft_ch_beat.last),
+      .ce_beat          (fft_ch_beat),
+      .ce_ratio         (ratio_table_q[info.desc.coef_id]),
+      .ce_smoothed      (smooth_choice_q),
+      .smooth_valid     (smooth_valid),
+      .smooth_side      (smooth_side),
+      .smooth_err_re    (smooth_err_re),
+      .smooth_err_im    (smooth_err_im),
+      .smooth_interior  (smooth_interior),
+      .residual_valid   (residual_valid),
+      .residual_active  (residual_active),
+      .residual_sum     (residual_sum),
+      .noise_publish    (noise_publish),
+      .noise_var        (noise_var),
+      .noise_smoothed   (noise_smoothed),
+      .noise_smooth_next(smooth_next),
+      .noise_sigma      (noise_sigma),
+      .noise_sigma_edge (noise_sigma_edge)
+  );
+
+  amr_ch_distortion u_distortion (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .residual_valid  (residual_valid),
+      .residual_active (residual_active),
+      .residual_sum    (residual_sum),
+      .noise_sigma     (noise_sigma),
+      .noise_sigma_edge(noise_sigma_edge),
+      .look_k          (look_k),
+      .distortion      (distortion)
   );
 
   // ==========================================================================
@@ -366,6 +440,9 @@ module amr_channel_est
       .rd_h        (rd_h),
       .rd_bad      (rd_bad),
       .noise_var   (noise_var),
+      .smoothed    (noise_smoothed),
+      .distortion  (distortion),
+      .look_k      (look_k),
       .lk_rd_valid (lk_rd_valid),
       .lk_pilot    (lk_pilot),
       .lk_index    (lk_index),
@@ -376,6 +453,6 @@ module amr_channel_est
   // The lanes run in step and only the valid of lane 0 is used. The
   // equalizer settings other than smoothing belong to the equalizer.
   logic unused_signals;
-  assign unused_signals = ^{cfg, back_valid, back_side.k, back_side.last};
+  assign unused_signals = ^{cfg, back_valid, back_side.k, back_side.last, noise_publish};
 
 endmodule

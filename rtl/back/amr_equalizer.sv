@@ -384,6 +384,6 @@ module amr_equalizer
 
   logic unused_signals;
   assign unused_signals = ^{cfg.smooth_enable, tones.info.overflow, tones.info.flagged,
-                            ch_eq_status.desc};
+                            ch_eq_status.desc, ch_eq_beat.distortion, ch_eq_beat.smoothed};
 
 endmodule

@@ -310,12 +310,12 @@ package amr_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    tone_beat_t                 tones;
-    cplx_t [TONES_PER_BEAT-1:0] h;
-    logic [TONES_PER_BEAT-1:0]  h_bad;
-    logic [NOISE_VAR_W-1:0]     noise_var;
-    logic [NOISE_VAR_W-1:0]     distortion;
-    logic                       smoothed;
+    tone_beat_t                                 tones;
+    cplx_t [TONES_PER_BEAT-1:0]                 h;
+    logic [TONES_PER_BEAT-1:0]                  h_bad;
+    logic [NOISE_VAR_W-1:0]                     noise_var;
+    logic [TONES_PER_BEAT-1:0][NOISE_VAR_W-1:0] distortion;
+    logic                                       smoothed;
   } ch_beat_t;
 
   typedef struct packed {

@@ -18,6 +18,7 @@ rtl/back/amr_ch_smooth.sv
 rtl/back/amr_ch_store.sv
 rtl/back/amr_ch_front.sv
 rtl/back/amr_ch_noise.sv
+rtl/back/amr_ch_distortion.sv
 rtl/back/amr_ch_refresh.sv
 rtl/back/amr_ch_align.sv
 rtl/back/amr_ch_lookup.sv

@@ -110,6 +110,13 @@ module tb;
   logic                   eq_ctrl_valid;
   eq_status_t             eq_ctrl_status;
 
+  // The noise ratio of the set stamped on the CE symbols, 2 (0.02)^2 of the
+  // channel's unit mean power, as the estimator would give it
+  localparam logic [NOISE_RATIO_W-1:0] CE_RATIO = {5'd11, 11'd1678};
+
+  logic                     ctrl_ch_set_valid;
+  logic [NOISE_RATIO_W-1:0] ctrl_ch_noise_ratio;
+
   amr_channel_est u_ch (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -122,6 +129,9 @@ module tb;
       .ch_regs_uncorrectable  (ch_regs_uncorrectable),
       .ch_regs_refresh_skipped(ch_regs_refresh_skipped),
       .eq_timing              (eq_timing),
+      .ctrl_ch_set_valid      (ctrl_ch_set_valid),
+      .ctrl_ch_set_id         (2'd0),
+      .ctrl_ch_noise_ratio    (ctrl_ch_noise_ratio),
       .eq_ctrl_valid          (eq_ctrl_valid),
       .eq_ctrl_status         (eq_ctrl_status),
       .ch_status_valid        (ch_status_valid),
@@ -776,6 +786,8 @@ module tb;
   initial begin
     rst_n              = 1'b1;
     ctrl_eq_loop_clear = 1'b0;
+    ctrl_ch_set_valid   = 1'b0;
+    ctrl_ch_noise_ratio = CE_RATIO;
     eq_timing          = '0;
     cfg                = '0;
     cfg.smooth_enable  = 1'b1;
@@ -791,6 +803,9 @@ module tb;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
+    ctrl_ch_set_valid <= 1'b1;
+    @(posedge clk);
+    ctrl_ch_set_valid <= 1'b0;
 
     // CE, then the header and data back to back (header pilots right after
     // the last CE tone)
