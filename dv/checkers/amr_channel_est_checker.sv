@@ -14,7 +14,11 @@ module amr_channel_est_checker
     input logic       [TONES_PER_BEAT-1:0] store_wr,
     input logic       [TONES_PER_BEAT-1:0] store_rd,
     input logic                            smooth_valid,
-    input logic                            refresh_rd
+    input logic                            refresh_rd,
+    input logic                            ce_start,
+    input logic                            noise_publish,
+    input logic                            residual_done,
+    input logic                            sigma_ready
 );
 
   // ==========================================================================
@@ -63,17 +67,52 @@ module amr_channel_est_checker
       ch_eq_beat.tones
   ));
 
+  a_figures_known :
+  assert property (@(posedge clk) disable iff (!rst_n) ch_eq_valid |-> !$isunknown(
+      {ch_eq_beat.noise_var, ch_eq_beat.distortion, ch_eq_beat.smoothed}
+  ));
+
+  // ==========================================================================
+  // Noise figures
+  // ==========================================================================
+
+  // A CE symbol's figures are published before the first beat of any header
+  // leaves, so a header right behind the CE symbol is equalized with them.
+  logic figures_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      figures_pending_q <= 1'b0;
+    end else if (ce_start) begin
+      figures_pending_q <= 1'b1;
+    end else if (noise_publish) begin
+      figures_pending_q <= 1'b0;
+    end
+  end
+
+  a_figures_before_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ch_eq_valid && ch_eq_beat.tones.first && ch_eq_beat.tones.info.desc.slot_type == SLOT_HDR
+      |-> !figures_pending_q);
+
+  a_sigma_before_residual :
+  assert property (@(posedge clk) disable iff (!rst_n) residual_done |-> sigma_ready);
+
 endmodule
 
 bind amr_channel_est amr_channel_est_checker u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .fft_ch_valid(fft_ch_valid),
-    .fft_ch_beat (fft_ch_beat),
-    .ch_eq_valid (ch_eq_valid),
-    .ch_eq_beat  (ch_eq_beat),
-    .store_wr    (st_wr_valid & ~st_pilot),
-    .store_rd    (rd_valid & ~rd_pilot),
-    .smooth_valid(smooth_valid),
-    .refresh_rd  (refresh_valid)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fft_ch_valid (fft_ch_valid),
+    .fft_ch_beat  (fft_ch_beat),
+    .ch_eq_valid  (ch_eq_valid),
+    .ch_eq_beat   (ch_eq_beat),
+    .store_wr     (st_wr_valid & ~st_pilot),
+    .store_rd     (rd_valid & ~rd_pilot),
+    .smooth_valid (smooth_valid),
+    .refresh_rd   (refresh_valid),
+    .ce_start     (ce_start),
+    .noise_publish(noise_publish),
+    .residual_done(u_noise.res_done_q),
+    .sigma_ready  (u_noise.sigma_ready_q)
 );

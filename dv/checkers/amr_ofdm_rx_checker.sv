@@ -28,7 +28,9 @@ module amr_ofdm_rx_checker
     input logic                              m_axis_tready,
     input logic [AXIS_DATA_W-1:0]            m_axis_tdata,
     input logic [AXIS_USER_W-1:0]            m_axis_tuser,
-    input logic                              m_axis_tlast
+    input logic                              m_axis_tlast,
+    input logic                              ctrl_corr_arm,
+    input logic                              est_ctrl_valid
 );
 
   axis_user_t user;
@@ -228,6 +230,12 @@ module amr_ofdm_rx_checker
 
   c_gain_step :
   cover property (@(posedge clk) disable iff (!rst_n) rx_radio_gain_req && radio_rx_gain_ack);
+
+  // The channel estimator takes the noise ratio of an armed set from the
+  // estimator's held result, which is still the taken one when the arm
+  // follows a cycle later.
+  a_ratio_held_at_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_corr_arm |-> !est_ctrl_valid);
 
 endmodule
 
