@@ -13,6 +13,10 @@ BIN_MAX = 550
 # Core output lanes kept in the bin store, in store order
 STORED_LANES = [0, 1, 2, 5, 6, 7]
 
+# Noise-ratio groups of |b|: 67 bins each from 12 up, the last to 550
+GROUP_BINS = 67
+GROUPS = 8
+
 
 def bitrev8(value):
     return int(f"{value:08b}"[::-1], 2)
@@ -83,6 +87,13 @@ def schedule():
     return steps
 
 
+def group_of(pair):
+    if pair is None:
+        return 0
+    b = pair[0]
+    return min(GROUPS - 1, (b - BIN_MIN) // GROUP_BINS)
+
+
 def slot_bits(pair):
     if pair is None:
         return 0
@@ -124,9 +135,11 @@ def main():
 
     step_words = []
     for ready, addr, pairs in steps:
+        second_pair = pairs[1] if len(pairs) > 1 else None
         first = slot_bits(pairs[0])
-        second = slot_bits(pairs[1] if len(pairs) > 1 else None)
-        step_words.append((ready << 25) | (addr << 18) | (first << 9) | second)
+        second = slot_bits(second_pair)
+        groups = (group_of(second_pair) << 3) | group_of(pairs[0])
+        step_words.append((groups << 33) | (ready << 25) | (addr << 18) | (first << 9) | second)
     # Pad to a power of two so that no step index reads past the table
     step_words += [0] * ((1 << (len(steps) - 1).bit_length()) - len(steps))
 
@@ -140,6 +153,10 @@ def main():
         "",
         f"  localparam int unsigned EST_STEPS = {len(steps)};",
         "",
+        "  // Noise-ratio groups of the used bins",
+        f"  localparam int unsigned EST_GROUPS = {GROUPS};",
+        f"  localparam int unsigned EST_GROUP_W = {(GROUPS - 1).bit_length()};",
+        "",
         "  // Hamming window, unsigned with 15 fractional bits",
         f"  localparam logic [{16 * FFT_N - 1}:0] HAMMING = {hex_literal(hamming(), 16)};",
         "",
@@ -147,9 +164,10 @@ def main():
         "  // populated masks over the stored lanes",
         f"  localparam logic [{24 * BEATS - 1}:0] CYCLE_MAP = {hex_literal(cycle_words, 24)};",
         "",
-        "  // Per step: ready cycle, class address, two pair slots of valid,",
-        "  // positive bank, positive lane, negative bank and negative lane",
-        f"  localparam logic [{36 * len(step_words) - 1}:0] STEP_MAP = {hex_literal(step_words, 36)};",
+        "  // Per step: noise-ratio groups of the second and first pair, ready",
+        "  // cycle, class address, two pair slots of valid, positive bank,",
+        "  // positive lane, negative bank and negative lane",
+        f"  localparam logic [{40 * len(step_words) - 1}:0] STEP_MAP = {hex_literal(step_words, 40)};",
         "",
         "endpackage",
         "",

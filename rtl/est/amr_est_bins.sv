@@ -8,27 +8,28 @@ module amr_est_bins
 #(
     parameter int unsigned POWER_W = 32
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     flush,
-    input  logic       [        3:0] capture_bins_shift,
-    input  logic                     capture_lower_half,
-    input  logic       [        7:0] cfg_weak_shift,
-    input  logic                     core_bins_valid,
-    input  logic                     core_bins_first,
-    input  logic                     core_bins_last,
-    input  cplx_wide_t [  LANES-1:0] core_bins_bin,
-    input  logic                     core_bins_overflow,
-    output logic                     bins_lane_valid,
-    output logic                     bins_lane_last,
-    output logic       [        1:0] bins_lane_used,
-    output logic       [        1:0] bins_lane_clip,
-    output cplx_t      [        1:0] bins_lane_p1,
-    output cplx_t      [        1:0] bins_lane_m1,
-    output cplx_t      [        1:0] bins_lane_p2,
-    output cplx_t      [        1:0] bins_lane_m2,
-    output logic       [POWER_W-1:0] bins_lane_threshold,
-    output logic                     bins_post_overflow
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      flush,
+    input  logic       [        3:0]                  capture_bins_shift,
+    input  logic                                      capture_lower_half,
+    input  logic       [        7:0]                  cfg_weak_shift,
+    input  logic                                      core_bins_valid,
+    input  logic                                      core_bins_first,
+    input  logic                                      core_bins_last,
+    input  cplx_wide_t [  LANES-1:0]                  core_bins_bin,
+    input  logic                                      core_bins_overflow,
+    output logic                                      bins_lane_valid,
+    output logic                                      bins_lane_last,
+    output logic       [        1:0]                  bins_lane_used,
+    output logic       [        1:0]                  bins_lane_clip,
+    output logic       [        1:0][EST_GROUP_W-1:0] bins_lane_group,
+    output cplx_t      [        1:0]                  bins_lane_p1,
+    output cplx_t      [        1:0]                  bins_lane_m1,
+    output cplx_t      [        1:0]                  bins_lane_p2,
+    output cplx_t      [        1:0]                  bins_lane_m2,
+    output logic       [POWER_W-1:0]                  bins_lane_threshold,
+    output logic                                      bins_post_overflow
 );
 
   // ==========================================================================
@@ -47,7 +48,7 @@ module amr_est_bins
 
   // Row widths of the generated tables, wider than their structs
   localparam int unsigned CYCLE_ROW_W = 24;
-  localparam int unsigned STEP_ROW_W = 36;
+  localparam int unsigned STEP_ROW_W = 40;
   localparam int unsigned POWER_SHIFT = 9;
   localparam int unsigned TONE_POWER_W = 2 * TONE_W - POWER_SHIFT;
   localparam logic signed [TONE_W-1:0] TONE_MAX = TONE_W'((1 << (TONE_W - 1)) - 1);
@@ -70,6 +71,8 @@ module amr_est_bins
   } pair_slot_t;
 
   typedef struct packed {
+    logic [EST_GROUP_W-1:0] second_group;
+    logic [EST_GROUP_W-1:0] first_group;
     logic [OUT_CYCLE_W-1:0] ready;
     logic [ADDR_W-1:0]      addr;
     pair_slot_t             first;
@@ -394,9 +397,10 @@ module amr_est_bins
   // Pair read and lane inputs
   // ==========================================================================
 
-  logic             valid_r1;
-  logic             last_r1;
-  pair_slot_t [1:0] slots_r1;
+  logic                              valid_r1;
+  logic                              last_r1;
+  pair_slot_t [1:0]                  slots_r1;
+  logic       [1:0][EST_GROUP_W-1:0] groups_r1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,7 +417,8 @@ module amr_est_bins
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      slots_r1 <= {step.second, step.first};
+      slots_r1  <= {step.second, step.first};
+      groups_r1 <= {step.second_group, step.first_group};
     end
   end
 
@@ -469,7 +474,8 @@ module amr_est_bins
           bins_lane_p2[lane] <= '{re: pos2.re, im: pos2.im};
           bins_lane_m2[lane] <= '{re: neg2.re, im: neg2.im};
         end
-        bins_lane_clip[lane] <= pos1.clip | neg1.clip | pos2.clip | neg2.clip;
+        bins_lane_clip[lane]  <= pos1.clip | neg1.clip | pos2.clip | neg2.clip;
+        bins_lane_group[lane] <= groups_r1[lane];
       end
     end
   end

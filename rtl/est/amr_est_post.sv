@@ -4,31 +4,36 @@
 
 module amr_est_post
   import amr_pkg::*;
+  import amr_est_table_pkg::*;
 #(
     parameter int unsigned RHO_SUM_W = 26,
     parameter int unsigned ACC_W = 32,
     parameter int unsigned WIDE_W = 43,
+    parameter int unsigned GROUP_SUM_W = 40,
     parameter int unsigned COUNT_W = 10
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      flush,
-    input  cfg_est_t                                  cfg,
-    input  logic signed [COARSE_W-1:0]                capture_coarse,
-    input  logic                                      capture_lower_half,
-    input  logic signed [  RATE_W-1:0]                capture_rate,
-    input  logic                                      capture_post_flagged,
-    input  logic                                      bins_post_overflow,
-    input  logic        [         1:0]                lane_post_done,
-    input  logic signed [         1:0][RHO_SUM_W-1:0] lane_post_rho_re,
-    input  logic signed [         1:0][RHO_SUM_W-1:0] lane_post_rho_im,
-    input  logic        [         1:0][    ACC_W-1:0] lane_post_rho_power,
-    input  logic signed [         1:0][   WIDE_W-1:0] lane_post_moose_re,
-    input  logic signed [         1:0][   WIDE_W-1:0] lane_post_moose_im,
-    input  logic        [         1:0][   WIDE_W-1:0] lane_post_power,
-    input  logic        [         1:0][  COUNT_W-1:0] lane_post_count,
-    output logic                                      post_valid,
-    output est_result_t                               post_result
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic                                                        flush,
+    input  cfg_est_t                                                    cfg,
+    input  logic signed [COARSE_W-1:0]                                  capture_coarse,
+    input  logic                                                        capture_lower_half,
+    input  logic signed [  RATE_W-1:0]                                  capture_rate,
+    input  logic                                                        capture_post_flagged,
+    input  logic                                                        bins_post_overflow,
+    input  logic        [         1:0]                                  lane_post_done,
+    input  logic signed [         1:0][ RHO_SUM_W-1:0]                  lane_post_rho_re,
+    input  logic signed [         1:0][ RHO_SUM_W-1:0]                  lane_post_rho_im,
+    input  logic        [         1:0][     ACC_W-1:0]                  lane_post_rho_power,
+    input  logic signed [         1:0][    WIDE_W-1:0]                  lane_post_moose_re,
+    input  logic signed [         1:0][    WIDE_W-1:0]                  lane_post_moose_im,
+    input  logic        [         1:0][    WIDE_W-1:0]                  lane_post_power,
+    input  logic        [         1:0][EST_GROUPS-1:0][GROUP_SUM_W-1:0] lane_post_group_power,
+    input  logic signed [         1:0][EST_GROUPS-1:0][GROUP_SUM_W-1:0] lane_post_group_moose_re,
+    input  logic signed [         1:0][EST_GROUPS-1:0][GROUP_SUM_W-1:0] lane_post_group_moose_im,
+    input  logic        [         1:0][   COUNT_W-1:0]                  lane_post_count,
+    output logic                                                        post_valid,
+    output est_result_t                                                 post_result
 );
 
   // ==========================================================================
@@ -534,22 +539,19 @@ module amr_est_post
   // ==========================================================================
 
   amr_est_noise #(
-      .SUM_W  (MOOSE_W),
-      .MAG_W  (CORDIC_W + 1),
-      .SHIFT_W(SHIFT_W)
+      .SUM_W      (MOOSE_W),
+      .GROUP_SUM_W(GROUP_SUM_W)
   ) u_noise (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .flush               (flush),
-      .post_noise_start    (state_q == S_PREP),
-      .post_noise_power    (sum_power_q),
-      .post_noise_moose_re (sum_moose_re_q),
-      .post_noise_moose_im (sum_moose_im_q),
-      .post_noise_mag_valid(cordic_valid && state_q != S_IDLE),
-      .post_noise_mag      (cordic_mag),
-      .post_noise_mag_shift(moose_shift_q),
-      .noise_post_ready    (noise_ready),
-      .noise_post_ratio    (noise_ratio)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .flush                   (flush),
+      .post_noise_start        (state_q == S_PREP),
+      .post_noise_power        (sum_power_q),
+      .lane_post_group_power   (lane_post_group_power),
+      .lane_post_group_moose_re(lane_post_group_moose_re),
+      .lane_post_group_moose_im(lane_post_group_moose_im),
+      .noise_post_ready        (noise_ready),
+      .noise_post_ratio        (noise_ratio)
   );
 
   // ==========================================================================
@@ -610,6 +612,9 @@ module amr_est_post
   // Result
   // ==========================================================================
 
+  logic post_unused;
+
+  assign post_unused    = ^cordic_mag;
   assign eps_hat_round  = EPS_W'((offset_hat16 + EPS16_W'(8)) >>> 4);
   assign eps_frac_round = EPS_W'((EPS16_W'(offset_frac16) + EPS16_W'(8)) >>> 4);
 

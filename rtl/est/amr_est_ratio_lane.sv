@@ -4,33 +4,39 @@
 
 module amr_est_ratio_lane
   import amr_pkg::*;
+  import amr_est_table_pkg::*;
 #(
     parameter int unsigned POWER_W = 32,
     parameter int unsigned RHO_SUM_W = 26,
     parameter int unsigned ACC_W = 32,
     parameter int unsigned WIDE_W = 43,
+    parameter int unsigned GROUP_SUM_W = 40,
     parameter int unsigned COUNT_W = 10
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        flush,
-    input  logic                        bins_lane_valid,
-    input  logic                        bins_lane_last,
-    input  logic                        bins_lane_used,
-    input  logic                        bins_lane_clip,
-    input  cplx_t                       bins_lane_p1,
-    input  cplx_t                       bins_lane_m1,
-    input  cplx_t                       bins_lane_p2,
-    input  cplx_t                       bins_lane_m2,
-    input  logic        [  POWER_W-1:0] bins_lane_threshold,
-    output logic                        lane_post_done,
-    output logic signed [RHO_SUM_W-1:0] lane_post_rho_re,
-    output logic signed [RHO_SUM_W-1:0] lane_post_rho_im,
-    output logic        [    ACC_W-1:0] lane_post_rho_power,
-    output logic signed [   WIDE_W-1:0] lane_post_moose_re,
-    output logic signed [   WIDE_W-1:0] lane_post_moose_im,
-    output logic        [   WIDE_W-1:0] lane_post_power,
-    output logic        [  COUNT_W-1:0] lane_post_count
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           flush,
+    input  logic                                           bins_lane_valid,
+    input  logic                                           bins_lane_last,
+    input  logic                                           bins_lane_used,
+    input  logic                                           bins_lane_clip,
+    input  logic        [EST_GROUP_W-1:0]                  bins_lane_group,
+    input  cplx_t                                          bins_lane_p1,
+    input  cplx_t                                          bins_lane_m1,
+    input  cplx_t                                          bins_lane_p2,
+    input  cplx_t                                          bins_lane_m2,
+    input  logic        [    POWER_W-1:0]                  bins_lane_threshold,
+    output logic                                           lane_post_done,
+    output logic signed [  RHO_SUM_W-1:0]                  lane_post_rho_re,
+    output logic signed [  RHO_SUM_W-1:0]                  lane_post_rho_im,
+    output logic        [      ACC_W-1:0]                  lane_post_rho_power,
+    output logic signed [     WIDE_W-1:0]                  lane_post_moose_re,
+    output logic signed [     WIDE_W-1:0]                  lane_post_moose_im,
+    output logic        [     WIDE_W-1:0]                  lane_post_power,
+    output logic        [ EST_GROUPS-1:0][GROUP_SUM_W-1:0] lane_post_group_power,
+    output logic signed [ EST_GROUPS-1:0][GROUP_SUM_W-1:0] lane_post_group_moose_re,
+    output logic signed [ EST_GROUPS-1:0][GROUP_SUM_W-1:0] lane_post_group_moose_im,
+    output logic        [    COUNT_W-1:0]                  lane_post_count
 );
 
   // ==========================================================================
@@ -62,14 +68,19 @@ module amr_est_ratio_lane
   // Stage 1: products
   // ==========================================================================
 
-  logic                     valid_s1;
-  logic                     last_s1;
-  logic                     used_s1;
-  logic signed [PROD_W-1:0] num1_prod_s1  [4];
-  logic signed [PROD_W-1:0] num2_prod_s1  [4];
-  logic signed [PROD_W-1:0] power1_prod_s1[2];
-  logic signed [PROD_W-1:0] power2_prod_s1[2];
-  logic signed [PROD_W-1:0] moose_prod_s1 [4];
+  logic                          valid_s1;
+  logic                          last_s1;
+  logic                          used_s1;
+  logic        [EST_GROUP_W-1:0] group_s1;
+  logic        [EST_GROUP_W-1:0] group_s2;
+  logic        [EST_GROUP_W-1:0] group_s3;
+  logic        [EST_GROUP_W-1:0] group_s4;
+  logic        [EST_GROUP_W-1:0] group_s5;
+  logic signed [     PROD_W-1:0] num1_prod_s1  [4];
+  logic signed [     PROD_W-1:0] num2_prod_s1  [4];
+  logic signed [     PROD_W-1:0] power1_prod_s1[2];
+  logic signed [     PROD_W-1:0] power2_prod_s1[2];
+  logic signed [     PROD_W-1:0] moose_prod_s1 [4];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,6 +101,7 @@ module amr_est_ratio_lane
   // R(-b) R(b), |R(b)|^2 and R1*(b) R2(b)
   always_ff @(posedge clk) begin
     if (bins_lane_valid) begin
+      group_s1          <= bins_lane_group;
       num1_prod_s1[0]   <= mul(bins_lane_m1.re, bins_lane_p1.re);
       num1_prod_s1[1]   <= mul(bins_lane_m1.im, bins_lane_p1.im);
       num1_prod_s1[2]   <= mul(bins_lane_m1.re, bins_lane_p1.im);
@@ -144,6 +156,7 @@ module amr_est_ratio_lane
   // Tones saturate at +-32767, so each power is below 2^31.
   always_ff @(posedge clk) begin
     if (valid_s1) begin
+      group_s2    <= group_s1;
       num1_re_s2  <= (PROD_W + 1)'(num1_prod_s1[0]) - (PROD_W + 1)'(num1_prod_s1[1]);
       num1_im_s2  <= (PROD_W + 1)'(num1_prod_s1[2]) + (PROD_W + 1)'(num1_prod_s1[3]);
       num2_re_s2  <= (PROD_W + 1)'(num2_prod_s1[0]) - (PROD_W + 1)'(num2_prod_s1[1]);
@@ -187,6 +200,7 @@ module amr_est_ratio_lane
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
+      group_s3    <= group_s2;
       num_re_s3   <= NUM_W'(num1_re_s2) + NUM_W'(num2_re_s2);
       num_im_s3   <= NUM_W'(num1_im_s2) + NUM_W'(num2_im_s2);
       den_s3      <= power1_s2 + power2_s2;
@@ -293,6 +307,7 @@ module amr_est_ratio_lane
       moose_re_s4     <= moose_re_s3;
       moose_im_s4     <= moose_im_s3;
       den_s4          <= den_s3;
+      group_s4        <= group_s3;
     end
   end
 
@@ -303,6 +318,7 @@ module amr_est_ratio_lane
       moose_re_s5 <= moose_re_s4;
       moose_im_s5 <= moose_im_s4;
       den_s5      <= den_s4;
+      group_s5    <= group_s4;
     end
   end
 
@@ -328,6 +344,25 @@ module amr_est_ratio_lane
       lane_post_moose_im <= lane_post_moose_im + WIDE_W'(moose_im_s5);
       lane_post_power    <= lane_post_power + WIDE_W'(den_s5);
       lane_post_count    <= lane_post_count + 1'b1;
+    end
+  end
+
+  // Per group for the noise ratio, each pair adding to its own group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_post_group_power    <= '0;
+      lane_post_group_moose_re <= '0;
+      lane_post_group_moose_im <= '0;
+    end else if (flush) begin
+      lane_post_group_power    <= '0;
+      lane_post_group_moose_re <= '0;
+      lane_post_group_moose_im <= '0;
+    end else if (valid_s5 && used_s5) begin
+      lane_post_group_power[group_s5] <= lane_post_group_power[group_s5] + GROUP_SUM_W'(den_s5);
+      lane_post_group_moose_re[group_s5] <= lane_post_group_moose_re[group_s5] +
+          GROUP_SUM_W'(moose_re_s5);
+      lane_post_group_moose_im[group_s5] <= lane_post_group_moose_im[group_s5] +
+          GROUP_SUM_W'(moose_im_s5);
     end
   end
 

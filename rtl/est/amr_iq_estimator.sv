@@ -4,6 +4,7 @@
 
 module amr_iq_estimator
   import amr_pkg::*;
+  import amr_est_table_pkg::*;
 (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -23,6 +24,7 @@ module amr_iq_estimator
   localparam int unsigned RHO_SUM_W = 26;
   localparam int unsigned ACC_W = 32;
   localparam int unsigned WIDE_W = 43;
+  localparam int unsigned GROUP_SUM_W = 40;
   localparam int unsigned COUNT_W = 10;
 
   // ==========================================================================
@@ -128,16 +130,17 @@ module amr_iq_estimator
   // Bin store and pair sequencer
   // ==========================================================================
 
-  logic                bins_lane_valid;
-  logic                bins_lane_last;
-  logic  [        1:0] bins_lane_used;
-  logic  [        1:0] bins_lane_clip;
-  cplx_t [        1:0] bins_lane_p1;
-  cplx_t [        1:0] bins_lane_m1;
-  cplx_t [        1:0] bins_lane_p2;
-  cplx_t [        1:0] bins_lane_m2;
-  logic  [POWER_W-1:0] bins_lane_threshold;
-  logic                bins_post_overflow;
+  logic                                 bins_lane_valid;
+  logic  [        1:0][EST_GROUP_W-1:0] bins_lane_group;
+  logic                                 bins_lane_last;
+  logic  [        1:0]                  bins_lane_used;
+  logic  [        1:0]                  bins_lane_clip;
+  cplx_t [        1:0]                  bins_lane_p1;
+  cplx_t [        1:0]                  bins_lane_m1;
+  cplx_t [        1:0]                  bins_lane_p2;
+  cplx_t [        1:0]                  bins_lane_m2;
+  logic  [POWER_W-1:0]                  bins_lane_threshold;
+  logic                                 bins_post_overflow;
 
   amr_est_bins #(
       .POWER_W(POWER_W)
@@ -157,6 +160,7 @@ module amr_iq_estimator
       .bins_lane_last     (bins_lane_last),
       .bins_lane_used     (bins_lane_used),
       .bins_lane_clip     (bins_lane_clip),
+      .bins_lane_group    (bins_lane_group),
       .bins_lane_p1       (bins_lane_p1),
       .bins_lane_m1       (bins_lane_m1),
       .bins_lane_p2       (bins_lane_p2),
@@ -169,43 +173,51 @@ module amr_iq_estimator
   // Ratio lanes
   // ==========================================================================
 
-  logic        [1:0]                lane_post_done;
-  logic signed [1:0][RHO_SUM_W-1:0] lane_post_rho_re;
-  logic signed [1:0][RHO_SUM_W-1:0] lane_post_rho_im;
-  logic        [1:0][    ACC_W-1:0] lane_post_rho_power;
-  logic signed [1:0][   WIDE_W-1:0] lane_post_moose_re;
-  logic signed [1:0][   WIDE_W-1:0] lane_post_moose_im;
-  logic        [1:0][   WIDE_W-1:0] lane_post_power;
-  logic        [1:0][  COUNT_W-1:0] lane_post_count;
+  logic        [1:0]                                  lane_post_done;
+  logic signed [1:0][ RHO_SUM_W-1:0]                  lane_post_rho_re;
+  logic signed [1:0][ RHO_SUM_W-1:0]                  lane_post_rho_im;
+  logic        [1:0][     ACC_W-1:0]                  lane_post_rho_power;
+  logic signed [1:0][    WIDE_W-1:0]                  lane_post_moose_re;
+  logic signed [1:0][    WIDE_W-1:0]                  lane_post_moose_im;
+  logic        [1:0][    WIDE_W-1:0]                  lane_post_power;
+  logic        [1:0][EST_GROUPS-1:0][GROUP_SUM_W-1:0] lane_post_group_power;
+  logic signed [1:0][EST_GROUPS-1:0][GROUP_SUM_W-1:0] lane_post_group_moose_re;
+  logic signed [1:0][EST_GROUPS-1:0][GROUP_SUM_W-1:0] lane_post_group_moose_im;
+  logic        [1:0][   COUNT_W-1:0]                  lane_post_count;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     amr_est_ratio_lane #(
-        .POWER_W  (POWER_W),
-        .RHO_SUM_W(RHO_SUM_W),
-        .ACC_W    (ACC_W),
-        .WIDE_W   (WIDE_W),
-        .COUNT_W  (COUNT_W)
+        .POWER_W    (POWER_W),
+        .RHO_SUM_W  (RHO_SUM_W),
+        .ACC_W      (ACC_W),
+        .WIDE_W     (WIDE_W),
+        .GROUP_SUM_W(GROUP_SUM_W),
+        .COUNT_W    (COUNT_W)
     ) u_lane (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .flush              (pipe_flush),
-        .bins_lane_valid    (bins_lane_valid),
-        .bins_lane_last     (bins_lane_last),
-        .bins_lane_used     (bins_lane_used[lane]),
-        .bins_lane_clip     (bins_lane_clip[lane]),
-        .bins_lane_p1       (bins_lane_p1[lane]),
-        .bins_lane_m1       (bins_lane_m1[lane]),
-        .bins_lane_p2       (bins_lane_p2[lane]),
-        .bins_lane_m2       (bins_lane_m2[lane]),
-        .bins_lane_threshold(bins_lane_threshold),
-        .lane_post_done     (lane_post_done[lane]),
-        .lane_post_rho_re   (lane_post_rho_re[lane]),
-        .lane_post_rho_im   (lane_post_rho_im[lane]),
-        .lane_post_rho_power(lane_post_rho_power[lane]),
-        .lane_post_moose_re (lane_post_moose_re[lane]),
-        .lane_post_moose_im (lane_post_moose_im[lane]),
-        .lane_post_power    (lane_post_power[lane]),
-        .lane_post_count    (lane_post_count[lane])
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .flush                   (pipe_flush),
+        .bins_lane_valid         (bins_lane_valid),
+        .bins_lane_last          (bins_lane_last),
+        .bins_lane_used          (bins_lane_used[lane]),
+        .bins_lane_clip          (bins_lane_clip[lane]),
+        .bins_lane_group         (bins_lane_group[lane]),
+        .bins_lane_p1            (bins_lane_p1[lane]),
+        .bins_lane_m1            (bins_lane_m1[lane]),
+        .bins_lane_p2            (bins_lane_p2[lane]),
+        .bins_lane_m2            (bins_lane_m2[lane]),
+        .bins_lane_threshold     (bins_lane_threshold),
+        .lane_post_done          (lane_post_done[lane]),
+        .lane_post_rho_re        (lane_post_rho_re[lane]),
+        .lane_post_rho_im        (lane_post_rho_im[lane]),
+        .lane_post_rho_power     (lane_post_rho_power[lane]),
+        .lane_post_moose_re      (lane_post_moose_re[lane]),
+        .lane_post_moose_im      (lane_post_moose_im[lane]),
+        .lane_post_power         (lane_post_power[lane]),
+        .lane_post_group_power   (lane_post_group_power[lane]),
+        .lane_post_group_moose_re(lane_post_group_moose_re[lane]),
+        .lane_post_group_moose_im(lane_post_group_moose_im[lane]),
+        .lane_post_count         (lane_post_count[lane])
     );
   end
 
@@ -217,30 +229,34 @@ module amr_iq_estimator
   est_result_t post_result;
 
   amr_est_post #(
-      .RHO_SUM_W(RHO_SUM_W),
-      .ACC_W    (ACC_W),
-      .WIDE_W   (WIDE_W),
-      .COUNT_W  (COUNT_W)
+      .RHO_SUM_W  (RHO_SUM_W),
+      .ACC_W      (ACC_W),
+      .WIDE_W     (WIDE_W),
+      .GROUP_SUM_W(GROUP_SUM_W),
+      .COUNT_W    (COUNT_W)
   ) u_post (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .flush               (pipe_flush),
-      .cfg                 (cfg),
-      .capture_coarse      (capture_coarse),
-      .capture_lower_half  (capture_lower_half),
-      .capture_rate        (capture_rate),
-      .capture_post_flagged(capture_post_flagged),
-      .bins_post_overflow  (bins_post_overflow),
-      .lane_post_done      (lane_post_done),
-      .lane_post_rho_re    (lane_post_rho_re),
-      .lane_post_rho_im    (lane_post_rho_im),
-      .lane_post_rho_power (lane_post_rho_power),
-      .lane_post_moose_re  (lane_post_moose_re),
-      .lane_post_moose_im  (lane_post_moose_im),
-      .lane_post_power     (lane_post_power),
-      .lane_post_count     (lane_post_count),
-      .post_valid          (post_valid),
-      .post_result         (post_result)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .flush                   (pipe_flush),
+      .cfg                     (cfg),
+      .capture_coarse          (capture_coarse),
+      .capture_lower_half      (capture_lower_half),
+      .capture_rate            (capture_rate),
+      .capture_post_flagged    (capture_post_flagged),
+      .bins_post_overflow      (bins_post_overflow),
+      .lane_post_done          (lane_post_done),
+      .lane_post_rho_re        (lane_post_rho_re),
+      .lane_post_rho_im        (lane_post_rho_im),
+      .lane_post_rho_power     (lane_post_rho_power),
+      .lane_post_moose_re      (lane_post_moose_re),
+      .lane_post_moose_im      (lane_post_moose_im),
+      .lane_post_power         (lane_post_power),
+      .lane_post_group_power   (lane_post_group_power),
+      .lane_post_group_moose_re(lane_post_group_moose_re),
+      .lane_post_group_moose_im(lane_post_group_moose_im),
+      .lane_post_count         (lane_post_count),
+      .post_valid              (post_valid),
+      .post_result             (post_result)
   );
 
   // ==========================================================================
