@@ -11,7 +11,8 @@ module amr_eq_pilot
     parameter int unsigned STEP_W  = 3,
     parameter int unsigned ANG_W   = 16,
     parameter int unsigned COUNT_W = 6,
-    parameter int unsigned FINE_W  = 24
+    parameter int unsigned FINE_W  = 24,
+    parameter int unsigned SUM_W   = 42
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
@@ -26,6 +27,8 @@ module amr_eq_pilot
     input  logic        [   (1<<STEP_W)-1:1][    RAMP_W-1:0] ramp_step,
     output logic                                             fine_valid,
     output logic signed [        FINE_W-1:0]                 fine_e,
+    output logic                                             evm_valid,
+    output logic signed [         SUM_W-1:0]                 evm_sum,
     output logic                                             stat_valid,
     output logic signed [         ANG_W-1:0]                 stat_cpe,
     output logic signed [         ANG_W-1:0]                 stat_slope,
@@ -537,6 +540,10 @@ module amr_eq_pilot
       end
     end
   end
+
+  // Unrounded EVM numerator, two cycles ahead of the statistics
+  assign evm_valid = evm_num_valid_q;
+  assign evm_sum   = SUM_W'(evm_num_q);
 
   logic unused_signals;
   assign unused_signals = ^{slope_unused_valid, slope_unused_mag, rot_unused_valid};

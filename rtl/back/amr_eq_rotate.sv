@@ -14,7 +14,7 @@ module amr_eq_rotate
     input  logic                                             rst_n,
     input  logic                                             in_valid,
     input  cplx_t       [TONES_PER_BEAT-1:0]                 in_y,
-    input  logic        [TONES_PER_BEAT-1:0][     SNR_W-1:0] in_snr,
+    input  eq_weight_t  [TONES_PER_BEAT-1:0]                 in_weight,
     input  logic        [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] in_k,
     input  logic        [TONES_PER_BEAT-1:0]                 in_pilot,
     input  logic        [TONES_PER_BEAT-1:0]                 in_h_bad,
@@ -28,6 +28,9 @@ module amr_eq_rotate
     input  logic signed [         ANG_W-1:0]                 apply_cpe,
     input  logic        [        RAMP_W-1:0]                 apply_base,
     input  logic        [   (1<<STEP_W)-1:1][    RAMP_W-1:0] apply_step,
+    input  logic                                             factor_valid,
+    input  logic                                             factor_set,
+    input  eq_factor_t                                       factor,
     output logic                                             eq_dmp_valid,
     output eq_beat_t                                         eq_dmp_beat
 );
@@ -69,13 +72,29 @@ module amr_eq_rotate
     end
   end
 
+  // Noise factor sets, written beside the results
+  localparam eq_factor_t FACTOR_UNITY = '{
+      shift: '0,
+      mantissa: FACTOR_MANT_W'(1 << (FACTOR_MANT_W - 1))
+  };
+
+  eq_factor_t [1:0] factor_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      factor_q <= {FACTOR_UNITY, FACTOR_UNITY};
+    end else if (factor_valid) begin
+      factor_q[factor_set] <= factor;
+    end
+  end
+
   // ==========================================================================
   // Wait line
   // ==========================================================================
 
   typedef struct packed {
     cplx_t [TONES_PER_BEAT-1:0]                y;
-    logic [TONES_PER_BEAT-1:0][SNR_W-1:0]      snr;
+    eq_weight_t [TONES_PER_BEAT-1:0]           weight;
     logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] k;
     logic [TONES_PER_BEAT-1:0]                 pilot;
     logic [TONES_PER_BEAT-1:0]                 h_bad;
@@ -94,7 +113,7 @@ module amr_eq_rotate
 
   always_comb begin
     wait_in.y      = in_y;
-    wait_in.snr    = in_snr;
+    wait_in.weight = in_weight;
     wait_in.k      = in_k;
     wait_in.pilot  = in_pilot;
     wait_in.h_bad  = in_h_bad;
@@ -146,7 +165,6 @@ module amr_eq_rotate
   );
 
   typedef struct packed {
-    logic [TONES_PER_BEAT-1:0][SNR_W-1:0]      snr;
     logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] k;
     logic [TONES_PER_BEAT-1:0]                 pilot;
     logic [TONES_PER_BEAT-1:0]                 h_bad;
@@ -162,7 +180,6 @@ module amr_eq_rotate
   logic signed [TONES_PER_BEAT-1:0][         ANG_W-1:0] rot_angle_q;
   logic                                                 rot_in_valid_q;
 
-  assign out_side_in.snr   = wait_out.snr;
   assign out_side_in.k     = wait_out.k;
   assign out_side_in.pilot = wait_out.pilot;
   assign out_side_in.h_bad = wait_out.h_bad;
@@ -231,6 +248,46 @@ module amr_eq_rotate
   end
 
   // ==========================================================================
+  // Soft-bit weight
+  // ==========================================================================
+
+  // The tone weight times 1 / f, cut to the four mantissa bits of the
+  // output field. Both cuts round the weight down. A weight below the
+  // field's range is sent as its least value.
+  localparam int unsigned SCALE_PROD_W = 2 * FACTOR_MANT_W;
+  localparam int unsigned SNR_MANT_W = SNR_W - WEIGHT_EXP_W;
+
+  function automatic logic [SNR_W-1:0] scale_weight(input eq_weight_t tone_weight,
+                                                    input eq_factor_t inverse);
+    logic        [SCALE_PROD_W-1:0] product;
+    logic signed [WEIGHT_EXP_W+1:0] exponent;
+    logic        [  SNR_MANT_W-1:0] mantissa;
+    product  = {1'b1, tone_weight.mantissa} * inverse.mantissa;
+    exponent = (WEIGHT_EXP_W + 2)'(tone_weight.exponent) - (WEIGHT_EXP_W + 2)'(inverse.shift);
+    if (product[SCALE_PROD_W-2]) begin
+      mantissa = product[SCALE_PROD_W-3-:SNR_MANT_W];
+    end else begin
+      mantissa = product[SCALE_PROD_W-4-:SNR_MANT_W];
+      exponent = exponent - (WEIGHT_EXP_W + 2)'(1);
+    end
+    if (exponent < 0) return '0;
+    return {WEIGHT_EXP_W'(exponent), mantissa};
+  endfunction
+
+  eq_weight_t [TONES_PER_BEAT-1:0]                                weight_q;
+  eq_factor_t                                                     weight_factor_q;
+  logic       [    SIDE_DELAY-2:0][TONES_PER_BEAT-1:0][SNR_W-1:0] snr_q;
+
+  always_ff @(posedge clk) begin
+    weight_q        <= wait_out.weight;
+    weight_factor_q <= factor_q[wait_out.parity];
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      snr_q[0][l] <= scale_weight(weight_q[l], weight_factor_q);
+    end
+    snr_q[SIDE_DELAY-2:1] <= snr_q[SIDE_DELAY-3:0];
+  end
+
+  // ==========================================================================
   // Output
   // ==========================================================================
 
@@ -251,7 +308,7 @@ module amr_eq_rotate
       eq_dmp_beat.tone[l].re <= clip_tone(rot_re[l]);
       eq_dmp_beat.tone[l].im <= clip_tone(rot_im[l]);
     end
-    eq_dmp_beat.snr       <= out_side.snr;
+    eq_dmp_beat.snr       <= snr_q[SIDE_DELAY-2];
     eq_dmp_beat.erase     <= out_side.h_bad | {TONES_PER_BEAT{out_side.erase}};
     eq_dmp_beat.pilot     <= out_side.pilot;
     eq_dmp_beat.k         <= out_side.k;

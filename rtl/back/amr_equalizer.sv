@@ -35,6 +35,7 @@ module amr_equalizer
   localparam int unsigned FINE_W = 24;
   localparam int unsigned FINE_FRAC = 22;
   localparam int unsigned NOISE_W = 32;
+  localparam int unsigned EVM_SUM_W = 42;
 
   // Data beats wait here until their symbol's pilot results and ramp are
   // known.
@@ -72,6 +73,7 @@ module amr_equalizer
   logic                     parity_q;
   logic                     parity;
   logic       [NOISE_W-1:0] noise;
+  logic       [NOISE_W-1:0] distortion;
   side_t                    side_in;
   tone_beat_t               tones;
 
@@ -79,16 +81,16 @@ module amr_equalizer
   assign beat   = tones.first ? '0 : beat_q + BEAT_W'(1);
   assign parity = tones.first ? !parity_q : parity_q;
 
-  // Noise variance as mant x 2^exp, saturated to NOISE_W bits
-  always_comb begin
+  // Noise variance and distortion as mant x 2^exp, saturated to NOISE_W bits
+  function automatic logic [NOISE_W-1:0] noise_power(input logic [NOISE_VAR_W-1:0] value);
     logic [NOISE_EXP_W-1:0] exponent;
-    exponent = ch_eq_beat.noise_var[NOISE_VAR_W-1:NOISE_MANT_W];
-    if (exponent > NOISE_EXP_W'(NOISE_W - NOISE_MANT_W)) begin
-      noise = '1;
-    end else begin
-      noise = NOISE_W'(ch_eq_beat.noise_var[NOISE_MANT_W-1:0]) << exponent;
-    end
-  end
+    exponent = value[NOISE_VAR_W-1:NOISE_MANT_W];
+    if (exponent > NOISE_EXP_W'(NOISE_W - NOISE_MANT_W)) return '1;
+    return NOISE_W'(value[NOISE_MANT_W-1:0]) << exponent;
+  endfunction
+
+  assign noise      = noise_power(ch_eq_beat.noise_var);
+  assign distortion = noise_power(ch_eq_beat.distortion);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,20 +117,23 @@ module amr_equalizer
   // Equalization
   // ==========================================================================
 
-  cplx_t [TONES_PER_BEAT-1:0]            eq_y;
-  logic  [TONES_PER_BEAT-1:0][SNR_W-1:0] eq_snr;
+  cplx_t      [TONES_PER_BEAT-1:0] eq_y;
+  eq_weight_t [TONES_PER_BEAT-1:0] eq_weight;
 
   for (genvar l = 0; l < TONES_PER_BEAT; l++) begin : g_tone
     amr_eq_tone u_tone (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .in_valid   (ch_eq_valid),
-        .in_y       (tones.tone[l]),
-        .in_h       (ch_eq_beat.h[l]),
-        .in_noise   (noise),
-        .in_exp_diff(tones.info.exponent),
-        .out_y      (eq_y[l]),
-        .out_snr    (eq_snr[l])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (ch_eq_valid),
+        .in_y         (tones.tone[l]),
+        .in_h         (ch_eq_beat.h[l]),
+        .in_noise     (noise),
+        .in_distortion(distortion),
+        .in_smoothed  (ch_eq_beat.smoothed),
+        .in_k         (tones.k[l]),
+        .in_exp_diff  (tones.info.exponent),
+        .out_y        (eq_y[l]),
+        .out_weight   (eq_weight[l])
     );
   end
 
@@ -229,6 +234,9 @@ module amr_equalizer
   // Pilot statistics
   // ==========================================================================
 
+  logic                        evm_valid;
+  logic signed [EVM_SUM_W-1:0] evm_sum;
+
   amr_eq_pilot #(
       .BEAT_W (BEAT_W),
       .RAMP_W (RAMP_W),
@@ -250,6 +258,8 @@ module amr_equalizer
       .ramp_step (pilot_step),
       .fine_valid(fine_valid),
       .fine_e    (fine_e),
+      .evm_valid (evm_valid),
+      .evm_sum   (evm_sum),
       .stat_valid(stat_valid),
       .stat_cpe  (cpe_q),
       .stat_slope(slope_q),
@@ -351,6 +361,36 @@ module amr_equalizer
   end
 
   // ==========================================================================
+  // Noise factor
+  // ==========================================================================
+
+  logic       factor_valid;
+  logic       factor_parity;
+  eq_factor_t factor;
+
+  amr_eq_factor #(
+      .BEAT_W   (BEAT_W),
+      .EVM_SUM_W(EVM_SUM_W)
+  ) u_factor (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (eq_valid),
+      .in_beat      (eq_side.beat),
+      .in_weight    (eq_weight),
+      .in_pilot     (eq_side.pilot),
+      .in_h_bad     (eq_side.h_bad),
+      .in_erase     (eq_side.desc.erase),
+      .evm_valid    (evm_valid),
+      .evm_sum      (evm_sum),
+      .result_valid (result_valid),
+      .result_unity (erase || hold_side_q.desc.slot_type != SLOT_DATA),
+      .result_parity(hold_side_q.parity),
+      .factor_valid (factor_valid),
+      .factor_parity(factor_parity),
+      .factor       (factor)
+  );
+
+  // ==========================================================================
   // Data tones
   // ==========================================================================
 
@@ -364,7 +404,7 @@ module amr_equalizer
       .rst_n       (rst_n),
       .in_valid    (eq_valid && eq_side.beat >= BEAT_W'(PILOT_BEATS)),
       .in_y        (eq_y),
-      .in_snr      (eq_snr),
+      .in_weight   (eq_weight),
       .in_k        (eq_side.k),
       .in_pilot    (eq_side.pilot),
       .in_h_bad    (eq_side.h_bad),
@@ -378,6 +418,9 @@ module amr_equalizer
       .apply_cpe   (apply_cpe),
       .apply_base  (apply_base),
       .apply_step  (apply_step),
+      .factor_valid(factor_valid),
+      .factor_set  (factor_parity),
+      .factor      (factor),
       .eq_dmp_valid(eq_dmp_valid),
       .eq_dmp_beat (eq_dmp_beat)
   );

@@ -65,7 +65,7 @@ package amr_pkg;
   localparam int unsigned LLRS_PER_BEAT = 48;
   localparam int unsigned AXIS_DATA_W = LLRS_PER_BEAT * LLR_W;
   localparam int unsigned EVM_W = 16;
-  localparam int unsigned SNR_W = 8;
+  localparam int unsigned SNR_W = 9;
   localparam int unsigned CORE_W = 24;
   localparam int unsigned CORE_SHIFT = 3;
   localparam int unsigned BACKOFF_W = 8;
@@ -309,6 +309,23 @@ package amr_pkg;
     logic [NOISE_VAR_W-1:0]     distortion;
     logic                       smoothed;
   } ch_beat_t;
+
+  // Equalizer tone weight (1 + mantissa / 256) x 2^(exponent - 14), and the
+  // inverse noise factor of a symbol, mantissa / 256 x 2^-shift
+  localparam int unsigned WEIGHT_MANT_W = 8;
+  localparam int unsigned WEIGHT_EXP_W = SNR_W - 4;
+  localparam int unsigned FACTOR_MANT_W = 9;
+  localparam int unsigned FACTOR_SHIFT_W = 5;
+
+  typedef struct packed {
+    logic [WEIGHT_EXP_W-1:0]  exponent;
+    logic [WEIGHT_MANT_W-1:0] mantissa;
+  } eq_weight_t;
+
+  typedef struct packed {
+    logic [FACTOR_SHIFT_W-1:0] shift;
+    logic [FACTOR_MANT_W-1:0]  mantissa;
+  } eq_factor_t;
 
   typedef struct packed {
     cplx_t [TONES_PER_BEAT-1:0]                tone;

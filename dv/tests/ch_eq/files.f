@@ -27,10 +27,12 @@ rtl/back/amr_eq_ramp.sv
 rtl/back/amr_eq_fine.sv
 rtl/back/amr_eq_pilot.sv
 rtl/back/amr_eq_track.sv
+rtl/back/amr_eq_factor.sv
 rtl/back/amr_eq_rotate.sv
 rtl/back/amr_equalizer.sv
 dv/checkers/amr_ch_front_checker.sv
 dv/checkers/amr_ch_refresh_checker.sv
 dv/checkers/amr_channel_est_checker.sv
 dv/checkers/amr_equalizer_checker.sv
+dv/checkers/amr_eq_factor_checker.sv
 dv/tests/ch_eq/tb.sv

@@ -642,14 +642,16 @@ module tb;
     end
   end
 
-  // SNR weight field, (16 + f) x 2^(e - 2), from 4 up to 253,952. The field
-  // truncates to five bits, and the estimates of sigma^2 differ slightly.
+  // SNR weight field, (16 + f) x 2^(e - 18), from 2^-14 up to 253,952. The
+  // field truncates to five bits, and the estimates of sigma^2 differ
+  // slightly.
   real worst_weight = 0.0;
   real top_weight = 0.0;
 
   function automatic void check_weight(int j, logic [SNR_W-1:0] field, real expected);
-    real seen = (16.0 + field[3:0]) * (2.0 ** ($signed({1'b0, field[7:4]}) - 2));
-    real bound = (expected > 253952.0) ? 253952.0 : ((expected < 4.0) ? 4.0 : expected);
+    real seen = (16.0 + field[3:0]) * (2.0 ** ($signed({1'b0, field[8:4]}) - 18));
+    real bound = (expected > 253952.0) ? 253952.0 :
+        ((expected < 2.0 ** -14) ? 2.0 ** -14 : expected);
     real ratio = seen / bound;
     real spread = (ratio > 1.0) ? ratio - 1.0 : 1.0 - ratio;
     if (spread > worst_weight) worst_weight = spread;

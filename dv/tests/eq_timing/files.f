@@ -14,7 +14,9 @@ rtl/back/amr_eq_ramp.sv
 rtl/back/amr_eq_fine.sv
 rtl/back/amr_eq_pilot.sv
 rtl/back/amr_eq_track.sv
+rtl/back/amr_eq_factor.sv
 rtl/back/amr_eq_rotate.sv
 rtl/back/amr_equalizer.sv
 dv/checkers/amr_equalizer_checker.sv
+dv/checkers/amr_eq_factor_checker.sv
 dv/tests/eq_timing/tb.sv

@@ -1,0 +1,318 @@
+// ============================================================================
+// amr_eq_factor.sv : per-symbol noise factor from the pilot EVM
+// ============================================================================
+
+module amr_eq_factor
+  import amr_pkg::*;
+#(
+    parameter int unsigned BEAT_W    = 9,
+    parameter int unsigned EVM_SUM_W = 42
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             in_valid,
+    input  logic        [        BEAT_W-1:0] in_beat,
+    input  eq_weight_t  [TONES_PER_BEAT-1:0] in_weight,
+    input  logic        [TONES_PER_BEAT-1:0] in_pilot,
+    input  logic        [TONES_PER_BEAT-1:0] in_h_bad,
+    input  logic                             in_erase,
+    input  logic                             evm_valid,
+    input  logic signed [     EVM_SUM_W-1:0] evm_sum,
+    input  logic                             result_valid,
+    input  logic                             result_unity,
+    input  logic                             result_parity,
+    output logic                             factor_valid,
+    output logic                             factor_parity,
+    output eq_factor_t                       factor
+);
+
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
+
+  // The predicted pilot variances 1 / w are summed in 2^-30 units, each
+  // limited to just under 64. A limited term only lowers the sum, which
+  // raises f. The measured sum E comes in 2^-26 units.
+  localparam int unsigned TERM_W = 36;
+  localparam int unsigned TERM_SHIFT_MIN = 8;
+  localparam int unsigned SUM_W = TERM_W + 6;
+  localparam int unsigned INV_W = 16;
+  localparam int unsigned INV_IDX_W = 6;
+  localparam int unsigned INVS = 1 << INV_IDX_W;
+  localparam int unsigned RECIP_W = 18;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned NORM_W = 17;
+  localparam int unsigned PROD_W = NORM_W + RECIP_W;
+  localparam int unsigned LEAD_W = 6;
+  localparam int unsigned FEXP_W = 8;
+  localparam int unsigned FRAC_W = 7;
+  localparam int unsigned FRACS = 1 << FRAC_W;
+  localparam int unsigned UNITY = 1 << (FACTOR_MANT_W - 1);
+  localparam logic signed [FEXP_W-1:0] EXP_LIMIT = FEXP_W'((1 << FACTOR_SHIFT_W) - 1);
+
+  // The reciprocal is raised by two LSBs, more than its rounding error, so
+  // that the quotient is never below the exact one.
+  localparam logic [RECIP_W-1:0] RECIP_MARGIN = RECIP_W'(2);
+
+  // f = E / E_p = evm_sum x 2^-26 / (sum x 2^-30) with 1 / sum as
+  // mant x 2^(-17 - shift)
+  localparam logic signed [FEXP_W-1:0] QUOTIENT_EXP = FEXP_W'(4 - 17);
+
+  // 1 / w from the top six mantissa bits, taken one step up so that the sum
+  // never exceeds the true one: 64 / (65 + m) in Q0.16, rounded down.
+  function automatic logic [INVS-1:0][INV_W-1:0] inverse_weight_table();
+    logic [INVS-1:0][INV_W-1:0] table_bits;
+    for (int unsigned m = 0; m < INVS; m++) begin
+      table_bits[m] = INV_W'((INVS << INV_W) / (INVS + 1 + m));
+    end
+    return table_bits;
+  endfunction
+
+  // 1 / f for f = 1 + m / 128, in 2^-8, rounded down
+  function automatic logic [FRACS-1:0][FACTOR_MANT_W-1:0] inverse_factor_table();
+    logic [FRACS-1:0][FACTOR_MANT_W-1:0] table_bits;
+    for (int unsigned m = 0; m < FRACS; m++) begin
+      table_bits[m] = FACTOR_MANT_W'((FRACS * UNITY) / (FRACS + m));
+    end
+    return table_bits;
+  endfunction
+
+  localparam logic [INVS-1:0][INV_W-1:0] INV_WEIGHT = inverse_weight_table();
+  localparam logic [FRACS-1:0][FACTOR_MANT_W-1:0] INV_FACTOR = inverse_factor_table();
+
+  // Leading one of a vector, zero for none
+  function automatic logic [LEAD_W-1:0] leading_one(input logic [63:0] value);
+    logic [LEAD_W-1:0] lead;
+    lead = '0;
+    for (int unsigned i = 0; i < 64; i++) begin
+      if (value[i]) lead = LEAD_W'(i);
+    end
+    return lead;
+  endfunction
+
+  // ==========================================================================
+  // Stage 1: predicted variance of each valid pilot
+  // ==========================================================================
+
+  // 1 / w = 2^(14 - e) x 64 / (65 + m) is inv x 2^(28 - e) in 2^-30 units
+  function automatic logic [TERM_W-1:0] pilot_term(input eq_weight_t weight);
+    logic [INV_W-1:0] inverse;
+    inverse = INV_WEIGHT[weight.mantissa[WEIGHT_MANT_W-1-:INV_IDX_W]];
+    if (weight.exponent < WEIGHT_EXP_W'(TERM_SHIFT_MIN)) return '1;
+    return TERM_W'({inverse, {(TERM_W - INV_W) {1'b0}}} >>
+                   (weight.exponent - WEIGHT_EXP_W'(TERM_SHIFT_MIN)));
+  endfunction
+
+  logic                                  pilot_beat;
+  logic [TONES_PER_BEAT-1:0][TERM_W-1:0] term_q;
+
+  assign pilot_beat = in_valid && in_beat < BEAT_W'(PILOT_BEATS);
+
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      if (pilot_beat && in_pilot[l] && !in_h_bad[l] && !in_erase) begin
+        term_q[l] <= pilot_term(in_weight[l]);
+      end else begin
+        term_q[l] <= '0;
+      end
+    end
+  end
+
+  logic [2:0] stage_valid_q;
+  logic [2:0] stage_first_q;
+  logic [2:0] stage_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+      stage_first_q <= '0;
+      stage_last_q  <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[1:0], pilot_beat};
+      stage_first_q <= {stage_first_q[1:0], in_beat == '0};
+      stage_last_q  <= {stage_last_q[1:0], in_beat == BEAT_W'(PILOT_BEATS - 1)};
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2 to 4: pair sums, beat sums, symbol sum
+  // ==========================================================================
+
+  logic [       1:0][TERM_W:0] pair_q;
+  logic [TERM_W+1:0]           beat_q;
+  logic [ SUM_W-1:0]           sum_q;
+  logic                        sum_done_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      pair_q[h] <= (TERM_W + 1)'(term_q[2*h]) + (TERM_W + 1)'(term_q[2*h+1]);
+    end
+    beat_q <= (TERM_W + 2)'(pair_q[0]) + (TERM_W + 2)'(pair_q[1]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_q      <= '0;
+      sum_done_q <= 1'b0;
+    end else begin
+      if (stage_valid_q[2]) begin
+        sum_q <= (stage_first_q[2] ? '0 : sum_q) + SUM_W'(beat_q);
+      end
+      sum_done_q <= stage_valid_q[2] && stage_last_q[2];
+    end
+  end
+
+  // ==========================================================================
+  // Inverse of the predicted sum
+  // ==========================================================================
+
+  logic               recip_valid;
+  logic [RECIP_W-1:0] recip_mant;
+  logic [SHIFT_W-1:0] recip_shift;
+  logic [RECIP_W-1:0] inverse_q;
+  logic [SHIFT_W-1:0] inverse_shift_q;
+
+  amr_recip #(
+      .IN_W (SUM_W),
+      .OUT_W(RECIP_W)
+  ) u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sum_done_q),
+      .in_x     (sum_q),
+      .out_valid(recip_valid),
+      .out_mant (recip_mant),
+      .out_shift(recip_shift)
+  );
+
+  always_ff @(posedge clk) begin
+    if (recip_valid) begin
+      inverse_q       <= recip_mant + RECIP_MARGIN;
+      inverse_shift_q <= recip_shift;
+    end
+  end
+
+  // ==========================================================================
+  // Measured sum to 17 bits, rounded up
+  // ==========================================================================
+
+  logic                     measure_valid_q;
+  logic        [NORM_W-2:0] measure_top_q;
+  logic                     measure_rest_q;
+  logic signed [FEXP_W-1:0] measure_exp_q;
+  logic        [NORM_W-1:0] measure_q;
+  logic signed [FEXP_W-1:0] measure_exp2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      measure_valid_q <= 1'b0;
+    end else begin
+      measure_valid_q <= evm_valid;
+    end
+  end
+
+  // A negative sum, which rounding can give, counts as zero
+  always_ff @(posedge clk) begin
+    if (evm_valid) begin
+      logic [EVM_SUM_W-1:0] magnitude;
+      logic [   LEAD_W-1:0] lead;
+      logic [   LEAD_W-1:0] drop;
+      magnitude = evm_sum[EVM_SUM_W-1] ? '0 : evm_sum;
+      lead = leading_one(64'(magnitude));
+      drop = (lead > LEAD_W'(NORM_W - 2)) ? lead - LEAD_W'(NORM_W - 2) : '0;
+      measure_top_q  <= (NORM_W - 1)'(magnitude >> drop);
+      measure_rest_q <= (magnitude & ~({EVM_SUM_W{1'b1}} << drop)) != '0;
+      measure_exp_q  <= FEXP_W'(drop);
+    end
+    if (measure_valid_q) begin
+      measure_q      <= NORM_W'(measure_top_q) + NORM_W'(measure_rest_q);
+      measure_exp2_q <= measure_exp_q + QUOTIENT_EXP - FEXP_W'(inverse_shift_q);
+    end
+  end
+
+  // ==========================================================================
+  // Factor of the decided symbol
+  // ==========================================================================
+
+  logic                     prod_valid_q;
+  logic        [PROD_W-1:0] prod_q;
+  logic signed [FEXP_W-1:0] prod_exp_q;
+  logic                     prod_unity_q;
+  logic                     prod_parity_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_valid_q <= 1'b0;
+    end else begin
+      prod_valid_q <= result_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_valid) begin
+      prod_q        <= measure_q * inverse_q;
+      prod_exp_q    <= measure_exp2_q;
+      prod_unity_q  <= result_unity;
+      prod_parity_q <= result_parity;
+    end
+  end
+
+  // f = prod x 2^exp, normalized with its leading one dropped
+  logic                     frac_valid_q;
+  logic        [PROD_W-1:0] frac_q;
+  logic signed [FEXP_W-1:0] frac_exp_q;
+  logic                     frac_unity_q;
+  logic                     frac_parity_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frac_valid_q <= 1'b0;
+    end else begin
+      frac_valid_q <= prod_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prod_valid_q) begin
+      logic        [LEAD_W-1:0] lead;
+      logic signed [FEXP_W-1:0] exponent;
+      lead     = leading_one(64'(prod_q));
+      exponent = prod_exp_q + FEXP_W'(lead);
+      frac_q        <= prod_q << (LEAD_W'(PROD_W) - lead);
+      frac_exp_q    <= exponent;
+      frac_unity_q  <= prod_unity_q || prod_q == '0 || exponent < 0;
+      frac_parity_q <= prod_parity_q;
+    end
+  end
+
+  // max(1, f) rounded up to eight significant bits, then inverted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      factor_valid <= 1'b0;
+    end else begin
+      factor_valid <= frac_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frac_valid_q) begin
+      logic        [  FRAC_W:0] fraction;
+      logic signed [FEXP_W-1:0] exponent;
+      fraction = (FRAC_W + 1)'(frac_q[PROD_W-1-:FRAC_W]) +
+          (FRAC_W + 1)'(frac_q[PROD_W-FRAC_W-1:0] != '0);
+      exponent = frac_exp_q + FEXP_W'(fraction[FRAC_W]);
+      factor_parity <= frac_parity_q;
+      if (frac_unity_q) begin
+        factor.shift    <= '0;
+        factor.mantissa <= FACTOR_MANT_W'(UNITY);
+      end else if (exponent > EXP_LIMIT) begin
+        factor.shift    <= FACTOR_SHIFT_W'(EXP_LIMIT);
+        factor.mantissa <= INV_FACTOR[FRACS-1];
+      end else begin
+        factor.shift    <= FACTOR_SHIFT_W'(exponent);
+        factor.mantissa <= INV_FACTOR[fraction[FRAC_W-1:0]];
+      end
+    end
+  end
+
+endmodule
