@@ -45,7 +45,7 @@ module amr_dmp_llr
   localparam int unsigned MSB_W = $clog2(W_W);
   localparam int unsigned RUN_W = 6;
   localparam int unsigned DIFF_W = RUN_W + 1;
-  localparam int unsigned WEIGHT_BIAS = 18;
+  localparam int unsigned WEIGHT_BIAS = 34;
 
   typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic signed [X_W-1:0] axis_t;

@@ -39,7 +39,7 @@ package dmp_llr_pkg;
   endfunction
 
   function automatic real snr_value(logic [SNR_W-1:0] snr);
-    return (16.0 + snr[3:0]) * (2.0 ** ($signed({1'b0, snr[7:4]}) - 2));
+    return (16.0 + snr[3:0]) * (2.0 ** ($signed({1'b0, snr[8:4]}) - 18));
   endfunction
 
   function automatic int round_away(real value);
@@ -98,7 +98,7 @@ package dmp_llr_pkg;
     bit                                erase          [DATA_TONES];
 
     constraint c_mod {modulation inside {[MOD_BPSK : MOD_QAM1024]};}
-    constraint c_snr {snr_exp_base inside {[0 : 13]};}
+    constraint c_snr {snr_exp_base inside {[4 : 29]};}
     constraint c_flags {
       sym_erase dist {
         1 := 1,
@@ -131,7 +131,7 @@ package dmp_llr_pkg;
         end
         tone[d].re = to_fixed(re);
         tone[d].im = to_fixed(im);
-        snr[d]     = {4'(snr_exp_base + $urandom_range(0, 2)), 4'($urandom_range(0, 15))};
+        snr[d]     = {5'(snr_exp_base + $urandom_range(0, 2)), 4'($urandom_range(0, 15))};
         erase[d]   = $urandom_range(0, 999) < erase_permille;
       end
     endfunction
