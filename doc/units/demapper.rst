@@ -49,10 +49,13 @@ search over points.
 
 The output is round(L x llr_scale / 16) with L = (d1^2 - d0^2) / sigma^2
 in the unit-power constellation, rounded half away from zero and
-saturated to +-31. The weight (16 + f) x llr_scale from the SNR field,
+saturated to +-31. The SNR field holds 1 / sigma^2 as
+(16 + f) x 2^(e - 18), with the fraction f in bits 3 to 0 and the
+exponent e in bits 8 to 4, so it spans 2^-14 to 253,952 and already
+includes the symbol's noise factor. The weight (16 + f) x llr_scale,
 times 1 / (2 (2^m - 1) / 3) from a table, is normalized to a 12-bit
-mantissa, so every soft bit is one 30 x 12 multiply and a shift. The
-pipeline has nine stages, as given in the next table.
+mantissa, so every soft bit is one 30 x 12 multiply and a shift of up to
+59 bits. The pipeline has nine stages, as given in the next table.
 
 =======  ===================================================================
 Stage    Work
@@ -143,7 +146,7 @@ tail beat of the symbol before. The equalizer leaves 14.
 The ``dmp_llr`` test sends 14 superframes, each a header and one or two
 data symbols, through every modulation twice with ``llr_scale`` drawn
 from 1 to 255. Tones are drawn around the constellation points with
-noise, a few far outside it, with SNR fields over the exponents 2 to 15,
+noise, a few far outside it, with SNR fields over the exponents 4 to 31,
 random tone erasures, symbol erasures and descriptor erasures. One
 superframe in five gets a failing verdict. Every verdict comes up to 7
 cycles after the last header soft bit, while the first data symbol is
@@ -154,7 +157,7 @@ double precision. A soft bit passes within 1 LSB plus 2 % of the model's
 magnitude. The test also checks the erasure bits, the padding, the beat
 count, TLAST, the first bit, every TUSER field, the header beats and
 their indices, the drop markers and the ``dmp_regs_erased`` count. Seeds
-1 to 3 check 104,800, 88,672 and 100,432 soft bits, and all pass. The
+1 to 3 check 85,600, 97,264 and 105,712 soft bits, and all pass. The
 checker asserts that erased soft bits are zero, that -32 is never sent,
 and that a header beat never meets a delayed data beat.
 

@@ -14,7 +14,8 @@ Equalizer and tracker
 the predicted timing ramp from the 56 pilots, measures the common phase
 error, pilot EVM, coarse slope and fine timing residual from them, updates
 the timing and residual-offset loops, and rotates the data tones by the
-updated ramp and the common phase. Only the data tones are passed on.
+updated ramp and the common phase. Each data tone carries the weight of
+its soft bits, scaled by its symbol's noise factor. Only the data tones are passed on.
 Pilots come first, so the data tones wait in a fixed delay until their
 symbol's results are known. The unit is split into the modules of the next
 table.
@@ -24,8 +25,9 @@ Module                 Content
 =====================  ======================================================
 ``amr_equalizer``      Input, tone equalization, symbol decisions, slip
                        erasure, status
-``amr_eq_tone``        MMSE equalization and SNR weight of one tone
+``amr_eq_tone``        MMSE equalization and soft-bit weight of one tone
 ``amr_eq_pilot``       Pilot ramp removal, phase, slope, EVM
+``amr_eq_factor``      Noise factor of a data symbol from its pilots
 ``amr_eq_fine``        Fine timing residual from mirror pilot pairs
 ``amr_eq_track``       Timing loop, ramp set-up, residual offset loop
 ``amr_eq_rotate``      Wait line, result sets, data-tone rotation
@@ -59,19 +61,86 @@ formats on the output stream are given in the next table.
 Field          Format
 =============  ===============================================================
 tone           Q2.13, saturated to +-32,767
-snr            1 / sigma_eq^2 = (16 + bits 3 to 0) x 2^(bits 7 to 4 - 2)
+snr            1 / sigma^2 = (16 + bits 3 to 0) x 2^(bits 8 to 4 - 18)
 erase          ``h_bad`` of the tone, or the symbol erased
 first, last    first and last data beat (266 beats a symbol)
 sym_erase      the symbol is erased
 =============  ===============================================================
 
-The weight is 1 / sigma_eq^2 = x + 2 + 1 / x with x = |H|^2 / sigma^2,
-which is section 4.4's (|H|^2 + sigma^2)^2 / (sigma^2 |H|^2). A third
-``amr_recip`` gives 1 / |H|^2, so 1 / x is sigma^2 times it. The two terms
-are added in fixed point with 8 fractional bits, and the mantissa is
-truncated to five bits. The field spans 4 to 253,952 (54 dB). The weight is
-never below 4, and a larger one saturates. A zero noise variance gives the
-largest weight, and a zero channel gives 4.
+2.1 Soft-bit weight
+-------------------
+
+The soft-bit weight is 1 / sigma^2 of the functional specification's
+section 4.4 for f = 1,
+
+   w = (|H|^2 + sigma_n^2)^2 / (v |H|^2) = (|H|^2 + sigma_n^2) / |H|^2
+       x (|H|^2 + sigma_n^2) / v,
+
+with v = sigma_n^2 + e(k) the LLR noise variance. ``amr_eq_tone`` forms v
+from the channel stream's ``noise_var``, ``distortion`` and ``smoothed``
+fields and the tone index. Without smoothing v = 2 sigma_n^2. With
+smoothing v = (1 + c) sigma_n^2 + D, where D is the ``distortion`` field
+as it arrives and c is the share of white noise that the tone's smoother
+filter keeps, taken exactly from the filter taps as given in the next
+table. The specification rounds these to 0.22, 0.375 and 0.60.
+
+=====================  ============  ==========================
+Tones                  c             Filter
+=====================  ============  ==========================
+\|k\| = 3 to 558       56 / 256      (1 2 2 2 1) / 8
+\|k\| = 2 and 559      96 / 256      (1 2 1) / 4
+\|k\| = 1 and 560      154 / 256     (10 6 3 0 -3) / 16
+=====================  ============  ==========================
+
+The ``distortion`` field must carry the D of the tone itself, including the
+factor 1.6 of the edge tones, because the equalizer does not scale it. The
+MMSE filter keeps using sigma_n^2.
+
+Two ``amr_recip`` instances give 1 / |H|^2 and 1 / v beside the one of the
+denominator. Each ratio is the denominator's 16-bit mantissa times an
+18-bit reciprocal mantissa, cut to 16 bits, and the two ratios are
+multiplied. The weight leaves the tone equalizer as a float with an 8-bit
+fraction and a 5-bit exponent, w = (1 + m / 256) x 2^(e - 14), and every
+cut rounds it down. A zero v gives the largest weight, and a zero channel
+the least.
+
+The data tones carry this weight through the wait line, and it is
+multiplied there by the symbol's 1 / f (section 2.2) and cut to the four
+fraction bits of the ``snr`` field, rounding down again. The field spans
+2^-14 to 253,952, and a weight below the range is sent as 2^-14, where
+every soft bit rounds to zero. Together the cuts lower the weight by at
+most 8 % against the exact one, so the soft bits are never more
+confident than the specification's.
+
+2.2 Noise factor
+----------------
+
+``amr_eq_factor`` forms the factor f = max(1, E / E_p) of every data symbol
+from its own pilots. E_p is the sum of 1 / w over the valid pilots, taken
+from the weights that the tone equalizers give the pilots. Each 1 / w comes
+from a table of 64 / (65 + m) on the top six fraction bits, one step above
+the weight, so that the sum is never above the exact one. The terms are
+summed in 2^-30 units, and each is limited to just under 64, which can only
+raise f. E is the EVM numerator of ``amr_eq_pilot``, the sum of
+\|z - 1\|^2 over the valid pilots in 2^-26 units before its division and
+rounding. The formats are given in the next table.
+
+==============  ===========================================================
+Quantity        Format
+==============  ===========================================================
+E               cut to 17 bits, rounded up
+1 / E_p         ``amr_recip`` mantissa plus two LSBs, above its rounding
+                error
+f               E / E_p rounded up to 8 significant bits, then max(1, f)
+1 / f           mantissa / 256 x 2^-shift, mantissa 128 to 256 from a
+                128-entry table rounded down, shift 0 to 31
+==============  ===========================================================
+
+The header, an erased symbol and a symbol whose quotient is below 1 take
+f = 1. The factor is written into the symbol's result set three cycles
+after the decision. E_p is ready about 14 cycles after the last pilot
+leaves the tone equalizers, and the EVM numerator arrives two cycles
+before the decision, so the factor applies to the symbol that measured it.
 
 3. Timing ramps
 ===============
@@ -189,13 +258,18 @@ Step                                       Cycles
 =========================================  ========
 Decision after the last pilot enters       72
 ``eq_ctrl_valid``, ``eq_timing.valid``     73
+Noise factor written                       75
 Result set written                         76
 First data beat leaves the wait line       79
 Data tone at the output                    103
 =========================================  ========
 
 The output has a 14-cycle gap at the start of every symbol, where the
-pilots were. Every pipeline stage holds at most one 16 x 19 multiply, one
+pilots were. The soft-bit weight takes the stages of the tone equalizer
+that the former SNR sum took, and the noise factor is applied beside the
+rotators, so neither changes a figure of the table. The delta timing of
+727 cycles and the slip report timing of the functional specification
+are unchanged. Every pipeline stage holds at most one 16 x 19 multiply, one
 add of up to 40 bits, a three-operand add of 26 bits (the timing state), or
 a constant product of three terms. The 35-bit sums of the complex product
 are split at bit 18 with a registered carry, and the residual-offset loop
@@ -206,7 +280,8 @@ The rotators remove their gain with a carry-save sum, and the MMSE
 denominator saturates after its register, ahead of the reciprocal. These
 took the gain product of the data-tone rotators and the denominator add,
 which missed by 6 ps in the whole-design synthesis, off the latest paths.
-The unit has not been laid out.
+The unit has not been laid out. These synthesis figures predate the
+soft-bit weight and the noise factor, which have not been synthesized.
 
 7. Verification
 ===============
@@ -261,4 +336,8 @@ record of its superframe and epoch leaves erased, that a slip is published
 with its status, no publication while the loop is off, one prediction at a
 time, that no data beat leaves the wait line before its symbol's results
 are written, tone steps of one to seven in the data ramp, and that every
-positive pilot meets its own mirror.
+positive pilot meets its own mirror. The noise factor checker asserts that
+the inverse of E_p is known before the EVM numerator arrives and that
+numerator two cycles before the decision, that a factor follows every
+decision by three cycles with a mantissa from 128 to 256, that it is 1 for
+the header and erased symbols, and that it never raises a tone's weight.
