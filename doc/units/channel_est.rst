@@ -24,7 +24,9 @@ Module                 Content
                        ports
 ``amr_ch_front``       Least squares, ramp removal, smoother instance
 ``amr_ch_smooth``      Three-beat window and the frequency smoother
-``amr_ch_noise``       Noise variance from the smoother residual
+``amr_ch_noise``       Noise variance from the noise ratio, residual and
+                       smoothing choice
+``amr_ch_distortion``  Residual by tone group, distortion of each tone
 ``amr_ch_refresh``     Midamble half store and refresh control
 ``amr_ch_align``       Phase of a midamble half against the store
 ``amr_ch_store``       Banked data-tone memories, pilot flops, SECDED
@@ -75,7 +77,8 @@ flagged or overflowed writes nothing.
 2.2 Smoother
 ------------
 
-With ``cfg.smooth_enable`` set, tone a takes the weights (1 2 2 2 1) / 8
+When the symbol is smoothed (section 2.3), tone a takes the weights
+(1 2 2 2 1) / 8
 over a - 2 to a + 2. The four tones next to an edge (a = 1, 558, 561 and
 1,118) take (1 2 1) / 4. The edge tones themselves take the one-sided
 weights (10 6 3 0 -3) / 16 over the edge tone and the four tones inward of
@@ -98,18 +101,67 @@ Next tones, (1 2 1) / 4        0.34 to 0.39        0.37
 Inner tones, 5-tap             0.21 to 0.22        0.21
 =============================  ==================  ===================
 
-2.3 Noise variance
-------------------
+2.3 Noise figures
+-----------------
 
-The noise comes from the residual of the 5-tap filter, whatever
-``smooth_enable`` says. Over the 1,112 tones that take the 5-tap filter,
-the residuals are rounded to whole mantissa units and saturated to 16
-bits, and their squares are summed and scaled by 1 / (1,112 x 46 / 64),
-since the residual of white noise keeps 46/64 of its power. The result is
-in squared mantissa units of the CE symbol and is sent on every beat as
-``noise_var``, with the mantissa in bits 10 to 0 and the exponent in bits
-15 to 11 (value = mantissa x 2^exponent). It is ready 43 cycles after the
-last CE tone and stays until the next unflagged CE symbol.
+The noise variance comes from the noise ratio q of the training pair. The
+frame controller arms each accepted set with a set number, and the unit
+keeps the estimator's q of the last four numbers in a table, written when
+a set is armed. The corrector stamps the number of the set it used on the
+CE slot (``coef_id``), so the CE symbol finds its own q even when a later
+set has been armed before it arrives. A rejected estimate leaves the
+number and the entry as they were. The ports of the next table carry the
+ratio.
+
+=======================  =====  ====================  ===========================
+Port                     Dir    Type                  Description
+=======================  =====  ====================  ===========================
+ctrl_ch_set_valid        in     1                     A new set is armed
+ctrl_ch_set_id           in     2                     Its set number
+ctrl_ch_noise_ratio      in     NOISE_RATIO_W         Its noise ratio q
+=======================  =====  ====================  ===========================
+
+In the block the arm pulse of an accepted set drives ``ctrl_ch_set_valid``,
+and ``ctrl_ch_noise_ratio`` is the estimator's held result, which the
+estimator does not change in the cycle after a result (asserted in the
+block's bound checker).
+
+During the CE symbol the unit sums \|Y(k)\|^2 of the 16-bit tones for
+k = 12 to 550, and forms q / (1 + q) through the common reciprocal. Then
+
+   sigma^2 = q / (1 + q) x sum / 539
+
+is formed as a 16-bit mantissa and exponent and sent in the ``noise_var``
+format (mantissa in bits 10 to 0, exponent in bits 15 to 11, value =
+mantissa x 2^exponent in squared mantissa units of the CE symbol).
+
+The residual of the 5-tap filter is squared at full precision over the
+1,112 tones that take it, whatever the smoothing. Its sum R decides the
+choice for the next CE symbol, smoothed when R <= 3,197 sigma^2, which is
+r <= 2 sigma^2 with r = R / (1,112 x 46 / 64). ``cfg.smooth_enable`` and
+that choice are latched at the first beat of each unflagged CE symbol,
+and the latched value drives the smoother for the symbol and every pair
+until the next CE symbol. After reset the choice is clear.
+
+The distortion is measured per group of 16 tones by \|k\|, 70 groups in
+all, group a / 16 for active tone a. Each beat of the CE symbol lies in
+one group. The mean squared residual of a group is its sum over the tones
+that take the 5-tap filter, scaled by 16/14 in the four outer groups,
+which hold 14 of them. It is kept with 4 fractional bits, which is
+r_g x 46/64. The outer groups also keep 1.6 times their mean for the edge
+tones \|k\| = 1 and 560. A header or data tone then reads its group's
+mean M_g and gets
+
+   D = max(0, M_g - sigma^2 x 46/64),
+
+with 1.6 times both terms for an edge tone, in the ``noise_var`` format.
+The shift-and-add constants for 16/14 and 1.6 are within 3e-4.
+
+All figures of a CE symbol are published together 41 cycles after its last
+tone, with ``smoothed`` set when the symbol was smoothed, and they stay
+until the next unflagged CE symbol. The group means are rewritten while
+the CE symbol passes. The bound checker asserts that the figures are
+published before the first beat of any header leaves.
 
 2.4 Back-off
 ------------
@@ -130,6 +182,7 @@ Data tones             8 banks of 140 x 39 bits    ``amr_ram_sp``
 Pilots                 56 x 39 bits                flops
 Midamble half          140 x 164 bits              ``amr_ram_sp``
 Lookup delay           64 x 221 bits               ``amr_ram_1r1w``
+Group means            74 x 32 bits                flops
 =====================  ==========================  ===========================
 
 Data tone a is placed in bank a mod 8 at row a / 8, where a is the active
@@ -152,7 +205,8 @@ Data-tone reads of the symbol before a midamble end 13 cycles before the
 pair's own reads begin. The output follows the input by 51 cycles.
 
 On the channel stream the tone fields are those of the FFT with three
-changes:
+changes, and each beat carries ``noise_var``, ``smoothed`` and one
+``distortion`` per tone (section 2.3):
 
 - the symbol information is repeated on every beat;
 - ``info.exponent`` holds e_sym - e_CE in two's complement, saturated to

@@ -12,16 +12,18 @@ IQ and offset estimator
 
 ``amr_iq_estimator`` measures the IQ imbalance and the fractional carrier
 offset from the training pair and returns the corrector's coefficient set
-and NCO step. It works on the undelayed conditioned stream. A start marks
+and NCO step, together with the noise ratio q of the pair. It works on the
+undelayed conditioned stream. A start marks
 the first beat of the T1 window, and the 512 beats from there (T1, then
 T2) pass through an optional Hamming window into the unit's own streaming
 FFT core. The bins that the ratio needs are kept in a bin store. A
 sequencer reads the tone pairs (b, -b) in the order in which the core
 completes them and feeds two ratio lanes, which sum the per-tone ratio,
-its square and the Moose term. A sequential stage then forms the mean
-ratio, runs the four fixed-point passes through one square root and one
-reciprocal, computes the coefficients and the offset, and applies the
-checks. The equations are those of the functional specification, section
+its square, the Moose term and the pair power. A sequential stage then
+forms the mean ratio, runs the four fixed-point passes through one square
+root and one reciprocal, computes the coefficients and the offset, and
+applies the checks. The noise ratio is formed beside it by a stage of its
+own. The equations are those of the functional specification, section
 6, in the convention r = alpha z + beta z*.
 
 The unit is built from the modules in the next table, listed in
@@ -40,6 +42,7 @@ amr_est_passes             Mean ratio, alpha and beta passes
 amr_est_coef               Determinant and coefficients
 amr_est_offset             Fractional offset, rate term, total offset
 amr_est_checks             Spread and offset tests, reject bits
+amr_est_noise              Noise ratio from the group sums
 amr_est_table_pkg          Window, output-cycle map and pair schedule
 =========================  ===================================================
 
@@ -146,6 +149,11 @@ saturated to +-2. A lane sums rho_b, \|rho_b\|^2 and the Moose term, and
 counts the tones used. A tone is left out when it is weak, when any of its
 four bins clipped, or when den is zero.
 
+For the noise ratio a lane also sums den over the tones used, and keeps
+den and the Moose term per group of \|b\| as well. The schedule table
+gives the group of each pair. These sums take the products whole, without
+rounding, because q is the small difference between two of them.
+
 3.6 Mean, passes and coefficients
 ---------------------------------
 
@@ -171,7 +179,26 @@ up, eps_hat = m + eps_f and the NCO step is -eps_hat 2^21 computed from
 eps_f with 16 fractional bits. The wrap changes m by one and leaves
 eps_hat as it was.
 
-3.7 Checks
+3.7 Noise ratio
+---------------
+
+``amr_est_noise`` starts when the lane sums are complete and takes 68
+cycles, well inside the 172 cycles that the passes and coefficients take,
+so the result cycle does not move. The sums are scaled by the one shift
+that gives the total power P 30 bits. For each of the eight groups j it
+forms N_j = P_j^2 - 4 \|C_j\|^2 from the squares of 15-bit halves, kept
+from bit 16, and the part
+
+   P_j - 2 \|C_j\| = N_j / (P_j + 2 \|C_j\|).
+
+Only the denominator needs 2 \|C_j\|, which the common square root gives
+to 16 bits, so the part keeps the precision of the exact N_j. One group
+enters every three cycles. The parts are summed with 8 fractional bits to
+D, and q = D / (P - D) is taken through the common reciprocal, rounded to
+the 11-bit mantissa and saturated to 0 below and 2047/1024 above. A group
+without a used tone contributes nothing.
+
+3.8 Checks
 ----------
 
 The checks are those of the functional specification, section 6.5. The
@@ -205,7 +232,9 @@ Stored bin              2 x 16    none        Normalized, +-32767
 rho_b                   2 x 16    14          Saturated at +-2
 Sum of rho_b            2 x 26    14
 Sum of \|rho_b\|^2      32        18
-Moose term              2 x 23    none        Product shifted right by 10
+Moose term              2 x 43    none        Whole products
+Group sums              3 x 40    none        Per lane and group of \|b\|
+Noise ratio             16        none        Mantissa x 2^-(exponent + 10)
 Working alpha, beta     2 x 16    14          Post stage
 c11 to c22              18        14          Result
 nco_step                32        32          Turns per sample, 2^-32
@@ -225,6 +254,7 @@ Event                               Cycle
 First T2 bin from the core          t0 + 36
 Last pair step issued               t0 + 371
 Both lanes drained                  t0 + 391
+Noise ratio formed                  t0 + 461
 est_ctrl_valid                      t0 + 570
 Requirement                         t0 + 1,000
 ==================================  =============================
@@ -253,7 +283,8 @@ T2 late                                            one read per issued step
 
 Each bank is an ``amr_ram_1r1w`` wrapper. A step reads a class only in a
 cycle after its last write, so no read meets a write to the same word. The
-ratio queue (2 x 8 x 70 bits) and the window and schedule tables are
+ratio queue (2 x 8 x 70 bits), the group sums (2 x 8 x 3 x 40 bits) and
+the window and schedule tables are
 flops and constants.
 
 7. Restart and reset
@@ -330,7 +361,8 @@ est_checks    Each of the im_beta, image, spread and offset checks alone,
 A pair passes when every reject bit agrees with the model and, for an
 accepted estimate, each coefficient is within 2e-3, beta within 2e-3, and
 eps_hat, eps_frac and the offset given by the NCO step within 1e-3
-subcarrier. The residual image is computed from the hardware's
+subcarrier. The unit's tests do not yet compare the noise ratio with the
+model, and its bound checker asserts only its format. The residual image is computed from the hardware's
 coefficients applied to alpha z + beta z* with the true alpha and beta.
 
 At +-20 ppm the hardware's eps_hat must also lie within 0.0025 subcarrier

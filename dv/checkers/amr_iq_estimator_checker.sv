@@ -66,6 +66,15 @@ module amr_iq_estimator_checker
     est_ctrl_valid |-> since_last_q >= 0 || cut_since_q >= 0)
   else $error("amr_iq_estimator: result without a complete pair");
 
+  // The noise ratio's mantissa is normalized except at the lowest exponent
+  // and for zero.
+  a_ratio_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n) est_ctrl_valid |->
+      est_ctrl_result.noise_ratio[NOISE_RATIO_MANT_W-1] ||
+      est_ctrl_result.noise_ratio[NOISE_RATIO_W-1:NOISE_RATIO_MANT_W] == '1 ||
+      est_ctrl_result.noise_ratio == '0)
+  else $error("amr_iq_estimator: noise ratio mantissa not normalized");
+
   a_single_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) est_ctrl_valid |=> !est_ctrl_valid)
   else $error("amr_iq_estimator: result valid longer than one cycle");
