@@ -73,7 +73,15 @@ package amr_pkg;
   localparam int unsigned NOISE_MANT_W = 11;
   localparam int unsigned NOISE_EXP_W = 5;
   localparam int unsigned NOISE_VAR_W = NOISE_MANT_W + NOISE_EXP_W;
-  localparam int unsigned NOISE_RATIO_W = 16;
+
+  // Noise ratio of the training pair as mantissa x 2^-(exponent + 10), with
+  // the mantissa in bits 10 to 0 and the exponent in bits 15 to 11. The
+  // mantissa is normalized (bit 10 set) below exponent 31, so the format
+  // holds 11 bits from 2047/1024 down to 2^-31.
+  localparam int unsigned NOISE_RATIO_MANT_W = 11;
+  localparam int unsigned NOISE_RATIO_EXP_W = 5;
+  localparam int unsigned NOISE_RATIO_BIAS = 10;
+  localparam int unsigned NOISE_RATIO_W = NOISE_RATIO_MANT_W + NOISE_RATIO_EXP_W;
 
   // Sample-clock timing
   localparam int unsigned SLOT_NUM_W = 8;
@@ -302,12 +310,12 @@ package amr_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    tone_beat_t                 tones;
-    cplx_t [TONES_PER_BEAT-1:0] h;
-    logic [TONES_PER_BEAT-1:0]  h_bad;
-    logic [NOISE_VAR_W-1:0]     noise_var;
-    logic [NOISE_VAR_W-1:0]     distortion;
-    logic                       smoothed;
+    tone_beat_t                                 tones;
+    cplx_t [TONES_PER_BEAT-1:0]                 h;
+    logic [TONES_PER_BEAT-1:0]                  h_bad;
+    logic [NOISE_VAR_W-1:0]                     noise_var;
+    logic [TONES_PER_BEAT-1:0][NOISE_VAR_W-1:0] distortion;
+    logic                                       smoothed;
   } ch_beat_t;
 
   // Equalizer tone weight (1 + mantissa / 256) x 2^(exponent - 14), and the
