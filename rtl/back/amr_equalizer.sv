@@ -73,7 +73,7 @@ module amr_equalizer
   logic                     parity_q;
   logic                     parity;
   logic       [NOISE_W-1:0] noise;
-  logic       [NOISE_W-1:0] distortion;
+  logic       [NOISE_W-1:0] distortion[TONES_PER_BEAT];
   side_t                    side_in;
   tone_beat_t               tones;
 
@@ -89,8 +89,11 @@ module amr_equalizer
     return NOISE_W'(value[NOISE_MANT_W-1:0]) << exponent;
   endfunction
 
-  assign noise      = noise_power(ch_eq_beat.noise_var);
-  assign distortion = noise_power(ch_eq_beat.distortion);
+  assign noise = noise_power(ch_eq_beat.noise_var);
+
+  for (genvar l = 0; l < TONES_PER_BEAT; l++) begin : g_distortion
+    assign distortion[l] = noise_power(ch_eq_beat.distortion[l]);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,7 +131,7 @@ module amr_equalizer
         .in_y         (tones.tone[l]),
         .in_h         (ch_eq_beat.h[l]),
         .in_noise     (noise),
-        .in_distortion(distortion),
+        .in_distortion(distortion[l]),
         .in_smoothed  (ch_eq_beat.smoothed),
         .in_k         (tones.k[l]),
         .in_exp_diff  (tones.info.exponent),
@@ -427,6 +430,6 @@ module amr_equalizer
 
   logic unused_signals;
   assign unused_signals = ^{cfg.smooth_enable, tones.info.overflow, tones.info.flagged,
-                            ch_eq_status.desc, ch_eq_beat.distortion, ch_eq_beat.smoothed};
+                            ch_eq_status.desc};
 
 endmodule
