@@ -86,6 +86,7 @@ UNIT_LISTS.amr_eq_track       := rtl/back.f
 UNIT_LISTS.amr_eq_rotate      := rtl/back.f
 UNIT_LISTS.amr_eq_ramp        := rtl/back.f
 UNIT_LISTS.amr_eq_tone        := rtl/back.f
+UNIT_LISTS.amr_eq_factor      := rtl/back.f
 UNIT_LISTS.amr_demapper       := rtl/back.f
 UNIT_LISTS.amr_dmp_llr        := rtl/back.f
 UNIT_LISTS.amr_dmp_pack       := rtl/back.f
