@@ -65,7 +65,7 @@ package amr_pkg;
   localparam int unsigned LLRS_PER_BEAT = 48;
   localparam int unsigned AXIS_DATA_W = LLRS_PER_BEAT * LLR_W;
   localparam int unsigned EVM_W = 16;
-  localparam int unsigned SNR_W = 8;
+  localparam int unsigned SNR_W = 9;
   localparam int unsigned CORE_W = 24;
   localparam int unsigned CORE_SHIFT = 3;
   localparam int unsigned BACKOFF_W = 8;
@@ -73,7 +73,15 @@ package amr_pkg;
   localparam int unsigned NOISE_MANT_W = 11;
   localparam int unsigned NOISE_EXP_W = 5;
   localparam int unsigned NOISE_VAR_W = NOISE_MANT_W + NOISE_EXP_W;
-  localparam int unsigned NOISE_RATIO_W = 16;
+
+  // Noise ratio of the training pair as mantissa x 2^-(exponent + 10), with
+  // the mantissa in bits 10 to 0 and the exponent in bits 15 to 11. The
+  // mantissa is normalized (bit 10 set) below exponent 31, so the format
+  // holds 11 bits from 2047/1024 down to 2^-31.
+  localparam int unsigned NOISE_RATIO_MANT_W = 11;
+  localparam int unsigned NOISE_RATIO_EXP_W = 5;
+  localparam int unsigned NOISE_RATIO_BIAS = 10;
+  localparam int unsigned NOISE_RATIO_W = NOISE_RATIO_MANT_W + NOISE_RATIO_EXP_W;
 
   // Sample-clock timing
   localparam int unsigned SLOT_NUM_W = 8;
@@ -302,13 +310,30 @@ package amr_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    tone_beat_t                 tones;
-    cplx_t [TONES_PER_BEAT-1:0] h;
-    logic [TONES_PER_BEAT-1:0]  h_bad;
-    logic [NOISE_VAR_W-1:0]     noise_var;
-    logic [NOISE_VAR_W-1:0]     distortion;
-    logic                       smoothed;
+    tone_beat_t                                 tones;
+    cplx_t [TONES_PER_BEAT-1:0]                 h;
+    logic [TONES_PER_BEAT-1:0]                  h_bad;
+    logic [NOISE_VAR_W-1:0]                     noise_var;
+    logic [TONES_PER_BEAT-1:0][NOISE_VAR_W-1:0] distortion;
+    logic                                       smoothed;
   } ch_beat_t;
+
+  // Equalizer tone weight (1 + mantissa / 256) x 2^(exponent - 14), and the
+  // inverse noise factor of a symbol, mantissa / 256 x 2^-shift
+  localparam int unsigned WEIGHT_MANT_W = 8;
+  localparam int unsigned WEIGHT_EXP_W = SNR_W - 4;
+  localparam int unsigned FACTOR_MANT_W = 9;
+  localparam int unsigned FACTOR_SHIFT_W = 5;
+
+  typedef struct packed {
+    logic [WEIGHT_EXP_W-1:0]  exponent;
+    logic [WEIGHT_MANT_W-1:0] mantissa;
+  } eq_weight_t;
+
+  typedef struct packed {
+    logic [FACTOR_SHIFT_W-1:0] shift;
+    logic [FACTOR_MANT_W-1:0]  mantissa;
+  } eq_factor_t;
 
   typedef struct packed {
     cplx_t [TONES_PER_BEAT-1:0]                tone;

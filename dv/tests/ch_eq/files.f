@@ -18,6 +18,7 @@ rtl/back/amr_ch_smooth.sv
 rtl/back/amr_ch_store.sv
 rtl/back/amr_ch_front.sv
 rtl/back/amr_ch_noise.sv
+rtl/back/amr_ch_distortion.sv
 rtl/back/amr_ch_refresh.sv
 rtl/back/amr_ch_align.sv
 rtl/back/amr_ch_lookup.sv
@@ -27,10 +28,12 @@ rtl/back/amr_eq_ramp.sv
 rtl/back/amr_eq_fine.sv
 rtl/back/amr_eq_pilot.sv
 rtl/back/amr_eq_track.sv
+rtl/back/amr_eq_factor.sv
 rtl/back/amr_eq_rotate.sv
 rtl/back/amr_equalizer.sv
 dv/checkers/amr_ch_front_checker.sv
 dv/checkers/amr_ch_refresh_checker.sv
 dv/checkers/amr_channel_est_checker.sv
 dv/checkers/amr_equalizer_checker.sv
+dv/checkers/amr_eq_factor_checker.sv
 dv/tests/ch_eq/tb.sv

@@ -110,6 +110,13 @@ module tb;
   logic                   eq_ctrl_valid;
   eq_status_t             eq_ctrl_status;
 
+  // The noise ratio of the set stamped on the CE symbols, 2 (0.02)^2 of the
+  // channel's unit mean power, as the estimator would give it
+  localparam logic [NOISE_RATIO_W-1:0] CE_RATIO = {5'd11, 11'd1678};
+
+  logic                     ctrl_ch_set_valid;
+  logic [NOISE_RATIO_W-1:0] ctrl_ch_noise_ratio;
+
   amr_channel_est u_ch (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -122,6 +129,9 @@ module tb;
       .ch_regs_uncorrectable  (ch_regs_uncorrectable),
       .ch_regs_refresh_skipped(ch_regs_refresh_skipped),
       .eq_timing              (eq_timing),
+      .ctrl_ch_set_valid      (ctrl_ch_set_valid),
+      .ctrl_ch_set_id         (2'd0),
+      .ctrl_ch_noise_ratio    (ctrl_ch_noise_ratio),
       .eq_ctrl_valid          (eq_ctrl_valid),
       .eq_ctrl_status         (eq_ctrl_status),
       .ch_status_valid        (ch_status_valid),
@@ -642,14 +652,16 @@ module tb;
     end
   end
 
-  // SNR weight field, (16 + f) x 2^(e - 2), from 4 up to 253,952. The field
-  // truncates to five bits, and the estimates of sigma^2 differ slightly.
+  // SNR weight field, (16 + f) x 2^(e - 18), from 2^-14 up to 253,952. The
+  // field truncates to five bits, and the estimates of sigma^2 differ
+  // slightly.
   real worst_weight = 0.0;
   real top_weight = 0.0;
 
   function automatic void check_weight(int j, logic [SNR_W-1:0] field, real expected);
-    real seen = (16.0 + field[3:0]) * (2.0 ** ($signed({1'b0, field[7:4]}) - 2));
-    real bound = (expected > 253952.0) ? 253952.0 : ((expected < 4.0) ? 4.0 : expected);
+    real seen = (16.0 + field[3:0]) * (2.0 ** ($signed({1'b0, field[8:4]}) - 18));
+    real bound = (expected > 253952.0) ? 253952.0 :
+        ((expected < 2.0 ** -14) ? 2.0 ** -14 : expected);
     real ratio = seen / bound;
     real spread = (ratio > 1.0) ? ratio - 1.0 : 1.0 - ratio;
     if (spread > worst_weight) worst_weight = spread;
@@ -776,6 +788,8 @@ module tb;
   initial begin
     rst_n              = 1'b1;
     ctrl_eq_loop_clear = 1'b0;
+    ctrl_ch_set_valid   = 1'b0;
+    ctrl_ch_noise_ratio = CE_RATIO;
     eq_timing          = '0;
     cfg                = '0;
     cfg.smooth_enable  = 1'b1;
@@ -791,6 +805,9 @@ module tb;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
+    ctrl_ch_set_valid <= 1'b1;
+    @(posedge clk);
+    ctrl_ch_set_valid <= 1'b0;
 
     // CE, then the header and data back to back (header pilots right after
     // the last CE tone)

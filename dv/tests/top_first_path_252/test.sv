@@ -14,7 +14,7 @@ package amr_test_pkg;
 
   class amr_test;
     static task run(amr_tb_env env);
-      amr_tb_scenario_checks::first_path_ahead(env, SPREAD, 1);
+      amr_tb_scenario_checks::first_path_ahead(env, SPREAD, 1, 0);
     endtask
   endclass
 endpackage
