@@ -346,20 +346,56 @@ plateau that the repeated segments make, and finds the sample-accurate end
 of the sync by cross-correlation with the known segment. It reports the
 sync end, the first sample of the pair's prefix, as a cycle stamp and a
 lane. The cycle stamp is the value of the frame controller's free-running
-cycle counter in the cycle that sample was at the detector's input. When
-the first path arrives between two samples, either of them can be reported,
-so the reported end lies within one sample of the arrival.
+cycle counter in the cycle that sample was at the detector's input.
 
-The reported sync end is that of the first path of the channel: the
-earliest path that lies 8 to 255 samples ahead of the strongest and carries
-at least an eighth of its power, or the strongest path when there is none.
-The sync is periodic, so an echo d samples behind the strongest path has the
-same sync correlation as a path 256 - d samples ahead of it, and only the
-pair's prefix tells the two apart. A path ahead of the strongest is taken
-only when the correlation with the start of the pair's prefix confirms that
-its pair begins there. A first path 6 dB below the strongest is found at
-15 dB SNR. Paths less than 8 samples apart are not separated, and the
-back-off covers them.
+The reported sync end is that of the first path of the channel. The
+detector measures a path by its metric Ms, the squared sign correlation
+with the two halves of the sync segment summed over periods,
+
+   M(m) = \|head(m - 128)\|^2 + \|tail(m)\|^2,   Ms(m) = M(m) + 3/4 Ms(m - 256),
+
+where head and tail are the correlations of the 128 samples ending at their
+argument with the first and second half of the segment. The pair-prefix
+correlation c(m) is formed in the same way over the first 128 samples of the
+pair's prefix. The strongest path is the one whose Ms peaks highest, at
+sample p. A path whose sync ends at sample e, 8 to 255 samples ahead of the
+strongest path's end, is a first-path candidate when all of the following
+hold:
+
+* Ms at the sample before e is at least 1/8 of Ms(p);
+* c at the pair start of e (c(e + 127), or one of its two neighbours) is at
+  least 1/8 of the strongest path's c(p + 128);
+* that c is at least twice c one segment earlier.
+
+The first path is the earliest candidate, or the strongest path when there
+is none. A path 256 or more samples ahead lies outside the range, so the
+report never names the sample one segment ahead of the strongest path's
+end. A path 254 or 255 samples ahead is reported at its own end.
+
+The sync is periodic, so an echo d samples behind the strongest path has
+the same sync correlation as a path 256 - d samples ahead of it, and only
+the pair's prefix tells the two apart. The sync of the strongest path also
+leaks into c, but that leak repeats every segment and a pair start does not,
+which the last condition uses. Paths less than 8 samples apart are not
+separated, and the back-off covers them.
+
+Both ratios are taken on the detector's metrics, not on the path powers. At
+the ports the rule gives the following band at 15 dB SNR and above:
+
+=========================================  ================================
+Power of a path 8 to 255 samples ahead     Outcome
+=========================================  ================================
+1/4 of the strongest path's or more        Always taken, and reported
+                                           when no earlier path is taken
+1/32 to 1/4                                Free
+Below 1/32                                 Never reported
+=========================================  ================================
+
+The reported end of the strongest path lies within one sample of its
+arrival, and on an arrival exactly on a sample it is that sample. The
+reported end of a first path ahead of it lies within one sample of the
+first path's arrival, because the strongest path's correlation adds a slope
+under the first path's lobe.
 
 The detector also reports the coarse offset eps_c in subcarriers (signed,
 8 fractional bits). The lag-256 phase alone aliases at ±4 subcarriers, and
@@ -821,10 +857,15 @@ one included. The CE slot does not move, and the next SYNC, HDR or DATA slot
 applies the hysteresis to the corrected A. A report that takes effect
 between the confirmation and the CE slot is applied as usual, and c is
 still added at the CE slot. Because c also enters the earlier A_CE, a late
-report of the previous superframe does not undo it. The detector's
-whole-sample resolution moves A by up to 1/8 sample a superframe, which the
-wider bound for a move against the latest one absorbs. A larger gain would
-move the windows after a single sync two samples off.
+report of the previous superframe does not undo it. On the strongest
+path the detector's whole-sample resolution moves A by up to 1/8 sample a
+superframe, which the wider bound for a move against the latest one absorbs.
+A first path ahead of the strongest can be reported one sample off (section
+5.2), and d then reaches 1.5 samples and c 3/8 sample. One such sync can
+move W by one sample at the next SYNC, HDR or DATA slot, and a first path
+reported one sample off on every sync leaves the windows one sample off,
+inside the back-off. A larger gain would move the windows after a single
+sync two samples off.
 
 No correction is made for the sync of an acquisition from SEARCH, a
 re-timed or far-off sync, an unconfirmed prediction, a confirmation while
