@@ -47,33 +47,41 @@ module amr_det_peak
 
   typedef logic [LANES-1:0][PSUM_W-1:0] psum_lanes_t;
 
-  // Lobe ages, in beats behind the metric stage less two. The pair
-  // correlation 128 samples after a lobe is at the metric stage at age
-  // PAIR_AGE, and a peak is checked by the end test at age END_AGE, when
-  // the lobes 8 to 255 samples ahead of it are 31 to 61 beats old.
-  localparam int unsigned PAIR_AGE = HALF_BEATS - 2;
-  localparam int unsigned END_AGE = PERIOD_BEATS - 2;
-  localparam int unsigned FIRST_FAR = END_AGE + PERIOD_BEATS - 1;
+  // Candidate slots. Slot k holds the beat k + 2 behind the metric stage,
+  // and one beat before the end test of a peak the pair starts 8 to 255
+  // samples ahead of its sync end are in slots FIRST_NEAR to FIRST_FAR.
+  localparam int unsigned FIRST_NEAR = HALF_BEATS - 2;
+  localparam int unsigned FIRST_FAR = FIRST_NEAR + PERIOD_BEATS - 1;
+  localparam int unsigned FIRST_MID = FIRST_NEAR + HALF_BEATS - 1;
+  localparam int unsigned FIRST_PAIR_SLOT = 3;
+  localparam int unsigned HALF_PTR_W = $clog2(HALF_BEATS);
+  localparam int unsigned PAIR_W = LANES * METRIC_W;
 
-  // A first path reaches 1/8 of the peak's sum, and its pair correlation is
-  // at least 192. The correlation has a noise mean near 15, and a first
-  // path 6 dB below the strongest gives 300 to 530 at 15 dB SNR.
+  // A first path reaches 1/8 of the peak's sum and 1/8 of the strongest
+  // path's pair correlation. The floor keeps noise lobes, whose mean is
+  // near 15, out of the history at 10 dB SNR.
   localparam int unsigned FIRST_SHIFT = 3;
-  localparam logic [METRIC_W-1:0] FIRST_PAIR = METRIC_W'(192);
-
-  // Move of a lobe's end to the best pair correlation
-  localparam logic signed [1:0] MOVE_EARLIER = -2'sd1;
-  localparam logic signed [1:0] MOVE_NONE = 2'sd0;
-  localparam logic signed [1:0] MOVE_LATER = 2'sd1;
+  localparam logic [METRIC_W-1:0] FIRST_FLOOR = METRIC_W'(128);
 
   typedef struct packed {
-    logic               found;
-    logic               paired;
-    logic signed [1:0]  move;
-    logic [PSUM_W-1:0]  psum;
-    logic [LANE_W-1:0]  lane;
+    logic                found;
+    logic [METRIC_W-1:0] pair;
+    logic [PSUM_W-1:0]   psum;
+    logic [LANE_W-1:0]   lane;
+  } cand_t;
+
+  typedef struct packed {
+    cand_t              early;
+    cand_t              late;
     logic [CYCLE_W-1:0] stamp;
-  } lobe_t;
+  } cand_beat_t;
+
+  typedef struct packed {
+    logic [LANES-1:0][PSUM_W-1:0] psum;
+    logic [CYCLE_W-1:0]           stamp;
+  } sum_word_t;
+
+  localparam int unsigned SUM_WORD_W = $bits(sum_word_t);
 
   typedef struct packed {
     logic [PSUM_W-1:0]   psum;
@@ -259,97 +267,20 @@ module amr_det_peak
   end
 
   // ==========================================================================
-  // Lobes
+  // Delays for the first path
   // ==========================================================================
 
-  // A sample is a lobe when its sum exceeds the sample before it and is not
-  // exceeded by the sample after it. The tests inside a beat are registered
-  // with its sums, and only lane 7 waits for the next beat's lane 0. Each
-  // beat keeps its largest lobe, the lower lane on a tie.
-  typedef struct packed {
-    logic              found;
-    logic [PSUM_W-1:0] psum;
-    logic [LANE_W-1:0] lane;
-  } lobe_pick_t;
-
-  function automatic lobe_pick_t lobe_larger(input lobe_pick_t lower, input lobe_pick_t upper);
-    if (!upper.found) return lower;
-    if (!lower.found) return upper;
-    return upper.psum > lower.psum ? upper : lower;
-  endfunction
-
-  psum_lanes_t lobe_psum_q;
-  logic [LANES-1:0] lobe_early_q;
-  logic [CYCLE_W-1:0] lobe_stamp_q;
-  logic [LANES-1:0] lobe_early;
-  lobe_pick_t [LANES-1:0] lobe_lane;
-  lobe_pick_t [LANES/2-1:0] lobe_pair;
-  lobe_pick_t [LANES/4-1:0] lobe_quad;
-  lobe_pick_t lobe_best;
-  lobe_t lobe_new;
-
-  always_comb begin
-    for (int unsigned l = 0; l < LANES; l++) begin
-      lobe_early[l] = psum_q[l] > (l == 0 ? lobe_psum_q[LANES-1] : psum_q[(l+LANES-1)%LANES])
-                    && (l == LANES - 1 || psum_q[l] >= psum_q[(l+1)%LANES]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      lobe_psum_q  <= psum_q;
-      lobe_early_q <= lobe_early;
-      lobe_stamp_q <= stamp_s3_q;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned l = 0; l < LANES; l++) begin
-      lobe_lane[l].found = lobe_early_q[l] && (l != LANES - 1 || lobe_psum_q[l] >= psum_q[0]);
-      lobe_lane[l].psum  = lobe_psum_q[l];
-      lobe_lane[l].lane  = LANE_W'(l);
-    end
-    for (int unsigned i = 0; i < LANES / 2; i++) begin
-      lobe_pair[i] = lobe_larger(lobe_lane[2*i], lobe_lane[2*i+1]);
-    end
-    for (int unsigned i = 0; i < LANES / 4; i++) begin
-      lobe_quad[i] = lobe_larger(lobe_pair[2*i], lobe_pair[2*i+1]);
-    end
-    lobe_best      = lobe_larger(lobe_quad[0], lobe_quad[1]);
-    lobe_new       = '0;
-    lobe_new.found = lobe_best.found;
-    lobe_new.psum  = lobe_best.psum;
-    lobe_new.lane  = lobe_best.lane;
-    lobe_new.stamp = lobe_stamp_q;
-  end
-
-  // ==========================================================================
-  // Lobe history
-  // ==========================================================================
-
-  lobe_t [FIRST_FAR:1] lobe_q;
-  logic pair_found;
-  logic signed [1:0] pair_move;
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      lobe_q[1] <= lobe_new;
-      for (int unsigned k = 2; k <= FIRST_FAR; k++) begin
-        lobe_q[k] <= lobe_q[k-1];
-      end
-      lobe_q[PAIR_AGE+2].paired <= pair_found;
-      lobe_q[PAIR_AGE+2].move   <= pair_move;
-    end
-  end
-
-  // The pair's prefix correlation is sharper than the sums, so the lobe's
-  // end moves to the best of the three samples around it.
+  // Each pair correlation c(m) meets c(m - 256) and the period sum at
+  // m - 128, the sample before the sync end that a pair start at m - 127
+  // implies. Both delays read one cycle ahead of their use.
   logic [LANES-1:0][METRIC_W-1:0] pair_prev_q;
   logic [METRIC_W-1:0] pair_last_q;
-  logic [METRIC_W-1:0] pair_early;
-  logic [METRIC_W-1:0] pair_centre;
-  logic [METRIC_W-1:0] pair_late;
-  logic [LANE_W-1:0] pair_lane;
+  logic [PAIR_W-1:0] pair_old_rdata;
+  logic [LANES-1:0][METRIC_W-1:0] pair_old;
+  sum_word_t sum_wdata;
+  logic [SUM_WORD_W-1:0] sum_rdata;
+  sum_word_t sum_old;
+  logic [HALF_PTR_W-1:0] half_ptr;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -358,48 +289,221 @@ module amr_det_peak
     end
   end
 
-  assign pair_lane = lobe_q[PAIR_AGE+1].lane;
-  assign pair_early = pair_lane == '0 ? pair_last_q : pair_prev_q[pair_lane-1'b1];
-  assign pair_centre = pair_prev_q[pair_lane];
-  assign pair_late = pair_lane == LANE_W'(LANES - 1) ? pair_q[0] : pair_prev_q[pair_lane+1'b1];
+  amr_ram_1r1w #(
+      .DEPTH(PERIOD_BEATS),
+      .WIDTH(PAIR_W)
+  ) u_pair_ram (
+      .clk  (clk),
+      .we   (advance),
+      .waddr(period_ptr_q),
+      .wdata(PAIR_W'(pair_q)),
+      .re   (advance),
+      .raddr(period_ptr_q),
+      .rdata(pair_old_rdata)
+  );
 
-  assign pair_found = pair_early >= FIRST_PAIR || pair_centre >= FIRST_PAIR
-                    || pair_late >= FIRST_PAIR;
+  // The word written 15 beats before the read is the one 16 beats older
+  // than the pair correlation it meets.
+  assign half_ptr        = period_ptr_q[HALF_PTR_W-1:0];
+  assign sum_wdata.psum  = psum_q;
+  assign sum_wdata.stamp = stamp_s3_q;
+
+  amr_ram_1r1w #(
+      .DEPTH(HALF_BEATS),
+      .WIDTH(SUM_WORD_W)
+  ) u_sum_ram (
+      .clk  (clk),
+      .we   (advance),
+      .waddr(half_ptr),
+      .wdata(SUM_WORD_W'(sum_wdata)),
+      .re   (advance),
+      .raddr(half_ptr + 1'b1),
+      .rdata(sum_rdata)
+  );
+
+  // Unwritten words read as zero until both delays have filled
+  assign pair_old = sum_open ? pair_old_rdata : '0;
+  assign sum_old  = sum_open ? sum_word_t'(sum_rdata) : '0;
+
+  // ==========================================================================
+  // First-path candidates
+  // ==========================================================================
+
+  // A sample of the previous beat is a candidate when its pair correlation
+  // is a lobe, reaches the floor and is at least twice the value one
+  // period earlier, where the syncs alone leak into the pair reference.
+  logic [LANES-1:0] cand_ok;
+  logic [LANES-1:0] cand_ok_q;
+  logic [LANES-1:0][METRIC_W-1:0] cand_pair_q;
+  logic [LANES-1:0][PSUM_W-1:0] cand_psum_q;
+  logic [CYCLE_W-1:0] cand_stamp_q;
+
+  function automatic logic [METRIC_W-1:0] pair_before(input int unsigned l);
+    return l == 0 ? pair_last_q : pair_prev_q[l-1];
+  endfunction
+
+  function automatic logic [METRIC_W-1:0] pair_after(input int unsigned l);
+    return l == LANES - 1 ? pair_q[0] : pair_prev_q[l+1];
+  endfunction
 
   always_comb begin
-    pair_move = MOVE_NONE;
-    if (pair_early > pair_centre && pair_early >= pair_late) pair_move = MOVE_EARLIER;
-    if (pair_late > pair_centre && pair_late > pair_early) pair_move = MOVE_LATER;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      cand_ok[l] = pair_prev_q[l] > pair_before(l) && pair_prev_q[l] >= pair_after(l) &&
+          pair_prev_q[l] >= FIRST_FLOOR && {1'b0, pair_prev_q[l]} >= {pair_old[l], 1'b0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      cand_ok_q    <= cand_ok;
+      cand_pair_q  <= pair_prev_q;
+      cand_psum_q  <= sum_old.psum;
+      cand_stamp_q <= sum_old.stamp;
+    end
+  end
+
+  // The earliest and the latest candidate of each beat are kept, so that
+  // neither a skirt lobe of the strongest path nor a weak early lobe hides
+  // a first path in the same beat.
+  logic [LANE_W-1:0] early_lane;
+  logic [LANE_W-1:0] late_lane;
+  cand_t early_cand;
+  cand_t late_cand;
+
+  always_comb begin
+    early_lane = '0;
+    late_lane  = '0;
+    for (int l = LANES - 1; l >= 0; l--) begin
+      if (cand_ok_q[l]) early_lane = LANE_W'(l);
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if (cand_ok_q[l]) late_lane = LANE_W'(l);
+    end
+    early_cand.found = |cand_ok_q;
+    early_cand.pair  = cand_pair_q[early_lane];
+    early_cand.psum  = cand_psum_q[early_lane];
+    early_cand.lane  = early_lane;
+    late_cand.found  = |cand_ok_q;
+    late_cand.pair   = cand_pair_q[late_lane];
+    late_cand.psum   = cand_psum_q[late_lane];
+    late_cand.lane   = late_lane;
+  end
+
+  // ==========================================================================
+  // Candidate history
+  // ==========================================================================
+
+  // Slot k holds the candidates of the beat k + 2 older than the one at
+  // the metric stage, with the stamp of the beat that holds their sum.
+  cand_beat_t [FIRST_FAR:1] cand_q;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      cand_q[1].early <= early_cand;
+      cand_q[1].late  <= late_cand;
+      cand_q[1].stamp <= cand_stamp_q;
+      for (int unsigned k = 2; k <= FIRST_FAR; k++) begin
+        cand_q[k] <= cand_q[k-1];
+      end
+    end
   end
 
   // ==========================================================================
   // First path
   // ==========================================================================
 
-  // The choice is made one beat ahead, for the peak now one beat younger
-  // than END_AGE, and holds until the next beat. The oldest lobe wins, and
-  // its end is the sample after it, moved by the pair correlation.
-  logic [PSUM_W-1:0] first_threshold;
+  // The level and lane of the latest peak are held for its end test. Peaks
+  // are more than 20 beats apart, so the next one cannot replace them first.
+  logic [PSUM_W-1:0] centre_psum_q;
+  logic [PSUM_W-1:0] held_psum_q;
+  logic [LANE_W-1:0] held_lane_q;
+  logic [PSUM_W-1:0] sum_threshold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_psum_q <= '0;
+      held_lane_q <= '0;
+    end else if (peak_valid) begin
+      held_psum_q <= centre_psum_q;
+      held_lane_q <= peak.lane;
+    end
+  end
+
+  // Three beats before the end test the strongest path's own pair
+  // correlation, 128 samples after its sum peak, is three slots into the
+  // pair delay. Its thresholds are registered for the next beat.
+  logic [METRIC_W-1:0] strong_pair;
+  logic [METRIC_W-1:0] near_threshold_q;
+  logic [METRIC_W-1:0] far_threshold_q;
+  logic [  PSUM_W-1:0] sum_near_threshold_q;
+
+  assign sum_threshold = held_psum_q >> FIRST_SHIFT;
+  assign strong_pair   = pair_hist_q[FIRST_PAIR_SLOT][held_lane_q];
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      near_threshold_q <= strong_pair >> FIRST_SHIFT;
+      far_threshold_q <= (strong_pair >> 2) + (strong_pair >> FIRST_SHIFT);
+      sum_near_threshold_q <= sum_threshold + (held_psum_q >> 4);
+    end
+  end
+
+  // A pair start 128 or more samples ahead of the strongest path's ends its
+  // window before that path's pair, which then masks nothing, while the
+  // sync's own leak into the reference reaches 1/4 of the strongest path's
+  // correlation. Such a start must reach 3/8 of it. A nearer start is
+  // masked by the strongest path's pair, so its pair test is weaker and
+  // its sum must reach 3/16 of the peak to keep the sync's folded lobes out
+  // at 10 dB SNR.
+  function automatic logic cand_pass(input cand_t cand, input int unsigned k);
+    logic in_range;
+    logic far;
+    in_range = (k != FIRST_NEAR || cand.lane <= held_lane_q)
+            && (k != FIRST_FAR || cand.lane > held_lane_q);
+    far = k > FIRST_MID || k == FIRST_MID && cand.lane <= held_lane_q;
+    return cand.found && in_range
+        && cand.psum >= (far ? sum_threshold : sum_near_threshold_q)
+        && cand.pair >= (far ? far_threshold_q : near_threshold_q);
+  endfunction
+
+  // The tests are registered with the shift, so the flags of slot k match
+  // cand_q[k] one beat before the end test. Only the two end slots of the
+  // range compare lanes with the peak.
+  logic [FIRST_FAR:FIRST_NEAR][1:0] pass_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_q <= '0;
+    end else if (advance) begin
+      for (int unsigned k = FIRST_NEAR; k <= FIRST_FAR; k++) begin
+        pass_q[k][0] <= cand_pass(cand_q[k-1].early, k);
+        pass_q[k][1] <= cand_pass(cand_q[k-1].late, k);
+      end
+    end
+  end
+
+  // The oldest passing candidate wins, the earlier one of a beat first. Its
+  // end is the sample after its sum, in the next beat for lane 7.
   logic first_hit;
   logic [CYCLE_W-1:0] first_stamp;
   logic [LANE_W-1:0] first_lane;
-  logic [LANE_W:0] first_pos;
-
-  assign first_threshold = lobe_q[END_AGE-1].psum >> FIRST_SHIFT;
 
   always_comb begin
     first_hit   = 1'b0;
     first_stamp = '0;
     first_lane  = '0;
-    first_pos   = '0;
-    for (int unsigned k = END_AGE; k < FIRST_FAR; k++) begin
-      if (lobe_q[k].found && lobe_q[k].paired && lobe_q[k].psum >= first_threshold
-          && (k > END_AGE || lobe_q[k].lane <= lobe_q[END_AGE-1].lane)) begin
+    for (int unsigned k = FIRST_NEAR; k <= FIRST_FAR; k++) begin
+      if (pass_q[k][1]) begin
         first_hit = 1'b1;
-        first_pos = (LANE_W + 1)'(lobe_q[k].lane) + (LANE_W + 1)'(1)
-                  + (LANE_W + 1)'(lobe_q[k].move);
-        first_stamp = first_pos[LANE_W] ? lobe_q[k-1].stamp : lobe_q[k].stamp;
-        first_lane = first_pos[LANE_W-1:0];
+        first_stamp = cand_q[k].late.lane == LANE_W'(LANES - 1) ? cand_q[k-1].stamp
+                                                                : cand_q[k].stamp;
+        first_lane = cand_q[k].late.lane + 1'b1;
+      end
+      if (pass_q[k][0]) begin
+        first_hit = 1'b1;
+        first_stamp = cand_q[k].early.lane == LANE_W'(LANES - 1) ? cand_q[k-1].stamp
+                                                                 : cand_q[k].stamp;
+        first_lane = cand_q[k].early.lane + 1'b1;
       end
     end
   end
@@ -489,6 +593,7 @@ module amr_det_peak
       peak.head <= window_q[PEAK_SIDE].head;
       peak.tail <= window_q[PEAK_SIDE].tail;
       peak.metric <= window_q[PEAK_SIDE].metric;
+      centre_psum_q <= window_q[PEAK_SIDE].psum;
     end
   end
 

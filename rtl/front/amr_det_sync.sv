@@ -38,7 +38,15 @@ module amr_det_sync
   localparam logic [SPACE_W-1:0] SPACE_EXACT = SPACE_W'(SYNC_SEG_LEN);
   localparam logic [SPACE_W-1:0] SPACE_LOW = SPACE_W'(SYNC_SEG_LEN - 2);
   localparam logic [SPACE_W-1:0] SPACE_HIGH = SPACE_W'(SYNC_SEG_LEN + 2);
-  // A chain restarts once it holds 15 peaks, which bounds the phase sums.
+
+  // While the plateau holds, the peak of a period can move to an echo of
+  // similar level anywhere in the prefix, so any spacing up to two periods
+  // links when the new peak lies within a factor of two of the chain
+  // level. A spacing of one and a half periods or more counts as two
+  // periods, so that the chain length follows the time the sync has run.
+  localparam logic [SPACE_W-1:0] SPACE_MOVED = SPACE_W'(2 * SYNC_SEG_LEN + 2);
+  localparam logic [SPACE_W-1:0] SPACE_DOUBLE = SPACE_W'(SYNC_SEG_LEN + SYNC_SEG_LEN / 2);
+  // A chain restarts once it counts 14 periods, which bounds the phase sums.
   localparam logic [CHAIN_W-1:0] CHAIN_MAX = '1;
   localparam logic [CHAIN_W-1:0] CHAIN_MIN = CHAIN_W'(6);
   localparam int unsigned HOLDOFF_W = 10;
@@ -71,6 +79,12 @@ module amr_det_sync
   localparam int unsigned END_SHIFT = 4;
   localparam logic [METRIC_W-1:0] PAIR_HIGH = METRIC_W'(256);
   localparam logic [METRIC_W-1:0] PAIR_LOW = METRIC_W'(128);
+
+  // The pair correlation must also lead the metric one period after the
+  // peak by a quarter of the level. A peak one period before the strongest
+  // path's last one meets the pair of a path up to 256 samples ahead while
+  // the sync still runs, and fails here.
+  localparam int unsigned END_W = METRIC_W + 3;
 
   // Level rule after a report
   localparam int unsigned HOLD_NUM = 3;
@@ -136,16 +150,22 @@ module amr_det_sync
   logic [ SPACE_W-1:0] spacing;
   logic                link;
   logic                exact;
+  logic                level_near;
+  logic [ CHAIN_W-1:0] chain_step;
   logic [ CHAIN_W-1:0] chain_next;
   logic [METRIC_W-1:0] level_next;
   logic                end_pass;
 
   assign spacing    = {peak.index - prev_index_q, LANE_W'(0)} + SPACE_W'(peak.lane)
                     - SPACE_W'(prev_lane_q);
-  assign link       = prev_valid_q && spacing >= SPACE_LOW && spacing <= SPACE_HIGH
-                    && chain_q != CHAIN_MAX;
+  assign level_near = {1'b0, peak.metric, 1'b0} >= {2'b00, level_q}
+                    && {1'b0, peak.metric} <= {level_q, 1'b0};
+  assign link       = prev_valid_q && chain_q < CHAIN_MAX - 1'b1
+                    && (spacing >= SPACE_LOW && spacing <= SPACE_HIGH
+                        || lag_armed && level_near && spacing <= SPACE_MOVED);
   assign exact = link && spacing == SPACE_EXACT;
-  assign chain_next = link ? chain_q + 1'b1 : CHAIN_W'(1);
+  assign chain_step = spacing >= SPACE_DOUBLE ? CHAIN_W'(2) : CHAIN_W'(1);
+  assign chain_next = link ? chain_q + chain_step : CHAIN_W'(1);
   assign level_next = link ? METRIC_W'(({1'b0, level_q} + {1'b0, peak.metric}) >> 1) : peak.metric;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -405,6 +425,8 @@ module amr_det_sync
   logic  [METRIC_W+END_SHIFT-1:0] level_scaled;
   logic                           level_strong;
   logic  [          METRIC_W-1:0] pair_next;
+  logic  [             END_W-1:0] pair_lead;
+  logic  [             END_W-1:0] next_lead;
   logic                           end_shape;
   logic  [         HOLDOFF_W-1:0] holdoff_q;
   logic  [          METRIC_W-1:0] last_level_q;
@@ -416,8 +438,11 @@ module amr_det_sync
   assign level_strong = {pend_q.level, HOLD_SHIFT'(0)}
                       >= (METRIC_W + HOLD_SHIFT)'(last_level_q * HOLD_NUM);
   assign pair_next = pair_lanes[pend_q.lane];
-  assign end_shape    = pair_next >= PAIR_HIGH
-                      || (pair_next >= PAIR_LOW && next_scaled < level_scaled);
+  assign pair_lead = {1'b0, pair_next, 2'b00};
+  assign next_lead = END_W'({metric_next, 2'b00}) + END_W'(pend_q.level);
+  assign end_shape    = (pair_next >= PAIR_HIGH
+                       || (pair_next >= PAIR_LOW && next_scaled < level_scaled))
+                      && pair_lead >= next_lead;
   assign end_pass     = check && lag_armed && end_shape && pend_q.chain >= CHAIN_MIN
                       && pend_q.coarse_ok && (holdoff_q == '0 || level_strong);
 
