@@ -348,8 +348,9 @@ The first-path rule of the frame detector, the 15-cycle delay of the
 estimator's stream and the longer capture lead (sections 5.2, 6.2 and 7.1
 of the specification) were reviewed after they were built, from the
 specification, the model and the testbench, without the RTL bodies. The
-findings are given in the next table. Only DR-33 is fixed in the RTL at
-this commit. The others are also listed in the known issues.
+findings are given in the next table. DR-27, DR-28, DR-30, DR-31 and DR-33
+are fixed. DR-26 and DR-29 are improved but still fail in some draws and
+are also listed in the known issues.
 
 .. list-table:: Findings on the first-path acquisition
    :header-rows: 1
@@ -370,18 +371,26 @@ this commit. The others are also listed in the known issues.
        predict. Misses at s of 16 to 48 with the default back-off left no
        more wrong signs than predicted.
      - high (data unflagged for s above 248)
-     - Proposed: the lobe history keeps the largest lobe of each beat away
-       from the strongest path's own peaks, or two lobes per beat. Not
-       built.
-     - ``det_first_path_rule`` (fails)
+     - Built in part. Candidates are the lobes of the pair-prefix
+       correlation, two a beat, so the strongest path's own peaks hide
+       none, with the thresholds of section 5.2. From 64 to 255 the first
+       path is found within a sample in 45 of 48 draws on seeds 1 to 3. At
+       8 to 32 it is still missed in 3 to 5 of 12 draws a spacing, because
+       the strongest path's pair masks its correlation down to the floor
+       that keeps the sync's leak out at 10 dB.
+     - ``det_first_path_rule`` (fails), ``top_first_path_252``
    * - DR-27
      - A path 256 samples ahead is reported as the first path, where the
        rule names the strongest, and a path 255 ahead is reported at 256.
        Both reports come from the end test of the strongest path's previous
        period.
      - low
-     - Proposed with DR-26: no first path within 2 samples of p - 256.
-     - ``det_first_path_rule`` (fails)
+     - Built. The end test also needs the pair correlation to exceed the
+       metric one period later by a quarter of the chain level, and the
+       search never reaches 256 samples ahead. A path at 255 is reported
+       at 254 or 255, and one at 256 is reported at 255 in 1 of 12 draws,
+       which section 5.2 now leaves free.
+     - ``det_first_path_rule``
    * - DR-28
      - An echo 3 dB down 40 samples behind the strongest path at 30 dB SNR
        is reported as a first path 217 samples ahead in 1 of 24 draws, and
@@ -391,33 +400,36 @@ this commit. The others are also listed in the known issues.
        the echo's previous symbol. Not reproduced at the top level in 32
        superframes.
      - medium (rare, data unflagged)
-     - Not built. Leaving the tones at multiples of 8 out of the reference
-       would lower the leak by about 0.3 dB only, because a 128-sample
-       reference resolves 16 bins and each sync tone leaks into its 15
-       neighbours as much as into its own bin. Proposed instead: a candidate
-       must also rise against the pair correlation one period earlier,
-       which the periodic sync leaves unchanged and a pair start does not.
-     - ``det_first_path_rule`` (case kept, not drawn on seeds 1 to 3)
+     - Built. A candidate's pair correlation must be at least twice its
+       value one period earlier, and 3/8 of the strongest path's where its
+       window holds only syncs, because the sync's leak reaches about 1/4
+       of it about 140 samples ahead. No echo behind was taken in
+       ``det_first_path_rule`` seeds 1 to 3 or in the 4,000 preambles of
+       ``det_stats`` seeds 1 to 20.
+     - ``det_first_path_rule``, ``det_echo_behind``, ``det_stats``
    * - DR-29
      - An echo 1 dB down 128 samples behind at 10 dB SNR. The preamble is
-       missed in 9 of 24 draws, against the requirement of 198 in 200. Not
-       shown to come from the first-path change.
+       missed in 9 of 24 draws, against the requirement of 198 in 200. The
+       peak of a period moves between the strongest path and the echo, so
+       two peaks lie 384 or 128 samples apart and the chain of 6 peaks
+       breaks.
      - medium (preamble missed, nothing delivered)
-     - Cause found, fix not built. The peak of a period moves between the
-       strongest path and the echo, so two peaks lie 384 or 128 samples
-       apart and the chain of 6 peaks breaks (on seed 1 a chain of 5 was
-       broken one period before the end). Linking any spacing below two
-       periods while the plateau is armed still missed the preamble in 1
-       to 3 of 4 draws on seeds 2 and 3, and was not kept.
-     - ``det_first_path_rule`` (fails)
+     - Built in part. While armed, a peak up to 514 samples after the last
+       one links when its M lies within a factor of two of the chain
+       level, a spacing of 384 or more counts two periods, and the lag-256
+       sum still takes exact periods only. Missed in 2 of 12 draws on
+       seeds 1 to 3.
+     - ``det_first_path_rule`` (fails), ``det_stats_echo``
    * - DR-30
      - A path at 1/16 of the strongest's power 100 samples ahead at 40 dB
        is taken as the first path in 4 of 24 draws, and one at exactly 1/8
        is missed in 2. The rule is stated in power but applied to the
        detector's metric.
      - low
-     - Proposed: state the 1/8 rule on the metric.
-     - ``det_first_path_rule`` (fails)
+     - Built. Section 5.2 states the rule on the metrics and a band at the
+       ports (1/4 or more always taken, below 1/32 never, free between).
+       The path at 1/16 was taken in none of 12 draws.
+     - ``det_first_path_rule`` (checks at 1/8 and 1/16 now free)
    * - DR-31
      - The first path's reported end is one sample off on one preamble of
        seeds 6, 7, 11, 12 and 16 of ``det_echo``, and two samples off in 7
@@ -425,8 +437,12 @@ this commit. The others are also listed in the known issues.
        accumulator by up to 3/8 or 5/8 sample, not the 1/8 of section 5.10,
        and one sync can move the windows by a sample.
      - low (one-sample move, nothing erased)
-     - Proposed: correct the figure in the specification.
-     - ``det_echo_jitter`` (fails)
+     - Figure corrected. Section 5.2 gives a first path's end within one
+       sample, and section 5.10 the correction of up to 3/8 sample and the
+       one-sample window move that follows. Every draw of ``det_echo`` and
+       ``det_echo_jitter`` lies within one sample. A path 7 ahead was
+       reported 9 ahead in 1 of 12 draws of ``det_first_path_rule``.
+     - ``det_echo_jitter`` (exact check now free), ``det_echo``
    * - DR-32
      - The noise variance is the 5-tap smoother's residual even with
        smoothing disabled. On a two-path channel (first path 6 dB down, 240

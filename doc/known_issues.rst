@@ -12,8 +12,7 @@ Known issues
 
 The findings below can hand the decoder soft bits that are more confident
 than their errors allow, or have not been measured well enough to rule that
-out. Each has a proposed fix that changes the RTL, and none is built at this
-commit. The review record (section 4) gives the detector cases in full.
+out. Each needs a change of the RTL that is not built at this commit. The review record (section 4) gives the detector cases in full.
 
 .. list-table:: Findings that block a release
    :header-rows: 1
@@ -21,21 +20,22 @@ commit. The review record (section 4) gives the detector cases in full.
 
    * - Item
      - Reason
-   * - First path missed near 250 samples ahead (DR-26)
-     - A first path 6 dB down is found in only 5 to 14 of 20 draws when it
-       lies 250 to 255 samples ahead of the strongest path. With a back-off
-       below 16 samples the windows then follow the strongest path, take
-       most of the first path's next prefix, and the soft bits carry 3.7 to
-       4.7 times more wrong signs than their magnitudes predict
-       (``det_first_path_rule``, fails). The lobe history of the detector
-       must keep lobes away from the strongest path's own peaks.
+   * - First path missed close to the strongest path (DR-26)
+     - A first path 6 dB down at 15 dB SNR is missed in 3 to 5 of 12 draws
+       when it lies 8, 12, 16 or 32 samples ahead of the strongest path, and
+       in 2 of 24 draws at 254 and 255 (one of them a missed preamble),
+       against the band of section 5.2 (``det_first_path_rule``, fails).
+       With a back-off below 16 samples a miss near 255 makes the windows
+       follow the strongest path, and the soft bits then carry 3.7 to 4.7
+       times more wrong signs than their magnitudes predict
+       (``top_first_path_252``).
    * - Echo behind taken as a first path (DR-28)
-     - A strong echo behind the strongest path is reported as a first path
-       ahead of it in about 1 of 24 draws at 30 dB SNR (an echo 3 dB down
-       40 samples behind). The windows then take 17 samples of the echo's
-       previous symbol. The soft bits of that case were not measured,
-       because the top level did not draw it in 32 superframes. The
-       pair-prefix reference must leave out the sync's tones.
+     - An echo 1 to 2 dB down about 193 samples behind the strongest path at
+       30 dB SNR is reported as a first path 63 or 64 samples ahead in 3 of
+       800 draws of ``det_echo_behind`` (seeds 1 to 5), where the
+       candidate's window overlaps the strongest path's pair and the weaker
+       pair test applies. The reports 139 to 140 and 256 samples ahead of
+       the earlier build are gone.
    * - Soft bits under phase noise
      - The LLR noise variance of section 4.4 is one figure per superframe,
        measured on the CE symbol, while every data symbol carries its own
@@ -77,15 +77,17 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
    * - Test
      - Reason
    * - ``det_first_path_rule``
-     - The first path 6 dB down is missed near both ends of its range
-       (DR-26), a path 256 ahead is reported as a first path (DR-27), a
-       path at 1/16 is taken and one at 1/8 missed (DR-30), and with an
-       echo 1 dB down 128 behind at 10 dB SNR the preamble is missed in 9
-       of 24 draws, because the peak of a period moves to the echo and
-       breaks the chain (DR-29).
+     - Fails on seeds 1 to 3 (10, 17 and 17 of 72 draws). A first path
+       6 dB down is missed in 3 to 5 of 12 draws at 8, 12, 16 and 32
+       samples ahead (DR-26), the preamble is missed in 2 of 12 draws with
+       an echo 1 dB down 128 behind at 10 dB SNR (DR-29), and a first path
+       255 ahead in 1 of 12. The other failing draws lie one sample off or
+       concern paths at 1/8 and 1/16 and at 7 and 256 samples ahead, which
+       section 5.2 now leaves free, and the test still checks them exactly.
    * - ``det_echo_jitter``
-     - The first path's reported end is one sample off on one preamble of
-       each seed (DR-31).
+     - One preamble of seeds 6, 11, 12 and 16 is reported one sample off
+       the first path. Section 5.2 now allows one sample (DR-31), and the
+       test still checks the end exactly.
    * - ``top_two_path_bits``
      - With smoothing off, the noise variance is still the smoother's
        residual, which on a channel with a strong path 240 samples late
@@ -128,19 +130,17 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
        estimates differ. Both are allowed (section 5.2), and the tone that
        this moved (k = 4) is erased by the DC guard.
    * - ``det_stats_echo``
-     - At 10 dB SNR over one echo within the prefix, 186 to 196 of 200
-       preambles are found on seeds 1 to 10, against the 198 of the
-       specification (DR-29). Every missed preamble had its echo within
-       2.5 dB of the main path, ahead of it or behind. Seeds 1 and 9 also
-       show one report more than a segment from every sync end, and seed 3
-       one report 210 samples ahead of an echo that was itself the earliest
-       path.
+     - At 10 dB SNR over one echo within the prefix, 195 to 200 of 200
+       preambles are found on seeds 1 to 10, and seeds 1, 3, 5 and 7 stay
+       below the 198 of the specification (DR-29). Seeds 4, 5, 7, 8 and 9
+       each show one report that is neither on the rule's path nor on the
+       strongest path, and seed 10 two false reports. Seeds 2 and 6 pass.
    * - ``det_echo_behind``
-     - An echo 1 to 3 dB down and 20 to 200 samples behind the strongest
-       path at 30 dB SNR is reported as a first path ahead of it in 10 of
-       800 draws (DR-28). Six of them lie 139 or 140 samples ahead whatever
-       the echo's delay, three at 256 less the echo's delay and one at 256
-       (DR-27).
+     - Seven of 800 draws fail on seeds 1 to 4. Three echoes 1 to 2 dB down
+       about 193 samples behind are reported as a first path 63 or 64
+       ahead (DR-28). In four draws with an echo 1.1 to 2.6 dB down 31 to
+       40 samples behind, no sync is reported. The cause of these misses
+       was not found. The reports 139 to 140 and 256 samples ahead are gone.
    * - ``top_echo_behind``, seeds 57 and 80
      - The DR-28 report at the top level. Windows of 5 of 16 superframes
        (seed 57) and of 1 (seed 80) are re-timed 138 to 140 samples early,

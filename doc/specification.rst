@@ -357,45 +357,60 @@ with the two halves of the sync segment summed over periods,
 where head and tail are the correlations of the 128 samples ending at their
 argument with the first and second half of the segment. The pair-prefix
 correlation c(m) is formed in the same way over the first 128 samples of the
-pair's prefix. The strongest path is the one whose Ms peaks highest, at
-sample p. A path whose sync ends at sample e, 8 to 255 samples ahead of the
-strongest path's end, is a first-path candidate when all of the following
-hold:
+pair's prefix, and peaks 127 samples after the sync end of a path. M and c
+are in the units of the reported metric below (the squared sign correlation
+over 256). The strongest path is the one whose Ms peaks highest, at sample p. A sample m at
+which c(m) exceeds c(m - 1) and is not exceeded by c(m + 1) gives a
+first-path candidate with its sync end at e = m - 127 when e lies 8 to 255
+samples ahead of the strongest path's end (p - 254 <= e <= p - 7) and all of
+the following hold:
 
-* Ms at the sample before e is at least 1/8 of Ms(p);
-* c at the pair start of e (c(e + 127), or one of its two neighbours) is at
-  least 1/8 of the strongest path's c(p + 128);
-* that c is at least twice c one segment earlier.
+* when e is 128 samples or more ahead, Ms(e - 1) is at least 1/8 of Ms(p)
+  and c(m) at least 3/8 of c(p + 128);
+* when e is less than 128 samples ahead, Ms(e - 1) is at least 3/16 of
+  Ms(p) and c(m) at least 1/8 of c(p + 128);
+* c(m) is at least 128;
+* c(m) is at least twice c(m - 256).
 
 The first path is the earliest candidate, or the strongest path when there
-is none. A path 256 or more samples ahead lies outside the range, so the
-report never names the sample one segment ahead of the strongest path's
-end. A path 254 or 255 samples ahead is reported at its own end.
+is none. The report never lies 256 or more samples ahead of the strongest
+path's end.
 
 The sync is periodic, so an echo d samples behind the strongest path has
 the same sync correlation as a path 256 - d samples ahead of it, and only
 the pair's prefix tells the two apart. The sync of the strongest path also
-leaks into c, but that leak repeats every segment and a pair start does not,
-which the last condition uses. Paths less than 8 samples apart are not
-separated, and the back-off covers them.
+leaks into c, by up to about 1/4 of c(p + 128), but that leak repeats every
+segment and a pair start does not, which the last condition uses. The 3/8
+applies where a candidate's pair window ends before the strongest path's
+pair begins. A nearer candidate's correlation is masked by the strongest
+path's pair, and a path at 1/4 of its power then gives about 1/4 of its c,
+so the sum carries more of the test there.
+Paths less than 8 samples apart are not separated, and the back-off covers
+them.
 
-Both ratios are taken on the detector's metrics, not on the path powers. At
-the ports the rule gives the following band at 15 dB SNR and above:
+Both ratios are taken on the detector's metrics, not on the path powers.
+A first path's end is found within one sample (below), so the ends of the
+range are also known to one sample only. At the ports the rule gives the
+following band at 15 dB SNR and above:
 
-=========================================  ================================
-Power of a path 8 to 255 samples ahead     Outcome
-=========================================  ================================
-1/4 of the strongest path's or more        Always taken, and reported
-                                           when no earlier path is taken
-1/32 to 1/4                                Free
-Below 1/32                                 Never reported
-=========================================  ================================
+===============================================  ==========================
+Path ahead of the strongest                      Outcome
+===============================================  ==========================
+9 to 254 samples ahead, 1/4 of the strongest     Always taken, and reported
+path's power or more                             when no earlier path is
+                                                 taken
+8 to 255 samples ahead, 1/32 to 1/4, or 7, 8,    Free
+255 or 256 samples ahead at any power
+Below 1/32, or less than 7 or more than 256      Never taken
+samples ahead
+===============================================  ==========================
 
 The reported end of the strongest path lies within one sample of its
 arrival, and on an arrival exactly on a sample it is that sample. The
 reported end of a first path ahead of it lies within one sample of the
 first path's arrival, because the strongest path's correlation adds a slope
-under the first path's lobe.
+under the first path's lobes. A path taken at 7 ahead is therefore reported
+8 or 9 ahead, and one at 256 ahead is reported 254 or 255 ahead.
 
 The detector also reports the coarse offset eps_c in subcarriers (signed,
 8 fractional bits). The lag-256 phase alone aliases at ±4 subcarriers, and

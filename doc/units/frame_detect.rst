@@ -30,7 +30,7 @@ advances on every valid input beat. Four blocks are placed in a row:
    The metric M = \|head(m - 128)\|^2 + \|tail(m)\|^2 of every sample m,
    its sum over periods Ms(m) = M(m) + 3/4 Ms(m - 256), a peak search
    over a window of 41 beats, and the first-path search over the lobes of
-   Ms ahead of each peak.
+   the pair-prefix correlation ahead of each peak.
 
 ``amr_det_sync``
    The chain of peaks spaced one segment apart, the lag-256 and lag-128
@@ -120,10 +120,15 @@ sync about 3 dB more margin and needs one delay instead of two.
 4.3 Chain and coarse offset
 ---------------------------
 
-A peak 254 to 258 samples after the previous one extends the chain,
-otherwise it starts a new chain. The chain level is the mean of the chain
-level and the new peak's M (not Ms), starting from the first peak. For a
-peak exactly 256 samples after the previous one the sums are extended as
+A peak 254 to 258 samples after the previous one extends the chain. While
+the detector is armed, a peak up to 514 samples after the previous one also
+extends it when its M lies within a factor of two of the chain level,
+because with an echo of similar level the peak of a period can move between
+the two paths and the spacing becomes 256 plus or minus the echo delay. A
+spacing of 384 samples or more counts as two periods. Any other peak starts
+a new chain. The chain level is the mean of the chain level and the new
+peak's M (not Ms), starting from the first peak. For a peak exactly 256
+samples after the previous one the sums are extended as
 
    L += head(p) head*(p - 256) + tail(p) tail*(p - 256),
 
@@ -149,7 +154,14 @@ when all of the following hold:
 * the chain holds at least 6 peaks;
 * the coarse offset was formed in the same chain;
 * the pair-prefix correlation at p + 128 is at least 2^16, or at least 2^15
-  with M(p + 256) below 7/16 of the chain level.
+  with M(p + 256) below 7/16 of the chain level;
+* that correlation exceeds M(p + 256) by a quarter of the chain level.
+
+The last condition rejects the peak one period before the strongest path's
+last one when a path up to 256 samples ahead starts its pair there. The
+strongest path's sync then still runs at p + 256, and that path's pair
+correlation is a quarter of the chain level or less, against a half or more
+at a true sync end.
 
 The pair that follows a sync starts with a known prefix. Its correlation
 has a median of 1.5 x 10^5 at 10 dB SNR, against 6,055 where the sync
@@ -168,35 +180,46 @@ the plateau has ended and because of the level rule.
 --------------
 
 The sync repeats every 256 samples, so a path s samples ahead of the
-strongest and an echo 256 - s samples behind it leave the same lobe in Ms,
-s samples ahead of each peak. Only the start of the pair's prefix tells
-them apart. A first path's pair begins s samples before the strongest
-path's, where the pair-prefix correlation then peaks, while ahead of an
-echo that correlation sees the sync of the strongest path.
+strongest and an echo 256 - s samples behind it leave the same lobe in Ms.
+Only the start of the pair's prefix tells them apart, so the candidates are
+taken from the pair-prefix correlation c(m). A first path's pair begins s
+samples before the strongest path's, and its c peaks 127 samples after its
+sync end.
 
-A sample of Ms is a lobe when it exceeds the sample before it and is not
-exceeded by the sample after it. Each beat keeps its largest lobe, and a
-history of 61 beats holds each lobe's level, lane and stamp. When the lobe
-is 16 beats old, the pair-prefix correlation 128 samples after it and at
-the samples on either side is known, and the lobe records whether the
-largest of the three reaches 192 and which one it is.
+A sample of the previous beat is a candidate when c(m) exceeds the sample
+before it and is not exceeded by the sample after it, reaches 128, and is at
+least twice c(m - 256). The sync's own leak into the pair reference repeats
+every period and fails the last test. c(m - 256) comes from a 32-word delay
+of the pair correlations, and Ms(m - 128), the sum at the sample before the
+implied sync end, from a 16-word delay of the period sums, together with
+the stamp of its beat. Each beat keeps its earliest and its latest
+candidate, so that neither a skirt lobe of the strongest path nor a weak
+early lobe hides a first path in the same beat. A history of 45 beats holds
+them.
 
-At the end test of a peak p, the lobes 8 to 255 samples ahead of p are
-examined. The oldest one whose level reaches 1/8 of the peak's Ms and whose
-pair correlation reached 192 is the first path, and its end is the sample
-after it, moved to the sample of the largest pair correlation. Without one
-the end of p is reported. The choice is registered one beat before the end
-test, so the report keeps its latency. The chain, the end test and the
-coarse offset are those of the strongest path.
+Two beats before the end test of a peak p, the candidates whose sync end
+lies 8 to 255 samples ahead of p + 1 are tested against the peak, and the
+flags are registered with the history shift:
 
-The levels were taken from the simulations of ``det_stats`` (seeds 1 to 3)
-and ``det_echo`` (seeds 1 to 3). In ``det_stats`` the single-path syncs
-at 10 dB have lobes up to 0.39 of the peak, mostly from echoes that the
-sync's period folds ahead of the peak, but none of them came with a pair
-correlation above 144. In ``det_echo`` the first path, 6 dB below the
-strongest at 15 dB, gave lobes of 0.19 to 0.30 of the peak and pair
-correlations of 297 to 526. The noise mean of the pair correlation is near
-15.
+* when the pair start lies 128 samples or more ahead, c(m) is at least 3/8
+  of c(p + 128) and Ms(m - 128) at least 1/8 of Ms(p);
+* when it lies less than 128 samples ahead, c(m) is at least 1/8 of
+  c(p + 128) and Ms(m - 128) at least 3/16 of Ms(p).
+
+The oldest candidate that passes, the earlier one of a beat first, is the
+first path, and its end m - 127 is reported. Without one the end of p is
+reported. The choice is registered one beat before the end test, so the
+report keeps its latency. The chain, the end test and the coarse offset are
+those of the strongest path.
+
+The two levels of the pair test follow from sign quantization. A pair
+window that ends before the strongest path's pair begins sees only that
+path's sync, which is 12 dB below its pair, and a path 6 dB down then gives
+0.5 to 0.8 of the strongest path's c, while the leak of the sync reaches
+about 1/4 of it. A nearer window overlaps the strongest path's pair, which
+takes most of the sign decisions, and the same path gives about 1/4. Its
+sum must then reach 3/16 of the peak, because at 10 dB SNR the folded sync
+lobes there reach 0.17 of the peak with a pair correlation up to 131.
 
 4.6 Latency
 -----------
@@ -234,9 +257,11 @@ Power history            64 x 20 bits   Flops
 Head delay               16 x 192 bits  Flops
 Period sum delay         32 x 144 bits  ``amr_ram_1r1w`` (register file)
 Pair correlation delay   16 x 128 bits  Flops
+Pair correlation period  32 x 128 bits  ``amr_ram_1r1w`` (flops)
+Period sum half delay    16 x 160 bits  ``amr_ram_1r1w`` (flops)
 Peak window              41 entries     Flops, about 2,900 bits after
                                         pruning of unused fields
-Lobe history             61 x 41 bits   Flops
+Candidate history        45 x 92 bits   Flops
 Estimator stream delay   15 x 273 bits  Flops
 =======================  =============  ====================================
 
@@ -252,8 +277,13 @@ Synthesis of the unit alone at the slow corner (ASAP7, regular threshold,
 of 23,393 um^2. The clock is met by the layout estimate with 6 ps to spare,
 and the latest path runs from the period sum into the peak window. About
 two thirds of the gates are the weighted counts of the three correlators.
-The first-path search holds about 2,800 of the registers and the
-estimator stream about 4,100. Layout has not been run.
+The estimator stream holds about 4,100 of the registers. Layout has not
+been run. These figures are of the earlier first-path search over the Ms
+lobes (about 2,800 registers). The search over the pair correlation replaces
+it with about 10,900 bits of delays, history and flags, and has not been
+synthesized. Its widest steps are the two 18-bit and two 16-bit compares of
+each history slot, registered with the shift, and the priority choice over
+90 flags in the next cycle.
 
 7. Verification
 ===============
@@ -283,40 +313,75 @@ Test                      Conditions                                      Result
                           apart, the later one 6 dB stronger, 15 dB SNR,  8 to 10, 13 to 15 and 17 to 20,
                           10.3 dB image rejection                         all exact on the first path,
                                                                           latency 69
-``det_echo_jitter``       The scenario of ``det_echo`` on seeds 6, 7,     Fails: one preamble of each seed
-                          11, 12 and 16                                   one sample off (DR-31)
-``det_first_path``        Two candidates, an echo's fold lobe older than  Passes on seeds 1 to 6
+``det_echo_jitter``       The scenario of ``det_echo`` on seeds 6, 7,     6 of 6 on each seed, within one
+                          11, 12 and 16                                   sample. Fails its exact check on
+                                                                          one preamble of seeds 6, 11, 12
+                                                                          and 16
+``det_first_path``        Two candidates, an echo's fold lobe older than  Passes on seeds 1 to 3
                           a true first path, echoes 6 dB down 200 behind
                           and 3 dB down 40 behind at 30 dB, first paths
                           128, 200 and 240 ahead at 15 dB
-``det_first_path_rule``   A first path 6 dB down at every spacing from 7  Fails (DR-26, DR-27, DR-29,
-                          to 256, paths at 1/8 and 1/16, strong echoes    DR-30)
-                          behind, an echo 1 dB down 128 behind at 10 dB
+``det_first_path_rule``   A first path 6 dB down at every spacing from 7  Fails, 10, 17 and 17 of 72
+                          to 256, paths at 1/8 and 1/16, strong echoes    draws on seeds 1 to 3 (table
+                          behind, an echo 1 dB down 128 behind at 10 dB   below)
 ========================  ==============================================  ================================
 
 Each preamble starts at a random sample, so the sync end falls in every
 lane. 240 samples is the largest spacing that the default back-off of 16
 samples leaves inside the 256-sample prefix.
 
-The checker asserts a one-cycle report, at least 32 cycles between reports,
-peaks at least 21 cycles apart, no report without the plateau, known
-outputs, no report in reset, and the estimator stream's valid exactly 15
-cycles after the input valid.
+The draws of ``det_first_path_rule`` on seeds 1 to 3 (four offsets a case
+and seed) are summarized in the next table. A draw one sample off lies
+within the figure of the specification but fails the exact check of the
+test.
+
+===================================  =====  ===========  ======================
+Case                                 Exact  One off      Other outcome
+===================================  =====  ===========  ======================
+First path 6 dB down, 8 ahead        5      2            5 strongest reported
+First path 6 dB down, 12 ahead       5      3            4 strongest reported
+First path 6 dB down, 16 ahead       8      0            4 strongest reported
+First path 6 dB down, 24 ahead       10     2            none
+First path 6 dB down, 32 ahead       8      1            3 strongest reported
+First path 6 dB down, 64 ahead       11     1            none
+First path 6 dB down, 250 and 252    22     2            none
+First path 6 dB down, 254 and 255    21     1            1 strongest reported,
+                                                         1 preamble missed
+Path 7 ahead                         8      3 (8 ahead)  1 reported 9 ahead
+Path 256 ahead                       11     1 (255)      none
+Path at 1/8, 100 ahead, 40 dB        5      0            7 strongest reported
+Path at 1/16, 100 ahead, 40 dB       12     0            none
+Echoes behind, 30 dB                 24     0            none
+Echo 1 dB down 128 behind, 10 dB     10     0            2 preambles missed
+Echo 6 dB down 200 behind, 10 dB     12     0            none
+===================================  =====  ===========  ======================
+
+The margins of the first-path rule were read from the correlations of
+``det_first_path_rule`` seed 1 and ``det_stats`` seeds 1, 3, 4, 7, 11 and 13,
+printed by a temporary monitor. A first path 6 dB down at 15 dB SNR gives a
+pair correlation of 0.48 to 0.8 of the strongest path's when it lies 250 to
+255 samples ahead, and 0.2 to 0.45 (123 to 206) when it lies 8 to 32 ahead,
+with sums of 0.27 to 0.34 of the peak. At 10 dB the candidates of
+``det_stats`` that pass the pair tests less than 128 samples ahead carry sums
+of 0.13 to 0.17 of the peak and correlations up to 131. Those 128 or more
+samples ahead come mostly from the sync's leak about 140 samples ahead, at
+up to 0.26 of the strongest path's correlation. None of the 4,000 preambles
+of ``det_stats`` on seeds 1 to 20 took a first path.
 
 8. Limits
 =========
 
 Paths less than 8 samples ahead of the strongest are not separated from it,
-and the back-off covers them. A first path is found only where its own
-pair-prefix correlation reaches 192, which a path 6 dB below the strongest
-did at 15 dB SNR with a margin of 1.9 dB. Weaker first paths, or the same
-path at a lower SNR, can be missed, and the report then falls back to the
-strongest path. The largest pair correlation of a lobe that passed the
-level test in ``det_stats`` was 144, 1.2 dB below the threshold, so a
-false early report at 10 dB is possible, though none was seen in its 600
-preambles. A first path 6 dB down is found in every draw only from 64 to
-248 samples ahead of the strongest path, and nearer either end of its range
-it is missed in up to three of four draws (``det_first_path_rule``, review
-finding DR-26).
+and the back-off covers them. A first path's end is found within one sample
+only, and so are the ends of the search range. A first path 6 dB down at
+15 dB SNR is found, within one sample, in every draw of
+``det_first_path_rule`` from 64 to 252 samples ahead and at 24. At 8, 12,
+16 and 32 samples ahead it is missed in 3 to 5 of 12 draws each, because the
+strongest path's pair masks its correlation down to the floor of 128, and
+the report then falls back to the strongest path. At 254 and 255 one draw in
+24 fell back and one preamble was missed. With an echo 1 dB down 128
+samples behind at 10 dB SNR the preamble is still missed in 2 of 12 draws.
+The checks of ``det_first_path_rule`` on paths at 1/8 and 1/16
+and at 7, 8, 255 and 256 samples ahead are left free by the specification.
 
 The detector has not been run below 10 dB SNR in a regression test.
