@@ -355,20 +355,71 @@ plateau that the repeated segments make, and finds the sample-accurate end
 of the sync by cross-correlation with the known segment. It reports the
 sync end, the first sample of the pair's prefix, as a cycle stamp and a
 lane. The cycle stamp is the value of the frame controller's free-running
-cycle counter in the cycle that sample was at the detector's input. When
-the first path arrives between two samples, either of them can be reported,
-so the reported end lies within one sample of the arrival.
+cycle counter in the cycle that sample was at the detector's input.
 
-The reported sync end is that of the first path of the channel: the
-earliest path that lies 8 to 255 samples ahead of the strongest and carries
-at least an eighth of its power, or the strongest path when there is none.
-The sync is periodic, so an echo d samples behind the strongest path has the
-same sync correlation as a path 256 - d samples ahead of it, and only the
-pair's prefix tells the two apart. A path ahead of the strongest is taken
-only when the correlation with the start of the pair's prefix confirms that
-its pair begins there. A first path 6 dB below the strongest is found at
-15 dB SNR. Paths less than 8 samples apart are not separated, and the
-back-off covers them.
+The reported sync end is that of the first path of the channel. The
+detector measures a path by its metric Ms, the squared sign correlation
+with the two halves of the sync segment summed over periods,
+
+   M(m) = \|head(m - 128)\|^2 + \|tail(m)\|^2,   Ms(m) = M(m) + 3/4 Ms(m - 256),
+
+where head and tail are the correlations of the 128 samples ending at their
+argument with the first and second half of the segment. The pair-prefix
+correlation c(m) is formed in the same way over the first 128 samples of the
+pair's prefix, and peaks 127 samples after the sync end of a path. M and c
+are in the units of the reported metric below (the squared sign correlation
+over 256). The strongest path is the one whose Ms peaks highest, at sample p. A sample m at
+which c(m) exceeds c(m - 1) and is not exceeded by c(m + 1) gives a
+first-path candidate with its sync end at e = m - 127 when e lies 8 to 255
+samples ahead of the strongest path's end (p - 254 <= e <= p - 7) and all of
+the following hold:
+
+* when e is 128 samples or more ahead, Ms(e - 1) is at least 1/8 of Ms(p)
+  and c(m) at least 3/8 of c(p + 128);
+* when e is less than 128 samples ahead, Ms(e - 1) is at least 3/16 of
+  Ms(p) and c(m) at least 1/8 of c(p + 128);
+* c(m) is at least 128;
+* c(m) is at least twice c(m - 256).
+
+The first path is the earliest candidate, or the strongest path when there
+is none. The report never lies 256 or more samples ahead of the strongest
+path's end.
+
+The sync is periodic, so an echo d samples behind the strongest path has
+the same sync correlation as a path 256 - d samples ahead of it, and only
+the pair's prefix tells the two apart. The sync of the strongest path also
+leaks into c, by up to about 1/4 of c(p + 128), but that leak repeats every
+segment and a pair start does not, which the last condition uses. The 3/8
+applies where a candidate's pair window ends before the strongest path's
+pair begins. A nearer candidate's correlation is masked by the strongest
+path's pair, and a path at 1/4 of its power then gives about 1/4 of its c,
+so the sum carries more of the test there.
+Paths less than 8 samples apart are not separated, and the back-off covers
+them.
+
+Both ratios are taken on the detector's metrics, not on the path powers.
+A first path's end is found within one sample (below), so the ends of the
+range are also known to one sample only. At the ports the rule gives the
+following band at 15 dB SNR and above:
+
+===============================================  ==========================
+Path ahead of the strongest                      Outcome
+===============================================  ==========================
+9 to 254 samples ahead, 1/4 of the strongest     Always taken, and reported
+path's power or more                             when no earlier path is
+                                                 taken
+8 to 255 samples ahead, 1/32 to 1/4, or 7, 8,    Free
+255 or 256 samples ahead at any power
+Below 1/32, or less than 7 or more than 256      Never taken
+samples ahead
+===============================================  ==========================
+
+The reported end of the strongest path lies within one sample of its
+arrival, and on an arrival exactly on a sample it is that sample. The
+reported end of a first path ahead of it lies within one sample of the
+first path's arrival, because the strongest path's correlation adds a slope
+under the first path's lobes. A path taken at 7 ahead is therefore reported
+8 or 9 ahead, and one at 256 ahead is reported 254 or 255 ahead.
 
 The detector also reports the coarse offset eps_c in subcarriers (signed,
 8 fractional bits). The lag-256 phase alone aliases at ±4 subcarriers, and
@@ -910,10 +961,15 @@ one included. The CE slot does not move, and the next SYNC, HDR or DATA slot
 applies the hysteresis to the corrected A. A report that takes effect
 between the confirmation and the CE slot is applied as usual, and c is
 still added at the CE slot. Because c also enters the earlier A_CE, a late
-report of the previous superframe does not undo it. The detector's
-whole-sample resolution moves A by up to 1/8 sample a superframe, which the
-wider bound for a move against the latest one absorbs. A larger gain would
-move the windows after a single sync two samples off.
+report of the previous superframe does not undo it. On the strongest
+path the detector's whole-sample resolution moves A by up to 1/8 sample a
+superframe, which the wider bound for a move against the latest one absorbs.
+A first path ahead of the strongest can be reported one sample off (section
+5.2), and d then reaches 1.5 samples and c 3/8 sample. One such sync can
+move W by one sample at the next SYNC, HDR or DATA slot, and a first path
+reported one sample off on every sync leaves the windows one sample off,
+inside the back-off. A larger gain would move the windows after a single
+sync two samples off.
 
 No correction is made for the sync of an acquisition from SEARCH, a
 re-timed or far-off sync, an unconfirmed prediction, a confirmation while
