@@ -118,7 +118,7 @@ confident than the specification's.
 ``amr_eq_factor`` forms the factor f = max(1, E / E_p) of every data symbol
 from its own pilots. E_p is the sum of 1 / w over the valid pilots, taken
 from the weights that the tone equalizers give the pilots. Each 1 / w comes
-from a table of 64 / (65 + m) on the top six fraction bits, one step above
+from a table of 256 / (257 + m) on the eight fraction bits, one step above
 the weight, so that the sum is never above the exact one. The terms are
 summed in 2^-30 units, and each is limited to just under 64, which can only
 raise f. E is the EVM numerator of ``amr_eq_pilot``, the sum of
@@ -138,7 +138,7 @@ f               E / E_p rounded up to 8 significant bits, then max(1, f)
 
 The header, an erased symbol and a symbol whose quotient is below 1 take
 f = 1. The factor is written into the symbol's result set three cycles
-after the decision. E_p is ready about 14 cycles after the last pilot
+after the decision. E_p is ready about 15 cycles after the last pilot
 leaves the tone equalizers, and the EVM numerator arrives two cycles
 before the decision, so the factor applies to the symbol that measured it.
 

@@ -37,7 +37,7 @@ module amr_eq_factor
   localparam int unsigned TERM_SHIFT_MIN = 8;
   localparam int unsigned SUM_W = TERM_W + 6;
   localparam int unsigned INV_W = 16;
-  localparam int unsigned INV_IDX_W = 6;
+  localparam int unsigned INV_IDX_W = WEIGHT_MANT_W;
   localparam int unsigned INVS = 1 << INV_IDX_W;
   localparam int unsigned RECIP_W = 18;
   localparam int unsigned SHIFT_W = 6;
@@ -58,8 +58,8 @@ module amr_eq_factor
   // mant x 2^(-17 - shift)
   localparam logic signed [FEXP_W-1:0] QUOTIENT_EXP = FEXP_W'(4 - 17);
 
-  // 1 / w from the top six mantissa bits, taken one step up so that the sum
-  // never exceeds the true one: 64 / (65 + m) in Q0.16, rounded down.
+  // 1 / w taken one mantissa step up, so that the sum never exceeds the
+  // true one: 256 / (257 + m) in Q0.16, rounded down
   function automatic logic [INVS-1:0][INV_W-1:0] inverse_weight_table();
     logic [INVS-1:0][INV_W-1:0] table_bits;
     for (int unsigned m = 0; m < INVS; m++) begin
@@ -91,36 +91,39 @@ module amr_eq_factor
   endfunction
 
   // ==========================================================================
-  // Stage 1: predicted variance of each valid pilot
+  // Stage 1 and 2: predicted variance of each valid pilot
   // ==========================================================================
 
-  // 1 / w = 2^(14 - e) x 64 / (65 + m) is inv x 2^(28 - e) in 2^-30 units
-  function automatic logic [TERM_W-1:0] pilot_term(input eq_weight_t weight);
-    logic [INV_W-1:0] inverse;
-    inverse = INV_WEIGHT[weight.mantissa[WEIGHT_MANT_W-1-:INV_IDX_W]];
-    if (weight.exponent < WEIGHT_EXP_W'(TERM_SHIFT_MIN)) return '1;
-    return TERM_W'({inverse, {(TERM_W - INV_W) {1'b0}}} >>
-                   (weight.exponent - WEIGHT_EXP_W'(TERM_SHIFT_MIN)));
-  endfunction
-
-  logic                                  pilot_beat;
-  logic [TONES_PER_BEAT-1:0][TERM_W-1:0] term_q;
+  // 1 / w = 2^(14 - e) x 256 / (257 + m) is inv x 2^(28 - e) in 2^-30 units.
+  // An invalid pilot enters as a zero inverse at the least shift.
+  logic                                        pilot_beat;
+  logic [TONES_PER_BEAT-1:0][       INV_W-1:0] pilot_inverse_q;
+  logic [TONES_PER_BEAT-1:0][WEIGHT_EXP_W-1:0] pilot_exponent_q;
+  logic [TONES_PER_BEAT-1:0][      TERM_W-1:0] term_q;
 
   assign pilot_beat = in_valid && in_beat < BEAT_W'(PILOT_BEATS);
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
       if (pilot_beat && in_pilot[l] && !in_h_bad[l] && !in_erase) begin
-        term_q[l] <= pilot_term(in_weight[l]);
+        pilot_inverse_q[l]  <= INV_WEIGHT[in_weight[l].mantissa];
+        pilot_exponent_q[l] <= in_weight[l].exponent;
       end else begin
-        term_q[l] <= '0;
+        pilot_inverse_q[l]  <= '0;
+        pilot_exponent_q[l] <= WEIGHT_EXP_W'(TERM_SHIFT_MIN);
+      end
+      if (pilot_exponent_q[l] < WEIGHT_EXP_W'(TERM_SHIFT_MIN)) begin
+        term_q[l] <= '1;
+      end else begin
+        term_q[l] <= TERM_W'({pilot_inverse_q[l], {(TERM_W - INV_W) {1'b0}}} >>
+                             (pilot_exponent_q[l] - WEIGHT_EXP_W'(TERM_SHIFT_MIN)));
       end
     end
   end
 
-  logic [2:0] stage_valid_q;
-  logic [2:0] stage_first_q;
-  logic [2:0] stage_last_q;
+  logic [3:0] stage_valid_q;
+  logic [3:0] stage_first_q;
+  logic [3:0] stage_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,14 +131,14 @@ module amr_eq_factor
       stage_first_q <= '0;
       stage_last_q  <= '0;
     end else begin
-      stage_valid_q <= {stage_valid_q[1:0], pilot_beat};
-      stage_first_q <= {stage_first_q[1:0], in_beat == '0};
-      stage_last_q  <= {stage_last_q[1:0], in_beat == BEAT_W'(PILOT_BEATS - 1)};
+      stage_valid_q <= {stage_valid_q[2:0], pilot_beat};
+      stage_first_q <= {stage_first_q[2:0], in_beat == '0};
+      stage_last_q  <= {stage_last_q[2:0], in_beat == BEAT_W'(PILOT_BEATS - 1)};
     end
   end
 
   // ==========================================================================
-  // Stage 2 to 4: pair sums, beat sums, symbol sum
+  // Stage 3 to 5: pair sums, beat sums, symbol sum
   // ==========================================================================
 
   logic [       1:0][TERM_W:0] pair_q;
@@ -155,10 +158,10 @@ module amr_eq_factor
       sum_q      <= '0;
       sum_done_q <= 1'b0;
     end else begin
-      if (stage_valid_q[2]) begin
-        sum_q <= (stage_first_q[2] ? '0 : sum_q) + SUM_W'(beat_q);
+      if (stage_valid_q[3]) begin
+        sum_q <= (stage_first_q[3] ? '0 : sum_q) + SUM_W'(beat_q);
       end
-      sum_done_q <= stage_valid_q[2] && stage_last_q[2];
+      sum_done_q <= stage_valid_q[3] && stage_last_q[3];
     end
   end
 
