@@ -101,14 +101,16 @@ denominator. Each ratio is the denominator's 16-bit mantissa times an
 18-bit reciprocal mantissa, cut to 16 bits, and the two ratios are
 multiplied. The weight leaves the tone equalizer as a float with an 8-bit
 fraction and a 5-bit exponent, w = (1 + m / 256) x 2^(e - 14), and every
-cut rounds it down. A zero v gives the largest weight, and a zero channel
-the least.
+cut rounds it down. A zero v gives the all-ones code, and a zero channel
+the least weight. A finite weight stops one step below the all-ones code.
 
 The data tones carry this weight through the wait line, and it is
 multiplied there by the symbol's 1 / f (section 2.2) and cut to the four
 fraction bits of the ``snr`` field, rounding down again. The field spans
 2^-14 to 253,952, and a weight below the range is sent as 2^-14, where
-every soft bit rounds to zero. Together the cuts lower the weight by at
+every soft bit rounds to zero. The all-ones code of a zero v is passed on
+without the factor, so that those soft bits saturate as the specification
+requires for a zero noise variance. Together the cuts lower the weight by at
 most 8 % against the exact one, so the soft bits are never more
 confident than the specification's.
 

@@ -253,7 +253,9 @@ module amr_eq_rotate
 
   // The tone weight times 1 / f, cut to the four mantissa bits of the
   // output field. Both cuts round the weight down. A weight below the
-  // field's range is sent as its least value.
+  // field's range is sent as its least value. The all-ones weight stands
+  // for a zero noise variance, whose soft bits saturate whatever f is, so it
+  // is passed on unscaled.
   localparam int unsigned SCALE_PROD_W = 2 * FACTOR_MANT_W;
   localparam int unsigned SNR_MANT_W = SNR_W - WEIGHT_EXP_W;
 
@@ -270,6 +272,7 @@ module amr_eq_rotate
       mantissa = product[SCALE_PROD_W-4-:SNR_MANT_W];
       exponent = exponent - (WEIGHT_EXP_W + 2)'(1);
     end
+    if (tone_weight == '1) return '1;
     if (exponent < 0) return '0;
     return {WEIGHT_EXP_W'(exponent), mantissa};
   endfunction

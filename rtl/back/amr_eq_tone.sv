@@ -43,6 +43,10 @@ module amr_eq_tone
   localparam int unsigned W_EXP_W = 9;
   localparam logic signed [W_EXP_W-1:0] WEIGHT_OFFSET = 9'sd42;
   localparam logic signed [W_EXP_W-1:0] WEIGHT_EXP_MAX = W_EXP_W'((1 << WEIGHT_EXP_W) - 1);
+  localparam eq_weight_t WEIGHT_TOP = '{
+      exponent: '1,
+      mantissa: WEIGHT_MANT_W'((1 << WEIGHT_MANT_W) - 2)
+  };
 
   // Share of the least-squares noise that each smoother filter keeps, in
   // 2^-8: (1 2 2 2 1) / 8 keeps 14/64, (1 2 1) / 4 keeps 6/16 and the edge
@@ -399,8 +403,9 @@ module amr_eq_tone
   end
 
   // The weight is (1 + mantissa / 256) x 2^(exponent - 14). A zero variance
-  // gives the largest weight, and a zero channel the least, which the
-  // reciprocals of zero would not.
+  // gives the all-ones code and a zero channel the least weight, which the
+  // reciprocals of zero would not. The all-ones code is kept for the zero
+  // variance, so a finite weight stops one step below it.
   logic signed [   PROD_W:0] sum_re_s9;
   logic signed [   PROD_W:0] sum_im_s9;
   logic signed [SCALE_W-1:0] out_shift_s9;
@@ -426,10 +431,12 @@ module amr_eq_tone
       mantissa = weight_prod_s8[2*MANT_W-3-:WEIGHT_MANT_W];
       exponent = weight_exp_s8 + WEIGHT_OFFSET;
     end
-    if (variance_zero_s8 || exponent > WEIGHT_EXP_MAX) begin
+    if (variance_zero_s8) begin
       weight_s9 <= '1;
     end else if (power_zero_s8 || exponent < 0) begin
       weight_s9 <= '0;
+    end else if (exponent > WEIGHT_EXP_MAX || {exponent[WEIGHT_EXP_W-1:0], mantissa} == '1) begin
+      weight_s9 <= WEIGHT_TOP;
     end else begin
       weight_s9.exponent <= WEIGHT_EXP_W'(exponent);
       weight_s9.mantissa <= mantissa;
