@@ -1046,7 +1046,9 @@ all bins at once it would raise q by 1.9 x 10^-4 at 20 ppm, about four
 times the noise ratio at 40 dB SNR. The groups are short enough that the
 ramp raises q by less than 3 x 10^-6. q is saturated at 0 from below and
 carries at least 8 significant bits down to 2^-20. A q of 0 gives
-sigma_n^2 = 0, and every LLR then saturates. The estimator works on
+sigma_n^2 = 0. Without smoothing v(k) is then 0 and every LLR saturates,
+whatever the noise factor (section 5.8). With smoothing v(k) = D (section
+5.7), and the LLRs of tones with a nonzero D stay finite. The estimator works on
 uncorrected samples, so the image of the noise on the empty mirror tones
 adds to it, which raises q by 1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB
 image rejection). This keeps the soft bits slightly pessimistic, never
