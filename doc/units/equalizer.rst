@@ -123,7 +123,9 @@ from the weights that the tone equalizers give the pilots. Each 1 / w comes
 from a table of 256 / (257 + m) on the eight fraction bits, one step above
 the weight, so that the sum is never above the exact one. The terms are
 summed in 2^-30 units, and each is limited to just under 64, which can only
-raise f. E is the EVM numerator of ``amr_eq_pilot``, the sum of
+raise f. The sums run in two 18-bit halves that are joined once per
+symbol, so that no stage holds an add wider than 24 bits. E is the EVM
+numerator of ``amr_eq_pilot``, the sum of
 \|z - 1\|^2 over the valid pilots in 2^-26 units before its division and
 rounding. The formats are given in the next table.
 
@@ -140,7 +142,7 @@ f               E / E_p rounded up to 8 significant bits, then max(1, f)
 
 The header, an erased symbol and a symbol whose quotient is below 1 take
 f = 1. The factor is written into the symbol's result set three cycles
-after the decision. E_p is ready about 15 cycles after the last pilot
+after the decision. E_p is ready about 16 cycles after the last pilot
 leaves the tone equalizers, and the EVM numerator arrives two cycles
 before the decision, so the factor applies to the symbol that measured it.
 

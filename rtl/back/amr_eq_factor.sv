@@ -138,30 +138,55 @@ module amr_eq_factor
   end
 
   // ==========================================================================
-  // Stage 3 to 5: pair sums, beat sums, symbol sum
+  // Stage 3 to 6: pair sums, beat sums, symbol sum
   // ==========================================================================
 
-  logic [       1:0][TERM_W:0] pair_q;
-  logic [TERM_W+1:0]           beat_q;
-  logic [ SUM_W-1:0]           sum_q;
-  logic                        sum_done_q;
+  // The sums run in two halves split at bit 18 and are joined once per
+  // symbol, which keeps every stage to one add of at most 24 bits at the
+  // slow corner.
+  localparam int unsigned SPLIT = TERM_W / 2;
+  localparam int unsigned HALF_W = SPLIT + 6;
+
+  logic [       1:0][SPLIT:0] pair_low_q;
+  logic [       1:0][SPLIT:0] pair_high_q;
+  logic [ SPLIT+1:0]          beat_low_q;
+  logic [ SPLIT+1:0]          beat_high_q;
+  logic [HALF_W-1:0]          sum_low_q;
+  logic [HALF_W-1:0]          sum_high_q;
+  logic                       sum_done_q;
+  logic [ SUM_W-1:0]          sum_q;
+  logic                       total_valid_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned h = 0; h < 2; h++) begin
-      pair_q[h] <= (TERM_W + 1)'(term_q[2*h]) + (TERM_W + 1)'(term_q[2*h+1]);
+      pair_low_q[h]  <= (SPLIT + 1)'(term_q[2*h][SPLIT-1:0]) +
+          (SPLIT + 1)'(term_q[2*h+1][SPLIT-1:0]);
+      pair_high_q[h] <= (SPLIT + 1)'(term_q[2*h][TERM_W-1:SPLIT]) +
+          (SPLIT + 1)'(term_q[2*h+1][TERM_W-1:SPLIT]);
     end
-    beat_q <= (TERM_W + 2)'(pair_q[0]) + (TERM_W + 2)'(pair_q[1]);
+    beat_low_q  <= (SPLIT + 2)'(pair_low_q[0]) + (SPLIT + 2)'(pair_low_q[1]);
+    beat_high_q <= (SPLIT + 2)'(pair_high_q[0]) + (SPLIT + 2)'(pair_high_q[1]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_q      <= '0;
-      sum_done_q <= 1'b0;
+      sum_low_q     <= '0;
+      sum_high_q    <= '0;
+      sum_done_q    <= 1'b0;
+      total_valid_q <= 1'b0;
     end else begin
       if (stage_valid_q[3]) begin
-        sum_q <= (stage_first_q[3] ? '0 : sum_q) + SUM_W'(beat_q);
+        sum_low_q  <= (stage_first_q[3] ? '0 : sum_low_q) + HALF_W'(beat_low_q);
+        sum_high_q <= (stage_first_q[3] ? '0 : sum_high_q) + HALF_W'(beat_high_q);
       end
-      sum_done_q <= stage_valid_q[3] && stage_last_q[3];
+      sum_done_q    <= stage_valid_q[3] && stage_last_q[3];
+      total_valid_q <= sum_done_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_done_q) begin
+      sum_q <= {HALF_W'(sum_high_q + (sum_low_q >> SPLIT)), sum_low_q[SPLIT-1:0]};
     end
   end
 
@@ -181,7 +206,7 @@ module amr_eq_factor
   ) u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (sum_done_q),
+      .in_valid (total_valid_q),
       .in_x     (sum_q),
       .out_valid(recip_valid),
       .out_mant (recip_mant),
