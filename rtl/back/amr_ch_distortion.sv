@@ -180,8 +180,10 @@ module amr_ch_distortion
   // ==========================================================================
 
   fig_t [TONES_PER_BEAT-1:0] look_mean_q;
-  logic [TONES_PER_BEAT-1:0] look_edge_q;
+  fig_t [TONES_PER_BEAT-1:0] look_sigma_q;
 
+  // The variance to take off is chosen with the read, so that the last
+  // stage holds only the compare and the difference.
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
       logic signed [TONE_IDX_W-1:0] k;
@@ -197,15 +199,13 @@ module amr_ch_distortion
       look_mean_q[l] <= edge_tone ? edge_table_q[edge_slot(
           group
       )] : mean_table_q[group>=GROUP_W'(GROUPS)?GROUP_W'(0) : group];
-      look_edge_q[l] <= edge_tone;
+      look_sigma_q[l] <= edge_tone ? noise_sigma_edge : noise_sigma;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      fig_t sigma;
-      sigma = look_edge_q[l] ? noise_sigma_edge : noise_sigma;
-      distortion[l] <= look_mean_q[l] > sigma ? look_mean_q[l] - sigma : '0;
+      distortion[l] <= look_mean_q[l] > look_sigma_q[l] ? look_mean_q[l] - look_sigma_q[l] : '0;
     end
   end
 
