@@ -326,38 +326,50 @@ module amr_est_ratio_lane
   // Moose sum, pair power and tone count
   // ==========================================================================
 
-  // Both sums are kept exact, because the noise ratio is the small
-  // difference between the power and twice the magnitude of the Moose sum.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_post_moose_re <= '0;
       lane_post_moose_im <= '0;
-      lane_post_power    <= '0;
       lane_post_count    <= '0;
     end else if (flush) begin
       lane_post_moose_re <= '0;
       lane_post_moose_im <= '0;
-      lane_post_power    <= '0;
       lane_post_count    <= '0;
     end else if (valid_s5 && used_s5) begin
       lane_post_moose_re <= lane_post_moose_re + WIDE_W'(moose_re_s5);
       lane_post_moose_im <= lane_post_moose_im + WIDE_W'(moose_im_s5);
-      lane_post_power    <= lane_post_power + WIDE_W'(den_s5);
       lane_post_count    <= lane_post_count + 1'b1;
     end
   end
 
-  // Per group for the noise ratio, each pair adding to its own group
+  // The noise ratio takes every candidate pair, weak, clipped or not, each
+  // adding to its own group. The sums are exact, because the ratio is the
+  // small difference between the power and twice the Moose magnitudes.
+  logic [4:0] candidate_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      candidate_q <= '0;
+    end else if (flush) begin
+      candidate_q <= '0;
+    end else begin
+      candidate_q <= {candidate_q[3:0], bins_lane_valid && bins_lane_used};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_post_power          <= '0;
       lane_post_group_power    <= '0;
       lane_post_group_moose_re <= '0;
       lane_post_group_moose_im <= '0;
     end else if (flush) begin
+      lane_post_power          <= '0;
       lane_post_group_power    <= '0;
       lane_post_group_moose_re <= '0;
       lane_post_group_moose_im <= '0;
-    end else if (valid_s5 && used_s5) begin
+    end else if (valid_s5 && candidate_q[4]) begin
+      lane_post_power <= lane_post_power + WIDE_W'(den_s5);
       lane_post_group_power[group_s5] <= lane_post_group_power[group_s5] + GROUP_SUM_W'(den_s5);
       lane_post_group_moose_re[group_s5] <= lane_post_group_moose_re[group_s5] +
           GROUP_SUM_W'(moose_re_s5);
