@@ -323,6 +323,11 @@ symbol. It runs, with the symbols back to back:
 - 48 CE symbols that measure the stored edge tones against the exact
   channel (section 2.2).
 
+The test's own model still takes the noise variance from the smoother's
+residual and smooths every CE symbol, so since the noise figures of
+section 2.3 its noise and equalized values no longer agree with the unit,
+and the test fails on every seed. The test drives a fixed noise ratio.
+
 Every pair's report is checked against the model's slope, and it must
 arrive before the next symbol leaves the unit. The ramp and slip cases and
 the edge measurement fail on the design before these changes (the pair

@@ -149,10 +149,11 @@ saturated to +-2. A lane sums rho_b, \|rho_b\|^2 and the Moose term, and
 counts the tones used. A tone is left out when it is weak, when any of its
 four bins clipped, or when den is zero.
 
-For the noise ratio a lane also sums den over the tones used, and keeps
-den and the Moose term per group of \|b\| as well. The schedule table
-gives the group of each pair. These sums take the products whole, without
-rounding, because q is the small difference between two of them.
+For the noise ratio a lane also sums den and the Moose term per group of
+\|b\| over every candidate pair, weak, clipped or not, and sums den over
+all of them. The schedule table gives the group of each pair. These sums
+take the products whole, without rounding, because q is the small
+difference between two of them.
 
 3.6 Mean, passes and coefficients
 ---------------------------------
