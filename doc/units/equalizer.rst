@@ -301,8 +301,10 @@ weight of section 2.1.
 
 The soft-bit weight and the noise factor are compared with the model in
 the top-level tests, where every soft bit of a delivered symbol must lie
-within the scoreboard's tolerance of the model's. The noise factors of
-``top_evm`` seed 1 agree with the model's to within 4 %, and never lower.
+within the scoreboard's tolerance of the model's. In the superframes of
+``top_evm`` seed 1 where the channel estimator and the model make the
+same smoothing choice, the noise factors of the first four data symbols
+lie between 1.4 % below and 5.6 % above the model's.
 
 The ``eq_timing`` test drives the equalizer alone with header and data
 symbols whose pilots carry the far end's timing ramp against the window,
