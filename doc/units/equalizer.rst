@@ -284,8 +284,20 @@ The rotators remove their gain with a carry-save sum, and the MMSE
 denominator saturates after its register, ahead of the reciprocal. These
 took the gain product of the data-tone rotators and the denominator add,
 which missed by 6 ps in the whole-design synthesis, off the latest paths.
-The unit has not been laid out. These synthesis figures predate the
-soft-bit weight and the noise factor, which have not been synthesized.
+The unit has not been laid out. These figures predate the soft-bit
+weight and the noise factor. The three modules that these changed were
+synthesized alone at the slow corner afterwards, with the results of the
+next table. The slack is what synthesis leaves after trading time for
+area, and the whole unit has not been synthesized again.
+
+=================  ======  ========  ==========================================
+Module             Cells   Slack     Latest path
+=================  ======  ========  ==========================================
+``amr_eq_tone``    17,295  2 ps      share of the estimate error, 32 x 8 bits
+``amr_eq_factor``  7,118   5 ps      E times 1 / E_p, 17 x 18 bits
+``amr_eq_rotate``  44,142  3 ps      data-tone rotator stage
+=================  ======  ========  ==========================================
+
 
 7. Verification
 ===============
