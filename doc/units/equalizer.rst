@@ -101,14 +101,16 @@ denominator. Each ratio is the denominator's 16-bit mantissa times an
 18-bit reciprocal mantissa, cut to 16 bits, and the two ratios are
 multiplied. The weight leaves the tone equalizer as a float with an 8-bit
 fraction and a 5-bit exponent, w = (1 + m / 256) x 2^(e - 14), and every
-cut rounds it down. A zero v gives the largest weight, and a zero channel
-the least.
+cut rounds it down. A zero v gives the all-ones code, and a zero channel
+the least weight. A finite weight stops one step below the all-ones code.
 
 The data tones carry this weight through the wait line, and it is
 multiplied there by the symbol's 1 / f (section 2.2) and cut to the four
 fraction bits of the ``snr`` field, rounding down again. The field spans
 2^-14 to 253,952, and a weight below the range is sent as 2^-14, where
-every soft bit rounds to zero. Together the cuts lower the weight by at
+every soft bit rounds to zero. The all-ones code of a zero v is passed on
+without the factor, so that those soft bits saturate as the specification
+requires for a zero noise variance. Together the cuts lower the weight by at
 most 8 % against the exact one, so the soft bits are never more
 confident than the specification's.
 
@@ -118,10 +120,12 @@ confident than the specification's.
 ``amr_eq_factor`` forms the factor f = max(1, E / E_p) of every data symbol
 from its own pilots. E_p is the sum of 1 / w over the valid pilots, taken
 from the weights that the tone equalizers give the pilots. Each 1 / w comes
-from a table of 64 / (65 + m) on the top six fraction bits, one step above
+from a table of 256 / (257 + m) on the eight fraction bits, one step above
 the weight, so that the sum is never above the exact one. The terms are
 summed in 2^-30 units, and each is limited to just under 64, which can only
-raise f. E is the EVM numerator of ``amr_eq_pilot``, the sum of
+raise f. The sums run in two 18-bit halves that are joined once per
+symbol, so that no stage holds an add wider than 24 bits. E is the EVM
+numerator of ``amr_eq_pilot``, the sum of
 \|z - 1\|^2 over the valid pilots in 2^-26 units before its division and
 rounding. The formats are given in the next table.
 
@@ -138,7 +142,7 @@ f               E / E_p rounded up to 8 significant bits, then max(1, f)
 
 The header, an erased symbol and a symbol whose quotient is below 1 take
 f = 1. The factor is written into the symbol's result set three cycles
-after the decision. E_p is ready about 14 cycles after the last pilot
+after the decision. E_p is ready about 16 cycles after the last pilot
 leaves the tone equalizers, and the EVM numerator arrives two cycles
 before the decision, so the factor applies to the symbol that measured it.
 
@@ -280,8 +284,20 @@ The rotators remove their gain with a carry-save sum, and the MMSE
 denominator saturates after its register, ahead of the reciprocal. These
 took the gain product of the data-tone rotators and the denominator add,
 which missed by 6 ps in the whole-design synthesis, off the latest paths.
-The unit has not been laid out. These synthesis figures predate the
-soft-bit weight and the noise factor, which have not been synthesized.
+The unit has not been laid out. These figures predate the soft-bit
+weight and the noise factor. The three modules that these changed were
+synthesized alone at the slow corner afterwards, with the results of the
+next table. The slack is what synthesis leaves after trading time for
+area, and the whole unit has not been synthesized again.
+
+=================  ======  ========  ==========================================
+Module             Cells   Slack     Latest path
+=================  ======  ========  ==========================================
+``amr_eq_tone``    17,295  2 ps      share of the estimate error, 32 x 8 bits
+``amr_eq_factor``  7,118   5 ps      E times 1 / E_p, 17 x 18 bits
+``amr_eq_rotate``  44,142  3 ps      data-tone rotator stage
+=================  ======  ========  ==========================================
+
 
 7. Verification
 ===============
@@ -291,7 +307,16 @@ equalized data tone with the double-precision model with the timing loop
 off. A tone passes within 4e-3 plus 1 % of its magnitude, and the EVM
 within 10 % plus 2e-4. It also checks the erase bits, the SNR weight, the
 slip for a window one sample late and one sample early, and the loop
-delta of every data symbol.
+delta of every data symbol. Its own reference still gives the weight
+without e(k) and f, so its weight check fails on every seed against the
+weight of section 2.1.
+
+The soft-bit weight and the noise factor are compared with the model in
+the top-level tests, where every soft bit of a delivered symbol must lie
+within the scoreboard's tolerance of the model's. In the superframes of
+``top_evm`` seed 1 where the channel estimator and the model make the
+same smoothing choice, the noise factors of the first four data symbols
+lie between 1.4 % below and 5.6 % above the model's.
 
 The ``eq_timing`` test drives the equalizer alone with header and data
 symbols whose pilots carry the far end's timing ramp against the window,

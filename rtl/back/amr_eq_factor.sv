@@ -37,7 +37,7 @@ module amr_eq_factor
   localparam int unsigned TERM_SHIFT_MIN = 8;
   localparam int unsigned SUM_W = TERM_W + 6;
   localparam int unsigned INV_W = 16;
-  localparam int unsigned INV_IDX_W = 6;
+  localparam int unsigned INV_IDX_W = WEIGHT_MANT_W;
   localparam int unsigned INVS = 1 << INV_IDX_W;
   localparam int unsigned RECIP_W = 18;
   localparam int unsigned SHIFT_W = 6;
@@ -58,8 +58,8 @@ module amr_eq_factor
   // mant x 2^(-17 - shift)
   localparam logic signed [FEXP_W-1:0] QUOTIENT_EXP = FEXP_W'(4 - 17);
 
-  // 1 / w from the top six mantissa bits, taken one step up so that the sum
-  // never exceeds the true one: 64 / (65 + m) in Q0.16, rounded down.
+  // 1 / w taken one mantissa step up, so that the sum never exceeds the
+  // true one: 256 / (257 + m) in Q0.16, rounded down
   function automatic logic [INVS-1:0][INV_W-1:0] inverse_weight_table();
     logic [INVS-1:0][INV_W-1:0] table_bits;
     for (int unsigned m = 0; m < INVS; m++) begin
@@ -91,36 +91,39 @@ module amr_eq_factor
   endfunction
 
   // ==========================================================================
-  // Stage 1: predicted variance of each valid pilot
+  // Stage 1 and 2: predicted variance of each valid pilot
   // ==========================================================================
 
-  // 1 / w = 2^(14 - e) x 64 / (65 + m) is inv x 2^(28 - e) in 2^-30 units
-  function automatic logic [TERM_W-1:0] pilot_term(input eq_weight_t weight);
-    logic [INV_W-1:0] inverse;
-    inverse = INV_WEIGHT[weight.mantissa[WEIGHT_MANT_W-1-:INV_IDX_W]];
-    if (weight.exponent < WEIGHT_EXP_W'(TERM_SHIFT_MIN)) return '1;
-    return TERM_W'({inverse, {(TERM_W - INV_W) {1'b0}}} >>
-                   (weight.exponent - WEIGHT_EXP_W'(TERM_SHIFT_MIN)));
-  endfunction
-
-  logic                                  pilot_beat;
-  logic [TONES_PER_BEAT-1:0][TERM_W-1:0] term_q;
+  // 1 / w = 2^(14 - e) x 256 / (257 + m) is inv x 2^(28 - e) in 2^-30 units.
+  // An invalid pilot enters as a zero inverse at the least shift.
+  logic                                        pilot_beat;
+  logic [TONES_PER_BEAT-1:0][       INV_W-1:0] pilot_inverse_q;
+  logic [TONES_PER_BEAT-1:0][WEIGHT_EXP_W-1:0] pilot_exponent_q;
+  logic [TONES_PER_BEAT-1:0][      TERM_W-1:0] term_q;
 
   assign pilot_beat = in_valid && in_beat < BEAT_W'(PILOT_BEATS);
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
       if (pilot_beat && in_pilot[l] && !in_h_bad[l] && !in_erase) begin
-        term_q[l] <= pilot_term(in_weight[l]);
+        pilot_inverse_q[l]  <= INV_WEIGHT[in_weight[l].mantissa];
+        pilot_exponent_q[l] <= in_weight[l].exponent;
       end else begin
-        term_q[l] <= '0;
+        pilot_inverse_q[l]  <= '0;
+        pilot_exponent_q[l] <= WEIGHT_EXP_W'(TERM_SHIFT_MIN);
+      end
+      if (pilot_exponent_q[l] < WEIGHT_EXP_W'(TERM_SHIFT_MIN)) begin
+        term_q[l] <= '1;
+      end else begin
+        term_q[l] <= TERM_W'({pilot_inverse_q[l], {(TERM_W - INV_W) {1'b0}}} >>
+                             (pilot_exponent_q[l] - WEIGHT_EXP_W'(TERM_SHIFT_MIN)));
       end
     end
   end
 
-  logic [2:0] stage_valid_q;
-  logic [2:0] stage_first_q;
-  logic [2:0] stage_last_q;
+  logic [3:0] stage_valid_q;
+  logic [3:0] stage_first_q;
+  logic [3:0] stage_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,37 +131,62 @@ module amr_eq_factor
       stage_first_q <= '0;
       stage_last_q  <= '0;
     end else begin
-      stage_valid_q <= {stage_valid_q[1:0], pilot_beat};
-      stage_first_q <= {stage_first_q[1:0], in_beat == '0};
-      stage_last_q  <= {stage_last_q[1:0], in_beat == BEAT_W'(PILOT_BEATS - 1)};
+      stage_valid_q <= {stage_valid_q[2:0], pilot_beat};
+      stage_first_q <= {stage_first_q[2:0], in_beat == '0};
+      stage_last_q  <= {stage_last_q[2:0], in_beat == BEAT_W'(PILOT_BEATS - 1)};
     end
   end
 
   // ==========================================================================
-  // Stage 2 to 4: pair sums, beat sums, symbol sum
+  // Stage 3 to 6: pair sums, beat sums, symbol sum
   // ==========================================================================
 
-  logic [       1:0][TERM_W:0] pair_q;
-  logic [TERM_W+1:0]           beat_q;
-  logic [ SUM_W-1:0]           sum_q;
-  logic                        sum_done_q;
+  // The sums run in two halves split at bit 18 and are joined once per
+  // symbol, which keeps every stage to one add of at most 24 bits at the
+  // slow corner.
+  localparam int unsigned SPLIT = TERM_W / 2;
+  localparam int unsigned HALF_W = SPLIT + 6;
+
+  logic [       1:0][SPLIT:0] pair_low_q;
+  logic [       1:0][SPLIT:0] pair_high_q;
+  logic [ SPLIT+1:0]          beat_low_q;
+  logic [ SPLIT+1:0]          beat_high_q;
+  logic [HALF_W-1:0]          sum_low_q;
+  logic [HALF_W-1:0]          sum_high_q;
+  logic                       sum_done_q;
+  logic [ SUM_W-1:0]          sum_q;
+  logic                       total_valid_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned h = 0; h < 2; h++) begin
-      pair_q[h] <= (TERM_W + 1)'(term_q[2*h]) + (TERM_W + 1)'(term_q[2*h+1]);
+      pair_low_q[h]  <= (SPLIT + 1)'(term_q[2*h][SPLIT-1:0]) +
+          (SPLIT + 1)'(term_q[2*h+1][SPLIT-1:0]);
+      pair_high_q[h] <= (SPLIT + 1)'(term_q[2*h][TERM_W-1:SPLIT]) +
+          (SPLIT + 1)'(term_q[2*h+1][TERM_W-1:SPLIT]);
     end
-    beat_q <= (TERM_W + 2)'(pair_q[0]) + (TERM_W + 2)'(pair_q[1]);
+    beat_low_q  <= (SPLIT + 2)'(pair_low_q[0]) + (SPLIT + 2)'(pair_low_q[1]);
+    beat_high_q <= (SPLIT + 2)'(pair_high_q[0]) + (SPLIT + 2)'(pair_high_q[1]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_q      <= '0;
-      sum_done_q <= 1'b0;
+      sum_low_q     <= '0;
+      sum_high_q    <= '0;
+      sum_done_q    <= 1'b0;
+      total_valid_q <= 1'b0;
     end else begin
-      if (stage_valid_q[2]) begin
-        sum_q <= (stage_first_q[2] ? '0 : sum_q) + SUM_W'(beat_q);
+      if (stage_valid_q[3]) begin
+        sum_low_q  <= (stage_first_q[3] ? '0 : sum_low_q) + HALF_W'(beat_low_q);
+        sum_high_q <= (stage_first_q[3] ? '0 : sum_high_q) + HALF_W'(beat_high_q);
       end
-      sum_done_q <= stage_valid_q[2] && stage_last_q[2];
+      sum_done_q    <= stage_valid_q[3] && stage_last_q[3];
+      total_valid_q <= sum_done_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_done_q) begin
+      sum_q <= {HALF_W'(sum_high_q + (sum_low_q >> SPLIT)), sum_low_q[SPLIT-1:0]};
     end
   end
 
@@ -178,7 +206,7 @@ module amr_eq_factor
   ) u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (sum_done_q),
+      .in_valid (total_valid_q),
       .in_x     (sum_q),
       .out_valid(recip_valid),
       .out_mant (recip_mant),
