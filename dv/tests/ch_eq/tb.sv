@@ -88,6 +88,9 @@ module tb;
   localparam int unsigned E_CE = 4;
   localparam real AMP = 6000.0;
 
+  // The pilot EVM is a 16-bit fraction, so it saturates below one
+  localparam real EVM_TOP = 65535.0 / 65536.0;
+
   logic                   clk;
   logic                   rst_n;
   cfg_eq_t                cfg;
@@ -230,6 +233,14 @@ module tb;
   function automatic cplx_r clip_h(cplx_r h);
     clip_h.re = (h.re > 32767.0) ? 32767.0 : (h.re < -32767.0) ? -32767.0 : h.re;
     clip_h.im = (h.im > 32767.0) ? 32767.0 : (h.im < -32767.0) ? -32767.0 : h.im;
+  endfunction
+
+  // Equalized tones are Q2.13 with each part saturated, both out of the
+  // MMSE stage and after the phase rotation
+  function automatic cplx_r clip_tone_model(cplx_r y);
+    real top = 32767.0 / 8192.0;
+    clip_tone_model.re = (y.re > top) ? top : (y.re < -top) ? -top : y.re;
+    clip_tone_model.im = (y.im > top) ? top : (y.im < -top) ? -top : y.im;
   endfunction
 
   // ==========================================================================
@@ -457,8 +468,8 @@ module tb;
     smooth_model(ls, a_low, a_high, est, residual, count, tau_p - window_offset);
     for (int a = a_low; a <= a_high; a++) begin
       if (!h_bad_model[a]) begin
-        corr = cadd(corr, cmul(est[a], cconj(h_model[a])));
-        part[(a-a_low)/280] = cadd(part[(a-a_low)/280], cmul(est[a], cconj(h_model[a])));
+        corr = cadd(corr, cmul(clip_h(est[a]), cconj(h_model[a])));
+        part[(a-a_low)/280] = cadd(part[(a-a_low)/280], cmul(clip_h(est[a]), cconj(h_model[a])));
       end
     end
 
@@ -544,6 +555,7 @@ module tb;
     end
     e.cpe = (n >= cfg.min_pilots) ? $atan2(s.im, s.re) : 0.0;
     e.evm = (n > 0) ? (power - 2.0 * $sqrt(cabs2(s)) + n) / n : 0.0;
+    if (e.evm > EVM_TOP) e.evm = EVM_TOP;
     epoch_erased = erase_slip && erase_sf == sf_seq && erase_epoch == epoch_count;
     e.sym_erase = erased_ch || n < cfg.min_pilots ||
         (n >= cfg.min_pilots && e.evm * 65536.0 > cfg.evm_erase) || epoch_erased ||
@@ -563,7 +575,7 @@ module tb;
     end
     for (int j = 0; j < DATA_TONES; j++) begin
       int a = order[56+j];
-      e.y[j]      = cmul(y[a], cexpj(-e.cpe));
+      e.y[j]      = clip_tone_model(cmul(clip_tone_model(y[a]), cexpj(-e.cpe)));
       e.erase[j]  = e.sym_erase || h_bad_model[a];
       // 1 / sigma_eq^2 of the MMSE output
       e.weight[j] = (cabs2(h_model[a]) + noise_model) ** 2 / (noise_model * cabs2(h_model[a]));
@@ -886,16 +898,17 @@ module tb;
 
     // A group of tones faded at the CE returns at the next midamble above
     // half the range of the 18-bit estimate, with the pair and the data two
-    // exponents up. Tones with a = 691 to 706 hold no pilot. The faded CE
-    // keeps their weight in theta small.
+    // exponents up. Tones with a = 692 to 706 hold no pilot, and neither do
+    // the two tones on each side that the smoother mixes them into. The
+    // faded CE keeps their weight in theta small.
     sf_seq++;
     new_channel(AMP);
-    for (int a = 691; a <= 706; a++) channel[a] = cscale(channel[a], 0.02);
+    for (int a = 692; a <= 706; a++) channel[a] = cscale(channel[a], 0.02);
     send_ce(1'b0);
     send_data(SLOT_HDR, 0, E_CE, 0.0, 1'b0);
     send_data(SLOT_DATA, 0, E_CE, 0.1, 1'b0);
     wait_idle();
-    for (int a = 691; a <= 706; a++) channel[a] = cscale(cexpj(-0.3), 72000.0);
+    for (int a = 692; a <= 706; a++) channel[a] = cscale(cexpj(-0.3), 72000.0);
     send_pair(1'b0, 1'b0, 1'b0, 0.3, 1'b1, E_CE + 2);
     send_data(SLOT_DATA, 1, E_CE + 2, 0.3, 1'b0);
     send_data(SLOT_DATA, 2, E_CE + 2, -0.2, 1'b0);
