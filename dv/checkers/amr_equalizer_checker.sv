@@ -16,7 +16,9 @@ module amr_equalizer_checker
     input eq_beat_t   eq_dmp_beat,
     input logic       eq_ctrl_valid,
     input eq_status_t eq_ctrl_status,
-    input timing_t    eq_timing
+    input timing_t    eq_timing,
+    input logic       moved_valid,
+    input logic       stat_valid
 );
 
   // ==========================================================================
@@ -69,8 +71,10 @@ module amr_equalizer_checker
   logic                must_erase;
   bit                  must_erase_queue[$];
 
-  assign must_erase = eq_ctrl_status.slip != '0 || (slip_seen_q &&
-      eq_ctrl_status.desc.sf_seq == slip_sf_q && eq_ctrl_status.desc.epoch == slip_epoch_q);
+  // A header keeps its own slip.
+  assign must_erase = (eq_ctrl_status.slip != '0 && eq_ctrl_status.desc.slot_type != SLOT_HDR) ||
+      (slip_seen_q && eq_ctrl_status.desc.sf_seq == slip_sf_q &&
+       eq_ctrl_status.desc.epoch == slip_epoch_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,6 +108,16 @@ module amr_equalizer_checker
       end
     end
   end
+
+  // The moved phase of a header is ready two cycles before its decision
+  a_moved_phase_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) moved_valid |-> ##2 stat_valid);
+
+  c_header_slip_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      eq_dmp_valid && eq_dmp_beat.first && eq_dmp_beat.desc.slot_type == SLOT_HDR &&
+      !eq_dmp_beat.sym_erase && slip_seen_q && eq_dmp_beat.desc.sf_seq == slip_sf_q &&
+      eq_dmp_beat.desc.epoch == slip_epoch_q);
 
   // ==========================================================================
   // Timing loop publication

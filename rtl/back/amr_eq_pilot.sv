@@ -26,6 +26,10 @@ module amr_eq_pilot
     input  logic        [   (1<<STEP_W)-1:1][    RAMP_W-1:0] ramp_step,
     output logic                                             fine_valid,
     output logic signed [        FINE_W-1:0]                 fine_e,
+    output logic                                             ramp_out_valid,
+    output logic        [        BEAT_W-1:0]                 ramp_out_beat,
+    output cplx_t       [TONES_PER_BEAT-1:0]                 ramp_out_z,
+    output logic        [TONES_PER_BEAT-1:0]                 ramp_out_ok,
     output logic                                             stat_valid,
     output logic signed [         ANG_W-1:0]                 stat_cpe,
     output logic signed [         ANG_W-1:0]                 stat_slope,
@@ -202,6 +206,11 @@ module amr_eq_pilot
       z_valid <= side_valid_q[SIDE_DELAY-1];
     end
   end
+
+  assign ramp_out_valid = z_valid;
+  assign ramp_out_beat  = z_side.beat;
+  assign ramp_out_z     = z;
+  assign ramp_out_ok    = z_side.ok;
 
   // ==========================================================================
   // Fine timing residual

@@ -229,6 +229,11 @@ module amr_equalizer
   // Pilot statistics
   // ==========================================================================
 
+  logic                       moved_in_valid;
+  logic  [        BEAT_W-1:0] moved_in_beat;
+  cplx_t [TONES_PER_BEAT-1:0] moved_in_z;
+  logic  [TONES_PER_BEAT-1:0] moved_in_ok;
+
   amr_eq_pilot #(
       .BEAT_W (BEAT_W),
       .RAMP_W (RAMP_W),
@@ -237,24 +242,52 @@ module amr_equalizer
       .COUNT_W(COUNT_W),
       .FINE_W (FINE_W)
   ) u_pilot (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (eq_valid),
-      .in_beat   (eq_side.beat),
-      .in_y      (eq_y),
-      .in_pilot  (eq_side.pilot),
-      .in_h_bad  (eq_side.h_bad),
-      .in_erase  (eq_side.desc.erase),
-      .in_k      (eq_side.k),
-      .ramp_base (pilot_base),
-      .ramp_step (pilot_step),
-      .fine_valid(fine_valid),
-      .fine_e    (fine_e),
-      .stat_valid(stat_valid),
-      .stat_cpe  (cpe_q),
-      .stat_slope(slope_q),
-      .stat_evm  (evm_q),
-      .stat_count(count_q)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (eq_valid),
+      .in_beat       (eq_side.beat),
+      .in_y          (eq_y),
+      .in_pilot      (eq_side.pilot),
+      .in_h_bad      (eq_side.h_bad),
+      .in_erase      (eq_side.desc.erase),
+      .in_k          (eq_side.k),
+      .ramp_base     (pilot_base),
+      .ramp_step     (pilot_step),
+      .fine_valid    (fine_valid),
+      .fine_e        (fine_e),
+      .ramp_out_valid(moved_in_valid),
+      .ramp_out_beat (moved_in_beat),
+      .ramp_out_z    (moved_in_z),
+      .ramp_out_ok   (moved_in_ok),
+      .stat_valid    (stat_valid),
+      .stat_cpe      (cpe_q),
+      .stat_slope    (slope_q),
+      .stat_evm      (evm_q),
+      .stat_count    (count_q)
+  );
+
+  // ==========================================================================
+  // Header phase across its own slip
+  // ==========================================================================
+
+  // A header keeps a slip found in its own pilots, so its phase is taken
+  // again with the ramp moved by the whole sample. Both directions are
+  // formed, and the slip picks one at the decision.
+  logic                         moved_valid;
+  logic signed [1:0][ANG_W-1:0] moved_cpe;
+
+  amr_eq_slip_cpe #(
+      .BEAT_W(BEAT_W),
+      .ANG_W (ANG_W)
+  ) u_slip_cpe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (moved_in_valid),
+      .in_beat  (moved_in_beat),
+      .in_z     (moved_in_z),
+      .in_ok    (moved_in_ok),
+      .out_valid(moved_valid),
+      .out_cpe  (moved_cpe)
   );
 
   // Symbol side, taken at its first pilot beat and held to the decision
@@ -276,7 +309,10 @@ module amr_equalizer
   logic        [SF_SEQ_W-1:0] slip_sf_q;
   logic        [ EPOCH_W-1:0] slip_epoch_q;
   logic                       short;
+  logic                       evm_over;
   logic                       evm_erase;
+  logic                       header;
+  logic                       header_slip;
   logic                       evm_loss;
   logic                       epoch_erase;
   logic signed [  SLIP_W-1:0] slip;
@@ -296,7 +332,7 @@ module amr_equalizer
 
   always_comb begin
     short = (count_q < cfg.min_pilots) || (count_q == '0);
-    evm_erase = !short && (evm_q > cfg.evm_erase);
+    evm_over = !short && (evm_q > cfg.evm_erase);
     evm_loss = !short && (evm_q > cfg.evm_loss);
     epoch_erase = slip_seen_q && hold_side_q.desc.sf_seq == slip_sf_q &&
         hold_side_q.desc.epoch == slip_epoch_q;
@@ -305,12 +341,26 @@ module amr_equalizer
     slip = '0;
     if (!short && !epoch_erase && slope_q < -SLIP_LIMIT) slip = 2'sd1;
     if (!short && !epoch_erase && slope_q > SLIP_LIMIT) slip = -2'sd1;
-    jump  = fine_jump_q && !short && !epoch_erase && slip == '0;
-    erase = hold_side_q.desc.erase || short || evm_erase || epoch_erase || slip != '0 || jump;
+    jump = fine_jump_q && !short && !epoch_erase && slip == '0;
+
+    // Header with its own slip: no slip or EVM erasure, moved phase
+    header = hold_side_q.desc.slot_type == SLOT_HDR;
+    header_slip = header && slip != '0;
+    evm_erase = evm_over && !header_slip;
+    erase = hold_side_q.desc.erase || short || evm_erase || epoch_erase ||
+        (slip != '0 && !header) || jump;
   end
 
   assign result_slip = slip;
-  assign result_cpe  = short ? '0 : cpe_q;
+
+  always_comb begin
+    result_cpe = cpe_q;
+    if (short) begin
+      result_cpe = '0;
+    end else if (header_slip) begin
+      result_cpe = (slip > 0) ? moved_cpe[0] : moved_cpe[1];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,7 +433,7 @@ module amr_equalizer
   );
 
   logic unused_signals;
-  assign unused_signals = ^{cfg.smooth_enable, tones.info.overflow, tones.info.flagged,
+  assign unused_signals = ^{cfg.smooth_enable, tones.info.overflow, tones.info.flagged, moved_valid,
                             ch_eq_status.desc};
 
 endmodule
