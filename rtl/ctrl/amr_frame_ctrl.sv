@@ -384,18 +384,25 @@ module amr_frame_ctrl
   // States
   // ==========================================================================
 
-  logic eq_valid_q;
-  logic eq_evm_loss_q;
+  // EVM results of data symbols wait for their header's verdict
+  logic evm_state_valid;
+  logic evm_state_loss;
+  logic locked_c;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_valid_q    <= 1'b0;
-      eq_evm_loss_q <= 1'b0;
-    end else begin
-      eq_valid_q    <= eq_ctrl_valid;
-      eq_evm_loss_q <= eq_ctrl_status.evm_loss;
-    end
-  end
+  assign locked_c = state_q == ST_ACQUIRE || state_q == ST_TRACK || state_q == ST_HOLDOVER;
+
+  amr_ctrl_evm u_evm (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .locked         (locked_c),
+      .eq_evm_valid   (eq_ctrl_valid),
+      .eq_evm_status  (eq_ctrl_status),
+      .hdr_evm_valid  (ctrl_dmp_verdict_valid),
+      .hdr_evm_verdict(ctrl_dmp_verdict),
+      .evm_state_valid(evm_state_valid),
+      .evm_state_loss (evm_state_loss)
+  );
 
   amr_ctrl_state u_state (
       .clk                  (clk),
@@ -412,8 +419,8 @@ module amr_frame_ctrl
       .hdr_state_valid      (ctrl_dmp_verdict_valid),
       .hdr_state_ok         (ctrl_dmp_verdict.ok),
       .hdr_state_current    (verdict_current_c),
-      .eq_state_valid       (eq_valid_q),
-      .eq_state_evm_loss    (eq_evm_loss_q),
+      .eq_state_valid       (evm_state_valid),
+      .eq_state_evm_loss    (evm_state_loss),
       .state_q              (state_q),
       .state_lose_lock      (state_lose_lock),
       .state_has_set_q      (state_has_set_q),

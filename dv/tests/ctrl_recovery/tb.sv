@@ -99,6 +99,7 @@ module tb;
     env.drive();
     vif.eq_valid = eq_send;
     vif.eq_status = '0;
+    vif.eq_status.desc.slot_type = SLOT_DATA;
     vif.eq_status.evm_loss = eq_loss;
     vif.eq_status.slip = eq_slip;
     // Status of a symbol of the current superframe, or an older one

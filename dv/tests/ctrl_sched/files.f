@@ -2,6 +2,7 @@ rtl/common/amr_pkg.sv
 rtl/common/amr_seq_pkg.sv
 rtl/ctrl/amr_ctrl_header.sv
 rtl/ctrl/amr_ctrl_state.sv
+rtl/ctrl/amr_ctrl_evm.sv
 rtl/ctrl/amr_ctrl_timing.sv
 rtl/ctrl/amr_ctrl_sched.sv
 rtl/ctrl/amr_ctrl_account.sv
