@@ -16,23 +16,28 @@ module tb;
   localparam int unsigned SF_CYCLES = 288 * (5 + N_DATA);
   localparam longint SF_SAMPLES = 8 * SF_CYCLES;
 
-  longint now = 0;
-  int errors = 0;
-  int eq_loss_run = 0;
-  bit eq_send = 0;
-  bit eq_loss = 0;
-  logic signed [1:0] eq_slip = 0;
-  int eq_sf_age = 0;
-  int eq_epoch = 0;
-  bit ch_send = 0;
-  logic signed [1:0] ch_slip = 0;
-  int ch_epoch = 0;
-  int sym_drops = 0;
-  longint det_cycles[$];
-  longint arm_pass_cycles[$];
-  longint hdr_ok_cycles[$];
-  longint watchdog_cycles[$];
-  longint lock_lost_cycles[$];
+  longint                     now = 0;
+  int                         errors = 0;
+  int                         eq_loss_run = 0;
+  bit                         eq_send = 0;
+  bit                         eq_loss = 0;
+  logic signed [         1:0] eq_slip = 0;
+  int                         eq_sf_age = 0;
+
+  // A data symbol's EVM result waits for its header's verdict, so the EVM
+  // results are sent for the superframe of the latest passing header.
+  bit                         eq_judged = 0;
+  bit          [SF_SEQ_W-1:0] passed_sf = '0;
+  int                         eq_epoch = 0;
+  bit                         ch_send = 0;
+  logic signed [         1:0] ch_slip = 0;
+  int                         ch_epoch = 0;
+  int                         sym_drops = 0;
+  longint                     det_cycles      [$];
+  longint                     arm_pass_cycles [$];
+  longint                     hdr_ok_cycles   [$];
+  longint                     watchdog_cycles [$];
+  longint                     lock_lost_cycles[$];
 
   typedef struct {
     longint cycle;
@@ -50,6 +55,7 @@ module tb;
   endfunction
 
   task automatic start_scenario(string name, int holdover_max = 2, int watchdog = 500_000);
+    eq_judged = 0;
     $display("---- %s", name);
     vif.rst_n = 1'b0;
     vif.cfg = '0;
@@ -103,7 +109,8 @@ module tb;
     vif.eq_status.evm_loss = eq_loss;
     vif.eq_status.slip = eq_slip;
     // Status of a symbol of the current superframe, or an older one
-    vif.eq_status.desc.sf_seq = vif.sf_seq - SF_SEQ_W'(eq_sf_age);
+    vif.eq_status.desc.sf_seq = eq_judged ? passed_sf : vif.sf_seq - SF_SEQ_W'(eq_sf_age);
+    if (vif.verdict_valid && vif.verdict.ok) passed_sf = vif.verdict.sf_seq;
     vif.eq_status.desc.epoch = EPOCH_W'(eq_epoch);
     vif.ch_valid = ch_send;
     vif.ch_status = '0;
@@ -344,6 +351,7 @@ module tb;
     longint e0 = 8 * 210;
     longint t;
     start_scenario("EVM loss");
+    eq_judged = 1;
     for (int k = 0; k < 6; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
     run_to(floor_div8(e0) + 2 * SF_CYCLES);
     if (vif.state != ST_TRACK) fail("not tracking before the EVM test");
@@ -359,6 +367,57 @@ module tb;
     run_to(now + 5);
     if (env.lock_losts != 1 || first_state_cycle(ST_SEARCH, t - 22) < 0)
       fail("EVM loss did not return to SEARCH");
+  endtask
+
+  // EVM results around a failed header. The results of its superframe
+  // neither count nor restart the count, and a result sent before its own
+  // header's verdict waits for it.
+  task automatic evm_failed_header();
+    longint                e0 = 8 * 230;
+    longint                limit;
+    longint                verdict_at;
+    int                    oks;
+    bit     [SF_SEQ_W-1:0] failed_sf;
+    start_scenario("EVM results around a failed header");
+    eq_judged = 1;
+    for (int k = 0; k < 6; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
+    env.hdr_corrupt_q = '{0, 0, 1};
+    limit = now + 4 * SF_CYCLES;
+    while (env.hdr_fails == 0 && now < limit) step();
+    if (env.hdr_fails != 1 || vif.state != ST_TRACK) fail("no failed header while tracking");
+    failed_sf = passed_sf + 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      eq_send = 1;
+      eq_loss = 1;
+      step();
+    end
+    for (int i = 0; i < 3; i++) begin
+      eq_send   = 1;
+      eq_loss   = i != 1;
+      eq_judged = 0;
+      eq_sf_age = int'(vif.sf_seq - failed_sf);
+      step();
+    end
+    eq_sf_age = 0;
+    run_to(now + 10);
+    if (env.lock_losts != 0) fail("EVM results of a failed header counted");
+
+    // The next header passes later, and its result waits for it
+    oks = env.hdr_oks;
+    eq_send = 1;
+    eq_loss = 1;
+    eq_sf_age = int'(vif.sf_seq - failed_sf - 1'b1);
+    step();
+    eq_sf_age = 0;
+    eq_judged = 1;
+    limit = now + 2 * SF_CYCLES;
+    while (env.hdr_oks == oks && env.lock_losts == 0 && now < limit) step();
+    verdict_at = now;
+    if (env.lock_losts != 0 && env.hdr_oks == oks) fail("EVM result applied before its verdict");
+    run_to(now + 5);
+    if (env.hdr_oks == oks) fail("no passing header after the failed one");
+    if (env.lock_losts != 1 || first_state_cycle(ST_SEARCH, verdict_at) < 0)
+      fail("a waiting EVM result was not applied at its header's verdict");
   endtask
 
   // Watchdog expiry without progress
@@ -444,6 +503,7 @@ module tb;
     longint t;
     longint e_new;
     start_scenario($sformatf("sync %0d cycles after an EVM loss", lag));
+    eq_judged = 1;
     for (int k = 0; k < 3; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
     run_to(floor_div8(e0) + 2 * SF_CYCLES + 600);
     if (vif.state != ST_TRACK) fail("not tracking before the loss");
@@ -578,6 +638,7 @@ module tb;
     marker_t seen[$];
     int data_seen;
     start_scenario("EVM loss beside a DATA slot");
+    eq_judged = 1;
     for (int k = 0; k < 6; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
     p = e0 + 2 * SF_SAMPLES + 5 * 2304;
     run_to(floor_div8(p) + 10);
@@ -744,6 +805,7 @@ module tb;
     prefix_off(-1);
     far_sync();
     evm_loss();
+    evm_failed_header();
     loss_beside_data();
     watchdog();
     reset_mid_traffic();
