@@ -250,10 +250,14 @@ midamble.
        header fails and all 100 data symbols are dropped and counted (1,024
        at the longest superframe).
      - medium (symbols lost, counted)
-     - Proposed: the header is not erased by its own slip, by the slip
-       rule of its epoch or by its pilot EVM. Its tones are turned with the
-       updated tau and the CRC decides. Not built.
-     - ``top_slip_in_header`` (fails, see the known issues)
+     - A header is not erased by a slip found in its own pilots, nor by its
+       pilot EVM then. Its common phase is taken again with the ramp moved
+       by the whole sample (both directions are summed beside the pilot
+       statistics), its tones take the updated tau, and the CRC decides.
+       The slip is still reported and erases the rest of its epoch.
+     - ``top_slip_in_header``: the design's header passes and no symbol is
+       dropped on both seeds. The test passes only with the reference
+       model's rule and its noise figures (see the known issues).
    * - DR-18
      - N_data 8 and a slip of +1 before data symbol 3. The equalizer's
        report arrives while the next superframe's pair is created, so the
@@ -308,13 +312,19 @@ midamble.
        the soft bits of such a superframe predict 3.5 to 8 times more wrong
        signs than occur (1.5 to 2 times with smoothing off), which the tests
        now require. The model fails an erased header, as the design does
-       (section 3.3).
+       (section 3.3). A header whose own pilots show the slip is kept
+       (DR-17). When its CRC fails all the same, the superframe's data
+       symbols are left out of the EVM-loss count, so a dropped superframe
+       no longer returns the receiver to search. Their EVM results wait
+       for the header's verdict, which reaches the frame controller after
+       the first data symbol's result.
      - ``top_slip_in_ce``, ``top_slip_in_ce_edge`` and
        ``top_slip_in_ce_sweep`` (slip place and direction by seed across the
        whole window, 11 seeds in ``make test`` and 66 in ``make test-long``).
        In each, the slipped superframe's unerased soft bits may carry no
        more wrong signs than their magnitudes predict, plus 20.
-       ``top_slip_in_ce_lost`` fails (see the known issues).
+       ``top_slip_in_ce_lost`` (seed 35) keeps lock, and ``ctrl_recovery``
+       sends results around a failed header and ahead of a verdict.
    * - DR-23
      - A -1 lane-wrap move at the first DATA slot after a midamble pair
        leaves the FFT output buffer 5 cycles to spare, not 6.

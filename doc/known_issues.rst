@@ -91,23 +91,16 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
        tone and 64-QAM at 35 dB SNR equalizes at -13.7 dB EVM with hard
        decisions wrong (DR-32). The soft bits predict more wrong signs than
        occur.
-   * - ``top_slip_in_ce_lost``
-     - Seed 35 of the CE-window slip sweep, with the slip 1,088 samples into
-       the window. Both sides fail the slipped superframe's header, and the
-       design then returns to search by the EVM-loss rule of section 8,
-       because 16 data symbols of the dropped superframe in a row exceed
-       ``EVM_LOSS``. The drops are counted exactly and the next superframe
-       is delivered complete. The model has no EVM-loss rule, so the test
-       expects no lock loss. Seeds 32 and 36 of the sweep in ``make
-       test-long`` fail in the same way.
    * - ``top_slip_in_header``
      - A one-sample slip early in the header slot leaves the CE window with
-       the old timing and the header window with the new. The header's
-       pilots show the slip, the slip rule of section 5.8 erases the header,
-       the header fails and all data symbols of the superframe are dropped
-       and counted (100 of 100 on both seeds). Nothing leaves unflagged.
-       The proposed fix (DR-17) lets the CRC decide on a header turned with
-       the updated tau.
+       the old timing and the header window with the new. The design keeps
+       the header, which passes its CRC on both seeds with no symbol
+       dropped (DR-17). The reference model on this branch still erases
+       the header, so the scoreboard expects none of the superframe's data.
+       With the model that follows the rule, the header passes on both
+       sides, and the remaining mismatches are LLR magnitudes of every
+       superframe, which follow the noise variance from the training pair
+       and the per-symbol noise factor that the design does not yet have.
    * - ``top_drift_short``
      - Forty-eight superframes of N_data 1 at +20 ppm. One CE window lies
        1.26 samples from the true arrival against the test's limit of 1.25.
@@ -221,10 +214,6 @@ or by reasoning. None of them fails a test at this commit.
        one sample and erases the rest of its epoch until the window moves.
        At low pilot SNR the fine residual can also pass a quarter sample and
        erase single symbols. Neither was measured below 25 dB.
-   * - ``ch_eq`` on other seeds
-     - About 15 % of seeds outside the test's seed list fail on the
-       equalizer's loop-delta check, and seed 38 on an EVM erasure. Both
-       fail on the earlier design too. The cause is not found.
    * - Window drops at the top level
      - By the spacing rule, only the windows of a pair timed from a new sync
        can be dropped by the FFT output buffer at the top level

@@ -577,6 +577,9 @@ first (section 5.10). The half is smoothed when the CE symbol was, and the
 noise figures stay as the CE symbol set them. Each
 refreshed half is rotated by -arg(sum of H_pair H_stored*) over that half,
 so that the pair's own common phase error does not enter the estimate.
+Both factors of the sum are taken in the store's format, each part rounded
+and saturated to 16 bits, so a tone stronger than the store can hold
+enters it saturated.
 
 The same products z(k) = H_pair(k) H_stored*(k), with bad words left out,
 are summed over the 280 tones of the half nearer k = -560 (S_A, k = -560 to
