@@ -266,6 +266,9 @@ symbol. It runs, with the symbols back to back:
   equalizer and published as tau moved by one sample, so that only the
   epoch rule skips the pair, then a slip of -1 in a midamble's prefix,
   found by the slope, each followed by data from the moved window;
+- a group of tones faded at the CE that returns at a midamble above half
+  the estimate's range, placed so that neither the group nor the two
+  tones on each side that the smoother mixes it into hold a pilot;
 - 48 CE symbols that measure the stored edge tones against the exact
   channel (section 2.2).
 
@@ -279,7 +282,14 @@ bank is never written and read in one cycle, that the refresh pass and
 the estimation pass never meet at the ramp-return rotators, that the side
 information stays aligned with the rotators, that no refresh starts on a
 slip, and that each pair gives one report, with every skip reported. The
-test passes on seeds 1, 2, 3 and 28.
+model takes the pair's phase from estimates saturated to the store's 16
+bits, saturates its equalized tones to Q2.13 both before and after the
+phase rotation, and holds the pilot EVM below one, as the design does.
+Without these, the strong tones failed the loop-delta check on 12 of
+seeds 1 to 60 and, on seed 38, the EVM erasure, where the smoother had
+also carried the strong group into the pilot at a = 689. The test passes
+on seeds 1 to 60. Its seeds file holds 1, 2, 3 and 28 and the twelve that
+failed, and ``make test-long`` runs seeds 1 to 50.
 
 The tolerance on the equalized value holds H to within about 0.75 LSB on
 tones faded at the CE symbol to a few tens of LSB. The estimation path

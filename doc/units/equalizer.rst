@@ -27,6 +27,7 @@ Module                 Content
 ``amr_eq_tone``        MMSE equalization and SNR weight of one tone
 ``amr_eq_pilot``       Pilot ramp removal, phase, slope, EVM
 ``amr_eq_fine``        Fine timing residual from mirror pilot pairs
+``amr_eq_slip_cpe``    Pilot phase with the ramp moved by one sample
 ``amr_eq_track``       Timing loop, ramp set-up, residual offset loop
 ``amr_eq_rotate``      Wait line, result sets, data-tone rotation
 ``amr_eq_ramp``        Per-tone ramp angles, four tones a beat
@@ -128,7 +129,8 @@ The decisions are given in the next table.
 Result           Rule
 ===============  ============================================================
 pilots_short     n below ``cfg.min_pilots``, or n = 0
-evm_erase        EVM above ``cfg.evm_erase`` and not short
+evm_erase        EVM above ``cfg.evm_erase``, not short, and not a
+                 header with a slip of its own
 evm_loss         EVM above ``cfg.evm_loss`` and not short
 epoch erase      a slip was recorded for the symbol's sf_seq and epoch
 slip             +1 when the slope is below -320, -1 above 320, else 0,
@@ -136,14 +138,23 @@ slip             +1 when the slope is below -320, -1 above 320, else 0,
 jump             \|e\| above a quarter sample with ``timing_enable`` high,
                  not short, not epoch-erased and no slip
 erase            channel-stream erase, short, evm_erase, epoch erase, a
-                 slip or a jump
-phase removed    theta, or 0 when short
+                 slip in a data symbol, or a jump
+phase removed    theta, the moved theta of a header with its own slip,
+                 or 0 when short
 timing update    not erased, or a slip
 ===============  ============================================================
 
 The slip record holds one superframe number and epoch. It is set by a slip
 found in the pilots or by a pair report with a non-zero slip, and cleared
 by the decision of a symbol outside that superframe and epoch.
+
+A header keeps a slip found in its own pilots. Its pilots were turned
+with the predicted ramp, and the updated tau is one sample away, so
+``amr_eq_slip_cpe`` sums the same pilots turned by exp(+j 2 pi k / N) and
+by exp(-j 2 pi k / N) beside the other statistics, from a table of the 56
+turns with 14 fractional bits. Two ``amr_cordic_vec`` instances give both
+angles two cycles before the decision, and the slip's sign picks one. The
+header's data tones take the updated tau like any updated symbol.
 
 A one-sample slip turns neighbouring pilots by 20 / 2,048 turn, 640 in the
 slope's units. A window one sample early gives a negative slope and a slip
@@ -257,7 +268,9 @@ Seed    Symbols    States      Worst tau     Worst data phase    Worst tone
 
 The checkers assert 266 beats per output symbol, no pilot on the output,
 erased tones on erased symbols, that every symbol decided after a slip
-record of its superframe and epoch leaves erased, that a slip is published
+record of its superframe and epoch leaves erased (a header with its own
+slip aside), that the moved phase is ready two cycles before each
+decision, that a slip is published
 with its status, no publication while the loop is off, one prediction at a
 time, that no data beat leaves the wait line before its symbol's results
 are written, tone steps of one to seven in the data ramp, and that every
