@@ -15,7 +15,7 @@ free-running cycle counter that stamps every conditioned beat, turns each
 detected or predicted sync into the slots of a superframe, and issues the
 delay-line markers, the estimator captures and the corrector arming for
 those slots. It also combines and checks the header, runs the lock states
-and accounts for every data symbol it frames. The unit is split into six
+and accounts for every data symbol it frames. The unit is split into seven
 modules, listed in the next table.
 
 =====================  ======================================================
@@ -26,6 +26,7 @@ Module                 Content
 ``amr_ctrl_sched``     Slot schedule, markers, captures, sync prediction
 ``amr_ctrl_timing``    Timing accumulator, window moves, slot numbers, slips
 ``amr_ctrl_state``     Lock states, loss counters, watchdog
+``amr_ctrl_evm``       EVM results held for their header's verdict
 ``amr_ctrl_header``    Descrambling, combining, CRC-16 and field check
 ``amr_ctrl_account``   Superframe-number base and symbol drops over soft
                        resets
@@ -217,8 +218,8 @@ Missing sync                           HOLDOVER, or LOST when holdover_max
 Confirmed or re-timed sync in          TRACK, or ACQUIRE when no header has
 HOLDOVER                               passed since the acquisition
 hdr_fail_max failed headers in a row   LOST
-evm_loss_count symbols with            LOST
-``evm_loss`` in a row
+evm_loss_count data symbols with       LOST
+``evm_loss`` in a row (section 4.1)
 watchdog cycles without progress       LOST, ``watchdog`` pulse
 ``cfg.enable`` low                     LOST
 LOST                                   SEARCH in the next cycle
@@ -228,6 +229,21 @@ Progress is a confirmed, re-timed or far-off sync, a passing estimate or a
 passing header. Every entry into LOST pulses ``ctrl_regs_lock_lost``. A
 loss of lock therefore reaches SEARCH two cycles after its cause, inside
 the bound of 16 cycles.
+
+4.1 EVM results
+---------------
+
+Only data symbols enter the EVM-loss count. The first data symbol's result
+leaves the equalizer before its header's soft bits have been checked, so
+``amr_ctrl_evm`` holds each result until the verdict of its superframe is
+known. Verdicts are kept for the last four superframes, indexed by the low
+bits of sf_seq with the whole number as a tag, and a verdict of a later
+superframe also decides an earlier one, whose header then counts as
+failed. A result whose verdict is known and that finds no earlier result
+waiting passes in the cycle after the status, as before. Others wait in
+a queue of four in arrival order. While ``hdr_fail_max`` is above 0, a
+result of a failed header leaves the queue without reaching the counter.
+The queue is cleared whenever lock is not held.
 
 5. Slip
 =======
@@ -372,7 +388,12 @@ Test                  Checks
                       other header passes and the lock holds, and a midamble
                       T1 and T2 drop that must count one skipped refresh and
                       four dropped windows. The drop scenario fails on the
-                      controller without the drop rules.
+                      controller without the drop rules. EVM results are
+                      sent as data symbols of a superframe whose header
+                      passed, and around a failed header, whose results
+                      must neither count nor restart the count. A result
+                      sent before its own header's verdict must take
+                      effect only after it.
 ``ctrl_account``      ``amr_ctrl_account`` alone with stand-ins: random framed
                       symbols that arrive, are lost by one of four reporters
                       or are in flight at random soft resets, with random
