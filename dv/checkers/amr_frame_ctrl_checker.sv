@@ -212,3 +212,31 @@ bind amr_frame_ctrl amr_frame_ctrl_checker u_amr_frame_ctrl_checker (
     .hdr_win_dropped       (fft_ctrl_win_dropped && fft_ctrl_drop_desc.slot_type == SLOT_HDR),
     .verdict_ok            (ctrl_dmp_verdict.ok)
 );
+
+// ============================================================================
+// EVM results: the queue never overflows
+// ============================================================================
+
+module amr_ctrl_evm_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic push,
+    input logic head_out,
+    input logic full
+);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push && full |-> head_out);
+
+  c_result_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) push);
+
+endmodule
+
+bind amr_ctrl_evm amr_ctrl_evm_checker u_amr_ctrl_evm_checker (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .push    (push),
+    .head_out(head_out),
+    .full    (queue_q[DEPTH-1].valid)
+);
