@@ -75,14 +75,14 @@ module amr_ctrl_evm
 
   // A superframe is decided by its own verdict, or by a verdict of a later
   // superframe when its own never came. Such a header counts as failed.
-  function automatic logic [1:0] decide(input logic [SF_SEQ_W-1:0] sf_seq);
-    verdict_t                own;
-    logic     [SF_SEQ_W-1:0] age;
-    logic                    known;
-    logic                    passed;
-    own    = verdict_q[sf_seq[TABLE_W-1:0]];
-    age    = latest_sf_q - sf_seq;
-    known  = (own.valid && own.sf_seq == sf_seq) || (latest_valid_q && !age[SF_SEQ_W-1]);
+  function automatic logic [1:0] decide(input verdict_t own, input logic latest_valid,
+                                        input logic [SF_SEQ_W-1:0] latest_sf,
+                                        input logic [SF_SEQ_W-1:0] sf_seq);
+    logic [SF_SEQ_W-1:0] age;
+    logic                known;
+    logic                passed;
+    age    = latest_sf - sf_seq;
+    known  = (own.valid && own.sf_seq == sf_seq) || (latest_valid && !age[SF_SEQ_W-1]);
     passed = own.valid && own.sf_seq == sf_seq && own.ok;
     return {known, passed};
   endfunction
@@ -99,8 +99,12 @@ module amr_ctrl_evm
   logic               push;
   logic               counted;
 
-  assign head_decision = decide(queue_q[0].sf_seq);
-  assign in_decision   = decide(in_q.sf_seq);
+  assign head_decision = decide(
+      verdict_q[queue_q[0].sf_seq[TABLE_W-1:0]], latest_valid_q, latest_sf_q, queue_q[0].sf_seq
+  );
+  assign in_decision = decide(
+      verdict_q[in_q.sf_seq[TABLE_W-1:0]], latest_valid_q, latest_sf_q, in_q.sf_seq
+  );
 
   // Only the head leaves while the queue holds results, so order is kept.
   always_comb begin
