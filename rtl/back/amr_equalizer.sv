@@ -272,7 +272,8 @@ module amr_equalizer
 
   // A header keeps a slip found in its own pilots, so its phase is taken
   // again with the ramp moved by the whole sample. Both directions are
-  // formed, and the slip picks one at the decision.
+  // formed, and the slip picks one at the decision. With the timing loop
+  // off the ramp stays at zero and the phase is the plain one.
   logic                         moved_valid;
   logic signed [1:0][ANG_W-1:0] moved_cpe;
 
@@ -357,7 +358,7 @@ module amr_equalizer
     result_cpe = cpe_q;
     if (short) begin
       result_cpe = '0;
-    end else if (header_slip) begin
+    end else if (header_slip && cfg.timing_enable) begin
       result_cpe = (slip > 0) ? moved_cpe[0] : moved_cpe[1];
     end
   end
