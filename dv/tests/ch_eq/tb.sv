@@ -557,14 +557,15 @@ module tb;
     e.evm = (n > 0) ? (power - 2.0 * $sqrt(cabs2(s)) + n) / n : 0.0;
     if (e.evm > EVM_TOP) e.evm = EVM_TOP;
     epoch_erased = erase_slip && erase_sf == sf_seq && erase_epoch == epoch_count;
-    e.sym_erase = erased_ch || n < cfg.min_pilots ||
-        (n >= cfg.min_pilots && e.evm * 65536.0 > cfg.evm_erase) || epoch_erased ||
-        (slip_samples != 0 && n >= cfg.min_pilots);
     e.desc = d;
     // A window one sample late means the far end's symbols came one early.
     // A slip erases its own symbol and the rest of its epoch, and a symbol
-    // that the epoch already erases reports none.
+    // that the epoch already erases reports none. A header keeps its own
+    // slip and is not erased for its pilot EVM then.
     e.slip = (erased_ch || n < cfg.min_pilots || epoch_erased) ? 0 : -slip_samples;
+    e.sym_erase = erased_ch || n < cfg.min_pilots || epoch_erased ||
+        (n >= cfg.min_pilots && e.evm * 65536.0 > cfg.evm_erase &&
+         !(slot == SLOT_HDR && e.slip != 0)) || (e.slip != 0 && slot != SLOT_HDR);
     if (e.slip != 0) begin
       model_slip       = 1'b1;
       model_slip_sf    = sf_seq;
@@ -885,6 +886,18 @@ module tb;
     epoch_count++;
     slip_samples = 0;
     wait_idle();
+
+    // A header one sample late keeps its tones and reports the slip, with
+    // the EVM erasure at its tightest. The data symbol behind it in the
+    // same epoch is erased.
+    cfg.evm_erase = 16'd10;
+    slip_samples  = 1;
+    send_data(SLOT_HDR, 0, E_CE, 0.05, 1'b0);
+    send_data(SLOT_DATA, 2, E_CE, 0.0, 1'b0);
+    epoch_count++;
+    slip_samples = 0;
+    wait_idle();
+    cfg.evm_erase = 16'hFFFF;
 
     // Erasure by pilot EVM, then by too few pilots (the loop holds)
     cfg.evm_erase = 16'd10;
