@@ -54,7 +54,14 @@ commit. The review record (section 4) gives the detector cases in full.
        error (0.22 and 1.0 of the noise). A per-symbol factor from the pilot
        EVM brings every case measured in the model within 1.6 times the
        prediction. It is proposed for section 4.4 and needs the equalizer and
-       the demapper to carry it.
+       the demapper to carry it. On seed 3 of ``top_slip_in_ce_edge``
+       (256-QAM, 40 dB, 457 Hz) the clean superframes carry 39 and 19 wrong
+       signs where 7.0 and 1.2 are predicted. They fall in single symbols
+       (30 in data symbol 31 of the first superframe, 10 and 9 in symbols 4
+       and 36 of the last), which are the symbols with the highest pilot EVM
+       in the model (-26.6 to -29.8 dB against a median of -34.9 dB), spread
+       across the band. One of the 63 lies within 16 tones of DC and none
+       within 8, so the DC guard plays no part.
    * - Gain step before a sync report in SEARCH (DR-33)
      - A gain step requested up to 14 cycles before a sync report (46 with
        a first path 255 ahead) lands inside the T1 capture, so T1 and T2
