@@ -268,7 +268,8 @@ module amr_ch_refresh
   logic unused_side;
   assign unused_side = ^{
       smooth_side.first, smooth_side.last, smooth_side.k, eq_status.evm, eq_status.evm_erase,
-      eq_status.evm_loss, eq_status.pilots_short, eq_status.slope, eq_status.desc.slot_type,
+      eq_status.evm_loss, eq_status.pilots_short, eq_status.evm_none, eq_status.slope,
+      eq_status.desc.slot_type,
       eq_status.desc.midamble, eq_status.desc.lower_half, eq_status.desc.data_index,
       eq_status.desc.last_data, eq_status.desc.erase, eq_status.desc.cfg_n_data,
       eq_status.desc.cfg_mod_mask, eq_status.desc.coef_id, eq_status.desc.est_rejected,

@@ -395,6 +395,7 @@ module amr_equalizer
         eq_ctrl_status.evm_erase    <= evm_erase;
         eq_ctrl_status.evm_loss     <= evm_loss;
         eq_ctrl_status.pilots_short <= short;
+        eq_ctrl_status.evm_none     <= hold_side_q.desc.erase || short || epoch_erase;
         eq_ctrl_status.slip         <= slip;
         eq_ctrl_status.slope        <= short ? '0 : slope_q;
       end

@@ -293,6 +293,7 @@ package amr_pkg;
     logic                     evm_erase;
     logic                     evm_loss;
     logic                     pilots_short;
+    logic                     evm_none;
     logic signed [SLIP_W-1:0] slip;
     logic signed [15:0]       slope;
   } eq_status_t;

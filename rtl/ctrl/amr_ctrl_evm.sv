@@ -34,7 +34,7 @@ module amr_ctrl_evm
   } verdict_t;
 
   // ==========================================================================
-  // Input register, data symbols only
+  // Input register, data symbols with an EVM of their own only
   // ==========================================================================
 
   entry_t in_q;
@@ -43,8 +43,9 @@ module amr_ctrl_evm
     if (!rst_n) begin
       in_q <= '0;
     end else begin
-      in_q.valid  <= eq_evm_valid && eq_evm_status.desc.slot_type == SLOT_DATA;
-      in_q.loss   <= eq_evm_status.evm_loss;
+      in_q.valid <= eq_evm_valid && eq_evm_status.desc.slot_type == SLOT_DATA &&
+          !eq_evm_status.evm_none;
+      in_q.loss <= eq_evm_status.evm_loss;
       in_q.sf_seq <= eq_evm_status.desc.sf_seq;
     end
   end

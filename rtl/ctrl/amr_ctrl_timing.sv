@@ -411,7 +411,8 @@ module amr_ctrl_timing
 
   logic unused_inputs;
   assign unused_inputs = ^{eq_status.evm, eq_status.evm_erase, eq_status.evm_loss,
-                           eq_status.pilots_short, eq_status.slope, eq_status.desc, ch_status.desc,
+                           eq_status.pilots_short, eq_status.evm_none, eq_status.slope, eq_status.desc,
+                           ch_status.desc,
                            rep_q.valid};
 
 endmodule
