@@ -171,6 +171,7 @@ module tb;
     real        weight[DATA_TONES];
     bit         erase[DATA_TONES];
     bit         sym_erase;
+    bit         evm_none;
     real        evm;
     real        cpe;
     slot_desc_t desc;
@@ -563,6 +564,7 @@ module tb;
     // that the epoch already erases reports none. A header keeps its own
     // slip and is not erased for its pilot EVM then.
     e.slip = (erased_ch || n < cfg.min_pilots || epoch_erased) ? 0 : -slip_samples;
+    e.evm_none = erased_ch || n < cfg.min_pilots || epoch_erased;
     e.sym_erase = erased_ch || n < cfg.min_pilots || epoch_erased ||
         (n >= cfg.min_pilots && e.evm * 65536.0 > cfg.evm_erase &&
          !(slot == SLOT_HDR && e.slip != 0)) || (e.slip != 0 && slot != SLOT_HDR);
@@ -708,6 +710,9 @@ module tb;
           fail($sformatf("EVM %f, expected %f", evm_seen, e.evm));
         end
         if (!e.sym_erase && eq_ctrl_status.pilots_short) fail("pilots_short set");
+        if (eq_ctrl_status.evm_none != e.evm_none) begin
+          fail($sformatf("evm_none %0b, expected %0b", eq_ctrl_status.evm_none, e.evm_none));
+        end
         if (eq_ctrl_status.slip != e.slip) begin
           fail($sformatf("slip %0d, expected %0d", eq_ctrl_status.slip, e.slip));
         end

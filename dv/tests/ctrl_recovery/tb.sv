@@ -21,6 +21,7 @@ module tb;
   int                         eq_loss_run = 0;
   bit                         eq_send = 0;
   bit                         eq_loss = 0;
+  bit                         eq_none = 0;
   logic signed [         1:0] eq_slip = 0;
   int                         eq_sf_age = 0;
 
@@ -107,6 +108,7 @@ module tb;
     vif.eq_status = '0;
     vif.eq_status.desc.slot_type = SLOT_DATA;
     vif.eq_status.evm_loss = eq_loss;
+    vif.eq_status.evm_none = eq_none;
     vif.eq_status.slip = eq_slip;
     // Status of a symbol of the current superframe, or an older one
     vif.eq_status.desc.sf_seq = eq_judged ? passed_sf : vif.sf_seq - SF_SEQ_W'(eq_sf_age);
@@ -121,6 +123,7 @@ module tb;
     ch_slip = 0;
     eq_send = 0;
     eq_loss = 0;
+    eq_none = 0;
     eq_slip = 0;
     @(negedge clk);
     now++;
@@ -370,8 +373,9 @@ module tb;
   endtask
 
   // EVM results around a failed header. The results of its superframe
-  // neither count nor restart the count, and a result sent before its own
-  // header's verdict waits for it.
+  // neither count nor restart the count, nor does a symbol without an EVM
+  // of its own, and a result sent before its own header's verdict waits
+  // for it.
   task automatic evm_failed_header();
     longint                e0 = 8 * 230;
     longint                limit;
@@ -401,6 +405,11 @@ module tb;
     eq_sf_age = 0;
     run_to(now + 10);
     if (env.lock_losts != 0) fail("EVM results of a failed header counted");
+
+    // A symbol without an EVM of its own does not restart the count
+    eq_send = 1;
+    eq_none = 1;
+    step();
 
     // The next header passes later, and its result waits for it
     oks = env.hdr_oks;
