@@ -139,9 +139,12 @@ jump             \|e\| above a quarter sample with ``timing_enable`` high,
                  not short, not epoch-erased and no slip
 erase            channel-stream erase, short, evm_erase, epoch erase, a
                  slip in a data symbol, or a jump
-phase removed    theta, the moved theta of a header with its own slip,
-                 or 0 when short
+phase removed    theta, the moved theta of a header with its own slip
+                 while ``timing_enable`` is high, or 0 when short
 timing update    not erased, or a slip
+evm_none         channel-stream erase, short or epoch erase, reported so
+                 that the frame controller leaves the symbol out of the
+                 EVM-loss count
 ===============  ============================================================
 
 The slip record holds one superframe number and epoch. It is set by a slip

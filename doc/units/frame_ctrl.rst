@@ -233,7 +233,8 @@ the bound of 16 cycles.
 4.1 EVM results
 ---------------
 
-Only data symbols enter the EVM-loss count. The first data symbol's result
+Only data symbols with an EVM of their own enter the EVM-loss count, and
+the equalizer marks the others with ``evm_none``. The first data symbol's result
 leaves the equalizer before its header's soft bits have been checked, so
 ``amr_ctrl_evm`` holds each result until the verdict of its superframe is
 known. Verdicts are kept for the last four superframes, indexed by the low
