@@ -30,6 +30,7 @@ module amr_eq_pilot
     output logic        [        BEAT_W-1:0]                 ramp_out_beat,
     output cplx_t       [TONES_PER_BEAT-1:0]                 ramp_out_z,
     output logic        [TONES_PER_BEAT-1:0]                 ramp_out_ok,
+    output logic                                             slope_negative,
     output logic                                             stat_valid,
     output logic signed [         ANG_W-1:0]                 stat_cpe,
     output logic signed [         ANG_W-1:0]                 stat_slope,
@@ -390,6 +391,8 @@ module amr_eq_pilot
       sums_done_q <= beat_valid && beat_last;
     end
   end
+
+  assign slope_negative = sum_step_im_q[SLOPE_W-1];
 
   // ==========================================================================
   // Stage 6: scale both sums into the vectoring inputs

@@ -8,14 +8,15 @@ module amr_eq_slip_cpe
     parameter int unsigned BEAT_W = 9,
     parameter int unsigned ANG_W  = 16
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        in_valid,
-    input  logic        [        BEAT_W-1:0]            in_beat,
-    input  cplx_t       [TONES_PER_BEAT-1:0]            in_z,
-    input  logic        [TONES_PER_BEAT-1:0]            in_ok,
-    output logic                                        out_valid,
-    output logic signed [               1:0][ANG_W-1:0] out_cpe
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             in_valid,
+    input  logic        [        BEAT_W-1:0] in_beat,
+    input  cplx_t       [TONES_PER_BEAT-1:0] in_z,
+    input  logic        [TONES_PER_BEAT-1:0] in_ok,
+    input  logic                             slope_negative,
+    output logic                             out_valid,
+    output logic signed [         ANG_W-1:0] out_cpe
 );
 
   // ==========================================================================
@@ -25,7 +26,7 @@ module amr_eq_slip_cpe
   localparam int unsigned VEC_W = 18;
   localparam int unsigned S_W = 24;
   localparam int unsigned SHIFT_W = 6;
-  localparam int unsigned TURN_FRAC = 14;
+  localparam int unsigned TURN_FRAC = 10;
   localparam int unsigned TURN_W = TURN_FRAC + 2;
   localparam int unsigned PROD_W = TONE_W + TURN_W;
   localparam int unsigned TERM_W = PROD_W + 1;
@@ -166,9 +167,11 @@ module amr_eq_slip_cpe
   end
 
   // ==========================================================================
-  // Stage 6: scale into the vectoring inputs, then the angles
+  // Stage 6: one direction scaled into the vectoring input, then its angle
   // ==========================================================================
 
+  // A negative slope is a slip of +1, whose updated ramp turns the pilots by
+  // +1 sample. Without a slip the angle goes unused.
   function automatic logic [SHIFT_W-1:0] scale_shift(input logic signed [S_W-1:0] re,
                                                      input logic signed [S_W-1:0] im);
     logic [    S_W-1:0] magnitude;
@@ -181,9 +184,9 @@ module amr_eq_slip_cpe
     return (msb > SHIFT_W'(VEC_W - 3)) ? msb - SHIFT_W'(VEC_W - 3) : '0;
   endfunction
 
-  logic                         vec_valid_q;
-  logic signed [1:0][VEC_W-1:0] vec_re_q;
-  logic signed [1:0][VEC_W-1:0] vec_im_q;
+  logic                    vec_valid_q;
+  logic signed [VEC_W-1:0] vec_re_q;
+  logic signed [VEC_W-1:0] vec_im_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,49 +196,47 @@ module amr_eq_slip_cpe
     end else begin
       vec_valid_q <= sums_done_q;
       if (sums_done_q) begin
-        for (int unsigned d = 0; d < 2; d++) begin
-          logic [SHIFT_W-1:0] shift;
-          shift = scale_shift(sum_re_q[d], sum_im_q[d]);
-          vec_re_q[d] <= VEC_W'(sum_re_q[d] >>> shift);
-          vec_im_q[d] <= VEC_W'(sum_im_q[d] >>> shift);
-        end
+        logic               direction;
+        logic [SHIFT_W-1:0] shift;
+        direction = !slope_negative;
+        shift     = scale_shift(sum_re_q[direction], sum_im_q[direction]);
+        vec_re_q <= VEC_W'(sum_re_q[direction] >>> shift);
+        vec_im_q <= VEC_W'(sum_im_q[direction] >>> shift);
       end
     end
   end
 
-  logic        [1:0]            angle_valid;
-  logic        [1:0][  VEC_W:0] angle_unused_mag;
-  logic signed [1:0][ANG_W-1:0] angle;
+  logic                    angle_valid;
+  logic        [  VEC_W:0] angle_unused_mag;
+  logic signed [ANG_W-1:0] angle;
 
-  for (genvar d = 0; d < 2; d++) begin : g_vec
-    amr_cordic_vec #(
-        .IN_W (VEC_W),
-        .ANG_W(ANG_W)
-    ) u_vec (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (vec_valid_q),
-        .in_x     (vec_re_q[d]),
-        .in_y     (vec_im_q[d]),
-        .out_valid(angle_valid[d]),
-        .out_mag  (angle_unused_mag[d]),
-        .out_angle(angle[d])
-    );
-  end
+  amr_cordic_vec #(
+      .IN_W (VEC_W),
+      .ANG_W(ANG_W)
+  ) u_vec (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (vec_valid_q),
+      .in_x     (vec_re_q),
+      .in_y     (vec_im_q),
+      .out_valid(angle_valid),
+      .out_mag  (angle_unused_mag),
+      .out_angle(angle)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
       out_cpe   <= '0;
     end else begin
-      out_valid <= angle_valid[0];
-      if (angle_valid[0]) begin
+      out_valid <= angle_valid;
+      if (angle_valid) begin
         out_cpe <= angle;
       end
     end
   end
 
   logic unused_signals;
-  assign unused_signals = ^{angle_valid[1], angle_unused_mag};
+  assign unused_signals = ^angle_unused_mag;
 
 endmodule

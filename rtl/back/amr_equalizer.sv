@@ -233,6 +233,7 @@ module amr_equalizer
   logic  [        BEAT_W-1:0] moved_in_beat;
   cplx_t [TONES_PER_BEAT-1:0] moved_in_z;
   logic  [TONES_PER_BEAT-1:0] moved_in_ok;
+  logic                       moved_in_negative;
 
   amr_eq_pilot #(
       .BEAT_W (BEAT_W),
@@ -259,6 +260,7 @@ module amr_equalizer
       .ramp_out_beat (moved_in_beat),
       .ramp_out_z    (moved_in_z),
       .ramp_out_ok   (moved_in_ok),
+      .slope_negative(moved_in_negative),
       .stat_valid    (stat_valid),
       .stat_cpe      (cpe_q),
       .stat_slope    (slope_q),
@@ -271,24 +273,25 @@ module amr_equalizer
   // ==========================================================================
 
   // A header keeps a slip found in its own pilots, so its phase is taken
-  // again with the ramp moved by the whole sample. Both directions are
-  // formed, and the slip picks one at the decision. With the timing loop
-  // off the ramp stays at zero and the phase is the plain one.
-  logic                         moved_valid;
-  logic signed [1:0][ANG_W-1:0] moved_cpe;
+  // again with the ramp moved by the whole sample, in the direction of the
+  // pilots' slope. With the timing loop off the ramp stays at zero and the
+  // phase is the plain one.
+  logic                    moved_valid;
+  logic signed [ANG_W-1:0] moved_cpe;
 
   amr_eq_slip_cpe #(
       .BEAT_W(BEAT_W),
       .ANG_W (ANG_W)
   ) u_slip_cpe (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (moved_in_valid),
-      .in_beat  (moved_in_beat),
-      .in_z     (moved_in_z),
-      .in_ok    (moved_in_ok),
-      .out_valid(moved_valid),
-      .out_cpe  (moved_cpe)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (moved_in_valid),
+      .in_beat       (moved_in_beat),
+      .in_z          (moved_in_z),
+      .in_ok         (moved_in_ok),
+      .slope_negative(moved_in_negative),
+      .out_valid     (moved_valid),
+      .out_cpe       (moved_cpe)
   );
 
   // Symbol side, taken at its first pilot beat and held to the decision
@@ -359,7 +362,7 @@ module amr_equalizer
     if (short) begin
       result_cpe = '0;
     end else if (header_slip && cfg.timing_enable) begin
-      result_cpe = (slip > 0) ? moved_cpe[0] : moved_cpe[1];
+      result_cpe = moved_cpe;
     end
   end
 
