@@ -155,9 +155,11 @@ A header keeps a slip found in its own pilots. Its pilots were turned
 with the predicted ramp, and the updated tau is one sample away, so
 ``amr_eq_slip_cpe`` sums the same pilots turned by exp(+j 2 pi k / N) and
 by exp(-j 2 pi k / N) beside the other statistics, from a table of the 56
-turns with 14 fractional bits. Two ``amr_cordic_vec`` instances give both
-angles two cycles before the decision, and the slip's sign picks one. The
-header's data tones take the updated tau like any updated symbol.
+turns with 10 fractional bits. The sign of the slope sum picks one of the
+two sums, a negative slope being a slip of +1, and one ``amr_cordic_vec``
+gives its angle two cycles before the decision. The angle is used only for
+a header with its own slip while ``timing_enable`` is high. The header's
+data tones take the updated tau like any updated symbol.
 
 A one-sample slip turns neighbouring pilots by 20 / 2,048 turn, 640 in the
 slope's units. A window one sample early gives a negative slope and a slip
@@ -214,8 +216,10 @@ add of up to 40 bits, a three-operand add of 26 bits (the timing state), or
 a constant product of three terms. The 35-bit sums of the complex product
 are split at bit 18 with a registered carry, and the residual-offset loop
 forms its shifted terms two cycles before the decision. Synthesis of the
-whole unit at the slow corner met 2,222 ps with 27 ps to spare by the
-layout estimate (200,655 cells), on a mirror product of the fine timing.
+whole unit at the slow corner met 2,222 ps with 21 ps to spare by the
+layout estimate (214,744 cells), on the product after the MMSE
+reciprocal. The moved header phase adds about 15,000 cells, because the
+same synthesis gave 199,387 cells and 8 ps without it.
 The rotators remove their gain with a carry-save sum, and the MMSE
 denominator saturates after its register, ahead of the reciprocal. These
 took the gain product of the data-tone rotators and the denominator add,
