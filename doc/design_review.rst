@@ -255,9 +255,11 @@ midamble.
        by the whole sample (both directions are summed beside the pilot
        statistics), its tones take the updated tau, and the CRC decides.
        The slip is still reported and erases the rest of its epoch.
-     - ``top_slip_in_header``: the design's header passes and no symbol is
-       dropped on both seeds. The test passes only with the reference
-       model's rule and its noise figures (see the known issues).
+     - ``ch_eq`` (a header one sample late keeps its tones and reports
+       the slip). ``top_slip_in_header``: the design's header passes and no
+       symbol is dropped on both seeds. It and the CE-window slip tests
+       whose header shows the slip pass only with the reference model's
+       rule and its noise figures (see the known issues).
    * - DR-18
      - N_data 8 and a slip of +1 before data symbol 3. The equalizer's
        report arrives while the next superframe's pair is created, so the

@@ -108,6 +108,15 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
        sides, and the remaining mismatches are LLR magnitudes of every
        superframe, which follow the noise variance from the training pair
        and the per-symbol noise factor that the design does not yet have.
+   * - ``top_slip_in_ce``, ``top_slip_in_ce_edge``,
+       ``top_slip_in_ce_sweep``
+     - The same cause on seeds 1 and 2, 2, 5 and 6, and 38 and 65 of the
+       make-test list, where the slip lies late enough in the CE window for
+       the header's own pilots to show it. The design keeps the header and
+       delivers the superframe, its symbols erased until the window moves,
+       and the model expects nothing. With the model that keeps the header,
+       ``top_slip_in_ce`` (seeds 1 and 2) and ``top_slip_in_ce_edge`` (seed
+       2) agree on the header and differ in LLR magnitudes as above.
    * - ``top_drift_short``
      - Forty-eight superframes of N_data 1 at +20 ppm. One CE window lies
        1.26 samples from the true arrival against the test's limit of 1.25.
