@@ -44,7 +44,7 @@ module amr_eq_slip_cpe
     real                               angle;
     table_bits = '0;
     for (int p = 0; p < PILOT_TONES; p++) begin
-      angle = 2.0 * 3.14159265358979323846 *
+      angle = 2.0 * amr_cordic_pkg::PI *
           real'(p * int'(PILOT_SPACING) - int'(PILOT_FIRST)) / real'(1 << FFT_LOG2);
       table_bits[p][1] = TURN_W'(int'($floor($cos(angle) * real'(1 << TURN_FRAC) + 0.5)));
       table_bits[p][0] = TURN_W'(int'($floor($sin(angle) * real'(1 << TURN_FRAC) + 0.5)));
