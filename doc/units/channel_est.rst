@@ -285,11 +285,11 @@ slip, and that each pair gives one report, with every skip reported. The
 model takes the pair's phase from estimates saturated to the store's 16
 bits, saturates its equalized tones to Q2.13 both before and after the
 phase rotation, and holds the pilot EVM below one, as the design does.
-Without these, the strong tones failed the loop-delta check on 12 of
-seeds 1 to 60 and, on seed 38, the EVM erasure, where the smoother had
-also carried the strong group into the pilot at a = 689. The test passes
-on seeds 1 to 60. Its seeds file holds 1, 2, 3 and 28 and the twelve that
-failed, and ``make test-long`` runs seeds 1 to 50.
+Without these, the strong tones failed the loop-delta check on 11 of
+seeds 1 to 60, and seed 38 failed on the EVM erasure, where the smoother
+had also carried the strong group into the pilot at a = 689. The test
+passes on seeds 1 to 60. Its seeds file holds 1, 2, 3 and 28 and the
+twelve that failed, and ``make test-long`` runs seeds 1 to 50.
 
 The tolerance on the equalized value holds H to within about 0.75 LSB on
 tones faded at the CE symbol to a few tens of LSB. The estimation path

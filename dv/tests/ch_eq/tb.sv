@@ -892,18 +892,6 @@ module tb;
     slip_samples = 0;
     wait_idle();
 
-    // A header one sample late keeps its tones and reports the slip, with
-    // the EVM erasure at its tightest. The data symbol behind it in the
-    // same epoch is erased.
-    cfg.evm_erase = 16'd10;
-    slip_samples  = 1;
-    send_data(SLOT_HDR, 0, E_CE, 0.05, 1'b0);
-    send_data(SLOT_DATA, 2, E_CE, 0.0, 1'b0);
-    epoch_count++;
-    slip_samples = 0;
-    wait_idle();
-    cfg.evm_erase = 16'hFFFF;
-
     // Erasure by pilot EVM, then by too few pilots (the loop holds)
     cfg.evm_erase = 16'd10;
     send_data(SLOT_DATA, 1, E_CE, 0.1, 1'b0);
@@ -983,6 +971,18 @@ module tb;
     if (refresh_skips != 3) fail($sformatf("%0d refresh skips, expected 3", refresh_skips));
     if (slips_found != 1) fail($sformatf("%0d pair slips reported, expected 1", slips_found));
     $display("ch_eq: pair slips checked");
+
+    // A header one sample late keeps its tones and reports the slip, with
+    // the EVM erasure at its tightest. The data symbol behind it in the
+    // same epoch is erased.
+    cfg.evm_erase = 16'd10;
+    slip_samples  = 1;
+    send_data(SLOT_HDR, 0, E_CE, 0.05, 1'b0);
+    send_data(SLOT_DATA, 7, E_CE, 0.0, 1'b0);
+    epoch_count++;
+    slip_samples = 0;
+    wait_idle();
+    cfg.evm_erase = 16'hFFFF;
 
     // Band-edge tones against the exact channel over 48 CE symbols, in
     // units of the least-squares noise 2 sigma^2
