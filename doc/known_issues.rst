@@ -286,10 +286,6 @@ or by reasoning. None of them fails a test at this commit.
        one sample and erases the rest of its epoch until the window moves.
        At low pilot SNR the fine residual can also pass a quarter sample and
        erase single symbols. Neither was measured below 25 dB.
-   * - ``ch_eq`` on other seeds
-     - About 15 % of seeds outside the test's seed list fail on the
-       equalizer's loop-delta check, and seed 38 on an EVM erasure. Both
-       fail on the earlier design too. The cause is not found.
    * - Window drops at the top level
      - By the spacing rule, only the windows of a pair timed from a new sync
        can be dropped by the FFT output buffer at the top level

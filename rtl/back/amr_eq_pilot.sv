@@ -29,6 +29,11 @@ module amr_eq_pilot
     output logic signed [        FINE_W-1:0]                 fine_e,
     output logic                                             evm_valid,
     output logic signed [         SUM_W-1:0]                 evm_sum,
+    output logic                                             ramp_out_valid,
+    output logic        [        BEAT_W-1:0]                 ramp_out_beat,
+    output cplx_t       [TONES_PER_BEAT-1:0]                 ramp_out_z,
+    output logic        [TONES_PER_BEAT-1:0]                 ramp_out_ok,
+    output logic                                             slope_negative,
     output logic                                             stat_valid,
     output logic signed [         ANG_W-1:0]                 stat_cpe,
     output logic signed [         ANG_W-1:0]                 stat_slope,
@@ -205,6 +210,11 @@ module amr_eq_pilot
       z_valid <= side_valid_q[SIDE_DELAY-1];
     end
   end
+
+  assign ramp_out_valid = z_valid;
+  assign ramp_out_beat  = z_side.beat;
+  assign ramp_out_z     = z;
+  assign ramp_out_ok    = z_side.ok;
 
   // ==========================================================================
   // Fine timing residual
@@ -384,6 +394,8 @@ module amr_eq_pilot
       sums_done_q <= beat_valid && beat_last;
     end
   end
+
+  assign slope_negative = sum_step_im_q[SLOPE_W-1];
 
   // ==========================================================================
   // Stage 6: scale both sums into the vectoring inputs

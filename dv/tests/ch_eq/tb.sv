@@ -88,6 +88,9 @@ module tb;
   localparam int unsigned E_CE = 4;
   localparam real AMP = 6000.0;
 
+  // The pilot EVM is a 16-bit fraction, so it saturates below one
+  localparam real EVM_TOP = 65535.0 / 65536.0;
+
   logic                   clk;
   logic                   rst_n;
   cfg_eq_t                cfg;
@@ -178,6 +181,7 @@ module tb;
     real        weight[DATA_TONES];
     bit         erase[DATA_TONES];
     bit         sym_erase;
+    bit         evm_none;
     real        evm;
     real        cpe;
     slot_desc_t desc;
@@ -240,6 +244,14 @@ module tb;
   function automatic cplx_r clip_h(cplx_r h);
     clip_h.re = (h.re > 32767.0) ? 32767.0 : (h.re < -32767.0) ? -32767.0 : h.re;
     clip_h.im = (h.im > 32767.0) ? 32767.0 : (h.im < -32767.0) ? -32767.0 : h.im;
+  endfunction
+
+  // Equalized tones are Q2.13 with each part saturated, both out of the
+  // MMSE stage and after the phase rotation
+  function automatic cplx_r clip_tone_model(cplx_r y);
+    real top = 32767.0 / 8192.0;
+    clip_tone_model.re = (y.re > top) ? top : (y.re < -top) ? -top : y.re;
+    clip_tone_model.im = (y.im > top) ? top : (y.im < -top) ? -top : y.im;
   endfunction
 
   // ==========================================================================
@@ -467,8 +479,8 @@ module tb;
     smooth_model(ls, a_low, a_high, est, residual, count, tau_p - window_offset);
     for (int a = a_low; a <= a_high; a++) begin
       if (!h_bad_model[a]) begin
-        corr = cadd(corr, cmul(est[a], cconj(h_model[a])));
-        part[(a-a_low)/280] = cadd(part[(a-a_low)/280], cmul(est[a], cconj(h_model[a])));
+        corr = cadd(corr, cmul(clip_h(est[a]), cconj(h_model[a])));
+        part[(a-a_low)/280] = cadd(part[(a-a_low)/280], cmul(clip_h(est[a]), cconj(h_model[a])));
       end
     end
 
@@ -554,15 +566,18 @@ module tb;
     end
     e.cpe = (n >= cfg.min_pilots) ? $atan2(s.im, s.re) : 0.0;
     e.evm = (n > 0) ? (power - 2.0 * $sqrt(cabs2(s)) + n) / n : 0.0;
+    if (e.evm > EVM_TOP) e.evm = EVM_TOP;
     epoch_erased = erase_slip && erase_sf == sf_seq && erase_epoch == epoch_count;
-    e.sym_erase = erased_ch || n < cfg.min_pilots ||
-        (n >= cfg.min_pilots && e.evm * 65536.0 > cfg.evm_erase) || epoch_erased ||
-        (slip_samples != 0 && n >= cfg.min_pilots);
     e.desc = d;
     // A window one sample late means the far end's symbols came one early.
     // A slip erases its own symbol and the rest of its epoch, and a symbol
-    // that the epoch already erases reports none.
+    // that the epoch already erases reports none. A header keeps its own
+    // slip and is not erased for its pilot EVM then.
     e.slip = (erased_ch || n < cfg.min_pilots || epoch_erased) ? 0 : -slip_samples;
+    e.evm_none = erased_ch || n < cfg.min_pilots || epoch_erased;
+    e.sym_erase = erased_ch || n < cfg.min_pilots || epoch_erased ||
+        (n >= cfg.min_pilots && e.evm * 65536.0 > cfg.evm_erase &&
+         !(slot == SLOT_HDR && e.slip != 0)) || (e.slip != 0 && slot != SLOT_HDR);
     if (e.slip != 0) begin
       model_slip       = 1'b1;
       model_slip_sf    = sf_seq;
@@ -573,7 +588,7 @@ module tb;
     end
     for (int j = 0; j < DATA_TONES; j++) begin
       int a = order[56+j];
-      e.y[j]      = cmul(y[a], cexpj(-e.cpe));
+      e.y[j]      = clip_tone_model(cmul(clip_tone_model(y[a]), cexpj(-e.cpe)));
       e.erase[j]  = e.sym_erase || h_bad_model[a];
       // 1 / sigma_eq^2 of the MMSE output
       e.weight[j] = (cabs2(h_model[a]) + noise_model) ** 2 / (noise_model * cabs2(h_model[a]));
@@ -707,6 +722,9 @@ module tb;
           fail($sformatf("EVM %f, expected %f", evm_seen, e.evm));
         end
         if (!e.sym_erase && eq_ctrl_status.pilots_short) fail("pilots_short set");
+        if (eq_ctrl_status.evm_none != e.evm_none) begin
+          fail($sformatf("evm_none %0b, expected %0b", eq_ctrl_status.evm_none, e.evm_none));
+        end
         if (eq_ctrl_status.slip != e.slip) begin
           fail($sformatf("slip %0d, expected %0d", eq_ctrl_status.slip, e.slip));
         end
@@ -903,16 +921,17 @@ module tb;
 
     // A group of tones faded at the CE returns at the next midamble above
     // half the range of the 18-bit estimate, with the pair and the data two
-    // exponents up. Tones with a = 691 to 706 hold no pilot. The faded CE
-    // keeps their weight in theta small.
+    // exponents up. Tones with a = 692 to 706 hold no pilot, and neither do
+    // the two tones on each side that the smoother mixes them into. The
+    // faded CE keeps their weight in theta small.
     sf_seq++;
     new_channel(AMP);
-    for (int a = 691; a <= 706; a++) channel[a] = cscale(channel[a], 0.02);
+    for (int a = 692; a <= 706; a++) channel[a] = cscale(channel[a], 0.02);
     send_ce(1'b0);
     send_data(SLOT_HDR, 0, E_CE, 0.0, 1'b0);
     send_data(SLOT_DATA, 0, E_CE, 0.1, 1'b0);
     wait_idle();
-    for (int a = 691; a <= 706; a++) channel[a] = cscale(cexpj(-0.3), 72000.0);
+    for (int a = 692; a <= 706; a++) channel[a] = cscale(cexpj(-0.3), 72000.0);
     send_pair(1'b0, 1'b0, 1'b0, 0.3, 1'b1, E_CE + 2);
     send_data(SLOT_DATA, 1, E_CE + 2, 0.3, 1'b0);
     send_data(SLOT_DATA, 2, E_CE + 2, -0.2, 1'b0);
@@ -969,6 +988,18 @@ module tb;
     if (refresh_skips != 3) fail($sformatf("%0d refresh skips, expected 3", refresh_skips));
     if (slips_found != 1) fail($sformatf("%0d pair slips reported, expected 1", slips_found));
     $display("ch_eq: pair slips checked");
+
+    // A header one sample late keeps its tones and reports the slip, with
+    // the EVM erasure at its tightest. The data symbol behind it in the
+    // same epoch is erased.
+    cfg.evm_erase = 16'd10;
+    slip_samples  = 1;
+    send_data(SLOT_HDR, 0, E_CE, 0.05, 1'b0);
+    send_data(SLOT_DATA, 7, E_CE, 0.0, 1'b0);
+    epoch_count++;
+    slip_samples = 0;
+    wait_idle();
+    cfg.evm_erase = 16'hFFFF;
 
     // Band-edge tones against the exact channel over 48 CE symbols, in
     // units of the least-squares noise 2 sigma^2
