@@ -127,7 +127,9 @@ estimator does not change in the cycle after a result (asserted in the
 block's bound checker).
 
 During the CE symbol the unit sums \|Y(k)\|^2 of the 16-bit tones for
-k = 12 to 550, and forms q / (1 + q) through the common reciprocal. Then
+k = 12 to 550, and forms 1 / (1 + q) to 16 fractional bits by restoring
+division, one bit a cycle, which leaves the common reciprocal out of the
+unit. Then
 
    sigma^2 = q / (1 + q) x sum / 539
 

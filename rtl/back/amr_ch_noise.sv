@@ -38,7 +38,6 @@ module amr_ch_noise
   localparam int unsigned POWER_ACC_W = SQ_W + 10;
   localparam int unsigned RES_ACC_W = SQ_W + 11;
   localparam int unsigned VAL_W = 16;
-  localparam int unsigned MANT_W = 18;
   localparam int unsigned EXP_W8 = 8;
   localparam int unsigned LEAD_W = 6;
 
@@ -90,9 +89,9 @@ module amr_ch_noise
   logic [               1:0][SQ_W+1:0] power_pair_q;
   logic [          SQ_W+2:0]           power_beat_q;
   logic [   POWER_ACC_W-1:0]           power_acc_q;
-  logic [               3:0]           power_valid_q;
-  logic [               3:0]           power_first_q;
-  logic [               3:0]           power_last_q;
+  logic [               4:0]           power_valid_q;
+  logic [               4:0]           power_first_q;
+  logic [               4:0]           power_last_q;
   logic                                power_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -103,25 +102,37 @@ module amr_ch_noise
       power_done_q  <= 1'b0;
       power_acc_q   <= '0;
     end else begin
-      power_valid_q <= {power_valid_q[2:0], ce_valid};
-      power_first_q <= {power_first_q[2:0], ce_valid && ce_first};
-      power_last_q  <= {power_last_q[2:0], ce_valid && ce_last};
-      power_done_q  <= power_valid_q[3] && power_last_q[3];
-      if (power_valid_q[3]) begin
-        power_acc_q <= (power_first_q[3] ? '0 : power_acc_q) + POWER_ACC_W'(power_beat_q);
+      power_valid_q <= {power_valid_q[3:0], ce_valid};
+      power_first_q <= {power_first_q[3:0], ce_valid && ce_first};
+      power_last_q  <= {power_last_q[3:0], ce_valid && ce_last};
+      power_done_q  <= power_valid_q[4] && power_last_q[4];
+      if (power_valid_q[4]) begin
+        power_acc_q <= (power_first_q[4] ? '0 : power_acc_q) + POWER_ACC_W'(power_beat_q);
       end
+    end
+  end
+
+  // The tones and their mask are registered first, to keep the input
+  // port off the multipliers.
+  cplx_t [TONES_PER_BEAT-1:0] power_tone_in_q;
+  logic  [TONES_PER_BEAT-1:0] power_used_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      logic signed [TONE_IDX_W-1:0] k;
+      k = $signed(ce_beat.k[l]);
+      power_tone_in_q[l] <= ce_beat.tone[l];
+      power_used_q[l]    <= k >= TONE_IDX_W'(K_FIRST) && k <= TONE_IDX_W'(K_LAST);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      logic signed [TONE_IDX_W-1:0] k;
-      logic                         used;
-      k    = $signed(ce_beat.k[l]);
-      used = k >= TONE_IDX_W'(K_FIRST) && k <= TONE_IDX_W'(K_LAST);
-      power_sq_re_q[l] <= used ? SQ_W'(ce_beat.tone[l].re * ce_beat.tone[l].re) : '0;
-      power_sq_im_q[l] <= used ? SQ_W'(ce_beat.tone[l].im * ce_beat.tone[l].im) : '0;
-      power_tone_q[l]  <= (SQ_W + 1)'(power_sq_re_q[l]) + (SQ_W + 1)'(power_sq_im_q[l]);
+      power_sq_re_q[l] <= power_used_q[l] ?
+          SQ_W'(power_tone_in_q[l].re * power_tone_in_q[l].re) : '0;
+      power_sq_im_q[l] <= power_used_q[l] ?
+          SQ_W'(power_tone_in_q[l].im * power_tone_in_q[l].im) : '0;
+      power_tone_q[l] <= (SQ_W + 1)'(power_sq_re_q[l]) + (SQ_W + 1)'(power_sq_im_q[l]);
     end
     power_pair_q[0] <= (SQ_W + 2)'(power_tone_q[0]) + (SQ_W + 2)'(power_tone_q[1]);
     power_pair_q[1] <= (SQ_W + 2)'(power_tone_q[2]) + (SQ_W + 2)'(power_tone_q[3]);
@@ -132,19 +143,27 @@ module amr_ch_noise
   // Share of noise q / (1 + q) over 539 tones
   // ==========================================================================
 
-  // With q = m 2^-(e + 10), 1 + q is formed with 30 fractional bits. The
-  // share times 2^25 / 539 is gk 2^(6 - rs - e), rs the reciprocal's shift.
+  // With q = m 2^-(e + 10), 1 + q is formed with 30 fractional bits and
+  // 1 / (1 + q) is found one bit a cycle by restoring division. It has the
+  // whole CE symbol to finish, so a shared pipelined reciprocal is not
+  // needed. The share times 2^25 / 539 is then gk 2^(-24 - e).
+  localparam int unsigned DIV_STEPS = VAL_W + 1;
+  localparam int unsigned REM_W = 34;
+
   logic        [NOISE_RATIO_MANT_W-1:0] ratio_mant_q;
   logic        [ NOISE_RATIO_EXP_W-1:0] ratio_exp_q;
   logic                                 ratio_go_q;
   logic        [                  31:0] ratio_plus;
-  logic                                 recip_valid;
-  logic        [            MANT_W-1:0] recip_mant;
-  logic        [                   5:0] recip_shift;
-  logic        [             VAL_W-1:0] recip_mant16;
+  logic        [                  31:0] div_divisor_q;
+  logic        [             REM_W-1:0] div_rem_q;
+  logic        [             REM_W-1:0] div_diff;
+  logic        [         DIV_STEPS-1:0] div_quot_q;
+  logic        [                   4:0] div_count_q;
+  logic                                 div_busy_q;
+  logic                                 div_done_q;
+  logic        [             VAL_W-1:0] inverse;
   logic                                 share_valid_q;
   logic        [           2*VAL_W-1:0] share_q;
-  logic        [                   5:0] share_shift_q;
   logic        [           2*VAL_W-1:0] scaled_share_q;
   logic signed [            EXP_W8-1:0] scaled_exp_q;
 
@@ -154,7 +173,7 @@ module amr_ch_noise
       share_valid_q <= 1'b0;
     end else begin
       ratio_go_q    <= ce_valid && ce_first;
-      share_valid_q <= recip_valid;
+      share_valid_q <= div_done_q;
     end
   end
 
@@ -173,33 +192,55 @@ module amr_ch_noise
     end
   end
 
-  amr_recip #(
-      .IN_W (32),
-      .OUT_W(MANT_W)
-  ) u_recip (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ratio_go_q),
-      .in_x     (ratio_plus),
-      .out_valid(recip_valid),
-      .out_mant (recip_mant),
-      .out_shift(recip_shift)
-  );
+  // Quotient bits of 1 / (1 + q) from 2^0 down to 2^-16
+  assign div_diff = div_rem_q - REM_W'(div_divisor_q);
 
-  // The mantissa lies in (2^16, 2^17], so two bits off leaves 16 bits.
-  assign recip_mant16 = VAL_W'((recip_mant + MANT_W'(2)) >> 2);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_busy_q  <= 1'b0;
+      div_done_q  <= 1'b0;
+      div_count_q <= '0;
+    end else begin
+      div_done_q <= div_busy_q && div_count_q == 5'(DIV_STEPS - 1);
+      if (ratio_go_q) begin
+        div_busy_q  <= 1'b1;
+        div_count_q <= '0;
+      end else if (div_busy_q) begin
+        div_busy_q  <= div_count_q != 5'(DIV_STEPS - 1);
+        div_count_q <= div_count_q + 5'd1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (recip_valid) begin
-      share_q       <= (2 * VAL_W)'(ratio_mant_q) * (2 * VAL_W)'(recip_mant16);
-      share_shift_q <= recip_shift;
+    if (ratio_go_q) begin
+      div_divisor_q <= ratio_plus;
+      div_rem_q     <= REM_W'(1) << 30;
+      div_quot_q    <= '0;
+    end else if (div_busy_q) begin
+      if (!div_diff[REM_W-1]) begin
+        div_rem_q  <= div_diff << 1;
+        div_quot_q <= {div_quot_q[DIV_STEPS-2:0], 1'b1};
+      end else begin
+        div_rem_q  <= div_rem_q << 1;
+        div_quot_q <= {div_quot_q[DIV_STEPS-2:0], 1'b0};
+      end
+    end
+  end
+
+  // A ratio of 0 gives exactly one, held as the largest 16-bit value
+  assign inverse = div_quot_q[DIV_STEPS-1] ? '1 : div_quot_q[VAL_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (div_done_q) begin
+      share_q <= (2 * VAL_W)'(ratio_mant_q) * (2 * VAL_W)'(inverse);
     end
   end
 
   always_ff @(posedge clk) begin
     if (share_valid_q) begin
-      scaled_share_q <= (2 * VAL_W)'(share_q[25:10]) * (2 * VAL_W)'(MEAN_SCALE);
-      scaled_exp_q   <= EXP_W8'(6) - EXP_W8'(share_shift_q) - EXP_W8'(ratio_exp_q);
+      scaled_share_q <= (2 * VAL_W)'(share_q[26:11]) * (2 * VAL_W)'(MEAN_SCALE);
+      scaled_exp_q   <= -EXP_W8'(24) - EXP_W8'(ratio_exp_q);
     end
   end
 
@@ -406,7 +447,7 @@ module amr_ch_noise
   logic unused_signals;
   assign unused_signals = ^{
       smooth_side.k, smooth_side.pilot, ce_beat.pilot, ce_beat.first, ce_beat.last, ce_beat.info,
-      share_q[31:26], share_q[9:0], scaled_share_q[15:0]
+      share_q[31:27], share_q[10:0], scaled_share_q[15:0]
   };
 
 endmodule
