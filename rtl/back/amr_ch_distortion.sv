@@ -58,6 +58,7 @@ module amr_ch_distortion
   logic [  SUM_W-1:0] group_sum_q;
   logic               group_done_q;
   logic [GROUP_W-1:0] group_q;
+  logic               group_outer_q;
 
   assign beat_group = GROUP_W'(residual_active >> $clog2(GROUP_TONES));
   assign beat_first = residual_active[BEAT_GROUP_SHIFT+1:2] == '0;
@@ -65,14 +66,16 @@ module amr_ch_distortion
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_sum_q  <= '0;
-      group_done_q <= 1'b0;
-      group_q      <= '0;
+      group_sum_q   <= '0;
+      group_done_q  <= 1'b0;
+      group_q       <= '0;
+      group_outer_q <= 1'b0;
     end else begin
       group_done_q <= residual_valid && beat_last;
       if (residual_valid) begin
-        group_sum_q <= (beat_first ? '0 : group_sum_q) + SUM_W'(residual_sum);
-        group_q     <= beat_group;
+        group_sum_q   <= (beat_first ? '0 : group_sum_q) + SUM_W'(residual_sum);
+        group_q       <= beat_group;
+        group_outer_q <= outer_group(beat_group);
       end
     end
   end
@@ -113,7 +116,7 @@ module amr_ch_distortion
   always_ff @(posedge clk) begin
     if (group_done_q) begin
       mean_group_q <= group_q;
-      if (outer_group(group_q)) begin
+      if (group_outer_q) begin
         mean_part_a_q <= (SUM_W + 2)'(group_sum_q) + (SUM_W + 2)'(group_sum_q >> 3);
         mean_part_b_q <= (SUM_W + 2)'(group_sum_q >> 6) + (SUM_W + 2)'(group_sum_q >> 9) +
             (SUM_W + 2)'(group_sum_q >> 12);
