@@ -350,11 +350,19 @@ tones failed on seeds 28, 54, 55, 75 and 79 of 100 in the simulator, and
 on the coverage build's own random stream, while none of the 100 failed
 there with the fractional bits. Seed 28 is kept in the seed list for this reason.
 
-Synthesis of the unit alone at the slow corner gives 149,222 cells and
-meets the 2,222 ps clock with 8 ps to spare by the layout estimate. The
-latest path is a micro-rotation stage of a ramp-return rotator, whose
-input width of 20 bits widens every rotator stage by two bits. The gain
+Synthesis of the unit alone at the slow corner gives 173,733 cells and
+meets the 2,222 ps clock with 36 ps to spare by the layout estimate, with
+the noise figures and the distortion table (16,145 cells of them in
+``amr_ch_distortion``). Before them it gave 149,222 cells with 8 ps to
+spare. The latest path is now the difference of a group mean and the
+variance on the way to a tone's distortion. Before, it was a
+micro-rotation stage of a ramp-return rotator, whose input width of 20
+bits widens every rotator stage by two bits. The gain
 multiply of the rotator, which missed the clock by 37 ps at this width, is
 now a carry-save sum with one 32-bit add in the following stage. In the
 pair phase, the zeroing of products from bad stored words was moved from
-the multiply stage to the lane sums. Layout of the whole unit was not run.
+the multiply stage to the lane sums. The CE tones are registered before
+their squares and 1 / (1 + q) is found by restoring division, because the
+squares on the input port and the common reciprocal's Newton step missed
+the clock by 162 and 34 ps in the whole unit. Layout of the whole unit was
+not run.
