@@ -260,6 +260,11 @@ est_ctrl_valid                      t0 + 570
 Requirement                         t0 + 1,000
 ==================================  =============================
 
+Synthesis of the unit alone at the slow corner gives 219,322 cells and
+meets the 2,222 ps clock with 56 ps to spare by the layout estimate, with
+the noise ratio (14,616 cells in ``amr_est_noise``, 5 ps to spare alone,
+at the sum of two lanes' group values). Layout was not run.
+
 The latency is fixed while the common blocks keep their latencies. Every
 stage holds at most one 16x16 multiply or one add of about 32 bits. The
 post stage is a state machine that shares four multipliers, one
