@@ -68,7 +68,7 @@ ctrl_est_coarse       in     12           eps_c, 8 fractional bits
 ctrl_est_acquire      in     1            The pair is that of an acquisition
 eq_est_timing         in     timing_t     Published loop state, rate used
 est_ctrl_valid        out    1            One-cycle pulse with a new result
-est_ctrl_result       out    est_result   Coefficients, step, offsets, checks
+est_ctrl_result       out    est_result   Coefficients, step, offsets, q, checks
 ====================  =====  ===========  ====================================
 
 ``ctrl_est_start``, ``ctrl_est_lower_half``, ``ctrl_est_coarse`` and
