@@ -68,7 +68,7 @@ ctrl_est_coarse       in     12           eps_c, 8 fractional bits
 ctrl_est_acquire      in     1            The pair is that of an acquisition
 eq_est_timing         in     timing_t     Published loop state, rate used
 est_ctrl_valid        out    1            One-cycle pulse with a new result
-est_ctrl_result       out    est_result   Coefficients, step, offsets, checks
+est_ctrl_result       out    est_result   Coefficients, step, offsets, q, checks
 ====================  =====  ===========  ====================================
 
 ``ctrl_est_start``, ``ctrl_est_lower_half``, ``ctrl_est_coarse`` and
@@ -259,6 +259,11 @@ Noise ratio formed                  t0 + 461
 est_ctrl_valid                      t0 + 570
 Requirement                         t0 + 1,000
 ==================================  =============================
+
+Synthesis of the unit alone at the slow corner gives 219,322 cells and
+meets the 2,222 ps clock with 56 ps to spare by the layout estimate, with
+the noise ratio (14,616 cells in ``amr_est_noise``, 5 ps to spare alone,
+at the sum of two lanes' group values). Layout was not run.
 
 The latency is fixed while the common blocks keep their latencies. Every
 stage holds at most one 16x16 multiply or one add of about 32 bits. The
