@@ -382,8 +382,9 @@ the following hold:
 * c(m) is at least twice c(m - 256).
 
 The first path is the earliest candidate, or the strongest path when there
-is none. The report never lies 256 or more samples ahead of the strongest
-path's end.
+is none. A path 256 or more samples ahead lies outside the range, so the
+report never names the sample one segment ahead of the strongest path's
+end. A path 254 or 255 samples ahead is reported at its own end.
 
 The sync is periodic, so an echo d samples behind the strongest path has
 the same sync correlation as a path 256 - d samples ahead of it, and only
@@ -397,22 +398,19 @@ so the sum carries more of the test there.
 Paths less than 8 samples apart are not separated, and the back-off covers
 them.
 
-Both ratios are taken on the detector's metrics, not on the path powers.
-A first path's end is found within one sample (below), so the ends of the
-range are also known to one sample only. At the ports the rule gives the
-following band at 15 dB SNR and above:
+Both ratios are taken on the detector's metrics, not on the path powers. At
+the ports the rule gives the following band at 15 dB SNR and above:
 
-===============================================  ==========================
-Path ahead of the strongest                      Outcome
-===============================================  ==========================
-9 to 254 samples ahead, 1/4 of the strongest     Always taken, and reported
-path's power or more                             when no earlier path is
-                                                 taken
-8 to 255 samples ahead, 1/32 to 1/4, or 7, 8,    Free
-255 or 256 samples ahead at any power
-Below 1/32, or less than 7 or more than 256      Never taken
-samples ahead
-===============================================  ==========================
+=========================================  ================================
+Power of a path 8 to 255 samples ahead     Outcome
+=========================================  ================================
+1/4 of the strongest path's or more        Always taken, and reported
+                                           when no earlier path is taken
+1/32 to 1/4                                Free
+Below 1/32                                 Never reported
+=========================================  ================================
+
+A path less than 8 or 256 or more samples ahead is never reported.
 
 The reported end of the strongest path lies within one sample of its
 arrival, and on an arrival exactly on a sample it is that sample. The
