@@ -358,6 +358,7 @@ package amr_det_tb_pkg;
     longint seen_end      [$];
     int     found;
     int     exact;
+    int     near;
     int     missed;
     int     false_alarm;
     int     late;
@@ -405,6 +406,7 @@ package amr_det_tb_pkg;
                  expect_end[hit], sample_end % LANES, sample_end - expect_end[hit], coarse,
                  expect_eps[hit], latency);
       end
+      if (sample_end >= expect_end[hit] - 1 && sample_end <= expect_end[hit] + 1) near++;
       if (sample_end == expect_end[hit]) exact++;
       else
         $display(

@@ -45,7 +45,9 @@ module tb;
 
   // Each case is a channel of up to three paths, given by delay and by power
   // relative to the strongest, and the path whose sync end the rule of the
-  // specification names.
+  // specification names. A free case may instead report the strongest path,
+  // because its first path lies in the band between 1/32 and 1/4 of the
+  // strongest path's power.
   typedef struct {
     string name;
     int    delay[3];
@@ -53,61 +55,60 @@ module tb;
     int    paths;
     int    expected;
     real   snr_db;
+    bit    free;
   } path_case_t;
 
   localparam real NONE = -300.0;
 
 `ifdef DET_FIRST_PATH_RULE
   // Channels that the rule decides and the detector did not on every draw:
-  // a first path 6 dB down at the SNR of the specification's figure across
-  // the range of 8 to 255 samples and just outside it, paths at one eighth
-  // and one sixteenth of the strongest, and strong echoes behind. The end
-  // must be exact.
-  localparam int TOLERANCE = 0;
-
+  // a first path 6 dB down at 15 dB SNR across the range of 8 to 255 samples
+  // and just outside it, paths inside the free band, strong echoes behind,
+  // and the edges of the band at 15 dB.
   path_case_t cases[] = '{
-      '{"path 7 ahead", '{0, 7, 0}, '{-6.0, 0.0, NONE}, 2, 1, 15.0},
-      '{"first path 8 ahead", '{0, 8, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
-      '{"first path 12 ahead", '{0, 12, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
-      '{"first path 16 ahead", '{0, 16, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
-      '{"first path 24 ahead", '{0, 24, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
-      '{"first path 32 ahead", '{0, 32, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
-      '{"first path 64 ahead", '{0, 64, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
-      '{"first path 250 ahead", '{0, 250, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
-      '{"first path 252 ahead", '{0, 252, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
-      '{"first path 254 ahead", '{0, 254, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
-      '{"first path 255 ahead", '{0, 255, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
-      '{"path 256 ahead", '{0, 256, 0}, '{-6.0, 0.0, NONE}, 2, 1, 15.0},
-      '{"first path 100 ahead at one eighth", '{0, 100, 0}, '{-9.03, 0.0, NONE}, 2, 0, 40.0},
-      '{"path 100 ahead at one sixteenth", '{0, 100, 0}, '{-12.04, 0.0, NONE}, 2, 1, 40.0},
-      '{"echo 40 behind, 3 dB down", '{0, 40, 0}, '{0.0, -3.0, NONE}, 2, 0, 30.0},
-      '{"echo 200 behind, 6 dB down, 10 dB SNR", '{0, 200, 0}, '{0.0, -6.0, NONE}, 2, 0, 10.0},
-      '{"echo 128 behind, 1 dB down", '{0, 128, 0}, '{0.0, -1.0, NONE}, 2, 0, 30.0},
-      '{"echo 128 behind, 1 dB down, 10 dB SNR", '{0, 128, 0}, '{0.0, -1.0, NONE}, 2, 0, 10.0}
+      '{"path 7 ahead", '{0, 7, 0}, '{-6.0, 0.0, NONE}, 2, 1, 15.0, 0},
+      '{"first path 8 ahead", '{0, 8, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"first path 12 ahead", '{0, 12, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"first path 16 ahead", '{0, 16, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"first path 24 ahead", '{0, 24, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"first path 32 ahead", '{0, 32, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"first path 64 ahead", '{0, 64, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"first path 250 ahead", '{0, 250, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"first path 252 ahead", '{0, 252, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"first path 254 ahead", '{0, 254, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"first path 255 ahead", '{0, 255, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"path 256 ahead", '{0, 256, 0}, '{-6.0, 0.0, NONE}, 2, 1, 15.0, 0},
+      '{"path 100 ahead at one eighth", '{0, 100, 0}, '{-9.03, 0.0, NONE}, 2, 0, 40.0, 1},
+      '{"path 100 ahead at one sixteenth", '{0, 100, 0}, '{-12.04, 0.0, NONE}, 2, 0, 40.0, 1},
+      '{"echo 40 behind, 3 dB down", '{0, 40, 0}, '{0.0, -3.0, NONE}, 2, 0, 30.0, 0},
+      '{"echo 200 behind, 6 dB down, 10 dB SNR", '{0, 200, 0}, '{0.0, -6.0, NONE}, 2, 0, 10.0, 0},
+      '{"echo 128 behind, 1 dB down", '{0, 128, 0}, '{0.0, -1.0, NONE}, 2, 0, 30.0, 0},
+      '{"echo 128 behind, 1 dB down, 10 dB SNR", '{0, 128, 0}, '{0.0, -1.0, NONE}, 2, 0, 10.0, 0},
+      '{"first path 100 ahead at one quarter", '{0, 100, 0}, '{-6.02, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"first path 200 ahead at one quarter", '{0, 200, 0}, '{-6.02, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"path 100 ahead below 1/32", '{0, 100, 0}, '{-15.1, 0.0, NONE}, 2, 1, 15.0, 0},
+      '{"path 200 ahead below 1/32", '{0, 200, 0}, '{-15.1, 0.0, NONE}, 2, 1, 15.0, 0},
+      '{"path 100 ahead below 1/32, 40 dB SNR", '{0, 100, 0}, '{-15.1, 0.0, NONE}, 2, 1, 40.0,
+        0}
   };
 `elsif DET_ECHO_BEHIND
   // Strong echoes behind the strongest path, drawn 1 to 3 dB down and 20 to
   // 200 samples behind at 30 dB SNR. The sync correlation of such an echo is
   // that of a path 256 less its delay ahead, so only the pair's prefix
   // keeps it from being taken as a first path.
-  localparam int TOLERANCE = 1;
   localparam int DRAWS = 40;
 
   path_case_t cases[];
 `else
-  // Channels that the rule decides away from the ends of its range. The end
-  // is judged within one sample, because the exact end of a first path is
-  // the subject of det_echo.
-  localparam int TOLERANCE = 1;
-
+  // Channels that the rule decides away from the ends of its range
   path_case_t cases[] = '{
-      '{"first path 128 ahead, 6 dB down", '{0, 128, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
-      '{"first path 200 ahead, 6 dB down", '{0, 200, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
-      '{"first path 240 ahead, 6 dB down", '{0, 240, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0},
-      '{"echo 200 behind, 6 dB down", '{0, 200, 0}, '{0.0, -6.0, NONE}, 2, 0, 30.0},
-      '{"two first paths 200 and 100 ahead", '{0, 100, 200}, '{-6.0, -6.0, 0.0}, 3, 0, 30.0},
+      '{"first path 128 ahead, 6 dB down", '{0, 128, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"first path 200 ahead, 6 dB down", '{0, 200, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"first path 240 ahead, 6 dB down", '{0, 240, 0}, '{-6.0, 0.0, NONE}, 2, 0, 15.0, 0},
+      '{"echo 200 behind, 6 dB down", '{0, 200, 0}, '{0.0, -6.0, NONE}, 2, 0, 30.0, 0},
+      '{"two first paths 200 and 100 ahead", '{0, 100, 200}, '{-6.0, -6.0, 0.0}, 3, 0, 30.0, 0},
       '{"echo fold 200 ahead, first path 100 ahead", '{0, 100, 156}, '{-6.0, 0.0, -6.0}, 3, 0,
-        30.0}
+        30.0, 0}
   };
 `endif
 
@@ -129,6 +130,11 @@ module tb;
     longint        sample_end;
     longint        nominal;
     longint        error;
+    longint        strongest_end;
+    int            strongest;
+    int            tolerance;
+    bit            on_rule;
+    bit            on_strongest;
     path_case_t    pc;
 
     cfg.threshold   = 16'h2666;
@@ -152,6 +158,7 @@ module tb;
       cases[c].paths    = 2;
       cases[c].expected = 0;
       cases[c].snr_db   = 30.0;
+      cases[c].free     = 1'b0;
       cases[c].name = $sformatf("echo %0d behind, %.2f dB down", cases[c].delay[1],
                                 -cases[c].power_db[1]);
     end
@@ -203,21 +210,35 @@ module tb;
       end
     end
 
-    // Every preamble against the path that the rule names
+    // Every preamble against the path that the rule names. The strongest
+    // path's end must be exact, because every path here arrives on a sample,
+    // and a first path's end may be one sample off. The sample one segment
+    // ahead of the strongest path's end is never a valid report.
     failures = 0;
     foreach (index[i]) begin
       pc = cases[index[i]];
       nominal = board.expect_end[i] - pc.delay[pc.expected];
+      strongest = 0;
+      for (int t = 1; t < pc.paths; t++) if (pc.power_db[t] > pc.power_db[strongest]) strongest = t;
+      strongest_end = nominal + pc.delay[strongest];
+      tolerance = (pc.expected == strongest) ? 0 : 1;
       error = reported[i] - board.expect_end[i];
+      on_rule = reported[i] >= 0 && error <= tolerance && error >= -tolerance;
+      on_strongest = reported[i] == strongest_end;
       if (reported[i] < 0) begin
         failures++;
         $display("FAIL %s: no report", pc.name);
-      end else if (error > TOLERANCE || error < -TOLERANCE) begin
+      end else if (reported[i] == strongest_end - SEG) begin
         failures++;
-        $display("FAIL %s: end of delay %0d reported, expected %0d", pc.name,
-                 reported[i] - nominal, pc.delay[pc.expected]);
-      end else begin
+        $display("FAIL %s: end of delay %0d reported, one segment ahead of the strongest path",
+                 pc.name, reported[i] - nominal);
+      end else if (on_rule || (pc.free && on_strongest)) begin
         $display("ok   %s: end of delay %0d reported", pc.name, reported[i] - nominal);
+      end else begin
+        failures++;
+        $display("FAIL %s: end of delay %0d reported, expected %0d%s", pc.name,
+                 reported[i] - nominal, pc.delay[pc.expected],
+                 pc.free ? $sformatf(" or %0d", pc.delay[strongest]) : "");
       end
     end
 

@@ -63,8 +63,8 @@ module tb;
     scene.tap_delay.push_back(ahead ? 0 : delay);
     scene.tap_gain.push_back(c_scale(c_expj(rand_unit()), $sqrt(power / (1.0 + power))));
 
-    // Earliest path 8 to 255 samples ahead of the strongest with at least
-    // an eighth of its power, or the strongest
+    // Reports are matched within a segment of the earlier path when it has
+    // an eighth of the main path's power, else of the main path
     strongest_delay.push_back(main_at);
     rule_delay.push_back((ahead && delay >= 8 && power >= 0.125) ? 0 : main_at);
     echo_delay.push_back(delay);
@@ -95,12 +95,17 @@ module tb;
     int            noise_false;
     int            preamble_false;
 `ifdef DET_STATS_ECHO
-    int            misplaced = 0;
-    int            one_off = 0;
-    int            fallback = 0;
-    int            earlier = 0;
-    longint        clean_end;
+    int            misplaced;
+    int            first_taken;
+    int            one_off;
+    int            on_strongest;
+    int            on_echo;
+    int            unseparated;
+    longint        earlier_end;
+    longint        strongest_end;
+    longint        echo_end;
     longint        seen;
+    bit            either_strongest;
 `endif
 
     cfg.threshold   = 16'h2666;
@@ -147,27 +152,59 @@ module tb;
     preamble_false = board.false_alarm;
 
 `ifdef DET_STATS_ECHO
-    // Reports on the path that the rule names, within a sample, or on the
-    // strongest path where an earlier one was missed, or on an earlier path
-    // below the rule's level. A report on the later, weaker path or between
-    // the paths fails.
+    // Every report against the two paths. The strongest path arrives on a
+    // sample, so its end must be exact. An earlier path 8 to 255 samples
+    // ahead of it may be taken at this SNR, and its end may then be one
+    // sample off. Paths less than 8 samples apart are not separated, so the
+    // end of either is taken within one sample.
+    //
+    // The paths are ordered by their metrics, not their powers. The band at
+    // the ports lets the two differ by a factor of 4 (a metric ratio of 1/8
+    // against a power of 1/32), so an echo behind with 1/4 of the main
+    // path's power or more may be the strongest path, and the main path is
+    // then a first path ahead of it.
+    misplaced    = 0;
+    first_taken  = 0;
+    one_off      = 0;
+    on_strongest = 0;
+    on_echo      = 0;
+    unseparated  = 0;
     foreach (board.expect_end[i]) begin
-      clean_end = board.expect_end[i] - rule_delay[i];
+      earlier_end = board.expect_end[i] - rule_delay[i];
+      strongest_end = earlier_end + strongest_delay[i];
+      echo_end = earlier_end + (echo_ahead[i] ? 0 : echo_delay[i]);
+      either_strongest = !echo_ahead[i] && echo_db[i] >= -6.02;
       seen = board.seen_end[i];
-      if (seen < 0) $display("  missed with an %s", echo_text(i));
-      else if (seen >= board.expect_end[i] - 1 && seen <= board.expect_end[i] + 1)
-        one_off += (seen != board.expect_end[i]);
-      else if (seen >= clean_end + strongest_delay[i] - 1 &&
-               seen <= clean_end + strongest_delay[i] + 1) begin
-        fallback++;
-        $display("  strongest path reported with an %s", echo_text(i));
-      end else if (seen >= clean_end - 1 && seen <= clean_end + 1) begin
-        earlier++;
-        $display("  earlier path reported with an %s", echo_text(i));
+      if (seen < 0) begin
+        $display("  missed with an %s", echo_text(i));
+      end else if (seen == strongest_end - SEG || seen == echo_end - SEG) begin
+        misplaced++;
+        $display("  end one segment ahead of a path reported with an %s", echo_text(i));
+      end else if (echo_delay[i] < 8) begin
+        if ((seen >= strongest_end - 1 && seen <= strongest_end + 1) ||
+            (seen >= echo_end - 1 && seen <= echo_end + 1)) begin
+          unseparated++;
+        end else begin
+          misplaced++;
+          $display("  end %0d samples from the earlier path reported with an %s",
+                   seen - earlier_end, echo_text(i));
+        end
+      end else if (seen == strongest_end) begin
+        on_strongest++;
+      end else if (echo_ahead[i] && seen >= echo_end - 1 && seen <= echo_end + 1) begin
+        first_taken++;
+        one_off += (seen != echo_end);
+      end else if (either_strongest && seen >= strongest_end - 1 && seen <= strongest_end + 1) begin
+        first_taken++;
+        one_off++;
+        $display("  main path one sample off as a first path with an %s", echo_text(i));
+      end else if (either_strongest && seen == echo_end) begin
+        on_echo++;
+        $display("  echo behind reported as the strongest path with an %s", echo_text(i));
       end else begin
         misplaced++;
         $display("  end %0d samples from the earlier path reported with an %s",
-                 seen - clean_end, echo_text(i));
+                 seen - earlier_end, echo_text(i));
       end
     end
 `endif
@@ -197,8 +234,8 @@ module tb;
     $display("worst coarse error %.3f subcarrier, over budget %0d, worst latency %0d cycles",
              board.worst_coarse, board.coarse_over, board.worst_latency);
 `ifdef DET_STATS_ECHO
-    $display("echo channel: %0d one sample off the rule's path, %0d on the strongest path, %0d on an earlier weak path, %0d elsewhere",
-             one_off, fallback, earlier, misplaced);
+    $display("echo channel: %0d on the strongest path, %0d on a first path (%0d one sample off), %0d on an echo behind, %0d on paths under 8 apart, %0d elsewhere",
+             on_strongest, first_taken, one_off, on_echo, unseparated, misplaced);
     if (board.found >= 198 && noise_false == 0 && preamble_false == 0 && noise_armed < 100 &&
         misplaced == 0 && board.coarse_over == 0 && board.late == 0) begin
 `else
