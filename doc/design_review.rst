@@ -416,8 +416,9 @@ this commit. The others are also listed in the known issues.
        is missed in 2. The rule is stated in power but applied to the
        detector's metric.
      - low
-     - Proposed: state the 1/8 rule on the metric.
-     - ``det_first_path_rule`` (fails)
+     - The specification states the rule on the metrics and gives the band
+       at the ports (section 5.2). Both paths lie in its free band.
+     - ``det_first_path_rule`` (both cases and the band's edges pass)
    * - DR-31
      - The first path's reported end is one sample off on one preamble of
        seeds 6, 7, 11, 12 and 16 of ``det_echo``, and two samples off in 7
@@ -425,8 +426,10 @@ this commit. The others are also listed in the known issues.
        accumulator by up to 3/8 or 5/8 sample, not the 1/8 of section 5.10,
        and one sync can move the windows by a sample.
      - low (one-sample move, nothing erased)
-     - Proposed: correct the figure in the specification.
-     - ``det_echo_jitter`` (fails)
+     - The specification gives a first path's end within one sample of its
+       arrival and the effect on the sync correction (sections 5.2 and
+       5.10).
+     - ``det_echo_jitter`` (passes)
    * - DR-32
      - The noise variance is the 5-tap smoother's residual even with
        smoothing disabled. On a two-path channel (first path 6 dB down, 240

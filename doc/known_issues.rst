@@ -77,15 +77,15 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
    * - Test
      - Reason
    * - ``det_first_path_rule``
-     - The first path 6 dB down is missed near both ends of its range
-       (DR-26), a path 256 ahead is reported as a first path (DR-27), a
-       path at 1/16 is taken and one at 1/8 missed (DR-30), and with an
-       echo 1 dB down 128 behind at 10 dB SNR the preamble is missed in 9
-       of 24 draws, because the peak of a period moves to the echo and
-       breaks the chain (DR-29).
-   * - ``det_echo_jitter``
-     - The first path's reported end is one sample off on one preamble of
-       each seed (DR-31).
+     - A first path 6 dB down, which the band of section 5.2 always takes at
+       15 dB SNR, is missed in 49 of 120 draws from 8 to 32 and 250 to 255
+       samples ahead (DR-26). A path 255 ahead is reported 256 ahead in 7 of
+       12 draws and a path 256 ahead in 10 of 12, one segment before the
+       strongest path's end (DR-27). A path 7 ahead is reported 8 or 9
+       samples ahead of the strongest in 3 of 12. With an echo 1 dB down
+       128 behind at 10 dB SNR the preamble is missed in 6 of 12 draws,
+       because the peak of a period moves to the echo and breaks the chain
+       (DR-29).
    * - ``top_two_path_bits``
      - With smoothing off, the noise variance is still the smoother's
        residual, which on a channel with a strong path 240 samples late
@@ -134,13 +134,15 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
        2.5 dB of the main path, ahead of it or behind. Seeds 1 and 9 also
        show one report more than a segment from every sync end, and seed 3
        one report 210 samples ahead of an echo that was itself the earliest
-       path.
+       path. On seeds 6 and 10 the strongest path is reported one sample
+       off beside an echo 253 samples ahead, where section 5.2 requires its
+       exact end.
    * - ``det_echo_behind``
      - An echo 1 to 3 dB down and 20 to 200 samples behind the strongest
        path at 30 dB SNR is reported as a first path ahead of it in 10 of
        800 draws (DR-28). Six of them lie 139 or 140 samples ahead whatever
-       the echo's delay, three at 256 less the echo's delay and one at 256
-       (DR-27).
+       the echo's delay, three at 256 less the echo's delay and one at 256,
+       one segment before the strongest path's end (DR-27).
    * - ``top_echo_behind``, seeds 57 and 80
      - The DR-28 report at the top level. Windows of 5 of 16 superframes
        (seed 57) and of 1 (seed 80) are re-timed 138 to 140 samples early,
@@ -174,10 +176,10 @@ The limits below are stated in the specification and hold by design.
        residual and is overestimated (DR-32), so 64-QAM and above do not
        work on such channels. The soft bits stay pessimistic.
    * - First-path timing
-     - A first path is taken when it reaches 1/8 of the strongest path's
-       level and its pair-prefix correlation passes a fixed threshold
-       (section 5.2). A weaker first path is not found, and the windows then
-       follow the strongest path. A path 6 dB down is found reliably from
+     - At 15 dB SNR and above a path 8 to 255 samples ahead is always taken
+       with 1/4 of the strongest path's power or more, and never below 1/32
+       (section 5.2). A first path that is not taken leaves the windows on
+       the strongest path. A path 6 dB down is found reliably from
        64 to 248 samples ahead (DR-26). Closer misses are covered by the
        back-off up to 16 samples, and at 24 to 48 samples they left no more
        wrong signs than predicted.

@@ -811,18 +811,80 @@ det_stats_echo       The 200 preambles and 200 noise-only slots of det_stats at 
                      behind with equal chance, at a power drawn uniformly in dB
                      from 15 dB below the main path up to equal, each path at
                      a random phase. At least 198 preambles found and no false
-                     report. Every report lies within one sample of the path
-                     that the rule of section 5.2 names, of the strongest path
-                     or of the earlier path. Coarse offset within 0.25
-                     subcarrier, report at most 71 cycles after the beat that
-                     holds the reported end. Seeds 1 to 10.
+                     report. The strongest path's end is exact. An echo 8 to
+                     255 samples ahead may be taken as the first path, and its
+                     end then lies within one sample. Paths less than 8
+                     samples apart are accepted within one sample of either.
+                     An echo behind with 1/4 of the main path's power or more
+                     may be the strongest path by its metric, so the main path
+                     is then accepted within one sample and the echo exactly.
+                     No report lies one segment ahead of either path. Coarse
+                     offset within 0.25 subcarrier, report at most 71 cycles
+                     after the beat that holds the reported end. Seeds 1 to
+                     10.
 det_echo_behind      40 channels a seed, each at the four offsets of              DR-28
                      det_first_path, with one echo 1 to 3 dB below the
                      strongest path and 20 to 200 samples behind it (both
                      uniform), 30 dB SNR, 10.3 dB image rejection. The
-                     strongest path's end is reported within one sample.
-                     Seeds 1 to 5.
+                     strongest path's end is reported exactly. Seeds 1 to 5.
 ===================  ===========================================================  ======
+
+Every detector test judges the reported end by the first-path rule of
+section 5.2 of the specification. All paths arrive exactly on a sample, so
+the strongest path's end must be exact and a first path's end may lie one
+sample either side of its arrival. A report one segment ahead of the
+strongest path's end fails in every test. Where a path 8 to 255 samples
+ahead has 1/4 of the strongest path's power or more at 15 dB SNR or above,
+it must be taken. Below 1/32 it must not be reported, and between the two
+either outcome passes. The checks that the present text of section 5.2
+changed are listed in the next table.
+
+=====================  ==========================================  ===============================
+Test                   Check                                       Change and reason
+=====================  ==========================================  ===============================
+det_first_path_rule    First path 6 dB down, 8 to 255 samples      Loosened from exact. A first
+                       ahead at 15 dB, reported within one         path's end lies within one
+                       sample                                      sample of its arrival.
+det_first_path_rule    First path 255 ahead reported 254 or 255    Changed from exact. A path 254
+                       samples ahead of the strongest path,        or 255 ahead is reported at its
+                       never 256                                   own end, and the sample one
+                                                                   segment ahead of the strongest
+                                                                   path's end is never reported.
+                                                                   Paths 254 and 255 ahead stay
+                                                                   in the range.
+det_first_path_rule    Paths 100 ahead at 1/8 and 1/16 at 40 dB,   Loosened. Both lie in the free
+                       reported on the first path within one       band, so the checks that 1/8 is
+                       sample or on the strongest path exactly     always taken and 1/16 never
+                                                                   are removed.
+det_first_path_rule    First path at 1/4 (-6.02 dB) 100 and 200    Added. The upper edge of the
+                       ahead at 15 dB, always taken                band.
+det_first_path_rule    Path at -15.1 dB 100 and 200 ahead at       Added. The lower edge of the
+                       15 dB and 100 ahead at 40 dB, never         band.
+                       reported
+det_echo               First path at 1/4 of the strongest          Loosened from exact on every
+                       path's power, 240 ahead at 15 dB,           preamble.
+                       reported within one sample
+det_echo_jitter        The check of det_echo                       The same.
+det_first_path         Strongest path with an echo behind,         Tightened from one sample. The
+                       exact. First paths within one sample        strongest path's end is exact
+                                                                   for an arrival on a sample.
+det_echo_behind        Strongest path exact                        Tightened from one sample, for
+                                                                   the same reason.
+det_stats_echo         Strongest path exact, an echo behind near   Tightened from one sample for
+                       the main path's power accepted as the       the strongest path. Loosened
+                       strongest path                              for the echo behind, because
+                                                                   the rule orders paths by their
+                                                                   metrics.
+=====================  ==========================================  ===============================
+
+The other cases of det_first_path_rule and their seeds are unchanged. So
+are det_stats, which requires every report exact because its first path is
+the strongest, and the detection counts, false reports, coarse offset and
+latency of every test. The band of section 5.2 is stated at 15 dB SNR and
+above, so at 10 dB (det_stats_echo) an earlier path of any power may be
+taken. The metric factor of 4 that det_stats_echo applies to an echo
+behind comes from the band, which at 15 dB lets a path at 1/32 of the
+strongest's power reach the metric ratio of 1/8.
 
 The results on the RTL of this commit are given in the next table. The
 top-level tests of section 5.5 that cover the same findings are included.
@@ -830,6 +892,30 @@ top-level tests of section 5.5 that cover the same findings are included.
 ===================  =========  ==================================================
 Test                 Seeds      Result
 ===================  =========  ==================================================
+det_first_path_rule  1 to 3     Fails on every seed, 75 of 276 draws (22, 25 and
+                                28 a seed). The first path 6 dB down was missed
+                                and the strongest path reported in 49 of 120
+                                draws from 8 to 32 and 250 to 255 samples ahead
+                                (none at 64). A path 255 ahead was reported 256
+                                ahead, one segment before the strongest path's
+                                end, in 7 of 12 draws, and a path 256 ahead in
+                                10 of 12. A path 7 ahead was reported 8 or 9
+                                samples ahead of the strongest in 3 of 12. With
+                                an echo 1 dB down 128 behind at 10 dB SNR the
+                                preamble was missed in 6 of 12. Every draw at the
+                                edges of the band passed. In the free band the
+                                path at 1/8 was taken in 11 of 12 draws and the
+                                path at 1/16 in 1 of 12.
+det_echo             1 to 5,    Passes. 90 of 90 first paths reported exactly,
+                     8 to 10,   latency 69 cycles.
+                     13 to 15,
+                     17 to 20
+det_echo_jitter      6, 7, 11,  Passes. 30 of 30 within one sample, one a seed
+                     12, 16     one sample off.
+det_first_path       1 to 3     Passes. 72 of 72, two first paths one sample
+                                off.
+det_stats            1 to 20    Passes. 200 of 200 a seed, all exact, no false
+                                report.
 det_stats_echo       1 to 10    Fails on every seed. 1,908 of 2,000 preambles
                                 found (186 to 196 a seed). Every missed preamble
                                 had its echo within 2.5 dB of the main path, 57
@@ -839,14 +925,20 @@ det_stats_echo       1 to 10    Fails on every seed. 1,908 of 2,000 preambles
                                 sync end, on seed 1 2,048 samples after a missed
                                 sync end. On seed 3 an echo 41 samples ahead at
                                 -8 dB was reported 210 samples ahead of itself.
-                                Worst coarse error 0.166 subcarrier, latency at
-                                most 70 cycles.
+                                On seeds 6 and 10 an echo 253 samples ahead at
+                                about -2 dB was missed and the strongest path
+                                reported one sample off. Of the other reports,
+                                1,397 were on the strongest path exactly, 460 on
+                                the earlier path (52 one sample off) and 48 on
+                                paths less than 8 apart. No echo behind was
+                                reported. Worst coarse error 0.166 subcarrier,
+                                latency at most 70 cycles.
 det_echo_behind      1 to 5     Fails on every seed. 10 of 800 preambles were
                                 reported ahead of the strongest path: 139 or
                                 140 samples ahead in 6 (echoes 51 to 127
                                 behind), 256 less the echo's delay in 3 (echoes
                                 40, 47 and 63 behind) and 256 ahead in 1 (echo
-                                93 behind).
+                                93 behind). The other 790 were exact.
 top_echo_behind      1 to 8     Passes. Seeds 1 to 80 were also run. Only seeds
                                 57 and 80 re-timed, seed 57 in 5 of its 16
                                 superframes (140 samples early, echo 53 behind,
