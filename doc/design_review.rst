@@ -442,7 +442,7 @@ are also listed in the known issues.
        one-sample window move that follows. Every draw of ``det_echo`` and
        ``det_echo_jitter`` lies within one sample. A path 7 ahead was
        reported 9 ahead in 1 of 12 draws of ``det_first_path_rule``.
-     - ``det_echo_jitter`` (exact check now free), ``det_echo``
+     - ``det_echo_jitter``, ``det_echo`` (both pass)
    * - DR-32
      - The noise variance is the 5-tap smoother's residual even with
        smoothing disabled. On a two-path channel (first path 6 dB down, 240

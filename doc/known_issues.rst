@@ -77,17 +77,16 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
    * - Test
      - Reason
    * - ``det_first_path_rule``
-     - Fails on seeds 1 to 3 (10, 17 and 17 of 72 draws). A first path
-       6 dB down is missed in 3 to 5 of 12 draws at 8, 12, 16 and 32
-       samples ahead (DR-26), the preamble is missed in 2 of 12 draws with
-       an echo 1 dB down 128 behind at 10 dB SNR (DR-29), and a first path
-       255 ahead in 1 of 12. The other failing draws lie one sample off or
-       concern paths at 1/8 and 1/16 and at 7 and 256 samples ahead, which
-       section 5.2 now leaves free, and the test still checks them exactly.
-   * - ``det_echo_jitter``
-     - One preamble of seeds 6, 11, 12 and 16 is reported one sample off
-       the first path. Section 5.2 now allows one sample (DR-31), and the
-       test still checks the end exactly.
+     - Fails on seeds 1 to 3 (5, 11 and 9 of 92 draws). A first path 6 dB
+       down is missed and the strongest path reported in 16 of 60 draws
+       from 8 to 32 samples ahead and in 1 of 12 at 255 (DR-26), and no
+       sync is reported in 1 of 12 at 254. A path 7 ahead is reported 8 or
+       9 ahead in 4 of 12 draws, and a path 256 ahead is reported 255 ahead
+       in 1 of 12. With an echo 1 dB down 128 behind at 10 dB SNR the
+       preamble is missed in 2 of 12 draws (DR-29). The test holds paths 7,
+       8, 255 and 256 ahead to the band stated when it was written, which
+       the present text of section 5.2 leaves free (section 5.6 of the
+       verification plan).
    * - ``top_two_path_bits``
      - With smoothing off, the noise variance is still the smoother's
        residual, which on a channel with a strong path 240 samples late
@@ -131,16 +130,19 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
        this moved (k = 4) is erased by the DC guard.
    * - ``det_stats_echo``
      - At 10 dB SNR over one echo within the prefix, 195 to 200 of 200
-       preambles are found on seeds 1 to 10, and seeds 1, 3, 5 and 7 stay
-       below the 198 of the specification (DR-29). Seeds 4, 5, 7, 8 and 9
-       each show one report that is neither on the rule's path nor on the
-       strongest path, and seed 10 two false reports. Seeds 2 and 6 pass.
+       preambles are found on seeds 1 to 10, and seeds 1, 2 and 4 stay
+       below the 198 of the specification (DR-29). Seeds 3, 4, 6, 7 and 8
+       show reports on neither path: 210 samples ahead of an echo that was
+       the earliest path, 26 or 5 samples ahead of a first path, and 9
+       samples ahead of the main path with an echo 247 behind. Seed 9 shows
+       two false reports 2,048 samples apart, and seed 6 a coarse offset
+       0.271 subcarrier off at -4.49. Seeds 5 and 10 pass.
    * - ``det_echo_behind``
      - Seven of 800 draws fail on seeds 1 to 4. Three echoes 1 to 2 dB down
        about 193 samples behind are reported as a first path 63 or 64
        ahead (DR-28). In four draws with an echo 1.1 to 2.6 dB down 31 to
        40 samples behind, no sync is reported. The cause of these misses
-       was not found. The reports 139 to 140 and 256 samples ahead are gone.
+       was not found. Seed 5 passes.
    * - ``top_echo_behind``, seeds 57 and 80
      - The DR-28 report at the top level. Windows of 5 of 16 superframes
        (seed 57) and of 1 (seed 80) are re-timed 138 to 140 samples early,
@@ -174,10 +176,9 @@ The limits below are stated in the specification and hold by design.
        residual and is overestimated (DR-32), so 64-QAM and above do not
        work on such channels. The soft bits stay pessimistic.
    * - First-path timing
-     - A first path is taken when it reaches 1/8 of the strongest path's
-       level and its pair-prefix correlation passes a fixed threshold
-       (section 5.2). A weaker first path is not found, and the windows then
-       follow the strongest path. A path 6 dB down is found reliably from
+     - At 15 dB SNR and above a path ahead of the strongest is taken with
+       1/4 of its power or more and never below 1/32 (section 5.2). A first
+       path that is not taken leaves the windows on the strongest path. A path 6 dB down is found reliably from
        64 to 248 samples ahead (DR-26). Closer misses are covered by the
        back-off up to 16 samples, and at 24 to 48 samples they left no more
        wrong signs than predicted.

@@ -836,7 +836,7 @@ sample either side of its arrival. A report one segment ahead of the
 strongest path's end fails in every test. Where a path 8 to 255 samples
 ahead has 1/4 of the strongest path's power or more at 15 dB SNR or above,
 it must be taken. Below 1/32 it must not be reported, and between the two
-either outcome passes. The checks that the present text of section 5.2
+either outcome passes. The checks that the first-path rule of section 5.2
 changed are listed in the next table.
 
 =====================  ==========================================  ===============================
@@ -886,59 +886,71 @@ taken. The metric factor of 4 that det_stats_echo applies to an echo
 behind comes from the band, which at 15 dB lets a path at 1/32 of the
 strongest's power reach the metric ratio of 1/8.
 
+The present text of section 5.2 takes a path at 1/4 or more always only
+from 9 to 254 samples ahead, and leaves paths 7, 8, 255 and 256 samples
+ahead free at any power. det_first_path_rule has not been changed to it. It
+still requires the first path 6 dB down at 8 and 255 samples ahead to be
+taken and paths 7 and 256 ahead to leave the strongest path's end, as the
+band read when these checks were set. Ten of its failing draws below fall
+on these four cases only.
+
 The results on the RTL of this commit are given in the next table. The
 top-level tests of section 5.5 that cover the same findings are included.
 
 ===================  =========  ==================================================
 Test                 Seeds      Result
 ===================  =========  ==================================================
-det_first_path_rule  1 to 3     Fails on every seed, 75 of 276 draws (22, 25 and
-                                28 a seed). The first path 6 dB down was missed
-                                and the strongest path reported in 49 of 120
-                                draws from 8 to 32 and 250 to 255 samples ahead
-                                (none at 64). A path 255 ahead was reported 256
-                                ahead, one segment before the strongest path's
-                                end, in 7 of 12 draws, and a path 256 ahead in
-                                10 of 12. A path 7 ahead was reported 8 or 9
-                                samples ahead of the strongest in 3 of 12. With
-                                an echo 1 dB down 128 behind at 10 dB SNR the
-                                preamble was missed in 6 of 12. Every draw at the
-                                edges of the band passed. In the free band the
-                                path at 1/8 was taken in 11 of 12 draws and the
-                                path at 1/16 in 1 of 12.
+det_first_path_rule  1 to 3     Fails on every seed, 25 of 276 draws (5, 11 and
+                                9 a seed). The first path 6 dB down was missed
+                                and the strongest path reported in 16 of 60
+                                draws from 8 to 32 samples ahead and in 1 of 12
+                                at 255, and no sync was reported in 1 of 12 at
+                                254. A path 7 ahead was reported 8 or 9 samples
+                                ahead of the strongest in 4 of 12 draws, and a
+                                path 256 ahead 255 ahead in 1 of 12. With an
+                                echo 1 dB down 128 behind at 10 dB SNR the
+                                preamble was missed in 2 of 12. Every draw at
+                                the edges of the band passed. In the free band
+                                the path at 1/8 was taken in 5 of 12 draws and
+                                the path at 1/16 in none.
 det_echo             1 to 5,    Passes. 90 of 90 first paths reported exactly,
                      8 to 10,   latency 69 cycles.
                      13 to 15,
                      17 to 20
-det_echo_jitter      6, 7, 11,  Passes. 30 of 30 within one sample, one a seed
-                     12, 16     one sample off.
+det_echo_jitter      6, 7, 11,  Passes. 30 of 30 within one sample, one
+                     12, 16     preamble one sample off on seeds 6, 11, 12 and
+                                16.
 det_first_path       1 to 3     Passes. 72 of 72, two first paths one sample
                                 off.
 det_stats            1 to 20    Passes. 200 of 200 a seed, all exact, no false
-                                report.
-det_stats_echo       1 to 10    Fails on every seed. 1,908 of 2,000 preambles
-                                found (186 to 196 a seed). Every missed preamble
-                                had its echo within 2.5 dB of the main path, 57
-                                ahead and 35 behind, 6 to 250 samples apart. No
-                                report in the noise slots. One report on each of
-                                seeds 1 and 9 lay more than a segment from every
-                                sync end, on seed 1 2,048 samples after a missed
-                                sync end. On seed 3 an echo 41 samples ahead at
-                                -8 dB was reported 210 samples ahead of itself.
-                                On seeds 6 and 10 an echo 253 samples ahead at
-                                about -2 dB was missed and the strongest path
-                                reported one sample off. Of the other reports,
-                                1,397 were on the strongest path exactly, 460 on
-                                the earlier path (52 one sample off) and 48 on
-                                paths less than 8 apart. No echo behind was
-                                reported. Worst coarse error 0.166 subcarrier,
-                                latency at most 70 cycles.
-det_echo_behind      1 to 5     Fails on every seed. 10 of 800 preambles were
-                                reported ahead of the strongest path: 139 or
-                                140 samples ahead in 6 (echoes 51 to 127
-                                behind), 256 less the echo's delay in 3 (echoes
-                                40, 47 and 63 behind) and 256 ahead in 1 (echo
-                                93 behind). The other 790 were exact.
+                                report, worst coarse error 0.112 subcarrier.
+det_stats_echo       1 to 10    Fails on seeds 1 to 4 and 6 to 9, passes on 5
+                                and 10. 1,981 of 2,000 preambles found (195 to
+                                200 a seed), below 198 on seeds 1, 2 and 4.
+                                Every missed preamble but one had its echo
+                                within 2.5 dB of the main path (16 ahead and 3
+                                behind, the other 5.2 dB down 39 behind). No
+                                report in the noise slots. Seed 9 shows two
+                                false reports 2,048 samples apart. Five reports
+                                lay on neither path: 210 samples ahead of an
+                                earliest echo 41 ahead (seed 3), 26 and 5
+                                samples ahead of a first path (seeds 4, 7 and
+                                8), and 9 samples ahead of the main path with
+                                an echo 0.7 dB down 247 behind (seed 6). On seed
+                                6 the coarse offset for -4.49 was -4.219, over
+                                the 0.25 subcarrier limit. Of the other
+                                reports, 1,389 were on the strongest path
+                                exactly, 539 on the earlier path (68 one sample
+                                off, three of them on a main path with an echo
+                                1.1 to 6.0 dB down 251 to 254 behind) and 48 on
+                                paths less than 8 apart. Latency at most 71
+                                cycles.
+det_echo_behind      1 to 5     Fails on seeds 1 to 4, passes on 5. 7 of 800
+                                draws fail. Echoes 1.2 to 1.9 dB down 192 to
+                                194 behind were reported 63 or 64 samples ahead
+                                of the strongest path in 3, and no sync was
+                                reported in 4 with echoes 1.1 to 2.6 dB down 31
+                                to 40 behind. The other 793 were exact.
 top_echo_behind      1 to 8     Passes. Seeds 1 to 80 were also run. Only seeds
                                 57 and 80 re-timed, seed 57 in 5 of its 16
                                 superframes (140 samples early, echo 53 behind,

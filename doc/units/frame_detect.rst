@@ -311,50 +311,54 @@ Test                      Conditions                                      Result
                                                                           noise
 ``det_echo``              Six preambles over two paths 240 samples        6 of 6 on each of seeds 1 to 5,
                           apart, the later one 6 dB stronger, 15 dB SNR,  8 to 10, 13 to 15 and 17 to 20,
-                          10.3 dB image rejection                         all exact on the first path,
-                                                                          latency 69
-``det_echo_jitter``       The scenario of ``det_echo`` on seeds 6, 7,     6 of 6 on each seed, within one
-                          11, 12 and 16                                   sample. Fails its exact check on
-                                                                          one preamble of seeds 6, 11, 12
-                                                                          and 16
+                          10.3 dB image rejection. The first path's end   all exact, latency 69
+                          must lie within one sample
+``det_echo_jitter``       The scenario of ``det_echo`` on seeds 6, 7,     6 of 6 on each seed within one
+                          11, 12 and 16                                   sample, one preamble one sample
+                                                                          off on seeds 6, 11, 12 and 16
 ``det_first_path``        Two candidates, an echo's fold lobe older than  Passes on seeds 1 to 3
                           a true first path, echoes 6 dB down 200 behind
                           and 3 dB down 40 behind at 30 dB, first paths
                           128, 200 and 240 ahead at 15 dB
-``det_first_path_rule``   A first path 6 dB down at every spacing from 7  Fails, 10, 17 and 17 of 72
-                          to 256, paths at 1/8 and 1/16, strong echoes    draws on seeds 1 to 3 (table
-                          behind, an echo 1 dB down 128 behind at 10 dB   below)
+``det_first_path_rule``   A first path 6 dB down at every spacing from 7  Fails, 5, 11 and 9 of 92 draws
+                          to 256, paths at 1/8 and 1/16 in the free       on seeds 1 to 3 (table below)
+                          band, paths at the edges of the band, strong
+                          echoes behind, an echo 1 dB down 128 behind
+                          at 10 dB
 ========================  ==============================================  ================================
 
 Each preamble starts at a random sample, so the sync end falls in every
-lane. 240 samples is the largest spacing that the default back-off of 16
-samples leaves inside the 256-sample prefix.
+lane. Every path arrives on a sample, so the strongest path's end must be
+exact and a first path's end may lie one sample off. 240 samples is the
+largest spacing that the default back-off of 16 samples leaves inside the
+256-sample prefix.
 
 The draws of ``det_first_path_rule`` on seeds 1 to 3 (four offsets a case
-and seed) are summarized in the next table. A draw one sample off lies
-within the figure of the specification but fails the exact check of the
-test.
+and seed, twelve draws a case) are summarized in the next table. Offsets
+are given in samples from the path that the case expects.
 
-===================================  =====  ===========  ======================
-Case                                 Exact  One off      Other outcome
-===================================  =====  ===========  ======================
-First path 6 dB down, 8 ahead        5      2            5 strongest reported
-First path 6 dB down, 12 ahead       5      3            4 strongest reported
-First path 6 dB down, 16 ahead       8      0            4 strongest reported
-First path 6 dB down, 24 ahead       10     2            none
-First path 6 dB down, 32 ahead       8      1            3 strongest reported
-First path 6 dB down, 64 ahead       11     1            none
-First path 6 dB down, 250 and 252    22     2            none
-First path 6 dB down, 254 and 255    21     1            1 strongest reported,
-                                                         1 preamble missed
-Path 7 ahead                         8      3 (8 ahead)  1 reported 9 ahead
-Path 256 ahead                       11     1 (255)      none
-Path at 1/8, 100 ahead, 40 dB        5      0            7 strongest reported
-Path at 1/16, 100 ahead, 40 dB       12     0            none
-Echoes behind, 30 dB                 24     0            none
-Echo 1 dB down 128 behind, 10 dB     10     0            2 preambles missed
-Echo 6 dB down 200 behind, 10 dB     12     0            none
-===================================  =====  ===========  ======================
+=======================================  =====  ===========  =========================  ======
+Case                                     Exact  One off      Other outcome              Failed
+=======================================  =====  ===========  =========================  ======
+First path 6 dB down, 8 ahead            5      2            5 strongest reported       5
+First path 6 dB down, 12 ahead           5      3            4 strongest reported       4
+First path 6 dB down, 16 ahead           8      0            4 strongest reported       4
+First path 6 dB down, 24 ahead           10     2            none                       0
+First path 6 dB down, 32 ahead           8      1            3 strongest reported       3
+First path 6 dB down, 64 ahead           11     1            none                       0
+First path 6 dB down, 250 and 252        22     2            none                       0
+First path 6 dB down, 254 and 255        21     1            1 strongest reported,      2
+                                                             1 preamble missed
+First path at 1/4, 100 and 200 ahead     23     1            none                       0
+Path 7 ahead (strongest expected)        8      0            4 reported 8 or 9 ahead    4
+Path 256 ahead (strongest expected)      11     0            1 reported 255 ahead       1
+Path below 1/32, 100 and 200 ahead       36     0            none                       0
+Path at 1/8, 100 ahead, 40 dB (free)     5      0            7 strongest reported       0
+Path at 1/16, 100 ahead, 40 dB (free)    0      0            12 strongest reported      0
+Echoes behind, 30 dB                     24     0            none                       0
+Echo 1 dB down 128 behind, 10 dB         10     0            2 preambles missed         2
+Echo 6 dB down 200 behind, 10 dB         12     0            none                       0
+=======================================  =====  ===========  =========================  ======
 
 The margins of the first-path rule were read from the correlations of
 ``det_first_path_rule`` seed 1 and ``det_stats`` seeds 1, 3, 4, 7, 11 and 13,
@@ -381,7 +385,9 @@ strongest path's pair masks its correlation down to the floor of 128, and
 the report then falls back to the strongest path. At 254 and 255 one draw in
 24 fell back and one preamble was missed. With an echo 1 dB down 128
 samples behind at 10 dB SNR the preamble is still missed in 2 of 12 draws.
-The checks of ``det_first_path_rule`` on paths at 1/8 and 1/16
-and at 7, 8, 255 and 256 samples ahead are left free by the specification.
+``det_first_path_rule`` takes the paths at 1/8 and 1/16 as free, and
+still requires a path 8 or 255 samples ahead at 1/4 or more to be taken and
+a path 7 or 256 ahead not to be, which the present text of section 5.2
+leaves free.
 
 The detector has not been run below 10 dB SNR in a regression test.
