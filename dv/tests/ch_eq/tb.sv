@@ -113,10 +113,6 @@ module tb;
   logic                   eq_ctrl_valid;
   eq_status_t             eq_ctrl_status;
 
-  // The noise ratio of the set stamped on the CE symbols, 2 (0.02)^2 of the
-  // channel's unit mean power, as the estimator would give it
-  localparam logic [NOISE_RATIO_W-1:0] CE_RATIO = {5'd11, 11'd1678};
-
   logic                     ctrl_ch_set_valid;
   logic [NOISE_RATIO_W-1:0] ctrl_ch_noise_ratio;
 
@@ -169,8 +165,13 @@ module tb;
   cplx_r       channel     [1120];
   cplx_r       h_model     [1120];
   bit          h_bad_model [1120];
+  real         dist_model  [1120];
   real         noise_model;
   real         noise_sigma;
+  real         ratio_model;
+  bit          smooth_ce   = 1'b0;
+  bit          smooth_next = 1'b0;
+  bit          edge_watch  = 1'b0;
   int          order       [1120];
   int unsigned errors = 0;
   int unsigned sf_seq = 0;
@@ -189,6 +190,7 @@ module tb;
 
   expect_t expect_queue[$];
   expect_t status_queue[$];
+  bit      smooth_queue[$];
 
   function automatic void fail(string text);
     errors++;
@@ -258,13 +260,18 @@ module tb;
   // Model estimator: LS, ramp, smoothing, noise
   // ==========================================================================
 
-  // The extra ramp is removed before smoothing and not put back.
+  // The extra ramp is removed before smoothing and not put back. The 5-tap
+  // residual is summed per group of 16 tones whether or not the tones are
+  // smoothed.
   function automatic void smooth_model(input cplx_r ls[1120], input int a_low, input int a_high,
-                                       output cplx_r est[1120], output real residual,
-                                       output int count, input real extra = 0.0);
+                                       input bit smooth, output cplx_r est[1120],
+                                       output real group_sum[70], output int group_count[70],
+                                       input real extra = 0.0);
     cplx_r d[1120];
-    residual = 0.0;
-    count    = 0;
+    for (int g = 0; g < 70; g++) begin
+      group_sum[g]   = 0.0;
+      group_count[g] = 0;
+    end
     for (int a = a_low; a <= a_high; a++) begin
       d[a] = cmul(ls[a], cexpj(2.0 * PI * k_of_active(a) * ($signed(BACKOFF) + extra) / N_FFT));
     end
@@ -272,7 +279,7 @@ module tb;
       cplx_r s;
       bit    edge_tone = (a == 0 || a == 559 || a == 560 || a == 1119);
       bit    near_edge = (a == 1 || a == 558 || a == 561 || a == 1118);
-      if (!cfg.smooth_enable) begin
+      if (!smooth) begin
         s = d[a];
       end else if (edge_tone) begin
         // One-sided (10 6 3 0 -3) / 16 over the tone and the four inward
@@ -297,11 +304,47 @@ module tb;
         cplx_r five;
         five = cscale(cadd(cadd(d[a-2], d[a+2]), cscale(cadd(cadd(d[a-1], d[a]), d[a+1]), 2.0)),
                       0.125);
-        residual += cabs2('{d[a].re - five.re, d[a].im - five.im});
-        count++;
+        group_sum[a/16] += cabs2('{d[a].re - five.re, d[a].im - five.im});
+        group_count[a/16]++;
       end
       est[a] = cmul(s, cexpj(-2.0 * PI * k_of_active(a) * $signed(BACKOFF) / N_FFT));
     end
+  endfunction
+
+  // Share of white noise that the tone's smoother filter keeps
+  function automatic real noise_share(int a);
+    if (a == 0 || a == 559 || a == 560 || a == 1119) return 154.0 / 256.0;
+    if (a == 1 || a == 558 || a == 561 || a == 1118) return 96.0 / 256.0;
+    return 56.0 / 256.0;
+  endfunction
+
+  // LLR noise variance v, sigma_n^2 plus the estimate error e
+  function automatic real tone_variance(int a);
+    if (!smooth_ce) return 2.0 * noise_model;
+    return (1.0 + noise_share(a)) * noise_model + dist_model[a];
+  endfunction
+
+  // The testbench has no training pair, so the ratio is the one the
+  // estimator would measure on this channel: the injected noise over the
+  // mean channel power of k = 12 to 550, in the estimator's ratio format.
+  function automatic logic [NOISE_RATIO_W-1:0] channel_ratio();
+    real power = 0.0;
+    real q;
+    int  exponent = 0;
+    int  mantissa;
+    for (int k = 12; k <= 550; k++) power += cabs2(channel[active_of_k(k)]) / 539.0;
+    q = 2.0 * noise_sigma * noise_sigma / power;
+    while (exponent < 31 && $floor(q * 2.0 ** (exponent + NOISE_RATIO_BIAS) + 0.5) < 1024.0) begin
+      exponent++;
+    end
+    mantissa = int'($floor(q * 2.0 ** (exponent + NOISE_RATIO_BIAS) + 0.5));
+    if (mantissa > 2047) mantissa = 2047;
+    return {NOISE_RATIO_EXP_W'(exponent), NOISE_RATIO_MANT_W'(mantissa)};
+  endfunction
+
+  function automatic real ratio_value(logic [NOISE_RATIO_W-1:0] field);
+    return real'(field[NOISE_RATIO_MANT_W-1:0]) *
+        2.0 ** (-1.0 * (field[NOISE_RATIO_W-1:NOISE_RATIO_MANT_W] + NOISE_RATIO_BIAS));
   endfunction
 
   // ==========================================================================
@@ -389,14 +432,31 @@ module tb;
     end
   endtask
 
-  // CE symbol: stream, and the model's new estimate unless flagged
+  // Arm set 0 with the channel's noise ratio when it changes
+  task automatic arm_ratio();
+    logic [NOISE_RATIO_W-1:0] field = channel_ratio();
+    if (field != ctrl_ch_noise_ratio) begin
+      ctrl_ch_noise_ratio <= field;
+      ctrl_ch_set_valid   <= 1'b1;
+      @(posedge clk);
+      ctrl_ch_set_valid <= 1'b0;
+    end
+  endtask
+
+  // CE symbol: stream, and the model's new estimate and noise figures
+  // unless flagged
   task automatic send_ce(bit flagged);
     slot_desc_t ce_desc;
     cplx_r tone[1120];
     cplx_r ls[1120];
     cplx_r est[1120];
-    real   residual;
-    int    count;
+    real   group_sum[70];
+    int    group_count[70];
+    real   residual = 0.0;
+    int    count = 0;
+    real   mean = 0.0;
+    arm_ratio();
+    ratio_model = ratio_value(ctrl_ch_noise_ratio);
     for (int a = 0; a < 1120; a++) begin
       cplx_r c = '{CE_SIGN[a] ? -1.0 : 1.0, 0.0};
       tone[a] = receive(a, c, 0.0, E_CE);
@@ -404,12 +464,36 @@ module tb;
           cscale('{real'(quant(tone[a].re)), real'(quant(tone[a].im))}, CE_SIGN[a] ? -1.0 : 1.0);
     end
     if (!flagged) begin
-      smooth_model(ls, 0, 1119, est, residual, count);
+      smooth_ce = cfg.smooth_enable && smooth_next;
+      smooth_model(ls, 0, 1119, smooth_ce, est, group_sum, group_count);
       for (int a = 0; a < 1120; a++) begin
         h_model[a]     = est[a];
         h_bad_model[a] = 1'b0;
       end
-      noise_model = residual / (count * 46.0 / 64.0);
+
+      // Noise variance from the pair's ratio and the CE power
+      for (int k = 12; k <= 550; k++) mean += cabs2(ls[active_of_k(k)]) / 539.0;
+      noise_model = ratio_model * mean / (1.0 + ratio_model);
+
+      // Smoothing choice for the next CE
+      for (int g = 0; g < 70; g++) begin
+        residual += group_sum[g];
+        count += group_count[g];
+      end
+      residual = residual / (count * 46.0 / 64.0);
+      smooth_next = residual <= 2.0 * noise_model;
+      if (!edge_watch) begin
+        $display("ch_eq: CE at slot %0d, smoothed %0b, sigma_n^2 %.1f, r %.2f sigma_n^2",
+                 slot_count, smooth_ce, noise_model, residual / noise_model);
+      end
+
+      // Distortion per group of 16 tones
+      for (int a = 0; a < 1120; a++) begin
+        automatic int  g = a / 16;
+        automatic real r = group_sum[g] / group_count[g] / (46.0 / 64.0);
+        dist_model[a] = ((r > noise_model) ? r - noise_model : 0.0) * 46.0 / 64.0;
+        if (a == 0 || a == 559 || a == 560 || a == 1119) dist_model[a] *= 1.6;
+      end
     end
     ce_desc = make_desc(SLOT_CE, 0);
     timing_tau = 0.0;
@@ -435,8 +519,8 @@ module tb;
     cplx_r      tone                          [1120];
     cplx_r      ls                            [1120];
     cplx_r      est                           [1120];
-    real        residual;
-    int         count;
+    real        group_sum                     [  70];
+    int         group_count                   [  70];
     int         a_low = lower ? 0 : 560;
     int         a_high = lower ? 559 : 1119;
     slot_desc_t d1 = make_desc(SLOT_PAIR, 0);
@@ -476,7 +560,7 @@ module tb;
         tone[a] = receive(a, '{0.0, 0.0}, 0.0, exponent);
       end
     end
-    smooth_model(ls, a_low, a_high, est, residual, count, tau_p - window_offset);
+    smooth_model(ls, a_low, a_high, smooth_ce, est, group_sum, group_count, tau_p - window_offset);
     for (int a = a_low; a <= a_high; a++) begin
       if (!h_bad_model[a]) begin
         corr = cadd(corr, cmul(clip_h(est[a]), cconj(h_model[a])));
@@ -522,6 +606,8 @@ module tb;
     cplx_r      x                          [1120];
     cplx_r      s = '{0.0, 0.0};
     real        power = 0.0;
+    real        predicted = 0.0;
+    real        factor = 1.0;
     int         n = 0;
     expect_t    e;
     bit         epoch_erased;
@@ -561,6 +647,7 @@ module tb;
         cplx_r z = cscale(y[a], pilot_value(p));
         s = cadd(s, z);
         power += cabs2(y[a]);
+        predicted += tone_variance(a) * cabs2(h_model[a]) / (cabs2(h_model[a]) + noise_model) ** 2;
         n++;
       end
     end
@@ -586,13 +673,19 @@ module tb;
       erase_sf         = sf_seq;
       erase_epoch      = epoch_count;
     end
+    // Noise factor of a data symbol from its pilot error before rounding
+    if (slot == SLOT_DATA && !e.sym_erase && predicted > 0.0) begin
+      factor = (power - 2.0 * $sqrt(cabs2(s)) + n) / predicted;
+      if (factor < 1.0) factor = 1.0;
+    end
     for (int j = 0; j < DATA_TONES; j++) begin
       int a = order[56+j];
       e.y[j]      = clip_tone_model(cmul(clip_tone_model(y[a]), cexpj(-e.cpe)));
       e.erase[j]  = e.sym_erase || h_bad_model[a];
-      // 1 / sigma_eq^2 of the MMSE output
-      e.weight[j] = (cabs2(h_model[a]) + noise_model) ** 2 / (noise_model * cabs2(h_model[a]));
+      e.weight[j] = (cabs2(h_model[a]) + noise_model) ** 2 /
+          (factor * tone_variance(a) * cabs2(h_model[a]));
     end
+    smooth_queue.push_back(smooth_ce);
     expect_queue.push_back(e);
     status_queue.push_back(e);
     send_symbol(d, exponent, flagged, tone, 1'b1);
@@ -667,9 +760,24 @@ module tb;
     end
   end
 
-  // SNR weight field, (16 + f) x 2^(e - 18), from 2^-14 up to 253,952. The
-  // field truncates to five bits, and the estimates of sigma^2 differ
-  // slightly.
+  // Smoothing choice carried with every header and data symbol
+  always @(posedge clk) begin
+    if (rst_n && ch_eq_valid && ch_eq_beat.tones.first &&
+        ch_eq_beat.tones.info.desc.slot_type inside {SLOT_HDR, SLOT_DATA}) begin
+      if (smooth_queue.size() == 0) begin
+        fail("header or data symbol with nothing expected");
+      end else begin
+        automatic bit smoothed = smooth_queue.pop_front();
+        if (ch_eq_beat.smoothed != smoothed) begin
+          fail($sformatf("slot %0d smoothed %0b, expected %0b",
+                         ch_eq_beat.tones.info.desc.slot_num, ch_eq_beat.smoothed, smoothed));
+        end
+      end
+    end
+  end
+
+  // SNR weight field, (16 + m) x 2^(e - 18), from 2^-14 up to 253,952. Every
+  // cut of the weight and the noise factor rounds down, by up to 8 % in all.
   real worst_weight = 0.0;
   real top_weight = 0.0;
 
@@ -771,7 +879,6 @@ module tb;
   end
 
   // Stored estimate against the exact channel, per tone, over CE symbols
-  bit edge_watch = 1'b0;
   real tone_err[1120];
   int tone_hits[1120];
 
@@ -807,7 +914,7 @@ module tb;
     rst_n              = 1'b1;
     ctrl_eq_loop_clear = 1'b0;
     ctrl_ch_set_valid   = 1'b0;
-    ctrl_ch_noise_ratio = CE_RATIO;
+    ctrl_ch_noise_ratio = '0;
     eq_timing          = '0;
     cfg                = '0;
     cfg.smooth_enable  = 1'b1;
@@ -823,9 +930,6 @@ module tb;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
-    ctrl_ch_set_valid <= 1'b1;
-    @(posedge clk);
-    ctrl_ch_set_valid <= 1'b0;
 
     // CE, then the header and data back to back (header pilots right after
     // the last CE tone)
@@ -1030,6 +1134,7 @@ module tb;
     end
 
     if (status_queue.size() != 0) fail("status missing");
+    if (smooth_queue.size() != 0) fail("header or data symbol missing on the channel stream");
     if (report_queue.size() != 0) fail("slip report missing");
     if (loop_checks < 8) fail($sformatf("only %0d loop updates checked", loop_checks));
     $display("ch_eq: %0d symbols, worst error %f, error power %.1f dB below the signal",
