@@ -248,6 +248,13 @@ module tb;
     clip_h.im = (h.im > 32767.0) ? 32767.0 : (h.im < -32767.0) ? -32767.0 : h.im;
   endfunction
 
+  // Power of H as stored, rounded to whole LSB. The weight of a tone faded
+  // to a few LSB moves by tens of percent with that rounding, while the
+  // equalized value keeps the exact H that its tolerance was set for.
+  function automatic real stored_power(cplx_r h);
+    return cabs2('{real'(quant(h.re)), real'(quant(h.im))});
+  endfunction
+
   // Equalized tones are Q2.13 with each part saturated, both out of the
   // MMSE stage and after the phase rotation
   function automatic cplx_r clip_tone_model(cplx_r y);
@@ -647,7 +654,8 @@ module tb;
         cplx_r z = cscale(y[a], pilot_value(p));
         s = cadd(s, z);
         power += cabs2(y[a]);
-        predicted += tone_variance(a) * cabs2(h_model[a]) / (cabs2(h_model[a]) + noise_model) ** 2;
+        predicted += tone_variance(a) * stored_power(h_model[a]) /
+            (stored_power(h_model[a]) + noise_model) ** 2;
         n++;
       end
     end
@@ -682,8 +690,8 @@ module tb;
       int a = order[56+j];
       e.y[j]      = clip_tone_model(cmul(clip_tone_model(y[a]), cexpj(-e.cpe)));
       e.erase[j]  = e.sym_erase || h_bad_model[a];
-      e.weight[j] = (cabs2(h_model[a]) + noise_model) ** 2 /
-          (factor * tone_variance(a) * cabs2(h_model[a]));
+      e.weight[j] = (stored_power(h_model[a]) + noise_model) ** 2 /
+          (factor * tone_variance(a) * stored_power(h_model[a]));
     end
     smooth_queue.push_back(smooth_ce);
     expect_queue.push_back(e);
