@@ -328,10 +328,29 @@ symbol. It runs, with the symbols back to back:
 - 48 CE symbols that measure the stored edge tones against the exact
   channel (section 2.2).
 
-The test's own model still takes the noise variance from the smoother's
-residual and smooths every CE symbol, so since the noise figures of
-section 2.3 its noise and equalized values no longer agree with the unit,
-and the test fails on every seed. The test drives a fixed noise ratio.
+The testbench has no training pair. Before each CE symbol it arms set 0
+with the noise ratio that the estimator would measure on the test's own
+channel, the injected noise power over the mean channel power of k = 12 to
+550, in the estimator's ratio format, and arms it again only when that
+ratio changes. The model then forms sigma_n^2, the residual r, the
+smoothing choice and the distortion of every group of 16 tones from the CE
+symbol as the functional specification gives them, and weighs every data
+tone with the estimate error and the noise factor of each symbol. The
+first CE symbol after reset is not smoothed, so the first superframe,
+with its midamble refreshes and store faults, runs unsmoothed. The faded
+CE symbol raises r to between 1.2 and 3.4 sigma_n^2 on seeds 1 to 60, and
+the CE symbol after it is smoothed only where r stayed within
+2 sigma_n^2. The 48 CE symbols of the edge measurement follow a smooth
+channel and are all smoothed. A new check compares the ``smoothed`` bit of
+every header and data symbol on the channel stream with the model's
+choice.
+
+On seeds 1 to 60 the test passes on 35. On the other 25 the unit smooths
+the CE symbol after the faded one although that symbol gave r from 2.12 to
+3.38 sigma_n^2, and seeds 3 and 10 also store faded tones one LSB away
+from the rounded estimate (115.29 is stored as 116 on seed 10), which
+moves their equalized values just beyond tolerance now that sigma_n^2 no
+longer holds the smoother's distortion.
 
 Every pair's report is checked against the model's slope, and it must
 arrive before the next symbol leaves the unit. The ramp and slip cases and
@@ -348,9 +367,9 @@ bits, saturates its equalized tones to Q2.13 both before and after the
 phase rotation, and holds the pilot EVM below one, as the design does.
 Without these, the strong tones failed the loop-delta check on 11 of
 seeds 1 to 60, and seed 38 failed on the EVM erasure, where the smoother
-had also carried the strong group into the pilot at a = 689. The test
-passes on seeds 1 to 60. Its seeds file holds 1, 2, 3 and 28 and the
-twelve that failed, and ``make test-long`` runs seeds 1 to 50.
+had also carried the strong group into the pilot at a = 689. Its seeds
+file holds 1, 2, 3 and 28 and the twelve that failed, and
+``make test-long`` runs seeds 1 to 50.
 
 The tolerance on the equalized value holds H to within about 0.75 LSB on
 tones faded at the CE symbol to a few tens of LSB. The estimation path

@@ -325,9 +325,15 @@ equalized data tone with the double-precision model with the timing loop
 off. A tone passes within 4e-3 plus 1 % of its magnitude, and the EVM
 within 10 % plus 2e-4. It also checks the erase bits, the SNR weight, the
 slip for a window one sample late and one sample early, and the loop
-delta of every data symbol. Its own reference still gives the weight
-without e(k) and f, so its weight check fails on every seed against the
-weight of section 2.1.
+delta of every data symbol. The reference forms the weight of section
+2.1 with v(k) and the noise factor f of every data symbol, taken from the
+model's unrounded pilot error sums, and with H rounded to the store's LSB,
+because a tone faded to a few LSB changes its weight by tens of percent
+with that rounding. The weight must lie within 0.88 to 1.06 of it. On
+the 35 of seeds 1 to 60 that pass, the worst weight lies 10.5 % from the
+reference. Weights fail only on the seeds where the unit smooths a CE
+symbol that the specification leaves unsmoothed (section 6 of the channel
+estimator notes).
 
 The soft-bit weight and the noise factor are compared with the model in
 the top-level tests, where every soft bit of a delivered symbol must lie
