@@ -208,7 +208,6 @@ class amr_model_rx;
   // Slip moves on the input side, and the slip erasure of the equalizer
   int                   epoch;
   int                   slip_wait;
-  longint               slip_quiet;
   int                   move_slot;
   int                   last_dir;
 
@@ -288,7 +287,6 @@ class amr_model_rx;
     a_ce.delete();
     epoch = 0;
     slip_wait = 0;
-    slip_quiet = 0;
     move_slot = -1;
     last_dir = 0;
     sync_confirmed = 0;
@@ -468,8 +466,9 @@ class amr_model_rx;
 
   // Create the next slot. Timing states that took effect before it reset
   // the accumulator, which then advances by the rate. Only SYNC, HDR and
-  // DATA slots may move the window by one sample. A slip report of the
-  // superframe still being created waits for such a slot and moves W and
+  // DATA slots may move the window by one sample. A slip report from a
+  // symbol of the current epoch and of the superframe still being created
+  // waits for such a slot and moves W and
   // A there in place of the hysteresis, and the epoch advances. Reports
   // for slots created before that move, or arriving while it waits, are
   // dropped. Returns 1 when the slot was created while a slip waits.
@@ -481,9 +480,8 @@ class amr_model_rx;
       // A slip that is taken drops its own timing state, which belongs to a
       // slot before the move. One that is not taken, such as a slip of a
       // superframe that the schedule has left, is an ordinary report.
-      if (u.slip != 0 && u.sf_index == sf_index && u.at >= slip_quiet && slip_wait == 0) begin
-        slip_wait  = u.slip;
-        slip_quiet = u.at + N_SLOT;
+      if (u.slip != 0 && u.sf_index == sf_index && u.slot >= move_slot && slip_wait == 0) begin
+        slip_wait = u.slip;
         continue;
       end
       if (slip_wait != 0 || u.slot < move_slot) continue;
