@@ -1174,22 +1174,31 @@ class amr_tb_scenario_checks;
   endfunction
 
   // Every data symbol of the slipped superframe that starts after the slip
-  // and leaves without its erasure tag must decode against the sent bits.
-  // The untagged check ties the design to the model, and this ties the
-  // model to the truth.
+  // and leaves without its erasure tag must decode against the sent bits,
+  // or carry soft bits weak enough to admit its errors. The untagged check
+  // ties the design to the model, and this ties the model to the truth.
+  // Phase noise on an unsmoothed CE can cost a symbol more than 1 % of its
+  // bits with no slip at all, so a symbol only fails when its wrong signs
+  // also exceed twice what its magnitudes predict, plus 20.
   static function void no_wrong_bits_after_slip(amr_tb_env env, amr_model_superframe sf);
     amr_model_sf_result res = env.sc.rx.result[0];
     foreach (res.sym[j]) begin
       amr_model_sym_result r = res.sym[j];
       int                  wrong = 0;
+      real                 predicted = 0.0;
       if (r.erased || sf.data_symbol(r.data_index).start < env.sc.channel.slip_at) continue;
-      foreach (r.bits[b]) if (!r.llr_erased[b]) wrong += (r.llr[b] > 0.0) == r.bits[b];
-      if (wrong * 100 > r.bits.size())
+      foreach (r.bits[b]) begin
+        if (r.llr_erased[b]) continue;
+        wrong += (r.llr[b] > 0.0) == r.bits[b];
+        predicted += 1.0 / (1.0 + $exp(r_abs(r.llr[b])));
+      end
+      if (wrong * 100 > r.bits.size() && wrong > 2.0 * predicted + 20)
         env.sb.fail($sformatf(
-                    "data symbol %0d after the slip leaves untagged with %0d of %0d bits wrong",
+                    "data symbol %0d after the slip leaves untagged with %0d of %0d bits wrong, %.1f predicted",
                     r.data_index,
                     wrong,
-                    r.bits.size()
+                    r.bits.size(),
+                    predicted
                     ));
     end
   endfunction
