@@ -95,6 +95,26 @@ may acknowledge at any time after the request. An acknowledge without a
 request is ignored. After each acknowledged step the block requests no
 other step for the programmed settle time.
 
+The radio must meet the requirements given in the next table, because the
+block compensates every acknowledged step by an exact power of two
+(functional specification, section 5.1).
+
+==========  ===============================================================
+Item        Requirement
+==========  ===============================================================
+Size        Every step scales the converter input by exactly 2 in amplitude
+            (6.02 dB), up for a request with ``rx_radio_gain_down`` low and
+            down for one with it high
+Scope       The whole converter input is scaled, the DC offset of each
+            rail included, so that the offset follows the step
+Timing      The first converter beat at the new gain is the one sampled in
+            the cycle in which ``radio_rx_gain_ack`` is high. Every later
+            beat is at the new gain.
+==========  ===============================================================
+
+A radio whose steps differ from a factor of 2 leaves the difference in the
+conditioned stream from the landing to the next sync slot.
+
 4. APB4 port
 ============
 

@@ -317,6 +317,44 @@ follows. Gain steps are requested from the radio only while the frame
 controller allows them and the detector is not armed (section 7.3), with a
 settle time after each acknowledged step.
 
+Every acknowledged step is compensated inside the conditioning, so that
+nothing after it sees the step. The radio changes the converter input by
+exactly a factor of 2 per step (interface specification, section 3). The
+conditioning keeps a compensation exponent e, an integer from -2 to +2 that
+is 0 after reset. The product of the DC-free sample and the digital gain is
+multiplied by 2^e before it is rounded half up to whole output units and
+saturated to 16 bits, so the sample is rounded once. A sample that
+saturates there is marked ``sat``. At the converter beat on which a step
+lands, e falls by one for a step up and rises by one for a step down, and
+the DC estimate is doubled for a step up and halved (arithmetic shift) for
+a step down. A doubled estimate is limited to the range of the lane mean
+(-32,768 to +32,752 output units). The scaled estimate first corrects the
+beat on which the step lands, and the scaling takes the place of the IIR
+update in which the beat before it would have entered.
+
+The exponent returns to 0 at two points, so that the gain in force changes
+only where no estimate depends on it:
+
+* Outside SEARCH, at each sync slot that the schedule creates. The first
+  beat at the new exponent is the one with stamp floor(P / 8) + 7, where P
+  is the slot's nominal first sample, which lies ahead of the DC window.
+  Every symbol of the superframe that follows, from its sync to its last
+  data symbol, therefore sees one gain, and the DC estimate loaded from its
+  sync slot is measured at that gain.
+* In SEARCH (``ctrl_cond_dc_freeze`` low), at each request raised. The
+  first beat at 0 is the one that leaves the unit 4 cycles after the
+  request is first seen high at the port, and a step that lands after it is
+  compensated. A step raised before an acquisition's sync report can
+  therefore land in its training pair without changing the pair's level.
+
+In SEARCH the stream change made by the return to 0 takes the place of the
+step itself, at the time of the request and under the same gating. Outside
+SEARCH, a step up is not requested while e is -2 and a step down is not
+requested while e is +2. The request waits for the next sync slot instead.
+A compensated step up costs one bit of the conditioned stream's resolution
+per step, and a compensated step down doubles the level that reaches the
+gain's saturation.
+
 The conditioned stream leaves 5 cycles after the converter beat. The
 measurement window holds the 224 conditioned beats that left from 290 to 67
 cycles before the cycle of the report, which leaves at least 36 beats of
@@ -328,6 +366,16 @@ beat that leaves 4 cycles after the report. A report less than 290 cycles
 after the conditioned stream becomes valid loads nothing. The DC estimate
 is rounded half up before it is subtracted, and ``dc_enable`` low holds it
 at zero.
+
+A window that holds beats from both sides of a step would mix two offsets,
+and a window that ends before a step would give the old one. Let L be the
+cycle in which the beat on which a step lands leaves the unit. A report
+sampled in any cycle from L - 4 to L + 289 therefore keeps the estimate
+that the unit holds in place of the window mean. That estimate is the
+IIR's in SEARCH, and outside SEARCH the last one loaded, in both cases
+scaled at every step since. The estimate is scaled in cycle L - 4, so a
+report in that cycle keeps the scaled estimate. A report up to L - 5 loads
+the window mean, which the step then scales.
 
 The power figure for gain steps is the mean of I^2 + Q^2 of the raw
 converter codes over 2,048 samples, in units of 2,048 code^2, saturated to
@@ -1093,10 +1141,19 @@ before the first sample of the pair's prefix. The detector arms only after
 ``plateau_min`` beats of plateau inside the sync slot, and a sync that arms
 it later than that is not covered.
 
+Every step that lands is compensated by the input conditioning (section
+5.1), so the rules above decide only where the gain at the converter
+changes. Inside a DATA slot the compensation keeps the level of the
+superframe, and the next sync slot returns the exponent to 0 ahead of its
+DC window. Outside SEARCH a request is also held while the compensation
+exponent is at its bound in the requested direction.
+
 In SEARCH a step can still land anywhere in a sync slot before the
-detector arms, because the sync is not known before its report. It biases
-only the DC estimate taken from that sync slot, and the estimate is
-measured afresh in every sync slot while lock is held.
+detector arms, because the sync is not known before its report. A report
+whose DC window holds the landing keeps the unit's own estimate, scaled at
+the step, in place of the window mean (section 5.1). A step that lands in
+the training pair of an acquisition from SEARCH is compensated like any
+other, so the pair keeps one level.
 
 8. Errors and recovery
 ======================
