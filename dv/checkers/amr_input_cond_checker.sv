@@ -9,6 +9,7 @@ module amr_input_cond_checker
     input logic                     rst_n,
     input cfg_cond_t                cfg,
     input logic                     ctrl_cond_dc_freeze,
+    input logic                     ctrl_cond_sync_start,
     input logic                     det_cond_sync_valid,
     input logic                     ctrl_cond_gain_allow,
     input logic                     det_cond_armed,
@@ -18,8 +19,18 @@ module amr_input_cond_checker
     input logic                     cond_dp_valid,
     input sample_beat_t             cond_dp_beat,
     input logic         [LANES-1:0] cond_regs_sat,
-    input logic                     cond_regs_gain_step
+    input logic                     cond_regs_gain_step,
+    input logic signed  [      2:0] comp_s1_q,
+    input logic                     step_acked,
+    input logic                     step_land_q,
+    input logic                     dc_report,
+    input logic                     dc_keep,
+    input logic signed  [     31:0] dc_re_q,
+    input logic signed  [     31:0] dc_im_q
 );
+
+  localparam logic signed [2:0] COMP_HIGH = 3'sd2;
+  localparam logic signed [2:0] COMP_LOW = -3'sd2;
 
   // ==========================================================================
   // Gain-step handshake
@@ -78,6 +89,64 @@ module amr_input_cond_checker
       cond_radio_gain_req && radio_cond_gain_ack
   ))
   else $error("amr_input_cond: gain-step event does not match an acknowledged request");
+
+  // ==========================================================================
+  // Step compensation
+  // ==========================================================================
+
+  a_comp_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comp_s1_q >= COMP_LOW && comp_s1_q <= COMP_HIGH)
+  else $error("amr_input_cond: compensation exponent out of range");
+
+  a_comp_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      cond_radio_gain_req
+  ) && $past(
+      ctrl_cond_dc_freeze
+  ) |-> $past(
+      cond_radio_gain_down ? comp_s1_q != COMP_HIGH : comp_s1_q != COMP_LOW
+  ))
+  else $error("amr_input_cond: request past the compensation bound");
+
+  a_comp_sync_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_cond_sync_start && !step_acked |=> comp_s1_q == '0)
+  else $error("amr_input_cond: compensation not cleared at a sync slot");
+
+  a_comp_search_raise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      cond_radio_gain_req
+  ) && !$past(
+      ctrl_cond_dc_freeze
+  ) |-> comp_s1_q == '0)
+  else $error("amr_input_cond: compensation not cleared at a request in search");
+
+  a_comp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !step_acked && !ctrl_cond_sync_start && ctrl_cond_dc_freeze |=> $stable(
+      comp_s1_q
+  ))
+  else $error("amr_input_cond: compensation changed without a step or a sync slot");
+
+  a_comp_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_acked && !ctrl_cond_sync_start
+    |=> comp_s1_q == $past(
+      comp_s1_q
+  ) + ($past(
+      cond_radio_gain_down
+  ) ? 3'sd1 : -3'sd1))
+  else $error("amr_input_cond: compensation not moved by a step");
+
+  a_dc_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dc_report && dc_keep && !step_land_q && cfg.dc_enable |=> $stable(
+      dc_re_q
+  ) && $stable(
+      dc_im_q
+  ))
+  else $error("amr_input_cond: report inside the keep time changed the DC estimate");
 
   // ==========================================================================
   // Stream
@@ -140,6 +209,13 @@ module amr_input_cond_checker
   c_step_up :
   cover property (@(posedge clk) disable iff (!rst_n)
     cond_radio_gain_req && !cond_radio_gain_down && radio_cond_gain_ack);
+
+  c_report_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_report && dc_keep && cfg.dc_enable);
+
+  c_comp_bound :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ctrl_cond_dc_freeze && (comp_s1_q == COMP_HIGH || comp_s1_q == COMP_LOW));
 
   c_lone_ack :
   cover property (@(posedge clk) disable iff (!rst_n) !cond_radio_gain_req && radio_cond_gain_ack);

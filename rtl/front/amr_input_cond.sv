@@ -12,6 +12,7 @@ module amr_input_cond
     input  logic         [LANES-1:0][ADC_W-1:0] adc_cond_q,
     input  logic         [LANES-1:0]            adc_cond_ovr,
     input  logic                                ctrl_cond_dc_freeze,
+    input  logic                                ctrl_cond_sync_start,
     input  logic                                det_cond_sync_valid,
     input  logic                                ctrl_cond_gain_allow,
     input  logic                                det_cond_armed,
@@ -36,7 +37,10 @@ module amr_input_cond
   localparam int unsigned DIFF_W = SAMPLE_W + 1;
   localparam int unsigned GAIN_FRAC = 8;
   localparam int unsigned GAIN_W = 12;
-  localparam int unsigned PROD_W = DIFF_W + GAIN_W;
+  localparam int unsigned COMP_W = 3;
+  localparam int unsigned COMP_MAX = 2;
+  localparam int unsigned MUL_W = DIFF_W + GAIN_W;
+  localparam int unsigned PROD_W = MUL_W + COMP_MAX;
   localparam int unsigned SQ_W = 2 * ADC_W - 1;
   localparam int unsigned BEAT_POW_W = SQ_W + 1 + LANE_W;
   localparam int unsigned POW_DROP = 8;
@@ -56,12 +60,18 @@ module amr_input_cond
   localparam int unsigned PAIR_W = 2 * LANE_SUM_W;
   localparam int unsigned WINDOW_SUM_W = LANE_SUM_W + $clog2(SYNC_BEATS);
   localparam int unsigned WINDOW_SHIFT = 9;
+  localparam int unsigned KEEP_CYCLES = 293;
+  localparam int unsigned KEEP_W = $clog2(KEEP_CYCLES + 1);
 
   localparam logic signed [ADC_W-1:0] ADC_MAX = {1'b0, {(ADC_W - 1) {1'b1}}};
   localparam logic signed [ADC_W-1:0] ADC_MIN = signed'({1'b1, {(ADC_W - 1) {1'b0}}});
   localparam logic signed [SAMPLE_W-1:0] OUT_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
   localparam logic signed [SAMPLE_W-1:0] OUT_MIN = signed'({1'b1, {(SAMPLE_W - 1) {1'b0}}});
   localparam logic signed [PROD_W-1:0] ROUND_HALF = PROD_W'(1 << (GAIN_FRAC - 1));
+  localparam logic signed [COMP_W-1:0] COMP_HIGH = COMP_W'(COMP_MAX);
+  localparam logic signed [COMP_W-1:0] COMP_LOW = -COMP_W'(COMP_MAX);
+  localparam logic signed [DC_W:0] DC_HIGH = (DC_W + 1)'(ADC_MAX) <<< (CODE_SHIFT + DC_FRAC);
+  localparam logic signed [DC_W:0] DC_LOW = (DC_W + 1)'(ADC_MIN) <<< (CODE_SHIFT + DC_FRAC);
 
   typedef struct packed {
     logic signed [ADC_W-1:0] re;
@@ -117,6 +127,48 @@ module amr_input_cond
       adc_s1_q[l].im <= signed'(adc_cond_q[l]);
     end
     ovr_s1_q <= adc_cond_ovr;
+  end
+
+  // ==========================================================================
+  // Gain-step compensation
+  // ==========================================================================
+
+  // The exponent is kept beside the converter beat, so a step that lands
+  // with the beat sampled at its acknowledge is undone on that beat.
+  logic                     step_acked;
+  logic                     request_down;
+  logic                     request_up;
+  logic signed [COMP_W-1:0] comp_base;
+  logic signed [COMP_W-1:0] comp_s1_q;
+  logic signed [COMP_W-1:0] comp_s2_q;
+  logic signed [COMP_W-1:0] comp_s3_q;
+  logic                     step_land_q;
+  logic                     step_land_down_q;
+
+  // A raise in search takes the level change the step would have made
+  assign comp_base = ctrl_cond_sync_start || ((request_down || request_up) && !ctrl_cond_dc_freeze)
+                   ? '0 : comp_s1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp_s1_q        <= '0;
+      comp_s2_q        <= '0;
+      comp_s3_q        <= '0;
+      step_land_q      <= 1'b0;
+      step_land_down_q <= 1'b0;
+    end else begin
+      if (step_acked) begin
+        comp_s1_q <= cond_radio_gain_down ? comp_base + COMP_W'(1) : comp_base - COMP_W'(1);
+      end else begin
+        comp_s1_q <= comp_base;
+      end
+      comp_s2_q   <= comp_s1_q;
+      comp_s3_q   <= comp_s2_q;
+      step_land_q <= step_acked;
+      if (step_acked) begin
+        step_land_down_q <= cond_radio_gain_down;
+      end
+    end
   end
 
   // ==========================================================================
@@ -287,17 +339,45 @@ module amr_input_cond
   // units) as dc += (m - dc) / 2^dc_shift, written as dc - dc / 2^k + m / 2^k
   // so that the loop holds one three-input add. A detector report loads the
   // window mean, even while the IIR is frozen.
-  logic signed [DC_W-1:0] dc_re_q;
-  logic signed [DC_W-1:0] dc_im_q;
-  logic signed [DC_W-1:0] mean_re;
-  logic signed [DC_W-1:0] mean_im;
-  logic                   dc_load;
-  logic                   dc_update;
+  logic signed [  DC_W-1:0] dc_re_q;
+  logic signed [  DC_W-1:0] dc_im_q;
+  logic signed [  DC_W-1:0] mean_re;
+  logic signed [  DC_W-1:0] mean_im;
+  logic                     dc_report;
+  logic                     dc_keep;
+  logic                     dc_load;
+  logic                     dc_update;
+  logic        [KEEP_W-1:0] keep_q;
+
+  // Step scaling
+  function automatic logic signed [DC_W-1:0] dc_scale(input logic signed [DC_W-1:0] value,
+                                                      input logic down);
+    logic signed [DC_W:0] doubled;
+    doubled = (DC_W + 1)'(value) <<< 1;
+    if (down) return value >>> 1;
+    if (doubled > DC_HIGH) return DC_W'(DC_HIGH);
+    if (doubled < DC_LOW) return DC_W'(DC_LOW);
+    return DC_W'(doubled);
+  endfunction
+
+  // A report up to 293 cycles after a landing has a window that mixes two
+  // offsets or ends before the step, and keeps the scaled estimate instead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_q <= '0;
+    end else if (step_land_q) begin
+      keep_q <= KEEP_W'(KEEP_CYCLES);
+    end else if (keep_q != '0) begin
+      keep_q <= keep_q - 1'b1;
+    end
+  end
 
   assign mean_re   = signed'({lane_sum_re_q, 1'b0, DC_FRAC'(0)});
   assign mean_im   = signed'({lane_sum_im_q, 1'b0, DC_FRAC'(0)});
-  assign dc_load   = det_cond_sync_valid && sync_ready;
-  assign dc_update = valid_q[1] && !ctrl_cond_dc_freeze;
+  assign dc_report = det_cond_sync_valid && sync_ready;
+  assign dc_keep   = step_land_q || keep_q != '0;
+  assign dc_load   = dc_report && !dc_keep;
+  assign dc_update = valid_q[1] && !ctrl_cond_dc_freeze && !dc_report;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,6 +386,9 @@ module amr_input_cond
     end else if (!cfg.dc_enable) begin
       dc_re_q <= '0;
       dc_im_q <= '0;
+    end else if (step_land_q) begin
+      dc_re_q <= dc_scale(dc_re_q, step_land_down_q);
+      dc_im_q <= dc_scale(dc_im_q, step_land_down_q);
     end else if (dc_load) begin
       dc_re_q <= sync_dc_re;
       dc_im_q <= sync_dc_im;
@@ -341,16 +424,39 @@ module amr_input_cond
   // Gain
   // ==========================================================================
 
+  // The compensation scales the product before the single rounding of
+  // stage 5. A right shift here gives the same result as rounding at a
+  // lower bit, because the dropped bits lie below the rounding point.
+  function automatic logic signed [PROD_W-1:0] comp_shift(input logic signed [MUL_W-1:0] value,
+                                                          input logic signed [COMP_W-1:0] comp);
+    case (comp)
+      3'sd2:   return PROD_W'(value) <<< 2;
+      3'sd1:   return PROD_W'(value) <<< 1;
+      -3'sd1:  return PROD_W'(value) >>> 1;
+      -3'sd2:  return PROD_W'(value) >>> 2;
+      default: return PROD_W'(value);
+    endcase
+  endfunction
+
   prod_t [LANES-1:0] prod_s4_q;
   logic [LANES-1:0] sat_s4_q;
   logic signed [GAIN_W:0] gain_signed;
+  logic signed [MUL_W-1:0] mul_re[LANES];
+  logic signed [MUL_W-1:0] mul_im[LANES];
 
   assign gain_signed = signed'({1'b0, cfg.gain});
 
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      mul_re[l] = MUL_W'(diff_s3_q[l].re) * MUL_W'(gain_signed);
+      mul_im[l] = MUL_W'(diff_s3_q[l].im) * MUL_W'(gain_signed);
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < LANES; l++) begin
-      prod_s4_q[l].re <= PROD_W'(diff_s3_q[l].re) * PROD_W'(gain_signed);
-      prod_s4_q[l].im <= PROD_W'(diff_s3_q[l].im) * PROD_W'(gain_signed);
+      prod_s4_q[l].re <= comp_shift(mul_re[l], comp_s3_q);
+      prod_s4_q[l].im <= comp_shift(mul_im[l], comp_s3_q);
     end
     sat_s4_q <= sat_s3_q;
   end
@@ -452,30 +558,36 @@ module amr_input_cond
   // Gain-step handshake
   // ==========================================================================
 
-  logic step_acked;
+  logic request_ready;
+  logic down_limited;
+  logic up_limited;
 
+  // Outside search a direction whose step would take the exponent past its
+  // bound waits for the next sync slot.
   assign step_acked = cond_radio_gain_req && radio_cond_gain_ack;
+  assign request_ready = !cond_radio_gain_req && pow_ready_q && cfg.gain_step_enable
+                       && ctrl_cond_gain_allow && !det_cond_armed && settle_q == '0;
+  assign down_limited = ctrl_cond_dc_freeze && comp_s1_q == COMP_HIGH;
+  assign up_limited = ctrl_cond_dc_freeze && comp_s1_q == COMP_LOW;
+  assign request_down = request_ready && pow_level_q > cfg.gain_high && !down_limited;
+  assign request_up = request_ready && pow_level_q <= cfg.gain_high && pow_level_q < cfg.gain_low
+                    && !up_limited;
+  assign cond_regs_gain_step = step_land_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cond_radio_gain_req  <= 1'b0;
       cond_radio_gain_down <= 1'b0;
-      cond_regs_gain_step  <= 1'b0;
       settle_q             <= '0;
     end else begin
-      cond_regs_gain_step <= step_acked;
-
       if (step_acked) begin
         cond_radio_gain_req <= 1'b0;
-      end else if (!cond_radio_gain_req && pow_ready_q && cfg.gain_step_enable
-                   && ctrl_cond_gain_allow && !det_cond_armed && settle_q == '0) begin
-        if (pow_level_q > cfg.gain_high) begin
-          cond_radio_gain_req  <= 1'b1;
-          cond_radio_gain_down <= 1'b1;
-        end else if (pow_level_q < cfg.gain_low) begin
-          cond_radio_gain_req  <= 1'b1;
-          cond_radio_gain_down <= 1'b0;
-        end
+      end else if (request_down) begin
+        cond_radio_gain_req  <= 1'b1;
+        cond_radio_gain_down <= 1'b1;
+      end else if (request_up) begin
+        cond_radio_gain_req  <= 1'b1;
+        cond_radio_gain_down <= 1'b0;
       end
 
       if (step_acked) settle_q <= cfg.gain_settle;
