@@ -35,6 +35,7 @@ module amr_ctrl_sched
     output logic                       sched_state_miss,
     output logic                       sched_slip_taken,
     output logic                       sched_sf_boundary,
+    output logic                       sched_sync_start,
     output logic        [SF_SEQ_W-1:0] sched_sf_seq,
     output logic                       sched_hdr_copy_valid,
     output logic        [SF_SEQ_W-1:0] sched_hdr_copy_sf_seq,
@@ -531,12 +532,14 @@ module amr_ctrl_sched
       sched_state_retime  <= 1'b0;
       sched_state_far     <= 1'b0;
       sched_sf_boundary   <= 1'b0;
+      sched_sync_start    <= 1'b0;
     end else begin
       sched_state_miss    <= 1'b0;
       sched_state_confirm <= det_confirm_c;
       sched_state_retime  <= det_retime_c;
       sched_state_far     <= det_far_c;
       sched_sf_boundary   <= create_c && ((rebase_c && !reuse_c) || create_type_c == SLOT_SYNC);
+      sched_sync_start    <= create_c && create_type_c == SLOT_SYNC;
 
       if (stop_c || rebase_c || det_confirm_c) begin
         confirm_open_q <= 1'b0;

@@ -30,6 +30,7 @@ module amr_frame_ctrl
     output logic         [            1:0] ctrl_corr_set_id,
     output logic                           ctrl_cond_dc_freeze,
     output logic                           ctrl_cond_gain_allow,
+    output logic                           ctrl_cond_sync_start,
     output logic                           ctrl_eq_loop_clear,
     input  logic                           eq_ctrl_valid,
     input  eq_status_t                     eq_ctrl_status,
@@ -129,6 +130,7 @@ module amr_frame_ctrl
   logic                       sched_state_miss;
   logic                       sched_slip_taken;
   logic                       sched_sf_boundary;
+  logic                       sched_sync_start;
   logic        [SF_SEQ_W-1:0] sched_sf_seq;
   logic                       sched_hdr_copy_valid;
   logic        [SF_SEQ_W-1:0] sched_hdr_copy_sf_seq;
@@ -169,6 +171,7 @@ module amr_frame_ctrl
       .sched_state_miss       (sched_state_miss),
       .sched_slip_taken       (sched_slip_taken),
       .sched_sf_boundary      (sched_sf_boundary),
+      .sched_sync_start       (sched_sync_start),
       .sched_sf_seq           (sched_sf_seq),
       .sched_hdr_copy_valid   (sched_hdr_copy_valid),
       .sched_hdr_copy_sf_seq  (sched_hdr_copy_sf_seq),
@@ -447,6 +450,7 @@ module amr_frame_ctrl
     if (!rst_n) begin
       ctrl_cond_dc_freeze    <= 1'b0;
       ctrl_cond_gain_allow   <= 1'b0;
+      ctrl_cond_sync_start   <= 1'b0;
       ctrl_regs_est          <= '0;
       ctrl_regs_sync_found   <= 1'b0;
       ctrl_regs_est_done     <= 1'b0;
@@ -459,6 +463,7 @@ module amr_frame_ctrl
       ctrl_cond_dc_freeze <= state_q != ST_SEARCH || det_ctrl_valid || det_valid_q;
       ctrl_cond_gain_allow   <= (state_q == ST_SEARCH || !sched_gain_block) && !det_ctrl_valid
                              && gain_hold_q == '0;
+      ctrl_cond_sync_start <= sched_sync_start;
       ctrl_regs_sync_found <= det_ctrl_valid;
       ctrl_regs_est_done <= est_ctrl_valid;
       ctrl_regs_est_rejected <= est_ctrl_valid && est_reject_c;

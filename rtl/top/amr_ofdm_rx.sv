@@ -143,6 +143,7 @@ module amr_ofdm_rx
 
   logic                           ctrl_cond_dc_freeze;
   logic                           ctrl_cond_gain_allow;
+  logic                           ctrl_cond_sync_start;
   logic                           ctrl_regs_sf_boundary;
   logic                           ctrl_regs_apply_now;
   ctrl_state_e                    ctrl_regs_state;
@@ -177,6 +178,7 @@ module amr_ofdm_rx
       .adc_cond_q          (adc_rx_q),
       .adc_cond_ovr        (adc_rx_ovr),
       .ctrl_cond_dc_freeze (ctrl_cond_dc_freeze),
+      .ctrl_cond_sync_start(ctrl_cond_sync_start),
       .det_cond_sync_valid (det_ctrl_valid),
       .ctrl_cond_gain_allow(ctrl_cond_gain_allow),
       .det_cond_armed      (det_cond_armed),
@@ -377,6 +379,7 @@ module amr_ofdm_rx
       .ctrl_corr_set_id         (ctrl_corr_set_id),
       .ctrl_cond_dc_freeze      (ctrl_cond_dc_freeze),
       .ctrl_cond_gain_allow     (ctrl_cond_gain_allow),
+      .ctrl_cond_sync_start     (ctrl_cond_sync_start),
       .ctrl_eq_loop_clear       (ctrl_eq_loop_clear),
       .eq_ctrl_valid            (eq_ctrl_valid),
       .eq_ctrl_status           (eq_ctrl_status),
