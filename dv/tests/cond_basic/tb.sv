@@ -164,6 +164,7 @@ module tb;
       .adc_cond_q          (vif.adc_q),
       .adc_cond_ovr        (vif.ovr),
       .ctrl_cond_dc_freeze (vif.freeze),
+      .ctrl_cond_sync_start(1'b0),
       .det_cond_sync_valid (vif.sync_valid),
       .ctrl_cond_gain_allow(vif.allow),
       .det_cond_armed      (vif.armed),
