@@ -455,6 +455,25 @@ this commit. The others are also listed in the known issues.
      - ``cond_basic`` (no request while armed), the checker of the input
        conditioning, and ``top_gain_search`` (steps landed in T1 on seeds 34
        and 51 before the hold)
+   * - DR-34
+     - With the gain loop closed, a step taken in lock lands inside a DATA
+       slot and most often inside that symbol's FFT window, which then
+       holds two gains. The symbol leaves unerased with confident wrong
+       soft bits, and the rest of the superframe is equalized with a
+       channel of the old gain. The DC estimate held in lock misses the
+       offset scaled by the step, and in SEARCH a step inside the sync-slot
+       DC window mixes two offsets in the window mean (1 % to 50 % off).
+     - high (data unflagged)
+     - Built. The radio must step by exactly 2 in amplitude, DC offset
+       included. The input conditioning scales its DC estimate at the
+       landing and undoes the step on the stream with an exponent of -2 to
+       +2, cleared at the next sync slot in lock and at each request in
+       SEARCH. A report within 293 cycles of a landing keeps the scaled
+       estimate instead of the window mean (sections 5.1 and 7.3 of the
+       specification).
+     - ``top_gain_fade``, ``top_gain_rise``, ``top_gain_search`` (fail until
+       the model and the testbench radio follow the new rules), the checker
+       of the input conditioning
 
 The cases that hold were worked as well: two first-path candidates (the
 earliest is taken), an echo's fold lobe older than a true first path, echoes

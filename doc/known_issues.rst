@@ -59,53 +59,20 @@ commit. The review record (section 4) gives the detector cases in full.
      - Gain requests are held while the detector is armed. A step raised
        just before the detector arms can still land in the pair when the
        detector arms less than 30 cycles before the pair's first sample
-       (section 7.3 of the specification). How late the detector arms on a
-       sync at 10 dB SNR was not measured, and the testbench's radio applies
-       no gain step.
-   * - Gain step inside a data window
-     - A step taken in lock lands inside a DATA slot and most often inside
-       that symbol's FFT window, which then holds two gains. Its pilot EVM stays
-       below ``EVM_ERASE`` and the symbol leaves unerased with confident
-       wrong soft bits. In ``top_gain_fade`` seed 1 the symbol whose window
-       holds the second step shows a pilot EVM of 0.071 and 77 LLR signs
-       against the bits sent where its magnitudes predict 0.6, 72 of them
-       above 8 (seed 2: 10 and 9). The model does the same, so the design
-       follows the specification. The symbols after a step are equalized
-       with a channel of the old gain and are erased by their pilot EVM,
-       unless the step restores a level close to that of the CE symbol.
-       Allowing steps in lock only in the first beats of the sync slot,
-       ahead of the DC window, would keep every symbol of the next
-       superframe on one gain.
-   * - DC offset after a gain step
-     - The DC estimate holds in lock and is loaded only from the sync slot.
-       Where the DC offset arises ahead of the stepped gain, a step by g
-       changes the offset at the converter by (g - 1) times its value, and
-       the rest of the superframe carries that residual. The derotation
-       moves it to -eps, and at a fractional offset its leakage passes the
-       DC guard. In ``top_gain_fade`` seed 2 (offset (24, -4) codes, two
-       steps up, eps -2.6) the data symbols after the steps carry 1 to 3
-       LLRs above 8 against the bits sent at \|k\| = 7 to 12, and in
-       ``top_gain_search`` seed 96 a step that lands in the last 16 cycles
-       of the sync slot, after the DC window, does the same at \|k\| = 7
-       and 8. The specification does not say where the step acts in the
-       radio. The testbench's radio scales the whole converter input.
-       Allowing steps in lock only at the start of the sync slot removes
-       the residual in lock.
-   * - Gain step in a sync slot
-     - A step that lands inside the sync-slot DC window of an acquisition
-       from SEARCH is not prevented (section 7.3), and the DC estimate then
-       mixes two offsets. In seeds 1 to 160 of ``top_gain_search``, 71 such
-       steps landed in 64 seeds. The estimate missed the offset at the
-       converter by 1.6 to 192 codes, 1 % to 50 % of it, growing with the
-       part of the window before the step. In the 36 of those superframes
-       that were delivered, the EVM of the tones within ±8 of DC was -25.5
-       to +5.7 dB (median -4.0 dB) and that of the band -26.0 to -12.3 dB
-       (median -20.5 dB), against about -26 dB for both without a step.
-       Design and model agree within 0.5 dB in 30 of them and differ by up
-       to 7.9 dB where the residual on the erased tones near DC is largest.
-       Seed 19 leaves 2 LLRs above 8 against the bits sent at \|k\| = 7.
-       A step acknowledged inside the window could void the window's mean,
-       so that the search-mode estimate is kept instead.
+       (section 7.3 of the specification). The step is now compensated on
+       the stream (section 5.1), so the pair keeps one level as long as the
+       radio steps by exactly 2. A landing in the pair has not been compared
+       with a model that compensates.
+   * - Gain steps against the reference model
+     - The input conditioning compensates every gain step (section 5.1 of
+       the specification, DR-34), and the reference model does not yet. In
+       the model a step still changes the level of the conditioned stream
+       and the DC estimate is taken from the sync-slot window alone, so
+       design and model disagree on the symbols after a step. The
+       testbench's radio also steps by 6.0 dB where the interface
+       description requires a factor of exactly 2 in amplitude. The
+       compensation has not been shown correct against the model until both
+       follow the specification.
 
 2. Failing tests and missed targets
 ===================================
@@ -155,16 +122,22 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
        The proposed fix (DR-17) lets the CRC decide on a header turned with
        the updated tau.
    * - ``top_gain_fade``
-     - Seeds 1 and 2. The second step up after the fade lands inside a data
-       symbol's window, which leaves unerased with confident wrong soft
-       bits, and on seed 2 the DC offset changed by the steps leaves
-       confident wrong soft bits next to the DC guard (section 1, gain step
-       inside a data window, DC offset after a gain step).
+     - The model has no gain-step compensation (section 1). On seed 1 the
+       design keeps the faded level through the steps and erases data
+       symbols 17 to 23 of superframe 1 by their pilot EVM, while the model
+       sees the steps restore the level and delivers them. Every touched
+       symbol leaves erased, none with a confident wrong sign.
    * - ``top_gain_search``
-     - Seeds 34 and 51: a step lands in T1 of an acquisition from SEARCH
-       (DR-33). Seed 19: a step in the sync-slot DC window, and seed 96: a
-       step after it, leave confident wrong soft bits at \|k\| = 7 and 8
-       (section 1).
+     - The model has no gain-step compensation (section 1). Seeds 34 and 51
+       also land a step in T1 of an acquisition from SEARCH (DR-33), which
+       the landing check still counts as a failure although the step is
+       now compensated on the stream.
+   * - ``top_gain_rise``
+     - The model has no gain-step compensation (section 1).
+   * - ``cond_basic``
+     - From its gain-step phase on, the unit testbench's radio scales the
+       signal but not the DC offset, and its model has no compensation
+       (units note of the input conditioning, section 4.3).
    * - ``top_drift_short``
      - Forty-eight superframes of N_data 1 at +20 ppm. One CE window lies
        1.26 samples from the true arrival against the test's limit of 1.25.

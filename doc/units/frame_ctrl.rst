@@ -280,6 +280,9 @@ follows the slot start by two cycles. A sync report pulls it low in the
 next cycle and holds it low for 576 cycles. ``ctrl_regs_sf_boundary`` pulses when the
 schedule enters a sync slot and when a detection creates a superframe.
 ``ctrl_regs_apply_now`` is high while disabled or in SEARCH.
+``ctrl_cond_sync_start`` pulses two cycles after the schedule creates a
+sync slot, and never for a superframe created from a detection. The input
+conditioning clears its gain-step compensation there.
 ``ctrl_regs_sync_found`` pulses for every detection, ``ctrl_regs_est_done``
 for every result and ``ctrl_regs_est_rejected`` for every rejected result.
 

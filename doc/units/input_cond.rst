@@ -16,8 +16,10 @@ detector, the estimator and the delay line. Each sample is flagged, has the
 DC estimate of its rail removed and is scaled by the digital gain. In
 search the estimate follows a slow IIR, and each sync report of the detector
 loads it with the mean of a window inside the sync slot. A separate path
-measures the input power over blocks and asks the radio for gain steps. The unit has no backpressure: a beat is taken on every cycle out
-of reset.
+measures the input power over blocks and asks the radio for gain steps,
+and every acknowledged step is undone on the conditioned stream by a
+power-of-two scale, so that the units after it see no step. The unit has
+no backpressure: a beat is taken on every cycle out of reset.
 
 The pipeline has five stages, given in the next table.
 
@@ -27,7 +29,7 @@ Stage    Work
 1        Input register
 2        Converter flags, sum of the eight lanes per rail, I^2 + Q^2 per lane
 3        DC estimate update and subtraction (17-bit difference)
-4        Gain multiply (17 x 13 bits)
+4        Gain multiply (17 x 13 bits) and compensation shift
 5        Rounding, saturation and output register
 =======  ===================================================================
 
@@ -44,6 +46,7 @@ adc_cond_i              in     8 x 12          I codes, lane 0 earliest
 adc_cond_q              in     8 x 12          Q codes
 adc_cond_ovr            in     8               Converter overrange per lane
 ctrl_cond_dc_freeze     in     1               Hold the IIR (high outside SEARCH)
+ctrl_cond_sync_start    in     1               The schedule created a sync slot
 det_cond_sync_valid     in     1               Sync report, loads the window mean
 ctrl_cond_gain_allow    in     1               Gain steps may be requested
 det_cond_armed          in     1               Detector armed, gain requests held
@@ -142,8 +145,12 @@ u_window_ram    224    30     1R1W register-file macro
 3.5 Gain and saturation
 -----------------------
 
-The difference is multiplied by ``gain`` (8 fraction bits, 256 = 1.0),
-rounded half up and saturated to 16 bits. ``sat`` is set on a sample when
+The difference is multiplied by ``gain`` (8 fraction bits, 256 = 1.0) and
+by 2^e, where e is the compensation exponent of section 4.3, then rounded
+half up and saturated to 16 bits. The factor 2^e is applied in stage 4 as
+a shift of the 29-bit product into 31 bits. A right shift there drops only
+bits below the rounding point, so the result equals a single rounding of
+the exact product. ``sat`` is set on a sample when
 its overrange bit is set, when I or Q is -2,048 or 2,047, or when either
 rail saturated in the gain. ``cond_regs_sat`` carries the ``sat`` bits of
 every valid output beat.
@@ -172,7 +179,46 @@ section 3. The request and its direction hold until the acknowledge, an
 acknowledge without a request is ignored, and ``gain_settle`` cycles follow
 each acknowledged step with no new request. ``ctrl_cond_gain_allow`` and
 ``det_cond_armed`` gate only the raising of a request. An open request stays
-open when the allow falls or the detector arms.
+open when the allow falls or the detector arms. While
+``ctrl_cond_dc_freeze`` is high, no step down is requested at e = +2 and no
+step up at e = -2.
+
+4.3 Step compensation
+---------------------
+
+The compensation exponent e is a 3-bit signed register beside the stage-1
+beat, reset to 0 and kept from -2 to +2. The updates of e on the edge that
+ends cycle k are given in the next table, in order of priority, where the
+later rows act on the result of the earlier ones.
+
+=========================================  ===================================
+Condition in cycle k                       Update
+=========================================  ===================================
+``ctrl_cond_sync_start``, or a request      e = 0
+raised with ``ctrl_cond_dc_freeze`` low
+Acknowledged request, step up               e = e - 1
+Acknowledged request, step down             e = e + 1
+=========================================  ===================================
+
+The beat presented in cycle k carries the new e through stages 2 and 3 to
+the shift of stage 4. The beat presented with the acknowledge is the first
+at the new gain (interface description, section 3), so it is the first
+with the new e. The frame controller raises ``ctrl_cond_sync_start`` two
+cycles after it creates a sync slot, so the beat with stamp floor(P / 8) + 7
+is the first at e = 0, well ahead of the sync slot's DC window.
+
+In the cycle after an acknowledge the DC estimate is doubled for a step up,
+limited to the range of the lane mean (-2^31 to 32,752 x 2^16), or halved
+by an arithmetic shift for a step down. This takes the place of the IIR
+update of that cycle and of any report. A counter then runs for 293
+cycles, and a report in the scaling cycle or while the counter runs leaves
+the estimate as it is instead of loading the window mean. The window of
+such a report holds beats from before the step.
+
+In SEARCH the IIR's estimate therefore stands in for the window mean after
+a step. Its residual spread of about 2 codes (section 5) is small against
+the error of a window that holds a step, which reaches half the change of
+the offset.
 
 5. Configuration
 ================
@@ -238,8 +284,17 @@ steps enabled
 
 The checker asserts the handshake rules, the settle time, the allow gate,
 one gain-step event per acknowledged request, a valid that never falls, the
-``sat`` events, known outputs and reports at least 32 cycles apart. It
-covers a report in search and a report while frozen.
+``sat`` events, known outputs and reports at least 32 cycles apart. For
+the step compensation it asserts the range of e, the bound on requests,
+the clear at a sync slot start and at a request in search, one move per
+acknowledge, and an estimate left unchanged by a report inside the keep
+time. It covers a report in search, a report while frozen, a report kept
+after a step and e at its bound.
+
+The results in the table above were taken before the step compensation.
+The unit testbench's radio scales the signal but not the DC offset, and
+its model has no compensation, so ``cond_basic`` fails from its gain-step
+phase on until both follow section 4.3.
 
 With a carrier offset the sync tones no longer sum to zero over the window.
 For an offset eps in subcarriers the leak scales with the magnitude of
