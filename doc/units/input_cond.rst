@@ -249,7 +249,10 @@ estimate is loaded from the sync slot once the receiver leaves search.
 Synthesis of the unit alone at the slow corner (ASAP7, regular threshold,
 2,222 ps) gave 12,110 cells, of which 1,633 are registers, and an area of
 1,787 um^2, before the sync-slot window was added. Synthesis has not been
-rerun with the window. Layout has not been run.
+rerun with the window or with the step compensation. The compensation adds
+a five-way shift after the gain multiply of stage 4 and a scaled input to
+the DC estimate's register, and its exponent travels with the beat through
+three 3-bit registers. Layout has not been run.
 
 7. Verification
 ===============
