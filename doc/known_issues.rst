@@ -128,12 +128,12 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
        sees the steps restore the level and delivers them. Every touched
        symbol leaves erased, none with a confident wrong sign.
    * - ``top_gain_search``
-     - The model has no gain-step compensation (section 1). Seeds 34 and 51
-       also land a step in T1 of an acquisition from SEARCH (DR-33), which
+     - The model has no gain-step compensation (section 1). On seed 19 the
+       design delivers data symbols 1 to 7 of superframe 0 after two steps
+       with no sign against the bits sent, and the model erases them by
+       their pilot EVM. Seeds 34 and 51 also land a step in T1 of an acquisition from SEARCH (DR-33), which
        the landing check still counts as a failure although the step is
        now compensated on the stream.
-   * - ``top_gain_rise``
-     - The model has no gain-step compensation (section 1).
    * - ``cond_basic``
      - From its gain-step phase on, the unit testbench's radio scales the
        signal but not the DC offset, and its model has no compensation
