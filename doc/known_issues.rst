@@ -134,6 +134,14 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
        their pilot EVM. Seeds 34 and 51 also land a step in T1 of an acquisition from SEARCH (DR-33), which
        the landing check still counts as a failure although the step is
        now compensated on the stream.
+   * - ``top_reset_gain``
+     - The testbench's radio acknowledges every step without changing the
+       converter input, against the interface description, section 3. The
+       input conditioning then doubles the stream and halves its DC
+       estimate at each step down, and the design erases data symbols 0 to
+       9 of superframe 0 that the model delivers. The radio must apply its
+       steps in this test. The order and duplicate errors reported after
+       the resets were not examined.
    * - ``cond_basic``
      - From its gain-step phase on, the unit testbench's radio scales the
        signal but not the DC offset, and its model has no compensation
