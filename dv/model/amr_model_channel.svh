@@ -243,6 +243,14 @@ class amr_model_stream;
   cplx_r               analog  [];
   amr_model_channel    channel;
 
+  // Radio steps, gain requests and resets as played, in stream samples. A
+  // step lands on its sample, which starts a beat. A request is placed on
+  // the first beat that the conditioning corrects after seeing it.
+  longint              step_at    [$];
+  bit                  step_down  [$];
+  longint              request_at [$];
+  longint              reset_at   [$];
+
   function new(amr_model_channel channel);
     this.channel = channel;
     length = 0;

@@ -23,6 +23,7 @@ class amr_model_rx_cfg;
   int  loop_kp             = 15;
   int  loop_ki             = 20;
   int  digital_gain        = 256;
+  int  dc_shift            = 12;
 
   // Offset error added to every estimate, so that a self-test can watch
   // the residual-offset loop remove it
@@ -166,6 +167,20 @@ class amr_model_rx;
   longint               nco_origin;
   cplx_r                dc;
 
+  // Gain-step compensation. The DC estimate is kept unrounded together with
+  // the beat whose converter gain it was measured at, and every step since
+  // scales it. The exponent e and the converter's own step count are
+  // tabulated per beat from the steps and the points where e returns to 0.
+  cplx_r                dc_est;
+  longint               dc_beat;
+  longint               zero_beat      [               $];
+  int                   comp_exp       [];
+  int                   conv_exp       [];
+  bit                   comp_stale;
+  cplx_r                iir;
+  longint               iir_beat;
+  longint               last_report;
+
   // Residual-offset loop, in 2^-32 turns a sample
   real                  loop_int;
   real                  loop_out;
@@ -237,6 +252,13 @@ class amr_model_rx;
     nco_phase0 = 0.0;
     nco_origin = 0;
     dc = c_make(0.0, 0.0);
+    dc_est = c_make(0.0, 0.0);
+    dc_beat = 0;
+    zero_beat.delete();
+    comp_stale = 1;
+    iir = c_make(0.0, 0.0);
+    iir_beat = 0;
+    last_report = -1;
     last_eps = 0.0;
     loop_int = 0.0;
     loop_out = 0.0;
@@ -280,14 +302,20 @@ class amr_model_rx;
   // ==========================================================================
 
   function cplx_r raw(longint n);
-    return c_sub(c_make(st.adc_i[n], st.adc_q[n]), dc);
+    cplx_r x = c_sub(c_make(st.adc_i[n], st.adc_q[n]), dc_at(n));
+    int    e = comp_at(n);
+    if (e == 0) return x;
+    return c_scale(x, $pow(2.0, e));
   endfunction
 
-  // A sample is flagged at the converter or when DC removal and the digital
-  // gain take it past the 16-bit conditioned range (specification 5.1)
+  // A sample is flagged at the converter or when DC removal, the digital
+  // gain and the step compensation take it past the 16-bit conditioned
+  // range (specification 5.1)
   function bit cond_sat_at(longint n);
-    real re = (st.adc_i[n] - dc.re) * 16.0 * cfg.digital_gain / 256.0;
-    real im = (st.adc_q[n] - dc.im) * 16.0 * cfg.digital_gain / 256.0;
+    cplx_r d = dc_at(n);
+    real   scale = 16.0 * cfg.digital_gain / 256.0 * $pow(2.0, comp_at(n));
+    real   re = (st.adc_i[n] - d.re) * scale;
+    real   im = (st.adc_q[n] - d.im) * scale;
     return re > 32767.0 || re < -32768.0 || im > 32767.0 || im < -32768.0;
   endfunction
 
@@ -295,9 +323,10 @@ class amr_model_rx;
   // flags the sample (specification 5.4). Both round half up to 16 bits.
   // The set and NCO phase are those in force when the sample passes.
   function bit corr_sat_at(longint n);
-    real   scale = 16.0 * cfg.digital_gain / 256.0;
-    real   i = $floor((st.adc_i[n] - dc.re) * scale + 0.5);
-    real   q = $floor((st.adc_q[n] - dc.im) * scale + 0.5);
+    cplx_r d = dc_at(n);
+    real   scale = 16.0 * cfg.digital_gain / 256.0 * $pow(2.0, comp_at(n));
+    real   i = $floor((st.adc_i[n] - d.re) * scale + 0.5);
+    real   q = $floor((st.adc_q[n] - d.im) * scale + 0.5);
     cplx_r y, z;
     y.re = $floor(set_c[0] * i + set_c[1] * q + 0.5);
     y.im = $floor(set_c[2] * i + set_c[3] * q + 0.5);
@@ -306,6 +335,129 @@ class amr_model_rx;
     z.re = $floor(z.re + 0.5);
     z.im = $floor(z.im + 0.5);
     return z.re > 32767.0 || z.re < -32768.0 || z.im > 32767.0 || z.im < -32768.0;
+  endfunction
+
+  // ==========================================================================
+  // Gain-step compensation
+  // ==========================================================================
+
+  function longint beats();
+    return (st.length + LANES - 1) / LANES;
+  endfunction
+
+  // Table of e and of the converter's step count. A return to 0 acts
+  // before a step that lands on the same beat.
+  function void comp_build();
+    longint zeros[$] = zero_beat;
+    int     e = 0;
+    int     g = 0;
+    int     z = 0;
+    int     k = 0;
+    foreach (st.reset_at[r]) zeros.push_back(st.reset_at[r] / LANES);
+    zeros.sort();
+    comp_exp = new[beats()];
+    conv_exp = new[beats()];
+    for (longint b = 0; b < beats(); b++) begin
+      while (z < zeros.size() && zeros[z] <= b) begin
+        e = 0;
+        z++;
+      end
+      while (k < st.step_at.size() && st.step_at[k] / LANES <= b) begin
+        e += st.step_down[k] ? 1 : -1;
+        g += st.step_down[k] ? -1 : 1;
+        k++;
+      end
+      comp_exp[b] = e;
+      conv_exp[b] = g;
+    end
+    comp_stale = 0;
+  endfunction
+
+  function longint beat_index(longint n);
+    longint b = cycle_of(n);
+    if (comp_stale) comp_build();
+    return (b < 0) ? 0 : (b >= beats()) ? beats() - 1 : b;
+  endfunction
+
+  function int comp_at(longint n);
+    if (st.step_at.size() == 0) return 0;
+    return comp_exp[beat_index(n)];
+  endfunction
+
+  function int steps_at_beat(longint b);
+    if (st.step_at.size() == 0) return 0;
+    return conv_exp[beat_index(b * LANES)];
+  endfunction
+
+  // Estimate in force at sample n, scaled by every step since it was
+  // taken, limited to the range of the lane mean and rounded half up to
+  // whole output units (1/16 code)
+  function cplx_r dc_at(longint n);
+    int    shift = steps_at_beat(cycle_of(n)) - steps_at_beat(dc_beat);
+    cplx_r d = dc_est;
+    if (shift != 0) begin
+      d = c_scale(d, $pow(2.0, shift));
+      d.re = (d.re > 2047.0) ? 2047.0 : (d.re < -2048.0) ? -2048.0 : d.re;
+      d.im = (d.im > 2047.0) ? 2047.0 : (d.im < -2048.0) ? -2048.0 : d.im;
+    end
+    return c_make($floor(d.re * 16.0 + 0.5) / 16.0, $floor(d.im * 16.0 + 0.5) / 16.0);
+  endfunction
+
+  function bit step_lands_in(longint first_beat, longint last_beat);
+    foreach (st.step_at[k])
+    if (st.step_at[k] / LANES >= first_beat && st.step_at[k] / LANES <= last_beat) return 1;
+    return 0;
+  endfunction
+
+  function bit reset_in(longint after_beat, longint last_beat, ref longint at);
+    bit found = 0;
+    foreach (st.reset_at[k])
+    if (st.reset_at[k] / LANES > after_beat && st.reset_at[k] / LANES <= last_beat) begin
+      at = st.reset_at[k] / LANES;
+      found = 1;
+    end
+    return found;
+  endfunction
+
+  // Search-mode IIR up to the given beat. The scaling at a step takes the
+  // place of the update of the beat before it.
+  function void iir_run(longint to_beat);
+    real k = $pow(2.0, -cfg.dc_shift);
+    for (longint b = iir_beat; b < to_beat && b < beats(); b++) begin
+      cplx_r m = c_make(0.0, 0.0);
+      if (step_lands_in(b + 1, b + 1)) begin
+        int last = -1;
+        foreach (st.step_at[j]) if (st.step_at[j] / LANES == b + 1) last = j;
+        iir = c_scale(iir, st.step_down[last] ? 0.5 : 2.0);
+        iir.re = (iir.re > 2047.0) ? 2047.0 : (iir.re < -2048.0) ? -2048.0 : iir.re;
+        iir.im = (iir.im > 2047.0) ? 2047.0 : (iir.im < -2048.0) ? -2048.0 : iir.im;
+        continue;
+      end
+      for (int l = 0; l < LANES; l++)
+      if (b * LANES + l < st.length)
+        m = c_add(m, c_make(st.adc_i[b*LANES+l], st.adc_q[b*LANES+l]));
+      m = c_scale(m, 1.0 / LANES);
+      iir = c_add(iir, c_scale(c_sub(m, iir), k));
+    end
+    if (to_beat > iir_beat) iir_beat = to_beat;
+  endfunction
+
+  // A search period ends at the report of the acquisition that closes it.
+  // Its requests return e to 0 and its IIR gives the estimate that a step
+  // in the report's window keeps. A reset starts a search period from a
+  // zero estimate. After a rejected acquisition the IIR goes on from where
+  // it stood.
+  function void search_until(longint report_beat, longint from_beat, bit from_reset);
+    foreach (st.request_at[r])
+    if (st.request_at[r] / LANES >= from_beat && st.request_at[r] / LANES < report_beat) begin
+      zero_beat.push_back(st.request_at[r] / LANES);
+      comp_stale = 1;
+    end
+    if (from_reset) begin
+      iir = c_make(0.0, 0.0);
+      iir_beat = from_beat;
+    end
+    iir_run(report_beat);
   endfunction
 
   // The estimator's capture takes the conditioned stream, before the
@@ -1158,23 +1310,57 @@ class amr_model_rx;
     amr_model_est       pending;
     real                eps_c;
     int                 first_slot;
+    longint             window_beat;
+    longint             report_beat;
+    longint             reset_beat;
+    bit                 from_reset;
+    bit                 from_search;
 
-    // DC from seven sync periods
-    dc = c_make(0.0, 0.0);
+    // The report comes 295 beats after the first beat of its window. A
+    // reset since the last report, or no lock, means the report ends a
+    // search period.
     res.dc_first = dc_window(sf);
-    for (longint n = res.dc_first; n < res.dc_first + DC_SAMPLES; n++) sum = c_add(sum, raw(n));
-    dc = c_scale(sum, 1.0 / DC_SAMPLES);
+    window_beat = cycle_of(res.dc_first);
+    report_beat = window_beat + 295;
+    from_reset = reset_in(last_report, report_beat, reset_beat);
+    from_search = !locked || from_reset;
+    if (from_search) search_until(report_beat, from_reset ? reset_beat : last_report + 1, from_reset);
+    if (from_reset) begin
+      dc_est = c_make(0.0, 0.0);
+      dc_beat = reset_beat;
+    end
+    last_report = report_beat;
+
+    // DC from seven sync periods of converter codes. A step that lands
+    // from the window's second beat up to 294 beats after its first keeps
+    // the estimate held, the IIR's in search.
+    if (step_lands_in(window_beat + 1, window_beat + 294)) begin
+      if (from_search) begin
+        dc_est = iir;
+        dc_beat = report_beat;
+      end
+    end else begin
+      for (longint n = res.dc_first; n < res.dc_first + DC_SAMPLES; n++)
+        sum = c_add(sum, c_make(st.adc_i[n], st.adc_q[n]));
+      dc_est = c_scale(sum, 1.0 / DC_SAMPLES);
+      dc_beat = window_beat;
+    end
 
     // The conditioning subtracts the estimate rounded half up to whole
     // output units (1/16 code). The rounding error lands near DC after
     // derotation, where it moves the soft bits of the 1024-QAM points.
-    dc = c_make($floor(dc.re * 16.0 + 0.5) / 16.0, $floor(dc.im * 16.0 + 0.5) / 16.0);
-    res.dc = dc;
+    dc = dc_at(res.dc_first);
+    res.dc = dc_at(report_beat * LANES);
 
-    // Sync and pair on the schedule
+    // Sync and pair on the schedule. A sync slot that the schedule creates
+    // in lock returns e to 0 from the beat floor(P / 8) + 7 on.
     res.lock_first = follow_sync(st.rx_pos(sf.sym[0].start) + first_path(), sf_index);
     first_slot = slot_next;
     place_symbol(sf.sym[0], sf_index);
+    if (!from_search) begin
+      zero_beat.push_back(cycle_of(grid + longint'(place[sf.sym[0]].slot) * N_SLOT) + 7);
+      comp_stale = 1;
+    end
     place_symbol(sf.sym[1], sf_index);
 
     // Preamble estimate, armed after the pair and taken at the CE slot. The
