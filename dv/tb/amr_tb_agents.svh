@@ -116,11 +116,11 @@ endclass
 // ============================================================================
 
 // Each step is acknowledged 0 to 30 cycles after the request is seen, and
-// with apply_steps set it scales the converter input from the beat that is
-// sampled with the acknowledge. The driver waits for the radio's decision in
-// every cycle, so that a step and the beat it first touches cannot race.
+// with apply_steps set it scales the whole converter input, DC offset
+// included, by exactly 2 from the beat that is sampled with the
+// acknowledge. The driver waits for the radio's decision in every cycle, so
+// that a step and the beat it first touches cannot race.
 class amr_tb_radio;
-  localparam real STEP_DB = 6.0;
   localparam int LATENCY_MAX = 30;
 
   amr_tb_vif   vif;
@@ -129,10 +129,12 @@ class amr_tb_radio;
   bit          apply_steps;
   bit          running;
   longint      tick_cycle         = -1;
+  int          gain_steps;
   real         gain_db;
   longint      request_cycle [$];
   bit          request_down  [$];
   longint      step_cycle    [$];
+  bit          step_down     [$];
   real         step_gain_db  [$];
   int          errors;
 
@@ -189,8 +191,12 @@ class amr_tb_radio;
       vif.radio_rx_gain_ack = 1'b1;
       wait_left = -1;
       served = 1;
-      if (apply_steps) gain_db += down ? -STEP_DB : STEP_DB;
+      if (apply_steps) begin
+        gain_steps += down ? -1 : 1;
+        gain_db = 20.0 * $log10(2.0) * gain_steps;
+      end
       step_cycle.push_back(clock.cycle + 1);
+      step_down.push_back(down);
       step_gain_db.push_back(gain_db);
     end
   endfunction
@@ -201,7 +207,7 @@ class amr_tb_radio;
   endtask
 
   function real gain();
-    return $pow(10.0, gain_db / 20.0);
+    return $pow(2.0, gain_steps);
   endfunction
 endclass
 

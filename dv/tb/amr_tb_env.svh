@@ -339,10 +339,29 @@ class amr_tb_env;
       if (end_disable) disable_at_end();
     join
     if (sc.rx == null) begin
+      record_radio();
       sc.run_model();
       sc.report();
     end
   endtask
+
+  // Steps, requests and resets go to the model in stream samples. A step
+  // lands on the beat sampled with its acknowledge, and a request returns
+  // the exponent to 0 from the beat sampled in the cycle before it is seen.
+  function void record_radio();
+    amr_model_stream st = sc.stream;
+    st.step_at.delete();
+    st.step_down.delete();
+    st.request_at.delete();
+    st.reset_at.delete();
+    if (radio.apply_steps)
+      foreach (radio.step_cycle[k]) begin
+        st.step_at.push_back(driver.sample_at(radio.step_cycle[k]));
+        st.step_down.push_back(radio.step_down[k]);
+      end
+    foreach (radio.request_cycle[r]) st.request_at.push_back(driver.sample_at(radio.request_cycle[r]));
+    foreach (reset_cycles[c]) st.reset_at.push_back(driver.sample_at(reset_cycles[c] + 1));
+  endfunction
 
   // Gain steps applied to the signal. The scenario must have been built
   // with its model run after the stream.
