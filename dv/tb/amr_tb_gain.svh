@@ -202,10 +202,12 @@ class amr_tb_gain_checks;
   // ==========================================================================
 
   // No step lands in a pair's windows or, while locked, in the sync-slot
-  // DC window. A step that lands in the pair of an acquisition from SEARCH
-  // was requested before the sync report. Such an acquisition may fail on
-  // the step, so its superframe is found by the pair's marker and not by
-  // what it delivered.
+  // DC window. The preamble pair of an acquisition from SEARCH is the
+  // exception. A step there was requested before the sync report, and the
+  // conditioning compensates it, so it is only reported and the
+  // scoreboard checks the pair's level through the model. Such an
+  // acquisition is found by the pair's marker and not by what it
+  // delivered.
   static function void landing_rules(amr_tb_env env);
     foreach (env.radio.step_cycle[k]) begin
       longint step = env.radio.step_cycle[k];
@@ -220,7 +222,11 @@ class amr_tb_gain_checks;
           longint first;
           if (sf.sym[j].kind != KIND_PAIR || !delivered && sf.sym[j].midamble) continue;
           first = cycle_of(env, sf.sym[j].start);
-          if (step >= first + PAIR_WINDOW && step < first + 2 * SLOT_CYCLES)
+          if (step < first + PAIR_WINDOW || step >= first + 2 * SLOT_CYCLES) continue;
+          if (!locked && !sf.sym[j].midamble)
+            $display("gain step lands %0d cycles into the preamble pair of superframe %0d, acquiring from SEARCH",
+                     step - first, i);
+          else
             env.sb.fail($sformatf(
                         "gain step lands %0d cycles into the %s pair of superframe %0d, %s",
                         step - first,
