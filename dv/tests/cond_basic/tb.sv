@@ -65,6 +65,11 @@ package cond_tb_pkg;
     bit dc_enable;
     int dc_shift;
     int gain;
+    int comp;
+    int land;
+    bit scale_dc;
+    int scale_dir;
+    bit dc_keep;
   } cond_in_t;
 
   // DC estimate in output units (code x 16), exact real arithmetic
@@ -89,10 +94,11 @@ package cond_tb_pkg;
       return int'($floor(value + 0.5));
     endfunction
 
-    // Expected output of one lane rail, its gain saturation, and the margin
-    // of the real value from a rounding or saturation boundary
-    static function void gain_stage(real value, int gain, output int out, output bit sat);
-      real scaled = value * gain / 256.0;
+    // Expected output of one lane rail and its gain saturation. The step
+    // compensation 2^comp is applied before the one rounding.
+    static function void gain_stage(real value, int gain, int comp, output int out,
+                                    output bit sat);
+      real scaled = value * gain / 256.0 * (2.0 ** comp);
       out = round_half_up(scaled);
       sat = 0;
       if (out > 32767) begin
@@ -107,7 +113,9 @@ package cond_tb_pkg;
 
     // The beat is corrected with the estimate formed before it, then the
     // estimate takes the beat's lane mean, or on a report the mean of the
-    // window that ends 70 beats before this one.
+    // window that ends 70 beats before this one. When the next beat is the
+    // first after a step, the estimate is scaled instead, and a report in
+    // the keep time leaves it as it is.
     function void step(cond_in_t in, output real re_in[LANES], output real im_in[LANES]);
       real mean_re = 0.0;
       real mean_im = 0.0;
@@ -125,6 +133,9 @@ package cond_tb_pkg;
       if (!in.dc_enable) begin
         dc_re = 0.0;
         dc_im = 0.0;
+      end else if (in.scale_dc) begin
+        scale(in.scale_dir);
+      end else if (in.dc_load && in.dc_keep) begin
       end else if (in.dc_load && beat >= WINDOW_FIRST) begin
         real window_re = 0.0;
         real window_im = 0.0;
@@ -138,6 +149,21 @@ package cond_tb_pkg;
         dc_re += (mean_re - dc_re) / (2.0 ** in.dc_shift);
         dc_im += (mean_im - dc_im) / (2.0 ** in.dc_shift);
       end
+    endfunction
+
+    // Doubled within the range of the lane mean, or halved by an
+    // arithmetic shift of the 16 fraction bits
+    static function real scale_one(real dc, int dir);
+      if (dir > 0) begin
+        dc = 2.0 * dc;
+        return (dc > 32752.0) ? 32752.0 : (dc < -32768.0) ? -32768.0 : dc;
+      end
+      return $floor(dc * 32768.0) / 65536.0;
+    endfunction
+
+    function void scale(int dir);
+      dc_re = scale_one(dc_re, dir);
+      dc_im = scale_one(dc_im, dir);
     endfunction
   endclass
 
@@ -207,6 +233,10 @@ module tb;
   longint    first_valid;
   int        sat_seen;
   bit        pin_low;
+  int        comp;
+  int        land_now;
+  bit        req_before;
+  longint    land_beat          [       $];
 
   cond_model model;
   cond_in_t  pending            [       $];
@@ -246,14 +276,14 @@ module tb;
     logic     [LANES-1:0][ADC_W-1:0] adc_q;
     logic     [LANES-1:0]            ovr;
     for (int l = 0; l < LANES; l++) begin
-      real    re = dc_in_re + amp * radio_gain * rand_gauss();
-      real    im = dc_in_im + amp * radio_gain * rand_gauss();
+      real    re = radio_gain * (dc_in_re + amp * rand_gauss());
+      real    im = radio_gain * (dc_in_im + amp * rand_gauss());
       int     ci;
       int     cq;
       longint n = iter * LANES + l - (sync_start * LANES + sync_lane);
       if (sync_start >= 0 && n >= 0 && n < SYNC_SLOT_SAMPLES) begin
-        re = dc_in_re + sync_gain * sync_seg_re[n%SYNC_SEG] + sync_noise * rand_gauss();
-        im = dc_in_im + sync_gain * sync_seg_im[n%SYNC_SEG] + sync_noise * rand_gauss();
+        re = radio_gain * (dc_in_re + sync_gain * sync_seg_re[n%SYNC_SEG] + sync_noise * rand_gauss());
+        im = radio_gain * (dc_in_im + sync_gain * sync_seg_im[n%SYNC_SEG] + sync_noise * rand_gauss());
       end
       if (rand_unit() < extreme_rate) re = (rand_unit() < 0.5) ? 5000.0 : -5000.0;
       if (rand_unit() < extreme_rate) im = (rand_unit() < 0.5) ? 5000.0 : -5000.0;
@@ -274,6 +304,9 @@ module tb;
       adc_q[l]  = ADC_W'(cq);
       ovr[l]    = in.ovr[l];
     end
+    in.comp   = comp;
+    in.land   = land_now;
+    land_now  = 0;
     vif.adc_i <= adc_i;
     vif.adc_q <= adc_q;
     vif.ovr   <= ovr;
@@ -305,6 +338,11 @@ module tb;
       return;
     end
     in           = pending.pop_front();
+    in.scale_dc  = pending.size() > 0 && pending[0].land != 0;
+    in.scale_dir = in.scale_dc ? pending[0].land : 0;
+    in.dc_keep   = 0;
+    foreach (land_beat[k])
+    if (out_beat >= land_beat[k] - 2 && out_beat <= land_beat[k] + 291) in.dc_keep = 1;
     in.dc_update = !edge_freeze[out_beat+3];
     in.dc_load   = edge_sync[out_beat+3];
     in.dc_enable = edge_enable[out_beat+3];
@@ -327,8 +365,8 @@ module tb;
       real tol;
       int  got_re = int'(vif.beat.sample[l].re);
       int  got_im = int'(vif.beat.sample[l].im);
-      cond_model::gain_stage(re_in[l], in.gain, exp_re, sat_re);
-      cond_model::gain_stage(im_in[l], in.gain, exp_im, sat_im);
+      cond_model::gain_stage(re_in[l], in.gain, in.comp, exp_re, sat_re);
+      cond_model::gain_stage(im_in[l], in.gain, in.comp, exp_im, sat_im);
       sat_adc = in.ovr[l] || in.i[l] == 2047 || in.i[l] == -2048 || in.q[l] == 2047
               || in.q[l] == -2048;
       // The real estimate and the design's 16 fraction bits may round the
@@ -358,11 +396,19 @@ module tb;
     end
   endfunction
 
-  // Radio: acknowledges after a random delay and applies the step, and
-  // sends stray acknowledges that must be ignored
+  // Radio: acknowledges after a random delay and applies the step to the
+  // whole input, and sends stray acknowledges that must be ignored. The
+  // compensation exponent returns to 0 from the beat presented in the cycle
+  // in which a request rises while not frozen, and moves against the step
+  // from the beat presented with the acknowledge.
   task automatic radio();
     logic ack = 1'b0;
     if (vif.step_event) step_events++;
+    if (vif.req && !req_before && !edge_freeze[iter] && pending.size() > 0) begin
+      comp = 0;
+      pending[$].comp = 0;
+    end
+    req_before = vif.req;
     if (vif.req) begin
       if (ack_delay < 0) ack_delay = $urandom_range(30);
       if (ack_delay == 0) begin
@@ -372,11 +418,15 @@ module tb;
           steps_down++;
           if (amp * radio_gain * amp * radio_gain / 1024.0 <= vif.cfg.gain_high) wrong_dir++;
           radio_gain = radio_gain / 2.0;
+          comp++;
         end else begin
           steps_up++;
           if (amp * radio_gain * amp * radio_gain / 1024.0 >= vif.cfg.gain_low) wrong_dir++;
           radio_gain = radio_gain * 2.0;
+          comp--;
         end
+        land_now = vif.down ? -1 : 1;
+        land_beat.push_back(iter);
       end else begin
         ack_delay--;
       end
@@ -414,6 +464,10 @@ module tb;
     edge_shift.delete();
     edge_gain.delete();
     model.reset();
+    comp               = 0;
+    land_now           = 0;
+    req_before         = 0;
+    land_beat.delete();
     ack_delay          = -1;
     cycles_since_reset = 0;
     first_valid        = -1;
@@ -545,7 +599,7 @@ module tb;
     $display("sync measurement: %0d loads, %0d lanes checked, %0d errors", loads_checked, checked,
              errors);
 
-    // Gain steps: the radio applies 6 dB per step, from far above the window
+    // Gain steps: the radio applies a factor of 2 per step, from far above the window
     // and then from far below it, with stray acknowledges in between
     vif.cfg.dc_shift         = 4'd12;
     vif.cfg.gain_step_enable = 1'b1;
