@@ -17,6 +17,7 @@ class amr_tb_env;
   int               errors;
   longint           reset_cycles    [$];
   int               drop_base;
+  longint           base_cycle           = -1;
   bit               exact_drops          = 1;
   bit               exact_counts         = 1;
   bit               exact_headers        = 1;
@@ -114,8 +115,11 @@ class amr_tb_env;
     reset_cycles.push_back(clock.cycle);
     monitor.cut();
     sb.note_reset(clock.cycle);
-    sb.count_base = sb.complete_packets();
-    drop_base = sb.expected_drops();
+    if (sc.rx == null) base_cycle = clock.cycle;
+    else begin
+      sb.count_base = sb.complete_packets();
+      drop_base = sb.expected_drops();
+    end
     clock.wait_cycles(cycles);
     vif.rst_n = 1'b1;
     apb.read(REG_ID, data, 1);
@@ -166,8 +170,22 @@ class amr_tb_env;
               ));
   endfunction
 
+  // While the model waits for the end of the stream, packets are not yet
+  // matched to superframes. A superframe then counts as whole once the
+  // last data symbol of it has left, a packet with the last data index
+  // that starts after its last data slot was received.
   function bit delivered_whole(int sf_index);
-    return sb.delivered.exists(sf_index) && sb.delivered[sf_index].size() >= sc.n_data;
+    amr_model_superframe sf;
+    if (sc.rx != null) return sb.delivered.exists(sf_index) && sb.delivered[sf_index].size() >= sc.n_data;
+    if (sf_index < 0) return 0;
+    sf = sc.stream.sf[sf_index];
+    foreach (monitor.done[k]) begin
+      axis_user_t user = monitor.done[k].info(0);
+      if (!user.truncated && int'(user.data_index) == sf.n_data - 1 &&
+          monitor.done[k].first_cycle > driver.cycle_of(sf.data_symbol(sf.n_data - 1).start))
+        return 1;
+    end
+    return 0;
   endfunction
 
   task soft_reset(int cycles = 5);
@@ -249,9 +267,15 @@ class amr_tb_env;
   // N_data drops to the lower bound's margin.
   task check_counters();
     logic [31:0] delivered, dropped, hdr_ok, hdr_fail, rejected;
-    int packets = sb.complete_packets() - sb.count_base;
-    int low = sb.expected_drops() - drop_base;
+    int packets;
+    int low;
     int extra, high, model_ok;
+    if (base_cycle >= 0) begin
+      sb.count_base = sb.complete_packets_before(base_cycle);
+      drop_base = sb.expected_drops_before(base_cycle);
+    end
+    packets = sb.complete_packets() - sb.count_base;
+    low = sb.expected_drops() - drop_base;
     longint framed = amr_tb_count_probe::framed;
     apb.read(count_addr(EVENT_SYM_DELIVERED), delivered);
     apb.read(count_addr(EVENT_SYM_DROPPED), dropped);

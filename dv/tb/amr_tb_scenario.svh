@@ -1396,15 +1396,27 @@ class amr_tb_scenario_checks;
   // Six 64-QAM superframes of N_data 10 with gain steps enabled, on
   // impairments the caller has drawn. rst_n cuts the second and a soft
   // reset the fourth, whose open packet must end truncated.
-  static task resets_in_traffic(amr_tb_env env, amr_tb_scenario sc);
+  static task resets_in_traffic(amr_tb_env env, amr_tb_scenario sc, bit close_loop = 0);
     amr_tb_packet cut_packet;
 
     sc.n_data = 10;
     for (int i = 0; i < 6; i++)
       void'(sc.add_sf(MOD_QAM64, (i == 1 || i == 3) ? EXPECT_ANY : EXPECT_ALL));
+    sc.model_after_play = close_loop;
     sc.build();
 
+    // With the loop closed, GAIN_HIGH at 0.6 and GAIN_LOW at 0.4 of the
+    // signal's power keep a request open whenever steps are allowed. Each
+    // step down is followed by one up, so the level stays within 6 dB.
+    if (close_loop) begin
+      real power = data_power(sc, 0);
+      env.write_gain_levels = 1;
+      env.gain_levels = (32'(int'(0.6 * power)) << 16) | 32'(int'(0.4 * power));
+      $display("test: signal power figure %.1f, levels 0x%08h", power, env.gain_levels);
+    end
+
     env.start(sc);
+    if (close_loop) env.close_gain_loop();
     env.allow_cut_superframe();
     env.gain_steps = 1;
     env.power_on_reset();
@@ -1416,6 +1428,18 @@ class amr_tb_scenario_checks;
     env.drain();
     env.check_truncated(cut_packet);
   endtask
+
+  // Power figure of the data symbols of a superframe, from the codes before
+  // any step, in units of 2,048 code^2
+  static function real data_power(amr_tb_scenario sc, int sf_index);
+    amr_model_superframe sf = sc.stream.sf[sf_index];
+    longint              first = sf.data_symbol(0).start;
+    longint              last = sf.start + sf.samples();
+    real                 sum = 0.0;
+    for (longint n = first; n < last; n++)
+      sum += real'(sc.stream.adc_i[n]) ** 2 + real'(sc.stream.adc_q[n]) ** 2;
+    return sum / real'(last - first) / 2048.0;
+  endfunction
 
   // A far end that restarts after cut_after data symbols of the second of
   // four superframes, with its new sync first_gap to last_gap samples after

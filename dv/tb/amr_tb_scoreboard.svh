@@ -24,6 +24,9 @@ class amr_tb_scoreboard;
   longint         reset_at            [$];
   int             epoch;
   int             delivered[int][int];
+  longint         delivered_cycle[int][int];
+  longint         whole_cycle[$];
+  longint         truncated_cycle[$];
   int             truncated_count;
   int             whole_packets;
   int             count_base;
@@ -183,9 +186,13 @@ class amr_tb_scoreboard;
     foreach (p.user[b]) cut |= p.info(b).truncated;
 
     // Truncated packets close a soft reset and count as dropped
-    if (!cut) whole_packets++;
+    if (!cut) begin
+      whole_packets++;
+      whole_cycle.push_back(p.first_cycle);
+    end
     if (cut) begin
       truncated_count++;
+      truncated_cycle.push_back(p.first_cycle);
       if (!(p.last_cycle >= truncate_from && p.first_cycle <= truncate_to))
         fail($sformatf("%s: truncated outside a soft reset", tag));
     end
@@ -225,6 +232,7 @@ class amr_tb_scoreboard;
     if (!delivered.exists(sf) || !delivered[sf].exists(u.data_index))
       delivered[sf][u.data_index] = 0;
     delivered[sf][u.data_index]++;
+    delivered_cycle[sf][u.data_index] = p.first_cycle;
     if (delivered[sf][u.data_index] > 1) fail($sformatf("%s: delivered twice", tag));
     if (sc.expect_sf[sf] == EXPECT_NONE) begin
       fail($sformatf("%s: superframe should deliver nothing", tag));
@@ -318,15 +326,40 @@ class amr_tb_scoreboard;
 
   // Symbols that must have been counted as dropped: truncated packets, every
   // symbol of a superframe whose header fails, and symbols missing from a
-  // superframe where drops are allowed
+  // superframe where drops are allowed. A model that runs after the stream
+  // has no results during it, which only the corrupt headers need.
   function int expected_drops();
     int n = truncated_count;
-    foreach (sc.rx.result[i]) begin
-      amr_model_sf_result r = sc.rx.result[i];
-      if (r.acquired && !r.header_ok && sc.stream.sf[i].corrupt_header) n += sc.stream.sf[i].n_data;
+    foreach (sc.stream.sf[i]) begin
+      if (sc.stream.sf[i].corrupt_header) begin
+        if (sc.rx == null) $fatal(1, "drops of a corrupt header needed before the model has run");
+        if (sc.rx.result[i].acquired && !sc.rx.result[i].header_ok) n += sc.stream.sf[i].n_data;
+      end
       if (sc.may_drop[i])
         for (int d = 0; d < sc.stream.sf[i].n_data; d++)
         if (!delivered.exists(i) || !delivered[i].exists(d)) n++;
+    end
+    return n;
+  endfunction
+
+  // The same two figures as they stood at a cycle, formed after the stream
+  // for a model that ran after it
+  function int complete_packets_before(longint cycle);
+    int n = 0;
+    foreach (whole_cycle[k]) n += whole_cycle[k] < cycle;
+    return n;
+  endfunction
+
+  function int expected_drops_before(longint cycle);
+    int n = 0;
+    foreach (truncated_cycle[k]) n += truncated_cycle[k] < cycle;
+    foreach (sc.stream.sf[i]) begin
+      if (sc.stream.sf[i].corrupt_header && sc.rx.result[i].acquired && !sc.rx.result[i].header_ok)
+        n += sc.stream.sf[i].n_data;
+      if (sc.may_drop[i])
+        for (int d = 0; d < sc.stream.sf[i].n_data; d++)
+        if (!delivered_cycle.exists(i) || !delivered_cycle[i].exists(d) || delivered_cycle[i][d] >= cycle)
+          n++;
     end
     return n;
   endfunction

@@ -7,10 +7,6 @@ package amr_test_pkg;
   import amr_model_pkg::*;
   import amr_tb_pkg::*;
 
-  // GAIN_HIGH below the level of the signal and GAIN_LOW at zero, so that a
-  // step down is requested whenever steps are allowed and a sync arrives
-  localparam logic [31:0] LEVELS = 32'h0002_0000;
-
   class amr_test;
     // No request may rise between a sync report, taken 40 cycles after the
     // sync slot, and 64 cycles into the pair, nor anywhere in a sync slot
@@ -64,9 +60,7 @@ package amr_test_pkg;
           })
         $fatal(1, "impairment constraints failed");
       sc.imp.apply(sc.channel);
-      env.write_gain_levels = 1;
-      env.gain_levels = LEVELS;
-      amr_tb_scenario_checks::resets_in_traffic(env, sc);
+      amr_tb_scenario_checks::resets_in_traffic(env, sc, 1);
 
       if (env.radio.request_cycle.size() == 0) env.sb.fail("no gain step was requested");
       sync_window_check(env);
