@@ -59,20 +59,13 @@ commit. The review record (section 4) gives the detector cases in full.
      - Gain requests are held while the detector is armed. A step raised
        just before the detector arms can still land in the pair when the
        detector arms less than 30 cycles before the pair's first sample
-       (section 7.3 of the specification). The step is now compensated on
-       the stream (section 5.1), so the pair keeps one level as long as the
-       radio steps by exactly 2. A landing in the pair has not been compared
-       with a model that compensates.
-   * - Gain steps against the reference model
-     - The input conditioning compensates every gain step (section 5.1 of
-       the specification, DR-34), and the reference model does not yet. In
-       the model a step still changes the level of the conditioned stream
-       and the DC estimate is taken from the sync-slot window alone, so
-       design and model disagree on the symbols after a step. The
-       testbench's radio also steps by 6.0 dB where the interface
-       description requires a factor of exactly 2 in amplitude. The
-       compensation has not been shown correct against the model until both
-       follow the specification.
+       (section 7.3 of the specification). The step is compensated on the
+       stream (section 5.1), so the pair keeps one level as long as the
+       radio steps by exactly 2. The model now compensates as well, but no
+       seed of ``top_gain_search`` raises a request while the receiver
+       searches before an acquisition at this commit, so a step in a sync
+       slot or in the pair of an acquisition from SEARCH, and the DC
+       estimate kept at such a report, have not been run against it.
 
 2. Failing tests and missed targets
 ===================================
@@ -121,31 +114,6 @@ and is reported as a known failure (``dv/tests/known_fail.list``, and
        and counted (100 of 100 on both seeds). Nothing leaves unflagged.
        The proposed fix (DR-17) lets the CRC decide on a header turned with
        the updated tau.
-   * - ``top_gain_fade``
-     - The model has no gain-step compensation (section 1). On seed 1 the
-       design keeps the faded level through the steps and erases data
-       symbols 17 to 23 of superframe 1 by their pilot EVM, while the model
-       sees the steps restore the level and delivers them. Every touched
-       symbol leaves erased, none with a confident wrong sign.
-   * - ``top_gain_search``
-     - The model has no gain-step compensation (section 1). On seed 19 the
-       design delivers data symbols 1 to 7 of superframe 0 after two steps
-       with no sign against the bits sent, and the model erases them by
-       their pilot EVM. Seeds 34 and 51 also land a step in T1 of an acquisition from SEARCH (DR-33), which
-       the landing check still counts as a failure although the step is
-       now compensated on the stream.
-   * - ``top_reset_gain``
-     - The testbench's radio acknowledges every step without changing the
-       converter input, against the interface description, section 3. The
-       input conditioning then doubles the stream and halves its DC
-       estimate at each step down, and the design erases data symbols 0 to
-       9 of superframe 0 that the model delivers. The radio must apply its
-       steps in this test. The order and duplicate errors reported after
-       the resets were not examined.
-   * - ``cond_basic``
-     - From its gain-step phase on, the unit testbench's radio scales the
-       signal but not the DC offset, and its model has no compensation
-       (units note of the input conditioning, section 4.3).
    * - ``top_drift_short``
      - Forty-eight superframes of N_data 1 at +20 ppm. One CE window lies
        1.26 samples from the true arrival against the test's limit of 1.25.

@@ -101,7 +101,13 @@ does not bind the design.
 =========================  =================================================
 Step                       Model choice
 =========================  =================================================
-DC offset                  Mean of the sync slot, removed from every sample
+DC offset                  Mean of the sync slot, removed from every sample.
+                           A report whose window holds a gain step keeps the
+                           estimate held instead, in search the IIR's run on
+                           the converter codes (section 5.7).
+Gain steps                 The exponent and the scaled DC estimate of section
+                           5.1 of the specification, from the steps,
+                           requests and resets that the testbench played
 Coarse offset              Lag-256 phase of the sync slot, branch chosen by
                            cross-correlation with the sync tones among
                            candidates 8 subcarriers apart
@@ -281,7 +287,8 @@ Class                    Function
 ``amr_tb_radio``         Acknowledges each gain step 0 to 30 cycles after
                          the request is seen and records it. Applies the
                          step to the converter input in the tests of
-                         section 5.7, and in no other test.
+                         section 5.7 and in ``top_reset_gain``, and in no
+                         other test.
 ``amr_tb_apb``           APB4 reads and writes, PSLVERR and timeout checks
 ``amr_tb_monitor``       TREADY always, random, or random with long stalls,
                          plus stalls at fixed cycles. Collects packets.
@@ -719,13 +726,20 @@ top_retime_drop           A superframe of N_data 128 cut after its 64th  FFT
                           drops over the aligner's window starts (the
                           new T1 and its T2), at least one, and the
                           error log holds a WIN_DROPPED entry.
-top_reset_gain            The scenario of top_reset with a gain-step     Gain
-                          level below the signal, so a step down is      steps,
-                          requested at each sync. For a delivered        resets
-                          superframe, no request from 40 cycles after
-                          its sync slot to 64 cycles into its pair,
-                          and none in its sync slot when the one
-                          before was delivered with no reset between.
+top_reset_gain            The scenario of top_reset with the gain loop   Gain
+                          closed and GAIN_HIGH and GAIN_LOW at 0.6 and   steps,
+                          0.4 of the signal's power figure, so a step    resets
+                          is requested whenever steps are allowed. The
+                          model runs after the stream, so each reset
+                          waits for the last data symbol of the
+                          superframe before it to leave, and the
+                          counter bases at rst_n are formed from the
+                          packets seen before it. For a delivered
+                          superframe, no
+                          request from 40 cycles after its sync slot
+                          to 64 cycles into its pair, and none in its
+                          sync slot when the one before was delivered
+                          with no reset between.
 top_two_path              Two paths 240 samples apart (the prefix less   Timing
                           the back-off), the later 6 dB stronger. No     on the
                           symbol erased, LLRs against the model.         first path
@@ -875,15 +889,28 @@ top_first_path_252   1 to 4     Fails on every seed. 6 of 12 headers fail where
 5.7 Gain-step scenarios
 -----------------------
 
-In these tests the gain-step loop is closed. The radio applies every
-acknowledged step of 6 dB to the whole converter input, DC offset and noise
-included, as a baseband gain stage ahead of the converter would. The step
-takes effect on the beat that the design samples together with the
-acknowledge, 0 to 30 cycles after the request is seen, with the latency
-drawn per step. The driver converts each sample again under the gain in
-force and keeps the codes it drives, and the model runs on those codes once
-the stream has been played. Packets are held until then, so that the design
-and the model see exactly the same samples.
+In these tests the gain-step loop is closed. The radio scales the whole
+converter input, DC offset and noise included, by exactly 2 in amplitude
+at every acknowledged step, as the interface specification (section 3)
+requires. The step takes effect on the beat that the design samples
+together with the acknowledge, 0 to 30 cycles after the request is seen,
+with the latency drawn per step. The driver converts each sample again
+under the gain in force and keeps the codes it drives, and the model runs
+on those codes once the stream has been played. Packets are held until
+then, so that the design and the model see exactly the same samples.
+
+The model compensates the steps as section 5.1 of the specification
+states. It is given the beat on which each step landed, the beat of each
+request and each reset, all taken at the ports, and forms the exponent
+and the scaled DC estimate from them on its own schedule. The exponent
+returns to 0 at the sync slots that its schedule creates in lock, and at
+the requests that lie in a search period, which runs from the start or
+from a reset to the report of the acquisition that ends it. A report
+whose window holds a landing keeps the estimate held. In search that is
+the model's own IIR over the converter codes, with ``dc_shift`` 12. The
+request decisions themselves are not modelled. They are checked by the
+rules below. A return to search after a loss of lock is not modelled, so
+the requests raised there do not return the model's exponent to 0.
 
 The checks of ``amr_tb_gain_checks`` work from the ports, the codes driven
 and the transmitter's slot positions. The reports of the detector and the
@@ -924,17 +951,20 @@ Allow                  The report block above, and inside a superframe held
                        in lock only DATA slots. A superframe is taken as
                        held from its sync slot when the one before it left
                        whole, and otherwise from its report.
-Landing                No step lands in the windows of a preamble or
-                       midamble pair of a superframe the design delivered
-                       from, nor in the preamble pair of an acquisition
-                       from SEARCH (DR-33), and none in the sync-slot DC
-                       window of a superframe held in lock. The DC window
-                       is the model's placement of the conditioning's
-                       window. An acquisition is recognized by the marker
-                       of its pair in the slot monitor (``amr_tb_timing_log``),
-                       issued 101 cycles after the pair's first converter
-                       beat, within 32 cycles, because a step in its pair
-                       can cost the acquisition.
+Landing                No step lands in the windows of a midamble pair
+                       of a superframe the design delivered from, in the
+                       preamble pair of a superframe held in lock, or in
+                       the sync-slot DC window of a superframe held in
+                       lock. The DC window is the model's placement of
+                       the conditioning's window. A step may land in the
+                       preamble pair of an acquisition from SEARCH
+                       (section 7.3 of the specification, DR-33). It is
+                       reported, and the pair's level is checked through
+                       the scoreboard against the model, which compensates
+                       the step. Such an acquisition is recognized by the
+                       marker of its pair in the slot monitor
+                       (``amr_tb_timing_log``), issued 101 cycles after
+                       the pair's first converter beat, within 32 cycles.
 Touched symbols        A data symbol whose window, or the CE symbol it is
                        equalized with, lies after a change of level in the
                        same superframe leaves erased or without an LLR of
@@ -973,11 +1003,39 @@ top_gain_search   Six 16-QAM superframes of N_data 8 after a lead-in  Gain steps
                   window of an acquisition from SEARCH, with the DC
                   estimate against the offset at the converter and
                   the EVM of that superframe. Seeds 2, 11, 19, 34,
-                  51 and 96, chosen from a run of seeds 1 to 160 to
-                  hold a clean case, steps inside the DC window,
-                  steps in the pair of an acquisition and a step
-                  after the DC window.
+                  51 and 96, chosen from a run of seeds 1 to 160
+                  against an earlier design to hold a clean case,
+                  steps inside the DC window, steps in the pair of an
+                  acquisition and a step after the DC window.
 ================  ==================================================  ===========
+
+The results with the design and model that compensate the steps are given
+in the next table. Every listed seed passes, with no scoreboard error.
+
+================  =====  ========================================================
+Test              Seeds  Result
+================  =====  ========================================================
+top_gain_fade     1-3    4 steps up, 2 in DATA slots of superframe 1 in lock and
+                         2 after the last superframe. The 12 data symbols after
+                         the fade leave erased on both sides. Superframe 2
+                         whole.
+top_gain_rise     1-3    1 step down in a DATA slot of superframe 1 in lock and
+                         2 up after the last superframe. The 12 data symbols
+                         after the rise leave erased on both sides.
+                         Superframe 2 whole.
+top_gain_search   all 6  3 or 4 steps up, two in DATA slots of superframe 0 and
+                         the rest after the last superframe. Every data symbol
+                         after a step leaves with no sign against the bits
+                         sent, as the model predicts. No request rises while
+                         the receiver searches before superframe 0, so no step
+                         lands in a sync slot or in the pair of an acquisition
+                         from SEARCH on these seeds.
+top_reset_gain    1      20 steps, superframes 0, 2, 4 and 5 whole
+================  =====  ========================================================
+
+The six seeds of ``top_gain_search`` no longer reach the case they were
+chosen for. A step in the sync slot or the pair of an acquisition from
+SEARCH has not been run against the compensating model.
 
 6. Measured EVM
 ===============
@@ -1104,12 +1162,6 @@ assumed as stated by the testbench.
   symbol and to leave the noise variance as the CE symbol set it.
 * The noise variance after equalization is taken as the variance of the
   noise term of the MMSE output, sigma^2 \|H\|^2 / (\|H\|^2 + sigma^2)^2.
-* The size of a gain step is not given. The radio applies 6 dB, which
-  keeps a level inside the band from GAIN_LOW to GAIN_HIGH (9.1 dB wide at
-  the reset values) after one step.
-* Where the step acts in the radio is not given. The radio scales the whole
-  converter input, DC offset included, so a step also changes the DC
-  offset that the conditioning must remove.
 * A read in the first cycle after rst_n is taken to be held off with
   PREADY low until the register block leaves reset, and then to return the
   register value.

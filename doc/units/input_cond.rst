@@ -258,8 +258,9 @@ three 3-bit registers. Layout has not been run.
 ===============
 
 ``cond_basic`` runs the unit from a random initial state against a model
-written from this note. The results on seeds 1 to 3 are given in the next
-table. The test also passes in the coverage build on seed 1.
+written from this note, which follows the step compensation of section
+4.3. The results on seeds 1 to 3 are given in the next table. The
+coverage build has not been run with the compensation.
 
 ====================================  ================================================
 Check                                 Result
@@ -273,9 +274,10 @@ DC convergence, freeze, release       Residual offset within 12 codes of the mod
 Sync-slot window, three reports       Loaded estimate within 0.001 output units of
 (lane 0 and other lanes, in search    the model's window mean, samples as above,
 and frozen), offset up to 40 codes    residual offset within 12 codes
-Gain steps, radio applying 6 dB       2 steps down from far above, 2 up from far
-per step                              below, direction always right, one event per
-                                      acknowledge, stray acknowledges ignored
+Gain steps, radio scaling the whole   2 steps down from far above, 2 up from far
+input by 2 per step                   below, direction always right, one event per
+                                      acknowledge, stray acknowledges ignored,
+                                      samples as above with the exponent applied
 Allow low                             No request in 2,000 cycles, request after
                                       the allow returns
 Reset with a request open             Request cleared, valid again after 5 cycles,
@@ -294,10 +296,9 @@ acknowledge, and an estimate left unchanged by a report inside the keep
 time. It covers a report in search, a report while frozen, a report kept
 after a step and e at its bound.
 
-The results in the table above were taken before the step compensation.
-The unit testbench's radio scales the signal but not the DC offset, and
-its model has no compensation, so ``cond_basic`` fails from its gain-step
-phase on until both follow section 4.3.
+The test's model also keeps the estimate at a report inside the keep time,
+but no report of the test falls there, so that rule is covered only by the
+checker and by the top-level tests.
 
 With a carrier offset the sync tones no longer sum to zero over the window.
 For an offset eps in subcarriers the leak scales with the magnitude of
