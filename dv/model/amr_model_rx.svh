@@ -165,7 +165,6 @@ class amr_model_rx;
   real                  nco_rad;
   real                  nco_phase0;
   longint               nco_origin;
-  cplx_r                dc;
 
   // Gain-step compensation. The DC estimate is kept unrounded together with
   // the beat whose converter gain it was measured at, and every step since
@@ -251,7 +250,6 @@ class amr_model_rx;
     nco_rad = 0.0;
     nco_phase0 = 0.0;
     nco_origin = 0;
-    dc = c_make(0.0, 0.0);
     dc_est = c_make(0.0, 0.0);
     dc_beat = 0;
     zero_beat.delete();
@@ -1349,7 +1347,6 @@ class amr_model_rx;
     // The conditioning subtracts the estimate rounded half up to whole
     // output units (1/16 code). The rounding error lands near DC after
     // derotation, where it moves the soft bits of the 1024-QAM points.
-    dc = dc_at(res.dc_first);
     res.dc = dc_at(report_beat * LANES);
 
     // Sync and pair on the schedule. A sync slot that the schedule creates
