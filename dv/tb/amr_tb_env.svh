@@ -270,13 +270,13 @@ class amr_tb_env;
     int packets;
     int low;
     int extra, high, model_ok;
+    longint framed = amr_tb_count_probe::framed;
     if (base_cycle >= 0) begin
       sb.count_base = sb.complete_packets_before(base_cycle);
       drop_base = sb.expected_drops_before(base_cycle);
     end
     packets = sb.complete_packets() - sb.count_base;
     low = sb.expected_drops() - drop_base;
-    longint framed = amr_tb_count_probe::framed;
     apb.read(count_addr(EVENT_SYM_DELIVERED), delivered);
     apb.read(count_addr(EVENT_SYM_DROPPED), dropped);
     apb.read(count_addr(EVENT_HDR_OK), hdr_ok);
