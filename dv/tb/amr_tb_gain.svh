@@ -469,21 +469,33 @@ class amr_tb_gain_scenarios;
   // with steps on from reset. The noise of the lead-in raises the gain,
   // and the level at the converter changes by level_db at a drawn sample
   // from two slots before the first sync to the end of its pair, so that
-  // steps fall around the first acquisitions.
-  static task level_change_search(amr_tb_env env, real level_db);
+  // steps fall around the first acquisitions. An offset of 20 to 40 codes
+  // arms the detector on the lead-in, which holds every request there. With
+  // dc_max set, the offset is kept within it so that the lead-in leaves the
+  // detector unarmed and raises steps while the receiver searches.
+  static task level_change_search(amr_tb_env env, real level_db, int dc_max = -1);
     amr_tb_scenario      sc = new(env.seed);
     amr_model_superframe sf                 [$];
     int                  hits;
+    bit                  drawn;
 
     sc.n_data = 8;
     sc.lead_in = 4 * N_SLOT + LANES * sc.rng.range(0, 2 * N_SLOT / LANES);
-    if (!sc.imp.randomize() with {
-          snr_db == 35;
-          n_echo <= 1;
-          dc_re inside {[20 : 40]};
-          dc_im inside {[-40 : -20]};
-        })
-      $fatal(1, "impairment constraints failed");
+    if (dc_max < 0)
+      drawn = sc.imp.randomize() with {
+        snr_db == 35;
+        n_echo <= 1;
+        dc_re inside {[20 : 40]};
+        dc_im inside {[-40 : -20]};
+      };
+    else
+      drawn = sc.imp.randomize() with {
+        snr_db == 35;
+        n_echo <= 1;
+        dc_re inside {[-dc_max : dc_max]};
+        dc_im inside {[-dc_max : dc_max]};
+      };
+    if (!drawn) $fatal(1, "impairment constraints failed");
     sc.imp.apply(sc.channel);
     for (int i = 0; i < 6; i++) sf.push_back(sc.add_sf(MOD_QAM16, EXPECT_ANY));
     sc.channel.level_from = sf[0].start - 2 * N_SLOT + sc.rng.range(0, 5 * N_SLOT - 1);
