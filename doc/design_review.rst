@@ -471,9 +471,9 @@ this commit. The others are also listed in the known issues.
        SEARCH. A report within 293 cycles of a landing keeps the scaled
        estimate instead of the window mean (sections 5.1 and 7.3 of the
        specification).
-     - ``top_gain_fade`` and ``top_gain_search`` (fail until the model and
-       the testbench radio follow the new rules), ``top_gain_rise`` (passes
-       on seed 1), the checker of the input conditioning
+     - ``top_gain_fade``, ``top_gain_rise``, ``top_gain_search`` and
+       ``top_reset_gain`` against the compensating model, ``cond_basic``,
+       the checker of the input conditioning
 
 The cases that hold were worked as well: two first-path candidates (the
 earliest is taken), an echo's fold lobe older than a true first path, echoes

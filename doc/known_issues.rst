@@ -62,10 +62,18 @@ commit. The review record (section 4) gives the detector cases in full.
        (section 7.3 of the specification). The step is compensated on the
        stream (section 5.1), so the pair keeps one level as long as the
        radio steps by exactly 2. The model now compensates as well, but no
-       seed of ``top_gain_search`` raises a request while the receiver
-       searches before an acquisition at this commit, so a step in a sync
-       slot or in the pair of an acquisition from SEARCH, and the DC
-       estimate kept at such a report, have not been run against it.
+       seed of ``top_gain_search`` or ``top_gain_search_quiet`` lands a step
+       in the pair of an acquisition from SEARCH, so that case has not been
+       run against it.
+   * - DC estimate kept from the search IIR
+     - A report whose window holds a step keeps the IIR's estimate in
+       SEARCH (section 5.1 of the specification). On a lead-in shorter than
+       the IIR's time constant of 4,096 beats the estimate has not
+       converged. In ``top_gain_search_quiet`` it lies 5.0 to 7.0 codes from
+       the offset at the converter on four of 40 seeds, and the tones
+       within 8 of DC equalize at -15.2 to -23.8 dB against -25 to -26.5 dB
+       over the band. Design and model agree, and no sign against the bits sent
+       was seen at 16-QAM. The effect at 1024-QAM has not been measured.
 
 2. Failing tests and missed targets
 ===================================

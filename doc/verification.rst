@@ -598,7 +598,7 @@ c_truncated               top_reset
 c_erased_symbol           top_recovery, top_stall
 c_rejected_estimate       top_recovery, top_stall
 c_gain_step               top_reset, top_gain_fade, top_gain_rise,
-                          top_gain_search
+                          top_gain_search, top_gain_search_quiet
 ========================  ==================================================
 
 5.4 Sample-clock and recovery scenarios
@@ -1007,6 +1007,14 @@ top_gain_search   Six 16-QAM superframes of N_data 8 after a lead-in  Gain steps
                   against an earlier design to hold a clean case,
                   steps inside the DC window, steps in the pair of an
                   acquisition and a step after the DC window.
+top_gain_search_  The scenario of top_gain_search with the DC offset  Gain steps
+quiet             drawn from -2 to +2 codes per rail, so the lead-in  in SEARCH,
+                  leaves the detector unarmed and steps are raised    DC kept
+                  while the receiver searches. Seeds 1, 2, 12, 29,    from the
+                  37 and 39, chosen from a run of seeds 1 to 40 to    IIR
+                  hold a clean case, a step in the DC window of a
+                  rejected acquisition and steps in the DC window
+                  early and late.
 ================  ==================================================  ===========
 
 The results with the design and model that compensate the steps are given
@@ -1034,8 +1042,30 @@ top_reset_gain    1      20 steps, superframes 0, 2, 4 and 5 whole
 ================  =====  ========================================================
 
 The six seeds of ``top_gain_search`` no longer reach the case they were
-chosen for. A step in the sync slot or the pair of an acquisition from
-SEARCH has not been run against the compensating model.
+chosen for, because an offset of 20 to 40 codes per rail correlates over
+the detector's lag and arms it on the lead-in, which holds every request
+there. ``top_gain_search_quiet`` keeps the offset within 2 codes, and its
+lead-in raises a step at cycle 272 on every seed. Its results on seeds 1
+to 40 are given in the next table. All 40 pass with no scoreboard error.
+
+=============  ================================================================
+Seeds          Result
+=============  ================================================================
+1, 29, 30,     A step lands 34 to 73 beats into the DC window of the
+37, 39         acquisition's sync slot. The report keeps the IIR's estimate,
+               which lies 0.1 to 7.0 codes from the offset at the converter.
+               The acquisition's superframe leaves whole, and design and
+               model agree within 0.07 dB on the EVM of the tones within 8
+               of DC, which reaches -15.2 dB on seed 29 against -25.1 dB
+               over the band.
+12             A step lands 45 beats into the DC window, and design and model
+               both reject the acquisition's estimate
+Others         No step lands in a sync slot or a pair of an acquisition
+=============  ================================================================
+
+No seed lands a step in the pair of an acquisition from SEARCH, which needs
+the detector to arm less than 30 cycles before the pair (section 7.3 of the
+specification). That case has not been run against the compensating model.
 
 6. Measured EVM
 ===============
