@@ -70,10 +70,11 @@ commit. The review record (section 4) gives the detector cases in full.
        SEARCH (section 5.1 of the specification). On a lead-in shorter than
        the IIR's time constant of 4,096 beats the estimate has not
        converged. In ``top_gain_search_quiet`` it lies 5.0 to 7.0 codes from
-       the offset at the converter on four of 40 seeds, and the tones
-       within 8 of DC equalize at -15.2 to -23.8 dB against -25 to -26.5 dB
-       over the band. Design and model agree, and no sign against the bits sent
-       was seen at 16-QAM. The effect at 1024-QAM has not been measured.
+       the offset at the converter on five of 40 seeds. On the four of them
+       whose superframe is delivered, the tones within 8 of DC equalize at
+       -15.2 to -23.8 dB against -25.1 to -26.6 dB over the band. Design
+       and model agree, and no sign against the bits sent was seen at
+       16-QAM. The effect at 1024-QAM has not been measured.
 
 2. Failing tests and missed targets
 ===================================
