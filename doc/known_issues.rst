@@ -50,53 +50,22 @@ out. Each needs a change of the RTL that is not built at this commit. The review
      - Gain requests are held while the detector is armed. A step raised
        just before the detector arms can still land in the pair when the
        detector arms less than 30 cycles before the pair's first sample
-       (section 7.3 of the specification). How late the detector arms on a
-       sync at 10 dB SNR was not measured, and the testbench's radio applies
-       no gain step.
-   * - Gain step inside a data window
-     - A step taken in lock lands inside a DATA slot and most often inside
-       that symbol's FFT window, which then holds two gains. Its pilot EVM stays
-       below ``EVM_ERASE`` and the symbol leaves unerased with confident
-       wrong soft bits. In ``top_gain_fade`` seed 1 the symbol whose window
-       holds the second step shows a pilot EVM of 0.071 and 77 LLR signs
-       against the bits sent where its magnitudes predict 0.6, 72 of them
-       above 8 (seed 2: 10 and 9). The model does the same, so the design
-       follows the specification. The symbols after a step are equalized
-       with a channel of the old gain and are erased by their pilot EVM,
-       unless the step restores a level close to that of the CE symbol.
-       Allowing steps in lock only in the first beats of the sync slot,
-       ahead of the DC window, would keep every symbol of the next
-       superframe on one gain.
-   * - DC offset after a gain step
-     - The DC estimate holds in lock and is loaded only from the sync slot.
-       Where the DC offset arises ahead of the stepped gain, a step by g
-       changes the offset at the converter by (g - 1) times its value, and
-       the rest of the superframe carries that residual. The derotation
-       moves it to -eps, and at a fractional offset its leakage passes the
-       DC guard. In ``top_gain_fade`` seed 2 (offset (24, -4) codes, two
-       steps up, eps -2.6) the data symbols after the steps carry 1 to 3
-       LLRs above 8 against the bits sent at \|k\| = 7 to 12, and in
-       ``top_gain_search`` seed 96 a step that lands in the last 16 cycles
-       of the sync slot, after the DC window, does the same at \|k\| = 7
-       and 8. The specification does not say where the step acts in the
-       radio. The testbench's radio scales the whole converter input.
-       Allowing steps in lock only at the start of the sync slot removes
-       the residual in lock.
-   * - Gain step in a sync slot
-     - A step that lands inside the sync-slot DC window of an acquisition
-       from SEARCH is not prevented (section 7.3), and the DC estimate then
-       mixes two offsets. In seeds 1 to 160 of ``top_gain_search``, 71 such
-       steps landed in 64 seeds. The estimate missed the offset at the
-       converter by 1.6 to 192 codes, 1 % to 50 % of it, growing with the
-       part of the window before the step. In the 36 of those superframes
-       that were delivered, the EVM of the tones within ±8 of DC was -25.5
-       to +5.7 dB (median -4.0 dB) and that of the band -26.0 to -12.3 dB
-       (median -20.5 dB), against about -26 dB for both without a step.
-       Design and model agree within 0.5 dB in 30 of them and differ by up
-       to 7.9 dB where the residual on the erased tones near DC is largest.
-       Seed 19 leaves 2 LLRs above 8 against the bits sent at \|k\| = 7.
-       A step acknowledged inside the window could void the window's mean,
-       so that the search-mode estimate is kept instead.
+       (section 7.3 of the specification). The step is compensated on the
+       stream (section 5.1), so the pair keeps one level as long as the
+       radio steps by exactly 2. The model now compensates as well, but no
+       seed of ``top_gain_search`` or ``top_gain_search_quiet`` lands a step
+       in the pair of an acquisition from SEARCH, so that case has not been
+       run against it.
+   * - DC estimate kept from the search IIR
+     - A report whose window holds a step keeps the IIR's estimate in
+       SEARCH (section 5.1 of the specification). On a lead-in shorter than
+       the IIR's time constant of 4,096 beats the estimate has not
+       converged. In ``top_gain_search_quiet`` it lies 5.0 to 7.0 codes from
+       the offset at the converter on five of 40 seeds. On the four of them
+       whose superframe is delivered, the tones within 8 of DC equalize at
+       -15.2 to -23.8 dB against -25.1 to -26.6 dB over the band. Design
+       and model agree, and no sign against the bits sent was seen at
+       16-QAM. The effect at 1024-QAM has not been measured.
 
 2. Failing tests and missed targets
 ===================================
