@@ -139,7 +139,7 @@ mantissa x 2^exponent in squared mantissa units of the CE symbol).
 
 The residual of the 5-tap filter is squared at full precision over the
 1,112 tones that take it, whatever the smoothing. Its sum R decides the
-choice for the next CE symbol, smoothed when R <= 3,197 sigma^2, which is
+choice for the next CE symbol, smoothed when 2 R <= 3,197 sigma^2, which is
 r <= 2 sigma^2 with r = R / (1,112 x 46 / 64). ``cfg.smooth_enable`` and
 that choice are latched at the first beat of each unflagged CE symbol,
 and the latched value drives the smoother for the symbol and every pair

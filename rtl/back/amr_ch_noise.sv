@@ -47,9 +47,10 @@ module amr_ch_noise
   localparam int K_FIRST = 12;
   localparam int K_LAST = 550;
 
-  // Constants on sigma^2: 2 x 1112 x 46/64 for the choice, 46/64 x 2^4 as
-  // 23 / 2, and 1.6 times that as 37683 / 2^11
+  // Constants on sigma^2: 2 x 1112 x 46/64 as 3197 / 2 for the choice,
+  // 46/64 x 2^4 as 23 / 2, and 1.6 times that as 37683 / 2^11
   localparam logic [VAL_W-1:0] CHOICE_SCALE = VAL_W'(3197);
+  localparam int CHOICE_SHIFT = 1;
   localparam logic [VAL_W-1:0] SIGMA_SCALE = VAL_W'(23);
   localparam int SIGMA_SHIFT = 1;
   localparam logic [VAL_W-1:0] EDGE_SCALE = VAL_W'(37683);
@@ -350,7 +351,7 @@ module amr_ch_noise
 
   always_ff @(posedge clk) begin
     if (sigma_mant_valid_q) begin
-      choice_prod_q    <= (2 * VAL_W)'(sigma_mant_q) * (2 * VAL_W)'(CHOICE_SCALE);
+      choice_prod_q    <= ((2 * VAL_W)'(sigma_mant_q) * (2 * VAL_W)'(CHOICE_SCALE)) >> CHOICE_SHIFT;
       sigma_fig_prod_q <= (2 * VAL_W)'(sigma_mant_q) * (2 * VAL_W)'(SIGMA_SCALE);
       edge_fig_prod_q  <= (2 * VAL_W)'(sigma_mant_q) * (2 * VAL_W)'(EDGE_SCALE);
       const_exp_q      <= sigma_exp_q;
