@@ -726,7 +726,10 @@ for a flagged or overflowed symbol and while no valid CE is stored.
 
 Each tone is equalized by the one-tap MMSE filter
 y = Y H* / (\|H\|^2 + sigma_n^2) scaled by 2^(e_sym - e_CE), with the
-noise variance sigma_n^2 of section 5.7. The common phase
+noise variance sigma_n^2 of section 5.7. Equalized tones carry 13
+fractional bits and each rail saturates just below 4, after the filter and
+again after the phase rotation. Every pilot statistic is taken on the
+saturated values. The common phase
 error of a symbol is the angle of the sum of y_p P_p* over its valid pilots
 p, and it is removed from the symbol's data tones. A pilot is invalid when
 its channel word is bad or the symbol is erased. With fewer valid pilots

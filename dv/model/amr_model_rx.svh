@@ -1247,13 +1247,22 @@ class amr_model_rx;
     var_eq = new[N_DATA_TONE];
     foreach (amr_model_seq::data_k[d]) begin
       int k = amr_model_seq::data_k[d];
-      r.eq[d]   = c_mul(mmse(y[bin_of(k)], h[k]), c_expj(2.0 * PI * k * ramp_tau / N_FFT - r.cpe));
+      r.eq[d]   = clip_tone(c_mul(mmse(y[bin_of(k)], h[k]),
+                                  c_expj(2.0 * PI * k * ramp_tau / N_FFT - r.cpe)));
       var_eq[d] = tone_variance(k, r.noise_factor);
     end
   endfunction
 
   function cplx_r mmse(cplx_r y, cplx_r hk);
-    return c_scale(c_mul(y, c_conj(hk)), 1.0 / (c_abs2(hk) + sigma2));
+    return clip_tone(c_scale(c_mul(y, c_conj(hk)), 1.0 / (c_abs2(hk) + sigma2)));
+  endfunction
+
+  // Equalized tones saturate each rail just below 4 (13 fractional bits),
+  // after the filter and again after the phase rotation
+  static function cplx_r clip_tone(cplx_r y);
+    real top = 32767.0 / 8192.0;
+    return c_make((y.re > top) ? top : (y.re < -top) ? -top : y.re,
+                  (y.im > top) ? top : (y.im < -top) ? -top : y.im);
   endfunction
 
   function bit decode_header(amr_model_symbol s, int sf_index, amr_model_sf_result res);
