@@ -1119,6 +1119,12 @@ class amr_tb_scenario_checks;
     sc.build();
     $display("test: slip of %0d at sample %0d of the CE slot", sc.channel.slip_dir, offset);
 
+    // A header taken across its own slip decides by a CRC over copies that
+    // sum close to zero, so design and model can round to different
+    // verdicts. Either may pass it, and what leaves is judged by its soft
+    // bits below.
+    if (sc.expect_sf[1] == EXPECT_NONE) sc.expect_sf[1] = EXPECT_ANY;
+
     env.start(sc);
     void'(env.evm.add_group("all superframes", 0, sc.stream.sf.size() - 1));
     void'(env.evm.add_group("slipped superframe", 1, 1));
