@@ -466,10 +466,15 @@ are also listed in the known issues.
        64-QAM, 534 against 12,616 for 256-QAM).
      - high (64-QAM and above unusable on such a channel, soft bits not
        over-confident)
-     - Proposed: with smoothing off, the noise variance from the difference
-       of the preamble's T1 and T2 or from the pilots. Not built.
-     - ``top_two_path_bits`` (fails). ``top_two_path`` passes because it
-       compares with the model.
+     - The noise variance is taken from the preamble's training pair
+       (sections 5.7 and 6.3), and a CE symbol is smoothed only when the
+       last stored one left a residual of at most twice that variance, so
+       the reset configuration leaves such a channel unsmoothed. The rule
+       that software clears ``SMOOTH_ENABLE`` on long channels is gone.
+     - ``top_two_path`` and ``top_two_path_bits256`` seed 1 at the reset
+       configuration, ``model_llr_calib`` (both two-path cases).
+       ``top_two_path_bits`` fails on one weak tone whose LLRs are near zero
+       in the model too (see the known issues).
    * - DR-33
      - In SEARCH a gain step requested up to 14 cycles before a sync report
        lands inside the T1 capture (46 cycles with a first path 255 ahead),
@@ -513,3 +518,105 @@ after the reported end, a sync one prefix late with a first path 255 ahead
 window), and the estimator's budget of 585 cycles. On seeds 4 to 20,
 ``det_stats`` found 3,400 of 3,400 preambles exactly with no false report,
 and ``det_echo`` found 97 of 102 exactly and the rest one sample off.
+
+5. Soft-bit noise variance
+==========================
+
+The noise variance from the training pair, the per-superframe smoothing
+choice, the channel estimate's own error and the per-symbol noise factor
+(sections 4.4, 5.7, 5.8 and 6.3 of the specification) were reviewed from
+the requirements and the changed sections before the RTL was written. The
+findings and those of the model built from the same text are given in the
+next table.
+
+.. list-table:: Findings on the soft-bit noise variance
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-35
+     - A header whose own pilots show a slip measures its pilot EVM
+       against the old ramp (0.85 against an erasure threshold of 0.125),
+       so the EVM erasure would erase it and the CRC would never decide.
+     - medium
+     - Such a header is not erased for its pilot EVM either.
+     - ``top_slip_in_header``, ``ch_eq`` (header one sample late)
+   * - DR-36
+     - A sample-clock offset of 20 ppm turns T2 against T1 by 0.036
+       samples. Over all bins at once that adds 1.9 x 10^-4 to q, four
+       times the noise ratio at 40 dB SNR, and every LLR of 1024-QAM would
+       be 6.5 dB under-confident.
+     - medium
+     - C is summed in 8 groups of bins and S is the sum of their
+       magnitudes, which leaves less than 3 x 10^-6 at 20 ppm.
+     - ``est_targets`` (+20 and -20 ppm), ``top_drift``
+   * - DR-37
+     - The header's verdict reaches the frame controller after the first
+       data symbol's EVM result, so a result counted on arrival could
+       return the receiver to search on a superframe whose header then
+       fails.
+     - medium
+     - Each EVM result waits for its header's verdict and is applied in
+       order.
+     - ``ctrl_recovery`` (a result sent ahead of its verdict)
+   * - DR-38
+     - A write to ``SMOOTH_ENABLE`` takes effect at a superframe boundary
+       of the input side while a midamble pair, or with N_data 1 the CE
+       symbol itself, is still in the delay line, so a refresh could be
+       smoothed against the CE's choice and its e(k).
+     - medium
+     - The choice and ``SMOOTH_ENABLE`` are latched when the CE symbol
+       reaches the channel estimator and hold until the next one.
+     - ``top_first_path_far`` (smoothing cleared), ``top_two_path``
+   * - DR-39
+     - One distortion figure D for every tone leaves the band edges (whose
+       filter passes a late path up to 1.56 times as strongly) and the dips
+       of a three-path channel up to 1.4 dB over-confident, 3 dB after a
+       channel change.
+     - medium
+     - D per group of 16 tones, and 1.6 D on \|k\| = 1 and 560.
+     - ``model_llr_calib``, ``top_two_path_bits256``
+   * - DR-40
+     - At 40 dB SNR the predicted pilot EVM is only 4.4 LSBs of the EVM
+       format, and a noise factor from rounded EVMs leaves the LLRs 0.8 dB
+       over-confident (1.5 dB at 45 dB).
+     - medium
+     - f is formed from the unrounded sums with 8 significant bits and may
+       round up only.
+     - ``top_pn_calib``, ``ch_eq``
+   * - DR-41
+     - f is taken from 40 to 56 pilots and has a 13 to 16 % spread, so
+       with a real excess noise about 6 % of symbols are more than 1 dB
+       over-confident.
+     - low
+     - None. The calibration of every tested case stays within twice the
+       prediction, and a running mean would delay the factor after a
+       change.
+     - ``top_pn_calib``, ``model_llr_calib``
+   * - DR-42
+     - With ``HDR_FAIL_MAX`` 0 a link whose headers all fail would never
+       count a symbol toward the EVM loss, and only the watchdog could
+       leave TRACK.
+     - low
+     - Failed-header symbols are left out only while the header rule is
+       enabled.
+     - ``ctrl_recovery``
+   * - DR-43
+     - The weak-tone test keeps the strong bins only, and with the window
+       on a quarter of the bins fail it, so q over the used bins came out
+       25 % low in the model (estimate error 0.31 and 1.33 of sigma_n^2
+       against 0.22 and 1.0).
+     - medium
+     - q is formed over every candidate bin.
+     - ``model_llr_calib`` (0.204 and 0.988)
+   * - DR-44
+     - A data symbol erased before its pilots are measured has no EVM of
+       its own, and the text did not say whether it counts toward the EVM
+       loss.
+     - low
+     - It neither counts nor restarts the count.
+     - ``ctrl_recovery``
