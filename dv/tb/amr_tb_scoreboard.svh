@@ -239,6 +239,9 @@ class amr_tb_scoreboard;
       return;
     end
     if (cut) return;
+    // A superframe whose header only the design passed has no symbols in
+    // the model, and the test judges its soft bits against the bits sent
+    if (!sc.rx.result[sf].header_ok) return;
     // Slots after a far-end restart carry the new preamble and must leave
     // erased if they leave at all
     if (u.data_index >= sc.rx.result[sf].sym.size()) begin
