@@ -398,10 +398,10 @@ are also listed in the known issues.
        period.
      - low
      - Built. The end test also needs the pair correlation to exceed the
-       metric one period later by a quarter of the chain level, and the
-       search never reaches 256 samples ahead. A path at 255 is reported
-       at 254 or 255, and one at 256 is reported at 255 in 1 of 12 draws,
-       which section 5.2 now leaves free.
+       metric one period later by a quarter of the chain level or to reach
+       7/4 of it, and the search never reaches 256 samples ahead. A path
+       at 255 is reported at 254 or 255, and one at 256 is reported at
+       255 in 1 of 12 draws, which section 5.2 now leaves free.
      - ``det_first_path_rule``
    * - DR-28
      - An echo 3 dB down 40 samples behind the strongest path at 30 dB SNR

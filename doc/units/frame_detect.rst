@@ -155,13 +155,19 @@ when all of the following hold:
 * the coarse offset was formed in the same chain;
 * the pair-prefix correlation at p + 128 is at least 2^16, or at least 2^15
   with M(p + 256) below 7/16 of the chain level;
-* that correlation exceeds M(p + 256) by a quarter of the chain level.
+* that correlation exceeds M(p + 256) by a quarter of the chain level, or
+  reaches 7/4 of M(p + 256).
 
 The last condition rejects the peak one period before the strongest path's
 last one when a path up to 256 samples ahead starts its pair there. The
 strongest path's sync then still runs at p + 256, and that path's pair
 correlation is a quarter of the chain level or less, against a half or more
-at a true sync end.
+at a true sync end. An echo 31 to 40 samples behind the strongest path, or
+phase noise, lifts M(p + 256) after a true sync end to about a quarter of
+the level, and the first form then fails. The pair correlation was at least
+1.94 times M(p + 256) at those ends and at most 1.59 times at the rejected
+peaks (``det_echo_behind``, ``det_first_path_rule``, ``top_drift_short2``
+and ``top_pn_calib``), so the ratio form passes them.
 
 The pair that follows a sync starts with a known prefix. Its correlation
 has a median of 1.5 x 10^5 at 10 dB SNR, against 6,055 where the sync

@@ -81,10 +81,13 @@ module amr_det_sync
   localparam logic [METRIC_W-1:0] PAIR_LOW = METRIC_W'(128);
 
   // The pair correlation must also lead the metric one period after the
-  // peak by a quarter of the level. A peak one period before the strongest
-  // path's last one meets the pair of a path up to 256 samples ahead while
-  // the sync still runs, and fails here.
+  // peak by a quarter of the level, or reach 7/4 of that metric. A peak one
+  // period before the strongest path's last one meets the pair of a path up
+  // to 256 samples ahead while the sync still runs, and fails both. The
+  // ratio test keeps a true end whose next metric is lifted by an echo 31
+  // to 40 samples behind or by phase noise.
   localparam int unsigned END_W = METRIC_W + 3;
+  localparam int unsigned RATIO_NUM = 7;
 
   // Level rule after a report
   localparam int unsigned HOLD_NUM = 3;
@@ -427,6 +430,7 @@ module amr_det_sync
   logic  [          METRIC_W-1:0] pair_next;
   logic  [             END_W-1:0] pair_lead;
   logic  [             END_W-1:0] next_lead;
+  logic  [             END_W-1:0] next_ratio;
   logic                           end_shape;
   logic  [         HOLDOFF_W-1:0] holdoff_q;
   logic  [          METRIC_W-1:0] last_level_q;
@@ -440,9 +444,10 @@ module amr_det_sync
   assign pair_next = pair_lanes[pend_q.lane];
   assign pair_lead = {1'b0, pair_next, 2'b00};
   assign next_lead = END_W'({metric_next, 2'b00}) + END_W'(pend_q.level);
+  assign next_ratio = END_W'(metric_next * RATIO_NUM);
   assign end_shape    = (pair_next >= PAIR_HIGH
                        || (pair_next >= PAIR_LOW && next_scaled < level_scaled))
-                      && pair_lead >= next_lead;
+                      && (pair_lead >= next_lead || pair_lead >= next_ratio);
   assign end_pass     = check && lag_armed && end_shape && pend_q.chain >= CHAIN_MIN
                       && pend_q.coarse_ok && (holdoff_q == '0 || level_strong);
 
