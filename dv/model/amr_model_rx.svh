@@ -1265,6 +1265,8 @@ class amr_model_rx;
                   (y.im > top) ? top : (y.im < -top) ? -top : y.im);
   endfunction
 
+  // The copies are summed from the 6-bit LLRs that the demapper sends to
+  // the frame controller, so saturated tones weigh no more than 31
   function bit decode_header(amr_model_symbol s, int sf_index, amr_model_sf_result res);
     amr_model_sym_result        r = new();
     real                        var_eq    [];
@@ -1274,7 +1276,7 @@ class amr_model_rx;
     foreach (acc_bit[i]) acc_bit[i] = 0.0;
     for (int d = 0; d < N_DATA_TONE; d++) begin
       int hbit = (d < 1024) ? (d % 64) : 0;
-      acc_bit[hbit] += 4.0 * r.eq[d].re / var_eq[d] * amr_model_seq::bpsk(
+      acc_bit[hbit] += quantize(4.0 * r.eq[d].re / var_eq[d]) * amr_model_seq::bpsk(
           amr_model_seq::hdr_scr[d]
       );
     end
