@@ -289,7 +289,9 @@ class amr_tb_scoreboard;
         if (n_mag++ == 0)
           first_mag = $sformatf("LLR %0d model %0d (%.2f) seen %0d", j, q, r.llr[j], v);
       end
-      if (hard && ((v > 0) == r.bits[j] || v == 0)) begin
+      // A zero LLR decides nothing, and it is a wrong decision only where
+      // the model's own LLR is confident
+      if (hard && (v != 0 && (v > 0) == r.bits[j] || v == 0 && (q > margin || q < -margin))) begin
         if (n_bit++ == 0) first_bit = $sformatf("LLR %0d sent bit %0d seen %0d", j, r.bits[j], v);
       end
     end
