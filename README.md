@@ -22,17 +22,26 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
 ## Features
 
 - Superframe sync from a lag-256 plateau and a cross-correlation chain, with
-  timing on the first path of the channel (found reliably from 64 to 248
-  samples ahead of the strongest path, see the known issues) and a coarse
-  offset over ±4.5 subcarriers.
+  timing on the first path of the channel, taken from the pair-prefix
+  correlation and told from an echo behind by its rise over the previous
+  period (misses near the strongest path are listed in the known issues),
+  and a coarse offset over ±4.5 subcarriers.
+- Gain steps of the radio compensated on the sample stream, with the DC
+  estimate scaled at each step, so that no symbol sees two gains, and
+  requests held while the detector is armed.
 - IQ-imbalance and fractional-offset estimate from the training pair with an
   optional Hamming window, four fixed-point passes and sanity checks.
 - Eight-lane widely linear correction and a phase-continuous 32-bit NCO.
 - Streaming 2,048-point FFT with block floating point and an active-tone
   output buffer (pilots first for header and data symbols).
 - Least-squares channel estimate with back-off ramp removal, smoothing
-  with one-sided filters at the band edges, midamble refresh with timing
-  ramp removal and phase alignment, and a SECDED store.
+  with one-sided filters at the band edges, chosen per superframe from the
+  smoother's residual against the noise variance, midamble refresh with
+  timing ramp removal and phase alignment, and a SECDED store.
+- Noise variance from the training pair's difference, independent of the
+  channel's shape, and an LLR variance per tone and per symbol that adds
+  the channel estimate's own error and a noise factor from each symbol's
+  pilot error.
 - One-tap MMSE equalizer, pilot common-phase removal, second-order offset
   loop, pilot EVM with erasure.
 - Sample-clock offset tracking up to ±20 ppm: a second-order timing loop
@@ -42,7 +51,9 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
 - Slip detection from the pilots and from a midamble pair against the
   stored half, with erasure of every symbol taken with the old timing, of
   every symbol whose fine timing residual exceeds a quarter sample, and of
-  the rest of a superframe whose refreshed half holds a slip.
+  the rest of a superframe whose refreshed half holds a slip. A header that
+  shows a slip in its own pilots is taken with the moved timing and its CRC
+  decides.
 - Exact symbol accounting: every framed data symbol is delivered or
   counted as dropped, abandoned slots and FFT drops included. Every window
   that the FFT output buffer drops is counted and logged, and a dropped CE
