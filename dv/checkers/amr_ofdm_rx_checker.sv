@@ -28,9 +28,12 @@ module amr_ofdm_rx_checker
     input logic                              m_axis_tready,
     input logic [AXIS_DATA_W-1:0]            m_axis_tdata,
     input logic [AXIS_USER_W-1:0]            m_axis_tuser,
-    input logic                              m_axis_tlast,
+    input logic                              m_axis_tlast
+`ifndef AMR_TB_NETLIST
+    ,
     input logic                              ctrl_corr_arm,
     input logic                              est_ctrl_valid
+`endif
 );
 
   axis_user_t user;
@@ -233,9 +236,11 @@ module amr_ofdm_rx_checker
 
   // The channel estimator takes the noise ratio of an armed set from the
   // estimator's held result, which is still the taken one when the arm
-  // follows a cycle later.
+  // follows a cycle later. Both are internal nets, which a netlist lacks.
+`ifndef AMR_TB_NETLIST
   a_ratio_held_at_arm :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_corr_arm |-> !est_ctrl_valid);
+`endif
 
 endmodule
 

@@ -90,48 +90,36 @@ in `tools/`.
 
 ## Status
 
-This commit is not a release. The review of the first-path acquisition
-and a calibration of the soft bits found cases in which soft bits can
-leave more confident than their errors allow, or in which that was not
-measured: a first path near 250 samples ahead, a strong echo behind the
-strongest path taken as a first path, a gain step just before a sync
-report, and the noisiest symbols under phase noise. Each needs an RTL
-change, and until then the release is held. They are listed first in
+This commit is not a release. The soft bits now carry a noise variance
+from the training pair, the channel estimate's own error and a noise factor
+per symbol, gain steps are compensated on the stream, and the final RTL was
+synthesized, laid out block by block and run at gate level. One finding
+can still hand the decoder a confident wrong soft bit: at fractional
+carrier offsets near the sync-leak offsets, the DC residual leaks onto
+data tones just outside the DC guard (``top_two_path_bits256`` seed 2, one
+sign at |LLR| 21 on tone 7). The first-path search also misses its band
+near the strongest path, and with one strong echo some seeds find fewer
+than 198 of 200 preambles at 10 dB SNR. Every open item is listed in
 `doc/known_issues.rst`, with the failing tests, the limits of operation and
 the known weaknesses.
 
 ## Measured results
 
 Each figure names the make target that measured it, the test inside it and
-the commit it ran on. The RTL of commit 4625bdc is the RTL of this commit.
+the commit it ran on. The RTL of commit 4aa615f is the RTL of this commit.
 
 | Figure | Target | Result |
 |---|---|---|
-| Estimate ready after the last T2 sample (limit 1,000 cycles) | `make test` (`est_basic`) on df58f66 | 570 cycles, plus the fixed 15-cycle delay of the estimator's stream at the top level |
-| Offset estimate at an acquisition after a lock at the opposite ±20 ppm offset | `make test` (`est_acquire`, seeds 1 to 3) on df58f66 | within 0.0068 subcarrier, residual image 48.1 dB worst |
-| Residual image, 6 to 24.4 dB input image rejection, 40 dB SNR (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on df58f66 | 58.4 dB worst with the window, 38.4 dB without |
-| Residual image at +20 and -20 ppm sample-clock offset (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on df58f66 | 41.2 dB worst |
-| MSE of beta-hat against the model's (limit 1 dB) | `make test` (`est_targets`, seeds 1 to 5) on df58f66 | within -0.19 to +0.42 dB |
-| Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`, seeds 1 to 20) on df58f66 | 200 of 200 on every seed, all exact, none |
-| FFT quantization noise at -12 dBFS RMS | `make test` (`fft_core`) on df58f66 | 70.45 dB below the signal |
-| NCO error power | `make test` (`corr_basic`) on df58f66 | -67.08 dB |
-| Equalized 1024-QAM EVM at 32 dB SNR against the model (limit 0.5 dB), image, offset, multipath, phase noise and DC on | `make test` (`top_evm`, seeds 1 to 3) on df58f66 | design -30.33 to -32.40 dB, within 0.01 dB of the model; tones within ±8 of DC within 0.12 dB |
-| Same over one superframe of 1,024 symbols at +20 ppm | `make test` (`top_drift`) on df58f66 | design -30.74 dB, model -30.75 dB; first ten symbols after each midamble 0.01 dB apart |
-| Same at -20 ppm and +1 ppm, full superframe | `make test-long` (`top_drift_m20`, `top_drift_p1`) on df58f66 | design -30.65 and -31.71 dB, equal to the model's to 0.01 dB |
-| Header peak-to-average (DR-11), limit 1 dB over the data's 99.9th percentile | `make test` (`model_papr`) on df58f66 | worst header 11.53 dB against 11.60 dB for data |
-| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on df58f66 | 99.4 % of lines, 98.8 % of branches over 75 runs, every cover point reached |
-| One-line RTL faults of the mutant table | `make mutants` on df58f66 | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
-| Whole design at the slow corner, 450 MHz | `make synth` on 4625bdc | 1,078,064 cells, 223,339 um2, +20 ps estimated setup slack |
-| Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>`, 48 runs, final RTL (`amr_regs` on 375304a, `amr_frame_ctrl` on 4625bdc, the others on the commits of `doc/implementation.rst`) | all routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL (smallest setup slack 101 ps, smallest hold slack 8 ps) |
-| Synthesized whole-design netlist in a top-level test | `make gate-sim` with the netlist of 4625bdc on 7c3db01 (`top_smoke`, seeds 1 and 2) | pass, 11,495 cycles each |
-| Synthesized netlist started from unknown values | `make gate-xstart` with the netlist of 4625bdc on 7c3db01 | pass: TVALID and PREADY low during reset, every control output known in the 4,000 cycles after it |
-
-`make pnr UNIT=<module>` lays out one block from one configuration
-(`pnr/config.mk`) and one constraint file (`syn/amr_block.sdc`). The input
-conditioning, delay line, symbol aligner, output buffer, frame controller
-and registers are laid out whole. The frame detector, corrector, estimator,
-FFT, channel estimator, equalizer and demapper are above 40,000 cells and
-are laid out as their submodules, and the channel estimator's front end and
-the equalizer's pilot and rotation stages as their own parts in turn. The
-parts, the parameters at which shared modules are laid out, the logic that
-no part covers and every figure are given in `doc/implementation.rst`.
+| Estimate ready after the last T2 sample (limit 1,000 cycles) | `make test` (`est_basic`) on 55af551 | 570 cycles, plus the fixed 15-cycle delay of the estimator's stream at the top level |
+| Offset estimate at an acquisition after a lock at the opposite ±20 ppm offset | `make test` (`est_acquire`, seeds 1 to 3) on 55af551 | within 0.0068 subcarrier, residual image 48.1 dB worst |
+| Residual image, 6 to 24.4 dB input image rejection, 40 dB SNR (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on 55af551 | 58.4 dB worst with the window, 38.4 dB without |
+| Residual image at +20 and -20 ppm sample-clock offset (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on 55af551 | 41.2 dB worst |
+| MSE of beta-hat against the model's (limit 1 dB) | `make test` (`est_targets`, seeds 1 to 5) on 55af551 | within -0.19 to +0.42 dB |
+| Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`, seeds 1 to 20) on 55af551 | 200 of 200 on every seed, all exact, none |
+| The same with one echo anywhere within the prefix | `make test` (`det_stats_echo`, seeds 1 to 10) on 55af551 | 195 to 200 of 200, three seeds below 198 (see the known issues) |
+| FFT quantization noise at -12 dBFS RMS | `make test` (`fft_core`) on df58f66, FFT unchanged since | 70.45 dB below the signal |
+| NCO error power | `make test` (`corr_basic`) on 55af551 | -67.08 dB |
+| Equalized 1024-QAM EVM at 32 dB SNR against the model (limit 0.5 dB), image, offset, multipath, phase noise and DC on | `make test` (`top_evm`, seeds 1 to 3) on 55af551 | design -27.55 to -32.52 dB, within 0.01 dB of the model |
+| Same over one superframe of 1,024 symbols at +20 ppm, the first after a reset and so unsmoothed | `make test` (`top_drift`) on 55af551 | design -28.54 dB, model -28.55 dB; first ten symbols after each midamble 0.01 dB apart |
+| Soft-bit calibration, wrong signs against twice the count the magnitudes predict plus 20 | `make test` (`top_pn_calib`, `top_evm`, `top_two_path_bits`, `top_two_path_bits256`, the CE-window slip tests) on 55af551 | every superframe within the limit, at most 1.31 times the prediction where more than 20 wrong signs are predicted; one sign at \|LLR\| 21 (`top_two_path_bits256` seed 2) |
+__TAIL__
