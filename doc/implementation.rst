@@ -130,10 +130,12 @@ are then reached from outside the macro, and both blocks route clean.
 ===============
 
 The next table lists how each block is laid out. Cell counts are those of
-``make synth UNIT=<module>``, macros included, on commit 9945e56, whose
-RTL is the final RTL for every block but the demapper, the frame controller
-and the registers. Those three were counted again on the final RTL (commit
-4625bdc).
+``make synth UNIT=<module>``, macros included, on commit 9945e56. The input
+conditioning, frame detector, estimator, channel estimator, equalizer,
+demapper, frame controller and registers have changed since, and their
+counts were not taken again at block level. Their parts were synthesized
+again in the layout runs of section 5.1, and the whole design in section
+5.2.
 
 ====================  ========  =======================================================
 Block                 Cells     Laid out as
@@ -146,17 +148,22 @@ amr_corrector         51,609    ``amr_corr_matrix``, ``amr_corr_rotate``,
                                 ``amr_corr_nco``
 amr_symbol_align      1,297     Whole
 amr_iq_estimator      195,855   ``amr_est_capture``, ``amr_est_bins``,
-                                ``amr_est_ratio_lane``, ``amr_est_post``, and the
+                                ``amr_est_ratio_lane``, and for ``amr_est_post``
+                                (41,581 cells laid out) ``amr_est_noise``,
+                                ``amr_est_passes``, ``amr_est_coef``,
+                                ``amr_est_offset``, ``amr_est_checks``, and the
                                 FFT parts below for its transform
 amr_fft               151,643   ``amr_fft_butterfly``, ``amr_fft_bf2`` to
                                 ``amr_fft_bf8``, ``amr_fft_rotate``, ``amr_fft_rot2``
                                 to ``amr_fft_rot4``, ``amr_fft_dft8``,
                                 ``amr_fft_obuf``
-amr_channel_est       149,027   ``amr_ch_noise``, ``amr_ch_refresh``, ``amr_ch_align``,
+amr_channel_est       149,027   ``amr_ch_noise``, ``amr_ch_distortion``,
+                                ``amr_ch_refresh``, ``amr_ch_align``,
                                 ``amr_ch_lookup``, ``amr_ch_store``, and for
                                 ``amr_ch_front`` (59,855) ``amr_ch_smooth`` and
                                 ``amr_cordic_rot_ch``
-amr_equalizer         200,655   ``amr_eq_tone``, ``amr_eq_track``, and for
+amr_equalizer         200,655   ``amr_eq_tone``, ``amr_eq_track``,
+                                ``amr_eq_factor``, ``amr_eq_slip_cpe``, and for
                                 ``amr_eq_pilot`` (83,926) ``amr_eq_fine``,
                                 ``amr_cordic_rot_eq``, ``amr_cordic_vec``,
                                 ``amr_eq_ramp_pilot``, and for ``amr_eq_rotate``
@@ -168,9 +175,13 @@ amr_frame_ctrl        12,822    Whole
 amr_regs              7,092     Whole
 ====================  ========  =======================================================
 
-The estimator post stage (``amr_est_post``) contains ``amr_est_passes``,
-``amr_est_coef``, ``amr_est_offset`` and ``amr_est_checks``, and is laid
-out with them. ``amr_ch_lookup`` contains its own ``amr_ch_delay``. The
+The estimator post stage (``amr_est_post``) contains ``amr_est_noise``,
+``amr_est_passes``, ``amr_est_coef``, ``amr_est_offset`` and
+``amr_est_checks``. With the noise ratio it came to 41,581 cells laid out,
+so it is now laid out as these parts. Laid out whole on commit feddb9f it
+routed with no violation and positive slack at both corners (132 ps and
+53 ps at the slow corner), but the equivalence check of its routed netlist
+ended undecided, with 1,299 registers left without a partner. ``amr_ch_lookup`` contains its own ``amr_ch_delay``. The
 frame controller contains ``amr_ctrl_header``, ``amr_ctrl_state``,
 ``amr_ctrl_sched`` (with ``amr_ctrl_timing``) and ``amr_ctrl_account``.
 
@@ -209,7 +220,11 @@ logic is timed in the synthesis of the whole design only. It is listed in
 the next table. Its size is the cell count of the module less those of its
 parts and their instances, rounded to hundreds. Separate syntheses of a
 module and its parts differ by a few percent, so a share below that spread
-is given as none of size.
+is given as none of size. The figures are those of the block counts of this
+section, and the logic added since (the noise-ratio transport of the
+channel estimator, the noise factor's wiring in the equalizer and the
+rotation stage's factor, the estimator post stage's own logic) was not
+counted again.
 
 ==================  ===================================  ==============
 Module              Logic in no part                     Cells
@@ -217,6 +232,7 @@ Module              Logic in no part                     Cells
 amr_frame_detect    Own logic (estimator stream delay)   6,400
 amr_corrector       Own logic (coefficient sets)         3,300
 amr_iq_estimator    Own logic                            None of size
+amr_est_post        Own logic (offset and result)        Not counted
 amr_fft             Own logic and info FIFO              None of size
 amr_fft_core        Own logic                            None of size
 amr_channel_est     Own logic                            3,200
@@ -243,19 +259,19 @@ started on, and ``rtl/`` was clean in every run.
 ==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 Block               Cells   Area    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)  Commit
 ==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
-amr_input_cond      24,225  3,846   159       54       978       17       0    yes     pass         309       7efdc54
+amr_input_cond      26,068  4,067   179       57       987       20       0    yes     pass         218       7dacb3a
 amr_det_lag         36,168  4,952   258       62       1,049     24       0    yes     pass         408       750f154
 amr_det_xcorr       60,889  7,434   713       66       1,298     25       0    yes     pass         2,463     7efdc54
-amr_det_peak        61,416  8,650   252       51       1,067     17       0    yes     pass         209       315b5ee
-amr_det_sync        14,595  1,960   272       66       1,037     24       0    yes     pass         149       315b5ee
+amr_det_peak        97,546  13,693  345       52       1,097     20       0    yes     pass         250       a12aedb
+amr_det_sync        14,781  1,981   270       66       1,043     24       0    yes     pass         335       4aa615f
 amr_delay_line      21,930  20,472  658       40       1,421     21       0    yes     pass         329       7efdc54
 amr_corr_matrix     22,245  2,991   163       48       979       19       0    yes     pass         398       0f8eb4b
 amr_corr_rotate     21,022  2,810   177       54       990       19       0    yes     pass         377       aa990c5
 amr_corr_nco        12,397  1,242   192       60       984       31       0    yes     pass         342       8cd2662
 amr_symbol_align    2,253   294     1,360     23       1,556     29       0    yes     pass         112       7efdc54
 amr_est_capture     17,447  2,107   286       45       1,266     23       0    yes     pass         352       750f154
-amr_est_bins        18,101  6,489   286       64       1,042     17       0    yes     pass         381       670f599
-amr_est_ratio_lane  20,287  2,700   185       63       985       24       0    yes     pass         373       910eb62
+amr_est_bins        18,378  6,529   300       64       1,044     17       0    yes     pass         104       feddb9f
+amr_est_ratio_lane  26,654  3,576   183       59       990       20       0    yes     pass         150       feddb9f
 amr_est_post        23,465  3,078   101       43       943       23       0    yes     pass         403       670f599
 amr_fft_butterfly   4,879   1,892   680       49       1,229     16       0    yes     pass         122       7efdc54
 amr_fft_bf2         5,074   1,723   401       46       1,072     22       0    yes     pass         139       7efdc54
@@ -271,36 +287,39 @@ amr_fft_rot3        18,850  2,538   304       35       1,258     20       0    y
 amr_fft_rot4        25,703  3,224   224       54       1,231     20       0    yes     pass         358       4f45bf3
 amr_fft_dft8        10,062  1,384   489       41       1,182     19       0    yes     pass         146       315b5ee
 amr_fft_obuf        54,950  18,039  392       55       1,218     21       0    yes     pass         272       315b5ee
-amr_ch_noise        4,261   557     296       55       1,043     21       0    yes     pass         157       5f1c83b
-amr_ch_refresh      3,231   2,418   948       28       1,344     28       0    yes     pass         123       5f5ff2b
+amr_ch_noise        13,705  1,796   141       56       1,013     18       0    yes     pass         233       2b73627
+amr_ch_distortion   19,298  2,717   292       57       1,033     21       0    yes     pass         291       2b73627
+amr_ch_refresh      3,046   2,411   982       34       1,358     28       0    yes     pass         64        2b73627
 amr_ch_align        20,558  2,835   176       50       982       19       0    yes     pass         309       5f5ff2b
-amr_ch_lookup       6,241   1,780   937       28       1,221     19       0    yes     pass         142       1280503
+amr_ch_lookup       7,181   1,889   887       33       1,219     19       0    yes     pass         68        2b73627
 amr_ch_store        24,380  5,904   784       52       1,263     33       0    yes     pass         554       80b72ad
 amr_ch_smooth       12,759  1,790   577       51       1,390     19       0    yes     pass         132       ddf6fba
 amr_cordic_rot_ch   11,771  1,657   321       66       1,256     24       0    yes     pass         227       0f8eb4b
-amr_eq_tone         21,356  2,788   159       52       1,204     19       0    yes     pass         325       5f5ff2b
-amr_eq_track        5,989   782     112       51       955       20       0    yes     pass         215       670f599
+amr_eq_tone         20,670  2,719   158       50       1,197     19       0    yes     pass         237       2b73627
+amr_eq_factor       8,032   977     195       54       1,044     21       0    yes     pass         92        7dacb3a
+amr_eq_slip_cpe     15,770  2,216   309       56       1,056     21       0    yes     pass         351       7dacb3a
+amr_eq_track        5,989   782     112       51       955       20       0    yes     pass         115       7dacb3a
 amr_eq_fine         23,627  3,229   202       38       1,232     19       0    yes     pass         399       0f8eb4b
 amr_cordic_rot_eq   8,450   1,192   464       64       1,340     22       0    yes     pass         182       0f8eb4b
 amr_cordic_vec      7,735   1,085   264       63       1,245     23       0    yes     pass         228       670f599
 amr_eq_ramp_pilot   1,458   182     493       37       1,349     33       0    yes     pass         84        315b5ee
 amr_eq_ramp_rotate  2,366   294     337       35       1,278     33       0    yes     pass         105       4f45bf3
 amr_ch_delay_eq     2,375   1,325   1,367     21       1,434     21       0    yes     pass         71        50e3449
-amr_dmp_llr         19,054  2,527   204       51       1,212     20       0    yes     pass         389       0f8eb4b
-amr_dmp_pack        10,130  1,250   745       40       1,257     27       0    yes     pass         252       0f8eb4b
+amr_dmp_llr         19,148  2,529   206       52       1,212     18       0    yes     pass         474       4aa615f
+amr_dmp_pack        10,130  1,250   745       40       1,257     27       0    yes     pass         190       2b73627
 amr_out_buffer      29,413  20,298  1,098     59       1,450     8        0    yes     pass         530       670f599
-amr_frame_ctrl      15,781  2,112   221       38       1,050     22       0    yes     pass         169       4625bdc
-amr_regs            8,961   1,235   351       54       1,084     27       0    yes     pass         213       375304a
+amr_frame_ctrl      16,236  2,194   230       33       1,044     21       0    yes     pass         120       7dacb3a
+amr_regs            8,938   1,232   337       56       1,075     28       0    yes     pass         121       7dacb3a
 ==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 
 Every run in the table ended with all nets routed, no violation from the
 router, no negative slack at either corner, and the routed netlist proved
-equal to its RTL. The final RTL is that of commit 4625bdc. The RTL files
-of every row are the same at the commit of its run as at that commit, apart
-from the package ``amr_pkg``, whose only change since the earlier runs (the
-demapper's configuration field ``dc_guard``) is read by ``amr_regs`` and the
-demapper's own logic alone, so every figure in the table holds for the final
-RTL.
+equal to its RTL. The final RTL is that of commit 4aa615f. Every row whose
+RTL, or a type of ``amr_pkg`` that it reads, changed since commit 4625bdc
+was laid out again on a commit whose RTL of that row is the final one (the
+commits 7dacb3a to 4aa615f and a12aedb, feddb9f and 2b73627 differ from
+4aa615f only in other blocks). The other rows keep the figures of their
+earlier commits, whose RTL of the row is unchanged.
 
 Every block and part of section 4 has a row. The runs shared the machine
 with other jobs, so their times vary by several times with its load. Most
@@ -310,24 +329,24 @@ of the time of ``amr_det_xcorr`` went to its equivalence check.
 ---------------
 
 The next table gives the figures of ``make synth`` for ``amr_ofdm_rx`` on
-commit 4625bdc, the final RTL, with four threads on a shared machine. Slack
-is the synthesis estimate of the layout, with wires, port buffers and a
-clock tree included.
+commit 4aa615f, the final RTL, with four threads on a machine shared with
+simulation and layout runs. Slack is the synthesis estimate of the layout,
+with wires, port buffers and a clock tree included.
 
 =================================  ================
 Figure                             Value
 =================================  ================
-Cells, macros included             1,078,064
-Registers                          194,124
-Area                               223,339 um2
-Worst setup slack, slow corner     20 ps
-Run time, four threads             8 minutes
-Peak memory                        6.7 GB
+Cells, macros included             1,181,939
+Registers                          216,383
+Area                               239,207 um2
+Worst setup slack, slow corner     25 ps
+CPU time                           900 s
+Peak memory                        10.4 GB
 =================================  ================
 
-The latest path runs from a configuration register to the digital gain
-product of the input conditioning (``u_regs.active_q[281]`` to
-``u_input_cond.prod_s4_q[347]``). No timing exception was added for it.
+The latest path lies inside the rotator of the channel estimator's front
+end (``u_channel_est.u_front.g_derot[0].u_rot``, from stage 18 to stage 19
+of its CORDIC). No timing exception was added for it.
 
 6. Limits
 =========
