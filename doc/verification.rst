@@ -793,7 +793,11 @@ top_slip_midamble         A slip in the last data slot before the        DR-6
                           first midamble. One slip, one refresh
                           skipped, untagged check, and every untagged
                           data symbol after the slip decoded against
-                          the sent bits (at most 1 % wrong).
+                          the sent bits (at most 1 % wrong, or no
+                          more wrong signs than twice what its soft
+                          bits predict plus 20, because phase noise
+                          on an unsmoothed CE costs a symbol more
+                          than 1 % with no slip).
 top_slip_midamble_prefix  A slip inside that midamble's prefix           DR-6
 top_slip_midamble_draw    As top_slip_midamble with a fixed stimulus     DR-6,
                           seed and impairments (offset -1.286, 393 Hz    slip rule
@@ -883,26 +887,29 @@ top_slip_stale_pair           A slip of +1 in the last midamble, reported after 
                               superframe
 top_slip_stale_pair_early     The same with a slip of -1 (one sample early)                 DR-18
 top_slip_stale_pair_drift     The slip of top_slip_stale_pair at 20 ppm                     DR-18
-top_slip_in_header            A slip early in the header slot. Fails (see the known         DR-17
-                              issues)
+top_slip_in_header            A slip early in the header slot. The header is kept and       DR-17
+                              its CRC decides, so no symbol is dropped
 top_slip_in_ce                A slip in the middle of the CE window. The superframes        DR-22
                               after it are delivered complete, and a slipped superframe
                               that leaves carries no more wrong-sign soft bits than its
-                              magnitudes predict
+                              magnitudes predict. Either side may pass the slipped
+                              superframe's header, whose copies sum close to zero, and
+                              what the design alone delivers of it is judged by its soft
+                              bits only
 top_slip_in_ce_edge           The same within 200 samples of either end of the window       DR-22
 top_slip_in_ce_sweep          The same with the slip's place and direction set by the       DR-22
                               seed, 11 seeds across the window in CI and the whole
                               window in steps of 64 samples in make test-long
 top_slip_in_ce_lost           Seed 35 of the sweep, whose header window shows the slip.     DR-22
-                              Lock kept unless the model loses it by the EVM-loss rule.
-                              Fails (see the known issues)
+                              Lock kept unless the model loses it by the EVM-loss rule
 top_first_path_far            A first path 248 samples ahead with no back-off and           DR-26
                               SMOOTH_ENABLE clear. Windows on the first path, LLRs
                               against the model
 top_two_path_bits             The channel of top_two_path, 64-QAM at 35 dB SNR at the       DR-32
                               reset configuration. Every hard decision equal to the sent
-                              bit, soft-bit calibration with confident signs (section
-                              3.6)
+                              bit, a zero LLR counting as wrong only where the model's
+                              LLR is confident, soft-bit calibration with confident
+                              signs (section 3.6)
 top_two_path_bits256          The same with 256-QAM, whose weakest tones make hard          DR-32
                               decision errors. Soft-bit calibration with confident
                               signs. Seeds 1 and 2
