@@ -585,8 +585,7 @@ model_llr_calib   Wrong soft-bit signs against the count that the LLR
                   image, three echoes, 450 Hz, DC, +20 ppm), and 64-QAM and
                   256-QAM at 35 dB on a first path 6 dB down 240 samples
                   ahead, whose CE symbols must not be smoothed. Reports an
-                  offset of -4.167 without a limit. Fails, see the known
-                  issues
+                  offset of -4.167 without a limit
 ================  ============================================================
 
 5.2 Top-level tests
@@ -916,14 +915,14 @@ top_two_path_bits256          The same with 256-QAM, whose weakest tones make ha
 top_first_path_252            The scenario of top_first_path_far with the first path 252    DR-26
                               samples ahead at the reset configuration, and the soft
                               bits of every superframe against the bits sent
-                              (``llr_calibration``). Fails (see the known issues)
+                              (``llr_calibration``)
 top_echo_behind               Sixteen 16-QAM superframes of N_data 8 at 30 dB SNR over      DR-28
                               one echo 1 to 3 dB below the strongest path and 20 to 200
                               samples behind it, with the image rejection drawn over
                               6 to 24.4 dB and smoothing off. One sync found a
                               superframe, slot starts on the model's schedule, no
                               re-time, and the soft bits of every superframe against
-                              the bits sent. Fails on seeds 57 and 80 (see the known
+                              the bits sent. Fails on seeds 8 and 57 (see the known
                               issues)
 ============================  ============================================================  ======
 
@@ -1034,18 +1033,18 @@ taken and paths 7 and 256 ahead to leave the strongest path's end, as the
 band read when these checks were set. Ten of its failing draws below fall
 on these four cases only.
 
-The results on the RTL of this commit are given in the next table. The
-top-level tests of section 5.5 that cover the same findings are included.
+The results on the RTL of this commit (``make test`` on 55af551) are given
+in the next table. The top-level tests of section 5.5 that cover the same
+findings are included.
 
 ===================  =========  ==================================================
 Test                 Seeds      Result
 ===================  =========  ==================================================
-det_first_path_rule  1 to 3     Fails on every seed, 25 of 276 draws (5, 11 and
-                                9 a seed). The first path 6 dB down was missed
+det_first_path_rule  1 to 3     Fails on every seed, 24 of 276 draws (5, 11 and
+                                8 a seed). The first path 6 dB down was missed
                                 and the strongest path reported in 16 of 60
                                 draws from 8 to 32 samples ahead and in 1 of 12
-                                at 255, and no sync was reported in 1 of 12 at
-                                254. A path 7 ahead was reported 8 or 9 samples
+                                at 255. A path 7 ahead was reported 8 or 9 samples
                                 ahead of the strongest in 4 of 12 draws, and a
                                 path 256 ahead 255 ahead in 1 of 12. With an
                                 echo 1 dB down 128 behind at 10 dB SNR the
@@ -1085,30 +1084,19 @@ det_stats_echo       1 to 10    Fails on seeds 1 to 4 and 6 to 9, passes on 5
                                 1.1 to 6.0 dB down 251 to 254 behind) and 48 on
                                 paths less than 8 apart. Latency at most 71
                                 cycles.
-det_echo_behind      1 to 5     Fails on seeds 1 to 4, passes on 5. 7 of 800
-                                draws fail. Echoes 1.2 to 1.9 dB down 192 to
-                                194 behind were reported 63 or 64 samples ahead
-                                of the strongest path in 3, and no sync was
-                                reported in 4 with echoes 1.1 to 2.6 dB down 31
-                                to 40 behind. The other 793 were exact.
-top_echo_behind      1 to 8     Passes. Seeds 1 to 80 were also run. Only seeds
-                                57 and 80 re-timed, seed 57 in 5 of its 16
-                                superframes (140 samples early, echo 53 behind,
-                                2.4 dB down, 6.9 dB image rejection) and seed 80
-                                in its last (138 samples early, echo 71 behind,
-                                1.1 dB down, 24.1 dB image rejection).
-top_echo_behind      57, 80     Fails on the re-time, the slot starts and the
-                                comparison with the model. The re-timed
-                                superframes carry 524 to 1,043 wrong signs where
-                                their magnitudes predict 914 to 1,153, so no
-                                soft bit is more confident than its errors allow.
-top_first_path_252   1 to 4     Fails on every seed. 6 of 12 headers fail where
-                                the model passes them, and the superframes that
-                                leave have symbols erased that the model keeps
-                                and confident signs against the model's. Their
-                                unerased soft bits carry 1.4 to 2.0 times the
-                                wrong signs that their magnitudes predict (45
-                                to 209 against 31 to 127), inside the limit.
+det_echo_behind      1 to 5     Fails on seeds 1, 3 and 4, passes on 2 and 5.
+                                3 of 800 draws fail. Echoes 1.2 to 1.9 dB down
+                                192 to 194 behind were reported 63 or 64
+                                samples ahead of the strongest path. The other
+                                797 were exact.
+top_echo_behind      1 to 8,    Passes on seeds 1 to 7 and 80. Seeds 8 and 57
+                     57, 80     fail on LLR magnitudes outside the model's
+                                tolerance on a few symbols of the later
+                                superframes. Every superframe is acquired and
+                                none is re-timed, and the wrong signs stay below
+                                the count that the magnitudes predict.
+top_first_path_252   1 to 4     Passes. The soft bits of every superframe stay
+                                within the calibration limit.
 ===================  =========  ==================================================
 
 5.7 Gain-step scenarios
