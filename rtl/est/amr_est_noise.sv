@@ -240,12 +240,16 @@ module amr_est_noise
   logic        [   VAL_W-1:0] power_square_q;
   logic        [   VAL_W-1:0] power_hold_q;
 
+  // At most one issue bit is set after reset. A priority select keeps the
+  // simulator's unique-case check quiet on the random state before reset.
   always_comb begin
-    unique case (1'b1)
-      square_issue_q[1]: operand = operand_q[1];
-      square_issue_q[2]: operand = operand_q[2];
-      default:           operand = operand_q[0];
-    endcase
+    if (square_issue_q[1]) begin
+      operand = operand_q[1];
+    end else if (square_issue_q[2]) begin
+      operand = operand_q[2];
+    end else begin
+      operand = operand_q[0];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
