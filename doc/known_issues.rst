@@ -85,8 +85,37 @@ check allows.
      - The same scenario at -20 ppm with one echo at 46 samples, on the
        coverage build's draw. One CE window lies 1.29 samples from the true
        arrival.
+   * - ``top_slip_in_ce_lost`` in the coverage build
+     - On the coverage build's draw, 39 of the 40 data symbols of the
+       superframe after the slipped one are not delivered. The cause was not
+       found. The test passes in ``make test``.
+   * - ``top_slip_stale_pair`` in the coverage build
+     - On the coverage build's draw, LLR magnitudes of superframe 3 lie
+       outside the model's tolerance, with one confident sign against the
+       model's. The cause was not found. The test passes in ``make test``.
+   * - ``ch_eq`` in the coverage build
+     - The store's rounding of seeds 3 and 10, above.
 
-2. Limits of operation
+2. Sign-off items not met
+=========================
+
+The items below miss a rule of the release's sign-off.
+
+.. list-table:: Sign-off items not met
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Reason
+   * - Cover points not reached
+     - ``c_report_kept`` (a gain step in the DC window of a report in
+       SEARCH) and ``c_comp_bound`` (the compensation at its bound of two
+       steps) are reached by no test. ``c_slip_reported`` and
+       ``c_header_slip_kept`` are reached by no passing run of the coverage
+       build, because ``ch_eq`` fails there. All four are listed in
+       ``dv/tests/known_fail_coverage.list``.
+
+3. Limits of operation
 ======================
 
 The limits below are stated in the specification and hold by design.
@@ -124,7 +153,7 @@ The limits below are stated in the specification and hold by design.
        by exactly 2 in amplitude with its DC offset, as the interface
        specification requires.
 
-3. Weaknesses
+4. Weaknesses
 =============
 
 The weaknesses below were found by tests, by the designers, by the review
