@@ -250,3 +250,16 @@ or by reasoning. None of them fails a test at this commit.
        offset loop settles for about 30 symbols.
    * - Channel store area
      - The store uses 40 small single-port macros.
+   * - Layout coverage
+     - Blocks above 40,000 cells are laid out as their parts. The logic that
+       joins the parts (about 19,000 cells in the equalizer's pilot stage,
+       11,400 in its rotation stage, 7,700 in the channel estimator's front
+       end and 6,400 in the frame detector at their last count, less
+       elsewhere, and the logic added since in the estimator's post stage,
+       the channel estimator and the equalizer), and hold between blocks,
+       are timed only in the whole-design synthesis.
+   * - Whole-design timing margin
+     - The whole design meets 450 MHz by 25 ps in the synthesis estimate of
+       the layout (``make synth``). Synthesis trades spare time for area, so
+       the figure is small by construction, but the design has not been laid
+       out in one piece.
