@@ -53,14 +53,26 @@ check allows.
        magnitudes differ from the model's on a few symbols of the last
        superframes. Every superframe is acquired, and the wrong signs stay
        below the count that the magnitudes predict.
-   * - ``top_slip_in_ce_sweep``, seed 16
-     - The slip falls 448 samples into the CE window. The header's pilot
-       slope lies at the slip bound, so the design finds the slip, keeps the
-       header and passes it by its CRC (section 5.8), where the model finds
-       no slip and erases it for its pilot EVM. The design then counts the
-       superframe's data toward the EVM loss and returns to search, and the
-       next superframe is delivered complete. The test's counter checks
-       follow the model.
+   * - ``top_slip_in_ce_sweep``, seed 16, and seeds 29 and 66 of
+       ``make test-long``
+     - On seed 16 the slip falls 448 samples into the CE window. The
+       header's pilot slope lies at the slip bound, so the design finds the
+       slip, keeps the header and passes it by its CRC (section 5.8), where
+       the model finds no slip and erases it for its pilot EVM. The design
+       then counts the superframe's data toward the EVM loss and returns to
+       search, and the test's counter checks follow the model. On seed 29
+       (slip 896 samples in) both sides pass the header, the superframe's
+       data report slips that are not real and carry a saturated pilot EVM,
+       and the design returns to search by the EVM-loss rule after the next
+       superframe's sync has passed. That superframe is then not framed, and
+       only the one after it is delivered complete, against the recovery
+       rule of the requirements. The coverage build's draw of
+       ``top_slip_in_ce_lost`` shows the same. On seed 66 (slip 2,040
+       samples in) the slipped superframe's soft bits carry 5,607 wrong signs
+       where their magnitudes predict 4,650, within twice the prediction but
+       over the test's own limit for the slipped superframe of the
+       prediction plus 20. A rule for a CE symbol taken across a slip is
+       needed (DR-22).
    * - ``top_two_path_bits256``, seed 2
      - One wrong sign at \|LLR\| 21 on tone k = 7, next to the DC guard, at
        a carrier offset of -2.6, where the sync leaks into the DC mean. The
