@@ -232,7 +232,7 @@ Module              Logic in no part                     Cells
 amr_frame_detect    Own logic (estimator stream delay)   6,400
 amr_corrector       Own logic (coefficient sets)         3,300
 amr_iq_estimator    Own logic                            None of size
-amr_est_post        Own logic (offset and result)        Not counted
+amr_est_post        Own logic (result)                   Not counted
 amr_fft             Own logic and info FIFO              None of size
 amr_fft_core        Own logic                            None of size
 amr_channel_est     Own logic                            3,200
@@ -272,7 +272,11 @@ amr_symbol_align    2,253   294     1,360     23       1,556     29       0    y
 amr_est_capture     17,447  2,107   286       45       1,266     23       0    yes     pass         352       750f154
 amr_est_bins        18,378  6,529   300       64       1,044     17       0    yes     pass         104       feddb9f
 amr_est_ratio_lane  26,654  3,576   183       59       990       20       0    yes     pass         150       feddb9f
-amr_est_post        23,465  3,078   101       43       943       23       0    yes     pass         403       670f599
+amr_est_noise       17,953  2,218   175       60       1,027     23       0    yes     pass         171       12cfe2c
+amr_est_passes      2,121   231     81        63       915       25       0    yes     pass         49        12cfe2c
+amr_est_coef        3,803   415     272       58       1,015     33       0    yes     pass         49        12cfe2c
+amr_est_offset      1,057   121     367       56       1,239     25       0    yes     pass         62        12cfe2c
+amr_est_checks      1,425   158     150       62       863       27       0    yes     pass         65        2975bef
 amr_fft_butterfly   4,879   1,892   680       49       1,229     16       0    yes     pass         122       7efdc54
 amr_fft_bf2         5,074   1,723   401       46       1,072     22       0    yes     pass         139       7efdc54
 amr_fft_bf3         5,221   1,267   512       43       1,148     21       0    yes     pass         141       50e3449
@@ -314,11 +318,11 @@ amr_regs            8,938   1,232   337       56       1,075     28       0    y
 
 Every run in the table ended with all nets routed, no violation from the
 router, no negative slack at either corner, and the routed netlist proved
-equal to its RTL. The final RTL is that of commit 4aa615f. Every row whose
+equal to its RTL. The final RTL is that of commit 12cfe2c. Every row whose
 RTL, or a type of ``amr_pkg`` that it reads, changed since commit 4625bdc
 was laid out again on a commit whose RTL of that row is the final one (the
-commits 7dacb3a to 4aa615f and a12aedb, feddb9f and 2b73627 differ from
-4aa615f only in other blocks). The other rows keep the figures of their
+commits a12aedb, feddb9f, 2b73627, 7dacb3a and 4aa615f differ from 12cfe2c
+only in other blocks, and 2975bef has its RTL). The other rows keep the figures of their
 earlier commits, whose RTL of the row is unchanged.
 
 Every block and part of section 4 has a row. The runs shared the machine
@@ -329,24 +333,25 @@ of the time of ``amr_det_xcorr`` went to its equivalence check.
 ---------------
 
 The next table gives the figures of ``make synth`` for ``amr_ofdm_rx`` on
-commit 4aa615f, the final RTL, with four threads on a machine shared with
+commit 12cfe2c, the final RTL, with four threads on a machine shared with
 simulation and layout runs. Slack is the synthesis estimate of the layout,
 with wires, port buffers and a clock tree included.
 
 =================================  ================
 Figure                             Value
 =================================  ================
-Cells, macros included             1,181,939
+Cells, macros included             1,188,072
 Registers                          216,383
-Area                               239,207 um2
-Worst setup slack, slow corner     25 ps
-CPU time                           900 s
+Area                               239,940 um2
+Worst setup slack, slow corner     37 ps
+CPU time                           835 s
 Peak memory                        10.4 GB
 =================================  ================
 
-The latest path lies inside the rotator of the channel estimator's front
-end (``u_channel_est.u_front.g_derot[0].u_rot``, from stage 18 to stage 19
-of its CORDIC). No timing exception was added for it.
+The latest path runs from a configuration register to the DC estimate of
+the input conditioning (``u_regs.active_q[277]`` to
+``u_input_cond.dc_re_q[31]``), through the scaling of the estimate at a gain
+step. No timing exception was added for it.
 
 6. Limits
 =========

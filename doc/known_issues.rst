@@ -271,7 +271,7 @@ or by reasoning. None of them fails a test at this commit.
        the channel estimator and the equalizer), and hold between blocks,
        are timed only in the whole-design synthesis.
    * - Whole-design timing margin
-     - The whole design meets 450 MHz by 25 ps in the synthesis estimate of
+     - The whole design meets 450 MHz by 37 ps in the synthesis estimate of
        the layout (``make synth``). Synthesis trades spare time for area, so
        the figure is small by construction, but the design has not been laid
        out in one piece.
