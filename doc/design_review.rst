@@ -326,7 +326,10 @@ midamble.
        In each, the slipped superframe's unerased soft bits may carry no
        more wrong signs than their magnitudes predict, plus 20.
        ``top_slip_in_ce_lost`` (seed 35) keeps lock, and ``ctrl_recovery``
-       sends results around a failed header and ahead of a verdict.
+       sends results around a failed header and ahead of a verdict. Seed 16
+       of the sweep, and seeds 29 and 66 of ``make test-long``, fail (see the
+       known issues); on seed 29 the next superframe is lost, so a rule for a
+       CE symbol taken across a slip is still needed.
    * - DR-23
      - A -1 lane-wrap move at the first DATA slot after a midamble pair
        leaves the FFT output buffer 5 cycles to spare, not 6.
