@@ -129,5 +129,5 @@ ratio, which picks the same operand in every state reachable after reset.
 | One-line RTL faults of the mutant table | `make mutants` on 4aa615f | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
 | Whole design at the slow corner, 450 MHz | `make synth` on 12cfe2c | 1,188,072 cells, 239,940 um2, +37 ps estimated setup slack |
 | Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>`, 55 runs, 22 of them on the blocks and parts changed since the last layout, on the commits of `doc/implementation.rst` | all routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL (smallest setup slack 81 ps, smallest hold slack 8 ps) |
-| Synthesized whole-design netlist in a top-level test | `make gate-sim` with the netlist of 12cfe2c (`top_smoke`, seeds 1 and 2) | __GATE__ |
-| Synthesized netlist started from unknown values | `make gate-xstart` with the netlist of 12cfe2c | __XSTART__ |
+| Synthesized whole-design netlist in a top-level test | `make gate-sim` with the netlist of 12cfe2c (`top_smoke`, seeds 1 and 2) | pass, 11,495 cycles each |
+| Synthesized netlist started from unknown values | `make gate-xstart` with the netlist of 12cfe2c | pass: TVALID and PREADY low during reset, every control output known in the 4,000 cycles after it |
