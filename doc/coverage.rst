@@ -63,39 +63,39 @@ the missed lines and branches of each file to build/coverage/uncovered.txt.
 ==========
 
 The figures in the next table were measured by ``make coverage`` on eight
-cores in a clean-checkout run of CI on commit df58f66, over the 75 runs that
-passed, on the final RTL. The shared top-level build took about 14 minutes
-and the longest top-level run (``top_drift``) 147 seconds.
+cores in a clean-checkout run of CI on commit 4e4704e, the final RTL, over
+the 84 runs that passed.
 
 ==============  ===============  ========  ===============  ========
 Unit            Lines            %         Branches         %
 ==============  ===============  ========  ===============  ========
-input_cond      91 / 91          100.0     38 / 38          100.0
-frame_detect    217 / 217        100.0     183 / 183        100.0
+input_cond      110 / 110        100.0     51 / 51          100.0
+frame_detect    233 / 233        100.0     195 / 195        100.0
 delay_line      30 / 30          100.0     40 / 40          100.0
-iq_estimator    545 / 553        98.6      212 / 221        95.9
+iq_estimator    713 / 723        98.6      291 / 303        96.0
 corrector       98 / 98          100.0     55 / 56          98.2
 symbol_align    49 / 49          100.0     24 / 24          100.0
 fft             347 / 347        100.0     118 / 118        100.0
-channel_est     305 / 305        100.0     182 / 184        98.9
-equalizer       377 / 387        97.4      249 / 252        98.8
+channel_est     396 / 404        98.0      259 / 263        98.5
+equalizer       490 / 520        94.2      304 / 307        99.0
 demapper        223 / 223        100.0     91 / 92          98.9
 out_buffer      86 / 86          100.0     51 / 52          98.1
-frame_ctrl      406 / 408        99.5      206 / 209        98.6
+frame_ctrl      435 / 437        99.5      216 / 219        98.6
 regs            254 / 254        100.0     44 / 44          100.0
 top             27 / 27          100.0     0 / 0            100.0
 common          120 / 120        100.0     114 / 114        100.0
-Total           3,175 / 3,195    99.4      1,607 / 1,627    98.8
+Total           3,611 / 3,661    98.6      1,853 / 1,878    98.7
 ==============  ===============  ========  ===============  ========
 
-Both figures clear the 90 % target. Six test folders fail under Verilator,
-and their data is left out of the figures. det_first_path_rule,
-top_drift_short2_draw, top_slip_in_ce_lost, top_slip_in_header and
-top_two_path_bits fail in the project simulator too and are listed in
-dv/tests/known_fail.list. top_drift_short2 passes there but fails with the
-impairments that the coverage build draws, and is listed with its reason in
-dv/tests/known_fail_coverage.list. Every cover point of the bound checkers
-is reached.
+Both figures clear the 90 % target. Seven test folders fail under Verilator,
+and their data is left out of the figures. ch_eq, det_first_path_rule,
+det_stats_echo and top_drift_short2_draw fail in the project simulator too
+and are listed in dv/tests/known_fail.list. top_drift_short2,
+top_slip_in_ce_lost and top_slip_stale_pair pass there but fail on the
+impairments that the coverage build draws, and are listed with their
+reasons in dv/tests/known_fail_coverage.list. Four cover points are not
+reached by a passing run (``c_slip_reported``, ``c_header_slip_kept``,
+``c_report_kept`` and ``c_comp_bound``) and are listed there too.
 
 3. Exclusions
 =============

@@ -125,7 +125,7 @@ ratio, which picks the same operand in every state reachable after reset.
 | Same over one superframe of 1,024 symbols at +20 ppm, the first after a reset and so unsmoothed | `make test` (`top_drift`) on 55af551 | design -28.54 dB, model -28.55 dB; first ten symbols after each midamble 0.01 dB apart |
 | Soft-bit calibration, wrong signs against twice the count the magnitudes predict plus 20 | `make test` (`top_pn_calib`, `top_evm`, `top_two_path_bits`, `top_two_path_bits256`, the CE-window slip tests) on 55af551 | every superframe within the limit, at most 1.31 times the prediction where more than 20 wrong signs are predicted; one sign at \|LLR\| 21 (`top_two_path_bits256` seed 2) |
 | Header peak-to-average (DR-11), limit 1 dB over the data's 99.9th percentile | `make test` (`model_papr`) on 55af551 | worst header 11.53 dB against 11.60 dB for data |
-| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` | see the clean-checkout run of this commit; four cover points are listed as not reached in `doc/known_issues.rst` |
+| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on 4e4704e | 98.6 % of lines, 98.7 % of branches over 84 runs; four cover points not reached, listed in `doc/known_issues.rst` |
 | One-line RTL faults of the mutant table | `make mutants` on 4aa615f | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
 | Whole design at the slow corner, 450 MHz | `make synth` on 12cfe2c | 1,188,072 cells, 239,940 um2, +37 ps estimated setup slack |
 | Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>`, 55 runs, 22 of them on the blocks and parts changed since the last layout, on the commits of `doc/implementation.rst` | all routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL (smallest setup slack 81 ps, smallest hold slack 8 ps) |
