@@ -12,9 +12,12 @@ Known issues
 
 The tests below fail at this commit. A listed test stays in ``make test``
 and is reported as a known failure (``dv/tests/known_fail.list``, and
-``dv/tests/known_fail_coverage.list`` for the coverage build). None of them
-hands the decoder soft bits more confident than the scoreboard's soft-bit
-check allows.
+``dv/tests/known_fail_coverage.list`` for the coverage build). Two of them
+hold a release. On seed 2 of ``top_two_path_bits256`` the DC residual leaks
+onto a tone just outside the DC guard and leaves one soft bit confidently
+wrong. On seed 29 of the CE-window slip sweep the superframe after the slip
+is lost. No other listed failure hands the decoder soft bits more confident
+than the scoreboard's soft-bit check allows.
 
 .. list-table:: Failing tests
    :header-rows: 1
