@@ -69,6 +69,11 @@ function automatic real r_abs(real x);
   return (x < 0.0) ? -x : x;
 endfunction
 
+// Chance that a soft bit of this LLR has the wrong sign
+function automatic real wrong_sign_odds(real llr);
+  return 1.0 / (1.0 + $exp(r_abs(llr)));
+endfunction
+
 function automatic int round_int(real x);
   return (x >= 0.0) ? int'($floor(x + 0.5)) : -int'($floor(-x + 0.5));
 endfunction

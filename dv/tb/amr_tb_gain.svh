@@ -298,7 +298,7 @@ class amr_tb_gain_checks;
           bit against = s.bits[j] ? v > 0 : v < 0;
           int k;
           if (v == amr_tb_llr_packet::ERASED || v == 0) continue;
-          symbol_predicted += 1.0 / (1.0 + $exp(r_abs(v)));
+          symbol_predicted += wrong_sign_odds(v);
           if (!against) continue;
           symbol_wrong++;
           k = amr_model_seq::data_k[j/m];

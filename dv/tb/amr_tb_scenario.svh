@@ -775,7 +775,7 @@ class amr_tb_scenario_checks;
         if (j >= p.llr.size()) break;
         v = p.llr[j];
         if (v == amr_tb_llr_packet::ERASED || v == 0) continue;
-        predicted[sf] += 1.0 / (1.0 + $exp(r_abs(v)));
+        predicted[sf] += wrong_sign_odds(v);
         if (sym.bits[j] == 0 && v < 0 || sym.bits[j] == 1 && v > 0) begin
           wrong[sf]++;
           if (v >= CONFIDENT_LLR || v <= -CONFIDENT_LLR) confident[sf]++;
@@ -1162,7 +1162,7 @@ class amr_tb_scenario_checks;
         if (j >= p.llr.size()) break;
         v = p.llr[j];
         if (v == amr_tb_llr_packet::ERASED || v == 0) continue;
-        predicted += 1.0 / (1.0 + $exp(r_abs(v)));
+        predicted += wrong_sign_odds(v);
         if (sym.bits[j] == 0 && v < 0 || sym.bits[j] == 1 && v > 0) wrong++;
       end
     end
@@ -1196,7 +1196,7 @@ class amr_tb_scenario_checks;
       foreach (r.bits[b]) begin
         if (r.llr_erased[b]) continue;
         wrong += (r.llr[b] > 0.0) == r.bits[b];
-        predicted += 1.0 / (1.0 + $exp(r_abs(r.llr[b])));
+        predicted += wrong_sign_odds(r.llr[b]);
       end
       if (wrong * 100 > r.bits.size() && wrong > 2.0 * predicted + 20)
         env.sb.fail($sformatf(

@@ -161,8 +161,8 @@ module tb;
         int k = amr_model_seq::data_k[i/m];
         bit near_dc = k >= -8 && k <= 8;
         if (q == 0) continue;
-        f.predicted += 1.0 / (1.0 + $exp(magnitude));
-        if (near_dc) f.predicted_dc += 1.0 / (1.0 + $exp(magnitude));
+        f.predicted += wrong_sign_odds(magnitude);
+        if (near_dc) f.predicted_dc += wrong_sign_odds(magnitude);
         if (r.bits[i] == 0 && q < 0 || r.bits[i] == 1 && q > 0) begin
           wrong++;
           if (near_dc) f.wrong_dc++;
