@@ -4,6 +4,7 @@
 
 module amr_ch_noise
   import amr_pkg::*;
+  import amr_math_pkg::*;
   import amr_ch_pkg::*;
 (
     input  logic                                        clk,
@@ -55,30 +56,6 @@ module amr_ch_noise
   localparam int SIGMA_SHIFT = 1;
   localparam logic [VAL_W-1:0] EDGE_SCALE = VAL_W'(37683);
   localparam int EDGE_SHIFT = 11;
-
-  function automatic logic [LEAD_W-1:0] lead_one(input logic [63:0] value);
-    logic [LEAD_W-1:0] position;
-    position = '0;
-    for (int unsigned i = 0; i < 64; i++) begin
-      if (value[i]) position = LEAD_W'(i);
-    end
-    return position;
-  endfunction
-
-  // value x 2^shift into width bits, saturated
-  function automatic logic [63:0] place(input logic [2*VAL_W-1:0] value,
-                                        input logic signed [EXP_W8-1:0] shift, input int width);
-    int          amount;
-    logic [95:0] wide;
-    amount = int'(shift);
-    if (amount <= -int'(2 * VAL_W)) return '0;
-    if (amount < 0) return 64'(value >> (-amount));
-    if (value == '0) return '0;
-    if (amount >= width) return ~(64'('1) << width);
-    wide = 96'(value) << amount;
-    if ((wide >> width) != '0) return ~(64'('1) << width);
-    return 64'(wide);
-  endfunction
 
   // ==========================================================================
   // Mean channel power over k = 12 to 550
@@ -271,8 +248,8 @@ module amr_ch_noise
   fig_t                          edge_fig_q;
   logic        [     LEAD_W-1:0] sigma_lead;
 
-  assign power_lead = lead_one(64'(power_acc_q));
-  assign sigma_lead = lead_one(64'(sigma_prod_q));
+  assign power_lead = LEAD_W'(lead_one(64'(power_acc_q)));
+  assign sigma_lead = LEAD_W'(lead_one(64'(sigma_prod_q)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,7 +320,7 @@ module amr_ch_noise
         };
       end else begin
         sigma_float_q <= {
-          NOISE_EXP_W'(0), NOISE_MANT_W'(place(sigma_prod_q, sigma_prod_exp_q, 32))
+          NOISE_EXP_W'(0), NOISE_MANT_W'(place(sigma_prod_q, int'(sigma_prod_exp_q), 32))
         };
       end
     end
@@ -360,9 +337,13 @@ module amr_ch_noise
 
   always_ff @(posedge clk) begin
     if (sigma_const_valid_q) begin
-      choice_limit_q <= (RES_ACC_W + 1)'(place(choice_prod_q, const_exp_q, RES_ACC_W + 1));
-      sigma_fig_q    <= FIG_W'(place(sigma_fig_prod_q, const_exp_q - EXP_W8'(SIGMA_SHIFT), FIG_W));
-      edge_fig_q     <= FIG_W'(place(edge_fig_prod_q, const_exp_q - EXP_W8'(EDGE_SHIFT), FIG_W));
+      choice_limit_q <= (RES_ACC_W + 1)'(place(choice_prod_q, int'(const_exp_q), RES_ACC_W + 1));
+      sigma_fig_q <= FIG_W'(place(
+          sigma_fig_prod_q, int'(EXP_W8'(const_exp_q - EXP_W8'(SIGMA_SHIFT))), FIG_W
+      ));
+      edge_fig_q <= FIG_W'(place(
+          edge_fig_prod_q, int'(EXP_W8'(const_exp_q - EXP_W8'(EDGE_SHIFT))), FIG_W
+      ));
     end
   end
 

@@ -4,6 +4,7 @@
 
 module amr_eq_factor
   import amr_pkg::*;
+  import amr_math_pkg::*;
 #(
     parameter int unsigned BEAT_W    = 9,
     parameter int unsigned EVM_SUM_W = 42
@@ -79,16 +80,6 @@ module amr_eq_factor
 
   localparam logic [INVS-1:0][INV_W-1:0] INV_WEIGHT = inverse_weight_table();
   localparam logic [FRACS-1:0][FACTOR_MANT_W-1:0] INV_FACTOR = inverse_factor_table();
-
-  // Leading one of a vector, zero for none
-  function automatic logic [LEAD_W-1:0] leading_one(input logic [63:0] value);
-    logic [LEAD_W-1:0] lead;
-    lead = '0;
-    for (int unsigned i = 0; i < 64; i++) begin
-      if (value[i]) lead = LEAD_W'(i);
-    end
-    return lead;
-  endfunction
 
   // ==========================================================================
   // Stage 1 and 2: predicted variance of each valid pilot
@@ -246,7 +237,7 @@ module amr_eq_factor
       logic [   LEAD_W-1:0] lead;
       logic [   LEAD_W-1:0] drop;
       magnitude = evm_sum[EVM_SUM_W-1] ? '0 : evm_sum;
-      lead = leading_one(64'(magnitude));
+      lead = LEAD_W'(lead_one(64'(magnitude)));
       drop = (lead > LEAD_W'(NORM_W - 2)) ? lead - LEAD_W'(NORM_W - 2) : '0;
       measure_top_q  <= (NORM_W - 1)'(magnitude >> drop);
       measure_rest_q <= (magnitude & ~({EVM_SUM_W{1'b1}} << drop)) != '0;
@@ -304,7 +295,7 @@ module amr_eq_factor
     if (prod_valid_q) begin
       logic        [LEAD_W-1:0] lead;
       logic signed [FEXP_W-1:0] exponent;
-      lead     = leading_one(64'(prod_q));
+      lead     = LEAD_W'(lead_one(64'(prod_q)));
       exponent = prod_exp_q + FEXP_W'(lead);
       frac_q        <= prod_q << (LEAD_W'(PROD_W) - lead);
       frac_exp_q    <= exponent;

@@ -4,6 +4,7 @@
 
 module amr_eq_pilot
   import amr_pkg::*;
+  import amr_math_pkg::*;
   import amr_seq_pkg::*;
 #(
     parameter int unsigned BEAT_W  = 9,
@@ -401,18 +402,6 @@ module amr_eq_pilot
   // Stage 6: scale both sums into the vectoring inputs
   // ==========================================================================
 
-  function automatic logic [SHIFT_W-1:0] scale_shift(input logic signed [SLOPE_W-1:0] re,
-                                                     input logic signed [SLOPE_W-1:0] im);
-    logic [SLOPE_W-1:0] magnitude;
-    logic [SHIFT_W-1:0] msb;
-    magnitude = (re[SLOPE_W-1] ? -re : re) | (im[SLOPE_W-1] ? -im : im);
-    msb       = '0;
-    for (int unsigned i = 0; i < SLOPE_W; i++) begin
-      if (magnitude[i]) msb = SHIFT_W'(i);
-    end
-    return (msb > SHIFT_W'(VEC_W - 3)) ? msb - SHIFT_W'(VEC_W - 3) : '0;
-  endfunction
-
   logic                      vec_valid_q;
   logic signed [  VEC_W-1:0] cpe_re_q;
   logic signed [  VEC_W-1:0] cpe_im_q;
@@ -433,8 +422,8 @@ module amr_eq_pilot
       if (sums_done_q) begin
         logic [SHIFT_W-1:0] cpe_shift;
         logic [SHIFT_W-1:0] slope_shift;
-        cpe_shift   = scale_shift(SLOPE_W'(sum_s_re_q), SLOPE_W'(sum_s_im_q));
-        slope_shift = scale_shift(sum_step_re_q, sum_step_im_q);
+        cpe_shift   = SHIFT_W'(scale_shift(32'(sum_s_re_q), 32'(sum_s_im_q), VEC_W - 3));
+        slope_shift = SHIFT_W'(scale_shift(32'(sum_step_re_q), 32'(sum_step_im_q), VEC_W - 3));
         cpe_re_q    <= VEC_W'(sum_s_re_q >>> cpe_shift);
         cpe_im_q    <= VEC_W'(sum_s_im_q >>> cpe_shift);
         cpe_shift_q <= cpe_shift;

@@ -4,6 +4,7 @@
 
 module amr_eq_slip_cpe
   import amr_pkg::*;
+  import amr_math_pkg::*;
 #(
     parameter int unsigned BEAT_W = 9,
     parameter int unsigned ANG_W  = 16
@@ -172,18 +173,6 @@ module amr_eq_slip_cpe
 
   // A negative slope is a slip of +1, whose updated ramp turns the pilots by
   // +1 sample. Without a slip the angle goes unused.
-  function automatic logic [SHIFT_W-1:0] scale_shift(input logic signed [S_W-1:0] re,
-                                                     input logic signed [S_W-1:0] im);
-    logic [    S_W-1:0] magnitude;
-    logic [SHIFT_W-1:0] msb;
-    magnitude = (re[S_W-1] ? -re : re) | (im[S_W-1] ? -im : im);
-    msb       = '0;
-    for (int unsigned i = 0; i < S_W; i++) begin
-      if (magnitude[i]) msb = SHIFT_W'(i);
-    end
-    return (msb > SHIFT_W'(VEC_W - 3)) ? msb - SHIFT_W'(VEC_W - 3) : '0;
-  endfunction
-
   logic                    vec_valid_q;
   logic signed [VEC_W-1:0] vec_re_q;
   logic signed [VEC_W-1:0] vec_im_q;
@@ -199,7 +188,8 @@ module amr_eq_slip_cpe
         logic               direction;
         logic [SHIFT_W-1:0] shift;
         direction = !slope_negative;
-        shift     = scale_shift(sum_re_q[direction], sum_im_q[direction]);
+        shift = SHIFT_W'(scale_shift(32'($signed(sum_re_q[direction])),
+                                     32'($signed(sum_im_q[direction])), VEC_W - 3));
         vec_re_q <= VEC_W'(sum_re_q[direction] >>> shift);
         vec_im_q <= VEC_W'(sum_im_q[direction] >>> shift);
       end

@@ -4,6 +4,7 @@
 
 module amr_est_noise
   import amr_pkg::*;
+  import amr_math_pkg::*;
   import amr_est_table_pkg::*;
 #(
     parameter int unsigned SUM_W = 44,
@@ -56,34 +57,10 @@ module amr_est_noise
   };
   localparam int EXP_MAX = (1 << NOISE_RATIO_EXP_W) - 1;
 
-  function automatic logic [LEAD_W-1:0] lead_one(input logic [63:0] value);
-    logic [LEAD_W-1:0] position;
-    position = '0;
-    for (int unsigned i = 0; i < 64; i++) begin
-      if (value[i]) position = LEAD_W'(i);
-    end
-    return position;
-  endfunction
-
   function automatic logic [NORM_W-1:0] scale(input logic [SUM_W-1:0] value,
                                               input logic signed [LEAD_W:0] shift);
     if (shift >= 0) return NORM_W'(value >> shift);
     return NORM_W'(value << (-shift));
-  endfunction
-
-  // value x 2^shift in ACC_W bits, saturated
-  function automatic logic [ACC_W-1:0] place(input logic [2*VAL_W-1:0] value,
-                                             input logic signed [EXP_SUM_W-1:0] shift);
-    int          amount;
-    logic [95:0] wide;
-    amount = int'(shift);
-    if (amount <= -int'(2 * VAL_W)) return '0;
-    if (amount < 0) return ACC_W'(value >> (-amount));
-    if (value == '0) return '0;
-    if (amount >= int'(ACC_W)) return '1;
-    wide = 96'(value) << amount;
-    if ((wide >> ACC_W) != '0) return '1;
-    return ACC_W'(wide);
   endfunction
 
   // Mantissa of a positive value to 16 bits, with its shift
@@ -120,7 +97,7 @@ module amr_est_noise
   always_ff @(posedge clk) begin
     if (post_noise_start) begin
       power_q      <= post_noise_power;
-      power_lead_q <= lead_one(64'(post_noise_power));
+      power_lead_q <= LEAD_W'(lead_one(64'(post_noise_power)));
     end
   end
 
@@ -348,7 +325,7 @@ module amr_est_noise
   logic        [  VAL_W-1:0] root;
   logic        [ LEAD_W-1:0] diff_lead;
 
-  assign diff_lead = lead_one(64'(diff_q[DIFF_W-2:0]));
+  assign diff_lead = LEAD_W'(lead_one(64'(diff_q[DIFF_W-2:0])));
 
   amr_sqrt #(
       .IN_W(ROOT_IN_W)
@@ -429,7 +406,7 @@ module amr_est_noise
 
   // 2 S = P - sum, in the same units
   assign rest         = (ACC_W'(power_norm_q) << SUM_FRAC) - parts_sum_q;
-  assign sum_lead     = lead_one(64'(parts_sum_q));
+  assign sum_lead     = LEAD_W'(lead_one(64'(parts_sum_q)));
   assign sum_mant     = mant16(64'(parts_sum_q), sum_lead);
   assign sum_shift    = $signed({1'b0, sum_lead}) - (LEAD_W + 1)'(VAL_W - 1);
   assign final_go     = parts_done_q == (GROUP_W + 1)'(EST_GROUPS) && !final_started_q;
@@ -466,7 +443,7 @@ module amr_est_noise
       end
       if (part_valid2_q) begin
         parts_done_q <= parts_done_q + 1'b1;
-        parts_sum_q  <= parts_sum_q + place(part_prod_q, part_exp_q);
+        parts_sum_q  <= parts_sum_q + ACC_W'(place(part_prod_q, int'(part_exp_q), ACC_W));
       end
     end
   end

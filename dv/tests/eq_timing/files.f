@@ -1,4 +1,5 @@
 rtl/common/amr_pkg.sv
+rtl/common/amr_math_pkg.sv
 rtl/common/amr_seq_pkg.sv
 rtl/common/amr_ram_pkg.sv
 rtl/common/amr_ram_1r1w.sv
