@@ -71,11 +71,59 @@ module amr_est_noise
   endfunction
 
   // ==========================================================================
+  // Control state
+  // ==========================================================================
+
+  // Every stage restarts with a new pair and on a flush, and clears to the
+  // reset value of its record.
+  typedef struct packed {
+    logic lead_valid;
+    logic ready;
+  } scale_ctrl_t;
+
+  typedef struct packed {
+    logic               run;
+    logic [1:0]         phase;
+    logic [GROUP_W-1:0] index;
+    logic               sum_valid;
+    logic               abs_valid;
+    logic               norm_valid;
+  } group_ctrl_t;
+
+  typedef struct packed {
+    logic [2:0] issue;
+    logic       part_valid;
+    logic       part_first;
+    logic       part_last;
+    logic       valid;
+    logic       first;
+    logic       last;
+    logic       group_done;
+  } square_ctrl_t;
+
+  typedef struct packed {
+    logic               recip_go;
+    logic               recip_final;
+    logic [GROUP_W-1:0] root_out_index;
+    logic               part_valid;
+    logic [GROUP_W:0]   parts_done;
+    logic [ACC_W-1:0]   parts_sum;
+    logic               final_started;
+    logic               final_valid;
+  } quotient_ctrl_t;
+
+  logic           restart;
+  scale_ctrl_t    scale_ctrl_q;
+  group_ctrl_t    group_ctrl_q;
+  square_ctrl_t   square_ctrl_q;
+  quotient_ctrl_t quotient_ctrl_q;
+
+  assign restart = flush || post_noise_start;
+
+  // ==========================================================================
   // Scale of the total power
   // ==========================================================================
 
-  logic                     lead_valid_q;
-  logic                     scale_ready_q;
   logic        [LEAD_W-1:0] power_lead_q;
   logic        [ SUM_W-1:0] power_q;
   logic signed [  LEAD_W:0] norm_shift_q;
@@ -83,14 +131,12 @@ module amr_est_noise
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lead_valid_q  <= 1'b0;
-      scale_ready_q <= 1'b0;
+      scale_ctrl_q <= '0;
     end else if (flush) begin
-      lead_valid_q  <= 1'b0;
-      scale_ready_q <= 1'b0;
+      scale_ctrl_q <= '0;
     end else begin
-      lead_valid_q  <= post_noise_start;
-      scale_ready_q <= lead_valid_q;
+      scale_ctrl_q.lead_valid <= post_noise_start;
+      scale_ctrl_q.ready      <= scale_ctrl_q.lead_valid;
     end
   end
 
@@ -102,7 +148,7 @@ module amr_est_noise
   end
 
   always_ff @(posedge clk) begin
-    if (lead_valid_q) begin
+    if (scale_ctrl_q.lead_valid) begin
       logic signed [LEAD_W:0] shift;
       shift = $signed({1'b0, power_lead_q}) - (LEAD_W + 1)'(NORM_W - 1);
       norm_shift_q <= shift;
@@ -114,71 +160,55 @@ module amr_est_noise
   // Group sums, one group every three cycles
   // ==========================================================================
 
-  logic                      group_run_q;
-  logic        [        1:0] group_phase_q;
-  logic        [GROUP_W-1:0] group_index_q;
-  logic                      group_issue;
-  logic                      sum_valid_q;
-  logic        [ GSUM_W-1:0] sum_power_q;
-  logic signed [ GSUM_W-1:0] sum_re_q;
-  logic signed [ GSUM_W-1:0] sum_im_q;
-  logic                      abs_valid_q;
-  logic        [ GSUM_W-1:0] abs_power_q;
-  logic        [ GSUM_W-1:0] abs_re_q;
-  logic        [ GSUM_W-1:0] abs_im_q;
-  logic                      norm_valid_q;
-  logic        [ NORM_W-1:0] norm_power_q;
-  logic        [ NORM_W-1:0] norm_re_q;
-  logic        [ NORM_W-1:0] norm_im_q;
+  logic                     group_issue;
+  logic        [GSUM_W-1:0] sum_power_q;
+  logic signed [GSUM_W-1:0] sum_re_q;
+  logic signed [GSUM_W-1:0] sum_im_q;
+  logic        [GSUM_W-1:0] abs_power_q;
+  logic        [GSUM_W-1:0] abs_re_q;
+  logic        [GSUM_W-1:0] abs_im_q;
+  logic        [NORM_W-1:0] norm_power_q;
+  logic        [NORM_W-1:0] norm_re_q;
+  logic        [NORM_W-1:0] norm_im_q;
 
-  assign group_issue = group_run_q && group_phase_q == 2'd0;
+  assign group_issue = group_ctrl_q.run && group_ctrl_q.phase == 2'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_run_q   <= 1'b0;
-      group_phase_q <= '0;
-      group_index_q <= '0;
-      sum_valid_q   <= 1'b0;
-      abs_valid_q   <= 1'b0;
-      norm_valid_q  <= 1'b0;
-    end else if (flush || post_noise_start) begin
-      group_run_q   <= 1'b0;
-      group_phase_q <= '0;
-      group_index_q <= '0;
-      sum_valid_q   <= 1'b0;
-      abs_valid_q   <= 1'b0;
-      norm_valid_q  <= 1'b0;
+      group_ctrl_q <= '0;
+    end else if (restart) begin
+      group_ctrl_q <= '0;
     end else begin
-      if (scale_ready_q) begin
-        group_run_q <= 1'b1;
-      end else if (group_issue && group_index_q == GROUP_W'(EST_GROUPS - 1)) begin
-        group_run_q <= 1'b0;
+      if (scale_ctrl_q.ready) begin
+        group_ctrl_q.run <= 1'b1;
+      end else if (group_issue && group_ctrl_q.index == GROUP_W'(EST_GROUPS - 1)) begin
+        group_ctrl_q.run <= 1'b0;
       end
-      if (group_run_q) begin
-        group_phase_q <= group_phase_q == 2'd2 ? 2'd0 : group_phase_q + 2'd1;
+      if (group_ctrl_q.run) begin
+        group_ctrl_q.phase <= group_ctrl_q.phase == 2'd2 ? 2'd0 : group_ctrl_q.phase + 2'd1;
       end
       if (group_issue) begin
-        group_index_q <= group_index_q + 1'b1;
+        group_ctrl_q.index <= group_ctrl_q.index + 1'b1;
       end
-      sum_valid_q  <= group_issue;
-      abs_valid_q  <= sum_valid_q;
-      norm_valid_q <= abs_valid_q;
+      group_ctrl_q.sum_valid  <= group_issue;
+      group_ctrl_q.abs_valid  <= group_ctrl_q.sum_valid;
+      group_ctrl_q.norm_valid <= group_ctrl_q.abs_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (group_issue) begin
-      sum_power_q <= GSUM_W'(lane_post_group_power[0][group_index_q]) +
-          GSUM_W'(lane_post_group_power[1][group_index_q]);
-      sum_re_q <= GSUM_W'(lane_post_group_moose_re[0][group_index_q]) +
-          GSUM_W'(lane_post_group_moose_re[1][group_index_q]);
-      sum_im_q <= GSUM_W'(lane_post_group_moose_im[0][group_index_q]) +
-          GSUM_W'(lane_post_group_moose_im[1][group_index_q]);
+      sum_power_q <= GSUM_W'(lane_post_group_power[0][group_ctrl_q.index]) +
+          GSUM_W'(lane_post_group_power[1][group_ctrl_q.index]);
+      sum_re_q <= GSUM_W'(lane_post_group_moose_re[0][group_ctrl_q.index]) +
+          GSUM_W'(lane_post_group_moose_re[1][group_ctrl_q.index]);
+      sum_im_q <= GSUM_W'(lane_post_group_moose_im[0][group_ctrl_q.index]) +
+          GSUM_W'(lane_post_group_moose_im[1][group_ctrl_q.index]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sum_valid_q) begin
+    if (group_ctrl_q.sum_valid) begin
       abs_power_q <= sum_power_q;
       abs_re_q    <= sum_re_q[GSUM_W-1] ? GSUM_W'(-sum_re_q) : sum_re_q;
       abs_im_q    <= sum_im_q[GSUM_W-1] ? GSUM_W'(-sum_im_q) : sum_im_q;
@@ -186,7 +216,7 @@ module amr_est_noise
   end
 
   always_ff @(posedge clk) begin
-    if (abs_valid_q) begin
+    if (group_ctrl_q.abs_valid) begin
       norm_power_q <= scale(SUM_W'(abs_power_q), norm_shift_q);
       norm_re_q    <= scale(SUM_W'(abs_re_q), norm_shift_q);
       norm_im_q    <= scale(SUM_W'(abs_im_q), norm_shift_q);
@@ -197,22 +227,14 @@ module amr_est_noise
   // Squares of P_j, Re C_j and Im C_j, one a cycle
   // ==========================================================================
 
-  logic        [         2:0] square_issue_q;
   logic        [  NORM_W-1:0] operand_q      [3];
   logic        [  NORM_W-1:0] operand;
-  logic                       part_valid_q;
-  logic                       part_first_q;
-  logic                       part_last_q;
   logic        [  PART_W-1:0] part_high_q;
   logic        [    PART_W:0] part_cross_q;
   logic        [  PART_W-1:0] part_low_q;
-  logic                       square_valid_q;
-  logic                       square_first_q;
-  logic                       square_last_q;
   logic        [SQUARE_W-1:0] square_q;
   logic signed [  DIFF_W-1:0] diff_q;
   logic        [ WIDTH_W-1:0] width_q;
-  logic                       group_done_q;
   logic        [   VAL_W-1:0] power_part_q;
   logic        [   VAL_W-1:0] power_square_q;
   logic        [   VAL_W-1:0] power_hold_q;
@@ -220,9 +242,9 @@ module amr_est_noise
   // At most one issue bit is set after reset. A priority select keeps the
   // simulator's unique-case check quiet on the random state before reset.
   always_comb begin
-    if (square_issue_q[1]) begin
+    if (square_ctrl_q.issue[1]) begin
       operand = operand_q[1];
-    end else if (square_issue_q[2]) begin
+    end else if (square_ctrl_q.issue[2]) begin
       operand = operand_q[2];
     end else begin
       operand = operand_q[0];
@@ -231,57 +253,43 @@ module amr_est_noise
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      square_issue_q <= '0;
-      part_valid_q   <= 1'b0;
-      part_first_q   <= 1'b0;
-      part_last_q    <= 1'b0;
-      square_valid_q <= 1'b0;
-      square_first_q <= 1'b0;
-      square_last_q  <= 1'b0;
-      group_done_q   <= 1'b0;
-    end else if (flush || post_noise_start) begin
-      square_issue_q <= '0;
-      part_valid_q   <= 1'b0;
-      part_first_q   <= 1'b0;
-      part_last_q    <= 1'b0;
-      square_valid_q <= 1'b0;
-      square_first_q <= 1'b0;
-      square_last_q  <= 1'b0;
-      group_done_q   <= 1'b0;
+      square_ctrl_q <= '0;
+    end else if (restart) begin
+      square_ctrl_q <= '0;
     end else begin
-      square_issue_q <= {square_issue_q[1:0], norm_valid_q};
-      part_valid_q   <= |square_issue_q;
-      part_first_q   <= square_issue_q[0];
-      part_last_q    <= square_issue_q[2];
-      square_valid_q <= part_valid_q;
-      square_first_q <= part_first_q;
-      square_last_q  <= part_last_q;
-      group_done_q   <= square_valid_q && square_last_q;
+      square_ctrl_q.issue <= {square_ctrl_q.issue[1:0], group_ctrl_q.norm_valid};
+      square_ctrl_q.part_valid   <= |square_ctrl_q.issue;
+      square_ctrl_q.part_first   <= square_ctrl_q.issue[0];
+      square_ctrl_q.part_last    <= square_ctrl_q.issue[2];
+      square_ctrl_q.valid <= square_ctrl_q.part_valid;
+      square_ctrl_q.first <= square_ctrl_q.part_first;
+      square_ctrl_q.last  <= square_ctrl_q.part_last;
+      square_ctrl_q.group_done   <= square_ctrl_q.valid && square_ctrl_q.last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (norm_valid_q) begin
+    if (group_ctrl_q.norm_valid) begin
       operand_q <= '{norm_power_q, norm_re_q, norm_im_q};
     end
   end
 
   // P_j from bit 15 follows its square, for the denominator
   always_ff @(posedge clk) begin
-    if (square_issue_q[0]) begin
+    if (square_ctrl_q.issue[0]) begin
       power_part_q <= VAL_W'(operand_q[0] >> HALF_W);
     end
-    if (part_valid_q && part_first_q) begin
+    if (square_ctrl_q.part_valid && square_ctrl_q.part_first) begin
       power_square_q <= power_part_q;
     end
-    if (square_valid_q && square_first_q) begin
+    if (square_ctrl_q.valid && square_ctrl_q.first) begin
       power_hold_q <= power_square_q;
     end
   end
 
   // x^2 = h^2 2^30 + 2 h l 2^15 + l^2, taken from bit 16
   always_ff @(posedge clk) begin
-    if (|square_issue_q) begin
+    if (|square_ctrl_q.issue) begin
       part_high_q <= PART_W'(operand[NORM_W-1:HALF_W]) * PART_W'(operand[NORM_W-1:HALF_W]);
       part_cross_q <= (PART_W + 1)'(operand[NORM_W-1:HALF_W]) *
           (PART_W + 1)'({operand[HALF_W-1:0], 1'b0});
@@ -290,7 +298,7 @@ module amr_est_noise
   end
 
   always_ff @(posedge clk) begin
-    if (part_valid_q) begin
+    if (square_ctrl_q.part_valid) begin
       square_q <= (SQUARE_W'(part_high_q) << (2 * HALF_W - SQUARE_DROP)) +
           SQUARE_W'(part_cross_q >> (SQUARE_DROP - HALF_W)) +
           SQUARE_W'(part_low_q >> SQUARE_DROP);
@@ -299,8 +307,8 @@ module amr_est_noise
 
   // N_j = P_j^2 - 4 |C_j|^2 and W_j^2 = 4 |C_j|^2
   always_ff @(posedge clk) begin
-    if (square_valid_q) begin
-      if (square_first_q) begin
+    if (square_ctrl_q.valid) begin
+      if (square_ctrl_q.first) begin
         diff_q  <= DIFF_W'(square_q);
         width_q <= '0;
       end else begin
@@ -317,10 +325,9 @@ module amr_est_noise
   // Groups leave the root in order, so their other values wait in a small
   // table by group number.
   logic        [GROUP_W-1:0] root_in_index_q;
-  logic        [GROUP_W-1:0] root_out_index_q;
-  logic        [  VAL_W-1:0] part_mant_q      [EST_GROUPS];
-  logic signed [   LEAD_W:0] part_shift_q     [EST_GROUPS];
-  logic        [  VAL_W-1:0] part_power_q     [EST_GROUPS];
+  logic        [  VAL_W-1:0] part_mant_q     [EST_GROUPS];
+  logic signed [   LEAD_W:0] part_shift_q    [EST_GROUPS];
+  logic        [  VAL_W-1:0] part_power_q    [EST_GROUPS];
   logic                      root_valid;
   logic        [  VAL_W-1:0] root;
   logic        [ LEAD_W-1:0] diff_lead;
@@ -332,7 +339,7 @@ module amr_est_noise
   ) u_sqrt (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (group_done_q),
+      .in_valid (square_ctrl_q.group_done),
       .in_x     (ROOT_IN_W'(width_q >> ROOT_DROP)),
       .out_valid(root_valid),
       .out_root (root)
@@ -341,15 +348,15 @@ module amr_est_noise
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       root_in_index_q <= '0;
-    end else if (flush || post_noise_start) begin
+    end else if (restart) begin
       root_in_index_q <= '0;
-    end else if (group_done_q) begin
+    end else if (square_ctrl_q.group_done) begin
       root_in_index_q <= root_in_index_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (group_done_q) begin
+    if (square_ctrl_q.group_done) begin
       part_mant_q[root_in_index_q] <= diff_q <= 0 ? '0 : mant16(64'(diff_q[DIFF_W-2:0]), diff_lead);
       part_shift_q[root_in_index_q] <= $signed({1'b0, diff_lead}) - (LEAD_W + 1)'(VAL_W - 1);
       part_power_q[root_in_index_q] <= power_hold_q;
@@ -360,21 +367,14 @@ module amr_est_noise
   // Group quotients and their sum
   // ==========================================================================
 
-  logic                        recip_go_q;
   logic        [ROOT_IN_W-1:0] recip_x_q;
   logic                        recip_valid;
   logic        [   MANT_W-1:0] recip_mant;
   logic        [          5:0] recip_shift;
   logic        [    VAL_W-1:0] recip_mant16;
-  logic                        recip_final_q;
-  logic                        part_valid2_q;
   logic        [  2*VAL_W-1:0] part_prod_q;
   logic signed [EXP_SUM_W-1:0] part_exp_q;
-  logic        [    GROUP_W:0] parts_done_q;
-  logic        [    ACC_W-1:0] parts_sum_q;
   logic                        final_go;
-  logic                        final_started_q;
-  logic                        final_valid_q;
   logic        [  2*VAL_W-1:0] final_prod_q;
   logic signed [EXP_SUM_W-1:0] final_exp_q;
   logic                        final_zero_q;
@@ -394,7 +394,7 @@ module amr_est_noise
   ) u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (recip_go_q),
+      .in_valid (quotient_ctrl_q.recip_go),
       .in_x     (recip_x_q),
       .out_valid(recip_valid),
       .out_mant (recip_mant),
@@ -405,45 +405,33 @@ module amr_est_noise
   assign recip_mant16 = VAL_W'((recip_mant + MANT_W'(2)) >> 2);
 
   // 2 S = P - sum, in the same units
-  assign rest         = (ACC_W'(power_norm_q) << SUM_FRAC) - parts_sum_q;
-  assign sum_lead     = LEAD_W'(lead_one(64'(parts_sum_q)));
-  assign sum_mant     = mant16(64'(parts_sum_q), sum_lead);
-  assign sum_shift    = $signed({1'b0, sum_lead}) - (LEAD_W + 1)'(VAL_W - 1);
-  assign final_go     = parts_done_q == (GROUP_W + 1)'(EST_GROUPS) && !final_started_q;
+  assign rest = (ACC_W'(power_norm_q) << SUM_FRAC) - quotient_ctrl_q.parts_sum;
+  assign sum_lead = LEAD_W'(lead_one(64'(quotient_ctrl_q.parts_sum)));
+  assign sum_mant = mant16(64'(quotient_ctrl_q.parts_sum), sum_lead);
+  assign sum_shift = $signed({1'b0, sum_lead}) - (LEAD_W + 1)'(VAL_W - 1);
+  assign final_go     = quotient_ctrl_q.parts_done == (GROUP_W + 1)'(EST_GROUPS) && !quotient_ctrl_q.final_started;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recip_go_q       <= 1'b0;
-      recip_final_q    <= 1'b0;
-      root_out_index_q <= '0;
-      part_valid2_q    <= 1'b0;
-      parts_done_q     <= '0;
-      parts_sum_q      <= '0;
-      final_started_q  <= 1'b0;
-      final_valid_q    <= 1'b0;
-    end else if (flush || post_noise_start) begin
-      recip_go_q       <= 1'b0;
-      recip_final_q    <= 1'b0;
-      root_out_index_q <= '0;
-      part_valid2_q    <= 1'b0;
-      parts_done_q     <= '0;
-      parts_sum_q      <= '0;
-      final_started_q  <= 1'b0;
-      final_valid_q    <= 1'b0;
+      quotient_ctrl_q <= '0;
+    end else if (restart) begin
+      quotient_ctrl_q <= '0;
     end else begin
-      recip_go_q    <= root_valid || final_go;
-      part_valid2_q <= recip_valid && !recip_final_q;
-      final_valid_q <= recip_valid && recip_final_q;
+      quotient_ctrl_q.recip_go    <= root_valid || final_go;
+      quotient_ctrl_q.part_valid <= recip_valid && !quotient_ctrl_q.recip_final;
+      quotient_ctrl_q.final_valid <= recip_valid && quotient_ctrl_q.recip_final;
       if (root_valid) begin
-        root_out_index_q <= root_out_index_q + 1'b1;
+        quotient_ctrl_q.root_out_index <= quotient_ctrl_q.root_out_index + 1'b1;
       end
       if (final_go) begin
-        final_started_q <= 1'b1;
-        recip_final_q   <= 1'b1;
+        quotient_ctrl_q.final_started <= 1'b1;
+        quotient_ctrl_q.recip_final   <= 1'b1;
       end
-      if (part_valid2_q) begin
-        parts_done_q <= parts_done_q + 1'b1;
-        parts_sum_q  <= parts_sum_q + ACC_W'(place(part_prod_q, int'(part_exp_q), ACC_W));
+      if (quotient_ctrl_q.part_valid) begin
+        quotient_ctrl_q.parts_done <= quotient_ctrl_q.parts_done + 1'b1;
+        quotient_ctrl_q.parts_sum <= quotient_ctrl_q.parts_sum + ACC_W'(place(
+            part_prod_q, int'(part_exp_q), ACC_W
+        ));
       end
     end
   end
@@ -451,7 +439,7 @@ module amr_est_noise
   // The root and the scaled P_j both stand for 2^15 units.
   always_ff @(posedge clk) begin
     if (root_valid) begin
-      recip_x_q <= ROOT_IN_W'(part_power_q[root_out_index_q]) + ROOT_IN_W'(root);
+      recip_x_q <= ROOT_IN_W'(part_power_q[quotient_ctrl_q.root_out_index]) + ROOT_IN_W'(root);
     end else if (final_go) begin
       recip_x_q <= ROOT_IN_W'(rest >> FINAL_DROP);
     end
@@ -464,9 +452,9 @@ module amr_est_noise
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recip_index_q <= '0;
-    end else if (flush || post_noise_start) begin
+    end else if (restart) begin
       recip_index_q <= '0;
-    end else if (recip_valid && !recip_final_q) begin
+    end else if (recip_valid && !quotient_ctrl_q.recip_final) begin
       recip_index_q <= recip_index_q + 1'b1;
     end
   end
@@ -487,14 +475,14 @@ module amr_est_noise
     if (final_go) begin
       sum_mant_q  <= sum_mant;
       sum_shift_q <= sum_shift;
-      sum_zero_q  <= parts_sum_q == '0;
+      sum_zero_q  <= quotient_ctrl_q.parts_sum == '0;
       rest_zero_q <= rest[ACC_W-1] || (rest >> FINAL_DROP) == '0;
     end
   end
 
   // With the rest scaled by 2^-FINAL_DROP, q = prod 2^(shift - 15 - rshift - FINAL_DROP).
   always_ff @(posedge clk) begin
-    if (recip_valid && recip_final_q) begin
+    if (recip_valid && quotient_ctrl_q.recip_final) begin
       final_prod_q <= (2 * VAL_W)'(sum_mant_q) * (2 * VAL_W)'(recip_mant16);
       final_exp_q  <= EXP_SUM_W'(recip_shift) + EXP_SUM_W'(15 + FINAL_DROP) -
           EXP_SUM_W'(sum_shift_q);
@@ -539,9 +527,9 @@ module amr_est_noise
     if (!rst_n) begin
       noise_post_ready <= 1'b0;
       noise_post_ratio <= '0;
-    end else if (flush || post_noise_start) begin
+    end else if (restart) begin
       noise_post_ready <= 1'b0;
-    end else if (final_valid_q) begin
+    end else if (quotient_ctrl_q.final_valid) begin
       noise_post_ready <= 1'b1;
       if (final_zero_q) begin
         noise_post_ratio <= '0;
