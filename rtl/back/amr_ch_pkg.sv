@@ -22,8 +22,17 @@ package amr_ch_pkg;
   localparam int unsigned BEAT_W = $clog2(TONE_BEATS);
   localparam int unsigned PILOT_IDX_W = 6;
 
+  // The smoother hands the ramp return its output four bits finer, and the
+  // ramp return rounds straight to whole LSBs.
+  localparam int unsigned SMOOTH_FRAC = 4;
+  localparam int unsigned SMOOTH_W = ROT_W + SMOOTH_FRAC;
+  localparam int unsigned BACK_W = ROT_W - EST_FRAC;
+
   typedef logic signed [EST_W-1:0] est_t;
   typedef logic signed [ROT_W-1:0] rot_t;
+  typedef logic signed [SMOOTH_W-1:0] smooth_t;
+  typedef logic signed [EST_W+SMOOTH_FRAC-1:0] est_smooth_t;
+  typedef logic signed [BACK_W-1:0] back_t;
 
   // ==========================================================================
   // Side record of the estimation path
@@ -84,7 +93,9 @@ package amr_ch_pkg;
   // ==========================================================================
 
   localparam logic signed [ROT_W+1:0] EST_MAX = (ROT_W + 2)'((1 << (EST_W - 1)) - 1);
-  localparam logic signed [ROT_W:0] TONE_MAX = (ROT_W + 1)'((1 << (TONE_W - 1)) - 1);
+  localparam logic signed [BACK_W-1:0] TONE_MAX = BACK_W'((1 << (TONE_W - 1)) - 1);
+
+  localparam logic signed [SMOOTH_W-1:0] SMOOTH_MAX = SMOOTH_W'(EST_MAX) <<< SMOOTH_FRAC;
 
   function automatic est_t saturate_est(input logic signed [ROT_W+1:0] value);
     if (value > EST_MAX) return est_t'(EST_MAX);
@@ -92,13 +103,16 @@ package amr_ch_pkg;
     return est_t'(value);
   endfunction
 
-  // Rounds off the fractional bits, then saturates to the store's width
-  function automatic logic signed [TONE_W-1:0] saturate_tone(input rot_t value);
-    logic signed [ROT_W:0] whole;
-    whole = ((ROT_W + 1)'(value) + (ROT_W + 1)'(1 << (EST_FRAC - 1))) >>> EST_FRAC;
-    if (whole > TONE_MAX) return TONE_W'(TONE_MAX);
-    if (whole < -TONE_MAX) return TONE_W'(-TONE_MAX);
-    return TONE_W'(whole);
+  function automatic est_smooth_t saturate_smooth(input smooth_t value);
+    if (value > SMOOTH_MAX) return est_smooth_t'(SMOOTH_MAX);
+    if (value < -SMOOTH_MAX) return est_smooth_t'(-SMOOTH_MAX);
+    return est_smooth_t'(value);
+  endfunction
+
+  function automatic logic signed [TONE_W-1:0] saturate_tone(input back_t value);
+    if (value > TONE_MAX) return TONE_W'(TONE_MAX);
+    if (value < -TONE_MAX) return TONE_W'(-TONE_MAX);
+    return TONE_W'(value);
   endfunction
 
   // ==========================================================================

@@ -23,6 +23,8 @@ module amr_ch_smooth
     output logic        [    TONE_IDX_W-1:0]            out_active,
     output logic signed [TONES_PER_BEAT-1:0][ IN_W-1:0] out_re,
     output logic signed [TONES_PER_BEAT-1:0][ IN_W-1:0] out_im,
+    output logic signed [TONES_PER_BEAT-1:0][ IN_W+3:0] out_fine_re,
+    output logic signed [TONES_PER_BEAT-1:0][ IN_W+3:0] out_fine_im,
     output logic signed [TONES_PER_BEAT-1:0][ERR_W-1:0] out_err_re,
     output logic signed [TONES_PER_BEAT-1:0][ERR_W-1:0] out_err_im,
     output logic        [TONES_PER_BEAT-1:0]            out_interior,
@@ -32,6 +34,8 @@ module amr_ch_smooth
   localparam int unsigned WIN = 3 * TONES_PER_BEAT;
   localparam int unsigned SUM_W = IN_W + 3;
   localparam int unsigned EDGE_W = IN_W + 5;
+  localparam int unsigned FINE_FRAC = 4;
+  localparam int unsigned FINE_W = IN_W + FINE_FRAC;
   localparam logic signed [IN_W+2:0] ERR_MAX = (IN_W + 3)'((1 << (ERR_W - 1)) - 1);
 
   // ==========================================================================
@@ -70,15 +74,8 @@ module amr_ch_smooth
   // Filters
   // ==========================================================================
 
-  function automatic logic signed [IN_W-1:0] round_shift(input logic signed [SUM_W-1:0] sum,
-                                                         input logic [1:0] shift);
-    logic signed [SUM_W-1:0] half;
-    half = (shift == 2'd3) ? SUM_W'(4) : SUM_W'(2);
-    return IN_W'((sum + half) >>> shift);
-  endfunction
-
-  function automatic logic signed [IN_W-1:0] round_edge(input logic signed [EDGE_W-1:0] sum);
-    return IN_W'((sum + EDGE_W'(8)) >>> 4);
+  function automatic logic signed [IN_W-1:0] round_fine(input logic signed [FINE_W-1:0] value);
+    return IN_W'((value + FINE_W'(1 << (FINE_FRAC - 1))) >>> FINE_FRAC);
   endfunction
 
   function automatic logic signed [SUM_W-1:0] drop_fraction(input logic signed [SUM_W-1:0] value);
@@ -203,29 +200,42 @@ module amr_ch_smooth
     side_s2      <= side_s1;
   end
 
-  // Stage 3: rounding, residual and choice
+  // Stage 3: filter choice, residual and rounding. The chosen sum leaves
+  // exactly, in 1/16 of the input LSB, for the ramp return, so that a CE
+  // tone is rounded only at the store. The copy rounded to the input LSB
+  // goes to the midamble half store.
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      logic signed [IN_W-1:0] five_re;
-      logic signed [IN_W-1:0] five_im;
-      five_re = round_shift(five_re_s2[l], 2'd3);
-      five_im = round_shift(five_im_s2[l], 2'd3);
+      logic signed [FINE_W-1:0] five_fine_re;
+      logic signed [FINE_W-1:0] five_fine_im;
+      logic signed [  IN_W-1:0] five_re;
+      logic signed [  IN_W-1:0] five_im;
+      logic signed [FINE_W-1:0] fine_re;
+      logic signed [FINE_W-1:0] fine_im;
+      five_fine_re = FINE_W'(five_re_s2[l]) <<< (FINE_FRAC - 3);
+      five_fine_im = FINE_W'(five_im_s2[l]) <<< (FINE_FRAC - 3);
+      five_re      = round_fine(five_fine_re);
+      five_im      = round_fine(five_fine_im);
       out_err_re[l]   <= saturate_err(drop_fraction(centre_re_s2[l] - SUM_W'(five_re)));
       out_err_im[l]   <= saturate_err(drop_fraction(centre_im_s2[l] - SUM_W'(five_im)));
       out_interior[l] <= !edge_s2[l] && !near_s2[l];
       if (!enable) begin
-        out_re[l] <= IN_W'(centre_re_s2[l]);
-        out_im[l] <= IN_W'(centre_im_s2[l]);
+        fine_re = FINE_W'(centre_re_s2[l]) <<< FINE_FRAC;
+        fine_im = FINE_W'(centre_im_s2[l]) <<< FINE_FRAC;
       end else if (edge_s2[l]) begin
-        out_re[l] <= round_edge(side_re_s2[l]);
-        out_im[l] <= round_edge(side_im_s2[l]);
+        fine_re = FINE_W'(side_re_s2[l]);
+        fine_im = FINE_W'(side_im_s2[l]);
       end else if (near_s2[l]) begin
-        out_re[l] <= round_shift(three_re_s2[l], 2'd2);
-        out_im[l] <= round_shift(three_im_s2[l], 2'd2);
+        fine_re = FINE_W'(three_re_s2[l]) <<< (FINE_FRAC - 2);
+        fine_im = FINE_W'(three_im_s2[l]) <<< (FINE_FRAC - 2);
       end else begin
-        out_re[l] <= five_re;
-        out_im[l] <= five_im;
+        fine_re = five_fine_re;
+        fine_im = five_fine_im;
       end
+      out_fine_re[l] <= fine_re;
+      out_fine_im[l] <= fine_im;
+      out_re[l]      <= round_fine(fine_re);
+      out_im[l]      <= round_fine(fine_im);
     end
     out_active <= active_s2;
     out_side   <= side_s2;

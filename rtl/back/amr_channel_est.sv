@@ -149,6 +149,8 @@ module amr_channel_est
   est_side_t                                   smooth_side;
   est_t        [TONES_PER_BEAT-1:0]            smooth_sat_re;
   est_t        [TONES_PER_BEAT-1:0]            smooth_sat_im;
+  smooth_t     [TONES_PER_BEAT-1:0]            smooth_fine_re;
+  smooth_t     [TONES_PER_BEAT-1:0]            smooth_fine_im;
 
   amr_ch_front u_front (
       .clk            (clk),
@@ -164,6 +166,8 @@ module amr_channel_est
       .smooth_valid   (smooth_valid),
       .smooth_re      (smooth_re),
       .smooth_im      (smooth_im),
+      .smooth_fine_re (smooth_fine_re),
+      .smooth_fine_im (smooth_fine_im),
       .smooth_err_re  (smooth_err_re),
       .smooth_err_im  (smooth_err_im),
       .smooth_interior(smooth_interior),
@@ -281,33 +285,34 @@ module amr_channel_est
   // Ramp return
   // ==========================================================================
 
-  logic                                      back_in_valid;
-  est_t      [TONES_PER_BEAT-1:0]            back_in_re;
-  est_t      [TONES_PER_BEAT-1:0]            back_in_im;
-  logic      [TONES_PER_BEAT-1:0][ANG_W-1:0] back_angle;
-  est_side_t                                 back_in_side;
-  rot_t      [TONES_PER_BEAT-1:0]            back_re;
-  rot_t      [TONES_PER_BEAT-1:0]            back_im;
-  logic      [TONES_PER_BEAT-1:0]            back_valid;
-  est_side_t [   ROT_LATENCY-1:0]            back_side_q;
+  logic                                        back_in_valid;
+  est_smooth_t [TONES_PER_BEAT-1:0]            back_in_re;
+  est_smooth_t [TONES_PER_BEAT-1:0]            back_in_im;
+  logic        [TONES_PER_BEAT-1:0][ANG_W-1:0] back_angle;
+  est_side_t                                   back_in_side;
+  back_t       [TONES_PER_BEAT-1:0]            back_re;
+  back_t       [TONES_PER_BEAT-1:0]            back_im;
+  logic        [TONES_PER_BEAT-1:0]            back_valid;
+  est_side_t   [   ROT_LATENCY-1:0]            back_side_q;
 
   // Refresh words take the rotators ahead of the estimation pass, which the
-  // pass timing never lets meet.
+  // pass timing never lets meet. The estimation pass enters with the
+  // smoother's unrounded output, so that a stored tone is rounded once.
   always_comb begin
     if (refresh_valid) begin
       back_in_valid = 1'b1;
       back_in_side  = refresh_side;
-      back_in_re    = refresh_re;
-      back_in_im    = refresh_im;
       for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+        back_in_re[l] = est_smooth_t'(refresh_re[l]) <<< SMOOTH_FRAC;
+        back_in_im[l] = est_smooth_t'(refresh_im[l]) <<< SMOOTH_FRAC;
         back_angle[l] = -ramp_angle(refresh_side.k[l], backoff_q) - ANG_W'(refresh_theta);
       end
     end else begin
       back_in_valid = smooth_valid;
       back_in_side  = smooth_side;
-      back_in_re    = smooth_sat_re;
-      back_in_im    = smooth_sat_im;
       for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+        back_in_re[l] = saturate_smooth(smooth_fine_re[l]);
+        back_in_im[l] = saturate_smooth(smooth_fine_im[l]);
         back_angle[l] = -ramp_angle(smooth_side.k[l], backoff_q);
       end
     end
@@ -315,8 +320,10 @@ module amr_channel_est
 
   for (genvar l = 0; l < TONES_PER_BEAT; l++) begin : g_back
     amr_cordic_rot #(
-        .IN_W (EST_W),
-        .ANG_W(ANG_W)
+        .IN_W    (EST_W),
+        .ANG_W   (ANG_W),
+        .IN_FRAC (SMOOTH_FRAC),
+        .OUT_DROP(EST_FRAC)
     ) u_rot (
         .clk      (clk),
         .rst_n    (rst_n),

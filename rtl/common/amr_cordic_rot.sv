@@ -5,18 +5,22 @@
 module amr_cordic_rot
   import amr_cordic_pkg::*;
 #(
-    parameter int unsigned IN_W  = 18,
-    parameter int unsigned ANG_W = 16
+    parameter int unsigned IN_W     = 18,
+    parameter int unsigned ANG_W    = 16,
+    // Input bits below the LSB of IN_W, which enter the guard bits
+    parameter int unsigned IN_FRAC  = 0,
+    // Output bits rounded off together with the gain
+    parameter int unsigned OUT_DROP = 0
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    in_valid,
-    input  logic signed [ IN_W-1:0] in_x,
-    input  logic signed [ IN_W-1:0] in_y,
-    input  logic signed [ANG_W-1:0] in_angle,
-    output logic                    out_valid,
-    output logic signed [   IN_W:0] out_x,
-    output logic signed [   IN_W:0] out_y
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           in_valid,
+    input  logic signed [IN_W+IN_FRAC-1:0] in_x,
+    input  logic signed [IN_W+IN_FRAC-1:0] in_y,
+    input  logic signed [       ANG_W-1:0] in_angle,
+    output logic                           out_valid,
+    output logic signed [ IN_W-OUT_DROP:0] out_x,
+    output logic signed [ IN_W-OUT_DROP:0] out_y
 );
 
   // ==========================================================================
@@ -63,8 +67,8 @@ module amr_cordic_rot
   logic signed [XY_W-1:0] y_q       [ITER+1];
   logic signed [ Z_W-1:0] z_q       [ITER+1];
 
-  assign x_ext = XY_W'(in_x) <<< GUARD;
-  assign y_ext = XY_W'(in_y) <<< GUARD;
+  assign x_ext = XY_W'(in_x) <<< (GUARD - IN_FRAC);
+  assign y_ext = XY_W'(in_y) <<< (GUARD - IN_FRAC);
   assign z_ext = Z_W'(in_angle) <<< (Z_W - ANG_W);
 
   // Angles beyond a quarter turn either way are brought inside by negating
@@ -112,7 +116,7 @@ module amr_cordic_rot
   // only their carry, which leaves one 32-bit add for the last stage.
   localparam logic [GAIN_W:0] GAIN_PLUS = (GAIN_W + 1)'(csd_digits(INV_GAIN, 1'b0));
   localparam logic [GAIN_W:0] GAIN_MINUS = (GAIN_W + 1)'(csd_digits(INV_GAIN, 1'b1));
-  localparam logic [PROD_W-1:0] ROUND = PROD_W'(1) << (GAIN_W + GUARD - 1);
+  localparam logic [PROD_W-1:0] ROUND = PROD_W'(1) << (GAIN_W + GUARD + OUT_DROP - 1);
   localparam logic [PROD_W-1:0] GAIN_CONST = ROUND + PROD_W'(GAIN_MINUS);
   localparam int unsigned LOW_W = PROD_W - 32;
   localparam int unsigned HIGH_W = PROD_W - LOW_W;
@@ -168,8 +172,10 @@ module amr_cordic_rot
 
   always_ff @(posedge clk) begin
     if (valid_q[ITER+1]) begin
-      out_x <= (IN_W + 1)'((x_sum_q + x_carry_q + HIGH_W'(x_low_carry_q)) >> (GAIN_W + GUARD - LOW_W));
-      out_y <= (IN_W + 1)'((y_sum_q + y_carry_q + HIGH_W'(y_low_carry_q)) >> (GAIN_W + GUARD - LOW_W));
+      out_x <= (IN_W + 1 - OUT_DROP)'((x_sum_q + x_carry_q + HIGH_W'(x_low_carry_q)) >>
+                                      (GAIN_W + GUARD + OUT_DROP - LOW_W));
+      out_y <= (IN_W + 1 - OUT_DROP)'((y_sum_q + y_carry_q + HIGH_W'(y_low_carry_q)) >>
+                                      (GAIN_W + GUARD + OUT_DROP - LOW_W));
     end
   end
 

@@ -91,6 +91,11 @@ module tb;
   // The pilot EVM is a 16-bit fraction, so it saturates below one
   localparam real EVM_TOP = 65535.0 / 65536.0;
 
+  // Bound on each part of a stored tone against the exact estimate, in LSB,
+  // for a CE symbol and for a refreshed half
+  localparam real STORE_BOUND = 0.75;
+  localparam real REFRESH_BOUND = 0.875;
+
   logic                   clk;
   logic                   rst_n;
   cfg_eq_t                cfg;
@@ -166,6 +171,9 @@ module tb;
   cplx_r       h_model     [1120];
   bit          h_bad_model [1120];
   real         dist_model  [1120];
+  real         h_bound     [1120];
+  cplx_r       ce_est_queue[$][1120];
+  real         store_worst = 0.0;
   real         noise_model;
   real         noise_sigma;
   real         ratio_model;
@@ -179,6 +187,7 @@ module tb;
   typedef struct {
     int         slip;
     cplx_r      y[DATA_TONES];
+    real        y_share[DATA_TONES];
     real        weight[DATA_TONES];
     bit         erase[DATA_TONES];
     bit         sym_erase;
@@ -246,6 +255,13 @@ module tb;
   function automatic cplx_r clip_h(cplx_r h);
     clip_h.re = (h.re > 32767.0) ? 32767.0 : (h.re < -32767.0) ? -32767.0 : h.re;
     clip_h.im = (h.im > 32767.0) ? 32767.0 : (h.im < -32767.0) ? -32767.0 : h.im;
+  endfunction
+
+  // Larger of the two part differences
+  function automatic real part_error(cplx_r seen, cplx_r expected);
+    real error_re = (seen.re > expected.re) ? seen.re - expected.re : expected.re - seen.re;
+    real error_im = (seen.im > expected.im) ? seen.im - expected.im : expected.im - seen.im;
+    return (error_re > error_im) ? error_re : error_im;
   endfunction
 
   // Power of H as stored, rounded to whole LSB. The weight of a tone faded
@@ -476,7 +492,9 @@ module tb;
       for (int a = 0; a < 1120; a++) begin
         h_model[a]     = est[a];
         h_bad_model[a] = 1'b0;
+        h_bound[a]     = STORE_BOUND;
       end
+      ce_est_queue.push_back(est);
 
       // Noise variance from the pair's ratio and the CE power
       for (int k = 12; k <= 550; k++) mean += cabs2(ls[active_of_k(k)]) / 539.0;
@@ -599,6 +617,7 @@ module tb;
       for (int a = a_low; a <= a_high; a++) begin
         h_model[a]     = clip_h(cmul(est[a], cexpj(-theta)));
         h_bad_model[a] = 1'b0;
+        h_bound[a]     = REFRESH_BOUND;
       end
     end
     send_symbol(d1, exponent, flagged_t1, tone, 1'b0);
@@ -610,6 +629,7 @@ module tb;
                            bit flagged = 1'b0);
     cplx_r      tone                       [1120];
     cplx_r      y                          [1120];
+    real        y_share                    [1120];
     cplx_r      x                          [1120];
     cplx_r      s = '{0.0, 0.0};
     real        power = 0.0;
@@ -647,6 +667,11 @@ module tb;
           ))) / (cabs2(
               h_model[a]) + noise_model)
       );
+      // A stored H within h_bound of the exact one in each part, so |dH| <=
+      // sqrt(2) h_bound, moves Y H* / (|H|^2 + sigma^2) by at most
+      // |Y| |dH| / (|H|^2 + sigma^2).
+      y_share[a] = $sqrt(cabs2(q)) * $sqrt(2.0) * h_bound[a] * 2.0 ** (exponent - $signed(E_CE)) /
+          (cabs2(h_model[a]) + noise_model);
     end
     for (int p = 0; p < 56; p++) begin
       int a = order[p];
@@ -689,6 +714,7 @@ module tb;
     for (int j = 0; j < DATA_TONES; j++) begin
       int a = order[56+j];
       e.y[j]      = clip_tone_model(cmul(clip_tone_model(y[a]), cexpj(-e.cpe)));
+      e.y_share[j] = y_share[a];
       e.erase[j]  = e.sym_erase || h_bad_model[a];
       e.weight[j] = (stored_power(h_model[a]) + noise_model) ** 2 /
           (factor * tone_variance(a) * stored_power(h_model[a]));
@@ -744,7 +770,7 @@ module tb;
             if (diff > worst_diff) worst_diff = diff;
             err_power += diff * diff;
             ref_power += cabs2(e.y[j]);
-            if (diff > 4.0e-3 + 0.01 * $sqrt(cabs2(e.y[j]))) begin
+            if (diff > 4.0e-3 + 0.01 * $sqrt(cabs2(e.y[j])) + e.y_share[j]) begin
               fail($sformatf(
                    "symbol %0d tone %0d: (%f, %f), expected (%f, %f)",
                    symbols_checked,
@@ -1141,6 +1167,8 @@ module tb;
       if (edge_mean > 0.8) fail($sformatf("band-edge error %.2f above 0.8", edge_mean));
     end
 
+    $display("ch_eq: stored CE tones within %.3f LSB of the exact estimate", store_worst);
+    if (ce_est_queue.size() != 0) fail("CE tones missing from the store");
     if (status_queue.size() != 0) fail("status missing");
     if (smooth_queue.size() != 0) fail("header or data symbol missing on the channel stream");
     if (report_queue.size() != 0) fail("slip report missing");
@@ -1168,6 +1196,32 @@ module tb;
       fft_ch_beat  <= beat_queue.pop_front();
     end else begin
       fft_ch_valid <= 1'b0;
+    end
+  end
+
+  // Every tone written from a CE symbol against the model's exact estimate.
+  // Declared after the stream driver, to keep the random streams above.
+  always @(posedge clk) begin
+    if (rst_n && u_ch.back_valid[0] && u_ch.back_side.kind == amr_ch_pkg::PASS_CE) begin
+      if (ce_est_queue.size() == 0) begin
+        fail("CE tones stored with no estimate expected");
+      end else begin
+        for (int l = 0; l < 4; l++) begin
+          automatic int    a = u_ch.back_side.active + l;
+          automatic cplx_r exact = clip_h(ce_est_queue[0][a]);
+          automatic cplx_r seen = '{
+              real'($signed(u_ch.back_h[l].re)),
+              real'($signed(u_ch.back_h[l].im))
+          };
+          automatic real   error = part_error(seen, exact);
+          if (error > store_worst) store_worst = error;
+          if (error > STORE_BOUND) begin
+            fail($sformatf("tone a = %0d stored (%.0f, %.0f), exact (%f, %f)", a, seen.re,
+                           seen.im, exact.re, exact.im));
+          end
+        end
+        if (u_ch.back_side.last) void'(ce_est_queue.pop_front());
+      end
     end
   end
 
