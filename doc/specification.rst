@@ -649,6 +649,51 @@ symbol and every midamble refresh until the next CE symbol, so a write to
 ``SMOOTH_ENABLE`` takes effect at the first CE symbol that arrives after
 the register's shadow is updated. With it clear no symbol is smoothed.
 
+Fixed-point choice. The design compares R <= L without a division, where
+R is the sum of the squared residual parts over the 1,112 tones and
+L = 1,598.5 sigma_n^2 (2 x 1,112 x 46/64), both in squared LSB of the CE
+symbol's tones. The steps and their errors are given in the next table.
+
+====================  ==========================================  ================
+Quantity              Formed as                                   Error
+====================  ==========================================  ================
+Residual part         c - f, with c the derotated least-squares   At most 7/8 LSB
+                      value and f the 5-tap sum, each rounded
+                      half up to a quarter LSB, then rounded
+                      half up to a whole LSB, saturated to
+                      ±32,767
+R                     Exact sum of the squared parts              None
+1 / (1 + q)           Restoring division to 16 fractional bits,   Below 2^-16
+                      rounded down
+q / (539 (1 + q))     Mantissa of q times 1 / (1 + q), bits 26    Below 1.3e-4,
+                      to 11, times 62,253 (2^25 / 539 rounded),   downward
+                      upper 16 bits
+M                     Sum of \|Y(k)\|^2 for k = 12 to 550, cut    Below 2^-15,
+                      to a 16-bit mantissa                        downward
+sigma_n^2             Product of the two, cut to a 16-bit         Below 2^-15,
+                      mantissa and an exponent                    downward
+L                     Mantissa of sigma_n^2 times 3,197 / 2,      Below 1
+                      rounded down, shifted by the exponent
+                      (rounded down) and saturated
+====================  ==========================================  ================
+
+For q <= 1 and a normalized mantissa of q, L therefore lies up to 2.3e-4
+below its exact value and never above it. R differs from the exact residual
+sum by the sum over the 2,224 parts of 2 e d + d^2, where e is the exact
+residual part and d its rounding error. With the roundings taken as
+independent and uniform over their steps, the mean of d^2 is at most
+0.103 LSB^2, which raises R by 229 LSB^2 on average and spreads it with a
+standard deviation of 0.64 sqrt(R). Within four standard deviations, a
+correct implementation may decide either way when r / (2 sigma_n^2) lies
+between 1 - b_low and 1 + b_high, with sigma_n in LSB of the CE symbol's
+tones:
+
+   b_low  = 2.3e-4 + 0.15 / sigma_n^2 + 0.064 / sigma_n,
+
+   b_high = 0.064 / sigma_n.
+
+Outside this band the design decides as the exact comparison does.
+
 Estimate error. The error variance of each tone's stored estimate is
 
    e(k) = sigma_n^2                     without smoothing,
