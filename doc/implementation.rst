@@ -192,7 +192,8 @@ in the next table.
 Run name                Module              Parameters                     Instances
 ======================  ==================  =============================  ======================================
 amr_cordic_rot_ch       ``amr_cordic_rot``  ``IN_W=20``                    Four in ``amr_ch_front``, four in
-                                                                           ``amr_channel_est``
+                                                                           ``amr_channel_est`` (these with
+                                                                           ``IN_FRAC=4``, ``OUT_DROP=2``)
 amr_cordic_rot_eq       ``amr_cordic_rot``  ``IN_W=16``                    Four in ``amr_eq_pilot``, four in
                                                                            ``amr_eq_rotate``
 amr_ch_delay_eq         ``amr_ch_delay``    ``WIDTH=288``, ``DELAY=61``    ``u_wait`` of ``amr_eq_rotate``

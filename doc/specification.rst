@@ -714,6 +714,15 @@ passes a late path's error up to 1.56 times as strongly. The figures
 sigma_n^2, D and the choice are set by the CE symbol and hold until the
 next one. They are carried to the equalizer with every tone (section 4.4).
 
+Store precision. Each part of a stored estimate is a 16-bit integer. A
+tone written from the CE symbol lies within 0.75 LSB of its exact
+estimate in each part, where the exact estimate is the same least-squares,
+ramp and smoothing arithmetic done without rounding. The rounding to the
+store gives 0.5 LSB of this and the ramp removal's rounding to a quarter
+LSB the rest, because the smoothed value and the ramp return are not
+rounded before the store. A refreshed half is held to a quarter LSB until
+its ramp return, which adds 0.125 LSB.
+
 A midamble pair refreshes the half it populates from the T1 window's
 values, and T2 supplies only its flags. The pair's timing ramp is removed
 first (section 5.10). The half is smoothed when the CE symbol was, and the

@@ -322,7 +322,8 @@ Module             Cells   Slack     Latest path
 
 The ``ch_eq`` test described with the channel estimator compares every
 equalized data tone with the double-precision model with the timing loop
-off. A tone passes within 4e-3 plus 1 % of its magnitude, and the EVM
+off. A tone passes within 4e-3 plus 1 % of its magnitude plus the share
+of the store's rounding bound given with that test, and the EVM
 within 10 % plus 2e-4. It also checks the erase bits, the SNR weight, the
 slip for a window one sample late and one sample early, and the loop
 delta of every data symbol. The reference forms the weight of section
