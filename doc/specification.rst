@@ -692,7 +692,13 @@ tones:
 
    b_high = 0.064 / sigma_n.
 
-Outside this band the design decides as the exact comparison does.
+Outside this band the design decides as the exact comparison does. The
+band takes q as the channel estimator receives it. Against a model that
+keeps q exact, the rounding of q's 11-bit mantissa moves sigma_n^2 by up to
+4.9e-4 either way, which adds 4.9e-4 to both b_low and b_high. The
+design's sigma_n^2 in LSB^2 of the CE symbol's tones is the ``noise_var``
+figure that it carries with every tone, the mantissa in bits 10 to 0 times
+2 to the exponent in bits 15 to 11.
 
 Estimate error. The error variance of each tone's stored estimate is
 
