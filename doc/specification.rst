@@ -148,10 +148,13 @@ symbol is stored after a reset, the header is erased and fails.
 The other erasure rules of section 5.8 (pilot EVM, too few valid pilots, a
 slip erasure of an earlier symbol and the fine residual) apply to the header
 as to a data symbol. A slip found in the header's own pilots does not erase
-it, and such a header is not erased for its pilot EVM either (section 5.8). A
-header erased by them, or by the ``erase`` bit of its descriptor (section
-7.1), reaches the frame controller as zero LLRs, so every bit decides 1 and
-the CRC fails.
+it when its pilot EVM, taken again with the ramp moved by the slip, is at
+most the erasure threshold. Such a header is kept and its CRC decides
+(section 5.8). A header erased by these rules, or by the ``erase`` bit of
+its descriptor (section 7.1), reaches the frame controller as zero LLRs, so
+every bit decides 1 and the CRC fails. A header whose pilots show a slip or
+a fine residual beyond a quarter sample also gives up the channel of its
+superframe, whether it is kept or not (section 5.8).
 
 3.4 Constellations
 ------------------
@@ -705,6 +708,10 @@ arrived and before the first beat of the next symbol leaves the channel
 estimator. On a nonzero slip the frame controller moves the window and the
 equalizer moves tau by the whole sample.
 
+The stored estimate is also lost when the equalizer gives up the channel
+of a superframe at its header (section 5.8). The report carries the header's
+descriptor, and the loss takes effect between two symbols, as below.
+
 A slip inside the T1 window can leave the slope inside the bound, and the
 refreshed half then holds part of the slip. When the equalizer reports a
 slip for the first header or data symbol after a pair that refreshed, with
@@ -795,13 +802,17 @@ is taken.
 Slip erasure. A slip found in a data symbol's pilots erases that symbol,
 and every later header or data symbol with the same ``sf_seq`` and
 ``epoch`` is erased by that rule alone, whatever its pilot EVM. A slip
-found in the header's own pilots does not erase the header. Its common
-phase and its tones are taken with the ramp of the updated tau, which
-includes the whole-sample move, so that a header whose window lies mostly
-after the slip still decodes, and the CRC decides. Its pilot EVM, measured
-against the old ramp, is about 0.8 and would erase it, so the EVM erasure
-does not apply to such a header. The slip is reported and erases the later
-symbols of its epoch as for a data symbol. A slip that the
+found in the header's own pilots does not erase the header by itself. Its
+common phase and its tones are taken with the ramp of the updated tau,
+which includes the whole-sample move, so that a header whose window lies
+mostly after the slip still decodes, and the CRC decides. Its pilot EVM,
+measured against the old ramp, is about 0.8, so the header is judged by its
+moved EVM instead, the pilot EVM taken with every pilot turned by a further
+exp(+j 2 pi k s1 / N) before the common phase is removed. With
+``timing_enable`` low the ramp does not move and the moved EVM is the
+plain one. A header whose moved EVM exceeds the erasure threshold is erased,
+reports no slip and holds both loops. Otherwise the slip is reported and
+erases the later symbols of its epoch as for a data symbol. A slip that the
 channel estimator reports for a midamble pair erases every later header
 or data symbol with the pair's ``sf_seq`` and ``epoch`` in the same way.
 The frame controller advances the epoch when it moves the window, so the
@@ -818,6 +829,48 @@ and holds both loops. It reports no slip and sets no slip erasure. Its
 measurement would otherwise move tau by part of the slip, and the next
 symbol or midamble pair would then see less than the half sample that
 reports a slip.
+
+Slip bound at the header. The moved EVM makes the header's fate the same
+on both sides of the slip bound. A header whose slope lies near ±320 is
+about half a sample off under either ramp, so its pilot EVM exceeds the
+erasure threshold with the slip and without it, and a header without a
+slip whose fine residual exceeds a quarter sample is erased in any case.
+Such a header fails whichever side of the bound its slope falls, and no
+whole-sample move is taken from it. A header kept for its slip is one whose
+pilots line up under the moved ramp, which happens only when the header's
+window and the CE window each lie wholly on one side of the slip, or
+nearly so.
+
+CE symbol taken across a slip. A slip inside the CE window leaves a channel
+estimate that mixes the two timings. The part of the window after the slip
+adds interference to every tone, about -23 dB for 8 samples at either end of
+the window and much more in its middle, which the noise figures of section
+5.7 do not hold. Every later symbol measured against that estimate shows a
+fraction of a sample of slope, which can report further slips that are not
+real, and a pilot EVM over the loss threshold. The header is the first
+symbol measured against the CE symbol, and its pilots show such a slip as
+either a slip or a fine residual beyond a quarter sample. A slip in the
+header's own prefix or window gives the same results and cannot be told
+apart from one in the CE window. A slip 8 samples before the end of the CE
+window gives a header that lines up under the moved ramp, like one in the
+header's prefix.
+
+The channel is therefore given up when the header's pilots show a slip or
+a fine residual beyond a quarter sample (``timing_enable`` high for the
+latter), whether the header is kept or erased. Every later header or data
+symbol with the header's ``sf_seq`` is erased by this rule alone, whatever
+its ``epoch`` and pilot EVM. It reports no slip of its own, holds both
+loops and has no EVM of its own (section 8), so it neither counts toward
+the EVM-loss rule nor restarts it. The channel estimator also marks the
+stored estimate lost, as after a slip following a refreshed pair (section
+5.7), so the superframe's midamble pairs neither refresh it nor report a
+slip, and the erasure lasts until the next CE symbol is stored. A midamble
+half is aligned to the stored estimate by its common phase, and the stored
+estimate is the one that the slip corrupted, so no refresh is taken before
+the next CE. The header's own slip, when the header is kept, still moves the
+window at the next SYNC, HDR or DATA slot (section 7.1), so the next sync
+is predicted where the far end sends it. The data symbols of a kept header
+leave erased. Those of a failed header are dropped and counted (section 8).
 
 5.9 Demapper and output buffer
 ------------------------------
@@ -1243,7 +1296,9 @@ with a passing estimate drops lock at once and starts an acquisition from
 it. The old superframe's symbols in flight either leave or are counted as
 dropped (section 8). An unconfirmed prediction enters HOLDOVER, which lasts
 at most ``holdover_max`` superframes before LOST. From any state, loss of
-lock reaches SEARCH within 16 cycles.
+lock reaches SEARCH within 16 cycles, except for a late EVM-loss verdict
+after the next sync was confirmed, which enters ACQUIRE in the next cycle
+(section 8).
 
 A sync within two samples of its prediction keeps the predicted grid and
 window position, not the detector's position, which enters only through the
@@ -1359,13 +1414,18 @@ Header failure, dropped CE or HDR      The superframe's data symbols dropped
                                        and counted, timing kept.
 Pilot EVM over the erasure threshold   The symbol is erased.
 Pilot EVM over the loss threshold      After ``evm_loss_count`` data symbols
-                                       in a row, back to SEARCH. Symbols of
-                                       a superframe whose header failed are
-                                       left out of the count.
+                                       in a row, back to SEARCH, or to
+                                       ACQUIRE on the next superframe when
+                                       its sync was confirmed first. Symbols
+                                       of a superframe whose header failed
+                                       are left out of the count.
 Sync more than a prefix off            Lock dropped, acquisition from it.
 One-sample slip                        Window moved by one sample at the next
                                        SYNC, HDR or DATA slot, symbols
                                        between erased (section 7.1).
+Slip or quarter-sample residual in     Channel given up, the superframe's
+the header's pilots                    later symbols erased until the next
+                                       CE symbol (section 5.8).
 Output buffer full                     The symbol dropped whole and counted.
 FFT window spacing broken              The window dropped whole, counted
                                        and logged, with the action of its
@@ -1388,6 +1448,27 @@ counts nor restarts it either. The first data symbols' EVM results can
 reach the frame controller before their header's verdict, so each result
 waits until the verdict of its superframe's header is known and is applied
 in order.
+
+Late EVM-loss verdict. The EVM results of the last three or four data
+symbols of a superframe reach the frame controller after the next
+superframe's sync slot has begun, so a run can complete with a result of
+superframe f after the schedule has created the pair of the next
+superframe f'. When f''s sync was confirmed within two samples of its
+prediction, or re-timed f' (section 7.1), before the run completes, the
+controller does not pass through LOST and SEARCH, which would abandon f'.
+It gives up the old lock, counts one LOCK_LOST event and enters ACQUIRE,
+and f' proceeds as an acquisition from its own preamble on the slots
+already created for it. The holdover, header-failure, EVM-loss and
+watchdog counts restart, and the set of coefficients held stays valid. The
+estimate of f''s pair is taken as any estimate in ACQUIRE, and a passing
+header of f' or a later superframe enters TRACK (section 7.1). The slots of
+f' keep their descriptors, so they carry no ``lock_first`` and the
+equalizer keeps its rate. EVM results of superframes before f' that arrive
+after the verdict are discarded, so they neither count nor restart the new
+run. A run that completes before f''s sync is confirmed, or while the
+schedule runs in HOLDOVER on a prediction, returns to SEARCH as usual, and
+a sync reported while the state passes through LOST is kept until SEARCH
+and starts an acquisition there.
 
 A DATA slot that the schedule has created counts as framed. It either leaves
 as a packet, is dropped by the output buffer, or is abandoned, and every
