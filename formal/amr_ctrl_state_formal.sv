@@ -20,7 +20,8 @@ module amr_ctrl_state_formal
     input logic      hdr_state_ok,
     input logic      hdr_state_current,
     input logic      eq_state_valid,
-    input logic      eq_state_evm_loss
+    input logic      eq_state_evm_loss,
+    input logic      eq_state_late
 );
 
   localparam int unsigned RETURN_BOUND = 16;
@@ -28,6 +29,7 @@ module amr_ctrl_state_formal
 
   ctrl_state_e state_q;
   logic        state_lose_lock;
+  logic        state_late_q;
   logic        state_has_set_q;
   logic        state_lock_lost_q;
   logic        state_watchdog_q;
@@ -49,8 +51,10 @@ module amr_ctrl_state_formal
       .hdr_state_current    (hdr_state_current),
       .eq_state_valid       (eq_state_valid),
       .eq_state_evm_loss    (eq_state_evm_loss),
+      .eq_state_late        (eq_state_late),
       .state_q              (state_q),
       .state_lose_lock      (state_lose_lock),
+      .state_late_q         (state_late_q),
       .state_has_set_q      (state_has_set_q),
       .state_lock_lost_q    (state_lock_lost_q),
       .state_watchdog_q     (state_watchdog_q)
@@ -139,6 +143,8 @@ module amr_ctrl_state_formal
       assert (!enable_low_q || state_q == ST_SEARCH || state_q == ST_LOST);
       // Without progress the watchdog returns the controller to SEARCH
       assert (idle_cycles_q <= 5'(cfg.watchdog));
+      // A late EVM-loss verdict enters ACQUIRE, not LOST
+      assert (!state_late_q || state_q == ST_ACQUIRE);
     end
   end
 

@@ -21,6 +21,7 @@ module amr_frame_ctrl_checker
     input logic                      dmp_hdr_last,
     input ctrl_state_e               ctrl_regs_state,
     input logic                      lose_lock,
+    input logic                      late_acquire,
     input logic                      progress,
     input logic                      watchdog,
     input logic                      hdr_win_dropped,
@@ -140,6 +141,14 @@ module amr_frame_ctrl_checker
     !cfg.enable [* 2] |-> !ctrl_dly_slot_start && !ctrl_est_start
                           && ctrl_regs_state inside {ST_SEARCH, ST_LOST});
 
+  // A late EVM-loss verdict keeps the superframe whose sync was confirmed
+  a_late_to_acquire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    late_acquire |=> ctrl_regs_state == ST_ACQUIRE);
+
+  c_late_verdict :
+  cover property (@(posedge clk) disable iff (!rst_n) late_acquire);
+
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
     ctrl_regs_state inside {ST_SEARCH, ST_ACQUIRE, ST_TRACK, ST_HOLDOVER, ST_LOST});
@@ -207,6 +216,7 @@ bind amr_frame_ctrl amr_frame_ctrl_checker u_amr_frame_ctrl_checker (
     .dmp_hdr_last          (dmp_ctrl_hdr.last),
     .ctrl_regs_state       (ctrl_regs_state),
     .lose_lock             (u_state.state_lose_lock),
+    .late_acquire          (u_state.state_late_acquire),
     .progress              (u_state.progress_c),
     .watchdog              (ctrl_regs_watchdog),
     .hdr_win_dropped       (fft_ctrl_win_dropped && fft_ctrl_drop_desc.slot_type == SLOT_HDR),

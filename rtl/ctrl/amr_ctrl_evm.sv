@@ -5,16 +5,19 @@
 module amr_ctrl_evm
   import amr_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  cfg_ctrl_t    cfg,
-    input  logic         locked,
-    input  logic         eq_evm_valid,
-    input  eq_status_t   eq_evm_status,
-    input  logic         hdr_evm_valid,
-    input  hdr_verdict_t hdr_evm_verdict,
-    output logic         evm_state_valid,
-    output logic         evm_state_loss
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  cfg_ctrl_t                   cfg,
+    input  logic                        locked,
+    input  logic                        eq_evm_valid,
+    input  eq_status_t                  eq_evm_status,
+    input  logic                        hdr_evm_valid,
+    input  hdr_verdict_t                hdr_evm_verdict,
+    input  logic                        state_evm_restart,
+    input  logic         [SF_SEQ_W-1:0] state_evm_floor_sf,
+    output logic                        evm_state_valid,
+    output logic                        evm_state_loss,
+    output logic         [SF_SEQ_W-1:0] evm_state_sf
 );
 
   localparam int unsigned DEPTH = 4;
@@ -89,6 +92,36 @@ module amr_ctrl_evm
   endfunction
 
   // ==========================================================================
+  // Results older than a late restart
+  // ==========================================================================
+
+  // After a late verdict the run restarts on the superframe whose sync was
+  // confirmed, and results of earlier superframes still on their way are
+  // discarded. The floor is dropped at the first result that passes it,
+  // because later results come in order and the age would wrap.
+  logic                floor_valid_q;
+  logic [SF_SEQ_W-1:0] floor_sf_q;
+  logic [SF_SEQ_W-1:0] floor_age;
+  logic                in_old;
+
+  assign floor_age = in_q.sf_seq - floor_sf_q;
+  assign in_old    = floor_valid_q && floor_age[SF_SEQ_W-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_valid_q <= 1'b0;
+      floor_sf_q    <= '0;
+    end else if (!locked) begin
+      floor_valid_q <= 1'b0;
+    end else if (state_evm_restart) begin
+      floor_valid_q <= 1'b1;
+      floor_sf_q    <= state_evm_floor_sf;
+    end else if (in_q.valid && !in_old) begin
+      floor_valid_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
   // Queue in arrival order
   // ==========================================================================
 
@@ -110,8 +143,8 @@ module amr_ctrl_evm
   // Only the head leaves while the queue holds results, so order is kept.
   always_comb begin
     head_out = queue_q[0].valid && head_decision[1];
-    in_out   = in_q.valid && !queue_q[0].valid && in_decision[1];
-    push     = in_q.valid && !in_out;
+    in_out   = in_q.valid && !in_old && !queue_q[0].valid && in_decision[1];
+    push     = in_q.valid && !in_old && !in_out;
     if (head_out) begin
       counted = cfg.hdr_fail_max == '0 || head_decision[0];
     end else begin
@@ -122,7 +155,7 @@ module amr_ctrl_evm
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_q <= '0;
-    end else if (!locked) begin
+    end else if (!locked || state_evm_restart) begin
       queue_q <= '0;
     end else begin
       entry_t [DEPTH-1:0] next;
@@ -142,8 +175,9 @@ module amr_ctrl_evm
     end
   end
 
-  assign evm_state_valid = locked && (head_out || in_out) && counted;
+  assign evm_state_valid = locked && !state_evm_restart && (head_out || in_out) && counted;
   assign evm_state_loss  = head_out ? queue_q[0].loss : in_q.loss;
+  assign evm_state_sf    = head_out ? queue_q[0].sf_seq : in_q.sf_seq;
 
   logic unused_signals;
   assign unused_signals = ^{eq_evm_status, hdr_evm_verdict, cfg};

@@ -21,8 +21,10 @@ module amr_ctrl_state
     input  logic        hdr_state_current,
     input  logic        eq_state_valid,
     input  logic        eq_state_evm_loss,
+    input  logic        eq_state_late,
     output ctrl_state_e state_q,
     output logic        state_lose_lock,
+    output logic        state_late_q,
     output logic        state_has_set_q,
     output logic        state_lock_lost_q,
     output logic        state_watchdog_q
@@ -44,6 +46,8 @@ module amr_ctrl_state
   logic                   holdover_out_c;
   logic                   hdr_out_c;
   logic                   evm_out_c;
+  logic                   evm_lose_c;
+  logic                   state_late_acquire;
   logic                   watchdog_out_c;
   logic                   reject_out_c;
   logic                   far_drop_c;
@@ -63,14 +67,19 @@ module amr_ctrl_state
                    && hdr_fail_count_q + HDR_FAIL_W'(1'b1) >= cfg.hdr_fail_max;
     evm_out_c      = eq_state_valid && eq_state_evm_loss && cfg.evm_loss_count != '0
                    && evm_count_q + EVM_COUNT_W'(1'b1) >= cfg.evm_loss_count;
+    evm_lose_c = evm_out_c && !eq_state_late;
     watchdog_out_c = cfg.watchdog != '0 && !progress_c
                    && watchdog_count_q + WATCHDOG_W'(1'b1) >= cfg.watchdog;
     reject_out_c = sched_state_est_valid && !sched_state_est_pass && !state_has_set_q;
     far_drop_c     = sched_state_est_valid && sched_state_est_pass && sched_state_est_far
                    && (state_q == ST_TRACK || state_q == ST_HOLDOVER);
 
-    state_lose_lock = locked_c && (!cfg.enable || holdover_out_c || hdr_out_c || evm_out_c
+    state_lose_lock = locked_c && (!cfg.enable || holdover_out_c || hdr_out_c || evm_lose_c
                                    || watchdog_out_c || reject_out_c);
+
+    // A run completed by a result of an earlier superframe, after the sync
+    // of the one being created was confirmed, keeps that superframe.
+    state_late_acquire = locked_c && evm_out_c && eq_state_late && !state_lose_lock;
   end
 
   logic unused_cfg;
@@ -85,9 +94,11 @@ module amr_ctrl_state
       state_q           <= ST_SEARCH;
       state_lock_lost_q <= 1'b0;
       state_watchdog_q  <= 1'b0;
+      state_late_q      <= 1'b0;
       header_passed_q   <= 1'b0;
     end else begin
-      state_lock_lost_q <= state_lose_lock | far_drop_c;
+      state_lock_lost_q <= state_lose_lock | far_drop_c | state_late_acquire;
+      state_late_q      <= state_late_acquire;
       state_watchdog_q  <= locked_c & watchdog_out_c;
 
       case (state_q)
@@ -105,6 +116,9 @@ module amr_ctrl_state
         ST_ACQUIRE, ST_TRACK, ST_HOLDOVER: begin
           if (state_lose_lock) begin
             state_q <= ST_LOST;
+          end else if (state_late_acquire) begin
+            state_q         <= ST_ACQUIRE;
+            header_passed_q <= 1'b0;
           end else if (far_drop_c) begin
             state_q         <= ST_ACQUIRE;
             header_passed_q <= 1'b0;
@@ -143,6 +157,14 @@ module amr_ctrl_state
       evm_count_q      <= '0;
       watchdog_count_q <= '0;
       state_has_set_q  <= 1'b0;
+    end else if (state_late_acquire) begin
+      holdover_count_q <= '0;
+      hdr_fail_count_q <= '0;
+      evm_count_q      <= '0;
+      watchdog_count_q <= progress_c ? '0 : watchdog_count_q + WATCHDOG_W'(1'b1);
+      if (sched_state_est_valid && sched_state_est_pass) begin
+        state_has_set_q <= 1'b1;
+      end
     end else begin
       if (sched_state_miss) begin
         holdover_count_q <= holdover_count_q + HOLDOVER_W'(1'b1);

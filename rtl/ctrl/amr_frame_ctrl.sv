@@ -388,23 +388,43 @@ module amr_frame_ctrl
   // ==========================================================================
 
   // EVM results of data symbols wait for their header's verdict
-  logic evm_state_valid;
-  logic evm_state_loss;
-  logic locked_c;
+  logic                evm_state_valid;
+  logic                evm_state_loss;
+  logic [SF_SEQ_W-1:0] evm_state_sf;
+  logic                locked_c;
+  logic                state_late_q;
+  logic                sync_timed_q;
+  logic                evm_late_c;
 
   assign locked_c = state_q == ST_ACQUIRE || state_q == ST_TRACK || state_q == ST_HOLDOVER;
 
+  // Sync of the superframe being created confirmed, re-timed or far off
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_timed_q <= 1'b0;
+    end else if (!locked_c || sched_sync_start) begin
+      sync_timed_q <= 1'b0;
+    end else if (sched_state_confirm || sched_state_retime || sched_state_far) begin
+      sync_timed_q <= 1'b1;
+    end
+  end
+
+  assign evm_late_c = sync_timed_q && evm_state_sf != sched_sf_seq;
+
   amr_ctrl_evm u_evm (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .locked         (locked_c),
-      .eq_evm_valid   (eq_ctrl_valid),
-      .eq_evm_status  (eq_ctrl_status),
-      .hdr_evm_valid  (ctrl_dmp_verdict_valid),
-      .hdr_evm_verdict(ctrl_dmp_verdict),
-      .evm_state_valid(evm_state_valid),
-      .evm_state_loss (evm_state_loss)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .locked            (locked_c),
+      .eq_evm_valid      (eq_ctrl_valid),
+      .eq_evm_status     (eq_ctrl_status),
+      .hdr_evm_valid     (ctrl_dmp_verdict_valid),
+      .hdr_evm_verdict   (ctrl_dmp_verdict),
+      .state_evm_restart (state_late_q),
+      .state_evm_floor_sf(sched_sf_seq),
+      .evm_state_valid   (evm_state_valid),
+      .evm_state_loss    (evm_state_loss),
+      .evm_state_sf      (evm_state_sf)
   );
 
   amr_ctrl_state u_state (
@@ -424,8 +444,10 @@ module amr_frame_ctrl
       .hdr_state_current    (verdict_current_c),
       .eq_state_valid       (evm_state_valid),
       .eq_state_evm_loss    (evm_state_loss),
+      .eq_state_late        (evm_late_c),
       .state_q              (state_q),
       .state_lose_lock      (state_lose_lock),
+      .state_late_q         (state_late_q),
       .state_has_set_q      (state_has_set_q),
       .state_lock_lost_q    (state_lock_lost_q),
       .state_watchdog_q     (state_watchdog_q)
