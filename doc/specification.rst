@@ -1452,23 +1452,23 @@ in order.
 Late EVM-loss verdict. The EVM results of the last three or four data
 symbols of a superframe reach the frame controller after the next
 superframe's sync slot has begun, so a run can complete with a result of
-superframe f after the schedule has created the pair of the next
-superframe f'. When f''s sync was confirmed within two samples of its
-prediction, or re-timed f' (section 7.1), before the run completes, the
-controller does not pass through LOST and SEARCH, which would abandon f'.
-It gives up the old lock, counts one LOCK_LOST event and enters ACQUIRE,
-and f' proceeds as an acquisition from its own preamble on the slots
-already created for it. The holdover, header-failure, EVM-loss and
-watchdog counts restart, and the set of coefficients held stays valid. The
-estimate of f''s pair is taken as any estimate in ACQUIRE, and a passing
-header of f' or a later superframe enters TRACK (section 7.1). The slots of
-f' keep their descriptors, so they carry no ``lock_first`` and the
+superframe f after the schedule has created the pair of the next superframe
+f'. When f''s sync was confirmed within two samples of its prediction,
+re-timed f' or was taken as a far-off sync (section 7.1) before the run
+completes, the controller does not pass through LOST and SEARCH, which would
+abandon f'. It gives up the old lock, counts one LOCK_LOST event and enters
+ACQUIRE, and f' proceeds as an acquisition from its own preamble on the
+slots already created for it. The holdover, header-failure and EVM-loss
+counts restart, the watchdog runs on, and the set of coefficients held stays
+valid. The estimate of f''s pair is taken as any estimate in ACQUIRE, and a
+passing header of f' or a later superframe enters TRACK (section 7.1). The
+slots of f' keep their descriptors, so they carry no ``lock_first`` and the
 equalizer keeps its rate. EVM results of superframes before f' that arrive
 after the verdict are discarded, so they neither count nor restart the new
 run. A run that completes before f''s sync is confirmed, or while the
-schedule runs in HOLDOVER on a prediction, returns to SEARCH as usual, and
-a sync reported while the state passes through LOST is kept until SEARCH
-and starts an acquisition there.
+schedule runs in HOLDOVER on a prediction, returns to SEARCH as usual, and a
+sync reported while the state passes through LOST is kept until SEARCH and
+starts an acquisition there.
 
 A DATA slot that the schedule has created counts as framed. It either leaves
 as a packet, is dropped by the output buffer, or is abandoned, and every

@@ -17,6 +17,7 @@ module amr_channel_est
     input  logic       [NOISE_RATIO_W-1:0] ctrl_ch_noise_ratio,
     input  logic                           eq_ctrl_valid,
     input  eq_status_t                     eq_ctrl_status,
+    input  logic                           eq_ch_ce_lost,
     output logic                           ch_eq_valid,
     output ch_beat_t                       ch_eq_beat,
     output logic                           ch_regs_corrected,
@@ -39,6 +40,7 @@ module amr_channel_est
   logic                       ce_valid_q;
   logic                       ce_stored_q;
   logic                       store_lost;
+  logic                       pair_lost;
   logic                       lost_wait_q;
   logic                       lost_apply;
   logic                       in_symbol_q;
@@ -55,6 +57,9 @@ module amr_channel_est
 
   // A lost store takes effect between two symbols, so that no symbol is
   // erased on part of its beats. A CE that starts meanwhile cancels it.
+  // The equalizer gives up the store at a header that shows a slip, because
+  // the CE window may have held it.
+  assign store_lost = pair_lost || eq_ch_ce_lost;
   assign between    = fft_ch_valid ? fft_ch_beat.last : !in_symbol_q;
   assign lost_apply = (store_lost || lost_wait_q) && between;
 
@@ -272,7 +277,7 @@ module amr_channel_est
       .refresh_theta  (refresh_theta),
       .lower          (lower),
       .skipped        (ch_regs_refresh_skipped),
-      .store_lost     (store_lost),
+      .store_lost     (pair_lost),
       .status_valid   (ch_status_valid),
       .status         (ch_status)
   );

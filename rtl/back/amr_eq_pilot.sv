@@ -29,6 +29,8 @@ module amr_eq_pilot
     output logic signed [        FINE_W-1:0]                 fine_e,
     output logic                                             evm_valid,
     output logic signed [         SUM_W-1:0]                 evm_sum,
+    output logic        [         SUM_W-1:0]                 power_sum,
+    output logic        [       COUNT_W-1:0]                 power_count,
     output logic                                             ramp_out_valid,
     output logic        [        BEAT_W-1:0]                 ramp_out_beat,
     output cplx_t       [TONES_PER_BEAT-1:0]                 ramp_out_z,
@@ -555,7 +557,12 @@ module amr_eq_pilot
 
   // Unrounded EVM numerator, two cycles ahead of the statistics
   assign evm_valid = evm_num_valid_q;
-  assign evm_sum   = SUM_W'(evm_num_q);
+  assign evm_sum = SUM_W'(evm_num_q);
+
+  // Pilot power plus count, sum |z|^2 + n, held from the sums to the next
+  // symbol's sums
+  assign power_sum = SUM_W'({2'b0, hold_e_q}) + (SUM_W'(hold_n_q) << EVM_FRAC);
+  assign power_count = hold_n_q;
 
   logic unused_signals;
   assign unused_signals = ^{slope_unused_valid, slope_unused_mag, rot_unused_valid};

@@ -5,8 +5,10 @@
 module amr_eq_slip_cpe
   import amr_pkg::*;
 #(
-    parameter int unsigned BEAT_W = 9,
-    parameter int unsigned ANG_W  = 16
+    parameter int unsigned BEAT_W  = 9,
+    parameter int unsigned ANG_W   = 16,
+    parameter int unsigned VEC_W   = 18,
+    parameter int unsigned SHIFT_W = 6
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -16,16 +18,16 @@ module amr_eq_slip_cpe
     input  logic        [TONES_PER_BEAT-1:0] in_ok,
     input  logic                             slope_negative,
     output logic                             out_valid,
-    output logic signed [         ANG_W-1:0] out_cpe
+    output logic signed [         ANG_W-1:0] out_cpe,
+    output logic        [           VEC_W:0] out_mag,
+    output logic        [       SHIFT_W-1:0] out_shift
 );
 
   // ==========================================================================
   // Parameters
   // ==========================================================================
 
-  localparam int unsigned VEC_W = 18;
   localparam int unsigned S_W = 24;
-  localparam int unsigned SHIFT_W = 6;
   localparam int unsigned TURN_FRAC = 10;
   localparam int unsigned TURN_W = TURN_FRAC + 2;
   localparam int unsigned PROD_W = TONE_W + TURN_W;
@@ -184,14 +186,16 @@ module amr_eq_slip_cpe
     return (msb > SHIFT_W'(VEC_W - 3)) ? msb - SHIFT_W'(VEC_W - 3) : '0;
   endfunction
 
-  logic                    vec_valid_q;
-  logic signed [VEC_W-1:0] vec_re_q;
-  logic signed [VEC_W-1:0] vec_im_q;
+  logic                      vec_valid_q;
+  logic signed [  VEC_W-1:0] vec_re_q;
+  logic signed [  VEC_W-1:0] vec_im_q;
+  logic        [SHIFT_W-1:0] vec_shift_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vec_valid_q <= 1'b0;
       vec_re_q    <= '0;
+      vec_shift_q <= '0;
       vec_im_q    <= '0;
     end else begin
       vec_valid_q <= sums_done_q;
@@ -202,12 +206,13 @@ module amr_eq_slip_cpe
         shift     = scale_shift(sum_re_q[direction], sum_im_q[direction]);
         vec_re_q <= VEC_W'(sum_re_q[direction] >>> shift);
         vec_im_q <= VEC_W'(sum_im_q[direction] >>> shift);
+        vec_shift_q <= shift;
       end
     end
   end
 
   logic                    angle_valid;
-  logic        [  VEC_W:0] angle_unused_mag;
+  logic        [  VEC_W:0] angle_mag;
   logic signed [ANG_W-1:0] angle;
 
   amr_cordic_vec #(
@@ -220,7 +225,7 @@ module amr_eq_slip_cpe
       .in_x     (vec_re_q),
       .in_y     (vec_im_q),
       .out_valid(angle_valid),
-      .out_mag  (angle_unused_mag),
+      .out_mag  (angle_mag),
       .out_angle(angle)
   );
 
@@ -228,15 +233,16 @@ module amr_eq_slip_cpe
     if (!rst_n) begin
       out_valid <= 1'b0;
       out_cpe   <= '0;
+      out_mag   <= '0;
+      out_shift <= '0;
     end else begin
       out_valid <= angle_valid;
       if (angle_valid) begin
-        out_cpe <= angle;
+        out_cpe   <= angle;
+        out_mag   <= angle_mag;
+        out_shift <= vec_shift_q;
       end
     end
   end
-
-  logic unused_signals;
-  assign unused_signals = ^angle_unused_mag;
 
 endmodule

@@ -19,6 +19,7 @@ module amr_equalizer
     output logic       [NCO_W-1:0] eq_corr_delta,
     output logic                   eq_ctrl_valid,
     output eq_status_t             eq_ctrl_status,
+    output logic                   eq_ch_ce_lost,
     output timing_t                eq_timing
 );
 
@@ -36,6 +37,11 @@ module amr_equalizer
   localparam int unsigned FINE_FRAC = 22;
   localparam int unsigned NOISE_W = 32;
   localparam int unsigned EVM_SUM_W = 42;
+  localparam int unsigned VEC_W = 18;
+  localparam int unsigned MOVED_SHIFT_W = 6;
+  localparam int unsigned MOVED_W = EVM_SUM_W + 2;
+  localparam int unsigned MAG_SHIFT = 14;
+  localparam int unsigned EVM_DROP = 10;
 
   // Data beats wait here until their symbol's pilot results and ramp are
   // known.
@@ -237,13 +243,15 @@ module amr_equalizer
   // Pilot statistics
   // ==========================================================================
 
-  logic                        evm_valid;
-  logic signed [EVM_SUM_W-1:0] evm_sum;
-  logic                       moved_in_valid;
-  logic  [        BEAT_W-1:0] moved_in_beat;
-  cplx_t [TONES_PER_BEAT-1:0] moved_in_z;
-  logic  [TONES_PER_BEAT-1:0] moved_in_ok;
-  logic                       moved_in_negative;
+  logic                             evm_valid;
+  logic signed [     EVM_SUM_W-1:0] evm_sum;
+  logic        [     EVM_SUM_W-1:0] power_sum;
+  logic        [       COUNT_W-1:0] power_count;
+  logic                             moved_in_valid;
+  logic        [        BEAT_W-1:0] moved_in_beat;
+  cplx_t       [TONES_PER_BEAT-1:0] moved_in_z;
+  logic        [TONES_PER_BEAT-1:0] moved_in_ok;
+  logic                             moved_in_negative;
 
   amr_eq_pilot #(
       .BEAT_W (BEAT_W),
@@ -273,6 +281,8 @@ module amr_equalizer
       .slope_negative(moved_in_negative),
       .evm_valid     (evm_valid),
       .evm_sum       (evm_sum),
+      .power_sum     (power_sum),
+      .power_count   (power_count),
       .stat_valid    (stat_valid),
       .stat_cpe      (cpe_q),
       .stat_slope    (slope_q),
@@ -288,12 +298,16 @@ module amr_equalizer
   // again with the ramp moved by the whole sample, in the direction of the
   // pilots' slope. With the timing loop off the ramp stays at zero and the
   // phase is the plain one.
-  logic                    moved_valid;
-  logic signed [ANG_W-1:0] moved_cpe;
+  logic                            moved_valid;
+  logic signed [        ANG_W-1:0] moved_cpe;
+  logic        [          VEC_W:0] moved_mag;
+  logic        [MOVED_SHIFT_W-1:0] moved_shift;
 
   amr_eq_slip_cpe #(
-      .BEAT_W(BEAT_W),
-      .ANG_W (ANG_W)
+      .BEAT_W (BEAT_W),
+      .ANG_W  (ANG_W),
+      .VEC_W  (VEC_W),
+      .SHIFT_W(MOVED_SHIFT_W)
   ) u_slip_cpe (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -303,8 +317,31 @@ module amr_equalizer
       .in_ok         (moved_in_ok),
       .slope_negative(moved_in_negative),
       .out_valid     (moved_valid),
-      .out_cpe       (moved_cpe)
+      .out_cpe       (moved_cpe),
+      .out_mag       (moved_mag),
+      .out_shift     (moved_shift)
   );
+
+  // Moved EVM against the erasure threshold. Over the valid pilots,
+  // sum |z'|^2 - 2 |S'| + n exceeds n times the threshold, with |z'| = |z|,
+  // so the pilot power of the plain statistics serves, in Q26.
+  logic signed [MOVED_W-1:0] moved_base_q;
+  logic signed [MOVED_W-1:0] moved_twice;
+  logic                      moved_over_q;
+
+  always_ff @(posedge clk) begin
+    moved_base_q <= MOVED_W'(power_sum) - (MOVED_W'(power_count * cfg.evm_erase) << EVM_DROP);
+  end
+
+  assign moved_twice = MOVED_W'(moved_mag) <<< (moved_shift + MOVED_SHIFT_W'(MAG_SHIFT));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      moved_over_q <= 1'b0;
+    end else if (moved_valid) begin
+      moved_over_q <= moved_twice < moved_base_q;
+    end
+  end
 
   // Symbol side, taken at its first pilot beat and held to the decision
   always_ff @(posedge clk) begin
@@ -331,9 +368,17 @@ module amr_equalizer
   logic                       header_slip;
   logic                       evm_loss;
   logic                       epoch_erase;
+  logic signed [  SLIP_W-1:0] slip_seen;
   logic signed [  SLIP_W-1:0] slip;
   logic                       fine_jump_q;
+  logic                       jump_seen;
   logic                       jump;
+  logic                       moved_over;
+  logic                       header_lost;
+  logic                       header_bad_slip;
+  logic                       ce_lost_q;
+  logic        [SF_SEQ_W-1:0] ce_lost_sf_q;
+  logic                       lost_erase;
 
   // Fine residual, ahead of the symbol's decision
   always_ff @(posedge clk or negedge rst_n) begin
@@ -352,18 +397,28 @@ module amr_equalizer
     evm_loss = !short && (evm_q > cfg.evm_loss);
     epoch_erase = slip_seen_q && hold_side_q.desc.sf_seq == slip_sf_q &&
         hold_side_q.desc.epoch == slip_epoch_q;
+    lost_erase = ce_lost_q && hold_side_q.desc.sf_seq == ce_lost_sf_q;
+
     // A negative slope means a window one sample early, so the far end's
     // symbols arrive one sample later, which the schedule counts as +1.
-    slip = '0;
-    if (!short && !epoch_erase && slope_q < -SLIP_LIMIT) slip = 2'sd1;
-    if (!short && !epoch_erase && slope_q > SLIP_LIMIT) slip = -2'sd1;
-    jump = fine_jump_q && !short && !epoch_erase && slip == '0;
+    slip_seen = '0;
+    if (!short && !epoch_erase && !lost_erase && slope_q < -SLIP_LIMIT) slip_seen = 2'sd1;
+    if (!short && !epoch_erase && !lost_erase && slope_q > SLIP_LIMIT) slip_seen = -2'sd1;
+    jump_seen = fine_jump_q && !short && !epoch_erase && !lost_erase && slip_seen == '0;
 
-    // Header with its own slip: no slip or EVM erasure, moved phase
+    // A header with its own slip is kept when its pilots line up under the
+    // moved ramp, and erased without a slip otherwise. Either way, and on a
+    // quarter-sample residual, the channel of its superframe is given up,
+    // because the CE window may have held the slip.
     header = hold_side_q.desc.slot_type == SLOT_HDR;
-    header_slip = header && slip != '0;
-    evm_erase = evm_over && !header_slip;
-    erase = hold_side_q.desc.erase || short || evm_erase || epoch_erase ||
+    moved_over = cfg.timing_enable ? moved_over_q : evm_over;
+    header_slip = header && slip_seen != '0;
+    header_bad_slip = header_slip && moved_over;
+    header_lost = header && (slip_seen != '0 || jump_seen);
+    slip = header_bad_slip ? '0 : slip_seen;
+    jump = jump_seen || header_bad_slip;
+    evm_erase = header_slip ? moved_over : evm_over;
+    erase = hold_side_q.desc.erase || short || evm_erase || epoch_erase || lost_erase ||
         (slip != '0 && !header) || jump;
   end
 
@@ -373,7 +428,7 @@ module amr_equalizer
     result_cpe = cpe_q;
     if (short) begin
       result_cpe = '0;
-    end else if (header_slip && cfg.timing_enable) begin
+    end else if (header_slip && !header_bad_slip && cfg.timing_enable) begin
       result_cpe = moved_cpe;
     end
   end
@@ -398,6 +453,23 @@ module amr_equalizer
     end
   end
 
+  // Channel given up at its header, until a symbol of another superframe
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ce_lost_q     <= 1'b0;
+      ce_lost_sf_q  <= '0;
+      eq_ch_ce_lost <= 1'b0;
+    end else begin
+      eq_ch_ce_lost <= result_valid && header_lost;
+      if (result_valid && header_lost) begin
+        ce_lost_q    <= 1'b1;
+        ce_lost_sf_q <= hold_side_q.desc.sf_seq;
+      end else if (result_valid && hold_side_q.desc.sf_seq != ce_lost_sf_q) begin
+        ce_lost_q <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_ctrl_valid  <= 1'b0;
@@ -410,7 +482,7 @@ module amr_equalizer
         eq_ctrl_status.evm_erase    <= evm_erase;
         eq_ctrl_status.evm_loss     <= evm_loss;
         eq_ctrl_status.pilots_short <= short;
-        eq_ctrl_status.evm_none     <= hold_side_q.desc.erase || short || epoch_erase;
+        eq_ctrl_status.evm_none     <= hold_side_q.desc.erase || short || epoch_erase || lost_erase;
         eq_ctrl_status.slip         <= slip;
         eq_ctrl_status.slope        <= short ? '0 : slope_q;
       end

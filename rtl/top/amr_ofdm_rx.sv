@@ -124,6 +124,7 @@ module amr_ofdm_rx
   logic         [      NCO_W-1:0] eq_corr_delta;
   logic                           eq_ctrl_valid;
   eq_status_t                     eq_ctrl_status;
+  logic                           eq_ch_ce_lost;
   timing_t                        eq_ctrl_timing;
   logic                           ch_ctrl_valid;
   ch_status_t                     ch_ctrl_status;
@@ -296,6 +297,7 @@ module amr_ofdm_rx
       .ctrl_ch_noise_ratio    (est_ctrl_result.noise_ratio),
       .eq_ctrl_valid          (eq_ctrl_valid),
       .eq_ctrl_status         (eq_ctrl_status),
+      .eq_ch_ce_lost          (eq_ch_ce_lost),
       .ch_status_valid        (ch_ctrl_valid),
       .ch_status              (ch_ctrl_status)
   );
@@ -315,6 +317,7 @@ module amr_ofdm_rx
       .eq_corr_delta      (eq_corr_delta),
       .eq_ctrl_valid      (eq_ctrl_valid),
       .eq_ctrl_status     (eq_ctrl_status),
+      .eq_ch_ce_lost      (eq_ch_ce_lost),
       .eq_timing          (eq_ctrl_timing)
   );
 

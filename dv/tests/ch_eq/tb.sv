@@ -133,9 +133,12 @@ module tb;
       .ctrl_ch_noise_ratio    (ctrl_ch_noise_ratio),
       .eq_ctrl_valid          (eq_ctrl_valid),
       .eq_ctrl_status         (eq_ctrl_status),
+      .eq_ch_ce_lost          (eq_ch_ce_lost),
       .ch_status_valid        (ch_status_valid),
       .ch_status              (ch_status)
   );
+
+  logic eq_ch_ce_lost;
 
   amr_equalizer u_eq (
       .clk                (clk),
@@ -152,6 +155,7 @@ module tb;
       .eq_ctrl_status     (eq_ctrl_status),
       .ch_eq_status_valid (ch_status_valid),
       .ch_eq_status       (ch_status),
+      .eq_ch_ce_lost      (eq_ch_ce_lost),
       .eq_timing          (eq_timing_unused)
   );
 

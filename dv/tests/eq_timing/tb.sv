@@ -98,6 +98,8 @@ module tb;
   eq_status_t             eq_ctrl_status;
   timing_t                eq_timing;
 
+  logic                   eq_ch_ce_lost;
+
   amr_equalizer u_eq (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -113,6 +115,7 @@ module tb;
       .eq_corr_delta      (eq_corr_delta),
       .eq_ctrl_valid      (eq_ctrl_valid),
       .eq_ctrl_status     (eq_ctrl_status),
+      .eq_ch_ce_lost      (eq_ch_ce_lost),
       .eq_timing          (eq_timing)
   );
 
