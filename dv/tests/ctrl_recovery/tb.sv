@@ -356,7 +356,8 @@ module tb;
     start_scenario("EVM loss");
     eq_judged = 1;
     for (int k = 0; k < 6; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
-    run_to(floor_div8(e0) + 2 * SF_CYCLES);
+    // Inside the next sync slot, before that sync is confirmed
+    run_to(floor_div8(e0) + 2 * SF_CYCLES - 250);
     if (vif.state != ST_TRACK) fail("not tracking before the EVM test");
     // Four losses, a good symbol, then five losses
     for (int i = 0; i < 10; i++) begin
@@ -370,6 +371,41 @@ module tb;
     run_to(now + 5);
     if (env.lock_losts != 1 || first_state_cycle(ST_SEARCH, t - 22) < 0)
       fail("EVM loss did not return to SEARCH");
+  endtask
+
+  // The same run completed by results of the previous superframe after the
+  // next sync was confirmed. That superframe is kept as an acquisition, its
+  // header returns the state to TRACK, and its DATA slots are all framed.
+  task automatic evm_loss_late();
+    longint e0 = 8 * 210;
+    longint t;
+    int     data_seen;
+    start_scenario("late EVM loss");
+    eq_judged = 1;
+    for (int k = 0; k < 6; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
+    run_to(floor_div8(e0) + 2 * SF_CYCLES + 100);
+    if (vif.state != ST_TRACK) fail("not tracking before the late EVM test");
+    for (int i = 0; i < 5; i++) begin
+      eq_send = 1;
+      eq_loss = 1;
+      step();
+    end
+    t = now;
+    run_to(now + 2 * SF_CYCLES);
+    if (env.lock_losts != 1) fail("late EVM loss did not give up the lock");
+    if (first_state_cycle(ST_SEARCH, t - 10) >= 0 || first_state_cycle(ST_LOST, t - 10) >= 0)
+      fail("late EVM loss passed through LOST or SEARCH");
+    if (first_state_cycle(ST_ACQUIRE, t - 10) < 0 || vif.state != ST_TRACK)
+      fail($sformatf("late EVM loss not acquired on the next superframe, state %s",
+                     vif.state.name()));
+    data_seen = 0;
+    foreach (env.markers[i]) begin
+      if (env.markers[i].desc.sf_seq == 2 && env.markers[i].desc.slot_type == SLOT_DATA)
+        data_seen++;
+    end
+    if (data_seen != N_DATA || sym_drops != 0)
+      fail($sformatf("%0d DATA markers of the kept superframe and %0d drops, expected %0d and 0",
+                     data_seen, sym_drops, N_DATA));
   endtask
 
   // EVM results around a failed header. The results of its superframe
@@ -425,7 +461,9 @@ module tb;
     if (env.lock_losts != 0 && env.hdr_oks == oks) fail("EVM result applied before its verdict");
     run_to(now + 5);
     if (env.hdr_oks == oks) fail("no passing header after the failed one");
-    if (env.lock_losts != 1 || first_state_cycle(ST_SEARCH, verdict_at) < 0)
+    // The verdict comes after the next sync was confirmed, so the run ends
+    // late and enters ACQUIRE rather than SEARCH
+    if (env.lock_losts != 1 || lock_lost_cycles.size() != 1 || lock_lost_cycles[0] < verdict_at)
       fail("a waiting EVM result was not applied at its header's verdict");
   endtask
 
@@ -514,7 +552,8 @@ module tb;
     start_scenario($sformatf("sync %0d cycles after an EVM loss", lag));
     eq_judged = 1;
     for (int k = 0; k < 3; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
-    run_to(floor_div8(e0) + 2 * SF_CYCLES + 600);
+    // Inside the next sync slot, before that sync is confirmed
+    run_to(floor_div8(e0) + 2 * SF_CYCLES - 200);
     if (vif.state != ST_TRACK) fail("not tracking before the loss");
     for (int i = 0; i < 4; i++) begin
       eq_send = 1;
@@ -652,13 +691,13 @@ module tb;
     p = e0 + 2 * SF_SAMPLES + 5 * 2304;
     run_to(floor_div8(p) + 10);
     if (vif.state != ST_TRACK) fail("not tracking before the loss");
-    for (int i = 0; i < 5; i++) begin
-      eq_send = 1;
-      eq_loss = 1;
-      step();
-    end
+    // An EVM loss here would come after the next sync was confirmed and keep
+    // that superframe, so a disable cuts it instead
+    vif.cfg.enable = 1'b0;
+    repeat (5) step();
+    vif.cfg.enable = 1'b1;
     run_to(now + 200);
-    if (env.lock_losts != 1) fail("EVM loss did not drop lock");
+    if (env.lock_losts != 1) fail("the disable did not drop lock");
     data_seen = 0;
     foreach (env.markers[i]) begin
       if (env.markers[i].desc.sf_seq == 2 && env.markers[i].desc.slot_type == SLOT_DATA)
@@ -814,6 +853,7 @@ module tb;
     prefix_off(-1);
     far_sync();
     evm_loss();
+    evm_loss_late();
     evm_failed_header();
     loss_beside_data();
     watchdog();
