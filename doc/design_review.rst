@@ -303,33 +303,28 @@ midamble.
        1.05 samples.
      - ``top_restart_drift``
    * - DR-22
-     - A slip inside the CE window. From about 450 samples into the window
-       (250 with smoothing off) the header's pilots show it, the header is
-       erased and fails, and the superframe is dropped and counted. Earlier
-       the header passes, and the data leave unerased at -18 to -12 dB EVM
-       in design and model alike. The model decoded a header that its own
-       pilots had erased, so the two differed on the middle of the window.
-     - medium (data degraded, soft bits pessimistic)
-     - The slip's interference enters the CE symbol's noise variance, so
-       the soft bits of such a superframe predict 3.5 to 8 times more wrong
-       signs than occur (1.5 to 2 times with smoothing off), which the tests
-       now require. The model fails an erased header, as the design does
-       (section 3.3). A header whose own pilots show the slip is kept
-       (DR-17). When its CRC fails all the same, the superframe's data
-       symbols are left out of the EVM-loss count, so a dropped superframe
-       no longer returns the receiver to search. Their EVM results wait
-       for the header's verdict, which reaches the frame controller after
-       the first data symbol's result.
-     - ``top_slip_in_ce``, ``top_slip_in_ce_edge`` and
-       ``top_slip_in_ce_sweep`` (slip place and direction by seed across the
-       whole window, 11 seeds in ``make test`` and 66 in ``make test-long``).
-       In each, the slipped superframe's unerased soft bits may carry no
-       more wrong signs than their magnitudes predict, plus 20.
-       ``top_slip_in_ce_lost`` (seed 35) keeps lock, and ``ctrl_recovery``
-       sends results around a failed header and ahead of a verdict. Seed 16
-       of the sweep, and seeds 29 and 66 of ``make test-long``, fail (see the
-       known issues); on seed 29 the next superframe is lost, so a rule for a
-       CE symbol taken across a slip is still needed.
+     - A slip inside the CE window. The channel estimate mixes both
+       timings, and every later symbol measured against it shows a fraction
+       of a sample. On seed 29 of the sweep (896 samples in) the header
+       passed, the data reported slips that were not real with a saturated
+       pilot EVM, and the EVM-loss verdict came after the next sync and lost
+       that superframe. On seed 16 (448 samples in) the header's CRC decided
+       on copies that summed near zero, so design and model disagreed. On
+       seed 66 (2,040 samples in) the header showed a clean slip and the
+       data left with 5,607 wrong signs against 4,650 predicted.
+     - high (next intact superframe lost)
+     - A header whose pilots show a slip or a quarter-sample residual gives
+       up the channel. The superframe's later symbols are erased, report no
+       slip, hold both loops and stay out of the EVM-loss count, and the
+       store is lost until the next CE. A slipped header is kept only when
+       its moved EVM passes the erasure threshold, so a header near the slip
+       bound fails on either side of it and moves no window (section 5.8).
+       Model figures: moved EVM 1.80 on seed 29, 0.0046 on seed 66.
+     - ``top_slip_in_ce_sweep`` (66 seeds in ``make test-long``, the seeds
+       file in ``make test``), ``top_slip_in_ce``, ``top_slip_in_ce_edge``,
+       ``top_slip_in_ce_lost``, ``top_slip_in_header`` (slip before the
+       header window, header kept), ``ch_eq`` (slipped header against the
+       erasure threshold)
    * - DR-23
      - A -1 lane-wrap move at the first DATA slot after a midamble pair
        leaves the FFT output buffer 5 cycles to spare, not 6.
@@ -623,3 +618,18 @@ next table.
      - low
      - It neither counts nor restarts the count.
      - ``ctrl_recovery``
+   * - DR-45
+     - The last three or four data symbols' EVM results reach the frame
+       controller after the next superframe's sync slot has begun. An
+       EVM-loss run completed then passed through LOST and SEARCH and
+       abandoned the next superframe, whose sync had been confirmed on
+       time.
+     - high (next intact superframe lost)
+     - A run completed by a result of an earlier superframe after the sync
+       of the one being created was confirmed, re-timed or taken as far
+       off enters ACQUIRE on that superframe, counts the lost lock and
+       discards the older results still on their way (section 8). The
+       controller proof checks that this verdict enters ACQUIRE and that
+       every other loss still reaches SEARCH within 16 cycles.
+     - ``top_evm_loss_late`` (seeds 1 to 4), ``ctrl_recovery`` (late EVM
+       loss), ``make formal`` (``ctrl_return``, depth 24)
