@@ -46,6 +46,8 @@ Port                    Dir    Use
 ``ch_eq_status``        in     ``ch_status_t``: pair descriptor and slip
 ``eq_timing``           out    ``timing_t``: published loop state, ``valid``
                                asserted for one cycle per publication
+``eq_ch_ce_lost``       out    One-cycle pulse at the decision of a header
+                               that gives up its superframe's channel
 ======================  =====  ================================================
 
 2. Equalization
@@ -202,21 +204,25 @@ The decisions are given in the next table.
 Result           Rule
 ===============  ============================================================
 pilots_short     n below ``cfg.min_pilots``, or n = 0
-evm_erase        EVM above ``cfg.evm_erase``, not short, and not a
-                 header with a slip of its own
+evm_erase        EVM above ``cfg.evm_erase`` and not short, or for a header
+                 with a slip of its own the moved EVM above it
 evm_loss         EVM above ``cfg.evm_loss`` and not short
 epoch erase      a slip was recorded for the symbol's sf_seq and epoch
+lost erase       a header of the symbol's sf_seq gave up the channel
 slip             +1 when the slope is below -320, -1 above 320, else 0,
-                 never when short or epoch-erased
+                 never when short, epoch-erased or lost-erased, and 0 for a
+                 header whose moved EVM fails
 jump             \|e\| above a quarter sample with ``timing_enable`` high,
-                 not short, not epoch-erased and no slip
-erase            channel-stream erase, short, evm_erase, epoch erase, a
-                 slip in a data symbol, or a jump
-phase removed    theta, the moved theta of a header with its own slip
-                 while ``timing_enable`` is high, or 0 when short
+                 not short, not epoch- or lost-erased and no slip, or a
+                 header whose slip was dropped for its moved EVM
+channel lost     a header with a slip or a jump, before either is dropped
+erase            channel-stream erase, short, evm_erase, epoch erase, lost
+                 erase, a slip in a data symbol, or a jump
+phase removed    theta, the moved theta of a kept header with its own
+                 slip while ``timing_enable`` is high, or 0 when short
 timing update    not erased, or a slip
-evm_none         channel-stream erase, short or epoch erase, reported so
-                 that the frame controller leaves the symbol out of the
+evm_none         channel-stream erase, short, epoch or lost erase, reported
+                 so that the frame controller leaves the symbol out of the
                  EVM-loss count
 ===============  ============================================================
 
@@ -233,6 +239,22 @@ two sums, a negative slope being a slip of +1, and one ``amr_cordic_vec``
 gives its angle two cycles before the decision. The angle is used only for
 a header with its own slip while ``timing_enable`` is high. The header's
 data tones take the updated tau like any updated symbol.
+
+The header is kept only when its moved EVM passes ``cfg.evm_erase``. The
+CORDIC magnitude of the chosen sum gives 2 \|S'\| in Q26 after the same
+shifts as the plain statistics, and ``amr_eq_pilot`` holds the pilot power
+plus count, sum \|z\|^2 + n, from its own sums. The threshold times n is
+taken from that power one cycle ahead, so the decision is one comparison,
+registered one cycle before the symbol's other results. With
+``timing_enable`` low the plain EVM decides. The 10-bit turns leave the
+moved magnitude within about 2^-9 of the exact one.
+
+A header with a slip or a jump gives up the channel of its superframe. The
+block records the header's sf_seq, erases every later symbol of it (lost
+erase) and pulses ``eq_ch_ce_lost``, so that the channel estimator marks
+its store lost. The record is cleared by the decision of a symbol of
+another superframe. Symbols already past the channel estimator when the
+store is lost are covered by the record, later ones arrive erased.
 
 A one-sample slip turns neighbouring pilots by 20 / 2,048 turn, 640 in the
 slope's units. A window one sample early gives a negative slope and a slip

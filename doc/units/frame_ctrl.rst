@@ -220,6 +220,9 @@ HOLDOVER                               passed since the acquisition
 hdr_fail_max failed headers in a row   LOST
 evm_loss_count data symbols with       LOST
 ``evm_loss`` in a row (section 4.1)
+The same, completed by a result of an  ACQUIRE, ``lock_lost`` pulse
+earlier superframe after the sync of
+the one being created was timed
 watchdog cycles without progress       LOST, ``watchdog`` pulse
 ``cfg.enable`` low                     LOST
 LOST                                   SEARCH in the next cycle
@@ -245,6 +248,18 @@ waiting passes in the cycle after the status, as before. Others wait in
 a queue of four in arrival order. While ``hdr_fail_max`` is above 0, a
 result of a failed header leaves the queue without reaching the counter.
 The queue is cleared whenever lock is not held.
+
+The EVM-loss verdict is late when the result that completes the run
+belongs to a superframe other than the one being created and that
+superframe's sync was confirmed, re-timed or taken as far off since its
+SYNC slot was created (``sync_timed_q``, cleared at each SYNC slot and
+whenever lock is not held). A late verdict enters ACQUIRE instead of LOST
+and restarts the holdover, header-failure and EVM-loss counts, while the
+watchdog and the passing-set flag run on. In the next cycle
+``amr_ctrl_evm`` clears its queue and sets a floor at the superframe being
+created, and results of older superframes that arrive later are dropped.
+The floor is released by the first result at or past it, so that sf_seq
+can wrap.
 
 5. Slip
 =======

@@ -18,7 +18,9 @@ module amr_channel_est_checker
     input logic                            ce_start,
     input logic                            noise_publish,
     input logic                            residual_done,
-    input logic                            sigma_ready
+    input logic                            sigma_ready,
+    input logic                            eq_ch_ce_lost,
+    input logic                            ce_valid
 );
 
   // ==========================================================================
@@ -98,6 +100,19 @@ module amr_channel_est_checker
   a_sigma_before_residual :
   assert property (@(posedge clk) disable iff (!rst_n) residual_done |-> sigma_ready);
 
+  // ==========================================================================
+  // Channel given up at a header
+  // ==========================================================================
+
+  // The loss waits at most for the end of the symbol in progress, and only a
+  // CE symbol that starts meanwhile can cancel it.
+  a_header_loss_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eq_ch_ce_lost |-> ##[1:TONE_BEATS + 2] !ce_valid || ce_start);
+
+  c_header_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) eq_ch_ce_lost && ce_valid);
+
 endmodule
 
 bind amr_channel_est amr_channel_est_checker u_checker (
@@ -114,5 +129,7 @@ bind amr_channel_est amr_channel_est_checker u_checker (
     .ce_start     (ce_start),
     .noise_publish(noise_publish),
     .residual_done(u_noise.res_done_q),
-    .sigma_ready  (u_noise.sigma_ready_q)
+    .sigma_ready  (u_noise.sigma_ready_q),
+    .eq_ch_ce_lost(eq_ch_ce_lost),
+    .ce_valid     (ce_valid_q)
 );

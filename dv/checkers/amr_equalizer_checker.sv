@@ -17,6 +17,7 @@ module amr_equalizer_checker
     input logic       eq_ctrl_valid,
     input eq_status_t eq_ctrl_status,
     input timing_t    eq_timing,
+    input logic       eq_ch_ce_lost,
     input logic       moved_valid,
     input logic       stat_valid
 );
@@ -71,10 +72,46 @@ module amr_equalizer_checker
   logic                must_erase;
   bit                  must_erase_queue[$];
 
-  // A header keeps its own slip.
+  // A header keeps its own slip. After a header gave up the channel every
+  // later symbol of its superframe is erased.
+  logic                lost_seen_q;
+  logic [SF_SEQ_W-1:0] lost_sf_q;
+  logic                lost_match;
+
+  assign lost_match = lost_seen_q && eq_ctrl_status.desc.sf_seq == lost_sf_q;
   assign must_erase = (eq_ctrl_status.slip != '0 && eq_ctrl_status.desc.slot_type != SLOT_HDR) ||
       (slip_seen_q && eq_ctrl_status.desc.sf_seq == slip_sf_q &&
-       eq_ctrl_status.desc.epoch == slip_epoch_q);
+       eq_ctrl_status.desc.epoch == slip_epoch_q) || lost_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_seen_q <= 1'b0;
+      lost_sf_q   <= '0;
+    end else if (eq_ch_ce_lost) begin
+      lost_seen_q <= 1'b1;
+      lost_sf_q   <= eq_ctrl_status.desc.sf_seq;
+    end else if (eq_ctrl_valid && !lost_match) begin
+      lost_seen_q <= 1'b0;
+    end
+  end
+
+  // The channel is given up only at a header's decision, and a symbol of a
+  // superframe whose channel was given up reports no slip and no EVM of its
+  // own.
+  a_lost_at_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eq_ch_ce_lost |-> eq_ctrl_valid && eq_ctrl_status.desc.slot_type == SLOT_HDR);
+
+  a_lost_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eq_ctrl_valid && lost_match |-> eq_ctrl_status.slip == '0 && eq_ctrl_status.evm_none);
+
+  c_channel_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) eq_ch_ce_lost);
+
+  c_header_slip_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      eq_ch_ce_lost && eq_ctrl_status.slip == '0 && eq_ctrl_status.evm_erase);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
