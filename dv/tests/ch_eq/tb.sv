@@ -1121,6 +1121,17 @@ module tb;
     wait_idle();
     cfg.evm_erase = 16'hFFFF;
 
+    // The same header under a tight erasure threshold is erased and reports
+    // no slip. It still gives up the channel of its superframe.
+    sf_seq++;
+    send_ce(1'b0);
+    cfg.evm_erase = 16'd10;
+    slip_samples  = 1;
+    send_data(SLOT_HDR, 0, E_CE, 0.05, 1'b0);
+    slip_samples = 0;
+    wait_idle();
+    cfg.evm_erase = 16'hFFFF;
+
     // Band-edge tones against the exact channel over 48 CE symbols, in
     // units of the least-squares noise 2 sigma^2
     edge_watch = 1'b1;
