@@ -331,6 +331,9 @@ symbol. It runs, with the symbols back to back:
 - a group of tones faded at the CE that returns at a midamble above half
   the estimate's range, placed so that neither the group nor the two
   tones on each side that the smoother mixes it into hold a pilot;
+- a header one sample late with the timing loop off, kept with its slip
+  under a loose erasure threshold and erased without one under a tight
+  threshold, each giving up the stored channel;
 - 48 CE symbols that measure the stored edge tones against the exact
   channel (section 2.2).
 

@@ -393,12 +393,15 @@ Test                  Checks
                       30 % erasures, bit errors and field mismatches. Verdict
                       and latency against a model with its own table CRC.
 ``ctrl_recovery``     Rejected first estimate, holdover to LOST, a sync up to
-                      one prefix off, a far-off sync, EVM loss, watchdog, reset
+                      one prefix off, a far-off sync, EVM loss inside the next
+                      sync slot (SEARCH), a late EVM loss after the next sync
+                      was confirmed (ACQUIRE on that superframe, no LOST or
+                      SEARCH, all its DATA slots framed), watchdog, reset
                       in mid-traffic with a sync in the first cycle after it,
                       header failures, a rejected estimate while tracking, a
                       sync reported while the state passes through LOST, the
                       two-sample tolerance, slips inside and outside a pair,
-                      a slip reported by an older superframe, an EVM loss
+                      a slip reported by an older superframe, a disable
                       beside a DATA slot whose marker waits, which must count
                       one drop, slips from both reporters across epochs, and
                       FFT window drops: a CE and a header window dropped in
@@ -412,7 +415,8 @@ Test                  Checks
                       passed, and around a failed header, whose results
                       must neither count nor restart the count. A result
                       sent before its own header's verdict must take
-                      effect only after it.
+                      effect only after it. With N_data of 3 that verdict
+                      comes after the next sync, so the run ends late.
 ``ctrl_account``      ``amr_ctrl_account`` alone with stand-ins: random framed
                       symbols that arrive, are lost by one of four reporters
                       or are in flight at random soft resets, with random
