@@ -42,6 +42,7 @@ module amr_equalizer
   localparam int unsigned MOVED_W = EVM_SUM_W + 2;
   localparam int unsigned MAG_SHIFT = 14;
   localparam int unsigned EVM_DROP = 10;
+  localparam int unsigned LIMIT_W = COUNT_W + EVM_W;
 
   // Data beats wait here until their symbol's pilot results and ramp are
   // known.
@@ -325,12 +326,16 @@ module amr_equalizer
   // Moved EVM against the erasure threshold. Over the valid pilots,
   // sum |z'|^2 - 2 |S'| + n exceeds n times the threshold, with |z'| = |z|,
   // so the pilot power of the plain statistics serves, in Q26.
+  // The power holds from the pilot sums to the next symbol's, long before
+  // the moved magnitude, so both terms run freely.
+  logic        [LIMIT_W-1:0] moved_limit_q;
   logic signed [MOVED_W-1:0] moved_base_q;
   logic signed [MOVED_W-1:0] moved_twice;
   logic                      moved_over_q;
 
   always_ff @(posedge clk) begin
-    moved_base_q <= MOVED_W'(power_sum) - (MOVED_W'(power_count * cfg.evm_erase) << EVM_DROP);
+    moved_limit_q <= LIMIT_W'(power_count) * LIMIT_W'(cfg.evm_erase);
+    moved_base_q  <= MOVED_W'(power_sum) - (MOVED_W'(moved_limit_q) << EVM_DROP);
   end
 
   assign moved_twice = MOVED_W'(moved_mag) <<< (moved_shift + MOVED_SHIFT_W'(MAG_SHIFT));
