@@ -292,7 +292,8 @@ error variance after equalization,
 Here H is the stored channel estimate of the tone, sigma_n^2 the noise
 variance of section 5.7, v(k) = sigma_n^2 + e(k) the noise variance plus
 the error variance e(k) of the channel estimate itself (section 5.7), and f
-the symbol's noise factor (section 5.8), which is 1 for the header. A
+the symbol's noise factor (section 5.8), which is 1 for the header. A data
+tone just beside the DC guard takes twice this sigma^2 (section 5.9). A
 positive LLR favours bit 0. The output
 is round(L x llr_scale / 16) saturated to -31 to +31, in 6-bit two's
 complement. The value -32 is never sent.
@@ -603,6 +604,29 @@ tones inward of it, which is exact for a channel linear in k and keeps 0.60
 of the least-squares noise power (the 5-tap filter keeps 0.22). With
 smoothing disabled every tone keeps its least-squares value.
 
+The DC guard of section 5.9 is kept out of the smoothing in the same way as
+the DC gap. Its tones hold the DC residual in their least-squares values,
+and the 5-tap filter would pass 1/16 of a tone's residual power to each
+neighbour and 1/64 to the next. With the P_DC of 1.14 sigma_n^2 of section
+5.9 on one tone, that adds 0.071 sigma_n^2 to the estimate error of each
+tone beside the guard, against 0.22 sigma_n^2 from its own noise, and with
+the 200 sigma_n^2 that a sync-slot mean can leave it adds 12.5 sigma_n^2.
+For the CE symbol the guard band B is the set of tones with
+\|k - k_0\| <= G, with k_0 formed as in section 5.9 from the eps_hat of the
+set that derotated the CE symbol, and G the value of ``DC_GUARD`` when the
+CE symbol reaches the channel estimator. B is latched with the smoothing
+choice and holds for every midamble refresh until the next CE symbol.
+
+Each half is split at B into runs of consecutive tones outside B. In a run
+of at least five tones the first and the last tone take the one-sided
+filter over themselves and the four tones inward of the run, the second and
+the second-last take (1 2 1) / 4, and the others the 5-tap filter. The tones
+of a shorter run and the tones inside B keep their least-squares values. A
+half that B does not reach is one run, with the filters given above. For
+example, k_0 = 3 with G = 1 leaves k = 1 as a run of one tone, unsmoothed,
+and k = 5 takes the one-sided filter over k = 5 to 9 and k = 6 takes
+(1 2 1) / 4.
+
 The smoother assumes that the channel varies slowly across tones. A path
 tau samples after the one that the window is timed on turns by
 2 pi tau / 2,048 a tone, and the 5-tap smoother passes it with a gain of
@@ -655,8 +679,9 @@ Estimate error. The error variance of each tone's stored estimate is
    e(k) = c(k) sigma_n^2 + D            with smoothing,
 
 where c(k) is the share of white noise that the tone's filter keeps: 0.22
-for \|k\| = 3 to 558, 0.375 for \|k\| = 2 and 559, and 0.60 for \|k\| = 1
-and 560. D is the smoother's distortion, measured on the same CE symbol in
+for the 5-tap filter, 0.375 for (1 2 1) / 4 and 0.60 for the one-sided
+filter. A tone that keeps its least-squares value under smoothing (inside
+the guard band or in a run shorter than five) has e(k) = sigma_n^2. D is the smoother's distortion, measured on the same CE symbol in
 groups of 16 adjacent tones (\|k\| = 1 to 16, 17 to 32 and so on in each
 half), because it follows the channel's own shape
 across the band. A group's residual r_g is the mean squared difference
@@ -665,7 +690,11 @@ between the least-squares and the 5-tap smoothed values over its tones with
 others), divided by 46/64, and D = max(0, r_g - sigma_n^2) x 46/64 for
 every tone of the group, except that tones
 \|k\| = 1 and 560 take 1.6 times their group's D, because the edge filter
-passes a late path's error up to 1.56 times as strongly. The figures
+passes a late path's error up to 1.56 times as strongly. Every other tone
+that takes the one-sided filter, which is beside the guard band, takes 2
+times its group's D.
+The residuals r and r_g are taken from the 5-tap values over the same tones
+whatever the guard band. The figures
 sigma_n^2, D and the choice are set by the CE symbol and hold until the
 next one. They are carried to the equalizer with every tone (section 4.4).
 
@@ -832,15 +861,49 @@ the output buffer. LLRs round half away from zero. Symbols of a superframe
 whose estimate was rejected are not erased for that reason alone and carry
 only the ``est_rejected`` bit.
 
-Every LLR of a data tone with \|k\| <= ``DC_GUARD`` (6 after reset) leaves
-erased, in data symbols only. The DC offset that the input conditioning
-leaves is moved by the derotation to -eps subcarriers, anywhere within
-±4.5 of DC, and at offsets where the sync-slot mean takes up part of the
-sync (section 5.1) it lands on the nearest tone with up to 200 times that
-tone's noise variance. Its soft bits would then be confidently wrong. The
-default covers the whole offset range with one tone to spare on each side,
-at a cost of 12 of the 1,064 data tones. The header keeps these tones,
-because its CRC protects it.
+DC guard. The DC offset that the input conditioning leaves (section 5.1)
+is a constant at the converter, which the derotation moves to -eps
+subcarriers. Over one FFT window it puts the share
+sin^2(pi d) / (pi d)^2 of its power P_DC on tone k, where d = k + eps is
+the tone's distance from -eps, so it falls on the tone nearest -eps and,
+at a fractional offset, leaks onto the tones beside it. Its soft bits would
+be confidently wrong, so the data tones near -eps leave erased.
+
+The guard's centre k_0 is the tone nearest -eps_hat,
+
+   k_0 = floor(-eps_hat + 1/2),
+
+where eps_hat is the offset (whole and fractional part, in the 2^-12
+subcarrier units of the EST_EPS register) of the estimator set that
+derotated the symbol, which is the set that its ``coef_id`` names (section
+5.4). Before the first set is taken after reset, eps_hat is 0. A rejected
+estimate keeps the set and so the centre. With G the value of ``DC_GUARD``
+taken at the first beat of the superframe's header, every LLR of a data
+tone with \|k - k_0\| <= G leaves erased, in data symbols only. The guard
+erases at most 2G + 1 data tones, fewer where it covers k = 0, which is not
+a tone, or a pilot. Pilots and the header keep their tones, because the
+pilots are not demapped and the header's CRC protects it. For example,
+eps_hat = +2.5 gives k_0 = -2, and eps_hat = -2.5 gives k_0 = 3. With G = 1
+these erase k = -3 to -1 and k = 2 to 4.
+
+A data tone with \|k - k_0\| = G + 1 is beside the guard. Its soft bits are
+formed with twice the sigma^2 of section 4.4, which is done by subtracting 1
+from the exponent of its SNR field. A field whose exponent is already 0
+keeps its value.
+
+A tone outside the guard lies at least G + 1/2 from -eps_hat, so its
+residual is at most P_DC / (pi^2 (G + 1/2)^2), which is 0.405 P_DC at
+G = 0, 0.045 P_DC at G = 1 and 0.016 P_DC at G = 2. With P_DC given in
+units of the tone's noise variance sigma_n^2 (section 5.7), the reset value
+of ``DC_GUARD`` is the smallest G for which this bound is at most 1 at every
+offset from -4.5 to +4.5. G = 0 holds up to P_DC = 2.47, G = 1 up to 22.2
+and G = 2 up to 61.7. The DC estimate of section 5.1 leaves P_DC = 1.14 from
+noise alone (2,048 / 1,792, the window's share of a tone's noise), and more
+at offsets where the sync leaks into the mean. The reset value is 1, which
+erases at most 3 of the 1,064 data tones. A tone beside the guard then
+carries at most sigma_n^2 of residual, which the doubled sigma^2 covers
+because f v(k) is at least sigma_n^2. The next tone out carries at most
+P_DC / (pi^2 (G + 3/2)^2), 0.016 P_DC at G = 1, and is not treated.
 
 The output buffer holds four symbols. A symbol that cannot be taken whole
 when its first beat arrives is dropped whole and counted. No partial symbol
