@@ -4,6 +4,7 @@
 
 module amr_demapper
   import amr_pkg::*;
+  import amr_guard_pkg::*;
 (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -12,6 +13,9 @@ module amr_demapper
     input  eq_beat_t                       eq_dmp_beat,
     input  logic                           ctrl_dmp_verdict_valid,
     input  hdr_verdict_t                   ctrl_dmp_verdict,
+    input  logic                           ctrl_dmp_set_valid,
+    input  logic         [            1:0] ctrl_dmp_set_id,
+    input  logic signed  [      EPS_W-1:0] ctrl_dmp_eps_hat,
     output logic                           dmp_ctrl_hdr_valid,
     output hdr_llr_t                       dmp_ctrl_hdr,
     output logic                           dmp_obuf_valid,
@@ -24,6 +28,7 @@ module amr_demapper
   localparam int unsigned LLR_LATENCY = 9;
   localparam int unsigned INDEX_W = 11;
   localparam int unsigned DATA_DELAY = 8;
+  localparam int unsigned SNR_MANT_W = SNR_W - WEIGHT_EXP_W;
 
   typedef struct packed {
     logic                      valid;
@@ -55,21 +60,65 @@ module amr_demapper
   end
 
   // ==========================================================================
+  // DC guard
+  // ==========================================================================
+
+  // The set that derotated a symbol is found by its number, as in the
+  // channel estimator. The half-width is taken with the header, so that it
+  // holds for the whole superframe whatever the register shadow does.
+  centre_t                      centre_table_q[SET_IDS];
+  logic    [    DC_GUARD_W-1:0] half_width_q;
+  centre_t                      in_centre;
+  logic                         in_header;
+  logic                         in_data;
+  logic    [TONES_PER_BEAT-1:0] in_guard;
+  logic    [TONES_PER_BEAT-1:0] in_beside;
+
+  assign in_header = eq_dmp_beat.desc.slot_type == SLOT_HDR;
+  assign in_data   = eq_dmp_beat.desc.slot_type == SLOT_DATA;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < SET_IDS; i++) begin
+        centre_table_q[i] <= '0;
+      end
+    end else if (ctrl_dmp_set_valid) begin
+      centre_table_q[ctrl_dmp_set_id] <= guard_centre(ctrl_dmp_eps_hat);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_width_q <= '0;
+    end else if (eq_dmp_valid && in_header && eq_dmp_beat.first) begin
+      half_width_q <= cfg.dc_guard;
+    end
+  end
+
+  assign in_centre = centre_table_q[eq_dmp_beat.desc.coef_id];
+
+  for (genvar tone = 0; tone < TONES_PER_BEAT; tone++) begin : g_guard
+    bound_t distance;
+    bound_t distance_abs;
+    assign distance = bound_t'($signed(eq_dmp_beat.k[tone])) - bound_t'(in_centre);
+    assign distance_abs = distance[BOUND_W-1] ? -distance : distance;
+    assign in_guard[tone] = distance_abs <= bound_t'(half_width_q);
+    assign in_beside[tone] = distance_abs == bound_t'(half_width_q) + bound_t'(1);
+  end
+
+  // ==========================================================================
   // Data delay
   // ==========================================================================
 
   // The verdict comes up to 8 cycles after the last header soft bit leaves,
   // which is later than the first data tone arrives. Data beats wait here
   // and header beats pass straight on.
-  logic                      in_header;
-  logic                      in_data;
-  logic     [DATA_DELAY-1:0] data_valid_q;
-  eq_beat_t [DATA_DELAY-1:0] data_beat_q;
-  logic                      beat_valid;
-  eq_beat_t                  beat;
-
-  assign in_header = eq_dmp_beat.desc.slot_type == SLOT_HDR;
-  assign in_data   = eq_dmp_beat.desc.slot_type == SLOT_DATA;
+  logic     [DATA_DELAY-1:0]                     data_valid_q;
+  eq_beat_t [DATA_DELAY-1:0]                     data_beat_q;
+  logic     [DATA_DELAY-1:0][TONES_PER_BEAT-1:0] data_guard_q;
+  logic     [DATA_DELAY-1:0][TONES_PER_BEAT-1:0] data_beside_q;
+  logic                                          beat_valid;
+  eq_beat_t                                      beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,7 +129,9 @@ module amr_demapper
   end
 
   always_ff @(posedge clk) begin
-    data_beat_q <= {data_beat_q[DATA_DELAY-2:0], eq_dmp_beat};
+    data_beat_q   <= {data_beat_q[DATA_DELAY-2:0], eq_dmp_beat};
+    data_guard_q  <= {data_guard_q[DATA_DELAY-2:0], in_guard};
+    data_beside_q <= {data_beside_q[DATA_DELAY-2:0], in_beside};
   end
 
   assign beat_valid = (eq_dmp_valid && in_header) || data_valid_q[DATA_DELAY-1];
@@ -90,28 +141,32 @@ module amr_demapper
   // Symbol decisions
   // ==========================================================================
 
-  logic                       header;
-  logic                       data_ok;
-  logic                       keep_q;
-  mod_e                       mod_q;
-  logic  [       INDEX_W-1:0] index_q;
-  logic                       keep;
-  mod_e                       modulation;
-  logic  [       INDEX_W-1:0] index;
-  logic                       sym_erased;
-  logic  [TONES_PER_BEAT-1:0] near_dc;
-  side_t                      side_in;
+  logic                                  header;
+  logic                                  data_ok;
+  logic                                  keep_q;
+  mod_e                                  mod_q;
+  logic  [       INDEX_W-1:0]            index_q;
+  logic                                  keep;
+  mod_e                                  modulation;
+  logic  [       INDEX_W-1:0]            index;
+  logic                                  sym_erased;
+  logic  [TONES_PER_BEAT-1:0]            near_dc;
+  logic  [TONES_PER_BEAT-1:0]            beside_dc;
+  logic  [TONES_PER_BEAT-1:0][SNR_W-1:0] snr;
+  side_t                                 side_in;
 
   assign header = !data_valid_q[DATA_DELAY-1];
 
-  // Data tones that the DC residual can reach, wherever the carrier offset
-  // puts it, leave erased
+  // Data tones at the DC residual leave erased, and the tones beside them
+  // take their soft bits at half the weight.
   for (genvar tone = 0; tone < TONES_PER_BEAT; tone++) begin : g_near_dc
-    logic signed [TONE_IDX_W-1:0] k;
-    logic        [TONE_IDX_W-1:0] k_abs;
-    assign k = beat.k[tone];
-    assign k_abs = k[TONE_IDX_W-1] ? TONE_IDX_W'(-k) : TONE_IDX_W'(k);
-    assign near_dc[tone] = !header && (k_abs <= TONE_IDX_W'(cfg.dc_guard));
+    logic [SNR_W-SNR_MANT_W-1:0] exponent;
+    assign near_dc[tone] = !header && data_guard_q[DATA_DELAY-1][tone];
+    assign beside_dc[tone] = !header && data_beside_q[DATA_DELAY-1][tone];
+    assign exponent = beat.snr[tone][SNR_W-1:SNR_MANT_W];
+    assign snr[tone][SNR_MANT_W-1:0] = beat.snr[tone][SNR_MANT_W-1:0];
+    assign snr[tone][SNR_W-1:SNR_MANT_W] = (beside_dc[tone] && exponent != '0) ?
+        exponent - 1'b1 : exponent;
   end
 
   // Data symbols go out only under a passing verdict for their superframe.
@@ -158,7 +213,7 @@ module amr_demapper
   // Pilots never reach the demapper, and the header length is checked by
   // the frame controller.
   logic unused_inputs;
-  assign unused_inputs = ^{beat.pilot, verdict_q.n_data};
+  assign unused_inputs = ^{beat.pilot, beat.k, verdict_q.n_data};
 
   // ==========================================================================
   // Soft bits, one lane per tone
@@ -173,7 +228,7 @@ module amr_demapper
         .clk          (clk),
         .in_valid     (side_in.valid),
         .in_y         (beat.tone[tone]),
-        .in_snr       (beat.snr[tone]),
+        .in_snr       (snr[tone]),
         .in_modulation(modulation),
         .in_scale     (cfg.llr_scale),
         .out_llr      (llr[tone])

@@ -91,6 +91,7 @@ package dmp_llr_pkg;
     rand bit                           desc_erase;
     rand bit                           est_rejected;
     rand int unsigned                  erase_permille;
+    bit               [           1:0] coef_id;
     bit               [  SF_SEQ_W-1:0] sf_seq;
     bit               [DATA_IDX_W-1:0] data_index;
     cplx_t                             tone           [DATA_TONES];
@@ -166,6 +167,9 @@ module tb;
   eq_beat_t                       eq_dmp_beat;
   logic                           ctrl_dmp_verdict_valid;
   hdr_verdict_t                   ctrl_dmp_verdict;
+  logic                           ctrl_dmp_set_valid;
+  logic         [            1:0] ctrl_dmp_set_id;
+  logic signed  [      EPS_W-1:0] ctrl_dmp_eps_hat;
   logic                           dmp_ctrl_hdr_valid;
   hdr_llr_t                       dmp_ctrl_hdr;
   logic                           dmp_obuf_valid;
@@ -222,8 +226,22 @@ module tb;
     end
   end
 
-  function automatic bit near_dc(int d, int guard);
-    return ((data_k[d] < 0) ? -data_k[d] : data_k[d]) <= guard;
+  // Offset of each coefficient set in 2^-12 subcarrier, 0 after reset
+  int set_eps[4] = '{0, 0, 0, 0};
+
+  function automatic int guard_centre(int eps);
+    return int'($floor(-real'(eps) / 4096.0 + 0.5));
+  endfunction
+
+  function automatic int centre_distance(int d, int centre);
+    int distance = data_k[d] - centre;
+    return (distance < 0) ? -distance : distance;
+  endfunction
+
+  // Twice the variance beside the guard is half the weight
+  function automatic logic [SNR_W-1:0] beside_snr(logic [SNR_W-1:0] snr);
+    if (snr[8:4] == 0) return snr;
+    return {snr[8:4] - 5'd1, snr[3:0]};
   endfunction
 
   function automatic void fail(string text);
@@ -257,12 +275,15 @@ module tb;
       e.info.est_rejected = sym.est_rejected;
       e.beats             = (DATA_TONES * bits + LLRS_PER_BEAT - 1) / LLRS_PER_BEAT;
       if (keep) begin
+        int centre = guard_centre(set_eps[sym.coef_id]);
         if (sym_erased) erased_expected++;
         for (int d = 0; d < DATA_TONES; d++) begin
-          tone_llrs(modulation, sym.tone[d].re / 8192.0, sym.tone[d].im / 8192.0, snr_value(
-                    sym.snr[d]), scale, llr);
+          int distance = centre_distance(d, centre);
+          logic [SNR_W-1:0] snr = (distance == guard + 1) ? beside_snr(sym.snr[d]) : sym.snr[d];
+          tone_llrs(modulation, sym.tone[d].re / 8192.0, sym.tone[d].im / 8192.0, snr_value(snr),
+                    scale, llr);
           for (int i = 0; i < bits; i++) begin
-            bit erased = sym.erase[d] || sym_erased || near_dc(d, guard);
+            bit erased = sym.erase[d] || sym_erased || distance <= guard;
             e.erase.push_back(erased);
             e.llr.push_back(erased ? 0 : llr[i]);
           end
@@ -387,6 +408,7 @@ module tb;
       eq_dmp_beat.desc.data_index   <= sym.data_index;
       eq_dmp_beat.desc.erase        <= sym.desc_erase;
       eq_dmp_beat.desc.est_rejected <= sym.est_rejected;
+      eq_dmp_beat.desc.coef_id      <= sym.coef_id;
       for (int l = 0; l < 4; l++) begin
         eq_dmp_beat.tone[l]  <= sym.tone[4*b+l];
         eq_dmp_beat.snr[l]   <= sym.snr[4*b+l];
@@ -398,6 +420,27 @@ module tb;
     eq_dmp_valid <= 1'b0;
     // Pilot beats of the next symbol leave a gap at the equalizer output
     repeat (14) @(posedge clk);
+  endtask
+
+  // Offsets from -4.5 to +4.5, with the halfway points between tones and
+  // the largest offsets drawn often
+  function automatic int draw_eps();
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return 2048 * $urandom_range(0, 18) - 18432;
+      1: return $urandom_range(0, 1) ? 18432 : -18432;
+      default: return $urandom_range(0, 36864) - 18432;
+    endcase
+  endfunction
+
+  task automatic arm_set(int id, int eps);
+    ctrl_dmp_set_valid <= 1'b1;
+    ctrl_dmp_set_id    <= 2'(id);
+    ctrl_dmp_eps_hat   <= EPS_W'(eps);
+    @(posedge clk);
+    ctrl_dmp_set_valid <= 1'b0;
+    set_eps[id] = eps;
   endtask
 
   // Locals of this block are declared automatic, so that their initial
@@ -413,6 +456,9 @@ module tb;
     eq_dmp_beat            = '0;
     ctrl_dmp_verdict_valid = 1'b0;
     ctrl_dmp_verdict       = '0;
+    ctrl_dmp_set_valid     = 1'b0;
+    ctrl_dmp_set_id        = '0;
+    ctrl_dmp_eps_hat       = '0;
     cfg                    = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -421,16 +467,25 @@ module tb;
     for (int sf = 0; sf < SUPERFRAMES; sf++) begin
       automatic mod_e modulation = mod_e'(sf % 6);
       automatic bit   ok = (sf % 5) != 3;
-      automatic int   data_symbols = 1 + $urandom_range(0, 1);
+      automatic int   data_symbols = 1 + $urandom_range(0, 2);
+      automatic int   guard = $urandom_range(0, 15);
+      automatic int   set_id = (sf + 1) % 4;
       cfg.llr_scale <= 8'(scales[$urandom_range(0, 5)]);
-      cfg.dc_guard  <= DC_GUARD_W'($urandom_range(0, 15));
+      cfg.dc_guard  <= DC_GUARD_W'(guard);
+      // The first superframe keeps the reset set
+      if (sf != 0) arm_set(set_id, draw_eps());
+      else set_id = 0;
       @(posedge clk);
 
       sym = new();
       if (!sym.randomize() with {header == 1;}) $fatal(1, "randomize failed");
       sym.sf_seq = 8'(sf + 3);
-      build_expect(sym, cfg.llr_scale, cfg.dc_guard, MOD_BPSK, 1'b1);
+      build_expect(sym, cfg.llr_scale, guard, MOD_BPSK, 1'b1);
       send_symbol(sym);
+
+      // A register write after the header leaves the superframe's guard as
+      // it was
+      cfg.dc_guard <= DC_GUARD_W'($urandom_range(0, 15));
 
       // Verdict up to 8 cycles after the last header soft bit, while the
       // first data symbol is already arriving
@@ -455,8 +510,22 @@ module tb;
         end
         sym.sf_seq     = 8'(sf + 3);
         sym.data_index = 10'(n);
-        build_expect(sym, cfg.llr_scale, cfg.dc_guard, modulation, ok);
-        send_symbol(sym);
+        sym.coef_id    = 2'(set_id);
+        build_expect(sym, cfg.llr_scale, guard, modulation, ok);
+        // A midamble set armed while this symbol is on its way, which the
+        // next symbol takes
+        if (n == 0 && data_symbols > 1) begin
+          fork
+            begin
+              repeat (20) @(posedge clk);
+              arm_set((set_id + 1) % 4, draw_eps());
+            end
+          join_none
+          send_symbol(sym);
+          set_id = (set_id + 1) % 4;
+        end else begin
+          send_symbol(sym);
+        end
       end
     end
 
