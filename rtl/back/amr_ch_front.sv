@@ -6,10 +6,12 @@ module amr_ch_front
   import amr_pkg::*;
   import amr_seq_pkg::*;
   import amr_ch_pkg::*;
+  import amr_guard_pkg::*;
 (
     input  logic                                        clk,
     input  logic                                        rst_n,
     input  logic                                        smooth_enable,
+    input  guard_band_t                                 smooth_guard,
     input  logic                                        fft_ch_valid,
     input  tone_beat_t                                  fft_ch_beat,
     input  sym_info_t                                   info,
@@ -317,6 +319,7 @@ module amr_ch_front
       .clk         (clk),
       .rst_n       (rst_n),
       .enable      (smooth_enable),
+      .guard       (smooth_guard),
       .in_valid    (derot_valid[0]),
       .in_active   (derot_side_q[ROT_LATENCY-1].active),
       .in_re       (derot_re),

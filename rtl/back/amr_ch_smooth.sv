@@ -4,6 +4,7 @@
 
 module amr_ch_smooth
   import amr_pkg::*;
+  import amr_guard_pkg::*;
 #(
     parameter int unsigned IN_W = 19,
     parameter int unsigned SIDE_W = 8,
@@ -14,6 +15,7 @@ module amr_ch_smooth
     input  logic                                        clk,
     input  logic                                        rst_n,
     input  logic                                        enable,
+    input  guard_band_t                                 guard,
     input  logic                                        in_valid,
     input  logic        [    TONE_IDX_W-1:0]            in_active,
     input  logic signed [TONES_PER_BEAT-1:0][ IN_W-1:0] in_re,
@@ -38,16 +40,17 @@ module amr_ch_smooth
   // Three-beat window
   // ==========================================================================
 
-  // The window shifts every cycle. Tones near an edge use shorter or
-  // one-sided filters that look only inward, so the outer beats are never
-  // needed across a symbol boundary or the DC gap.
-  logic signed [       WIN-1:0][IN_W-1:0] win_re_q;
-  logic signed [       WIN-1:0][IN_W-1:0] win_im_q;
-  logic        [           1:0]           win_valid_q;
-  logic        [TONE_IDX_W-1:0]           mid_active_q;
-  logic        [TONE_IDX_W-1:0]           new_active_q;
-  logic        [    SIDE_W-1:0]           mid_side_q;
-  logic        [    SIDE_W-1:0]           new_side_q;
+  // The window shifts every cycle. Tones near an edge or the guard band use
+  // shorter or one-sided filters that look only inward, so the outer beats
+  // are never needed across a symbol boundary, the DC gap or the band.
+  logic signed [           WIN-1:0][IN_W-1:0] win_re_q;
+  logic signed [           WIN-1:0][IN_W-1:0] win_im_q;
+  logic        [               1:0]           win_valid_q;
+  logic        [    TONE_IDX_W-1:0]           mid_active_q;
+  logic        [    TONE_IDX_W-1:0]           new_active_q;
+  logic        [        SIDE_W-1:0]           mid_side_q;
+  logic        [        SIDE_W-1:0]           new_side_q;
+  filter_e     [TONES_PER_BEAT-1:0]           mid_filter_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,6 +67,9 @@ module amr_ch_smooth
     mid_active_q <= new_active_q;
     new_side_q   <= in_side;
     mid_side_q   <= new_side_q;
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      mid_filter_q[l] <= tone_filter(active_tone(new_active_q + TONE_IDX_W'(l)), guard);
+    end
   end
 
   // ==========================================================================
@@ -103,6 +109,7 @@ module amr_ch_smooth
   sum_t [TONES_PER_BEAT-1:0] inner_im_s1;
   logic [TONES_PER_BEAT-1:0] edge_s1;
   logic [TONES_PER_BEAT-1:0] near_s1;
+  filter_e [TONES_PER_BEAT-1:0] filter_s1;
 
   // One-sided terms: 8 t0 + 4 t1, 2 (t0 + t1) and t2 - t4, with ti the
   // i-th tone inward of the edge
@@ -134,8 +141,10 @@ module amr_ch_smooth
       inner_re_s1[l] <= SUM_W'($signed(win_re_q[c-1])) + SUM_W'($signed(win_re_q[c+1]));
       inner_im_s1[l] <= SUM_W'($signed(win_im_q[c-1])) + SUM_W'($signed(win_im_q[c+1]));
 
-      // Inward is up in k at the first tone of a half, down at the last
-      if ((active == '0) || (active == TONE_IDX_W'(ACTIVE_MAX))) begin
+      filter_s1[l] <= mid_filter_q[l];
+
+      // Inward is up in k at the first tone of a run, down at the last
+      if (mid_filter_q[l] == FILTER_UP) begin
         lead_re_s1[l] <= (EDGE_W'($signed(
             win_re_q[c]
         )) <<< 3) + (EDGE_W'($signed(
@@ -173,18 +182,19 @@ module amr_ch_smooth
 
   // Stage 2: filter sums, weights (1 2 2 2 1) / 8, (1 2 1) / 4 and the
   // one-sided (10 6 3 0 -3) / 16
-  sum_t  [TONES_PER_BEAT-1:0] centre_re_s2;
-  sum_t  [TONES_PER_BEAT-1:0] centre_im_s2;
-  sum_t  [TONES_PER_BEAT-1:0] five_re_s2;
-  sum_t  [TONES_PER_BEAT-1:0] five_im_s2;
-  sum_t  [TONES_PER_BEAT-1:0] three_re_s2;
-  sum_t  [TONES_PER_BEAT-1:0] three_im_s2;
-  edge_t [TONES_PER_BEAT-1:0] side_re_s2;
-  edge_t [TONES_PER_BEAT-1:0] side_im_s2;
-  logic  [TONES_PER_BEAT-1:0] edge_s2;
-  logic  [TONES_PER_BEAT-1:0] near_s2;
-  logic  [    TONE_IDX_W-1:0] active_s2;
-  logic  [        SIDE_W-1:0] side_s2;
+  sum_t    [TONES_PER_BEAT-1:0] centre_re_s2;
+  sum_t    [TONES_PER_BEAT-1:0] centre_im_s2;
+  sum_t    [TONES_PER_BEAT-1:0] five_re_s2;
+  sum_t    [TONES_PER_BEAT-1:0] five_im_s2;
+  sum_t    [TONES_PER_BEAT-1:0] three_re_s2;
+  sum_t    [TONES_PER_BEAT-1:0] three_im_s2;
+  edge_t   [TONES_PER_BEAT-1:0] side_re_s2;
+  edge_t   [TONES_PER_BEAT-1:0] side_im_s2;
+  logic    [TONES_PER_BEAT-1:0] edge_s2;
+  logic    [TONES_PER_BEAT-1:0] near_s2;
+  filter_e [TONES_PER_BEAT-1:0] filter_s2;
+  logic    [    TONE_IDX_W-1:0] active_s2;
+  logic    [        SIDE_W-1:0] side_s2;
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
@@ -199,6 +209,7 @@ module amr_ch_smooth
     centre_im_s2 <= centre_im_s1;
     edge_s2      <= edge_s1;
     near_s2      <= near_s1;
+    filter_s2    <= filter_s1;
     active_s2    <= active_s1;
     side_s2      <= side_s1;
   end
@@ -213,13 +224,13 @@ module amr_ch_smooth
       out_err_re[l]   <= saturate_err(drop_fraction(centre_re_s2[l] - SUM_W'(five_re)));
       out_err_im[l]   <= saturate_err(drop_fraction(centre_im_s2[l] - SUM_W'(five_im)));
       out_interior[l] <= !edge_s2[l] && !near_s2[l];
-      if (!enable) begin
+      if (!enable || filter_s2[l] == FILTER_NONE) begin
         out_re[l] <= IN_W'(centre_re_s2[l]);
         out_im[l] <= IN_W'(centre_im_s2[l]);
-      end else if (edge_s2[l]) begin
+      end else if (filter_s2[l] == FILTER_UP || filter_s2[l] == FILTER_DOWN) begin
         out_re[l] <= round_edge(side_re_s2[l]);
         out_im[l] <= round_edge(side_im_s2[l]);
-      end else if (near_s2[l]) begin
+      end else if (filter_s2[l] == FILTER_NEAR) begin
         out_re[l] <= round_shift(three_re_s2[l], 2'd2);
         out_im[l] <= round_shift(three_im_s2[l], 2'd2);
       end else begin

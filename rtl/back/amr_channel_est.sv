@@ -5,25 +5,29 @@
 module amr_channel_est
   import amr_pkg::*;
   import amr_ch_pkg::*;
+  import amr_guard_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  cfg_eq_t                        cfg,
-    input  logic                           fft_ch_valid,
-    input  tone_beat_t                     fft_ch_beat,
-    input  timing_t                        eq_timing,
-    input  logic                           ctrl_ch_set_valid,
-    input  logic       [              1:0] ctrl_ch_set_id,
-    input  logic       [NOISE_RATIO_W-1:0] ctrl_ch_noise_ratio,
-    input  logic                           eq_ctrl_valid,
-    input  eq_status_t                     eq_ctrl_status,
-    output logic                           ch_eq_valid,
-    output ch_beat_t                       ch_eq_beat,
-    output logic                           ch_regs_corrected,
-    output logic                           ch_regs_uncorrectable,
-    output logic                           ch_regs_refresh_skipped,
-    output logic                           ch_status_valid,
-    output ch_status_t                     ch_status
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  cfg_eq_t                         cfg,
+    input  logic        [   DC_GUARD_W-1:0] cfg_dc_guard,
+    input  logic                            fft_ch_valid,
+    input  tone_beat_t                      fft_ch_beat,
+    input  timing_t                         eq_timing,
+    input  logic                            ctrl_ch_set_valid,
+    input  logic        [              1:0] ctrl_ch_set_id,
+    input  logic        [NOISE_RATIO_W-1:0] ctrl_ch_noise_ratio,
+    input  logic signed [        EPS_W-1:0] ctrl_ch_eps_hat,
+    input  logic                            eq_ctrl_valid,
+    input  eq_status_t                      eq_ctrl_status,
+    output logic                            ch_eq_valid,
+    output ch_beat_t                        ch_eq_beat,
+    output guard_band_t                     ch_eq_guard,
+    output logic                            ch_regs_corrected,
+    output logic                            ch_regs_uncorrectable,
+    output logic                            ch_regs_refresh_skipped,
+    output logic                            ch_status_valid,
+    output ch_status_t                      ch_status
 );
 
   // ==========================================================================
@@ -137,6 +141,37 @@ module amr_channel_est
   end
 
   // ==========================================================================
+  // DC guard band by coefficient set
+  // ==========================================================================
+
+  // The band of the CE symbol's own set is latched with the smoothing choice.
+  // The equalizer reads it for the data symbols that use this estimate. The
+  // next CE symbol cannot change it before they have left, because a sync
+  // slot and a pair lie between them.
+  centre_t     centre_table_q[SET_IDS];
+  guard_band_t guard_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < SET_IDS; i++) begin
+        centre_table_q[i] <= '0;
+      end
+    end else if (ctrl_ch_set_valid) begin
+      centre_table_q[ctrl_ch_set_id] <= guard_centre(ctrl_ch_eps_hat);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_q <= GUARD_NONE;
+    end else if (ce_start) begin
+      guard_q <= guard_band(centre_table_q[info.desc.coef_id], cfg_dc_guard);
+    end
+  end
+
+  assign ch_eq_guard = guard_q;
+
+  // ==========================================================================
   // Least squares, ramp removal and smoothing
   // ==========================================================================
 
@@ -154,6 +189,7 @@ module amr_channel_est
       .clk            (clk),
       .rst_n          (rst_n),
       .smooth_enable  (smooth_choice_q),
+      .smooth_guard   (guard_q),
       .fft_ch_valid   (fft_ch_valid),
       .fft_ch_beat    (fft_ch_beat),
       .info           (info),

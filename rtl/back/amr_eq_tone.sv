@@ -4,6 +4,7 @@
 
 module amr_eq_tone
   import amr_pkg::*;
+  import amr_guard_pkg::*;
 #(
     localparam int unsigned POWER_W = 32
 ) (
@@ -15,6 +16,7 @@ module amr_eq_tone
     input  logic        [   POWER_W-1:0] in_noise,
     input  logic        [   POWER_W-1:0] in_distortion,
     input  logic                         in_smoothed,
+    input  filter_e                      in_filter,
     input  logic        [TONE_IDX_W-1:0] in_k,
     input  logic signed [     EXP_W-1:0] in_exp_diff,
     output cplx_t                        out_y,
@@ -60,11 +62,17 @@ module amr_eq_tone
   // Stage 1 and 2: power of the estimate, share of the estimate error
   // ==========================================================================
 
+  function automatic logic [POWER_W-1:0] double_power(input logic [POWER_W-1:0] power);
+    if (power[POWER_W-1]) return '1;
+    return power << 1;
+  endfunction
+
   cplx_t                             y_s1;
   cplx_t                             h_s1;
   logic        [        POWER_W-1:0] noise_s1;
   logic        [        POWER_W-1:0] distortion_s1;
   logic                              smoothed_s1;
+  logic                              double_s1;
   logic        [        SHARE_W-1:0] share_s1;
   logic signed [          EXP_W-1:0] exp_s1;
   logic        [        POWER_W-1:0] hre_sq_s2;
@@ -77,19 +85,27 @@ module amr_eq_tone
   cplx_t                             h_s2;
   logic signed [          EXP_W-1:0] exp_s2;
 
-  // Filter of the tone by its distance from DC
+  // Filter of the tone. A tone that keeps its least-squares value counts as
+  // unsmoothed, and a one-sided filter beside the DC guard takes twice its
+  // group's distortion, because the distortion figure scales only the
+  // band edges.
   logic        [     TONE_IDX_W-1:0] k_abs;
   logic        [        SHARE_W-1:0] share;
+  logic                              band_edge;
+  logic                              double_distortion;
 
   always_comb begin
     k_abs = in_k[TONE_IDX_W-1] ? -in_k : in_k;
-    if (k_abs == TONE_IDX_W'(1) || k_abs == TONE_IDX_W'(ACTIVE_TONES / 2)) begin
-      share = SHARE_EDGE;
-    end else if (k_abs == TONE_IDX_W'(2) || k_abs == TONE_IDX_W'(ACTIVE_TONES / 2 - 1)) begin
-      share = SHARE_NEAR;
-    end else begin
-      share = SHARE_INNER;
-    end
+    band_edge = k_abs == TONE_IDX_W'(1) || k_abs == TONE_IDX_W'(ACTIVE_TONES / 2);
+    double_distortion = 1'b0;
+    case (in_filter)
+      FILTER_UP, FILTER_DOWN: begin
+        share             = SHARE_EDGE;
+        double_distortion = !band_edge;
+      end
+      FILTER_NEAR: share = SHARE_NEAR;
+      default:     share = SHARE_INNER;
+    endcase
   end
 
   always_ff @(posedge clk) begin
@@ -97,14 +113,15 @@ module amr_eq_tone
     h_s1          <= in_h;
     noise_s1      <= in_noise;
     distortion_s1 <= in_distortion;
-    smoothed_s1   <= in_smoothed;
+    smoothed_s1   <= in_smoothed && in_filter != FILTER_NONE;
+    double_s1     <= double_distortion;
     share_s1      <= share;
     exp_s1        <= in_exp_diff;
     hre_sq_s2     <= POWER_W'($signed(h_s1.re) * $signed(h_s1.re));
     him_sq_s2     <= POWER_W'($signed(h_s1.im) * $signed(h_s1.im));
     noise_s2      <= noise_s1;
     share_s2      <= noise_s1 * share_s1;
-    distortion_s2 <= distortion_s1;
+    distortion_s2 <= double_s1 ? double_power(distortion_s1) : distortion_s1;
     smoothed_s2   <= smoothed_s1;
     y_s2          <= y_s1;
     h_s2          <= h_s1;

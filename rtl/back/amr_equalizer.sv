@@ -4,22 +4,24 @@
 
 module amr_equalizer
   import amr_pkg::*;
+  import amr_guard_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  cfg_eq_t                cfg,
-    input  logic                   ch_eq_valid,
-    input  ch_beat_t               ch_eq_beat,
-    input  logic                   ch_eq_status_valid,
-    input  ch_status_t             ch_eq_status,
-    input  logic                   ctrl_eq_loop_clear,
-    output logic                   eq_dmp_valid,
-    output eq_beat_t               eq_dmp_beat,
-    output logic                   eq_corr_delta_valid,
-    output logic       [NCO_W-1:0] eq_corr_delta,
-    output logic                   eq_ctrl_valid,
-    output eq_status_t             eq_ctrl_status,
-    output timing_t                eq_timing
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  cfg_eq_t                 cfg,
+    input  logic                    ch_eq_valid,
+    input  ch_beat_t                ch_eq_beat,
+    input  guard_band_t             ch_eq_guard,
+    input  logic                    ch_eq_status_valid,
+    input  ch_status_t              ch_eq_status,
+    input  logic                    ctrl_eq_loop_clear,
+    output logic                    eq_dmp_valid,
+    output eq_beat_t                eq_dmp_beat,
+    output logic                    eq_corr_delta_valid,
+    output logic        [NCO_W-1:0] eq_corr_delta,
+    output logic                    eq_ctrl_valid,
+    output eq_status_t              eq_ctrl_status,
+    output timing_t                 eq_timing
 );
 
   // ==========================================================================
@@ -133,6 +135,7 @@ module amr_equalizer
         .in_noise     (noise),
         .in_distortion(distortion[l]),
         .in_smoothed  (ch_eq_beat.smoothed),
+        .in_filter    (tone_filter(tones.k[l], ch_eq_guard)),
         .in_k         (tones.k[l]),
         .in_exp_diff  (tones.info.exponent),
         .out_y        (eq_y[l]),
@@ -237,13 +240,13 @@ module amr_equalizer
   // Pilot statistics
   // ==========================================================================
 
-  logic                        evm_valid;
-  logic signed [EVM_SUM_W-1:0] evm_sum;
-  logic                       moved_in_valid;
-  logic  [        BEAT_W-1:0] moved_in_beat;
-  cplx_t [TONES_PER_BEAT-1:0] moved_in_z;
-  logic  [TONES_PER_BEAT-1:0] moved_in_ok;
-  logic                       moved_in_negative;
+  logic                             evm_valid;
+  logic signed [     EVM_SUM_W-1:0] evm_sum;
+  logic                             moved_in_valid;
+  logic        [        BEAT_W-1:0] moved_in_beat;
+  cplx_t       [TONES_PER_BEAT-1:0] moved_in_z;
+  logic        [TONES_PER_BEAT-1:0] moved_in_ok;
+  logic                             moved_in_negative;
 
   amr_eq_pilot #(
       .BEAT_W (BEAT_W),

@@ -4,6 +4,7 @@
 
 module amr_ofdm_rx
   import amr_pkg::*;
+  import amr_guard_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -113,6 +114,7 @@ module amr_ofdm_rx
 
   logic                           ch_eq_valid;
   ch_beat_t                       ch_eq_beat;
+  guard_band_t                    ch_eq_guard;
   logic                           ch_regs_corrected;
   logic                           ch_regs_uncorrectable;
   logic                           ch_regs_refresh_skipped;
@@ -283,10 +285,12 @@ module amr_ofdm_rx
       .clk                    (clk),
       .rst_n                  (dp_rst_n),
       .cfg                    (regs_cfg.eq),
+      .cfg_dc_guard           (regs_cfg.dmp.dc_guard),
       .fft_ch_valid           (fft_ch_valid),
       .fft_ch_beat            (fft_ch_beat),
       .ch_eq_valid            (ch_eq_valid),
       .ch_eq_beat             (ch_eq_beat),
+      .ch_eq_guard            (ch_eq_guard),
       .ch_regs_corrected      (ch_regs_corrected),
       .ch_regs_uncorrectable  (ch_regs_uncorrectable),
       .ch_regs_refresh_skipped(ch_regs_refresh_skipped),
@@ -294,6 +298,7 @@ module amr_ofdm_rx
       .ctrl_ch_set_valid      (ctrl_corr_arm && !ctrl_corr_keep),
       .ctrl_ch_set_id         (ctrl_corr_set_id),
       .ctrl_ch_noise_ratio    (est_ctrl_result.noise_ratio),
+      .ctrl_ch_eps_hat        (est_ctrl_result.eps_hat),
       .eq_ctrl_valid          (eq_ctrl_valid),
       .eq_ctrl_status         (eq_ctrl_status),
       .ch_status_valid        (ch_ctrl_valid),
@@ -306,6 +311,7 @@ module amr_ofdm_rx
       .cfg                (regs_cfg.eq),
       .ch_eq_valid        (ch_eq_valid),
       .ch_eq_beat         (ch_eq_beat),
+      .ch_eq_guard        (ch_eq_guard),
       .ch_eq_status_valid (ch_ctrl_valid),
       .ch_eq_status       (ch_ctrl_status),
       .ctrl_eq_loop_clear (ctrl_eq_loop_clear),
@@ -326,6 +332,9 @@ module amr_ofdm_rx
       .eq_dmp_beat           (eq_dmp_beat),
       .ctrl_dmp_verdict_valid(ctrl_dmp_verdict_valid),
       .ctrl_dmp_verdict      (ctrl_dmp_verdict),
+      .ctrl_dmp_set_valid    (ctrl_corr_arm && !ctrl_corr_keep),
+      .ctrl_dmp_set_id       (ctrl_corr_set_id),
+      .ctrl_dmp_eps_hat      (est_ctrl_result.eps_hat),
       .dmp_ctrl_hdr_valid    (dmp_ctrl_hdr_valid),
       .dmp_ctrl_hdr          (dmp_ctrl_hdr),
       .dmp_obuf_valid        (dmp_obuf_valid),

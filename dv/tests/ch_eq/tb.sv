@@ -81,6 +81,7 @@ endpackage
 module tb;
   import amr_pkg::*;
   import amr_seq_pkg::*;
+  import amr_guard_pkg::*;
   import ch_eq_pkg::*;
 
   localparam int unsigned BACKOFF = 16;
@@ -91,39 +92,44 @@ module tb;
   // The pilot EVM is a 16-bit fraction, so it saturates below one
   localparam real EVM_TOP = 65535.0 / 65536.0;
 
-  logic                   clk;
-  logic                   rst_n;
-  cfg_eq_t                cfg;
-  logic                   fft_ch_valid = 1'b0;
-  tone_beat_t             fft_ch_beat;
-  logic                   ch_eq_valid;
-  ch_beat_t               ch_eq_beat;
-  logic                   ch_regs_corrected;
-  logic                   ch_regs_uncorrectable;
-  logic                   ch_regs_refresh_skipped;
-  timing_t                eq_timing;
-  timing_t                eq_timing_unused;
-  logic                   ch_status_valid;
-  ch_status_t             ch_status;
-  logic                   ctrl_eq_loop_clear;
-  logic                   eq_dmp_valid;
-  eq_beat_t               eq_dmp_beat;
-  logic                   eq_corr_delta_valid;
-  logic       [NCO_W-1:0] eq_corr_delta;
-  logic                   eq_ctrl_valid;
-  eq_status_t             eq_ctrl_status;
+  logic                            clk;
+  logic                            rst_n;
+  cfg_eq_t                         cfg;
+  logic                            fft_ch_valid = 1'b0;
+  tone_beat_t                      fft_ch_beat;
+  logic                            ch_eq_valid;
+  ch_beat_t                        ch_eq_beat;
+  logic                            ch_regs_corrected;
+  logic                            ch_regs_uncorrectable;
+  logic                            ch_regs_refresh_skipped;
+  timing_t                         eq_timing;
+  timing_t                         eq_timing_unused;
+  logic                            ch_status_valid;
+  ch_status_t                      ch_status;
+  logic                            ctrl_eq_loop_clear;
+  logic                            eq_dmp_valid;
+  eq_beat_t                        eq_dmp_beat;
+  logic                            eq_corr_delta_valid;
+  logic        [        NCO_W-1:0] eq_corr_delta;
+  logic                            eq_ctrl_valid;
+  eq_status_t                      eq_ctrl_status;
 
-  logic                     ctrl_ch_set_valid;
-  logic [NOISE_RATIO_W-1:0] ctrl_ch_noise_ratio;
+  logic                            ctrl_ch_set_valid;
+  logic        [NOISE_RATIO_W-1:0] ctrl_ch_noise_ratio;
+  logic signed [        EPS_W-1:0] ctrl_ch_eps_hat = '0;
+  logic        [   DC_GUARD_W-1:0] cfg_dc_guard = '0;
+  guard_band_t                     ch_eq_guard;
 
   amr_channel_est u_ch (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .cfg                    (cfg),
+      .cfg_dc_guard           (cfg_dc_guard),
       .fft_ch_valid           (fft_ch_valid),
       .fft_ch_beat            (fft_ch_beat),
       .ch_eq_valid            (ch_eq_valid),
       .ch_eq_beat             (ch_eq_beat),
+      .ch_eq_guard            (ch_eq_guard),
       .ch_regs_corrected      (ch_regs_corrected),
       .ch_regs_uncorrectable  (ch_regs_uncorrectable),
       .ch_regs_refresh_skipped(ch_regs_refresh_skipped),
@@ -131,6 +137,7 @@ module tb;
       .ctrl_ch_set_valid      (ctrl_ch_set_valid),
       .ctrl_ch_set_id         (2'd0),
       .ctrl_ch_noise_ratio    (ctrl_ch_noise_ratio),
+      .ctrl_ch_eps_hat        (ctrl_ch_eps_hat),
       .eq_ctrl_valid          (eq_ctrl_valid),
       .eq_ctrl_status         (eq_ctrl_status),
       .ch_status_valid        (ch_status_valid),
@@ -143,6 +150,7 @@ module tb;
       .cfg                (cfg),
       .ch_eq_valid        (ch_eq_valid),
       .ch_eq_beat         (ch_eq_beat),
+      .ch_eq_guard        (ch_eq_guard),
       .ctrl_eq_loop_clear (ctrl_eq_loop_clear),
       .eq_dmp_valid       (eq_dmp_valid),
       .eq_dmp_beat        (eq_dmp_beat),
@@ -162,17 +170,17 @@ module tb;
   // Model state
   // ==========================================================================
 
-  cplx_r       channel     [1120];
-  cplx_r       h_model     [1120];
-  bit          h_bad_model [1120];
-  real         dist_model  [1120];
+  cplx_r       channel            [1120];
+  cplx_r       h_model            [1120];
+  bit          h_bad_model        [1120];
+  real         dist_model         [1120];
   real         noise_model;
   real         noise_sigma;
   real         ratio_model;
-  bit          smooth_ce   = 1'b0;
+  bit          smooth_ce = 1'b0;
   bit          smooth_next = 1'b0;
-  bit          edge_watch  = 1'b0;
-  int          order       [1120];
+  bit          edge_watch = 1'b0;
+  int          order              [1120];
   int unsigned errors = 0;
   int unsigned sf_seq = 0;
 
@@ -267,6 +275,41 @@ module tb;
   // Model estimator: LS, ramp, smoothing, noise
   // ==========================================================================
 
+  // DC guard band of the stored estimate, latched at each clean CE
+  int band_low = 0;
+  int band_high = -1;
+
+  typedef enum int {
+    KIND_NONE,
+    KIND_UP,
+    KIND_DOWN,
+    KIND_NEAR,
+    KIND_FIVE
+  } kind_e;
+
+  // Each half is split at the band into runs. A run of five or more has
+  // one-sided filters at its ends and (1 2 1) / 4 next to them, and a
+  // shorter run and the band keep their least-squares values.
+  function automatic kind_e tone_kind(int a);
+    int k = k_of_active(a);
+    int half_low = (k < 0) ? -560 : 1;
+    int half_high = (k < 0) ? -1 : 560;
+    int run_low = half_low;
+    int run_high = half_high;
+    if (k >= band_low && k <= band_high) return KIND_NONE;
+    if (k > band_high && band_high + 1 > run_low) run_low = band_high + 1;
+    if (k < band_low && band_low - 1 < run_high) run_high = band_low - 1;
+    if (run_high - run_low + 1 < 5) return KIND_NONE;
+    if (k == run_low) return KIND_UP;
+    if (k == run_high) return KIND_DOWN;
+    if (k == run_low + 1 || k == run_high - 1) return KIND_NEAR;
+    return KIND_FIVE;
+  endfunction
+
+  function automatic bit band_edge(int a);
+    return a == 0 || a == 559 || a == 560 || a == 1119;
+  endfunction
+
   // The extra ramp is removed before smoothing and not put back. The 5-tap
   // residual is summed per group of 16 tones whether or not the tones are
   // smoothed.
@@ -284,13 +327,14 @@ module tb;
     end
     for (int a = a_low; a <= a_high; a++) begin
       cplx_r s;
-      bit    edge_tone = (a == 0 || a == 559 || a == 560 || a == 1119);
+      kind_e kind = tone_kind(a);
+      bit    edge_tone = band_edge(a);
       bit    near_edge = (a == 1 || a == 558 || a == 561 || a == 1118);
-      if (!smooth) begin
+      if (!smooth || kind == KIND_NONE) begin
         s = d[a];
-      end else if (edge_tone) begin
+      end else if (kind == KIND_UP || kind == KIND_DOWN) begin
         // One-sided (10 6 3 0 -3) / 16 over the tone and the four inward
-        int step = (a == 0 || a == 560) ? 1 : -1;
+        int step = (kind == KIND_UP) ? 1 : -1;
         s = cscale(
             cadd(
                 cadd(
@@ -301,7 +345,7 @@ module tb;
             ),
             1.0 / 16.0
         );
-      end else if (near_edge) begin
+      end else if (kind == KIND_NEAR) begin
         s = cscale(cadd(cadd(d[a-1], d[a+1]), cscale(d[a], 2.0)), 0.25);
       end else begin
         s = cscale(cadd(cadd(d[a-2], d[a+2]), cscale(cadd(cadd(d[a-1], d[a]), d[a+1]), 2.0)),
@@ -320,14 +364,15 @@ module tb;
 
   // Share of white noise that the tone's smoother filter keeps
   function automatic real noise_share(int a);
-    if (a == 0 || a == 559 || a == 560 || a == 1119) return 154.0 / 256.0;
-    if (a == 1 || a == 558 || a == 561 || a == 1118) return 96.0 / 256.0;
+    kind_e kind = tone_kind(a);
+    if (kind == KIND_UP || kind == KIND_DOWN) return 154.0 / 256.0;
+    if (kind == KIND_NEAR) return 96.0 / 256.0;
     return 56.0 / 256.0;
   endfunction
 
   // LLR noise variance v, sigma_n^2 plus the estimate error e
   function automatic real tone_variance(int a);
-    if (!smooth_ce) return 2.0 * noise_model;
+    if (!smooth_ce || tone_kind(a) == KIND_NONE) return 2.0 * noise_model;
     return (1.0 + noise_share(a)) * noise_model + dist_model[a];
   endfunction
 
@@ -341,7 +386,9 @@ module tb;
     int  mantissa;
     for (int k = 12; k <= 550; k++) power += cabs2(channel[active_of_k(k)]) / 539.0;
     q = 2.0 * noise_sigma * noise_sigma / power;
-    while (exponent < 31 && $floor(q * 2.0 ** (exponent + NOISE_RATIO_BIAS) + 0.5) < 1024.0) begin
+    while (exponent < 31 && $floor(
+        q * 2.0 ** (exponent + NOISE_RATIO_BIAS) + 0.5
+    ) < 1024.0) begin
       exponent++;
     end
     mantissa = int'($floor(q * 2.0 ** (exponent + NOISE_RATIO_BIAS) + 0.5));
@@ -439,6 +486,18 @@ module tb;
     end
   endtask
 
+  // Set 0 with a new offset, whose nearest tone to -eps_hat centres the
+  // guard band of the next CE
+  int guard_centre_model = 0;
+
+  task automatic arm_offset(int eps);
+    ctrl_ch_eps_hat   <= EPS_W'(eps);
+    ctrl_ch_set_valid <= 1'b1;
+    @(posedge clk);
+    ctrl_ch_set_valid <= 1'b0;
+    guard_centre_model = int'($floor(-real'(eps) / 4096.0 + 0.5));
+  endtask
+
   // Arm set 0 with the channel's noise ratio when it changes
   task automatic arm_ratio();
     logic [NOISE_RATIO_W-1:0] field = channel_ratio();
@@ -472,6 +531,8 @@ module tb;
     end
     if (!flagged) begin
       smooth_ce = cfg.smooth_enable && smooth_next;
+      band_low  = guard_centre_model - int'(cfg_dc_guard);
+      band_high = guard_centre_model + int'(cfg_dc_guard);
       smooth_model(ls, 0, 1119, smooth_ce, est, group_sum, group_count);
       for (int a = 0; a < 1120; a++) begin
         h_model[a]     = est[a];
@@ -499,7 +560,8 @@ module tb;
         automatic int  g = a / 16;
         automatic real r = group_sum[g] / group_count[g] / (46.0 / 64.0);
         dist_model[a] = ((r > noise_model) ? r - noise_model : 0.0) * 46.0 / 64.0;
-        if (a == 0 || a == 559 || a == 560 || a == 1119) dist_model[a] *= 1.6;
+        if (band_edge(a)) dist_model[a] *= 1.6;
+        else if (tone_kind(a) == KIND_UP || tone_kind(a) == KIND_DOWN) dist_model[a] *= 2.0;
       end
     end
     ce_desc = make_desc(SLOT_CE, 0);
@@ -654,8 +716,13 @@ module tb;
         cplx_r z = cscale(y[a], pilot_value(p));
         s = cadd(s, z);
         power += cabs2(y[a]);
-        predicted += tone_variance(a) * stored_power(h_model[a]) /
-            (stored_power(h_model[a]) + noise_model) ** 2;
+        predicted += tone_variance(
+            a
+        ) * stored_power(
+            h_model[a]
+        ) / (stored_power(
+            h_model[a]
+        ) + noise_model) ** 2;
         n++;
       end
     end
@@ -688,8 +755,8 @@ module tb;
     end
     for (int j = 0; j < DATA_TONES; j++) begin
       int a = order[56+j];
-      e.y[j]      = clip_tone_model(cmul(clip_tone_model(y[a]), cexpj(-e.cpe)));
-      e.erase[j]  = e.sym_erase || h_bad_model[a];
+      e.y[j] = clip_tone_model(cmul(clip_tone_model(y[a]), cexpj(-e.cpe)));
+      e.erase[j] = e.sym_erase || h_bad_model[a];
       e.weight[j] = (stored_power(h_model[a]) + noise_model) ** 2 /
           (factor * tone_variance(a) * stored_power(h_model[a]));
     end
@@ -777,8 +844,12 @@ module tb;
       end else begin
         automatic bit smoothed = smooth_queue.pop_front();
         if (ch_eq_beat.smoothed != smoothed) begin
-          fail($sformatf("slot %0d smoothed %0b, expected %0b",
-                         ch_eq_beat.tones.info.desc.slot_num, ch_eq_beat.smoothed, smoothed));
+          fail($sformatf(
+               "slot %0d smoothed %0b, expected %0b",
+               ch_eq_beat.tones.info.desc.slot_num,
+               ch_eq_beat.smoothed,
+               smoothed
+               ));
         end
       end
     end
@@ -887,8 +958,8 @@ module tb;
   end
 
   // Stored estimate against the exact channel, per tone, over CE symbols
-  real tone_err[1120];
-  int tone_hits[1120];
+  real tone_err [1120];
+  int  tone_hits[1120];
 
   always @(posedge clk) begin
     if (rst_n && edge_watch) begin
@@ -919,18 +990,18 @@ module tb;
   endtask
 
   initial begin
-    rst_n              = 1'b1;
-    ctrl_eq_loop_clear = 1'b0;
+    rst_n               = 1'b1;
+    ctrl_eq_loop_clear  = 1'b0;
     ctrl_ch_set_valid   = 1'b0;
     ctrl_ch_noise_ratio = '0;
-    eq_timing          = '0;
-    cfg                = '0;
-    cfg.smooth_enable  = 1'b1;
-    cfg.min_pilots     = 6'd40;
-    cfg.evm_erase      = 16'hFFFF;
-    cfg.evm_loss       = 16'hFFFF;
-    cfg.loop_kp        = 5'd11;
-    cfg.loop_ki        = 5'd16;
+    eq_timing           = '0;
+    cfg                 = '0;
+    cfg.smooth_enable   = 1'b1;
+    cfg.min_pilots      = 6'd40;
+    cfg.evm_erase       = 16'hFFFF;
+    cfg.evm_loss        = 16'hFFFF;
+    cfg.loop_kp         = 5'd11;
+    cfg.loop_ki         = 5'd16;
     symbol_order(order);
     noise_sigma = AMP * 0.02;
     new_channel(AMP);
@@ -1112,6 +1183,31 @@ module tb;
     slip_samples = 0;
     wait_idle();
     cfg.evm_erase = 16'hFFFF;
+
+    // DC guard bands that follow the offset. A band beside DC leaves a run
+    // of one to three tones unsmoothed, and the tones beside the band take
+    // the one-sided filter, also for the refresh. A write to the guard after
+    // the CE does not move the band of its superframe.
+    begin
+      automatic int eps_list  [5] = '{-10240, 18432, 1229, -4096, -18432};
+      automatic int width_list[5] = '{1, 2, 3, 15, 0};
+      for (int i = 0; i < 5; i++) begin
+        sf_seq++;
+        new_channel(AMP);
+        arm_offset(eps_list[i]);
+        cfg_dc_guard = DC_GUARD_W'(width_list[i]);
+        send_ce(1'b0);
+        cfg_dc_guard = DC_GUARD_W'(width_list[(i+1)%5]);
+        send_data(SLOT_HDR, 0, E_CE, 0.05, 1'b0);
+        send_data(SLOT_DATA, 0, E_CE, 0.1, 1'b0);
+        send_pair(i % 2 == 0, 1'b0, 1'b0, 0.2, 1'b1);
+        send_data(SLOT_DATA, 1, E_CE, -0.1, 1'b0);
+        wait_idle();
+        $display("ch_eq: guard band %0d to %0d checked", band_low, band_high);
+      end
+      arm_offset(0);
+      cfg_dc_guard = '0;
+    end
 
     // Band-edge tones against the exact channel over 48 CE symbols, in
     // units of the least-squares noise 2 sigma^2
