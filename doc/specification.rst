@@ -607,10 +607,10 @@ smoothing disabled every tone keeps its least-squares value.
 The DC guard of section 5.9 is kept out of the smoothing in the same way as
 the DC gap. Its tones hold the DC residual in their least-squares values,
 and the 5-tap filter would pass 1/16 of a tone's residual power to each
-neighbour and 1/64 to the next. With the P_DC of 1.14 sigma_n^2 of section
-5.9 on one tone, that adds 0.071 sigma_n^2 to the estimate error of each
-tone beside the guard, against 0.22 sigma_n^2 from its own noise, and with
-the 200 sigma_n^2 that a sync-slot mean can leave it adds 12.5 sigma_n^2.
+neighbour and 1/64 to the next. At the worst offset of section 5.9 and
+40 dB SNR, the tones inside the guard would add up to 1.08 sigma_n^2 at
+G = 1 and 0.12 sigma_n^2 at G = 3 to the estimate error of a tone outside
+it, against 0.22 sigma_n^2 from that tone's own noise.
 For the CE symbol the guard band B is the set of tones with
 \|k - k_0\| <= G, with k_0 formed as in section 5.9 from the eps_hat of the
 set that derotated the CE symbol, and G the value of ``DC_GUARD`` when the
@@ -892,18 +892,32 @@ from the exponent of its SNR field. A field whose exponent is already 0
 keeps its value.
 
 A tone outside the guard lies at least G + 1/2 from -eps_hat, so its
-residual is at most P_DC / (pi^2 (G + 1/2)^2), which is 0.405 P_DC at
-G = 0, 0.045 P_DC at G = 1 and 0.016 P_DC at G = 2. With P_DC given in
-units of the tone's noise variance sigma_n^2 (section 5.7), the reset value
-of ``DC_GUARD`` is the smallest G for which this bound is at most 1 at every
-offset from -4.5 to +4.5. G = 0 holds up to P_DC = 2.47, G = 1 up to 22.2
-and G = 2 up to 61.7. The DC estimate of section 5.1 leaves P_DC = 1.14 from
-noise alone (2,048 / 1,792, the window's share of a tone's noise), and more
-at offsets where the sync leaks into the mean. The reset value is 1, which
-erases at most 3 of the 1,064 data tones. A tone beside the guard then
-carries at most sigma_n^2 of residual, which the doubled sigma^2 covers
-because f v(k) is at least sigma_n^2. The next tone out carries at most
-P_DC / (pi^2 (G + 3/2)^2), 0.016 P_DC at G = 1, and is not treated.
+residual is at most P_DC / (pi^2 (G + 1/2)^2), with P_DC in units of the
+tone's noise variance sigma_n^2 (section 5.7). The reset value of
+``DC_GUARD`` is the smallest G for which no tone outside the guard carries
+more than sigma_n^2 at any offset from -4.5 to +4.5. Noise alone gives the
+window mean of section 5.1 a P_DC of 1.14 (2,048 / 1,792). The
+least-squares estimate raises this by 19.0 dB at a coarse offset of
+\|eps_c\| = 0.3125, 10.1 dB at 0.5 and at most 2.8 dB from 0.75 on. Below
+0.3125 the plain mean leaves up to 12.4 dB of the sync at 32 dB SNR and
+20.2 dB at 40 dB SNR, within 0.3125 subcarrier of DC. The worst offset is
+therefore \|eps\| = 0.3125, where the residual lies 0.6875 subcarrier
+inside the nearest tones outside the guard. The next table gives the
+largest residual of a tone outside the guard over the offsets, in units of
+sigma_n^2.
+
+=====  ================  ================
+G      32 dB SNR         40 dB SNR
+=====  ================  ================
+1      2.24              2.94
+2      0.88              1.16
+3      0.47              0.62
+=====  ================  ================
+
+The reset value is 3, which erases at most 7 of the 1,064 data tones. A tone
+beside the guard then carries less than sigma_n^2 of residual, which the
+doubled sigma^2 covers because f v(k) is at least sigma_n^2. The tones
+further out carry less again and are not treated.
 
 The output buffer holds four symbols. A symbol that cannot be taken whole
 when its first beat arrives is dropped whole and counted. No partial symbol
