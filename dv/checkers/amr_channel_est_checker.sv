@@ -4,21 +4,23 @@
 
 module amr_channel_est_checker
   import amr_pkg::*;
+  import amr_guard_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            fft_ch_valid,
-    input tone_beat_t                      fft_ch_beat,
-    input logic                            ch_eq_valid,
-    input ch_beat_t                        ch_eq_beat,
-    input logic       [TONES_PER_BEAT-1:0] store_wr,
-    input logic       [TONES_PER_BEAT-1:0] store_rd,
-    input logic                            smooth_valid,
-    input logic                            refresh_rd,
-    input logic                            ce_start,
-    input logic                            noise_publish,
-    input logic                            residual_done,
-    input logic                            sigma_ready
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             fft_ch_valid,
+    input tone_beat_t                       fft_ch_beat,
+    input logic                             ch_eq_valid,
+    input ch_beat_t                         ch_eq_beat,
+    input logic        [TONES_PER_BEAT-1:0] store_wr,
+    input logic        [TONES_PER_BEAT-1:0] store_rd,
+    input logic                             smooth_valid,
+    input logic                             refresh_rd,
+    input logic                             ce_start,
+    input guard_band_t                      guard,
+    input logic                             noise_publish,
+    input logic                             residual_done,
+    input logic                             sigma_ready
 );
 
   // ==========================================================================
@@ -98,6 +100,19 @@ module amr_channel_est_checker
   a_sigma_before_residual :
   assert property (@(posedge clk) disable iff (!rst_n) residual_done |-> sigma_ready);
 
+  // ==========================================================================
+  // DC guard band
+  // ==========================================================================
+
+  // The band moves only with a CE symbol, so a stored estimate and the
+  // equalizer's filter shares always come from one band
+  a_guard_at_ce :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(guard) |-> $past(ce_start));
+
+  a_guard_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard != GUARD_NONE |-> guard.low <= guard.high);
+
 endmodule
 
 bind amr_channel_est amr_channel_est_checker u_checker (
@@ -112,6 +127,7 @@ bind amr_channel_est amr_channel_est_checker u_checker (
     .smooth_valid (smooth_valid),
     .refresh_rd   (refresh_valid),
     .ce_start     (ce_start),
+    .guard        (guard_q),
     .noise_publish(noise_publish),
     .residual_done(u_noise.res_done_q),
     .sigma_ready  (u_noise.sigma_ready_q)
