@@ -623,3 +623,69 @@ next table.
      - low
      - It neither counts nor restarts the count.
      - ``ctrl_recovery``
+
+6. DC guard
+===========
+
+The DC guard that follows the derotated offset, the smoothing beside it
+and the doubled variance of the tones next to it (sections 5.7 and 5.9 of
+the specification) were worked through against the DC estimate of section
+5.1 before the RTL was changed. The findings are given in the next table.
+
+.. list-table:: Findings on the DC guard
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DC-1
+     - The fixed guard \|k\| <= ``DC_GUARD`` must span the whole offset
+       range of ±4.5 and erases 12 of the 1,064 data tones, yet the DC
+       residual always lands on the tone nearest -eps.
+     - low (throughput)
+     - The guard is centred on the tone nearest -eps_hat of the set that
+       derotated the symbol. ``DC_GUARD`` is its half-width, 3 after
+       reset, which erases at most 7 data tones.
+     - ``dmp_llr``, ``top_dc_sweep``, ``top_dc_sweep_bpsk``
+   * - DC-2
+     - A midamble's set is armed two data symbols before the slot that
+       takes it. A guard moved at the arm would leave the DC residual of
+       those two symbols unerased.
+     - medium (data unflagged)
+     - The centre is looked up by the symbol's ``coef_id``, which the
+       corrector stamps at the slot where the coefficients change.
+     - ``dmp_llr`` (set armed while a symbol is on its way),
+       ``top_dc_sweep``
+   * - DC-3
+     - With the least-squares DC estimate at \|eps_c\| = 0.3125 (19.0 dB
+       over the plain mean's noise) the tone at distance G + 1 from the
+       centre carries 2.9 sigma_n^2 at G = 1, 1.2 at G = 2 and 0.62 at
+       G = 3 at 40 dB SNR. Below the reset value its soft bits are
+       over-confident.
+     - medium (soft bits over-confident)
+     - The reset value is 3, and the tones at distance G + 1 take twice
+       the LLR variance of section 4.4.
+     - ``top_dc_sweep``, ``top_dc_sweep_bpsk``, ``dmp_llr``
+   * - DC-4
+     - The 5-tap smoother passes 1/16 of a guard tone's residual power to
+       its neighbour. At 40 dB SNR that adds up to 1.08 sigma_n^2 at G = 1
+       and 0.12 sigma_n^2 at G = 3 to the estimate error of a tone outside
+       the guard, against its own 0.22 sigma_n^2.
+     - medium (soft bits over-confident)
+     - Each half is smoothed in runs between the guard band and the band
+       edges, with one-sided filters at the ends of a run and the guard
+       band and runs shorter than five left unsmoothed. e(k) follows the
+       filter, and a one-sided filter beside the band takes 2 D.
+     - ``ch_eq`` (five guard bands with refreshes), ``top_dc_sweep``
+   * - DC-5
+     - A write to ``DC_GUARD`` lands at the input side's superframe
+       boundary while the last data symbols of the previous superframe are
+       still in the pipeline, and would move their guard and the band of
+       a stored estimate.
+     - low
+     - The demapper takes the half-width at each header and the channel
+       estimator latches the band with the CE symbol.
+     - ``dmp_llr``, ``ch_eq`` (writes after the header and the CE)

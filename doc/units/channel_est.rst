@@ -84,6 +84,20 @@ over a - 2 to a + 2. The four tones next to an edge (a = 1, 558, 561 and
 weights (10 6 3 0 -3) / 16 over the edge tone and the four tones inward of
 it (upward from a = 0 and 560, downward from a = 559 and 1,119), rounded
 by adding 8 before the shift. No filter reaches across DC or past the band.
+
+The DC guard band (functional specification, section 5.7) is treated like
+the DC gap. Its bounds are latched at the first beat of a clean CE symbol
+from the centre of the CE's coefficient set, held in a table of four
+centres written at every armed set that is not a kept one, and from
+``DC_GUARD``. The smoother chooses each tone's filter from its index and
+the bounds one stage ahead of the window, so the choice adds no latency.
+Each tone's run between the band edges and the guard gives the filter:
+the ends of a run of five or more take the one-sided weights inward of the
+run, the next tones (1 2 1) / 4, and a shorter run and the guard band are
+passed unsmoothed. The residual r and the group residuals r_g are still
+taken from the 5-tap values over the tones of the band-edge rule. The
+latched bounds also go to the equalizer, which needs the same filter
+choice for its share of the estimate error (``ch_eq_guard``).
 The one-sided sum needs five bits above the input, and its output can
 exceed the input range by 0.375, which still fits the 19-bit rotator
 output of a 20-bit estimate. With smoothing disabled every tone is passed
@@ -325,6 +339,10 @@ symbol. It runs, with the symbols back to back:
 - a group of tones faded at the CE that returns at a midamble above half
   the estimate's range, placed so that neither the group nor the two
   tones on each side that the smoother mixes it into hold a pilot;
+- five superframes with a DC guard band, from offsets of -2.5, +4.5,
+  +0.3, -1 and -4.5 subcarriers and ``DC_GUARD`` of 1, 2, 3, 15 and 0,
+  each with a header, data and a midamble refresh, and a write to
+  ``DC_GUARD`` after the CE symbol that must not move the band;
 - 48 CE symbols that measure the stored edge tones against the exact
   channel (section 2.2).
 

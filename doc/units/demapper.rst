@@ -125,7 +125,27 @@ last two also set ``sym_erased`` in TUSER, and ``dmp_regs_erased`` pulses
 once for such a symbol. A symbol of a superframe whose estimate was
 rejected is not erased, and carries ``est_rejected`` in TUSER.
 
-3.4 Dropped symbols
+3.4 DC guard
+------------
+
+The soft bits of the data tones within ``DC_GUARD`` of the tone nearest
+-eps_hat are erased as well, at most 2 ``DC_GUARD`` + 1 tones a symbol (7
+after reset). A table of four centres, one for each coefficient set
+number, is written with floor(-eps_hat + 1/2) whenever the frame
+controller arms a set that is not a kept one, and the symbol's
+``coef_id`` selects its entry. This is the set that the corrector used on
+the symbol, so the guard moves only at the slot where the coefficients
+change, even while a later set is already armed. The half-width is taken
+from the register at the first beat of each header and holds for the
+superframe's data symbols. The guard flags are formed as a data beat
+enters the 8-cycle wait and travel beside it.
+
+The tones at distance ``DC_GUARD`` + 1 from the centre take their soft
+bits at half the weight, which is one off the exponent of their SNR field,
+and a field at exponent 0 is passed unchanged. The header and the pilots
+are not affected.
+
+3.5 Dropped symbols
 -------------------
 
 A data symbol without a passing verdict is dropped. Its first beat leaves
@@ -143,9 +163,13 @@ tail beat of the symbol before. The equalizer leaves 14.
 5. Verification
 ===============
 
-The ``dmp_llr`` test sends 14 superframes, each a header and one or two
+The ``dmp_llr`` test sends 14 superframes, each a header and one to three
 data symbols, through every modulation twice with ``llr_scale`` drawn
-from 1 to 255. Tones are drawn around the constellation points with
+from 1 to 255. Every superframe after the first arms a new coefficient
+set with an offset from -4.5 to +4.5 (often a halfway point or the range
+end) and draws ``DC_GUARD`` from 0 to 15, writes another value after the
+header, and arms the next set while its first data symbol is on its way,
+which the second data symbol then uses. Tones are drawn around the constellation points with
 noise, a few far outside it, with SNR fields over the exponents 4 to 31,
 random tone erasures, symbol erasures and descriptor erasures. One
 superframe in five gets a failing verdict. Every verdict comes up to 7
@@ -157,9 +181,11 @@ double precision. A soft bit passes within 1 LSB plus 2 % of the model's
 magnitude. The test also checks the erasure bits, the padding, the beat
 count, TLAST, the first bit, every TUSER field, the header beats and
 their indices, the drop markers and the ``dmp_regs_erased`` count. Seeds
-1 to 3 check 85,600, 97,264 and 105,712 soft bits, and all pass. The
+1 to 3 check 143,248, 103,792 and 140,080 soft bits, and all pass. The
 checker asserts that erased soft bits are zero, that -32 is never sent,
-and that a header beat never meets a delayed data beat.
+that a header beat never meets a delayed data beat, that the guard's
+centres and half-width change only at an armed set and a header, and that
+every tone inside the guard enters the soft-bit lanes erased.
 
 Synthesis of the unit alone at the slow corner gives 81,629 cells and meets
 the 2,222 ps clock with 25 ps to spare by the layout estimate, on the

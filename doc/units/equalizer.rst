@@ -93,9 +93,17 @@ Tones                  c             Filter
 \|k\| = 1 and 560      154 / 256     (10 6 3 0 -3) / 16
 =====================  ============  ==========================
 
+These are the filters without a DC guard band. The channel estimator's
+guard band bounds (``ch_eq_guard``) select each tone's filter by the same
+rule that the smoother uses, so the tones beside the band take 154 / 256
+and 96 / 256, and a tone that the smoother passed unsmoothed takes
+v = 2 sigma_n^2 as without smoothing.
+
 The ``distortion`` field must carry the D of the tone itself, including the
 factor 1.6 of the edge tones, because the equalizer does not scale it. The
-MMSE filter keeps using sigma_n^2.
+exception is a one-sided filter beside the guard band, whose D the
+equalizer doubles, saturating at the top of the 32-bit figure. The MMSE
+filter keeps using sigma_n^2.
 
 Two ``amr_recip`` instances give 1 / |H|^2 and 1 / v beside the one of the
 denominator. Each ratio is the denominator's 16-bit mantissa times an
