@@ -651,9 +651,9 @@ the specification) were worked through against the DC estimate of section
        reset, which erases at most 7 data tones.
      - ``dmp_llr``, ``top_dc_sweep``, ``top_dc_sweep_bpsk``
    * - DC-2
-     - A midamble's set is armed two data symbols before the slot that
-       takes it. A guard moved at the arm would leave the DC residual of
-       those two symbols unerased.
+     - A midamble's set is armed while the last data symbols before the
+       pair are still in the pipeline. A guard moved at the arm would leave
+       the DC residual of those symbols unerased.
      - medium (data unflagged)
      - The centre is looked up by the symbol's ``coef_id``, which the
        corrector stamps at the slot where the coefficients change.
