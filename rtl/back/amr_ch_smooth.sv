@@ -43,14 +43,15 @@ module amr_ch_smooth
   // The window shifts every cycle. Tones near an edge or the guard band use
   // shorter or one-sided filters that look only inward, so the outer beats
   // are never needed across a symbol boundary, the DC gap or the band.
-  logic signed [           WIN-1:0][IN_W-1:0] win_re_q;
-  logic signed [           WIN-1:0][IN_W-1:0] win_im_q;
-  logic        [               1:0]           win_valid_q;
-  logic        [    TONE_IDX_W-1:0]           mid_active_q;
-  logic        [    TONE_IDX_W-1:0]           new_active_q;
-  logic        [        SIDE_W-1:0]           mid_side_q;
-  logic        [        SIDE_W-1:0]           new_side_q;
-  filter_e     [TONES_PER_BEAT-1:0]           mid_filter_q;
+  logic signed [           WIN-1:0][      IN_W-1:0] win_re_q;
+  logic signed [           WIN-1:0][      IN_W-1:0] win_im_q;
+  logic        [               1:0]                 win_valid_q;
+  logic        [    TONE_IDX_W-1:0]                 mid_active_q;
+  logic        [    TONE_IDX_W-1:0]                 new_active_q;
+  logic        [        SIDE_W-1:0]                 mid_side_q;
+  logic        [        SIDE_W-1:0]                 new_side_q;
+  logic        [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] new_tone_q;
+  filter_e     [TONES_PER_BEAT-1:0]                 mid_filter_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,7 +69,8 @@ module amr_ch_smooth
     new_side_q   <= in_side;
     mid_side_q   <= new_side_q;
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      mid_filter_q[l] <= tone_filter(active_tone(new_active_q + TONE_IDX_W'(l)), guard);
+      new_tone_q[l]   <= active_tone(in_active + TONE_IDX_W'(l));
+      mid_filter_q[l] <= tone_filter(new_tone_q[l], guard);
     end
   end
 
