@@ -1,5 +1,5 @@
 rtl/back/amr_ch_pkg.sv
-rtl/back/amr_guard_pkg.sv
+rtl/back/amr_ch_guard_pkg.sv
 rtl/back/amr_ch_delay.sv
 rtl/back/amr_ch_smooth.sv
 rtl/back/amr_ch_store.sv

@@ -6,7 +6,7 @@ module amr_ch_front
   import amr_pkg::*;
   import amr_seq_pkg::*;
   import amr_ch_pkg::*;
-  import amr_guard_pkg::*;
+  import amr_ch_guard_pkg::*;
 (
     input  logic                                        clk,
     input  logic                                        rst_n,

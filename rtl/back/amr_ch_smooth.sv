@@ -4,7 +4,7 @@
 
 module amr_ch_smooth
   import amr_pkg::*;
-  import amr_guard_pkg::*;
+  import amr_ch_guard_pkg::*;
 #(
     parameter int unsigned IN_W = 19,
     parameter int unsigned SIDE_W = 8,

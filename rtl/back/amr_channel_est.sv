@@ -5,7 +5,7 @@
 module amr_channel_est
   import amr_pkg::*;
   import amr_ch_pkg::*;
-  import amr_guard_pkg::*;
+  import amr_ch_guard_pkg::*;
 (
     input  logic                            clk,
     input  logic                            rst_n,

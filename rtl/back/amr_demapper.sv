@@ -4,7 +4,7 @@
 
 module amr_demapper
   import amr_pkg::*;
-  import amr_guard_pkg::*;
+  import amr_ch_guard_pkg::*;
 (
     input  logic                           clk,
     input  logic                           rst_n,

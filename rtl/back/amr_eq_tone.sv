@@ -4,7 +4,7 @@
 
 module amr_eq_tone
   import amr_pkg::*;
-  import amr_guard_pkg::*;
+  import amr_ch_guard_pkg::*;
 #(
     localparam int unsigned POWER_W = 32
 ) (

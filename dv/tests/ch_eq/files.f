@@ -13,7 +13,7 @@ rtl/common/amr_recip.sv
 rtl/common/amr_secded_enc.sv
 rtl/common/amr_secded_dec.sv
 rtl/back/amr_ch_pkg.sv
-rtl/back/amr_guard_pkg.sv
+rtl/back/amr_ch_guard_pkg.sv
 rtl/back/amr_ch_delay.sv
 rtl/back/amr_ch_smooth.sv
 rtl/back/amr_ch_store.sv

@@ -81,7 +81,7 @@ endpackage
 module tb;
   import amr_pkg::*;
   import amr_seq_pkg::*;
-  import amr_guard_pkg::*;
+  import amr_ch_guard_pkg::*;
   import ch_eq_pkg::*;
 
   localparam int unsigned BACKOFF = 16;

@@ -1,5 +1,5 @@
 rtl/common/amr_pkg.sv
-rtl/back/amr_guard_pkg.sv
+rtl/back/amr_ch_guard_pkg.sv
 rtl/back/amr_dmp_llr.sv
 rtl/back/amr_dmp_pack.sv
 rtl/back/amr_demapper.sv

@@ -8,7 +8,7 @@ rtl/common/amr_cordic_pkg.sv
 rtl/common/amr_cordic_rot.sv
 rtl/common/amr_cordic_vec.sv
 rtl/common/amr_recip.sv
-rtl/back/amr_guard_pkg.sv
+rtl/back/amr_ch_guard_pkg.sv
 rtl/back/amr_ch_delay.sv
 rtl/back/amr_eq_tone.sv
 rtl/back/amr_eq_ramp.sv

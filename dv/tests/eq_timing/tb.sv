@@ -104,7 +104,7 @@ module tb;
       .cfg                (cfg),
       .ch_eq_valid        (ch_eq_valid),
       .ch_eq_beat         (ch_eq_beat),
-      .ch_eq_guard        (amr_guard_pkg::GUARD_NONE),
+      .ch_eq_guard        (amr_ch_guard_pkg::GUARD_NONE),
       .ch_eq_status_valid (ch_eq_status_valid),
       .ch_eq_status       (ch_eq_status),
       .ctrl_eq_loop_clear (ctrl_eq_loop_clear),

@@ -1,8 +1,8 @@
 // ============================================================================
-// amr_guard_pkg.sv : DC guard band and smoothing filter choice
+// amr_ch_guard_pkg.sv : DC guard band and smoothing filter choice
 // ============================================================================
 
-package amr_guard_pkg;
+package amr_ch_guard_pkg;
   import amr_pkg::*;
 
   // ==========================================================================
