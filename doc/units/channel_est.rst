@@ -413,3 +413,10 @@ their squares and 1 / (1 + q) is found by restoring division, because the
 squares on the input port and the common reciprocal's Newton step missed
 the clock by 162 and 34 ps in the whole unit. Layout of the whole unit was
 not run.
+
+The smoother with the guard band's filter choice, synthesized alone at the
+parameters of its instance, gives 11,392 cells and meets the clock with
+0 ps to spare by the layout estimate, on the choice of the one-sided
+filter's direction. The tone index is registered a stage ahead of the
+choice, because the index, the guard compare and the run test in one stage
+left 6 ps. The whole unit has not been synthesized again.

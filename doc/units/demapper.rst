@@ -187,6 +187,7 @@ that a header beat never meets a delayed data beat, that the guard's
 centres and half-width change only at an armed set and a header, and that
 every tone inside the guard enters the soft-bit lanes erased.
 
-Synthesis of the unit alone at the slow corner gives 81,629 cells and meets
-the 2,222 ps clock with 25 ps to spare by the layout estimate, on the
-weighting multiply.
+Synthesis of the unit alone at the slow corner gives 81,786 cells and meets
+the 2,222 ps clock with 3 ps to spare by the layout estimate, on the
+weighting multiply. The DC guard's distance test ahead of the data wait
+keeps 171 ps.

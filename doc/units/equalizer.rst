@@ -324,6 +324,12 @@ Module             Cells   Slack     Latest path
 ``amr_eq_rotate``  44,142  3 ps      data-tone rotator stage
 =================  ======  ========  ==========================================
 
+With the filter choice beside the DC guard band, the same synthesis gives
+``amr_eq_tone`` 17,325 cells and 3 ps, on the error step of the power
+reciprocal, and the whole unit 228,110 cells and 2 ps. The filter choice
+from the guard bounds leaves more than 1.6 ns of slack at the tone's first
+register.
+
 
 7. Verification
 ===============
