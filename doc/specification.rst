@@ -611,6 +611,7 @@ neighbour and 1/64 to the next. At the worst offset of section 5.9 and
 40 dB SNR, the tones inside the guard would add up to 1.08 sigma_n^2 at
 G = 1 and 0.12 sigma_n^2 at G = 3 to the estimate error of a tone outside
 it, against 0.22 sigma_n^2 from that tone's own noise.
+
 For the CE symbol the guard band B is the set of tones with
 \|k - k_0\| <= G, with k_0 formed as in section 5.9 from the eps_hat of the
 set that derotated the CE symbol, and G the value of ``DC_GUARD`` when the
@@ -681,8 +682,9 @@ Estimate error. The error variance of each tone's stored estimate is
 where c(k) is the share of white noise that the tone's filter keeps: 0.22
 for the 5-tap filter, 0.375 for (1 2 1) / 4 and 0.60 for the one-sided
 filter. A tone that keeps its least-squares value under smoothing (inside
-the guard band or in a run shorter than five) has e(k) = sigma_n^2. D is the smoother's distortion, measured on the same CE symbol in
-groups of 16 adjacent tones (\|k\| = 1 to 16, 17 to 32 and so on in each
+the guard band or in a run shorter than five) has e(k) = sigma_n^2. D is
+the smoother's distortion, measured on the same CE symbol in groups of 16
+adjacent tones (\|k\| = 1 to 16, 17 to 32 and so on in each
 half), because it follows the channel's own shape
 across the band. A group's residual r_g is the mean squared difference
 between the least-squares and the 5-tap smoothed values over its tones with
@@ -692,9 +694,8 @@ every tone of the group, except that tones
 \|k\| = 1 and 560 take 1.6 times their group's D, because the edge filter
 passes a late path's error up to 1.56 times as strongly. Every other tone
 that takes the one-sided filter, which is beside the guard band, takes 2
-times its group's D.
-The residuals r and r_g are taken from the 5-tap values over the same tones
-whatever the guard band. The figures
+times its group's D. The residuals r and r_g are taken from the 5-tap
+values over the same tones whatever the guard band. The figures
 sigma_n^2, D and the choice are set by the CE symbol and hold until the
 next one. They are carried to the equalizer with every tone (section 4.4).
 
@@ -901,8 +902,9 @@ least-squares estimate raises this by 19.0 dB at a coarse offset of
 \|eps_c\| = 0.3125, 10.1 dB at 0.5 and at most 2.8 dB from 0.75 on. Below
 0.3125 the plain mean leaves up to 12.4 dB of the sync at 32 dB SNR and
 20.2 dB at 40 dB SNR, within 0.3125 subcarrier of DC. The worst offset is
-therefore \|eps\| = 0.3125, where the residual lies 0.6875 subcarrier
-inside the nearest tones outside the guard. The next table gives the
+therefore \|eps\| = 0.3125. The residual then lies 0.3125 subcarrier from
+DC, and the nearest tones outside the guard lie G + 0.6875 from it. The
+next table gives the
 largest residual of a tone outside the guard over the offsets, in units of
 sigma_n^2.
 
