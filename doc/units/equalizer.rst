@@ -95,9 +95,17 @@ Tones                  c             Filter
 \|k\| = 1 and 560      154 / 256     (10 6 3 0 -3) / 16
 =====================  ============  ==========================
 
+These are the filters without a DC guard band. The channel estimator's
+guard band bounds (``ch_eq_guard``) select each tone's filter by the same
+rule that the smoother uses, so the tones beside the band take 154 / 256
+and 96 / 256, and a tone that the smoother passed unsmoothed takes
+v = 2 sigma_n^2 as without smoothing.
+
 The ``distortion`` field must carry the D of the tone itself, including the
 factor 1.6 of the edge tones, because the equalizer does not scale it. The
-MMSE filter keeps using sigma_n^2.
+exception is a one-sided filter beside the guard band, whose D the
+equalizer doubles, saturating at the top of the 32-bit figure. The MMSE
+filter keeps using sigma_n^2.
 
 Two ``amr_recip`` instances give 1 / |H|^2 and 1 / v beside the one of the
 denominator. Each ratio is the denominator's 16-bit mantissa times an
@@ -337,6 +345,12 @@ Module             Cells   Slack     Latest path
 ``amr_eq_factor``  7,118   5 ps      E times 1 / E_p, 17 x 18 bits
 ``amr_eq_rotate``  44,142  3 ps      data-tone rotator stage
 =================  ======  ========  ==========================================
+
+With the filter choice beside the DC guard band, the same synthesis gives
+``amr_eq_tone`` 17,325 cells and 3 ps, on the error step of the power
+reciprocal, and the whole unit 228,110 cells and 2 ps. The filter choice
+from the guard bounds leaves more than 1.6 ns of slack at the tone's first
+register.
 
 
 7. Verification
