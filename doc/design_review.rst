@@ -667,8 +667,14 @@ the specification) were worked through against the DC estimate of section
        over-confident.
      - medium (soft bits over-confident)
      - The reset value is 3, and the tones at distance G + 1 take twice
-       the LLR variance of section 4.4.
-     - ``top_dc_sweep``, ``top_dc_sweep_bpsk``, ``dmp_llr``
+       the LLR variance of section 4.4. At the reset value the sweep at
+       40 dB measured at most 0.44 sigma_n^2 of residual beside the guard
+       (eps = +0.33) and 0.27 further out, and at 10 dB at most 0.10
+       beside it. G = 2 would leave about 0.84 sigma_n^2 on the tone at
+       distance 3 at eps = +0.33, scaled from the 13.3 measured on k = -1,
+       and 1.16 just below \|eps_c\| = 0.3125, which the sweep does not
+       reach.
+     - ``top_dc_sweep`` seeds 1 to 10, ``top_dc_sweep_bpsk``, ``dmp_llr``
    * - DC-4
      - The 5-tap smoother passes 1/16 of a guard tone's residual power to
        its neighbour. At 40 dB SNR that adds up to 1.08 sigma_n^2 at G = 1
