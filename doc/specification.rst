@@ -148,10 +148,13 @@ symbol is stored after a reset, the header is erased and fails.
 The other erasure rules of section 5.8 (pilot EVM, too few valid pilots, a
 slip erasure of an earlier symbol and the fine residual) apply to the header
 as to a data symbol. A slip found in the header's own pilots does not erase
-it, and such a header is not erased for its pilot EVM either (section 5.8). A
-header erased by them, or by the ``erase`` bit of its descriptor (section
-7.1), reaches the frame controller as zero LLRs, so every bit decides 1 and
-the CRC fails.
+it when its pilot EVM, taken again with the ramp moved by the slip, is at
+most the erasure threshold. Such a header is kept and its CRC decides
+(section 5.8). A header erased by these rules, or by the ``erase`` bit of
+its descriptor (section 7.1), reaches the frame controller as zero LLRs, so
+every bit decides 1 and the CRC fails. A header whose pilots show a slip or
+a fine residual beyond a quarter sample also gives up the channel of its
+superframe, whether it is kept or not (section 5.8).
 
 3.4 Constellations
 ------------------
@@ -292,7 +295,8 @@ error variance after equalization,
 Here H is the stored channel estimate of the tone, sigma_n^2 the noise
 variance of section 5.7, v(k) = sigma_n^2 + e(k) the noise variance plus
 the error variance e(k) of the channel estimate itself (section 5.7), and f
-the symbol's noise factor (section 5.8), which is 1 for the header. A
+the symbol's noise factor (section 5.8), which is 1 for the header. A data
+tone just beside the DC guard takes twice this sigma^2 (section 5.9). A
 positive LLR favours bit 0. The output
 is round(L x llr_scale / 16) saturated to -31 to +31, in 6-bit two's
 complement. The value -32 is never sent.
@@ -603,6 +607,30 @@ tones inward of it, which is exact for a channel linear in k and keeps 0.60
 of the least-squares noise power (the 5-tap filter keeps 0.22). With
 smoothing disabled every tone keeps its least-squares value.
 
+The DC guard of section 5.9 is kept out of the smoothing in the same way as
+the DC gap. Its tones hold the DC residual in their least-squares values,
+and the 5-tap filter would pass 1/16 of a tone's residual power to each
+neighbour and 1/64 to the next. At the worst offset of section 5.9 and
+40 dB SNR, the tones inside the guard would add up to 1.08 sigma_n^2 at
+G = 1 and 0.12 sigma_n^2 at G = 3 to the estimate error of a tone outside
+it, against 0.22 sigma_n^2 from that tone's own noise.
+
+For the CE symbol the guard band B is the set of tones with
+\|k - k_0\| <= G, with k_0 formed as in section 5.9 from the eps_hat of the
+set that derotated the CE symbol, and G the value of ``DC_GUARD`` when the
+CE symbol reaches the channel estimator. B is latched with the smoothing
+choice and holds for every midamble refresh until the next CE symbol.
+
+Each half is split at B into runs of consecutive tones outside B. In a run
+of at least five tones the first and the last tone take the one-sided
+filter over themselves and the four tones inward of the run, the second and
+the second-last take (1 2 1) / 4, and the others the 5-tap filter. The tones
+of a shorter run and the tones inside B keep their least-squares values. A
+half that B does not reach is one run, with the filters given above. For
+example, k_0 = 3 with G = 1 leaves k = 1 as a run of one tone, unsmoothed,
+and k = 5 takes the one-sided filter over k = 5 to 9 and k = 6 takes
+(1 2 1) / 4.
+
 The smoother assumes that the channel varies slowly across tones. A path
 tau samples after the one that the window is timed on turns by
 2 pi tau / 2,048 a tone, and the 5-tap smoother passes it with a gain of
@@ -706,9 +734,11 @@ Estimate error. The error variance of each tone's stored estimate is
    e(k) = c(k) sigma_n^2 + D            with smoothing,
 
 where c(k) is the share of white noise that the tone's filter keeps: 0.22
-for \|k\| = 3 to 558, 0.375 for \|k\| = 2 and 559, and 0.60 for \|k\| = 1
-and 560. D is the smoother's distortion, measured on the same CE symbol in
-groups of 16 adjacent tones (\|k\| = 1 to 16, 17 to 32 and so on in each
+for the 5-tap filter, 0.375 for (1 2 1) / 4 and 0.60 for the one-sided
+filter. A tone that keeps its least-squares value under smoothing (inside
+the guard band or in a run shorter than five) has e(k) = sigma_n^2. D is
+the smoother's distortion, measured on the same CE symbol in groups of 16
+adjacent tones (\|k\| = 1 to 16, 17 to 32 and so on in each
 half), because it follows the channel's own shape
 across the band. A group's residual r_g is the mean squared difference
 between the least-squares and the 5-tap smoothed values over its tones with
@@ -716,7 +746,10 @@ between the least-squares and the 5-tap smoothed values over its tones with
 others), divided by 46/64, and D = max(0, r_g - sigma_n^2) x 46/64 for
 every tone of the group, except that tones
 \|k\| = 1 and 560 take 1.6 times their group's D, because the edge filter
-passes a late path's error up to 1.56 times as strongly. The figures
+passes a late path's error up to 1.56 times as strongly. Every other tone
+that takes the one-sided filter, which is beside the guard band, takes 2
+times its group's D. The residuals r and r_g are taken from the 5-tap
+values over the same tones whatever the guard band. The figures
 sigma_n^2, D and the choice are set by the CE symbol and hold until the
 next one. They are carried to the equalizer with every tone (section 4.4).
 
@@ -764,6 +797,10 @@ superframe and epoch. The report leaves after the first beat of T2 has
 arrived and before the first beat of the next symbol leaves the channel
 estimator. On a nonzero slip the frame controller moves the window and the
 equalizer moves tau by the whole sample.
+
+The stored estimate is also lost when the equalizer gives up the channel
+of a superframe at its header (section 5.8). The report carries the header's
+descriptor, and the loss takes effect between two symbols, as below.
 
 A slip inside the T1 window can leave the slope inside the bound, and the
 refreshed half then holds part of the slip. When the equalizer reports a
@@ -855,13 +892,17 @@ is taken.
 Slip erasure. A slip found in a data symbol's pilots erases that symbol,
 and every later header or data symbol with the same ``sf_seq`` and
 ``epoch`` is erased by that rule alone, whatever its pilot EVM. A slip
-found in the header's own pilots does not erase the header. Its common
-phase and its tones are taken with the ramp of the updated tau, which
-includes the whole-sample move, so that a header whose window lies mostly
-after the slip still decodes, and the CRC decides. Its pilot EVM, measured
-against the old ramp, is about 0.8 and would erase it, so the EVM erasure
-does not apply to such a header. The slip is reported and erases the later
-symbols of its epoch as for a data symbol. A slip that the
+found in the header's own pilots does not erase the header by itself. Its
+common phase and its tones are taken with the ramp of the updated tau,
+which includes the whole-sample move, so that a header whose window lies
+mostly after the slip still decodes, and the CRC decides. Its pilot EVM,
+measured against the old ramp, is about 0.8, so the header is judged by its
+moved EVM instead, the pilot EVM taken with every pilot turned by a further
+exp(+j 2 pi k s1 / N) before the common phase is removed. With
+``timing_enable`` low the ramp does not move and the moved EVM is the
+plain one. A header whose moved EVM exceeds the erasure threshold is erased,
+reports no slip and holds both loops. Otherwise the slip is reported and
+erases the later symbols of its epoch as for a data symbol. A slip that the
 channel estimator reports for a midamble pair erases every later header
 or data symbol with the pair's ``sf_seq`` and ``epoch`` in the same way.
 The frame controller advances the epoch when it moves the window, so the
@@ -879,6 +920,48 @@ measurement would otherwise move tau by part of the slip, and the next
 symbol or midamble pair would then see less than the half sample that
 reports a slip.
 
+Slip bound at the header. The moved EVM makes the header's fate the same
+on both sides of the slip bound. A header whose slope lies near ±320 is
+about half a sample off under either ramp, so its pilot EVM exceeds the
+erasure threshold with the slip and without it, and a header without a
+slip whose fine residual exceeds a quarter sample is erased in any case.
+Such a header fails whichever side of the bound its slope falls, and no
+whole-sample move is taken from it. A header kept for its slip is one whose
+pilots line up under the moved ramp, which happens only when the header's
+window and the CE window each lie wholly on one side of the slip, or
+nearly so.
+
+CE symbol taken across a slip. A slip inside the CE window leaves a channel
+estimate that mixes the two timings. The part of the window after the slip
+adds interference to every tone, about -23 dB for 8 samples at either end of
+the window and much more in its middle, which the noise figures of section
+5.7 do not hold. Every later symbol measured against that estimate shows a
+fraction of a sample of slope, which can report further slips that are not
+real, and a pilot EVM over the loss threshold. The header is the first
+symbol measured against the CE symbol, and its pilots show such a slip as
+either a slip or a fine residual beyond a quarter sample. A slip in the
+header's own prefix or window gives the same results and cannot be told
+apart from one in the CE window. A slip 8 samples before the end of the CE
+window gives a header that lines up under the moved ramp, like one in the
+header's prefix.
+
+The channel is therefore given up when the header's pilots show a slip or
+a fine residual beyond a quarter sample (``timing_enable`` high for the
+latter), whether the header is kept or erased. Every later header or data
+symbol with the header's ``sf_seq`` is erased by this rule alone, whatever
+its ``epoch`` and pilot EVM. It reports no slip of its own, holds both
+loops and has no EVM of its own (section 8), so it neither counts toward
+the EVM-loss rule nor restarts it. The channel estimator also marks the
+stored estimate lost, as after a slip following a refreshed pair (section
+5.7), so the superframe's midamble pairs neither refresh it nor report a
+slip, and the erasure lasts until the next CE symbol is stored. A midamble
+half is aligned to the stored estimate by its common phase, and the stored
+estimate is the one that the slip corrupted, so no refresh is taken before
+the next CE. The header's own slip, when the header is kept, still moves the
+window at the next SYNC, HDR or DATA slot (section 7.1), so the next sync
+is predicted where the far end sends it. The data symbols of a kept header
+leave erased. Those of a failed header are dropped and counted (section 8).
+
 5.9 Demapper and output buffer
 ------------------------------
 
@@ -892,15 +975,64 @@ the output buffer. LLRs round half away from zero. Symbols of a superframe
 whose estimate was rejected are not erased for that reason alone and carry
 only the ``est_rejected`` bit.
 
-Every LLR of a data tone with \|k\| <= ``DC_GUARD`` (6 after reset) leaves
-erased, in data symbols only. The DC offset that the input conditioning
-leaves is moved by the derotation to -eps subcarriers, anywhere within
-±4.5 of DC, and at offsets where the sync-slot mean takes up part of the
-sync (section 5.1) it lands on the nearest tone with up to 200 times that
-tone's noise variance. Its soft bits would then be confidently wrong. The
-default covers the whole offset range with one tone to spare on each side,
-at a cost of 12 of the 1,064 data tones. The header keeps these tones,
-because its CRC protects it.
+DC guard. The DC offset that the input conditioning leaves (section 5.1)
+is a constant at the converter, which the derotation moves to -eps
+subcarriers. Over one FFT window it puts the share
+sin^2(pi d) / (pi d)^2 of its power P_DC on tone k, where d = k + eps is
+the tone's distance from -eps, so it falls on the tone nearest -eps and,
+at a fractional offset, leaks onto the tones beside it. Its soft bits would
+be confidently wrong, so the data tones near -eps leave erased.
+
+The guard's centre k_0 is the tone nearest -eps_hat,
+
+   k_0 = floor(-eps_hat + 1/2),
+
+where eps_hat is the offset (whole and fractional part, in the 2^-12
+subcarrier units of the EST_EPS register) of the estimator set that
+derotated the symbol, which is the set that its ``coef_id`` names (section
+5.4). Before the first set is taken after reset, eps_hat is 0. A rejected
+estimate keeps the set and so the centre. With G the value of ``DC_GUARD``
+taken at the first beat of the superframe's header, every LLR of a data
+tone with \|k - k_0\| <= G leaves erased, in data symbols only. The guard
+erases at most 2G + 1 data tones, fewer where it covers k = 0, which is not
+a tone, or a pilot. Pilots and the header keep their tones, because the
+pilots are not demapped and the header's CRC protects it. For example,
+eps_hat = +2.5 gives k_0 = -2, and eps_hat = -2.5 gives k_0 = 3. With G = 1
+these erase k = -3 to -1 and k = 2 to 4.
+
+A data tone with \|k - k_0\| = G + 1 is beside the guard. Its soft bits are
+formed with twice the sigma^2 of section 4.4, which is done by subtracting 1
+from the exponent of its SNR field. A field whose exponent is already 0
+keeps its value.
+
+A tone outside the guard lies at least G + 1/2 from -eps_hat, so its
+residual is at most P_DC / (pi^2 (G + 1/2)^2), with P_DC in units of the
+tone's noise variance sigma_n^2 (section 5.7). The reset value of
+``DC_GUARD`` is the smallest G for which no tone outside the guard carries
+more than sigma_n^2 at any offset from -4.5 to +4.5. Noise alone gives the
+window mean of section 5.1 a P_DC of 1.14 (2,048 / 1,792). The
+least-squares estimate raises this by 19.0 dB at a coarse offset of
+\|eps_c\| = 0.3125, 10.1 dB at 0.5 and at most 2.8 dB from 0.75 on. Below
+0.3125 the plain mean leaves up to 12.4 dB of the sync at 32 dB SNR and
+20.2 dB at 40 dB SNR, within 0.3125 subcarrier of DC. The worst offset is
+therefore \|eps\| = 0.3125. The residual then lies 0.3125 subcarrier from
+DC, and the nearest tones outside the guard lie G + 0.6875 from it. The
+next table gives the
+largest residual of a tone outside the guard over the offsets, in units of
+sigma_n^2.
+
+=====  ================  ================
+G      32 dB SNR         40 dB SNR
+=====  ================  ================
+1      2.24              2.94
+2      0.88              1.16
+3      0.47              0.62
+=====  ================  ================
+
+The reset value is 3, which erases at most 7 of the 1,064 data tones. A tone
+beside the guard then carries less than sigma_n^2 of residual, which the
+doubled sigma^2 covers because f v(k) is at least sigma_n^2. The tones
+further out carry less again and are not treated.
 
 The output buffer holds four symbols. A symbol that cannot be taken whole
 when its first beat arrives is dropped whole and counted. No partial symbol
@@ -1303,7 +1435,9 @@ with a passing estimate drops lock at once and starts an acquisition from
 it. The old superframe's symbols in flight either leave or are counted as
 dropped (section 8). An unconfirmed prediction enters HOLDOVER, which lasts
 at most ``holdover_max`` superframes before LOST. From any state, loss of
-lock reaches SEARCH within 16 cycles.
+lock reaches SEARCH within 16 cycles, except for a late EVM-loss verdict
+after the next sync was confirmed, which enters ACQUIRE in the next cycle
+(section 8).
 
 A sync within two samples of its prediction keeps the predicted grid and
 window position, not the detector's position, which enters only through the
@@ -1419,13 +1553,18 @@ Header failure, dropped CE or HDR      The superframe's data symbols dropped
                                        and counted, timing kept.
 Pilot EVM over the erasure threshold   The symbol is erased.
 Pilot EVM over the loss threshold      After ``evm_loss_count`` data symbols
-                                       in a row, back to SEARCH. Symbols of
-                                       a superframe whose header failed are
-                                       left out of the count.
+                                       in a row, back to SEARCH, or to
+                                       ACQUIRE on the next superframe when
+                                       its sync was confirmed first. Symbols
+                                       of a superframe whose header failed
+                                       are left out of the count.
 Sync more than a prefix off            Lock dropped, acquisition from it.
 One-sample slip                        Window moved by one sample at the next
                                        SYNC, HDR or DATA slot, symbols
                                        between erased (section 7.1).
+Slip or quarter-sample residual in     Channel given up, the superframe's
+the header's pilots                    later symbols erased until the next
+                                       CE symbol (section 5.8).
 Output buffer full                     The symbol dropped whole and counted.
 FFT window spacing broken              The window dropped whole, counted
                                        and logged, with the action of its
@@ -1448,6 +1587,27 @@ counts nor restarts it either. The first data symbols' EVM results can
 reach the frame controller before their header's verdict, so each result
 waits until the verdict of its superframe's header is known and is applied
 in order.
+
+Late EVM-loss verdict. The EVM results of the last three or four data
+symbols of a superframe reach the frame controller after the next
+superframe's sync slot has begun, so a run can complete with a result of
+superframe f after the schedule has created the pair of the next superframe
+f'. When f''s sync was confirmed within two samples of its prediction,
+re-timed f' or was taken as a far-off sync (section 7.1) before the run
+completes, the controller does not pass through LOST and SEARCH, which would
+abandon f'. It gives up the old lock, counts one LOCK_LOST event and enters
+ACQUIRE, and f' proceeds as an acquisition from its own preamble on the
+slots already created for it. The holdover, header-failure and EVM-loss
+counts restart, the watchdog runs on, and the set of coefficients held stays
+valid. The estimate of f''s pair is taken as any estimate in ACQUIRE, and a
+passing header of f' or a later superframe enters TRACK (section 7.1). The
+slots of f' keep their descriptors, so they carry no ``lock_first`` and the
+equalizer keeps its rate. EVM results of superframes before f' that arrive
+after the verdict are discarded, so they neither count nor restart the new
+run. A run that completes before f''s sync is confirmed, or while the
+schedule runs in HOLDOVER on a prediction, returns to SEARCH as usual, and a
+sync reported while the state passes through LOST is kept until SEARCH and
+starts an acquisition there.
 
 A DATA slot that the schedule has created counts as framed. It either leaves
 as a packet, is dropped by the output buffer, or is abandoned, and every

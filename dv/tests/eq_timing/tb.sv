@@ -98,12 +98,15 @@ module tb;
   eq_status_t             eq_ctrl_status;
   timing_t                eq_timing;
 
+  logic                   eq_ch_ce_lost;
+
   amr_equalizer u_eq (
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg                (cfg),
       .ch_eq_valid        (ch_eq_valid),
       .ch_eq_beat         (ch_eq_beat),
+      .ch_eq_guard        (amr_ch_guard_pkg::GUARD_NONE),
       .ch_eq_status_valid (ch_eq_status_valid),
       .ch_eq_status       (ch_eq_status),
       .ctrl_eq_loop_clear (ctrl_eq_loop_clear),
@@ -113,6 +116,7 @@ module tb;
       .eq_corr_delta      (eq_corr_delta),
       .eq_ctrl_valid      (eq_ctrl_valid),
       .eq_ctrl_status     (eq_ctrl_status),
+      .eq_ch_ce_lost      (eq_ch_ce_lost),
       .eq_timing          (eq_timing)
   );
 
