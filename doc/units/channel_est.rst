@@ -386,7 +386,7 @@ choice.
 A monitor compares every tone written from a CE symbol with the model's
 exact estimate and fails a part more than 0.75 LSB from it (the store bound
 of the specification, section 5.7). On seeds 1 to 50 the worst part lies
-0.65 LSB away (seed 28). With the smoother's sums and the ramp return each
+0.65 LSB away. With the smoother's sums and the ramp return each
 rounded to a quarter LSB ahead of the store, as the unit had them before,
 the worst part on seed 3 was 0.81 LSB away.
 
