@@ -16,7 +16,7 @@ class amr_model_rx_cfg;
   real offset_max          = 0.375;
   int  min_tones           = 64;
   int  llr_scale           = 16;
-  int  dc_guard            = 6;
+  int  dc_guard            = 1;
   int  slip_guard          = 10;
   bit  smooth_enable       = 1;
   real evm_erase           = 0.125;
@@ -112,6 +112,11 @@ class amr_model_sym_result;
   real   slope;
   int    slip;
   cplx_r eq[];
+
+  // Error variance of each data tone without the DC residual, and the
+  // residual's own power on the tones near DC, both after equalization
+  real   noise_var[];
+  real   dc_power[int];
 endclass
 
 // Where the input-side schedule put a symbol
@@ -175,13 +180,24 @@ class amr_model_rx;
   localparam int CAPTURE_LEAD = 480;
   localparam real TURN_UNITS = 4294967296.0;
 
+  // Tones on each side of DC whose residual is reported
+  localparam int DC_REPORT_TONES = 16;
+
+  // Filters of the channel smoother
+  localparam int FILTER_LS = 0;
+  localparam int FILTER_EDGE = 1;
+  localparam int FILTER_THREE = 2;
+  localparam int FILTER_FIVE = 3;
+
   amr_model_rx_cfg      cfg;
   amr_model_stream      st;
   amr_model_sf_result   result         [               $];
 
-  // Active coefficient set and NCO
+  // Active coefficient set and NCO, with the set's offset in the 2^-12
+  // subcarrier units of EST_EPS
   bit                   set_valid;
   real                  set_c          [               4];
+  real                  set_eps;
   real                  est_rad;
   real                  nco_rad;
   real                  nco_phase0;
@@ -265,6 +281,12 @@ class amr_model_rx;
   real                  resid;
   real                  distortion     [int];
 
+  // DC guard band of the stored CE symbol, latched with its smoothing
+  // choice, and the filter that each tone took
+  int                   guard_k0;
+  int                   guard_width;
+  int                   filter_of      [int];
+
   // Data symbols in a row over the EVM-loss threshold, and the lock losses
   // they caused
   int                   evm_run;
@@ -280,6 +302,7 @@ class amr_model_rx;
   function void reset();
     set_valid = 0;
     set_c = '{1.0, 0.0, 0.0, 1.0};
+    set_eps = 0.0;
     est_rad = 0.0;
     nco_rad = 0.0;
     nco_phase0 = 0.0;
@@ -331,6 +354,9 @@ class amr_model_rx;
     smoothed = 0;
     resid = 0.0;
     distortion.delete();
+    guard_k0 = 0;
+    guard_width = cfg.dc_guard;
+    filter_of.delete();
     evm_run = 0;
     lock_losses = 0;
   endfunction
@@ -441,6 +467,24 @@ class amr_model_rx;
     return c_make($floor(d.re * 16.0 + 0.5) / 16.0, $floor(d.im * 16.0 + 0.5) / 16.0);
   endfunction
 
+  // Power of the DC left after removal on tone k of the window from first,
+  // after the corrector and derotation. The true offset comes from the
+  // channel, so this serves only to report the residual, never to remove it.
+  function real dc_residual_power(longint first, int k);
+    cplx_r d = c_sub(st.channel.dc, dc_at(first));
+    cplx_r c, sum;
+    real   theta = nco_rad - 2.0 * PI * k / N_FFT;
+    c.re = set_c[0] * d.re + set_c[1] * d.im;
+    c.im = set_c[2] * d.re + set_c[3] * d.im;
+    c = c_scale(c, $pow(2.0, comp_at(first)));
+
+    // Geometric sum of the derotated constant over the window
+    if (r_abs($sin(theta / 2.0)) < 1.0e-12) sum = c_make(N_FFT, 0.0);
+    else sum = c_div(c_sub(c_make(1.0, 0.0), c_expj(N_FFT * theta)),
+                     c_sub(c_make(1.0, 0.0), c_expj(theta)));
+    return c_abs2(c) * c_abs2(sum);
+  endfunction
+
   function bit step_lands_in(longint first_beat, longint last_beat);
     foreach (st.step_at[k])
     if (st.step_at[k] / LANES >= first_beat && st.step_at[k] / LANES <= last_beat) return 1;
@@ -525,6 +569,7 @@ class amr_model_rx;
     corr_delta = 0.0;
     drop_pending(cycle_of(n) + DELAY_CYCLES);
     set_c = e.c;
+    set_eps = to_format(e.eps_hat, 12);
     set_q = e.q;
     set_valid = 1;
     retune(n);
@@ -983,36 +1028,81 @@ class amr_model_rx;
     return c_expj(-2.0 * PI * k * cfg.backoff / N_FFT);
   endfunction
 
+  // Tone nearest -eps_hat of the set in force, the centre of the DC guard
+  function int guard_centre();
+    return int'($floor(-set_eps + 0.5));
+  endfunction
+
+  function bit in_guard_band(int k);
+    int d = k - guard_k0;
+    return ((d < 0) ? -d : d) <= guard_width;
+  endfunction
+
   // Return the squared 5-tap residual of one half of hl, tone by tone in
   // tone_resid and summed, and smooth the half in place when apply is set.
-  // Each half is smoothed on its own, because DC and the band edge both end
-  // the run of tones. The two end tones of a half take a one-sided filter
-  // that follows a linear slope.
+  // The residual takes the 5-tap values whatever the guard band. The
+  // smoother works on runs of tones outside the guard band, so that DC, the
+  // guard and the band edge all end a run.
   function real smooth_half(bit upper, bit apply, ref cplx_r hl[int], ref real tone_resid[K_MAX]);
     cplx_r flat[K_MAX], out[K_MAX];
     real resid = 0.0;
+    int  first = 0;
 
     foreach (flat[i]) flat[i] = c_mul(hl[half_k(upper, i)], c_conj(ramp(half_k(upper, i))));
 
     foreach (flat[i]) begin
       tone_resid[i] = 0.0;
-      if (i == 0 || i == K_MAX - 1) begin
-        int step = (i == 0) ? 1 : -1;
-        cplx_r near = c_add(c_scale(flat[i], 10.0), c_scale(flat[i+step], 6.0));
-        cplx_r far = c_sub(c_scale(flat[i+2*step], 3.0), c_scale(flat[i+4*step], 3.0));
-        out[i] = c_scale(c_add(near, far), 1.0 / 16.0);
-      end else if (i == 1 || i == K_MAX - 2) begin
-        out[i] = c_scale(c_add(c_add(flat[i-1], flat[i+1]), c_scale(flat[i], 2.0)), 0.25);
-      end else begin
-        cplx_r inner = c_add(c_add(flat[i-1], flat[i]), flat[i+1]);
-        out[i] = c_scale(c_add(c_add(flat[i-2], flat[i+2]), c_scale(inner, 2.0)), 0.125);
-        tone_resid[i] = c_abs2(c_sub(flat[i], out[i]));
+      if (i >= 2 && i <= K_MAX - 3) begin
+        tone_resid[i] = c_abs2(c_sub(flat[i], five_tap(flat, i)));
         resid += tone_resid[i];
       end
     end
 
+    // Runs between the guard band's tones
+    for (int i = 0; i <= K_MAX; i++) begin
+      if (i < K_MAX && !in_guard_band(half_k(upper, i))) continue;
+      filter_run(upper, first, i - 1, flat, out);
+      if (i < K_MAX) begin
+        out[i] = flat[i];
+        filter_of[half_k(upper, i)] = FILTER_LS;
+      end
+      first = i + 1;
+    end
+
     if (apply) foreach (out[i]) hl[half_k(upper, i)] = c_mul(out[i], ramp(half_k(upper, i)));
     return resid;
+  endfunction
+
+  static function cplx_r five_tap(ref cplx_r flat[K_MAX], input int i);
+    cplx_r inner = c_add(c_add(flat[i-1], flat[i]), flat[i+1]);
+    return c_scale(c_add(c_add(flat[i-2], flat[i+2]), c_scale(inner, 2.0)), 0.125);
+  endfunction
+
+  // A run of five tones or more takes the one-sided filter that follows a
+  // linear slope at both ends, (1 2 1) / 4 next to them and the 5-tap
+  // filter inside. A shorter run keeps its least-squares values.
+  function void filter_run(bit upper, int first, int last, ref cplx_r flat[K_MAX],
+                           ref cplx_r out[K_MAX]);
+    for (int i = first; i <= last; i++) begin
+      int kind;
+      if (last - first < 4) begin
+        out[i] = flat[i];
+        kind   = FILTER_LS;
+      end else if (i == first || i == last) begin
+        int    step = (i == first) ? 1 : -1;
+        cplx_r near = c_add(c_scale(flat[i], 10.0), c_scale(flat[i+step], 6.0));
+        cplx_r far = c_sub(c_scale(flat[i+2*step], 3.0), c_scale(flat[i+4*step], 3.0));
+        out[i] = c_scale(c_add(near, far), 1.0 / 16.0);
+        kind   = FILTER_EDGE;
+      end else if (i == first + 1 || i == last - 1) begin
+        out[i] = c_scale(c_add(c_add(flat[i-1], flat[i+1]), c_scale(flat[i], 2.0)), 0.25);
+        kind   = FILTER_THREE;
+      end else begin
+        out[i] = five_tap(flat, i);
+        kind   = FILTER_FIVE;
+      end
+      filter_of[half_k(upper, i)] = kind;
+    end
   endfunction
 
   // LS estimate from the CE symbol. The noise variance comes from the
@@ -1034,10 +1124,12 @@ class amr_model_rx;
     for (int k = 12; k <= 550; k++) power += c_abs2(h[k]);
     power /= 539.0;
 
-    // Noise variance and smoothing choice
+    // Noise variance, smoothing choice and the guard band that it keeps
     if (sf_index inside {cfg.fresh_sf}) smooth_next = 0;
     sigma2 = set_q * power / (1.0 + set_q);
     smoothed = cfg.smooth_enable && smooth_next;
+    guard_k0 = guard_centre();
+    guard_width = cfg.dc_guard;
 
     // Residual and distortion, measured whether or not the symbol is
     // smoothed. The distortion is taken in groups of 16 tones of each half.
@@ -1056,8 +1148,13 @@ class amr_model_rx;
         end
         sum = sum / count / (46.0 / 64.0);
         d = ((sum > sigma2) ? sum - sigma2 : 0.0) * 46.0 / 64.0;
-        for (int i = 16 * g; i < 16 * g + 16; i++)
-          distortion[half_k(upper, i)] = (i == 0 || i == K_MAX - 1) ? 1.6 * d : d;
+        // A one-sided filter passes a late path's error more strongly, 1.6
+        // times at the band's ends and twice beside the guard band
+        for (int i = 16 * g; i < 16 * g + 16; i++) begin
+          int k = half_k(upper, i);
+          if (filter_of[k] != FILTER_EDGE) distortion[k] = d;
+          else distortion[k] = (i == 0 || i == K_MAX - 1) ? 1.6 * d : 2.0 * d;
+        end
       end
     end
     resid = resid / (2 * (K_MAX - 4)) / (46.0 / 64.0);
@@ -1066,11 +1163,13 @@ class amr_model_rx;
 
   // Error variance of the stored estimate of tone k
   function real estimate_error(int k);
-    int a = (k < 0) ? -k : k;
     if (!smoothed) return sigma2;
-    if (a <= 1 || a >= K_MAX) return 0.60 * sigma2 + distortion[k];
-    if (a == 2 || a == K_MAX - 1) return 0.375 * sigma2 + distortion[k];
-    return 0.22 * sigma2 + distortion[k];
+    case (filter_of[k])
+      FILTER_EDGE:  return 0.60 * sigma2 + distortion[k];
+      FILTER_THREE: return 0.375 * sigma2 + distortion[k];
+      FILTER_FIVE:  return 0.22 * sigma2 + distortion[k];
+      default:      return sigma2;
+    endcase
   endfunction
 
   // Error variance of an equalized tone with noise factor f. A stream
@@ -1299,6 +1398,7 @@ class amr_model_rx;
     amr_model_sym_result r = new();
     real var_eq[], l[];
     int     m = amr_model_seq::bits_of(res.modulation);
+    int     k0;
     real    err = 0.0;
     longint w = win_start(s);
     bit     flagged = flagged_in(w, N_FFT) || res.ce_flagged || ch_lost;
@@ -1318,15 +1418,29 @@ class amr_model_rx;
 
     equalize(s, sf_index, flagged, r, var_eq);
     loop_measure(cycle_of(slot_start(s)) + DELAY_CYCLES, r.cpe, r.erased, r.loop_delta);
+
+    // Noise and DC residual of the tones, for the reports near DC
+    r.noise_var = new[N_DATA_TONE];
+    foreach (amr_model_seq::data_k[d]) r.noise_var[d] = tone_variance(amr_model_seq::data_k[d]);
+    for (int k = -DC_REPORT_TONES; k <= DC_REPORT_TONES; k++)
+    if (k != 0) begin
+      real g = c_abs2(h[k]);
+      r.dc_power[k] = dc_residual_power(w, k) * g / ((g + sigma2) ** 2);
+    end
     if (!res.header_ok) return r;
 
     r.llr        = new[m * N_DATA_TONE];
     r.llr_q      = new[m * N_DATA_TONE];
     r.llr_erased = new[m * N_DATA_TONE];
+    // DC guard around the tone nearest -eps_hat of the set in force. The
+    // tones just beside it take twice their variance.
+    k0 = guard_centre();
     foreach (r.eq[d]) begin
       int k = amr_model_seq::data_k[d];
-      bit near_dc = (k < 0 ? -k : k) <= cfg.dc_guard;
-      amr_model_seq::llr_tone(r.eq[d], m, var_eq[d], l);
+      int from_centre = (k < k0) ? k0 - k : k - k0;
+      bit near_dc = from_centre <= cfg.dc_guard;
+      amr_model_seq::llr_tone(r.eq[d], m,
+                              (from_centre == cfg.dc_guard + 1) ? 2.0 * var_eq[d] : var_eq[d], l);
       foreach (l[i]) begin
         r.llr[m*d+i]        = near_dc ? 0.0 : l[i];
         r.llr_q[m*d+i]      = near_dc ? 0 : quantize(l[i]);
@@ -1441,17 +1555,57 @@ class amr_model_rx;
   // First sample of the sync-slot DC mean, placed in the slot as the
   // conditioning places its window relative to the detector's report
   localparam int DC_SAMPLES = 1792;
-
   function longint dc_window(amr_model_superframe sf);
     longint sync = st.rx_pos(sf.sym[0].start) + strongest_path();
     longint lane = (sync + N_SLOT) % 8;
     return (lane == 0) ? sync + 288 : sync + 296 - lane;
   endfunction
 
+  // DC of the sync-slot window from first, in codes. Below 80/256
+  // subcarrier of reported coarse offset the plain mean, otherwise the
+  // least-squares fit over the seven period sums that removes the sync and
+  // its image, both turning by pi eps_c / 4 a period.
+  function cplx_r sync_dc(longint first, real eps_c);
+    cplx_r period[7], e[4], s0, sc, d;
+    real   c[4];
+    real   theta = PI * eps_c / 4.0;
+    real   c1, c2, det;
+
+    foreach (period[p]) begin
+      period[p] = c_make(0.0, 0.0);
+      for (longint n = first + 256 * p; n < first + 256 * (p + 1); n++)
+        period[p] = c_add(period[p], c_make(st.adc_i[n], st.adc_q[n]));
+    end
+    if (r_abs(eps_c) < 80.0 / 256.0)
+      d = c_scale(c_add(c_add(c_add(period[0], period[1]), c_add(period[2], period[3])),
+                        c_add(c_add(period[4], period[5]), period[6])), 1.0 / DC_SAMPLES);
+    else begin
+      // Weights rounded to 2^-15, as the conditioning holds them
+      c[0] = 1.0;
+      for (int q = 1; q <= 3; q++) c[q] = $floor($cos(q * theta) * 32768.0 + 0.5) / 32768.0;
+      e[0] = period[3];
+      for (int q = 1; q <= 3; q++) e[q] = c_add(period[3+q], period[3-q]);
+      c1 = 1.0 + 2.0 * (c[1] + c[2] + c[3]);
+      c2 = 1.0 + 2.0 * (c[1] * c[1] + c[2] * c[2] + c[3] * c[3]);
+      s0 = c_make(0.0, 0.0);
+      sc = c_make(0.0, 0.0);
+      foreach (e[q]) begin
+        s0 = c_add(s0, e[q]);
+        sc = c_add(sc, c_scale(e[q], c[q]));
+      end
+      det = 7.0 * c2 - c1 * c1;
+      d = c_scale(c_sub(c_scale(s0, c2), c_scale(sc, c1)), 1.0 / (256.0 * det));
+    end
+
+    // Range of the lane mean
+    d.re = (d.re > 2047.0) ? 2047.0 : (d.re < -2048.0) ? -2048.0 : d.re;
+    d.im = (d.im > 2047.0) ? 2047.0 : (d.im < -2048.0) ? -2048.0 : d.im;
+    return d;
+  endfunction
+
   function amr_model_sf_result run_superframe(amr_model_superframe sf, int sf_index);
     amr_model_sf_result res = new();
     amr_model_est       e;
-    cplx_r              sum = c_make(0.0, 0.0);
     amr_model_est       pending;
     real                eps_c;
     int                 first_slot;
@@ -1476,18 +1630,19 @@ class amr_model_rx;
     end
     last_report = report_beat;
 
+    // The detector's coarse offset, on the stream as it left the
+    // conditioning before the load, which in search is the IIR's
+    if (from_search) begin
+      dc_est  = iir;
+      dc_beat = report_beat;
+    end
+    eps_c = coarse(st.rx_pos(sf.sym[0].start));
+
     // DC from seven sync periods of converter codes. A step that lands
-    // from the window's second beat up to 294 beats after its first keeps
+    // from the window's second beat up to 310 beats after its first keeps
     // the estimate held, the IIR's in search.
-    if (step_lands_in(window_beat + 1, window_beat + 294)) begin
-      if (from_search) begin
-        dc_est = iir;
-        dc_beat = report_beat;
-      end
-    end else begin
-      for (longint n = res.dc_first; n < res.dc_first + DC_SAMPLES; n++)
-        sum = c_add(sum, c_make(st.adc_i[n], st.adc_q[n]));
-      dc_est = c_scale(sum, 1.0 / DC_SAMPLES);
+    if (!step_lands_in(window_beat + 1, window_beat + 310)) begin
+      dc_est  = sync_dc(res.dc_first, coarse_format(eps_c));
       dc_beat = window_beat;
     end
 
@@ -1509,7 +1664,6 @@ class amr_model_rx;
 
     // Preamble estimate, armed after the pair and taken at the CE slot. The
     // pair of an acquisition from SEARCH is estimated with a zero rate.
-    eps_c = coarse(st.rx_pos(sf.sym[0].start));
     e = estimate(sf.sym[1], eps_c,
                  res.lock_first ? 0.0 : rate_at(cycle_of(capture_start(sf.sym[1]))),
                  capture_start(sf.sym[1]));
