@@ -15,7 +15,7 @@ package amr_test_pkg;
       amr_tb_scenario      sc = new(env.seed);
       amr_model_superframe sf                 [6];
       real                 part_eps           [6];
-      longint unsigned     base_seed;
+      real                 eps_sf             [$];
 
       // Image, whole plus fractional offset, echoes within the prefix, phase
       // noise and DC, all at once
@@ -41,38 +41,8 @@ package amr_test_pkg;
       foreach (part_eps[i])
       part_eps[i] = (i < 2) ? sc.channel.eps :
           (sc.rng.range(0, 1) ? -1.0 : 1.0) * dc_worst_eps[i-2];
-      sc.stream.add_gap(sc.tail);
-      sc.stream.render();
-
-      // Superframes 2 to 5 pass the channel again, each at its own offset and
-      // noise stream. The offset steps at each superframe start, where the
-      // receiver takes a new estimate anyway.
-      base_seed = sc.channel.seed;
-      for (int i = 2; i < 6; i++) begin
-        longint first = sf[i].start;
-        longint last = (i < 5) ? sf[i+1].start : sc.stream.length;
-        cplx_r  tx  [];
-        int     adc_i[], adc_q[];
-        bit     ovr  [];
-        tx = new[last - first];
-        foreach (tx[n]) tx[n] = sc.stream.tx[first+n];
-        sc.channel.eps  = part_eps[i];
-        sc.channel.seed = base_seed + 64'(i);
-        sc.channel.apply(tx, adc_i, adc_q, ovr);
-        foreach (tx[n]) begin
-          sc.stream.adc_i[first+n] = adc_i[n];
-          sc.stream.adc_q[first+n] = adc_q[n];
-          sc.stream.ovr[first+n]   = ovr[n];
-        end
-      end
-      sc.channel.eps = part_eps[0];
-
-      // Model over the final stream
-      sc.rx = new(sc.stream, sc.rx_cfg);
-      sc.rx.run();
-      foreach (sc.rx.result[i])
-      if (!sc.rx.result[i].acquired || !sc.rx.result[i].header_ok) sc.expect_sf[i] = EXPECT_NONE;
-      foreach (part_eps[i]) $display("test: superframe %0d at offset %.3f", i, part_eps[i]);
+      foreach (part_eps[i]) eps_sf.push_back(part_eps[i]);
+      amr_tb_dc::offsets_by_superframe(sc, eps_sf);
 
       // EVM within 0.5 dB of the model for each case
       env.start(sc);

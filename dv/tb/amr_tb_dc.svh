@@ -1,0 +1,367 @@
+// ============================================================================
+// amr_tb_dc.svh : DC residual across the carrier-offset range
+// ============================================================================
+
+// Sums of one sweep point over the data symbols that design and model both
+// deliver unerased
+class amr_tb_dc_point;
+  real eps;
+  int  first_sf;
+  int  last_sf;
+  int  centre;
+  int  symbols;
+
+  // Per tone near DC
+  real err_design   [int];
+  real err_model    [int];
+  real noise        [int];
+  real dc_model     [int];
+  int  count        [int];
+  bit  guarded      [int];
+
+  // Band and the tones around the residual, guarded tones left out
+  real band_design;
+  real band_model;
+  int  band_tones;
+  real near_design;
+  real near_model;
+  int  near_tones;
+
+  // Most confident wrong sign of the design's soft bits
+  int  worst_llr;
+  int  worst_k;
+  int  worst_sf;
+  int  worst_index;
+
+  function bit holds(int sf);
+    return sf >= first_sf && sf <= last_sf;
+  endfunction
+
+  // Error power of a tone above its noise variance, in units of that
+  // variance
+  function real design_excess(int k);
+    return err_design[k] / noise[k] - 1.0;
+  endfunction
+
+  function real model_excess(int k);
+    return err_model[k] / noise[k] - 1.0;
+  endfunction
+
+  function real residual(int k);
+    return dc_model[k] / noise[k];
+  endfunction
+endclass
+
+class amr_tb_dc;
+  localparam int OFFSETS_PER_RUN = 3;
+  localparam int SUPERFRAMES_PER_OFFSET = 2;
+  localparam int N_DATA = 32;
+
+  // Tones on each side of the tone nearest -eps whose EVM is judged
+  localparam int NEAR_TONES = 8;
+
+  // Largest difference between the EVM near DC and the band's
+  localparam real NEAR_LIMIT_DB = 1.0;
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  // The sweep: every multiple of 4/7 subcarrier from -4 to +4, which takes
+  // in each multiple of 8/7 and each point halfway between them, then
+  // +-1, +-2 and both ends of the acquisition range. Seed s runs the points
+  // 3 (s - 1) to 3 (s - 1) + 2, so seeds 1 to 7 cover the whole sweep.
+  static function void sweep_points(output real eps[$]);
+    eps.delete();
+    for (int i = -7; i <= 7; i++) eps.push_back(4.0 * i / 7.0);
+    eps.push_back(-1.0);
+    eps.push_back(1.0);
+    eps.push_back(-2.0);
+    eps.push_back(2.0);
+    eps.push_back(-4.49);
+    eps.push_back(4.49);
+    eps.sort();
+  endfunction
+
+  static function void points_of_seed(int seed, output real eps[$]);
+    real all[$];
+    sweep_points(all);
+    eps.delete();
+    for (int i = 0; i < OFFSETS_PER_RUN; i++)
+    eps.push_back(all[(OFFSETS_PER_RUN * (seed - 1) + i) % all.size()]);
+  endfunction
+
+  // Renders the stream and passes every superframe whose offset differs
+  // from the one before it through the channel again at its own offset,
+  // with a noise stream of its own, up to the next such superframe. The
+  // offset steps at a superframe start, where the receiver takes a new
+  // estimate anyway. The model then runs over the final stream.
+  static function void offsets_by_superframe(amr_tb_scenario sc, real eps[$]);
+    longint unsigned base_seed = sc.channel.seed;
+    int              starts[$];
+
+    sc.stream.add_gap(sc.tail);
+    sc.stream.render();
+    for (int i = 1; i < eps.size(); i++) if (eps[i] != eps[i-1]) starts.push_back(i);
+    foreach (starts[s]) begin
+      int     i = starts[s];
+      longint first = sc.stream.sf[i].start;
+      longint last = (s + 1 < starts.size()) ? sc.stream.sf[starts[s+1]].start : sc.stream.length;
+      cplx_r  tx  [];
+      int     adc_i[], adc_q[];
+      bit     ovr  [];
+      tx = new[last - first];
+      foreach (tx[n]) tx[n] = sc.stream.tx[first+n];
+      sc.channel.eps  = eps[i];
+      sc.channel.seed = base_seed + 64'(i);
+      sc.channel.apply(tx, adc_i, adc_q, ovr);
+      foreach (tx[n]) begin
+        sc.stream.adc_i[first+n] = adc_i[n];
+        sc.stream.adc_q[first+n] = adc_q[n];
+        sc.stream.ovr[first+n]   = ovr[n];
+      end
+    end
+    sc.channel.eps  = eps[0];
+    sc.channel.seed = base_seed;
+    foreach (eps[i]) $display("test: superframe %0d at offset %.3f", i, eps[i]);
+
+    sc.rx_cfg.disable_at = sc.disable_sample();
+    sc.run_model();
+  endfunction
+
+  // ==========================================================================
+  // Sweep
+  // ==========================================================================
+
+  // Three offsets of the sweep a run, two superframes of 32 data symbols
+  // each, DC of 15 to 40 codes on both rails, no echo and no phase noise,
+  // so that what rises near DC is the DC residual alone. With evm_check set
+  // the tones around the residual must equalize within 1 dB of the band.
+  // Soft bits must stay calibrated, with no wrong sign at |LLR| 16 or more.
+  static task sweep(amr_tb_env env, int snr, mod_e mod, bit evm_check);
+    amr_tb_scenario sc = new(env.seed);
+    amr_tb_dc_point points[$];
+    real            eps_point[$], eps_sf[$];
+    int             seed = $get_initial_random_seed();
+
+    points_of_seed(seed, eps_point);
+    sc.n_data = N_DATA;
+    if (!sc.imp.randomize() with {
+          snr_db == snr;
+          n_echo == 0;
+          pn_linewidth_hz == 0;
+          irr_decidb inside {[150 : 244]};
+          dc_re inside {[-40 : -15], [15 : 40]};
+          dc_im inside {[-40 : -15], [15 : 40]};
+        })
+      $fatal(1, "impairment constraints failed");
+    sc.imp.eps_milli = int'(eps_point[0] * 1000.0);
+    sc.imp.apply(sc.channel);
+    sc.channel.eps = eps_point[0];
+    foreach (eps_point[p]) begin
+      amr_tb_dc_point x = new();
+      x.eps = eps_point[p];
+      x.first_sf = SUPERFRAMES_PER_OFFSET * p;
+      x.last_sf = x.first_sf + SUPERFRAMES_PER_OFFSET - 1;
+      x.centre = round_int(-x.eps);
+      points.push_back(x);
+      repeat (SUPERFRAMES_PER_OFFSET) begin
+        void'(sc.add_sf(mod));
+        eps_sf.push_back(x.eps);
+      end
+    end
+    $display("test: seed %0d, offsets %.3f, %.3f and %.3f", seed, eps_point[0], eps_point[1],
+             eps_point[2]);
+    offsets_by_superframe(sc, eps_sf);
+
+    env.start(sc);
+    foreach (points[p])
+    void'(env.evm.add_group($sformatf("offset %.3f", points[p].eps), points[p].first_sf,
+                            points[p].last_sf, 0.5));
+    amr_tb_timing_log::keep_packets = 1;
+    env.power_on_reset();
+    env.configure();
+    fork
+      env.play();
+      estimates(env);
+    join
+    env.drain();
+
+    foreach (points[p]) begin
+      collect(env, points[p]);
+      worst_sign(env, points[p]);
+      report(env, points[p], evm_check);
+    end
+    void'(amr_tb_scenario_checks::llr_calibration(env, .confident_check(1)));
+  endtask
+
+  // The design's estimate of each superframe beside the model's, read while
+  // the superframe's third data symbol arrives
+  static task estimates(amr_tb_env env);
+    foreach (env.sc.stream.sf[i]) begin
+      amr_model_sf_result res = env.sc.rx.result[i];
+      logic        [31:0] eps, beta_re, beta_im, reject;
+      if (env.sc.stream.sf[i].n_data < 3 || res.est.size() == 0) continue;
+      env.clock.wait_until(env.driver.cycle_of(env.sc.stream.sf[i].data_symbol(2).start));
+      env.apb.read(REG_EST_EPS, eps);
+      env.apb.read(REG_EST_BETA_RE, beta_re);
+      env.apb.read(REG_EST_BETA_IM, beta_im);
+      env.apb.read(REG_EST_REJECT, reject);
+      $display(
+          "dc: superframe %0d estimate, design eps_hat %.4f beta (%.5f, %.5f) checks 0x%02h, model eps_hat %.4f beta (%.5f, %.5f) rejected %0d",
+          i, real'($signed(eps[15:0])) / 4096.0, real'($signed(beta_re[17:0])) / 65536.0,
+          real'($signed(beta_im[17:0])) / 65536.0, reject[5:0], res.est[0].eps_hat,
+          res.est[0].beta.re, res.est[0].beta.im, res.est[0].rejected);
+    end
+  endtask
+
+  // ==========================================================================
+  // Measurement
+  // ==========================================================================
+
+  // Equalized tones of the design and the model against the sent points,
+  // over the symbols that both leave unerased. A tone is guarded when the
+  // model erases its soft bits.
+  static function void collect(amr_tb_env env, amr_tb_dc_point x);
+    foreach (amr_tb_eq_probe::symbols[i]) begin
+      amr_tb_eq_symbol     s = amr_tb_eq_probe::symbols[i];
+      amr_model_sf_result  res;
+      amr_model_sym_result r;
+      int sf, m;
+
+      if (s.desc.slot_type != SLOT_DATA || !env.sb.seq_to_sf.exists(s.desc.sf_seq)) continue;
+      sf = env.sb.seq_to_sf[s.desc.sf_seq];
+      if (!x.holds(sf)) continue;
+      res = env.sc.rx.result[sf];
+      if (!res.header_ok || s.desc.data_index >= res.sym.size()) continue;
+      r = res.sym[s.desc.data_index];
+      if (r.dont_care || r.erased || s.erased || s.k.size() != N_DATA_TONE) continue;
+      m = amr_model_seq::bits_of(res.modulation);
+      x.symbols++;
+
+      foreach (s.k[t]) begin
+        int    k = s.k[t];
+        int    d;
+        bit    guard;
+        real   ed, em;
+        cplx_r sent;
+        if (!env.evm.data_of_k.exists(k)) continue;
+        d = env.evm.data_of_k[k];
+        guard = r.llr_erased[m*d];
+        sent = amr_model_seq::map_point(r.bits, m * d, m);
+        ed = c_abs2(c_sub(s.y[t], sent));
+        em = c_abs2(c_sub(r.eq[d], sent));
+        if (r.dc_power.exists(k)) begin
+          if (!x.count.exists(k)) begin
+            x.err_design[k] = 0.0;
+            x.err_model[k] = 0.0;
+            x.noise[k] = 0.0;
+            x.dc_model[k] = 0.0;
+            x.count[k] = 0;
+            x.guarded[k] = 0;
+          end
+          x.err_design[k] += ed;
+          x.err_model[k] += em;
+          x.noise[k] += r.noise_var[d];
+          x.dc_model[k] += r.dc_power[k];
+          x.count[k]++;
+          x.guarded[k] |= guard;
+        end
+        if (guard) continue;
+        x.band_design += ed;
+        x.band_model += em;
+        x.band_tones++;
+        if (k >= x.centre - NEAR_TONES && k <= x.centre + NEAR_TONES) begin
+          x.near_design += ed;
+          x.near_model += em;
+          x.near_tones++;
+        end
+      end
+    end
+  endfunction
+
+  // Largest |LLR| among the design's soft bits whose sign contradicts the
+  // bit sent, over the unerased packets of the point's superframes
+  static function void worst_sign(amr_tb_env env, amr_tb_dc_point x);
+    int first_seq = -1;
+    int sf_of_seq[int];
+    x.worst_llr = 0;
+    foreach (amr_tb_timing_log::packets[i]) begin
+      amr_tb_llr_packet p = amr_tb_timing_log::packets[i];
+      amr_model_symbol  sym;
+      int               sf, m;
+      if (first_seq < 0) first_seq = p.sf_seq;
+      if (p.sym_erased || p.truncated) continue;
+      if (!sf_of_seq.exists(p.sf_seq))
+        sf_of_seq[p.sf_seq] = amr_tb_scenario_checks::sent_superframe(env, p, first_seq);
+      sf = sf_of_seq[p.sf_seq];
+      if (sf < 0 || !x.holds(sf)) continue;
+      sym = env.sc.stream.sf[sf].data_symbol(p.data_index);
+      if (sym == null) continue;
+      m = amr_model_seq::bits_of(env.sc.stream.sf[sf].modulation);
+      foreach (sym.bits[j]) begin
+        int v, mag;
+        if (j >= p.llr.size()) break;
+        v = p.llr[j];
+        if (v == amr_tb_llr_packet::ERASED || !(sym.bits[j] == 0 && v < 0 || sym.bits[j] == 1 && v > 0))
+          continue;
+        mag = (v < 0) ? -v : v;
+        if (mag <= x.worst_llr) continue;
+        x.worst_llr = mag;
+        x.worst_k = amr_model_seq::data_k[j/m];
+        x.worst_sf = sf;
+        x.worst_index = p.data_index;
+      end
+    end
+  endfunction
+
+  // One line a tone from 8 below to 8 above the tone nearest -eps: the
+  // excess error power of design and model over the tone's noise variance,
+  // and the model's own residual, all in units of that variance
+  static function void report(amr_tb_env env, amr_tb_dc_point x, bit evm_check);
+    real worst_design = 0.0, worst_model = 0.0, near_db, band_db;
+    int  worst_design_k = 0, worst_model_k = 0;
+    if (x.symbols == 0) begin
+      env.sb.fail($sformatf("DC sweep, offset %.3f: no data symbol compared", x.eps));
+      return;
+    end
+    $display("dc: offset %.3f, superframes %0d to %0d, %0d symbols, residual centred on k = %0d",
+             x.eps, x.first_sf, x.last_sf, x.symbols, x.centre);
+    $display("dc:    k  guard  design excess  model excess  model residual  (noise variances)");
+    for (int k = x.centre - NEAR_TONES; k <= x.centre + NEAR_TONES; k++) begin
+      if (!x.count.exists(k)) continue;
+      $display("dc: %4d  %5d  %13.2f  %12.2f  %14.2f", k, x.guarded[k], x.design_excess(k),
+               x.model_excess(k), x.residual(k));
+      if (x.guarded[k]) continue;
+      if (x.design_excess(k) > worst_design) begin
+        worst_design   = x.design_excess(k);
+        worst_design_k = k;
+      end
+      if (x.residual(k) > worst_model) begin
+        worst_model   = x.residual(k);
+        worst_model_k = k;
+      end
+    end
+
+    near_db = db10(x.near_design / x.near_tones);
+    band_db = db10(x.band_design / x.band_tones);
+    $display(
+        "dc: offset %.3f: largest outside the guard, design excess %.2f on k = %0d, model residual %.2f on k = %0d",
+        x.eps, worst_design, worst_design_k, worst_model, worst_model_k);
+    $display(
+        "dc: offset %.3f: EVM of %0d tones within %0d of k = %0d, design %.2f dB, model %.2f dB; band design %.2f dB, model %.2f dB",
+        x.eps, x.near_tones / x.symbols, NEAR_TONES, x.centre, near_db,
+        db10(x.near_model / x.near_tones), band_db, db10(x.band_model / x.band_tones));
+    if (x.worst_llr > 0)
+      $display("dc: offset %.3f: worst wrong sign |LLR| %0d on k = %0d, superframe %0d symbol %0d",
+               x.eps, x.worst_llr, x.worst_k, x.worst_sf, x.worst_index);
+    else $display("dc: offset %.3f: no wrong sign", x.eps);
+    if (evm_check && near_db - band_db > NEAR_LIMIT_DB)
+      env.sb.fail($sformatf(
+                  "DC sweep, offset %.3f: EVM near DC %.2f dB against %.2f dB over the band",
+                  x.eps,
+                  near_db,
+                  band_db
+                  ));
+  endfunction
+endclass
