@@ -16,7 +16,7 @@ class amr_model_rx_cfg;
   real offset_max          = 0.375;
   int  min_tones           = 64;
   int  llr_scale           = 16;
-  int  dc_guard            = 1;
+  int  dc_guard            = 3;
   int  slip_guard          = 10;
   bit  smooth_enable       = 1;
   real evm_erase           = 0.125;
@@ -113,10 +113,12 @@ class amr_model_sym_result;
   int    slip;
   cplx_r eq[];
 
-  // Error variance of each data tone without the DC residual, and the
-  // residual's own power on the tones near DC, both after equalization
+  // Error variance of each data tone without the DC residual after
+  // equalization, and the power of the residual on the tones near DC over
+  // the noise variance sigma_n^2
   real   noise_var[];
-  real   dc_power[int];
+  real   dc_ratio[int];
+  int    dc_centre;
 endclass
 
 // Where the input-side schedule put a symbol
@@ -1423,10 +1425,7 @@ class amr_model_rx;
     r.noise_var = new[N_DATA_TONE];
     foreach (amr_model_seq::data_k[d]) r.noise_var[d] = tone_variance(amr_model_seq::data_k[d]);
     for (int k = -DC_REPORT_TONES; k <= DC_REPORT_TONES; k++)
-    if (k != 0) begin
-      real g = c_abs2(h[k]);
-      r.dc_power[k] = dc_residual_power(w, k) * g / ((g + sigma2) ** 2);
-    end
+    if (k != 0 && sigma2 > 0.0) r.dc_ratio[k] = dc_residual_power(w, k) / sigma2;
     if (!res.header_ok) return r;
 
     r.llr        = new[m * N_DATA_TONE];
@@ -1435,6 +1434,7 @@ class amr_model_rx;
     // DC guard around the tone nearest -eps_hat of the set in force. The
     // tones just beside it take twice their variance.
     k0 = guard_centre();
+    r.dc_centre = k0;
     foreach (r.eq[d]) begin
       int k = amr_model_seq::data_k[d];
       int from_centre = (k < k0) ? k0 - k : k - k0;
@@ -1561,10 +1561,10 @@ class amr_model_rx;
     return (lane == 0) ? sync + 288 : sync + 296 - lane;
   endfunction
 
-  // DC of the sync-slot window from first, in codes. Below 80/256
-  // subcarrier of reported coarse offset the plain mean, otherwise the
-  // least-squares fit over the seven period sums that removes the sync and
-  // its image, both turning by pi eps_c / 4 a period.
+  // DC of the sync-slot window from first, in codes. Within 80/256
+  // subcarrier of a multiple of 8 of reported coarse offset the plain mean,
+  // otherwise the least-squares fit over the seven period sums that removes
+  // the sync and its image, both turning by pi eps_c / 4 a period.
   function cplx_r sync_dc(longint first, real eps_c);
     cplx_r period[7], e[4], s0, sc, d;
     real   c[4];
@@ -1576,7 +1576,7 @@ class amr_model_rx;
       for (longint n = first + 256 * p; n < first + 256 * (p + 1); n++)
         period[p] = c_add(period[p], c_make(st.adc_i[n], st.adc_q[n]));
     end
-    if (r_abs(eps_c) < 80.0 / 256.0)
+    if (r_abs(eps_c) < 80.0 / 256.0 || r_abs(eps_c) > 1968.0 / 256.0)
       d = c_scale(c_add(c_add(c_add(period[0], period[1]), c_add(period[2], period[3])),
                         c_add(c_add(period[4], period[5]), period[6])), 1.0 / DC_SAMPLES);
     else begin
