@@ -8,7 +8,7 @@ class amr_tb_dc_point;
   real eps;
   int  first_sf;
   int  last_sf;
-  int  centre;
+  int  centre;      // tone nearest -eps_hat, the model's guard centre
   int  symbols;
 
   // Per tone near DC
@@ -47,8 +47,9 @@ class amr_tb_dc_point;
     return err_model[k] / noise[k] - 1.0;
   endfunction
 
+  // The model's own residual of the data symbols, over sigma_n^2
   function real residual(int k);
-    return dc_model[k] / noise[k];
+    return dc_model[k] / count[k];
   endfunction
 endclass
 
@@ -68,18 +69,20 @@ class amr_tb_dc;
   // ==========================================================================
 
   // The sweep: every multiple of 4/7 subcarrier from -4 to +4, which takes
-  // in each multiple of 8/7 and each point halfway between them, then
-  // +-1, +-2 and both ends of the acquisition range. Seed s runs the points
-  // 3 (s - 1) to 3 (s - 1) + 2, so seeds 1 to 7 cover the whole sweep.
+  // in each multiple of 8/7 and each point halfway between them, both ends
+  // of the acquisition range, the whole offsets 1, 2 and 3, and both sides
+  // of the coarse offset of 0.3125 where the DC estimate changes from the
+  // plain mean to the fit, with 0.5 and 0.75 where the fit's noise is
+  // still high. Seed s runs the points 3 (s - 1) to 3 (s - 1) + 2 in
+  // ascending order, so seeds 1 to 10 cover the whole sweep.
   static function void sweep_points(output real eps[$]);
+    real extra[] = '{1.0, 2.0, 3.0, 4.49, 0.30, 0.33, 0.5, 0.75};
     eps.delete();
     for (int i = -7; i <= 7; i++) eps.push_back(4.0 * i / 7.0);
-    eps.push_back(-1.0);
-    eps.push_back(1.0);
-    eps.push_back(-2.0);
-    eps.push_back(2.0);
-    eps.push_back(-4.49);
-    eps.push_back(4.49);
+    foreach (extra[i]) begin
+      eps.push_back(extra[i]);
+      eps.push_back(-extra[i]);
+    end
     eps.sort();
   endfunction
 
@@ -147,7 +150,6 @@ class amr_tb_dc;
     points_of_seed(seed, eps_point);
     sc.n_data = N_DATA;
     if (!sc.imp.randomize() with {
-          snr_db == snr;
           n_echo == 0;
           pn_linewidth_hz == 0;
           irr_decidb inside {[150 : 244]};
@@ -155,6 +157,8 @@ class amr_tb_dc;
           dc_im inside {[-40 : -15], [15 : 40]};
         })
       $fatal(1, "impairment constraints failed");
+    // The SNR may lie below the drawn range
+    sc.imp.snr_db = snr;
     sc.imp.eps_milli = int'(eps_point[0] * 1000.0);
     sc.imp.apply(sc.channel);
     sc.channel.eps = eps_point[0];
@@ -163,7 +167,6 @@ class amr_tb_dc;
       x.eps = eps_point[p];
       x.first_sf = SUPERFRAMES_PER_OFFSET * p;
       x.last_sf = x.first_sf + SUPERFRAMES_PER_OFFSET - 1;
-      x.centre = round_int(-x.eps);
       points.push_back(x);
       repeat (SUPERFRAMES_PER_OFFSET) begin
         void'(sc.add_sf(mod));
@@ -172,15 +175,20 @@ class amr_tb_dc;
     end
     $display("test: seed %0d, offsets %.3f, %.3f and %.3f", seed, eps_point[0], eps_point[1],
              eps_point[2]);
+    // At 10 dB SNR the pilot EVM lies near the erasure threshold, where design
+    // and model can decide a symbol differently. Erasure by pilot EVM is then
+    // off in both, so that every symbol's soft bits are judged.
+    if (!evm_check) begin
+      sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
+      sc.rx_cfg.evm_loss_count = 0;
+    end
     offsets_by_superframe(sc, eps_sf);
 
-    env.start(sc);
+    amr_tb_scenario_checks::start_without_holdover(env, sc, evm_check);
     foreach (points[p])
     void'(env.evm.add_group($sformatf("offset %.3f", points[p].eps), points[p].first_sf,
                             points[p].last_sf, 0.5));
     amr_tb_timing_log::keep_packets = 1;
-    env.power_on_reset();
-    env.configure();
     fork
       env.play();
       estimates(env);
@@ -237,7 +245,7 @@ class amr_tb_dc;
       r = res.sym[s.desc.data_index];
       if (r.dont_care || r.erased || s.erased || s.k.size() != N_DATA_TONE) continue;
       m = amr_model_seq::bits_of(res.modulation);
-      x.symbols++;
+      if (x.symbols++ == 0) x.centre = r.dc_centre;
 
       foreach (s.k[t]) begin
         int    k = s.k[t];
@@ -251,7 +259,7 @@ class amr_tb_dc;
         sent = amr_model_seq::map_point(r.bits, m * d, m);
         ed = c_abs2(c_sub(s.y[t], sent));
         em = c_abs2(c_sub(r.eq[d], sent));
-        if (r.dc_power.exists(k)) begin
+        if (r.dc_ratio.exists(k)) begin
           if (!x.count.exists(k)) begin
             x.err_design[k] = 0.0;
             x.err_model[k] = 0.0;
@@ -263,7 +271,7 @@ class amr_tb_dc;
           x.err_design[k] += ed;
           x.err_model[k] += em;
           x.noise[k] += r.noise_var[d];
-          x.dc_model[k] += r.dc_power[k];
+          x.dc_model[k] += r.dc_ratio[k];
           x.count[k]++;
           x.guarded[k] |= guard;
         end
@@ -316,18 +324,23 @@ class amr_tb_dc;
   endfunction
 
   // One line a tone from 8 below to 8 above the tone nearest -eps: the
-  // excess error power of design and model over the tone's noise variance,
-  // and the model's own residual, all in units of that variance
+  // excess error power of design and model over the tone's noise variance
+  // after equalization, and the model's own residual of the data symbols
+  // over sigma_n^2. Then the largest of each outside the guard, and the
+  // model's residual inside the guard, beside it and further out.
   static function void report(amr_tb_env env, amr_tb_dc_point x, bit evm_check);
-    real worst_design = 0.0, worst_model = 0.0, near_db, band_db;
+    real worst_design = -1.0, worst_model = -1.0, near_db, band_db;
+    real ring[3] = '{0.0, 0.0, 0.0};
     int  worst_design_k = 0, worst_model_k = 0;
+    int  guard = env.sc.rx_cfg.dc_guard;
+    int  ring_k[3] = '{0, 0, 0};
     if (x.symbols == 0) begin
       env.sb.fail($sformatf("DC sweep, offset %.3f: no data symbol compared", x.eps));
       return;
     end
     $display("dc: offset %.3f, superframes %0d to %0d, %0d symbols, residual centred on k = %0d",
              x.eps, x.first_sf, x.last_sf, x.symbols, x.centre);
-    $display("dc:    k  guard  design excess  model excess  model residual  (noise variances)");
+    $display("dc:    k  guard  design excess  model excess  model residual");
     for (int k = x.centre - NEAR_TONES; k <= x.centre + NEAR_TONES; k++) begin
       if (!x.count.exists(k)) continue;
       $display("dc: %4d  %5d  %13.2f  %12.2f  %14.2f", k, x.guarded[k], x.design_excess(k),
@@ -337,17 +350,31 @@ class amr_tb_dc;
         worst_design   = x.design_excess(k);
         worst_design_k = k;
       end
-      if (x.residual(k) > worst_model) begin
-        worst_model   = x.residual(k);
+      if (x.model_excess(k) > worst_model) begin
+        worst_model   = x.model_excess(k);
         worst_model_k = k;
       end
     end
 
+    // Residual by distance from the guard's centre: 0 inside the guard, 1
+    // on the tones just beside it, 2 further out
+    foreach (x.count[k]) begin
+      int from_centre = (k > x.centre) ? k - x.centre : x.centre - k;
+      int ring_of = (from_centre <= guard) ? 0 : (from_centre == guard + 1) ? 1 : 2;
+      if (x.residual(k) > ring[ring_of]) begin
+        ring[ring_of]   = x.residual(k);
+        ring_k[ring_of] = k;
+      end
+    end
+    $display(
+        "dc: offset %.3f: model residual over sigma_n^2, guard %.2f on k = %0d, beside it %.2f on k = %0d, further out %.2f on k = %0d",
+        x.eps, ring[0], ring_k[0], ring[1], ring_k[1], ring[2], ring_k[2]);
+    $display(
+        "dc: offset %.3f: largest excess outside the guard, design %.2f on k = %0d, model %.2f on k = %0d",
+        x.eps, worst_design, worst_design_k, worst_model, worst_model_k);
+
     near_db = db10(x.near_design / x.near_tones);
     band_db = db10(x.band_design / x.band_tones);
-    $display(
-        "dc: offset %.3f: largest outside the guard, design excess %.2f on k = %0d, model residual %.2f on k = %0d",
-        x.eps, worst_design, worst_design_k, worst_model, worst_model_k);
     $display(
         "dc: offset %.3f: EVM of %0d tones within %0d of k = %0d, design %.2f dB, model %.2f dB; band design %.2f dB, model %.2f dB",
         x.eps, x.near_tones / x.symbols, NEAR_TONES, x.centre, near_db,
