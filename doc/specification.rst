@@ -315,13 +315,9 @@ the most negative or most positive code, or when the gain stage saturates.
 The DC offset of each rail is estimated and subtracted. In search the
 estimate is tracked by a first-order IIR with coefficient 2^-dc_shift. In
 every other state the IIR holds, and each sync report of the detector loads
-the estimate with the mean of 1,792 consecutive samples (seven sync periods)
-taken inside the sync slot. The sync repeats every 256 samples and has no DC
-tone, so without a carrier offset it does not bias the mean. A carrier
-offset of eps subcarriers leaves part of the sync in the mean, roughly in
-proportion to \|sin(7 pi eps / 8)\|, which vanishes at multiples of 8/7
-subcarrier and is largest halfway between them. The residual lands on the
-tones nearest DC after derotation. A digital gain with 8 fractional bits
+the estimate from 1,792 consecutive samples (seven sync periods) taken
+inside the sync slot, with the part of the sync that the carrier offset
+leaves in them removed. A digital gain with 8 fractional bits
 follows. Gain steps are requested from the radio only while the frame
 controller allows them and the detector is not armed (section 7.3), with a
 settle time after each acknowledged step.
@@ -368,23 +364,108 @@ The conditioned stream leaves 5 cycles after the converter beat. The
 measurement window holds the 224 conditioned beats that left from 290 to 67
 cycles before the cycle of the report, which leaves at least 36 beats of
 the strongest path's sync slot before the window and 27 after it. A sync
-end reported one sample apart can move this window by one beat, and at an
-offset where the sync leaks into the mean the loaded estimate moves with
-it. The mean is taken of the converter codes before correction. The loaded estimate first corrects the
-beat that leaves 4 cycles after the report. A report less than 290 cycles
-after the conditioned stream becomes valid loads nothing. The DC estimate
-is rounded half up before it is subtracted, and ``dc_enable`` low holds it
-at zero.
+end reported one sample apart can move this window by one beat. The
+estimate is formed from the converter codes of the window before any
+correction. A report less than 290 cycles after the conditioned stream
+becomes valid loads nothing.
+
+The window is split into seven periods of 32 beats, and P_p (p = 0 to 6,
+earliest first) is the complex sum of the converter codes of period p. The
+sync repeats every 256 samples and has no DC tone. With a carrier offset of
+eps subcarriers its part of P_p turns by pi eps / 4 from one period to the
+next, and its image (section 6.1) turns the other way, whatever the
+channel. The plain mean S0 / 1,792 therefore holds part of the sync except
+where eps is a multiple of 8/7 subcarrier. The fitted estimate d_ls removes
+both turning parts by least squares, with the detector's coarse offset
+eps_c (section 5.2) in place of eps. With q counted from the centre period,
+its terms are
+
+   theta = pi eps_c / 4,   c_q = cos(q theta) for q = 1, 2, 3,
+
+   E_0 = P_3,   E_q = P_(3+q) + P_(3-q),
+
+   C1 = 1 + 2 (c_1 + c_2 + c_3),   C2 = 1 + 2 (c_1^2 + c_2^2 + c_3^2),
+
+   S0 = E_0 + E_1 + E_2 + E_3,   Sc = E_0 + c_1 E_1 + c_2 E_2 + c_3 E_3,
+
+   D = 7 C2 - C1^2,   d_ls = (C2 S0 - C1 Sc) / (256 D)   (converter codes).
+
+d_ls is the DC of the fit P = 256 d + u cos(q theta) + v sin(q theta) over
+the seven periods. The weights of the periods are symmetric, so v drops
+out, and they are orthogonal to both cos(q theta) and sin(q theta), so a
+sync at exactly eps_c, with any channel and image, leaves nothing in d_ls.
+Its noise variance is 7 C2 / D times that of the plain mean, which grows
+without bound as eps_c approaches 0. The estimate loaded is chosen by the
+reported coarse offset (signed, 8 fractional bits), as the next table
+gives.
+
+=============================  =============================================
+Reported coarse offset         Estimate loaded, in output units (16 a code)
+=============================  =============================================
+\|eps_c\| below 80/256         16 S0 / 1,792 (plain mean)
+\|eps_c\| of 80/256 or more    16 d_ls
+=============================  =============================================
+
+The bound of 0.3125 subcarrier balances the two errors at 40 dB SNR for the
+sync of section 3.2. Each c_q is cos(q theta) rounded to the nearest
+multiple of 2^-15. The reference model forms both estimates in double
+precision from the rounded c_q. The loaded plain mean lies below the exact
+one by less than 2^-13 output units, and the loaded d_ls lies within
+2^-10 output units plus 2^-15 of its magnitude of the exact value. Either
+is then limited to the range of the lane mean (-32,768 to +32,752 output
+units). The DC estimate is rounded half up before it is subtracted, and
+``dc_enable`` low holds it at zero.
+
+The next table gives the error of the loaded estimate as power over the
+noise variance of the plain mean (sigma^2 / 1,792 for a noise variance of
+sigma^2 a sample, SNR as in section 5.2). The sync leak is the worst over
+the window's alignment for one path with image rejection of 6 dB or more
+and an exact coarse offset.
+
+===================  ===========  ============  ==============  ==============
+Reported offset      Estimate     Noise         Leak at 32 dB   Leak at 40 dB
+===================  ===========  ============  ==============  ==============
+Below 0.3125         Plain mean   0 dB          up to +12.4 dB  up to +20.2 dB
+0.3125 to 0.5        d_ls         +19.0 to      none            none
+                                  +10.1 dB
+0.5 to 0.75          d_ls         +10.1 to      none            none
+                                  +2.8 dB
+0.75 to 4.5          d_ls         +2.8 dB or    none            none
+                                  less
+===================  ===========  ============  ==============  ==============
+
+The error of the plain mean alone over the whole range reaches +19.4 dB at
+32 dB SNR and +27.4 dB at 40 dB, near eps = 4. The leak that remains below
+0.3125 subcarrier lies within that distance of DC after derotation. A
+coarse error of delta leaves a leak in d_ls of -38 dB plus the SNR at
+delta = 0.02 and -19 dB plus the SNR at delta = 0.112 subcarrier, both
+relative to the noise of the plain mean.
+
+The load is made 16 cycles after the report, so the loaded estimate first
+corrects the beat that leaves 20 cycles after the report, whichever
+estimate is chosen. The load takes the place of that cycle's IIR update,
+and the report takes the place of its own. A report without an earlier
+path comes 38 or 39 cycles after the beat that holds the sync end (section
+5.2), so the first corrected beat leaves 58 or 59 cycles after that beat.
+The estimator's T1 window begins with the beat 60 cycles after it (section
+6.2), so every beat from the T1 window on, the estimator's capture and
+every slot that the delay line passes on from it, is corrected with the
+loaded estimate. When the reported end lies n samples ahead of the strongest
+path's, the first corrected beat comes up to ceil(n / 8) cycles later, and
+the first ceil(n / 8) - 1 beats of the T1 window (at most 31) carry the
+estimate held before the report. That estimate is the previous
+superframe's in lock and the IIR's in SEARCH.
 
 A window that holds beats from both sides of a step would mix two offsets,
 and a window that ends before a step would give the old one. Let L be the
 cycle in which the beat on which a step lands leaves the unit. A report
-sampled in any cycle from L - 4 to L + 289 therefore keeps the estimate
-that the unit holds in place of the window mean. That estimate is the
+sampled in any cycle from L - 20 to L + 289 therefore keeps the estimate
+that the unit holds in place of the one it would load. That estimate is the
 IIR's in SEARCH, and outside SEARCH the last one loaded, in both cases
 scaled at every step since. The estimate is scaled in cycle L - 4, so a
-report in that cycle keeps the scaled estimate. A report up to L - 5 loads
-the window mean, which the step then scales.
+report from L - 20 to L - 5, whose load would come after the scaling,
+keeps the scaled estimate. A report up to L - 21 loads its estimate, which
+the step then scales.
 
 The power figure for gain steps is the mean of I^2 + Q^2 of the raw
 converter codes over 2,048 samples, in units of 2,048 code^2, saturated to
@@ -1327,7 +1408,7 @@ exponent is at its bound in the requested direction.
 In SEARCH a step can still land anywhere in a sync slot before the
 detector arms, because the sync is not known before its report. A report
 whose DC window holds the landing keeps the unit's own estimate, scaled at
-the step, in place of the window mean (section 5.1). A step that lands in
+the step, in place of the estimate it would load (section 5.1). A step that lands in
 the training pair of an acquisition from SEARCH is compensated like any
 other, so the pair keeps one level.
 
