@@ -12,5 +12,6 @@ rtl/common/amr_cordic_pkg.sv
 rtl/common/amr_cordic_vec.sv
 rtl/common/amr_cordic_rot.sv
 rtl/common/amr_recip.sv
+rtl/common/amr_corr_sincos_table.sv
 rtl/common/amr_sqrt.sv
 rtl/common/amr_fifo.sv

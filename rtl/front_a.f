@@ -1,3 +1,4 @@
+rtl/front/amr_cond_dc_fit.sv
 rtl/front/amr_input_cond.sv
 rtl/front/amr_det_pkg.sv
 rtl/front/amr_det_lag.sv

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write rtl/front/amr_corr_sincos_table.sv, the first octant of the NCO."""
+"""Write rtl/common/amr_corr_sincos_table.sv, the first octant of the NCO."""
 
 import math
 import pathlib
@@ -8,7 +8,7 @@ PHASE_BITS = 12
 INDEX_BITS = PHASE_BITS - 2
 ENTRIES = (1 << (PHASE_BITS - 3)) + 1
 SCALE = 1 << 15
-OUT = pathlib.Path(__file__).resolve().parent.parent / "rtl" / "front" / "amr_corr_sincos_table.sv"
+OUT = pathlib.Path(__file__).resolve().parent.parent / "rtl" / "common" / "amr_corr_sincos_table.sv"
 
 
 def rule(text):

@@ -5,24 +5,25 @@
 module amr_input_cond
   import amr_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  cfg_cond_t                           cfg,
-    input  logic         [LANES-1:0][ADC_W-1:0] adc_cond_i,
-    input  logic         [LANES-1:0][ADC_W-1:0] adc_cond_q,
-    input  logic         [LANES-1:0]            adc_cond_ovr,
-    input  logic                                ctrl_cond_dc_freeze,
-    input  logic                                ctrl_cond_sync_start,
-    input  logic                                det_cond_sync_valid,
-    input  logic                                ctrl_cond_gain_allow,
-    input  logic                                det_cond_armed,
-    output logic                                cond_radio_gain_req,
-    output logic                                cond_radio_gain_down,
-    input  logic                                radio_cond_gain_ack,
-    output logic                                cond_dp_valid,
-    output sample_beat_t                        cond_dp_beat,
-    output logic         [LANES-1:0]            cond_regs_sat,
-    output logic                                cond_regs_gain_step
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  cfg_cond_t                              cfg,
+    input  logic         [   LANES-1:0][ADC_W-1:0] adc_cond_i,
+    input  logic         [   LANES-1:0][ADC_W-1:0] adc_cond_q,
+    input  logic         [   LANES-1:0]            adc_cond_ovr,
+    input  logic                                   ctrl_cond_dc_freeze,
+    input  logic                                   ctrl_cond_sync_start,
+    input  logic                                   det_cond_sync_valid,
+    input  logic signed  [COARSE_W-1:0]            det_cond_sync_coarse,
+    input  logic                                   ctrl_cond_gain_allow,
+    input  logic                                   det_cond_armed,
+    output logic                                   cond_radio_gain_req,
+    output logic                                   cond_radio_gain_down,
+    input  logic                                   radio_cond_gain_ack,
+    output logic                                   cond_dp_valid,
+    output sample_beat_t                           cond_dp_beat,
+    output logic         [   LANES-1:0]            cond_regs_sat,
+    output logic                                   cond_regs_gain_step
 );
 
   // ==========================================================================
@@ -50,16 +51,17 @@ module amr_input_cond
   localparam int unsigned POW_SHIFT = 14;
   localparam int unsigned LEVEL_W = 12;
   localparam int unsigned SETTLE_W = 16;
-  localparam int unsigned SYNC_BEATS = 224;
-  localparam int unsigned SYNC_LEAD = 64;
-  localparam int unsigned SCALE_STAGES = 4;
-  localparam int unsigned FILL_FULL = SYNC_LEAD + SYNC_BEATS + SCALE_STAGES + 1;
+  localparam int unsigned PERIODS = 7;
+  localparam int unsigned PERIOD_BEATS = 32;
+  localparam int unsigned SYNC_BEATS = PERIODS * PERIOD_BEATS;
+  localparam int unsigned SYNC_LEAD = 69;
+  localparam int unsigned FILL_FULL = SYNC_LEAD + SYNC_BEATS;
   localparam int unsigned FILL_W = $clog2(FILL_FULL + 1);
   localparam int unsigned LEAD_AW = $clog2(SYNC_LEAD);
-  localparam int unsigned WINDOW_AW = $clog2(SYNC_BEATS);
+  localparam int unsigned TAP_AW = $clog2(PERIOD_BEATS);
   localparam int unsigned PAIR_W = 2 * LANE_SUM_W;
-  localparam int unsigned WINDOW_SUM_W = LANE_SUM_W + $clog2(SYNC_BEATS);
-  localparam int unsigned WINDOW_SHIFT = 9;
+  localparam int unsigned TAP_ROW_W = PERIODS * PAIR_W;
+  localparam int unsigned PERIOD_W = LANE_SUM_W + $clog2(PERIOD_BEATS);
   localparam int unsigned KEEP_CYCLES = 293;
   localparam int unsigned KEEP_W = $clog2(KEEP_CYCLES + 1);
 
@@ -203,40 +205,36 @@ module amr_input_cond
   // Sync-slot DC window
   // ==========================================================================
 
-  // The window is seven sync periods long, so the sync itself sums to zero.
-  // At a report it holds the output beats from 290 to 67 cycles back, which
-  // leaves 36 beats of the sync slot before it for echoes and 27 after it for
-  // late timing.
-  logic [   FILL_W-1:0] fill_q;
-  logic                 lead_full;
-  logic                 window_full;
-  logic                 sync_ready;
-  logic [  LEAD_AW-1:0] lead_ptr_q;
-  logic [  LEAD_AW-1:0] lead_raddr;
-  logic [WINDOW_AW-1:0] window_ptr_q;
-  logic [WINDOW_AW-1:0] window_raddr;
-  logic [   PAIR_W-1:0] lead_wdata;
-  logic [   PAIR_W-1:0] lead_rdata;
-  logic [   PAIR_W-1:0] window_rdata;
+  // The window is seven sync periods long. At a report its period sums hold
+  // the output beats from 290 to 67 cycles back, which leaves 36 beats of the
+  // sync slot before it for echoes and 27 after it for late timing.
+  logic [ FILL_W-1:0] fill_q;
+  logic               lead_full;
+  logic               sync_ready;
+  logic [LEAD_AW-1:0] lead_ptr_q;
+  logic [LEAD_AW-1:0] lead_raddr;
+  logic [ TAP_AW-1:0] tap_ptr_q;
+  logic [ TAP_AW-1:0] tap_raddr;
+  logic [ PAIR_W-1:0] lead_wdata;
+  logic [ PAIR_W-1:0] lead_rdata;
 
-  assign lead_full    = fill_q >= FILL_W'(SYNC_LEAD);
-  assign window_full  = fill_q >= FILL_W'(SYNC_LEAD + SYNC_BEATS);
-  assign sync_ready   = fill_q == FILL_W'(FILL_FULL);
-  assign lead_raddr   = lead_ptr_q == LEAD_AW'(SYNC_LEAD - 1) ? '0 : lead_ptr_q + 1'b1;
-  assign window_raddr = window_ptr_q == WINDOW_AW'(SYNC_BEATS - 1) ? '0 : window_ptr_q + 1'b1;
-  assign lead_wdata   = {lane_sum_re_q, lane_sum_im_q};
+  assign lead_full  = fill_q >= FILL_W'(SYNC_LEAD);
+  assign sync_ready = fill_q == FILL_W'(FILL_FULL);
+  assign lead_raddr = lead_ptr_q == LEAD_AW'(SYNC_LEAD - 1) ? '0 : lead_ptr_q + 1'b1;
+  assign tap_raddr  = tap_ptr_q + 1'b1;
+  assign lead_wdata = {lane_sum_re_q, lane_sum_im_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_q       <= '0;
-      lead_ptr_q   <= '0;
-      window_ptr_q <= '0;
+      fill_q     <= '0;
+      lead_ptr_q <= '0;
+      tap_ptr_q  <= '0;
     end else begin
       if (valid_q[1] && !sync_ready) begin
         fill_q <= fill_q + 1'b1;
       end
-      lead_ptr_q   <= lead_raddr;
-      window_ptr_q <= window_raddr;
+      lead_ptr_q <= lead_raddr;
+      tap_ptr_q  <= tap_raddr;
     end
   end
 
@@ -255,81 +253,82 @@ module amr_input_cond
       .rdata(lead_rdata)
   );
 
+  // A row holds the beats 0, 32, ... 192 beats before its write. It is read
+  // back 32 cycles later and written again one period further on, so the
+  // eight period edges of the window come out of one memory.
+  logic [  PERIODS:0][PAIR_W-1:0] tap;
+  logic [PERIODS-1:0][PAIR_W-1:0] tap_rdata;
+  logic [PERIODS-1:0][PAIR_W-1:0] tap_wdata;
+
   amr_ram_1r1w #(
-      .DEPTH(SYNC_BEATS),
-      .WIDTH(PAIR_W)
+      .DEPTH(PERIOD_BEATS),
+      .WIDTH(TAP_ROW_W)
   ) u_window_ram (
       .clk  (clk),
       .we   (1'b1),
-      .waddr(window_ptr_q),
-      .wdata(lead_rdata),
+      .waddr(tap_ptr_q),
+      .wdata(tap_wdata),
       .re   (1'b1),
-      .raddr(window_raddr),
-      .rdata(window_rdata)
+      .raddr(tap_raddr),
+      .rdata(tap_rdata)
   );
 
   // Entries not yet written after reset are replaced by zero.
-  logic signed [LANE_SUM_W-1:0] enter_re;
-  logic signed [LANE_SUM_W-1:0] enter_im;
-  logic signed [LANE_SUM_W-1:0] leave_re;
-  logic signed [LANE_SUM_W-1:0] leave_im;
-  logic signed [LANE_SUM_W:0] step_re_q;
-  logic signed [LANE_SUM_W:0] step_im_q;
-  logic signed [WINDOW_SUM_W-1:0] window_re_q;
-  logic signed [WINDOW_SUM_W-1:0] window_im_q;
+  always_comb begin
+    tap[0] = lead_full ? lead_rdata : '0;
+    for (int unsigned k = 1; k <= PERIODS; k++) begin
+      tap[k] = fill_q >= FILL_W'(SYNC_LEAD + k * PERIOD_BEATS) ? tap_rdata[k-1] : '0;
+    end
+    for (int unsigned k = 0; k < PERIODS; k++) begin
+      tap_wdata[k] = tap[k];
+    end
+  end
 
-  assign enter_re = lead_full ? signed'(lead_rdata[PAIR_W-1:LANE_SUM_W]) : '0;
-  assign enter_im = lead_full ? signed'(lead_rdata[LANE_SUM_W-1:0]) : '0;
-  assign leave_re = window_full ? signed'(window_rdata[PAIR_W-1:LANE_SUM_W]) : '0;
-  assign leave_im = window_full ? signed'(window_rdata[LANE_SUM_W-1:0]) : '0;
+  // Period p = 0 is the earliest
+  logic signed [PERIOD_W-1:0] period_re_q[PERIODS];
+  logic signed [PERIOD_W-1:0] period_im_q[PERIODS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_re_q   <= '0;
-      step_im_q   <= '0;
-      window_re_q <= '0;
-      window_im_q <= '0;
+      for (int unsigned p = 0; p < PERIODS; p++) begin
+        period_re_q[p] <= '0;
+        period_im_q[p] <= '0;
+      end
     end else begin
-      step_re_q   <= (LANE_SUM_W + 1)'(enter_re) - (LANE_SUM_W + 1)'(leave_re);
-      step_im_q   <= (LANE_SUM_W + 1)'(enter_im) - (LANE_SUM_W + 1)'(leave_im);
-      window_re_q <= window_re_q + WINDOW_SUM_W'(step_re_q);
-      window_im_q <= window_im_q + WINDOW_SUM_W'(step_im_q);
+      for (int unsigned p = 0; p < PERIODS; p++) begin
+        period_re_q[p] <= period_re_q[p]
+                        + PERIOD_W'(signed'(tap[PERIODS-1-p][PAIR_W-1:LANE_SUM_W]))
+                        - PERIOD_W'(signed'(tap[PERIODS-p][PAIR_W-1:LANE_SUM_W]));
+        period_im_q[p] <= period_im_q[p]
+                        + PERIOD_W'(signed'(tap[PERIODS-1-p][LANE_SUM_W-1:0]))
+                        - PERIOD_W'(signed'(tap[PERIODS-p][LANE_SUM_W-1:0]));
+      end
     end
   end
 
   // ==========================================================================
-  // Window mean
+  // Fit
   // ==========================================================================
 
-  // The mean in output units is sum x 16 / 1,792 = sum x 2^12 / 7, with 16
-  // fraction bits. The factor 2^12 / 7 is taken as
-  // 2^9 (1 + 2^-3)(1 + 2^-6)(1 + 2^-12)(1 + 2^-24), one add per stage, and
-  // the truncation error stays below 2^-13 output units. Every stage fits in
-  // 32 bits, because a window of converter minimum codes ends at exactly
-  // -2^31 and the largest positive window stays below 2^31.
-  logic signed [DC_W-1:0] scale_re_q  [SCALE_STAGES];
-  logic signed [DC_W-1:0] scale_im_q  [SCALE_STAGES];
-  logic signed [DC_W-1:0] scale_re_in;
-  logic signed [DC_W-1:0] scale_im_in;
-  logic signed [DC_W-1:0] sync_dc_re;
-  logic signed [DC_W-1:0] sync_dc_im;
+  logic                   fit_start;
+  logic                   fit_valid;
+  logic signed [DC_W-1:0] fit_dc_re;
+  logic signed [DC_W-1:0] fit_dc_im;
 
-  assign scale_re_in = DC_W'(window_re_q) <<< WINDOW_SHIFT;
-  assign scale_im_in = DC_W'(window_im_q) <<< WINDOW_SHIFT;
-
-  always_ff @(posedge clk) begin
-    scale_re_q[0] <= scale_re_in + (scale_re_in >>> 3);
-    scale_im_q[0] <= scale_im_in + (scale_im_in >>> 3);
-    scale_re_q[1] <= scale_re_q[0] + (scale_re_q[0] >>> 6);
-    scale_im_q[1] <= scale_im_q[0] + (scale_im_q[0] >>> 6);
-    scale_re_q[2] <= scale_re_q[1] + (scale_re_q[1] >>> 12);
-    scale_im_q[2] <= scale_im_q[1] + (scale_im_q[1] >>> 12);
-    scale_re_q[3] <= scale_re_q[2] + (scale_re_q[2] >>> 24);
-    scale_im_q[3] <= scale_im_q[2] + (scale_im_q[2] >>> 24);
-  end
-
-  assign sync_dc_re = scale_re_q[3];
-  assign sync_dc_im = scale_im_q[3];
+  amr_cond_dc_fit #(
+      .PERIOD_W(PERIOD_W),
+      .DC_W    (DC_W)
+  ) u_fit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fit_start (fit_start),
+      .det_coarse(det_cond_sync_coarse),
+      .period_re (period_re_q),
+      .period_im (period_im_q),
+      .fit_valid (fit_valid),
+      .fit_dc_re (fit_dc_re),
+      .fit_dc_im (fit_dc_im)
+  );
 
   // ==========================================================================
   // DC estimate
@@ -338,7 +337,9 @@ module amr_input_cond
   // In search the IIR tracks the lane mean m (twice the lane sum in output
   // units) as dc += (m - dc) / 2^dc_shift, written as dc - dc / 2^k + m / 2^k
   // so that the loop holds one three-input add. A detector report loads the
-  // window mean, even while the IIR is frozen.
+  // fit 16 cycles later, even while the IIR is frozen. A step that lands
+  // while the fit runs drops its load, because the fit's window was measured
+  // at the old gain.
   logic signed [  DC_W-1:0] dc_re_q;
   logic signed [  DC_W-1:0] dc_im_q;
   logic signed [  DC_W-1:0] mean_re;
@@ -346,6 +347,7 @@ module amr_input_cond
   logic                     dc_report;
   logic                     dc_keep;
   logic                     dc_load;
+  logic                     dc_pending_q;
   logic                     dc_update;
   logic        [KEEP_W-1:0] keep_q;
 
@@ -376,8 +378,19 @@ module amr_input_cond
   assign mean_im   = signed'({lane_sum_im_q, 1'b0, DC_FRAC'(0)});
   assign dc_report = det_cond_sync_valid && sync_ready;
   assign dc_keep   = step_land_q || keep_q != '0;
-  assign dc_load   = dc_report && !dc_keep;
-  assign dc_update = valid_q[1] && !ctrl_cond_dc_freeze && !dc_report;
+  assign fit_start = dc_report;
+  assign dc_load   = fit_valid && dc_pending_q;
+  assign dc_update = valid_q[1] && !ctrl_cond_dc_freeze && !dc_report && !dc_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_pending_q <= 1'b0;
+    end else if (dc_report) begin
+      dc_pending_q <= !dc_keep;
+    end else if (step_land_q || fit_valid) begin
+      dc_pending_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,8 +403,8 @@ module amr_input_cond
       dc_re_q <= dc_scale(dc_re_q, step_land_down_q);
       dc_im_q <= dc_scale(dc_im_q, step_land_down_q);
     end else if (dc_load) begin
-      dc_re_q <= sync_dc_re;
-      dc_im_q <= sync_dc_im;
+      dc_re_q <= fit_dc_re;
+      dc_im_q <= fit_dc_im;
     end else if (dc_update) begin
       dc_re_q <= dc_re_q - (dc_re_q >>> cfg.dc_shift) + (mean_re >>> cfg.dc_shift);
       dc_im_q <= dc_im_q - (dc_im_q >>> cfg.dc_shift) + (mean_im >>> cfg.dc_shift);

@@ -180,6 +180,7 @@ module amr_ofdm_rx
       .ctrl_cond_dc_freeze (ctrl_cond_dc_freeze),
       .ctrl_cond_sync_start(ctrl_cond_sync_start),
       .det_cond_sync_valid (det_ctrl_valid),
+      .det_cond_sync_coarse(det_ctrl_sync.coarse),
       .ctrl_cond_gain_allow(ctrl_cond_gain_allow),
       .det_cond_armed      (det_cond_armed),
       .cond_radio_gain_req (rx_radio_gain_req),

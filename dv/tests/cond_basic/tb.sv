@@ -9,22 +9,23 @@ interface cond_tb_if
 (
     input logic clk
 );
-  logic                                rst_n;
-  cfg_cond_t                           cfg;
-  logic         [LANES-1:0][ADC_W-1:0] adc_i;
-  logic         [LANES-1:0][ADC_W-1:0] adc_q;
-  logic         [LANES-1:0]            ovr;
-  logic                                freeze;
-  logic                                sync_valid;
-  logic                                allow;
-  logic                                armed;
-  logic                                req;
-  logic                                down;
-  logic                                ack;
-  logic                                valid;
-  sample_beat_t                        beat;
-  logic         [LANES-1:0]            sat_events;
-  logic                                step_event;
+  logic                                   rst_n;
+  cfg_cond_t                              cfg;
+  logic         [   LANES-1:0][ADC_W-1:0] adc_i;
+  logic         [   LANES-1:0][ADC_W-1:0] adc_q;
+  logic         [   LANES-1:0]            ovr;
+  logic                                   freeze;
+  logic                                   sync_valid;
+  logic signed  [COARSE_W-1:0]            coarse;
+  logic                                   allow;
+  logic                                   armed;
+  logic                                   req;
+  logic                                   down;
+  logic                                   ack;
+  logic                                   valid;
+  sample_beat_t                           beat;
+  logic         [   LANES-1:0]            sat_events;
+  logic                                   step_event;
 endinterface
 
 package cond_tb_pkg;
@@ -38,6 +39,9 @@ package cond_tb_pkg;
   localparam int WINDOW_BEATS = 224;
   localparam int WINDOW_FIRST = 293;
   localparam int WINDOW_LAST = 70;
+  localparam int FIT_DELAY = 16;
+  localparam int FIT_LOW = 80;
+  localparam int FIT_HIGH = 1968;
 
   function automatic real rand_unit();
     return ($urandom() + 0.5) / 4294967296.0;
@@ -61,7 +65,9 @@ package cond_tb_pkg;
     int q[LANES];
     bit ovr[LANES];
     bit dc_update;
+    bit dc_report;
     bit dc_load;
+    int code;
     bit dc_enable;
     int dc_shift;
     int gain;
@@ -76,8 +82,11 @@ package cond_tb_pkg;
   class cond_model;
     real dc_re;
     real dc_im;
-    int  sum_re[$];
-    int  sum_im[$];
+    real load_tol;
+    real mean_re;
+    real mean_im;
+    int sum_re[$];
+    int sum_im[$];
 
     function new();
       reset();
@@ -96,8 +105,7 @@ package cond_tb_pkg;
 
     // Expected output of one lane rail and its gain saturation. The step
     // compensation 2^comp is applied before the one rounding.
-    static function void gain_stage(real value, int gain, int comp, output int out,
-                                    output bit sat);
+    static function void gain_stage(real value, int gain, int comp, output int out, output bit sat);
       real scaled = value * gain / 256.0 * (2.0 ** comp);
       out = round_half_up(scaled);
       sat = 0;
@@ -111,11 +119,62 @@ package cond_tb_pkg;
       end
     endfunction
 
+    // Sync-slot estimate from the window of the report: the plain mean, or
+    // the fit of section 5.1 of the specification with the cosines rounded
+    // to 2^-15, in output units
+    function void sync_estimate(int first, int code, output real est_re, output real est_im);
+      real p_re[7];
+      real p_im[7];
+      real c[4];
+      real s0_re = 0.0;
+      real s0_im = 0.0;
+      real sc_re;
+      real sc_im;
+      real c1 = 1.0;
+      real c2 = 1.0;
+      real d;
+      int mag = (code < 0) ? -code : code;
+      for (int p = 0; p < 7; p++) begin
+        p_re[p] = 0.0;
+        p_im[p] = 0.0;
+        for (int b = 0; b < WINDOW_BEATS / 7; b++) begin
+          p_re[p] += sum_re[first+32*p+b];
+          p_im[p] += sum_im[first+32*p+b];
+        end
+        s0_re += p_re[p];
+        s0_im += p_im[p];
+      end
+      mean_re = 16.0 * s0_re / (WINDOW_BEATS * LANES);
+      mean_im = 16.0 * s0_im / (WINDOW_BEATS * LANES);
+      if (mag < FIT_LOW || mag > FIT_HIGH) begin
+        est_re   = mean_re;
+        est_im   = mean_im;
+        load_tol = 0.001;
+        return;
+      end
+      sc_re = p_re[3];
+      sc_im = p_im[3];
+      for (int q = 1; q <= 3; q++) begin
+        c[q] = $floor($cos(q * PI * code / 1024.0) * 32768.0 + 0.5) / 32768.0;
+        c1 += 2.0 * c[q];
+        c2 += 2.0 * c[q] * c[q];
+        sc_re += c[q] * (p_re[3+q] + p_re[3-q]);
+        sc_im += c[q] * (p_im[3+q] + p_im[3-q]);
+      end
+      d        = 7.0 * c2 - c1 * c1;
+      est_re   = 16.0 * (c2 * s0_re - c1 * sc_re) / (256.0 * d);
+      est_im   = 16.0 * (c2 * s0_im - c1 * sc_im) / (256.0 * d);
+      est_re   = (est_re > 32752.0) ? 32752.0 : (est_re < -32768.0) ? -32768.0 : est_re;
+      est_im   = (est_im > 32752.0) ? 32752.0 : (est_im < -32768.0) ? -32768.0 : est_im;
+      load_tol = 1.0 / 1024.0 + $sqrt(est_re * est_re + est_im * est_im) / 32768.0;
+    endfunction
+
     // The beat is corrected with the estimate formed before it, then the
-    // estimate takes the beat's lane mean, or on a report the mean of the
-    // window that ends 70 beats before this one. When the next beat is the
-    // first after a step, the estimate is scaled instead, and a report in
-    // the keep time leaves it as it is.
+    // estimate takes the beat's lane mean. A report skips that update, and
+    // 16 edges later the estimate of the report's window is loaded in place
+    // of the update. A report before the window has filled is ignored. When
+    // the next beat is the first after a step, the estimate is scaled
+    // instead, and a report in the keep time loads nothing.
     function void step(cond_in_t in, output real re_in[LANES], output real im_in[LANES]);
       real mean_re = 0.0;
       real mean_im = 0.0;
@@ -135,16 +194,10 @@ package cond_tb_pkg;
         dc_im = 0.0;
       end else if (in.scale_dc) begin
         scale(in.scale_dir);
-      end else if (in.dc_load && in.dc_keep) begin
-      end else if (in.dc_load && beat >= WINDOW_FIRST) begin
-        real window_re = 0.0;
-        real window_im = 0.0;
-        for (int b = beat - WINDOW_FIRST; b <= beat - WINDOW_LAST; b++) begin
-          window_re += sum_re[b];
-          window_im += sum_im[b];
-        end
-        dc_re = 16.0 * window_re / (WINDOW_BEATS * LANES);
-        dc_im = 16.0 * window_im / (WINDOW_BEATS * LANES);
+      end else
+      if (in.dc_report && beat >= WINDOW_FIRST) begin
+      end else if (in.dc_load && !in.dc_keep && beat - FIT_DELAY >= WINDOW_FIRST) begin
+        sync_estimate(beat - FIT_DELAY - WINDOW_FIRST, in.code, dc_re, dc_im);
       end else if (in.dc_update) begin
         dc_re += (mean_re - dc_re) / (2.0 ** in.dc_shift);
         dc_im += (mean_im - dc_im) / (2.0 ** in.dc_shift);
@@ -192,6 +245,7 @@ module tb;
       .ctrl_cond_dc_freeze (vif.freeze),
       .ctrl_cond_sync_start(1'b0),
       .det_cond_sync_valid (vif.sync_valid),
+      .det_cond_sync_coarse(vif.coarse),
       .ctrl_cond_gain_allow(vif.allow),
       .det_cond_armed      (vif.armed),
       .cond_radio_gain_req (vif.req),
@@ -247,6 +301,7 @@ module tb;
   int        edge_gain          [longint];
   longint    out_beat;
   bit        edge_sync          [longint];
+  int        edge_code          [longint];
   real       edge_dc_re         [longint];
   real       edge_dc_im         [longint];
 
@@ -254,6 +309,7 @@ module tb;
   real       sync_seg_re        [SYNC_SEG];
   real       sync_seg_im        [SYNC_SEG];
   real       sync_gain;
+  real       sync_eps;
   real       sync_noise;
   longint    sync_start;
   int        sync_lane;
@@ -282,8 +338,11 @@ module tb;
       int     cq;
       longint n = iter * LANES + l - (sync_start * LANES + sync_lane);
       if (sync_start >= 0 && n >= 0 && n < SYNC_SLOT_SAMPLES) begin
-        re = radio_gain * (dc_in_re + sync_gain * sync_seg_re[n%SYNC_SEG] + sync_noise * rand_gauss());
-        im = radio_gain * (dc_in_im + sync_gain * sync_seg_im[n%SYNC_SEG] + sync_noise * rand_gauss());
+        real turn = 2.0 * PI * sync_eps * n / 2048.0;
+        real seg_re = sync_seg_re[n%SYNC_SEG] * $cos(turn) - sync_seg_im[n%SYNC_SEG] * $sin(turn);
+        real seg_im = sync_seg_re[n%SYNC_SEG] * $sin(turn) + sync_seg_im[n%SYNC_SEG] * $cos(turn);
+        re = radio_gain * (dc_in_re + sync_gain * seg_re + sync_noise * rand_gauss());
+        im = radio_gain * (dc_in_im + sync_gain * seg_im + sync_noise * rand_gauss());
       end
       if (rand_unit() < extreme_rate) re = (rand_unit() < 0.5) ? 5000.0 : -5000.0;
       if (rand_unit() < extreme_rate) im = (rand_unit() < 0.5) ? 5000.0 : -5000.0;
@@ -304,9 +363,9 @@ module tb;
       adc_q[l]  = ADC_W'(cq);
       ovr[l]    = in.ovr[l];
     end
-    in.comp   = comp;
-    in.land   = land_now;
-    land_now  = 0;
+    in.comp  = comp;
+    in.land  = land_now;
+    land_now = 0;
     vif.adc_i <= adc_i;
     vif.adc_q <= adc_q;
     vif.ovr   <= ovr;
@@ -319,6 +378,7 @@ module tb;
   function automatic void log_edge();
     edge_freeze[iter] = vif.freeze;
     edge_sync[iter]   = vif.sync_valid;
+    edge_code[iter]   = int'(vif.coarse);
     edge_dc_re[iter]  = real'(u_dut.dc_re_q) / 65536.0;
     edge_dc_im[iter]  = real'(u_dut.dc_im_q) / 65536.0;
     edge_enable[iter] = vif.cfg.dc_enable;
@@ -342,14 +402,17 @@ module tb;
     in.scale_dir = in.scale_dc ? pending[0].land : 0;
     in.dc_keep   = 0;
     foreach (land_beat[k])
-    if (out_beat >= land_beat[k] - 2 && out_beat <= land_beat[k] + 291) in.dc_keep = 1;
+    if (out_beat - FIT_DELAY >= land_beat[k] - 18 && out_beat - FIT_DELAY <= land_beat[k] + 291)
+      in.dc_keep = 1;
     in.dc_update = !edge_freeze[out_beat+3];
-    in.dc_load   = edge_sync[out_beat+3];
+    in.dc_report = edge_sync[out_beat+3];
+    in.dc_load   = edge_sync.exists(out_beat + 3 - FIT_DELAY) && edge_sync[out_beat+3-FIT_DELAY];
+    in.code      = in.dc_load ? edge_code[out_beat+3-FIT_DELAY] : 0;
     in.dc_enable = edge_enable[out_beat+3];
     in.dc_shift  = edge_shift[out_beat+3];
     in.gain      = edge_gain[out_beat+4];
     model.step(in, re_in, im_in);
-    if (in.dc_load && in.dc_enable && out_beat >= WINDOW_FIRST)
+    if (in.dc_load && !in.dc_keep && in.dc_enable && out_beat - FIT_DELAY >= WINDOW_FIRST)
       check_load(edge_dc_re[out_beat+3], edge_dc_im[out_beat+3]);
     out_beat++;
     if (settle_skip > 0) begin
@@ -458,15 +521,16 @@ module tb;
     pending.delete();
     edge_freeze.delete();
     edge_sync.delete();
+    edge_code.delete();
     edge_dc_re.delete();
     edge_dc_im.delete();
     edge_enable.delete();
     edge_shift.delete();
     edge_gain.delete();
     model.reset();
-    comp               = 0;
-    land_now           = 0;
-    req_before         = 0;
+    comp       = 0;
+    land_now   = 0;
+    req_before = 0;
     land_beat.delete();
     ack_delay          = -1;
     cycles_since_reset = 0;
@@ -511,6 +575,8 @@ module tb;
     vif.cfg              = cfg;
     vif.freeze           = 1'b0;
     vif.sync_valid       = 1'b0;
+    vif.coarse           = '0;
+    sync_eps             = 0.0;
     sync_start           = -1;
     sync_edge            = -1;
     sync_gain            = 0.0;
@@ -591,10 +657,47 @@ module tb;
     measure_sync($urandom_range(1, LANES - 1));
     check_dc(0.0, 0.0, "sync while frozen");
     measure_sync($urandom_range(0, LANES - 1));
-    vif.freeze = 1'b0;
-    if (loads_checked != 3) begin
+
+    // Carrier offsets where the plain mean holds part of the sync: the fit
+    // is loaded, reported one code off the true offset, and the output is
+    // clean. Below the bound the plain mean is loaded.
+    sync_eps   = -2.6;
+    vif.coarse = -12'sd666;
+    run(300);
+    measure_sync($urandom_range(0, LANES - 1));
+    $display("offset -2.6: plain mean (%.2f, %.2f), fit (%.2f, %.2f) output units", model.mean_re,
+             model.mean_im, model.dc_re, model.dc_im);
+    check_dc(dc_in_re - model.dc_re / 16.0, dc_in_im - model.dc_im / 16.0, "sync at -2.6");
+    if (abs_real(
+            model.dc_re / 16.0 - dc_in_re
+        ) > 3.0 || abs_real(
+            model.dc_im / 16.0 - dc_in_im
+        ) > 3.0) begin
       errors++;
-      $error("%0d sync loads checked, expected 3", loads_checked);
+      $error("fit at -2.6 off the input offset by more than 3 codes");
+    end
+    sync_eps   = 4.3;
+    vif.coarse = 12'sd1101;
+    run(300);
+    measure_sync($urandom_range(0, LANES - 1));
+    if (abs_real(
+            model.dc_re / 16.0 - dc_in_re
+        ) > 3.0 || abs_real(
+            model.dc_im / 16.0 - dc_in_im
+        ) > 3.0) begin
+      errors++;
+      $error("fit at 4.3 off the input offset by more than 3 codes");
+    end
+    sync_eps   = 0.2;
+    vif.coarse = 12'sd51;
+    run(300);
+    measure_sync($urandom_range(0, LANES - 1));
+    sync_eps   = 0.0;
+    vif.coarse = '0;
+    vif.freeze = 1'b0;
+    if (loads_checked != 6) begin
+      errors++;
+      $error("%0d sync loads checked, expected 6", loads_checked);
     end
     $display("sync measurement: %0d loads, %0d lanes checked, %0d errors", loads_checked, checked,
              errors);
@@ -693,9 +796,9 @@ module tb;
     sync_edge = 350;
     run(200);
     sync_edge = -1;
-    if (loads_checked != 4) begin
+    if (loads_checked != 7) begin
       errors++;
-      $error("%0d sync loads checked, expected 4", loads_checked);
+      $error("%0d sync loads checked, expected 7", loads_checked);
     end
 
     // Converter held at its most negative code. A report loads the most
@@ -710,9 +813,9 @@ module tb;
     vif.cfg.gain_step_enable = 1'b1;
     run(300);
     pin_low = 0;
-    if (loads_checked != 5) begin
+    if (loads_checked != 8) begin
       errors++;
-      $error("%0d sync loads checked, expected 5", loads_checked);
+      $error("%0d sync loads checked, expected 8", loads_checked);
     end
     if (!vif.req || !vif.down) begin
       errors++;
@@ -756,7 +859,7 @@ module tb;
     sync_lane  = lane;
     end_beat   = sync_start + SYNC_SLOT_SAMPLES / LANES;
     sync_edge  = end_beat + LATENCY + 1 + (lane == 0 ? 38 : 39);
-    run(int'(sync_edge - iter) + 20);
+    run(int'(sync_edge - iter) + FIT_DELAY + 20);
     sync_start = -1;
   endtask
 
@@ -765,7 +868,11 @@ module tb;
     loads_checked++;
     $display("sync load: estimate (%.4f, %.4f), model (%.4f, %.4f) output units", got_re, got_im,
              model.dc_re, model.dc_im);
-    if (abs_real(got_re - model.dc_re) > 0.001 || abs_real(got_im - model.dc_im) > 0.001) begin
+    if (abs_real(
+            got_re - model.dc_re
+        ) > model.load_tol || abs_real(
+            got_im - model.dc_im
+        ) > model.load_tol) begin
       errors++;
       $error("sync load: estimate (%.4f, %.4f), expected (%.4f, %.4f)", got_re, got_im,
              model.dc_re, model.dc_im);
