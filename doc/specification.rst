@@ -399,15 +399,17 @@ without bound as eps_c approaches 0. The estimate loaded is chosen by the
 reported coarse offset (signed, 8 fractional bits), as the next table
 gives.
 
-=============================  =============================================
-Reported coarse offset         Estimate loaded, in output units (16 a code)
-=============================  =============================================
-\|eps_c\| below 80/256         16 S0 / 1,792 (plain mean)
-\|eps_c\| of 80/256 or more    16 d_ls
-=============================  =============================================
+====================================  ======================================
+Reported coarse offset                Estimate loaded, in output units
+====================================  ======================================
+\|eps_c\| < 80/256 or > 1,968/256      16 S0 / 1,792 (plain mean)
+80/256 <= \|eps_c\| <= 1,968/256       16 d_ls
+====================================  ======================================
 
 The bound of 0.3125 subcarrier balances the two errors at 40 dB SNR for the
-sync of section 3.2. Each c_q is cos(q theta) rounded to the nearest
+sync of section 3.2. The estimate repeats every 8 subcarriers, so the upper
+bound keeps d_ls away from the next multiple of 8, and D stays above 0.48
+wherever d_ls is used. Each c_q is cos(q theta) rounded to the nearest
 multiple of 2^-15. The reference model forms both estimates in double
 precision from the rounded c_q. The loaded plain mean lies below the exact
 one by less than 2^-13 output units, and the loaded d_ls lies within
