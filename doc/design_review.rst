@@ -623,3 +623,17 @@ next table.
      - low
      - It neither counts nor restarts the count.
      - ``ctrl_recovery``
+   * - DR-45
+     - The sync-slot DC estimate was the plain mean of seven sync periods.
+       At a carrier offset away from a multiple of 8/7 subcarrier the
+       turning sync and its image stay in it, up to +27 dB over the
+       estimate's noise at 40 dB SNR, and on seed 2 of
+       ``top_two_path_bits256`` (offset -2.6) a soft bit near DC leaves
+       confidently wrong.
+     - high
+     - A least-squares fit over the seven period sums removes both turning
+       parts at the coarse offset. Within 0.3125 subcarrier of a multiple
+       of 8 the plain mean is kept, because the fit's noise grows without
+       bound there (specification, section 5.1).
+     - ``cond_basic`` (offsets -2.6, 4.3 and 0.2), ``top_dc_sweep``,
+       ``top_dc_sweep_bpsk``, ``top_two_path_bits256``

@@ -34,6 +34,10 @@ amr_sqrt          Integer square root             (IN_W + 1) / 2 (16)
 amr_fifo          Show-ahead FIFO                 1 (push to head)
 ================  ==============================  ==========================
 
+The file list also holds ``amr_corr_sincos_table``, the combinational
+first octant of cosine and sine written by ``scripts/gen_nco_table.py``,
+which the corrector's NCO and the input conditioning's DC fit both read.
+
 Each pipelined module holds its latency in a localparam ``LATENCY``.
 The file list ``rtl/common.f`` contains the blocks and includes
 ``rtl/common/macros.f``, which lists the macro models for simulation

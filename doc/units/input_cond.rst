@@ -15,7 +15,8 @@ overrange bits on every cycle and delivers the conditioned beat to the
 detector, the estimator and the delay line. Each sample is flagged, has the
 DC estimate of its rail removed and is scaled by the digital gain. In
 search the estimate follows a slow IIR, and each sync report of the detector
-loads it with the mean of a window inside the sync slot. A separate path
+loads it from a window inside the sync slot, with the part of the sync that
+the carrier offset leaves there fitted out. A separate path
 measures the input power over blocks and asks the radio for gain steps,
 and every acknowledged step is undone on the conditioned stream by a
 power-of-two scale, so that the units after it see no step. The unit has
@@ -47,7 +48,8 @@ adc_cond_q              in     8 x 12          Q codes
 adc_cond_ovr            in     8               Converter overrange per lane
 ctrl_cond_dc_freeze     in     1               Hold the IIR (high outside SEARCH)
 ctrl_cond_sync_start    in     1               The schedule created a sync slot
-det_cond_sync_valid     in     1               Sync report, loads the window mean
+det_cond_sync_valid     in     1               Sync report, starts the window fit
+det_cond_sync_coarse    in     12              Coarse offset eps_c of the report
 ctrl_cond_gain_allow    in     1               Gain steps may be requested
 det_cond_armed          in     1               Detector armed, gain requests held
 cond_radio_gain_req     out    1               Gain-step request
@@ -87,49 +89,79 @@ with arithmetic shifts. The beat presented in cycle k enters the estimate at
 the clock edge that ends cycle k + 3, and ``ctrl_cond_dc_freeze`` and
 ``dc_enable`` are sampled at that edge. While frozen the IIR holds.
 
-A report on ``det_cond_sync_valid`` loads the estimate with the window mean
-of section 3.3, whether or not the IIR is frozen, and takes the place of
-that cycle's IIR update. The beat presented in cycle k is then the last one
-corrected with the old estimate when the report is sampled at the edge that
-ends cycle k + 3.
+A report on ``det_cond_sync_valid`` starts the fit of section 3.4, whether
+or not the IIR is frozen, and takes the place of that cycle's IIR update.
+The fit's estimate is loaded 16 cycles later in place of that cycle's IIR
+update. The beat presented in cycle k is the last one corrected with the
+old estimate when the report is sampled at the edge that ends cycle
+k - 13, so the first corrected beat leaves 20 cycles after the report.
 
 3.3 Sync-slot window
 --------------------
 
 The window holds 224 beats (1,792 samples, seven periods of the sync
-segment). The sync has no DC tone and repeats every 256 samples, so its
-samples sum to zero over the window and only the offset and noise remain. At
-a report in cycle c the window holds the converter beats that leave the unit
-in cycles c - 290 to c - 67. The detector reports 38 or 39 cycles after the
-sync end is at its input, so at least 36 beats of the sync slot lie before
-the window and 27 after it. The early margin covers echoes within the
-prefix, and the late margin covers a late timing decision.
+segment). At a report in cycle c the window holds the converter beats that
+leave the unit in cycles c - 290 to c - 67. The detector reports 38 or 39
+cycles after the sync end is at its input, so at least 36 beats of the
+sync slot lie before the window and 27 after it. The early margin covers
+echoes within the prefix, and the late margin covers a late timing
+decision.
 
-The lane sums of stage 2 pass through a 64-beat delay and then a 224-beat
-delay. A running sum adds the output of the first and subtracts the output
-of the second. The steps and their cycles are given in the next table.
+The lane sums of stage 2 pass through a 69-beat delay, and the beat that
+leaves it enters the period memory. Each row of that memory holds the beats
+0, 32, ... 192 beats older than the row's last write. The row is read back
+32 cycles after it was written and written again with the new beat in
+front, so one read gives the eight period edges of the window. Seven
+running sums, one per period, each add the beat that enters their period
+and subtract the one that leaves it. The period sums are 20 bits wide and
+exact.
 
-=============  ==============================================================
-Cycles         Work
-=============  ==============================================================
-64             Delay of the stage-2 lane sums
-1              Difference of the entering and leaving lane sums (16 bits)
-1              Running sum (23 bits)
-4              Multiply by 2^12 / 7, one add per stage
-=============  ==============================================================
+After reset the delays hold no valid data. Each edge that would come from
+a beat not yet written is replaced by zero, and a report starts no fit
+until 293 beats have entered the delays, which is 290 cycles after
+``cond_dp_valid`` rises.
 
-The mean in output units with 16 fraction bits is sum x 2^12 / 7. The
+3.4 Window fit
+--------------
+
+The fit forms both estimates of the specification, section 5.1, from the
+period sums of the report's cycle and the coarse offset reported with it.
+It runs once per report and takes 16 cycles, and reports come at least 32
+cycles apart. The steps and their cycles after the report are given in the
+next table.
+
+=========  ==================================================================
+Cycle      Work
+=========  ==================================================================
+0          Capture of the period sums and the code, cos(theta) from the
+           NCO octant table (``amr_corr_sincos_table``)
+1, 2       cos(2 theta) and cos(3 theta) from the same table, squares
+3 to 5     C1, C2 and D = 7 C2 - C1^2, exact in 15 and 30 fraction bits
+1 to 4     Sc, one real-by-complex product per cycle
+1 to 4     Plain mean, S0 x 2^12 / 7
+5 to 7     N = C2 S0 - C1 Sc, two partial products per term, real part
+           first, kept with 9 fraction bits
+6 to 13    Reciprocal of D (``amr_recip``, 18-bit mantissa)
+13 to 15   N / D, rounded half up, limited to the lane-mean range, and the
+           choice between fit and mean
+16         Load
+=========  ==================================================================
+
+The period turn theta = pi eps_c / 4 is 2 eps_c in units of 2^-12 turn, so
+every cos(q theta) falls on an entry of the table, which holds cosines
+rounded to 2^-15. The fit is used for codes from 80 to 1,968 in magnitude,
+where D lies between 0.48 and 49 and the reciprocal's shift between 22 and
+29. The loaded fit then lies within 2^-11 output units plus 9 x 10^-6 of
+its magnitude of the exact value, which the reciprocal's error sets.
+
+The mean in output units with 16 fraction bits is S0 x 2^12 / 7. The
 factor 1/7 is formed as (1/8)(1 + 2^-3)(1 + 2^-6)(1 + 2^-12)(1 + 2^-24)
 with truncating shifts, and the result is below the exact mean by less than
 2^-13 output units. Every stage fits in 32 bits. A window of converter
 minimum codes gives exactly -2^31, and the largest positive window stays
 below 2^31.
 
-After reset the delays hold no valid data. Entries not yet written are
-replaced by zero, and a report loads nothing until 293 beats have entered
-the delays, which is 290 cycles after ``cond_dp_valid`` rises.
-
-3.4 Memories
+3.5 Memories
 ------------
 
 The memories are listed in the next table. Both are written and read on
@@ -138,11 +170,11 @@ every cycle, and each reads the word after the one being written.
 ==============  =====  =====  ====================================
 Instance        Depth  Width  Implementation
 ==============  =====  =====  ====================================
-u_lead_ram      64     30     Flops in the 1R1W wrapper
-u_window_ram    224    30     1R1W register-file macro
+u_lead_ram      69     30     Flops in the 1R1W wrapper
+u_window_ram    32     210    1R1W register-file macros
 ==============  =====  =====  ====================================
 
-3.5 Gain and saturation
+3.6 Gain and saturation
 -----------------------
 
 The difference is multiplied by ``gain`` (8 fraction bits, 256 = 1.0) and
@@ -210,13 +242,14 @@ is the first at e = 0, well ahead of the sync slot's DC window.
 In the cycle after an acknowledge the DC estimate is doubled for a step up,
 limited to the range of the lane mean (-2^31 to 32,752 x 2^16), or halved
 by an arithmetic shift for a step down. This takes the place of the IIR
-update of that cycle and of any report. A counter then runs for 293
-cycles, and a report in the scaling cycle or while the counter runs leaves
-the estimate as it is instead of loading the window mean. The window of
-such a report holds beats from before the step.
+update of that cycle and of any load. A counter then runs for 293 cycles,
+and a report in the scaling cycle or while the counter runs leaves the
+estimate as it is instead of loading its fit. The window of such a report
+holds beats from before the step. A scaling while a fit runs drops that
+fit's load as well, because its window was measured at the old gain.
 
-In SEARCH the IIR's estimate therefore stands in for the window mean after
-a step. Its residual spread of about 2 codes (section 5) is small against
+In SEARCH the IIR's estimate therefore stands in for the window's estimate
+after a step. Its residual spread of about 2 codes (section 5) is small against
 the error of a window that holds a step, which reaches half the change of
 the offset.
 
@@ -252,7 +285,10 @@ Synthesis of the unit alone at the slow corner (ASAP7, regular threshold,
 rerun with the window or with the step compensation. The compensation adds
 a five-way shift after the gain multiply of stage 4 and a scaled input to
 the DC estimate's register, and its exponent travels with the beat through
-three 3-bit registers. Layout has not been run.
+three 3-bit registers. Layout has not been run. The window fit replaced a
+224 x 30 memory and one running sum by a 32 x 210 memory, seven running
+sums and a sequential datapath of eleven multipliers of up to 20 x 23 bits,
+which has not been synthesized either.
 
 7. Verification
 ===============
@@ -273,7 +309,13 @@ Samples with DC removal on            Within one estimate unit times the
 DC convergence, freeze, release       Residual offset within 12 codes of the model
 Sync-slot window, three reports       Loaded estimate within 0.001 output units of
 (lane 0 and other lanes, in search    the model's window mean, samples as above,
-and frozen), offset up to 40 codes    residual offset within 12 codes
+and frozen), offset up to 40 codes    residual offset within 12 codes, load 16
+                                      cycles after the report
+Sync with carrier offsets -2.6 and    Fit loaded within 2^-10 output units plus
+4.3 (coarse offset one code off the   2^-15 of its magnitude of the model's
+true one) and 0.2, frozen             double-precision fit (largest difference
+                                      seen 0.0015), within 3 codes of the input
+                                      offset, plain mean loaded at 0.2
 Gain steps, radio scaling the whole   2 steps down from far above, 2 up from far
 input by 2 per step                   below, direction always right, one event per
                                       acknowledge, stray acknowledges ignored,
@@ -293,14 +335,13 @@ one gain-step event per acknowledged request, a valid that never falls, the
 the step compensation it asserts the range of e, the bound on requests,
 the clear at a sync slot start and at a request in search, one move per
 acknowledge, and an estimate left unchanged by a report inside the keep
-time. It covers a report in search, a report while frozen, a report kept
-after a step and e at its bound.
+time. For the fit it asserts the 16-cycle delay, no report while a fit
+runs, a load only from a pending fit, the load dropped by a report in the
+keep time or a step during the fit, the loaded value and the range of the
+fit. It covers a report in search, a report while frozen, a report kept
+after a step, e at its bound, a fit and a mean loaded, and a fit dropped
+by a step.
 
 The test's model also keeps the estimate at a report inside the keep time,
 but no report of the test falls there, so that rule is covered only by the
 checker and by the top-level tests.
-
-With a carrier offset the sync tones no longer sum to zero over the window.
-For an offset eps in subcarriers the leak scales with the magnitude of
-sin(7 pi eps / 8), so it vanishes at multiples of 8/7 subcarrier and is
-largest halfway between them.

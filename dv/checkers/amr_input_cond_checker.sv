@@ -11,6 +11,7 @@ module amr_input_cond_checker
     input logic                     ctrl_cond_dc_freeze,
     input logic                     ctrl_cond_sync_start,
     input logic                     det_cond_sync_valid,
+    input logic signed  [     11:0] det_cond_sync_coarse,
     input logic                     ctrl_cond_gain_allow,
     input logic                     det_cond_armed,
     input logic                     cond_radio_gain_req,
@@ -25,12 +26,20 @@ module amr_input_cond_checker
     input logic                     step_land_q,
     input logic                     dc_report,
     input logic                     dc_keep,
+    input logic                     fit_start,
+    input logic                     fit_valid,
+    input logic                     dc_load,
+    input logic                     dc_pending_q,
+    input logic signed  [     31:0] fit_dc_re,
+    input logic signed  [     31:0] fit_dc_im,
     input logic signed  [     31:0] dc_re_q,
     input logic signed  [     31:0] dc_im_q
 );
 
   localparam logic signed [2:0] COMP_HIGH = 3'sd2;
   localparam logic signed [2:0] COMP_LOW = -3'sd2;
+  localparam int unsigned FIT_DELAY = 16;
+  localparam logic signed [31:0] DC_HIGH = 32'sd2047 <<< 20;
 
   // ==========================================================================
   // Gain-step handshake
@@ -191,8 +200,59 @@ module amr_input_cond_checker
   else $error("amr_input_cond: sync report or freeze unknown");
 
   // ==========================================================================
+  // Sync-slot fit
+  // ==========================================================================
+
+  a_fit_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) fit_valid == $past(fit_start, FIT_DELAY))
+  else $error("amr_input_cond: fit result not exactly 16 cycles after its report");
+
+  a_fit_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) fit_start |=> !fit_start [* FIT_DELAY])
+  else $error("amr_input_cond: report while the fit of the last one runs");
+
+  a_load_from_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_load |-> fit_valid && dc_pending_q)
+  else $error("amr_input_cond: estimate loaded without a pending fit");
+
+  a_report_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_report && dc_keep |=> !dc_pending_q)
+  else $error("amr_input_cond: report inside the keep time left a load pending");
+
+  a_step_drops_load :
+  assert property (@(posedge clk) disable iff (!rst_n) step_land_q && !dc_report |=> !dc_pending_q)
+  else $error("amr_input_cond: step during the fit left its load pending");
+
+  a_load_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dc_load && !step_land_q && cfg.dc_enable |=> dc_re_q == $past(
+      fit_dc_re
+  ) && dc_im_q == $past(
+      fit_dc_im
+  ))
+  else $error("amr_input_cond: loaded estimate differs from the fit");
+
+  a_fit_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fit_valid |-> fit_dc_re <= DC_HIGH && fit_dc_im <= DC_HIGH)
+  else $error("amr_input_cond: fit outside the range of the lane mean");
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
+
+  c_fit_loaded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    dc_report && !dc_keep && cfg.dc_enable
+      && (det_cond_sync_coarse >= 12'sd80 || det_cond_sync_coarse <= -12'sd80));
+
+  c_mean_loaded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    dc_report && !dc_keep && cfg.dc_enable
+      && det_cond_sync_coarse < 12'sd80 && det_cond_sync_coarse > -12'sd80);
+
+  c_fit_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_pending_q && step_land_q);
 
   c_report_frozen :
   cover property (@(posedge clk) disable iff (!rst_n)
