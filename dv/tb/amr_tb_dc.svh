@@ -26,6 +26,8 @@ class amr_tb_dc_point;
   real near_design;
   real near_model;
   int  near_tones;
+  real band_noise;
+  real near_noise;
 
   // Most confident wrong sign of the design's soft bits
   int  worst_llr;
@@ -55,8 +57,8 @@ endclass
 
 class amr_tb_dc;
   localparam int OFFSETS_PER_RUN = 3;
-  localparam int SUPERFRAMES_PER_OFFSET = 2;
-  localparam int N_DATA = 32;
+  localparam int SUPERFRAMES_PER_OFFSET = 4;
+  localparam int N_DATA = 16;
 
   // Tones on each side of the tone nearest -eps whose EVM is judged
   localparam int NEAR_TONES = 8;
@@ -136,8 +138,8 @@ class amr_tb_dc;
   // Sweep
   // ==========================================================================
 
-  // Three offsets of the sweep a run, two superframes of 32 data symbols
-  // each, DC of 15 to 40 codes on both rails, no echo and no phase noise,
+  // Three offsets of the sweep a run, four superframes of 16 data symbols
+  // each, so that the channel estimate's own error is drawn four times, DC of 15 to 40 codes on both rails, no echo and no phase noise,
   // so that what rises near DC is the DC residual alone. With evm_check set
   // the tones around the residual must equalize within 1 dB of the band.
   // Soft bits must stay calibrated, with no wrong sign at |LLR| 16 or more.
@@ -278,10 +280,12 @@ class amr_tb_dc;
         if (guard) continue;
         x.band_design += ed;
         x.band_model += em;
+        x.band_noise += r.noise_var[d];
         x.band_tones++;
         if (k >= x.centre - NEAR_TONES && k <= x.centre + NEAR_TONES) begin
           x.near_design += ed;
           x.near_model += em;
+          x.near_noise += r.noise_var[d];
           x.near_tones++;
         end
       end
@@ -376,9 +380,10 @@ class amr_tb_dc;
     near_db = db10(x.near_design / x.near_tones);
     band_db = db10(x.band_design / x.band_tones);
     $display(
-        "dc: offset %.3f: EVM of %0d tones within %0d of k = %0d, design %.2f dB, model %.2f dB; band design %.2f dB, model %.2f dB",
+        "dc: offset %.3f: EVM of %0d tones within %0d of k = %0d, design %.2f dB, model %.2f dB, predicted %.2f dB; band design %.2f dB, model %.2f dB, predicted %.2f dB",
         x.eps, x.near_tones / x.symbols, NEAR_TONES, x.centre, near_db,
-        db10(x.near_model / x.near_tones), band_db, db10(x.band_model / x.band_tones));
+        db10(x.near_model / x.near_tones), db10(x.near_noise / x.near_tones), band_db,
+        db10(x.band_model / x.band_tones), db10(x.band_noise / x.band_tones));
     if (x.worst_llr > 0)
       $display("dc: offset %.3f: worst wrong sign |LLR| %0d on k = %0d, superframe %0d symbol %0d",
                x.eps, x.worst_llr, x.worst_k, x.worst_sf, x.worst_index);
