@@ -1614,6 +1614,7 @@ class amr_model_rx;
     longint             reset_beat;
     bit                 from_reset;
     bit                 from_search;
+    bit                 keep;
 
     // The report comes 295 beats after the first beat of its window. A
     // reset since the last report, or no lock, means the report ends a
@@ -1630,21 +1631,22 @@ class amr_model_rx;
     end
     last_report = report_beat;
 
-    // The detector's coarse offset, on the stream as it left the
-    // conditioning before the load, which in search is the IIR's
-    if (from_search) begin
+    // DC from seven sync periods of converter codes. A step that lands
+    // from the window's second beat up to 310 beats after its first keeps
+    // the estimate held, the IIR's in search. The coarse offset that
+    // chooses the estimate is taken with the plain mean removed, which
+    // stands in for the detector's own handling of the DC.
+    keep = step_lands_in(window_beat + 1, window_beat + 310);
+    if (keep && from_search) begin
       dc_est  = iir;
       dc_beat = report_beat;
     end
-    eps_c = coarse(st.rx_pos(sf.sym[0].start));
-
-    // DC from seven sync periods of converter codes. A step that lands
-    // from the window's second beat up to 310 beats after its first keeps
-    // the estimate held, the IIR's in search.
-    if (!step_lands_in(window_beat + 1, window_beat + 310)) begin
-      dc_est  = sync_dc(res.dc_first, coarse_format(eps_c));
+    if (!keep) begin
+      dc_est  = sync_dc(res.dc_first, 0.0);
       dc_beat = window_beat;
     end
+    eps_c = coarse(st.rx_pos(sf.sym[0].start));
+    if (!keep) dc_est = sync_dc(res.dc_first, coarse_format(eps_c));
 
     // The conditioning subtracts the estimate rounded half up to whole
     // output units (1/16 code). The rounding error lands near DC after
