@@ -101,8 +101,14 @@ does not bind the design.
 =========================  =================================================
 Step                       Model choice
 =========================  =================================================
-DC offset                  Mean of the sync slot, removed from every sample.
-                           A report whose window holds a gain step keeps the
+DC offset                  Estimate of section 5.1 of the specification from
+                           the seven sync periods of the sync slot, in
+                           double precision from the weights rounded to
+                           2^-15, removed from every sample. The coarse
+                           offset that chooses between the plain mean and
+                           the fit is the model's own, taken with the plain
+                           mean removed and rounded to 1/256 subcarrier. A
+                           report whose window holds a gain step keeps the
                            estimate held instead, in search the IIR's run on
                            the converter codes (section 5.7).
 Gain steps                 The exponent and the scaled DC estimate of section
@@ -169,13 +175,16 @@ Timing step of the pair    b r / 2,304 added to eps_f, with the rate of the
                            latest state published before the T1 capture
                            starts
 Channel estimate           Least squares H = Y C from the CE symbol. With
-                           the back-off ramp removed, each half is smoothed
-                           on its own by (1 2 2 2 1) / 8, by (1 2 1) / 4 on
-                           k = ±2 and ±559, and by the one-sided
-                           (10 6 3 0 -3) / 16 inward from k = ±1 and ±560.
-                           The ramp is then put back.
-Noise ratio                q = (P - 2 S) / (2 S) over the bins that pass
-                           the weak-tone test, with C summed in the eight
+                           the back-off ramp removed, each half is split
+                           into runs by the DC guard band of the CE symbol
+                           and smoothed run by run: the one-sided
+                           (10 6 3 0 -3) / 16 inward at both ends of a run,
+                           (1 2 1) / 4 next to them and (1 2 2 2 1) / 8
+                           inside. A run shorter than five tones and the
+                           guard band keep their LS values. The ramp is
+                           then put back.
+Noise ratio                q = (P - 2 S) / (2 S) over every candidate bin,
+                           weak or not, with C summed in the eight
                            groups of \|b\| and S the sum of their
                            magnitudes, floored at 0. A rejected estimate
                            keeps the q of the set in force.
@@ -191,10 +200,19 @@ Smoothing choice           The residual r (mean \|H_LS - H_5tap\|^2 over the
                            first CE symbol of a run, and of a superframe
                            that a test names as the first after a reset
                            (``fresh_sf``), is not smoothed.
-Estimate error             e(k) = sigma_n^2 without smoothing, and
-                           c(k) sigma_n^2 + D with it, with D from groups of
-                           16 tones of each half and 1.6 D on k = ±1 and
-                           ±560
+Estimate error             e(k) = sigma_n^2 without smoothing and on a tone
+                           that keeps its LS value, and c(k) sigma_n^2 + D
+                           with it, c by the tone's filter, with D from
+                           groups of 16 tones of each half, 1.6 D on a
+                           one-sided k = ±1 or ±560 and 2 D on the other
+                           one-sided tones
+DC guard                   k_0 = floor(-eps_hat + 1/2), with eps_hat of the
+                           set in force rounded to 2^-12 subcarrier. The
+                           soft bits of data tones with \|k - k_0\| <=
+                           DC_GUARD (3) are erased in data symbols, and the
+                           tones at DC_GUARD + 1 take twice their variance.
+                           The CE symbol latches k_0 and DC_GUARD for its
+                           guard band. The header keeps every tone.
 Midamble refresh           LS values of the T1 window on the populated half,
                            with the ramp of the predicted timing removed,
                            rotated by -arg(sum H_pair H_stored*) and then
@@ -237,6 +255,12 @@ EVM loss                   Data symbols in a row with a pilot EVM above
 est_rejected               Set on every data symbol of a superframe whose
                            preamble estimate was rejected, and on the data
                            symbols after a rejected midamble estimate
+Reports near DC            Each data symbol keeps the noise variance of
+                           every data tone after equalization, and the power
+                           over sigma_n^2 that the DC left after removal
+                           puts on each tone within 16 of DC. The latter is
+                           formed from the channel's own DC and serves the
+                           reports only.
 =========================  =================================================
 
 The channel estimate, noise variance, midamble refresh, pilot EVM erasure,
@@ -652,6 +676,28 @@ top_evm           Six 1024-QAM superframes at 32 dB SNR,    Requirements'
                   EVM of each part within 0.5 dB of the
                   model, soft-bit calibration (section
                   3.6). Seeds 1, 2 and 3.
+top_dc_sweep      1024-QAM at 40 dB SNR, DC of 15 to 40     DC estimate and
+                  codes per rail, no echo or phase noise.   guard over the
+                  Thirty offsets: every multiple of 4/7     offset range
+                  subcarrier from -4 to +4, ±0.30, ±0.33,
+                  ±0.5, ±0.75, ±1, ±2, ±3 and ±4.49. Seed
+                  1 takes the three lowest, seed 2 the
+                  next three and so on, four superframes
+                  of N_data 16 at each. The residual on
+                  the tones around -eps is printed
+                  (section 6). The EVM within 8 of the
+                  guard's centre, outside the guard, lies
+                  within 1 dB of the band's, the EVM of
+                  each offset within 0.5 dB of the
+                  model's, and no sign is wrong at \|LLR\|
+                  16 or more. Seeds 1 to 10.
+top_dc_sweep_     The same sweep at 10 dB SNR in BPSK,      DC guard at low
+bpsk              with the pilot-EVM erasure off in design  SNR
+                  and model, because the pilot EVM lies
+                  near its threshold there. Soft-bit
+                  calibration with no wrong sign at
+                  \|LLR\| 16 or more (section 3.6). Seeds
+                  1 to 10.
 top_hdr_clip      One superframe, N_data 64, the gain set   DR-11
                   so that the largest data sample just
                   reaches full scale on the rails and in
