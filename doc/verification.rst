@@ -1336,21 +1336,68 @@ design's EVM, then the model's, over the part's compared symbols.
 ====  ===================  ===================  ===================  ===================
 Seed  Drawn offset         Same, \|k\| <= 8     DC worst offsets     Same, \|k\| <= 8
 ====  ===================  ===================  ===================  ===================
-1     -30.84 / -30.84 dB   -31.82 / -31.80 dB   -31.52 / -31.52 dB   -31.27 / -31.26 dB
-2     -32.34 / -32.34 dB   -30.83 / -30.79 dB   -32.40 / -32.40 dB   -29.62 / -29.66 dB
-3     -30.33 / -30.33 dB   -29.71 / -29.77 dB   -30.36 / -30.36 dB   -29.47 / -29.38 dB
+1     -27.56 / -27.56 dB   -29.37 / -29.41 dB   -31.52 / -31.52 dB   -31.25 / -31.32 dB
+2     -31.26 / -31.26 dB   -29.65 / -29.50 dB   -32.39 / -32.40 dB   -29.44 / -29.53 dB
+3     -29.32 / -29.31 dB   -30.45 / -30.43 dB   -30.38 / -30.38 dB   -30.46 / -30.37 dB
 ====  ===================  ===================  ===================  ===================
 
 The drawn offsets were 4.31, -3.18 and -3.06 subcarriers. The design and
-the model agree within 0.01 dB over the band and within 0.13 dB on the
-tones near DC of any single worst offset. At those offsets the tones near
-DC of both are up to 3.8 dB worse than the band, because the sync-slot DC
-mean leaks part of the sync.
+the model agree within 0.01 dB over the band and within 0.34 dB on the
+tones near DC of any single worst offset. The tones with \|k\| <= 8 hold
+the DC guard's tones, which keep the DC residual and an unsmoothed channel
+estimate, and on seed 2 they lie 2.7 to 3.3 dB below the band at every
+worst offset.
 
 With ``+EVM_SYMBOLS`` the figures of every compared symbol are printed,
 with its coefficient set and the phase between the design's and the
 model's tones on each half of the band. The end of every run also prints the design's last estimate
 (EST_EPS, EST_BETA_RE, EST_BETA_IM, EST_REJECT) beside the model's.
+
+6.1 DC residual across the offset range
+---------------------------------------
+
+The figures below were measured by ``make test TESTS="top_dc_sweep
+top_dc_sweep_bpsk"`` on seeds 1 to 10, with the DC estimate of section 5.1
+and the guard of section 5.9 of the specification at its reset width of 3.
+The residual is the model's power of the DC left after removal on the data
+symbols, over sigma_n^2, formed from the channel's own DC. The tones are
+grouped by their distance from the guard's centre k_0. The next table gives
+the worst of each group over the thirty offsets.
+
+==========================  ======================  ======================
+Tones                       40 dB, 1024-QAM         10 dB, BPSK
+==========================  ======================  ======================
+Inside the guard            13.3 (eps 0.330)        6.7 (eps 0.500)
+Beside it, \|k - k_0\| = 4  0.44 (eps 0.330)        0.19 (eps 0.330)
+Further out                 0.27 (eps 0.330)        0.12 (eps 0.330)
+==========================  ======================  ======================
+
+The residual inside the guard is largest just past the coarse offset of
+0.3125 where the estimate changes to the fit. It is at most 3.5 from
+\|eps\| = 0.75 on and 1.9 from \|eps\| = 1 on. The design's equalized error on each tone outside the
+guard exceeds the tone's own noise variance by at most 0.79 of it, and the
+model's by 0.78, both at eps = -0.300 on k = -5.
+
+The next table gives the EVM of the design over the data tones within 8 of
+k_0 outside the guard against its EVM over the band, at the offsets where
+the two lie furthest apart. The model agrees within 0.05 dB at each of
+them, and the noise figures of section 5.7 predict a difference of 0.3 to
+0.7 dB there, from the filters beside the guard.
+
+=======  ====  ===============  ===============  ==========
+Offset   Seed  Near DC          Band             Difference
+=======  ====  ===============  ===============  ==========
+-3.429   1     -40.33 dB        -41.50 dB        1.17 dB
+-0.300   5     -40.32 dB        -41.60 dB        1.28 dB
+0.330    6     -40.44 dB        -41.58 dB        1.14 dB
+1.714    8     -40.65 dB        -41.66 dB        1.01 dB
+=======  ====  ===============  ===============  ==========
+
+At the other 26 offsets the difference is below 1 dB. No soft bit of
+either sweep carries a wrong sign at \|LLR\| 16 or more. The worst wrong
+sign of the 1024-QAM sweep has \|LLR\| 4, and the BPSK sweep has no wrong
+sign. Both sweeps fail against the model for other reasons, which the known
+issues list.
 
 7. Gate-level runs
 ==================
