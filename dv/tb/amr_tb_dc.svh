@@ -55,6 +55,24 @@ class amr_tb_dc_point;
   endfunction
 endclass
 
+// Noise ratios that the estimator gave, with the cycle of each, filled by
+// the bound amr_tb_est_monitor
+class amr_tb_est_probe;
+  static longint cycle[$];
+  static int     ratio[$];
+
+  static function void add(longint c, int code);
+    cycle.push_back(c);
+    ratio.push_back(code);
+  endfunction
+
+  // Mantissa in bits 10 to 0, exponent in bits 15 to 11, value
+  // mantissa x 2^-(exponent + 10)
+  static function real value(int code);
+    return real'(code & 'h7FF) * $pow(2.0, -real'(((code >> 11) & 'h1F) + 10));
+  endfunction
+endclass
+
 class amr_tb_dc;
   localparam int OFFSETS_PER_RUN = 3;
   localparam int SUPERFRAMES_PER_OFFSET = 4;
@@ -197,6 +215,7 @@ class amr_tb_dc;
     join
     env.drain();
 
+    noise_ratios(env);
     foreach (points[p]) begin
       collect(env, points[p]);
       worst_sign(env, points[p]);
@@ -224,6 +243,42 @@ class amr_tb_dc;
           res.est[0].beta.re, res.est[0].beta.im, res.est[0].rejected);
     end
   endtask
+
+  // The noise ratio q of each preamble estimate against the model's, to
+  // the 8 significant bits that section 6.3 of the specification gives
+  // down to 2^-20. The design's result must come within 1,100 cycles of
+  // the cycle that drives the pair's last capture sample.
+  static function void noise_ratios(amr_tb_env env);
+    foreach (env.sc.rx.result[i]) begin
+      amr_model_sf_result res = env.sc.rx.result[i];
+      longint             capture, last;
+      real                model_q, design_q, limit;
+      int                 found = -1;
+      if (!res.acquired || res.est.size() == 0) continue;
+      capture = env.sc.rx.capture_start(env.sc.stream.sf[i].sym[1]);
+      last = env.driver.cycle_of(capture + 2 * N_FFT - 1);
+      foreach (amr_tb_est_probe::cycle[r])
+      if (found < 0 && amr_tb_est_probe::cycle[r] > last &&
+          amr_tb_est_probe::cycle[r] <= last + 1100)
+        found = r;
+      model_q = res.est[0].q;
+      if (found < 0) begin
+        env.sb.fail($sformatf("superframe %0d: no estimator result after its pair", i));
+        continue;
+      end
+      design_q = amr_tb_est_probe::value(amr_tb_est_probe::ratio[found]);
+      limit = ((model_q > $pow(2.0, -20)) ? model_q : $pow(2.0, -20)) * $pow(2.0, -8);
+      $display("dc: superframe %0d noise ratio, design %.3f dB, model %.3f dB, difference %.2f %%",
+               i, db10(design_q), db10(model_q), 100.0 * (design_q - model_q) / model_q);
+      if (r_abs(design_q - model_q) > limit)
+        env.sb.fail($sformatf(
+                    "superframe %0d: noise ratio %.4g, model %.4g, more than 2^-8 of it apart",
+                    i,
+                    design_q,
+                    model_q
+                    ));
+    end
+  endfunction
 
   // ==========================================================================
   // Measurement

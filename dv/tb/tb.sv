@@ -9,6 +9,7 @@
 `ifndef AMR_TB_NETLIST
 `include "amr_tb_eq_monitor.sv"
 `include "amr_tb_count_monitor.sv"
+`include "amr_tb_est_monitor.sv"
 `endif
 
 module tb;

@@ -1,0 +1,26 @@
+// ============================================================================
+// amr_tb_est_monitor.sv : estimator results for the noise-ratio check
+// ============================================================================
+
+module amr_tb_est_monitor
+  import amr_pkg::*;
+  import amr_tb_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic        est_ctrl_valid,
+    input est_result_t est_ctrl_result
+);
+
+  // Posedges since time 0, as the testbench clock counts them
+  longint cycle = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n === 1'b1 && est_ctrl_valid === 1'b1)
+      amr_tb_est_probe::add(cycle, est_ctrl_result.noise_ratio);
+  end
+
+endmodule
+
+bind amr_iq_estimator amr_tb_est_monitor u_amr_tb_est_monitor (.*);
