@@ -342,6 +342,31 @@ fit. It covers a report in search, a report while frozen, a report kept
 after a step, e at its bound, a fit and a mean loaded, and a fit dropped
 by a step.
 
+``cond_fit`` drives the fit alone from a random initial state with 4,000
+reports a seed, at least 17 cycles apart, with codes over the whole format
+and weighted at both bounds of the fit. The period sums hold an offset of
+up to 2,000 codes, a sync turning at an offset up to 4 codes from the
+reported one, its image and noise, and one window in ten is drawn over the
+whole range of the sums. Every result must come 16 cycles after its
+report, a fit within 2^-10 output units plus 2^-15 of its magnitude of the
+double-precision fit of the specification, and a mean below the exact mean
+by less than 2^-13 output units. The results on seeds 1 to 3 are given in
+the next table.
+
+======  ============  ==================  ==============  ====================
+Seed    Fits (held    Largest fit         Largest share   Largest mean
+        at a limit)   difference          of the          truncation
+                      (output units)      tolerance
+======  ============  ==================  ==============  ====================
+1       3,086 (51)    0.210               0.236           0.0000283
+2       3,138 (60)    0.210               0.236           0.0000283
+3       3,106 (57)    0.229               0.236           0.0000283
+======  ============  ==================  ==============  ====================
+
+The largest differences in output units come from estimates near the
+limit of the range (magnitude about 32,770), where the tolerance is about
+1.0.
+
 The test's model also keeps the estimate at a report inside the keep time,
 but no report of the test falls there, so that rule is covered only by the
 checker and by the top-level tests.
