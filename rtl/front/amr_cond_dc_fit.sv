@@ -191,7 +191,9 @@ module amr_cond_dc_fit
   // ==========================================================================
 
   // All three are exact in their fixed-point formats, because D = 7 C2 - C1^2
-  // cancels to below 1/100 of its terms near the fit bound.
+  // cancels to below 1/100 of its terms near the fit bound. The sums start
+  // from one half, so that C1 and C2 are their doubles without an add in
+  // front of the square of C1 and of D.
   logic signed [ TRIG_W-1:0] square_in;
   logic        [   SQ_W-1:0] square_q;
   logic signed [ CSUM_W-1:0] cos_sum_q;
@@ -207,20 +209,20 @@ module amr_cond_dc_fit
     else square_in = cos_q[2];
   end
 
-  assign c1 = (C1_W'(1) <<< TRIG_FRAC) + (C1_W'(cos_sum_q) <<< 1);
-  assign c2 = (C2_W'(1) << (2 * TRIG_FRAC)) + (C2_W'(square_sum_q) << 1);
+  assign c1 = C1_W'(cos_sum_q) <<< 1;
+  assign c2 = C2_W'(square_sum_q) << 1;
 
   always_ff @(posedge clk) begin
     if (stage_q[0] || stage_q[1] || stage_q[2]) begin
       square_q <= SQ_W'(square_in * square_in);
     end
     if (stage_q[0]) begin
-      cos_sum_q <= CSUM_W'(cos_q[0]);
+      cos_sum_q <= CSUM_W'(cos_q[0]) + (CSUM_W'(1) <<< (TRIG_FRAC - 1));
     end else if (stage_q[1] || stage_q[2]) begin
       cos_sum_q <= cos_sum_q + CSUM_W'(square_in);
     end
     if (stage_q[1]) begin
-      square_sum_q <= SQSUM_W'(square_q);
+      square_sum_q <= SQSUM_W'(square_q) + (SQSUM_W'(1) << (2 * TRIG_FRAC - 1));
     end else if (stage_q[2] || stage_q[3]) begin
       square_sum_q <= square_sum_q + SQSUM_W'(square_q);
     end
