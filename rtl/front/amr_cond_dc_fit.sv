@@ -47,10 +47,13 @@ module amr_cond_dc_fit
   localparam int unsigned SCT_W = SC_W - SC_DROP;
   localparam int unsigned C2_LO_W = 17;
   localparam int unsigned SC_LO_W = 19;
+  localparam int unsigned C2_PART_W = TOTAL_W + C2_LO_W + 1;
+  localparam int unsigned C1_PART_W = C1_W + SC_LO_W + 1;
   localparam int unsigned PART_W = 60;
   localparam int unsigned N_DROP = 19;
   localparam int unsigned N_W = 37;
   localparam int unsigned N_LO_W = 19;
+  localparam int unsigned QUOT_PART_W = N_LO_W + MANT_W + 2;
   localparam int unsigned PROD_W = N_W + MANT_W + 2;
   localparam int unsigned SHIFT_BASE = 10;
   localparam int unsigned SHIFT_MIN = 12;
@@ -308,10 +311,10 @@ module amr_cond_dc_fit
   // C2 S0 carries 30 fraction bits and C1 Sc 28, and N keeps 9.
   logic signed [          TOTAL_W-1:0] part_total;
   logic signed [            SCT_W-1:0] part_sc;
-  logic signed [           PART_W-1:0] c2_lo_q;
-  logic signed [           PART_W-1:0] c2_hi_q;
-  logic signed [           PART_W-1:0] c1_lo_q;
-  logic signed [           PART_W-1:0] c1_hi_q;
+  logic signed [        C2_PART_W-1:0] c2_lo_q;
+  logic signed [        C2_PART_W-1:0] c2_hi_q;
+  logic signed [        C1_PART_W-1:0] c1_lo_q;
+  logic signed [        C1_PART_W-1:0] c1_hi_q;
   logic signed [           PART_W-1:0] numer;
   logic signed [              N_W-1:0] numer_re_q;
   logic signed [              N_W-1:0] numer_im_q;
@@ -323,14 +326,15 @@ module amr_cond_dc_fit
 
   always_ff @(posedge clk) begin
     if (stage_q[4] || stage_q[5]) begin
-      c2_lo_q <= PART_W'(part_total) * PART_W'({1'b0, c2[C2_LO_W-1:0]});
-      c2_hi_q <= PART_W'(part_total) * PART_W'({1'b0, c2[C2_W-1:C2_LO_W]});
-      c1_lo_q <= PART_W'(c1) * PART_W'({1'b0, part_sc[SC_LO_W-1:0]});
-      c1_hi_q <= PART_W'(c1) * PART_W'(signed'(part_sc[SCT_W-1:SC_LO_W]));
+      c2_lo_q <= part_total * signed'({1'b0, c2[C2_LO_W-1:0]});
+      c2_hi_q <= part_total * signed'({1'b0, c2[C2_W-1:C2_LO_W]});
+      c1_lo_q <= c1 * signed'({1'b0, part_sc[SC_LO_W-1:0]});
+      c1_hi_q <= c1 * signed'(part_sc[SCT_W-1:SC_LO_W]);
     end
   end
 
-  assign numer = ((c2_lo_q + (c2_hi_q <<< C2_LO_W)) >>> 2) - c1_lo_q - (c1_hi_q <<< SC_LO_W);
+  assign numer = ((PART_W'(c2_lo_q) + (PART_W'(c2_hi_q) <<< C2_LO_W)) >>> 2) - PART_W'(c1_lo_q)
+      - (PART_W'(c1_hi_q) <<< SC_LO_W);
   assign numer_fraction_unused = numer[N_DROP-1:0];
   assign numer_top_unused = numer[PART_W-1:N_W+N_DROP];
 
@@ -344,16 +348,17 @@ module amr_cond_dc_fit
   // ==========================================================================
 
   // d in output units with 16 fraction bits is N x mant x 2^(10 - shift).
-  logic signed [PROD_W-1:0] quot_lo_re_q;
-  logic signed [PROD_W-1:0] quot_hi_re_q;
-  logic signed [PROD_W-1:0] quot_lo_im_q;
-  logic signed [PROD_W-1:0] quot_hi_im_q;
-  logic        [       4:0] quot_shift_q;
-  logic signed [PROD_W-1:0] quot_re_q;
-  logic signed [PROD_W-1:0] quot_im_q;
-  logic        [       4:0] round_shift_q;
-  logic        [       4:0] shift_clip;
-  logic signed [PROD_W-1:0] round_half;
+  logic signed [QUOT_PART_W-1:0] quot_lo_re_q;
+  logic signed [QUOT_PART_W-1:0] quot_hi_re_q;
+  logic signed [QUOT_PART_W-1:0] quot_lo_im_q;
+  logic signed [QUOT_PART_W-1:0] quot_hi_im_q;
+  logic signed [       MANT_W:0] mant_signed;
+  logic        [            4:0] quot_shift_q;
+  logic signed [     PROD_W-1:0] quot_re_q;
+  logic signed [     PROD_W-1:0] quot_im_q;
+  logic        [            4:0] round_shift_q;
+  logic        [            4:0] shift_clip;
+  logic signed [     PROD_W-1:0] round_half;
 
   always_comb begin
     if (recip_shift < 6'(SHIFT_BASE + SHIFT_MIN)) shift_clip = 5'(SHIFT_MIN);
@@ -361,19 +366,20 @@ module amr_cond_dc_fit
     else shift_clip = 5'(recip_shift - 6'(SHIFT_BASE));
   end
 
-  assign round_half = PROD_W'(1) <<< (quot_shift_q - 1'b1);
+  assign round_half  = PROD_W'(1) <<< (quot_shift_q - 1'b1);
+  assign mant_signed = signed'({1'b0, recip_mant});
 
   always_ff @(posedge clk) begin
     if (recip_valid) begin
-      quot_lo_re_q <= PROD_W'({1'b0, numer_re_q[N_LO_W-1:0]}) * PROD_W'({1'b0, recip_mant});
-      quot_hi_re_q <= PROD_W'(signed'(numer_re_q[N_W-1:N_LO_W])) * PROD_W'({1'b0, recip_mant});
-      quot_lo_im_q <= PROD_W'({1'b0, numer_im_q[N_LO_W-1:0]}) * PROD_W'({1'b0, recip_mant});
-      quot_hi_im_q <= PROD_W'(signed'(numer_im_q[N_W-1:N_LO_W])) * PROD_W'({1'b0, recip_mant});
+      quot_lo_re_q <= signed'({1'b0, numer_re_q[N_LO_W-1:0]}) * mant_signed;
+      quot_hi_re_q <= signed'(numer_re_q[N_W-1:N_LO_W]) * mant_signed;
+      quot_lo_im_q <= signed'({1'b0, numer_im_q[N_LO_W-1:0]}) * mant_signed;
+      quot_hi_im_q <= signed'(numer_im_q[N_W-1:N_LO_W]) * mant_signed;
       quot_shift_q <= shift_clip;
     end
     if (stage_q[LATENCY-3]) begin
-      quot_re_q     <= quot_lo_re_q + (quot_hi_re_q <<< N_LO_W) + round_half;
-      quot_im_q     <= quot_lo_im_q + (quot_hi_im_q <<< N_LO_W) + round_half;
+      quot_re_q     <= PROD_W'(quot_lo_re_q) + (PROD_W'(quot_hi_re_q) <<< N_LO_W) + round_half;
+      quot_im_q     <= PROD_W'(quot_lo_im_q) + (PROD_W'(quot_hi_im_q) <<< N_LO_W) + round_half;
       round_shift_q <= quot_shift_q;
     end
   end

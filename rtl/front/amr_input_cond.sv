@@ -54,10 +54,12 @@ module amr_input_cond
   localparam int unsigned PERIODS = 7;
   localparam int unsigned PERIOD_BEATS = 32;
   localparam int unsigned SYNC_BEATS = PERIODS * PERIOD_BEATS;
-  localparam int unsigned SYNC_LEAD = 69;
+  localparam int unsigned LEAD_RAM = 64;
+  localparam int unsigned LEAD_PIPE = 5;
+  localparam int unsigned SYNC_LEAD = LEAD_RAM + LEAD_PIPE;
   localparam int unsigned FILL_FULL = SYNC_LEAD + SYNC_BEATS;
   localparam int unsigned FILL_W = $clog2(FILL_FULL + 1);
-  localparam int unsigned LEAD_AW = $clog2(SYNC_LEAD);
+  localparam int unsigned LEAD_AW = $clog2(LEAD_RAM);
   localparam int unsigned TAP_AW = $clog2(PERIOD_BEATS);
   localparam int unsigned PAIR_W = 2 * LANE_SUM_W;
   localparam int unsigned TAP_ROW_W = PERIODS * PAIR_W;
@@ -220,7 +222,7 @@ module amr_input_cond
 
   assign lead_full  = fill_q >= FILL_W'(SYNC_LEAD);
   assign sync_ready = fill_q == FILL_W'(FILL_FULL);
-  assign lead_raddr = lead_ptr_q == LEAD_AW'(SYNC_LEAD - 1) ? '0 : lead_ptr_q + 1'b1;
+  assign lead_raddr = lead_ptr_q + 1'b1;
   assign tap_raddr  = tap_ptr_q + 1'b1;
   assign lead_wdata = {lane_sum_re_q, lane_sum_im_q};
 
@@ -241,7 +243,7 @@ module amr_input_cond
   // Each memory reads the word after the one being written, so the read
   // data lags its input by exactly the memory depth.
   amr_ram_1r1w #(
-      .DEPTH(SYNC_LEAD),
+      .DEPTH(LEAD_RAM),
       .WIDTH(PAIR_W)
   ) u_lead_ram (
       .clk  (clk),
@@ -252,6 +254,14 @@ module amr_input_cond
       .raddr(lead_raddr),
       .rdata(lead_rdata)
   );
+
+  // The last five beats of the lead delay are registers, so the memory
+  // keeps a depth of a power of two.
+  logic [LEAD_PIPE-1:0][PAIR_W-1:0] lead_pipe_q;
+
+  always_ff @(posedge clk) begin
+    lead_pipe_q <= {lead_pipe_q[LEAD_PIPE-2:0], lead_rdata};
+  end
 
   // A row holds the beats 0, 32, ... 192 beats before its write. It is read
   // back 32 cycles later and written again one period further on, so the
@@ -275,7 +285,7 @@ module amr_input_cond
 
   // Entries not yet written after reset are replaced by zero.
   always_comb begin
-    tap[0] = lead_full ? lead_rdata : '0;
+    tap[0] = lead_full ? lead_pipe_q[LEAD_PIPE-1] : '0;
     for (int unsigned k = 1; k <= PERIODS; k++) begin
       tap[k] = fill_q >= FILL_W'(SYNC_LEAD + k * PERIOD_BEATS) ? tap_rdata[k-1] : '0;
     end
