@@ -107,8 +107,8 @@ sync slot lie before the window and 27 after it. The early margin covers
 echoes within the prefix, and the late margin covers a late timing
 decision.
 
-The lane sums of stage 2 pass through a 69-beat delay, and the beat that
-leaves it enters the period memory. Each row of that memory holds the beats
+The lane sums of stage 2 pass through a 69-beat delay (a 64-entry memory
+and five registers), and the beat that leaves it enters the period memory. Each row of that memory holds the beats
 0, 32, ... 192 beats older than the row's last write. The row is read back
 32 cycles after it was written and written again with the new beat in
 front, so one read gives the eight period edges of the window. Seven
@@ -170,7 +170,7 @@ every cycle, and each reads the word after the one being written.
 ==============  =====  =====  ====================================
 Instance        Depth  Width  Implementation
 ==============  =====  =====  ====================================
-u_lead_ram      69     30     Flops in the 1R1W wrapper
+u_lead_ram      64     30     Flops in the 1R1W wrapper
 u_window_ram    32     210    1R1W register-file macros
 ==============  =====  =====  ====================================
 
@@ -281,14 +281,29 @@ estimate is loaded from the sync slot once the receiver leaves search.
 
 Synthesis of the unit alone at the slow corner (ASAP7, regular threshold,
 2,222 ps) gave 12,110 cells, of which 1,633 are registers, and an area of
-1,787 um^2, before the sync-slot window was added. Synthesis has not been
-rerun with the window or with the step compensation. The compensation adds
+1,787 um^2, before the sync-slot window was added. The compensation adds
 a five-way shift after the gain multiply of stage 4 and a scaled input to
 the DC estimate's register, and its exponent travels with the beat through
-three 3-bit registers. Layout has not been run. The window fit replaced a
-224 x 30 memory and one running sum by a 32 x 210 memory, seven running
-sums and a sequential datapath of eleven multipliers of up to 20 x 23 bits,
-which has not been synthesized either.
+three 3-bit registers. Layout has not been run.
+
+The window fit replaced a 224 x 30 memory and one running sum by a
+32 x 210 memory, seven running sums and a sequential datapath of twelve
+multipliers of up to 23 x 18 bits besides the reciprocal. Synthesis of the
+unit (``make synth UNIT=amr_input_cond``) with the fit and of the fit alone
+gave the figures in the next table, against the unit before the fit,
+which held the plain window and the step compensation.
+
+=======================  ========  ==========  ===========  ================
+Block                    Cells     Registers   Area (um^2)  Spare at 2,222 ps
+=======================  ========  ==========  ===========  ================
+Unit before the fit      21,769    3,975       3,760.2      15 ps
+Unit with the fit        38,437    5,719       5,961.9      19 ps
+Fit alone                15,913    1,639       2,204.9      12 ps
+=======================  ========  ==========  ===========  ================
+
+The latest path of the unit runs from the reciprocal's mantissa through the
+N x mantissa product. Synthesis trades spare time for area, and by its own
+estimate a build for speed would leave about 750 ps.
 
 7. Verification
 ===============
