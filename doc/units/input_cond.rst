@@ -107,8 +107,8 @@ sync slot lie before the window and 27 after it. The early margin covers
 echoes within the prefix, and the late margin covers a late timing
 decision.
 
-The lane sums of stage 2 pass through a 69-beat delay, and the beat that
-leaves it enters the period memory. Each row of that memory holds the beats
+The lane sums of stage 2 pass through a 69-beat delay (a 64-entry memory
+and five registers), and the beat that leaves it enters the period memory. Each row of that memory holds the beats
 0, 32, ... 192 beats older than the row's last write. The row is read back
 32 cycles after it was written and written again with the new beat in
 front, so one read gives the eight period edges of the window. Seven
@@ -170,7 +170,7 @@ every cycle, and each reads the word after the one being written.
 ==============  =====  =====  ====================================
 Instance        Depth  Width  Implementation
 ==============  =====  =====  ====================================
-u_lead_ram      69     30     Flops in the 1R1W wrapper
+u_lead_ram      64     30     Flops in the 1R1W wrapper
 u_window_ram    32     210    1R1W register-file macros
 ==============  =====  =====  ====================================
 
@@ -281,14 +281,29 @@ estimate is loaded from the sync slot once the receiver leaves search.
 
 Synthesis of the unit alone at the slow corner (ASAP7, regular threshold,
 2,222 ps) gave 12,110 cells, of which 1,633 are registers, and an area of
-1,787 um^2, before the sync-slot window was added. Synthesis has not been
-rerun with the window or with the step compensation. The compensation adds
+1,787 um^2, before the sync-slot window was added. The compensation adds
 a five-way shift after the gain multiply of stage 4 and a scaled input to
 the DC estimate's register, and its exponent travels with the beat through
-three 3-bit registers. Layout has not been run. The window fit replaced a
-224 x 30 memory and one running sum by a 32 x 210 memory, seven running
-sums and a sequential datapath of eleven multipliers of up to 20 x 23 bits,
-which has not been synthesized either.
+three 3-bit registers. Layout has not been run.
+
+The window fit replaced a 224 x 30 memory and one running sum by a
+32 x 210 memory, seven running sums and a sequential datapath of twelve
+multipliers of up to 23 x 18 bits besides the reciprocal. Synthesis of the
+unit (``make synth UNIT=amr_input_cond``) with the fit and of the fit alone
+gave the figures in the next table, against the unit before the fit,
+which held the plain window and the step compensation.
+
+=======================  ========  ==========  ===========  ================
+Block                    Cells     Registers   Area (um^2)  Spare at 2,222 ps
+=======================  ========  ==========  ===========  ================
+Unit before the fit      21,769    3,975       3,760.2      15 ps
+Unit with the fit        38,437    5,719       5,961.9      19 ps
+Fit alone                15,913    1,639       2,204.9      12 ps
+=======================  ========  ==========  ===========  ================
+
+The latest path of the unit runs from the reciprocal's mantissa through the
+N x mantissa product. Synthesis trades spare time for area, and by its own
+estimate a build for speed would leave about 750 ps.
 
 7. Verification
 ===============
@@ -341,6 +356,31 @@ keep time or a step during the fit, the loaded value and the range of the
 fit. It covers a report in search, a report while frozen, a report kept
 after a step, e at its bound, a fit and a mean loaded, and a fit dropped
 by a step.
+
+``cond_fit`` drives the fit alone from a random initial state with 4,000
+reports a seed, at least 17 cycles apart, with codes over the whole format
+and weighted at both bounds of the fit. The period sums hold an offset of
+up to 2,000 codes, a sync turning at an offset up to 4 codes from the
+reported one, its image and noise, and one window in ten is drawn over the
+whole range of the sums. Every result must come 16 cycles after its
+report, a fit within 2^-10 output units plus 2^-15 of its magnitude of the
+double-precision fit of the specification, and a mean below the exact mean
+by less than 2^-13 output units. The results on seeds 1 to 3 are given in
+the next table.
+
+======  ============  ==================  ==============  ====================
+Seed    Fits (held    Largest fit         Largest share   Largest mean
+        at a limit)   difference          of the          truncation
+                      (output units)      tolerance
+======  ============  ==================  ==============  ====================
+1       3,086 (51)    0.210               0.236           0.0000283
+2       3,138 (60)    0.210               0.236           0.0000283
+3       3,106 (57)    0.229               0.236           0.0000283
+======  ============  ==================  ==============  ====================
+
+The largest differences in output units come from estimates near the
+limit of the range (magnitude about 32,770), where the tolerance is about
+1.0.
 
 The test's model also keeps the estimate at a report inside the keep time,
 but no report of the test falls there, so that rule is covered only by the
