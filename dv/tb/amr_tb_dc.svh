@@ -246,8 +246,9 @@ class amr_tb_dc;
 
   // The noise ratio q of each preamble estimate against the model's, to
   // the 8 significant bits that section 6.3 of the specification gives
-  // down to 2^-20. The design's result must come within 1,100 cycles of
-  // the cycle that drives the pair's last capture sample.
+  // down to 2^-20, taken as one unit of the eighth bit (2^-7 of q) either
+  // way. The design's result must come within 1,100 cycles of the cycle
+  // that drives the pair's last capture sample.
   static function void noise_ratios(amr_tb_env env);
     foreach (env.sc.rx.result[i]) begin
       amr_model_sf_result res = env.sc.rx.result[i];
@@ -267,12 +268,12 @@ class amr_tb_dc;
         continue;
       end
       design_q = amr_tb_est_probe::value(amr_tb_est_probe::ratio[found]);
-      limit = ((model_q > $pow(2.0, -20)) ? model_q : $pow(2.0, -20)) * $pow(2.0, -8);
+      limit = ((model_q > $pow(2.0, -20)) ? model_q : $pow(2.0, -20)) * $pow(2.0, -7);
       $display("dc: superframe %0d noise ratio, design %.3f dB, model %.3f dB, difference %.2f %%",
                i, db10(design_q), db10(model_q), 100.0 * (design_q - model_q) / model_q);
       if (r_abs(design_q - model_q) > limit)
         env.sb.fail($sformatf(
-                    "superframe %0d: noise ratio %.4g, model %.4g, more than 2^-8 of it apart",
+                    "superframe %0d: noise ratio %.4g, model %.4g, more than 2^-7 of it apart",
                     i,
                     design_q,
                     model_q
