@@ -367,8 +367,12 @@ Class                    Function
 ``amr_tb_scoreboard``    Packets against the model
 ``amr_tb_eq_monitor``    Bound to the design, records the equalizer's
                          output tones without driving anything
+``amr_tb_est_monitor``   Bound to the estimator, records the noise ratio
+                         of every result at its output port
 ``amr_tb_evm``           Equalized EVM of design and model per group of
                          superframes
+``amr_tb_dc``            Superframes at their own offsets, the DC sweeps
+                         and their reports near DC
 ``amr_tb_env``           Resets, configuration, watchdog and end of test
 =======================  ===================================================
 
@@ -678,26 +682,28 @@ top_evm           Six 1024-QAM superframes at 32 dB SNR,    Requirements'
                   3.6). Seeds 1, 2 and 3.
 top_dc_sweep      1024-QAM at 40 dB SNR, DC of 15 to 40     DC estimate and
                   codes per rail, no echo or phase noise.   guard over the
-                  Thirty offsets: every multiple of 4/7     offset range
-                  subcarrier from -4 to +4, ±0.30, ±0.33,
+                  Thirty offsets: every multiple of 4/7     offset range,
+                  subcarrier from -4 to +4, ±0.30, ±0.33,   noise ratio
                   ±0.5, ±0.75, ±1, ±2, ±3 and ±4.49. Seed
                   1 takes the three lowest, seed 2 the
                   next three and so on, four superframes
                   of N_data 16 at each. The residual on
                   the tones around -eps is printed
-                  (section 6). The EVM within 8 of the
+                  (section 6.1). The EVM within 8 of the
                   guard's centre, outside the guard, lies
                   within 1 dB of the band's, the EVM of
                   each offset within 0.5 dB of the
+                  model's, the noise ratio of each
+                  preamble estimate within 2^-7 of the
                   model's, and no sign is wrong at \|LLR\|
                   16 or more. Seeds 1 to 10.
 top_dc_sweep_     The same sweep at 10 dB SNR in BPSK,      DC guard at low
 bpsk              with the pilot-EVM erasure off in design  SNR
                   and model, because the pilot EVM lies
-                  near its threshold there. Soft-bit
-                  calibration with no wrong sign at
-                  \|LLR\| 16 or more (section 3.6). Seeds
-                  1 to 10.
+                  near its threshold there. Noise ratio as
+                  above, soft-bit calibration with no
+                  wrong sign at \|LLR\| 16 or more
+                  (section 3.6). Seeds 1 to 10.
 top_hdr_clip      One superframe, N_data 64, the gain set   DR-11
                   so that the largest data sample just
                   reaches full scale on the rails and in
