@@ -1402,8 +1402,17 @@ Offset   Seed  Near DC          Band             Difference
 At the other 26 offsets the difference is below 1 dB. No soft bit of
 either sweep carries a wrong sign at \|LLR\| 16 or more. The worst wrong
 sign of the 1024-QAM sweep has \|LLR\| 4, and the BPSK sweep has no wrong
-sign. Both sweeps fail against the model for other reasons, which the known
-issues list.
+sign.
+
+Both sweeps fail on every seed by the noise-ratio check. At offsets whose
+fractional part is 0, 0.25 or 0.5 the design's q lies 10 to 86 % below the
+model's, on every superframe. Elsewhere it lies within 0.19 % at 10 dB SNR,
+and at 40 dB 42 superframes lie within 0.78 % while 30 lie 0.79 to 1.52 %
+above the model's. A low q halves sigma_n^2 and shows as LLR magnitudes
+below the model's, and through the smoothing choice as a next superframe
+0.6 to 1.3 dB worse in EVM. At 10 dB SNR the design also erases symbols by
+its pilot slope or fine residual on seeds 1, 7 and 9, where the model
+erases none.
 
 7. Gate-level runs
 ==================
