@@ -310,6 +310,12 @@ next CE symbol cancels a loss still waiting. This covers a slip inside T1,
 whose slope can stay inside the bound while the refreshed half holds part
 of the slip.
 
+The equalizer's ``eq_ch_ce_lost`` pulse marks the store lost in the same
+way. It comes at the decision of a header whose pilots show a slip or a
+quarter-sample residual, because the CE window may have held the slip. The
+superframe's midamble pairs then find no valid CE, so they neither refresh
+a half nor report a slip.
+
 6. Verification
 ===============
 
@@ -339,6 +345,9 @@ symbol. It runs, with the symbols back to back:
 - a group of tones faded at the CE that returns at a midamble above half
   the estimate's range, placed so that neither the group nor the two
   tones on each side that the smoother mixes it into hold a pilot;
+- a header one sample late with the timing loop off, kept with its slip
+  under a loose erasure threshold and erased without one under a tight
+  threshold, each giving up the stored channel;
 - five superframes with a DC guard band, from offsets of -2.5, +4.5,
   +0.3, -1 and -4.5 subcarriers and ``DC_GUARD`` of 1, 2, 3, 15 and 0,
   each with a header, data and a midamble refresh, and a write to
@@ -413,3 +422,10 @@ their squares and 1 / (1 + q) is found by restoring division, because the
 squares on the input port and the common reciprocal's Newton step missed
 the clock by 162 and 34 ps in the whole unit. Layout of the whole unit was
 not run.
+
+The smoother with the guard band's filter choice, synthesized alone at the
+parameters of its instance, gives 11,392 cells and meets the clock with
+0 ps to spare by the layout estimate, on the choice of the one-sided
+filter's direction. The tone index is registered a stage ahead of the
+choice, because the index, the guard compare and the run test in one stage
+left 6 ps. The whole unit has not been synthesized again.

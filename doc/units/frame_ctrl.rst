@@ -220,6 +220,9 @@ HOLDOVER                               passed since the acquisition
 hdr_fail_max failed headers in a row   LOST
 evm_loss_count data symbols with       LOST
 ``evm_loss`` in a row (section 4.1)
+The same, completed by a result of an  ACQUIRE, ``lock_lost`` pulse
+earlier superframe after the sync of
+the one being created was timed
 watchdog cycles without progress       LOST, ``watchdog`` pulse
 ``cfg.enable`` low                     LOST
 LOST                                   SEARCH in the next cycle
@@ -245,6 +248,18 @@ waiting passes in the cycle after the status, as before. Others wait in
 a queue of four in arrival order. While ``hdr_fail_max`` is above 0, a
 result of a failed header leaves the queue without reaching the counter.
 The queue is cleared whenever lock is not held.
+
+The EVM-loss verdict is late when the result that completes the run
+belongs to a superframe other than the one being created and that
+superframe's sync was confirmed, re-timed or taken as far off since its
+SYNC slot was created (``sync_timed_q``, cleared at each SYNC slot and
+whenever lock is not held). A late verdict enters ACQUIRE instead of LOST
+and restarts the holdover, header-failure and EVM-loss counts, while the
+watchdog and the passing-set flag run on. In the next cycle
+``amr_ctrl_evm`` clears its queue and sets a floor at the superframe being
+created, and results of older superframes that arrive later are dropped.
+The floor is released by the first result at or past it, so that sf_seq
+can wrap.
 
 5. Slip
 =======
@@ -378,12 +393,15 @@ Test                  Checks
                       30 % erasures, bit errors and field mismatches. Verdict
                       and latency against a model with its own table CRC.
 ``ctrl_recovery``     Rejected first estimate, holdover to LOST, a sync up to
-                      one prefix off, a far-off sync, EVM loss, watchdog, reset
+                      one prefix off, a far-off sync, EVM loss inside the next
+                      sync slot (SEARCH), a late EVM loss after the next sync
+                      was confirmed (ACQUIRE on that superframe, no LOST or
+                      SEARCH, all its DATA slots framed), watchdog, reset
                       in mid-traffic with a sync in the first cycle after it,
                       header failures, a rejected estimate while tracking, a
                       sync reported while the state passes through LOST, the
                       two-sample tolerance, slips inside and outside a pair,
-                      a slip reported by an older superframe, an EVM loss
+                      a slip reported by an older superframe, a disable
                       beside a DATA slot whose marker waits, which must count
                       one drop, slips from both reporters across epochs, and
                       FFT window drops: a CE and a header window dropped in
@@ -397,7 +415,8 @@ Test                  Checks
                       passed, and around a failed header, whose results
                       must neither count nor restart the count. A result
                       sent before its own header's verdict must take
-                      effect only after it.
+                      effect only after it. With N_data of 3 that verdict
+                      comes after the next sync, so the run ends late.
 ``ctrl_account``      ``amr_ctrl_account`` alone with stand-ins: random framed
                       symbols that arrive, are lost by one of four reporters
                       or are in flight at random soft resets, with random

@@ -4,7 +4,7 @@
 
 module amr_channel_est_checker
   import amr_pkg::*;
-  import amr_guard_pkg::*;
+  import amr_ch_guard_pkg::*;
 (
     input logic                             clk,
     input logic                             rst_n,
@@ -20,7 +20,9 @@ module amr_channel_est_checker
     input guard_band_t                      guard,
     input logic                             noise_publish,
     input logic                             residual_done,
-    input logic                             sigma_ready
+    input logic                             sigma_ready,
+    input logic                             eq_ch_ce_lost,
+    input logic                             ce_valid
 );
 
   // ==========================================================================
@@ -113,6 +115,19 @@ module amr_channel_est_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       guard != GUARD_NONE |-> guard.low <= guard.high);
 
+  // ==========================================================================
+  // Channel given up at a header
+  // ==========================================================================
+
+  // The loss waits at most for the end of the symbol in progress, and only a
+  // CE symbol that starts meanwhile can cancel it.
+  a_header_loss_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eq_ch_ce_lost |-> ##[1:TONE_BEATS + 2] !ce_valid || ce_start);
+
+  c_header_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) eq_ch_ce_lost && ce_valid);
+
 endmodule
 
 bind amr_channel_est amr_channel_est_checker u_checker (
@@ -130,5 +145,7 @@ bind amr_channel_est amr_channel_est_checker u_checker (
     .guard        (guard_q),
     .noise_publish(noise_publish),
     .residual_done(u_noise.res_done_q),
-    .sigma_ready  (u_noise.sigma_ready_q)
+    .sigma_ready  (u_noise.sigma_ready_q),
+    .eq_ch_ce_lost(eq_ch_ce_lost),
+    .ce_valid     (ce_valid_q)
 );

@@ -5,7 +5,7 @@
 module amr_channel_est
   import amr_pkg::*;
   import amr_ch_pkg::*;
-  import amr_guard_pkg::*;
+  import amr_ch_guard_pkg::*;
 (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -20,6 +20,7 @@ module amr_channel_est
     input  logic signed [        EPS_W-1:0] ctrl_ch_eps_hat,
     input  logic                            eq_ctrl_valid,
     input  eq_status_t                      eq_ctrl_status,
+    input  logic                            eq_ch_ce_lost,
     output logic                            ch_eq_valid,
     output ch_beat_t                        ch_eq_beat,
     output guard_band_t                     ch_eq_guard,
@@ -43,6 +44,7 @@ module amr_channel_est
   logic                       ce_valid_q;
   logic                       ce_stored_q;
   logic                       store_lost;
+  logic                       pair_lost;
   logic                       lost_wait_q;
   logic                       lost_apply;
   logic                       in_symbol_q;
@@ -59,6 +61,9 @@ module amr_channel_est
 
   // A lost store takes effect between two symbols, so that no symbol is
   // erased on part of its beats. A CE that starts meanwhile cancels it.
+  // The equalizer gives up the store at a header that shows a slip, because
+  // the CE window may have held it.
+  assign store_lost = pair_lost || eq_ch_ce_lost;
   assign between    = fft_ch_valid ? fft_ch_beat.last : !in_symbol_q;
   assign lost_apply = (store_lost || lost_wait_q) && between;
 
@@ -308,7 +313,7 @@ module amr_channel_est
       .refresh_theta  (refresh_theta),
       .lower          (lower),
       .skipped        (ch_regs_refresh_skipped),
-      .store_lost     (store_lost),
+      .store_lost     (pair_lost),
       .status_valid   (ch_status_valid),
       .status         (ch_status)
   );

@@ -4,7 +4,7 @@
 
 module amr_ofdm_rx
   import amr_pkg::*;
-  import amr_guard_pkg::*;
+  import amr_ch_guard_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -126,6 +126,7 @@ module amr_ofdm_rx
   logic         [      NCO_W-1:0] eq_corr_delta;
   logic                           eq_ctrl_valid;
   eq_status_t                     eq_ctrl_status;
+  logic                           eq_ch_ce_lost;
   timing_t                        eq_ctrl_timing;
   logic                           ch_ctrl_valid;
   ch_status_t                     ch_ctrl_status;
@@ -302,6 +303,7 @@ module amr_ofdm_rx
       .ctrl_ch_eps_hat        (est_ctrl_result.eps_hat),
       .eq_ctrl_valid          (eq_ctrl_valid),
       .eq_ctrl_status         (eq_ctrl_status),
+      .eq_ch_ce_lost          (eq_ch_ce_lost),
       .ch_status_valid        (ch_ctrl_valid),
       .ch_status              (ch_ctrl_status)
   );
@@ -322,6 +324,7 @@ module amr_ofdm_rx
       .eq_corr_delta      (eq_corr_delta),
       .eq_ctrl_valid      (eq_ctrl_valid),
       .eq_ctrl_status     (eq_ctrl_status),
+      .eq_ch_ce_lost      (eq_ch_ce_lost),
       .eq_timing          (eq_ctrl_timing)
   );
 

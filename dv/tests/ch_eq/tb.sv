@@ -81,7 +81,7 @@ endpackage
 module tb;
   import amr_pkg::*;
   import amr_seq_pkg::*;
-  import amr_guard_pkg::*;
+  import amr_ch_guard_pkg::*;
   import ch_eq_pkg::*;
 
   localparam int unsigned BACKOFF = 16;
@@ -140,9 +140,12 @@ module tb;
       .ctrl_ch_eps_hat        (ctrl_ch_eps_hat),
       .eq_ctrl_valid          (eq_ctrl_valid),
       .eq_ctrl_status         (eq_ctrl_status),
+      .eq_ch_ce_lost          (eq_ch_ce_lost),
       .ch_status_valid        (ch_status_valid),
       .ch_status              (ch_status)
   );
+
+  logic eq_ch_ce_lost;
 
   amr_equalizer u_eq (
       .clk                (clk),
@@ -160,6 +163,7 @@ module tb;
       .eq_ctrl_status     (eq_ctrl_status),
       .ch_eq_status_valid (ch_status_valid),
       .ch_eq_status       (ch_status),
+      .eq_ch_ce_lost      (eq_ch_ce_lost),
       .eq_timing          (eq_timing_unused)
   );
 
@@ -734,8 +738,12 @@ module tb;
     // A window one sample late means the far end's symbols came one early.
     // A slip erases its own symbol and the rest of its epoch, and a symbol
     // that the epoch already erases reports none. A header keeps its own
-    // slip and is not erased for its pilot EVM then.
+    // slip when its pilot EVM under the moved ramp passes the erasure
+    // threshold. With the timing loop off the ramp does not move, so the
+    // plain EVM decides, and a header that fails it reports no slip.
     e.slip = (erased_ch || n < cfg.min_pilots || epoch_erased) ? 0 : -slip_samples;
+    if (slot == SLOT_HDR && e.slip != 0 && !cfg.timing_enable && e.evm * 65536.0 > cfg.evm_erase)
+      e.slip = 0;
     e.evm_none = erased_ch || n < cfg.min_pilots || epoch_erased;
     e.sym_erase = erased_ch || n < cfg.min_pilots || epoch_erased ||
         (n >= cfg.min_pilots && e.evm * 65536.0 > cfg.evm_erase &&
@@ -1172,14 +1180,25 @@ module tb;
     if (slips_found != 1) fail($sformatf("%0d pair slips reported, expected 1", slips_found));
     $display("ch_eq: pair slips checked");
 
-    // A header one sample late keeps its tones and reports the slip, with
-    // the EVM erasure at its tightest. The data symbol behind it in the
-    // same epoch is erased.
-    cfg.evm_erase = 16'd10;
+    // A header one sample late keeps its tones and reports the slip while
+    // its pilot EVM passes the erasure threshold. The data symbol behind it
+    // in the same epoch is erased.
+    cfg.evm_erase = 16'hFFFF;
     slip_samples  = 1;
     send_data(SLOT_HDR, 0, E_CE, 0.05, 1'b0);
     send_data(SLOT_DATA, 7, E_CE, 0.0, 1'b0);
     epoch_count++;
+    slip_samples = 0;
+    wait_idle();
+    cfg.evm_erase = 16'hFFFF;
+
+    // The same header under a tight erasure threshold is erased and reports
+    // no slip. It still gives up the channel of its superframe.
+    sf_seq++;
+    send_ce(1'b0);
+    cfg.evm_erase = 16'd10;
+    slip_samples  = 1;
+    send_data(SLOT_HDR, 0, E_CE, 0.05, 1'b0);
     slip_samples = 0;
     wait_idle();
     cfg.evm_erase = 16'hFFFF;
