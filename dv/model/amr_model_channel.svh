@@ -26,6 +26,7 @@ class amr_model_channel;
   longint          burst_len        = 0;
   real             burst_gain       = 1.0;
   longint          level_from       = -1;
+  longint          level_to         = -1;
   real             level_db         = 0.0;
   longint unsigned seed             = 1;
 
@@ -202,7 +203,8 @@ class amr_model_channel;
         if (s >= 0 && s < total) y = c_add(y, c_mul(tx[s], tap_gain[t]));
       end
       y  = c_scale(y, g);
-      if (level_from >= 0 && n >= level_from) y = c_scale(y, $pow(10.0, level_db / 20.0));
+      if (level_from >= 0 && n >= level_from && (level_to < 0 || n < level_to))
+        y = c_scale(y, $pow(10.0, level_db / 20.0));
 
       // Noise, offset and phase noise
       nv = noise_var(n);

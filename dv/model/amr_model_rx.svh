@@ -158,6 +158,7 @@ class amr_model_sf_result;
   bit                  smoothed;
   bit                  lock_first;
   bit                  lock_lost;
+  int                  lost_index   = -1;
   int                  ce_w;
   cplx_r               dc;
   longint              dc_first;
@@ -1606,6 +1607,7 @@ class amr_model_rx;
     evm_run = (r.pilot_evm > cfg.evm_loss) ? evm_run + 1 : 0;
     if (cfg.evm_loss_count == 0 || evm_run < cfg.evm_loss_count) return;
     res.lock_lost = 1;
+    res.lost_index = r.data_index;
     lock_losses++;
     evm_run = 0;
   endfunction

@@ -75,6 +75,41 @@ class amr_tb_impairments;
     return psi_percent / 100.0 * $atan($pow(10.0, -irr_decidb / 200.0)) * 180.0 / PI;
   endfunction
 
+  // Every drawn value, as the constraints that repeat the draw in another
+  // simulator, whose solver draws differently from the same seed
+  function string draw();
+    string text = $sformatf(
+        "eps_milli == %0d; psi_percent == %0d; irr_decidb == %0d; n_echo == %0d;",
+        eps_milli,
+        psi_percent,
+        irr_decidb,
+        n_echo
+    );
+    for (int i = 0; i < n_echo; i++)
+      text = {
+        text,
+        $sformatf(
+            " echo_delay[%0d] == %0d; echo_milli_re[%0d] == %0d; echo_milli_im[%0d] == %0d;",
+            i,
+            echo_delay[i],
+            i,
+            echo_milli_re[i],
+            i,
+            echo_milli_im[i]
+        )
+      };
+    return {
+      text,
+      $sformatf(
+          " dc_re == %0d; dc_im == %0d; snr_db == %0d; pn_linewidth_hz == %0d;",
+          dc_re,
+          dc_im,
+          snr_db,
+          pn_linewidth_hz
+      )
+    };
+  endfunction
+
   function string describe();
     return $sformatf(
         "eps %.3f psi %.2f deg IRR %.1f dB echoes %0d DC (%0d, %0d) SNR %0d dB phase noise %0d Hz",
@@ -215,6 +250,7 @@ class amr_tb_scenario;
   function void report();
     $display("scenario: %0d superframes, %0d samples, %s", stream.sf.size(), stream.length,
              imp.describe());
+    $display("scenario draw: %s", imp.draw());
     foreach (rx.result[i]) begin
       amr_model_sf_result r = rx.result[i];
       real                evm = 0.0;
@@ -1079,26 +1115,35 @@ class amr_tb_scenario_checks;
   // Inside each hundred, seed pair k puts the slip at sample
   // min(64 k, 2,040) of the CE window, late (+1) on the odd seed and early
   // (-1) on the even one.
-  static task slip_in_ce_sweep(amr_tb_env env);
-    int                  seed = $get_initial_random_seed();
-    int                  sweep = ((seed - 1) / 100) % 3;
-    int                  step = ((seed - 1) % 100 / 2) % 33;
-    int                  place = (step < 32) ? 64 * step : N_FFT - 8;
-    int                  dir = (seed % 2) ? 1 : -1;
-    amr_tb_scenario      sc = new(env.seed);
+  // A caller that repeats another simulator's draw passes its scenario,
+  // with the impairments drawn, and that run's seed.
+  static task slip_in_ce_sweep(amr_tb_env env, amr_tb_scenario drawn = null, int seed = 0);
+    int                  sweep;
+    int                  step;
+    int                  place;
+    int                  dir;
+    amr_tb_scenario      sc = (drawn != null) ? drawn : new(env.seed);
     amr_model_superframe slipped;
 
+    if (seed == 0) seed = $get_initial_random_seed();
+    sweep = ((seed - 1) / 100) % 3;
+    step  = ((seed - 1) % 100 / 2) % 33;
+    place = (step < 32) ? 64 * step : N_FFT - 8;
+    dir   = (seed % 2) ? 1 : -1;
     slipped = slip_in_ce_stream(sc, (sweep == 2) ? 30 : 40,
-                                (sweep == 1) ? MOD_QAM1024 : MOD_QAM256);
+                                (sweep == 1) ? MOD_QAM1024 : MOD_QAM256, drawn != null);
     $display("test: sweep %0d, slip of %0d at sample %0d of the CE window", sweep, dir, place);
     slip_in_ce_at(env, sc, slipped, N_CP - 16 + place, dir);
   endtask
 
-  static function amr_model_superframe slip_in_ce_stream(amr_tb_scenario sc, int snr, mod_e mod);
+  static function amr_model_superframe slip_in_ce_stream(amr_tb_scenario sc, int snr, mod_e mod,
+                                                        bit drawn = 0);
     amr_model_superframe slipped;
 
     sc.n_data = 40;
-    if (!sc.imp.randomize() with {
+    if (drawn && (sc.imp.snr_db != snr || sc.imp.n_echo > 1))
+      $fatal(1, "the drawn impairments are not those of the sweep");
+    if (!drawn && !sc.imp.randomize() with {
           snr_db == snr;
           n_echo <= 1;
         })
@@ -1371,14 +1416,18 @@ class amr_tb_scenario_checks;
   // (N_data 65), whose report comes from the channel estimator. Later
   // superframes are timed from their own syncs, one sample off, and the
   // sync correction pulls the windows over. The pilot-EVM erasure is off.
+  // A caller that repeats another simulator's draw passes its scenario,
+  // with the impairments drawn at 38 dB.
   static task stale_slip(amr_tb_env env, bit at_pair, int data_index, int dir, int superframes = 6,
-                         real ppm = 0.0);
-    amr_tb_scenario      sc = new(env.seed);
+                         real ppm = 0.0, amr_tb_scenario drawn = null);
+    amr_tb_scenario      sc = (drawn != null) ? drawn : new(env.seed);
     amr_tb_timing_check  tc;
     amr_model_superframe sf                 [$];
 
     sc.n_data = at_pair ? 65 : 8;
-    sc.draw_impairments(38);
+    if (drawn == null) sc.draw_impairments(38);
+    else if (sc.imp.snr_db != 38) $fatal(1, "the drawn impairments are not at 38 dB");
+    else sc.imp.apply(sc.channel);
     sc.channel.ppm = ppm;
     sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
     sc.rx_cfg.evm_loss_count = 0;
