@@ -111,6 +111,7 @@ class amr_model_sym_result;
   real   fine;
   real   slope;
   int    slip;
+  real   moved_evm;
   cplx_r eq[];
 endclass
 
@@ -159,6 +160,8 @@ class amr_model_sf_result;
   bit                  lock_first;
   bit                  lock_lost;
   int                  lost_index   = -1;
+  amr_model_sym_result hdr;
+  bit                  ch_given_up;
   int                  ce_w;
   cplx_r               dc;
   longint              dc_first;
@@ -267,9 +270,13 @@ class amr_model_rx;
   real                  distortion     [int];
 
   // Data symbols in a row over the EVM-loss threshold, and the lock losses
-  // they caused
+  // they caused. A loss waits for the next superframe's sync, which keeps
+  // the lock when it was reported before the verdict.
   int                   evm_run;
   int                   lock_losses;
+  bit                   loss_waits;
+  longint               loss_cycle;
+  int                   late_losses;
 
   function new(amr_model_stream st, amr_model_rx_cfg cfg = null);
     this.st  = st;
@@ -334,6 +341,9 @@ class amr_model_rx;
     distortion.delete();
     evm_run = 0;
     lock_losses = 0;
+    loss_waits = 0;
+    loss_cycle = 0;
+    late_losses = 0;
   endfunction
 
   // ==========================================================================
@@ -1175,9 +1185,9 @@ class amr_model_rx;
   // predicted timing ramp removed, give the common phase error, the pilot
   // EVM and both slopes, and update the timing loop unless the symbol is
   // erased. The data tones take the ramp of the updated timing. A header
-  // whose own pilots show a slip is not erased by it nor by its pilot EVM.
-  // Its common phase and tones are taken again with the moved tau, and the
-  // CRC decides.
+  // whose own pilots show a slip is kept when its moved EVM is within the
+  // erasure threshold. Its common phase and tones are then taken again
+  // with the moved tau, and the CRC decides.
   function void equalize(amr_model_symbol s, int sf_index, bit erase_in, amr_model_sym_result r,
                          ref real var_eq[], input bit header = 0);
     cplx_r y[], z[N_PILOT];
@@ -1215,6 +1225,28 @@ class amr_model_rx;
     // across a slip. The symbol is erased and the loop holds, so that the
     // next symbol or pair sees the whole slip.
     if (r.slip == 0 && cfg.timing_enable && (r.fine > 0.25 || r.fine < -0.25)) r.erased = 1;
+
+    // A slip or a quarter-sample residual in the header's pilots gives up
+    // the channel taken by its CE symbol, whether the header is kept or not
+    if (header && r.pilots_valid &&
+        (r.slip != 0 || cfg.timing_enable && (r.fine > 0.25 || r.fine < -0.25)))
+      ch_lost = 1;
+
+    // A header with a slip is judged by its pilot EVM under the moved ramp.
+    // Over the erasure threshold it is erased, reports no slip and holds
+    // the loop.
+    if (header && r.slip != 0) begin
+      real moved_cpe, moved_evm;
+      cplx_r moved_z[N_PILOT];
+      if (cfg.timing_enable)
+        pilot_phase(y, r.tau_p + r.slip - pl.win_offset, moved_z, moved_cpe, moved_evm);
+      else moved_evm = r.pilot_evm;
+      r.moved_evm = moved_evm;
+      if (moved_evm > cfg.evm_erase) begin
+        r.slip   = 0;
+        r.erased = 1;
+      end
+    end
 
     // A slip moves tau even when the pilot EVM erases its symbol, and erases
     // every later symbol of the superframe until the window moves
@@ -1274,6 +1306,8 @@ class amr_model_rx;
     real                        acc_bit   [64];
     bit                  [63:0] w;
     equalize(s, sf_index, 0, r, var_eq, 1);
+    res.hdr = r;
+    res.ch_given_up = ch_lost;
     foreach (acc_bit[i]) acc_bit[i] = 0.0;
     for (int d = 0; d < N_DATA_TONE; d++) begin
       int hbit = (d < 1024) ? (d % 64) : 0;
@@ -1469,6 +1503,7 @@ class amr_model_rx;
     window_beat = cycle_of(res.dc_first);
     report_beat = window_beat + 295;
     from_reset = reset_in(last_report, report_beat, reset_beat);
+    if (loss_waits) late_verdict(sf, report_beat);
     from_search = !locked || from_reset;
     if (from_search) search_until(report_beat, from_reset ? reset_beat : last_report + 1, from_reset);
     if (from_reset) begin
@@ -1576,7 +1611,7 @@ class amr_model_rx;
         end
         r = data_symbol(s, res, sf_index);
         if (res.header_ok) res.sym.push_back(r);
-        if ((res.header_ok || cfg.hdr_fail_max == 0) && !res.lock_lost) evm_loss_step(r, res);
+        if ((res.header_ok || cfg.hdr_fail_max == 0) && !res.lock_lost) evm_loss_step(s, r, res);
         if (lost_watch && r.slip != 0 && lost_watch_sf == sf_index &&
             lost_watch_epoch == place[s].epoch)
           ch_lost = 1;
@@ -1593,21 +1628,36 @@ class amr_model_rx;
 
     // The symbols after an EVM loss are still formed above, because the
     // design may deliver the few already in flight. The next sync then
-    // starts an acquisition.
-    if (res.lock_lost) locked = 0;
+    // decides whether the lock is given up.
+    if (res.lock_lost) loss_waits = 1;
     return res;
+  endfunction
+
+  // An EVM-loss verdict that arrives after the next sync was confirmed or
+  // re-timed it keeps the schedule, and the superframe is acquired on the
+  // slots already created for it, with the rate and the set kept. An
+  // earlier verdict returns to SEARCH, and that sync starts an acquisition.
+  function void late_verdict(amr_model_superframe sf, longint report_beat);
+    longint det = st.rx_pos(sf.sym[0].start) + first_path();
+    longint predicted = grid + longint'(slot_next) * N_SLOT + wpos;
+    longint miss = (det > predicted) ? det - predicted : predicted - det;
+    loss_waits = 0;
+    if (locked && miss <= N_CP && loss_cycle > report_beat) late_losses++;
+    else locked = 0;
   endfunction
 
   // EVM-loss count over the data symbols of superframes whose header
   // passed, or of every superframe while the header-failure rule is off.
   // A symbol without valid pilots has no pilot EVM and leaves the count as
   // it is.
-  function void evm_loss_step(amr_model_sym_result r, amr_model_sf_result res);
+  function void evm_loss_step(amr_model_symbol s, amr_model_sym_result r,
+                              amr_model_sf_result res);
     if (!r.pilots_valid) return;
     evm_run = (r.pilot_evm > cfg.evm_loss) ? evm_run + 1 : 0;
     if (cfg.evm_loss_count == 0 || evm_run < cfg.evm_loss_count) return;
     res.lock_lost = 1;
     res.lost_index = r.data_index;
+    loss_cycle = cycle_of(slot_start(s)) + DELAY_CYCLES + cfg.publish_latency;
     lock_losses++;
     evm_run = 0;
   endfunction

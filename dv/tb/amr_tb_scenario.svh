@@ -1122,9 +1122,10 @@ class amr_tb_scenario_checks;
     int                  step;
     int                  place;
     int                  dir;
-    amr_tb_scenario      sc = (drawn != null) ? drawn : new(env.seed);
+    amr_tb_scenario      sc = drawn;
     amr_model_superframe slipped;
 
+    if (sc == null) sc = new(env.seed);
     if (seed == 0) seed = $get_initial_random_seed();
     sweep = ((seed - 1) / 100) % 3;
     step  = ((seed - 1) % 100 / 2) % 33;
@@ -1163,6 +1164,7 @@ class amr_tb_scenario_checks;
     sc.channel.slip_dir = dir;
     sc.build();
     $display("test: slip of %0d at sample %0d of the CE slot", sc.channel.slip_dir, offset);
+    header_figures(sc.rx.result[1]);
 
     // A header taken across its own slip decides by a CRC over copies that
     // sum close to zero, so design and model can round to different
@@ -1184,6 +1186,15 @@ class amr_tb_scenario_checks;
     void'(llr_calibration(env));
     slipped_calibration(env, 1);
   endtask
+
+  // The model's figures of a header that may show a slip
+  static function void header_figures(amr_model_sf_result res);
+    amr_model_sym_result h = res.hdr;
+    if (h == null) return;
+    $display(
+        "model header: slope %.0f, slip %0d, pilot EVM %.4f, moved EVM %.4f, fine %.3f, erased %0d, channel given up %0d",
+        h.slope, h.slip, h.pilot_evm, h.moved_evm, h.fine, h.erased, res.ch_given_up);
+  endfunction
 
   // The unerased soft bits of the slipped superframe must not contradict
   // the bits sent more often than their magnitudes predict, plus an
@@ -1420,10 +1431,11 @@ class amr_tb_scenario_checks;
   // with the impairments drawn at 38 dB.
   static task stale_slip(amr_tb_env env, bit at_pair, int data_index, int dir, int superframes = 6,
                          real ppm = 0.0, amr_tb_scenario drawn = null);
-    amr_tb_scenario      sc = (drawn != null) ? drawn : new(env.seed);
+    amr_tb_scenario      sc = drawn;
     amr_tb_timing_check  tc;
     amr_model_superframe sf                 [$];
 
+    if (sc == null) sc = new(env.seed);
     sc.n_data = at_pair ? 65 : 8;
     if (drawn == null) sc.draw_impairments(38);
     else if (sc.imp.snr_db != 38) $fatal(1, "the drawn impairments are not at 38 dB");

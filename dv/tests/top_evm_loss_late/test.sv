@@ -13,7 +13,8 @@ package amr_test_pkg;
 
   class amr_test;
     // A fade of 10 dB over the last data symbols of superframe 1 lifts
-    // their pilot EVM to about 0.46, over the loss threshold of 0.25. A
+    // their pilot EVM to about 0.47, over the loss threshold of 0.25, and
+    // seeds 1 to 6 reach the count on the last to the sixth-last of them. A
     // noise burst that lifts the EVM as far makes the coarse pilot slope
     // report false slips, and the slip erasure of the symbols after each
     // one stops the count, so the fade is used instead.
@@ -21,7 +22,7 @@ package amr_test_pkg;
       amr_tb_scenario      sc = new(env.seed);
       amr_model_superframe sf                [4];
       int                  seed = $get_initial_random_seed();
-      int                  last_counted = N_DATA - 1 - (seed - 1) % 4;
+      int                  last_counted = N_DATA - 1 - (seed - 1) % 6;
       int                  first_faded = last_counted - LOSS_COUNT + 1;
       amr_model_sf_result  faded;
 
@@ -48,6 +49,16 @@ package amr_test_pkg;
         );
       if (sc.expect_sf[2] != EXPECT_ALL || sc.expect_sf[3] != EXPECT_ALL)
         $fatal(1, "model does not deliver superframes 2 and 3 whole");
+
+      // The count reached on one of the last four data symbols completes
+      // after the next sync was confirmed, and on the sixth from the end
+      // before it. The fifth lies about 100 cycles after the report.
+      $display("test: model's verdict %s the next sync's report",
+               sc.rx.late_losses ? "after" : "before");
+      if (last_counted >= N_DATA - 4 && sc.rx.late_losses != 1 ||
+          last_counted == N_DATA - 6 && sc.rx.late_losses != 0)
+        $fatal(1, "model's verdict on data symbol %0d on the wrong side of the next sync",
+               last_counted);
 
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc);
