@@ -57,7 +57,7 @@ Class                    Function
 
 The channel applies, per converter sample n, in this order: the far-end
 sample clock, multipath taps, the converter gain, an optional change of
-level from a given sample, AWGN, the carrier offset and phase noise
+level over a range of samples, AWGN, the carrier offset and phase noise
 (z = y exp(j (2 pi eps n / N + phi(n)))), the IQ imbalance r = alpha z +
 beta z* of section 6.1 of the specification, the DC offset, an optional
 gain burst and the converter. The SNR is the mean power of a data symbol
@@ -190,7 +190,15 @@ Smoothing choice           The residual r (mean \|H_LS - H_5tap\|^2 over the
                            r <= 2 sigma_n^2 held on the last stored one. The
                            first CE symbol of a run, and of a superframe
                            that a test names as the first after a reset
-                           (``fresh_sf``), is not smoothed.
+                           (``fresh_sf``), is not smoothed. Where r /
+                           2 sigma_n^2 lies within a band around 1
+                           (``choice_band``), either choice is taken as
+                           correct. The model then runs a second time with
+                           every such choice taken the other way, and the
+                           scoreboard compares each such superframe with
+                           the run that its first compared packet lies
+                           closer to. The band is 0 unless a test sets it
+                           (section 8).
 Estimate error             e(k) = sigma_n^2 without smoothing, and
                            c(k) sigma_n^2 + D with it, with D from groups of
                            16 tones of each half and 1.6 D on k = ±1 and
@@ -222,18 +230,33 @@ Noise after equalization   f (sigma_n^2 + e(k)) \|H\|^2 /
 Noise factor               f = max(1, E / E_p) from all 56 pilots of a data
                            symbol that is not erased, 1 for the header and
                            erased symbols
-Header across a slip       A header whose own pilots show a slip is not
-                           erased by it nor by its pilot EVM. Its common
-                           phase and tones are taken again with the moved
-                           tau, and the slip erases the later symbols of
-                           its epoch.
+Header across a slip       A header whose own pilots show a slip is judged
+                           by its moved EVM, its pilots taken again with
+                           the ramp of tau_p plus the slip. Above 0.125 it
+                           is erased, reports no slip and holds the loop.
+                           Otherwise its common phase and tones are taken
+                           with the moved tau, and the slip erases the
+                           later symbols of its epoch.
+Channel given up           A header with valid pilots that shows a slip, or
+                           a fine residual beyond a quarter sample, marks
+                           the stored channel lost until the next CE
+                           symbol, kept or not. Every later symbol of the
+                           superframe is then erased without valid pilots,
+                           and its pairs do not refresh.
 EVM loss                   Data symbols in a row with a pilot EVM above
                            evm_loss (0.25) are counted over superframes whose
                            header passed, or over every superframe when
                            hdr_fail_max is 0. A symbol without valid pilots
                            leaves the count as it is. At evm_loss_count (16)
-                           the lock is lost, the superframe's later symbols
-                           are still formed, and the next sync acquires.
+                           the lock is lost and the superframe's later
+                           symbols are still formed. The verdict is taken
+                           727 cycles after the delayed slot start of the
+                           symbol that completes the run. When it comes
+                           after the report of the next superframe's sync,
+                           and that sync lies within one prefix of its
+                           prediction, the schedule and rate are kept and
+                           that superframe is acquired on its own slots.
+                           Otherwise its sync acquires from SEARCH.
 est_rejected               Set on every data symbol of a superframe whose
                            preamble estimate was rejected, and on the data
                            symbols after a rejected midamble estimate
@@ -894,13 +917,33 @@ top_slip_in_ce                A slip in the middle of the CE window. The superfr
                               magnitudes predict. Either side may pass the slipped
                               superframe's header, whose copies sum close to zero, and
                               what the design alone delivers of it is judged by its soft
-                              bits only
+                              bits only. A header that shows the slip gives up the
+                              channel, and the data symbols that leave are erased
 top_slip_in_ce_edge           The same within 200 samples of either end of the window       DR-22
 top_slip_in_ce_sweep          The same with the slip's place and direction set by the       DR-22
                               seed, 11 seeds across the window in CI and the whole
                               window in steps of 64 samples in make test-long
 top_slip_in_ce_lost           Seed 35 of the sweep, whose header window shows the slip.     DR-22
                               Lock kept unless the model loses it by the EVM-loss rule
+top_slip_in_ce_lost_draw      Seed 35 of the sweep on the stimulus seed and impairments     DR-22
+                              that the coverage build drew (offset -0.322, one echo 46
+                              samples behind, 170 Hz phase noise). The header's moved EVM
+                              is 1.93 in the model, so the header fails and the channel
+                              is given up. Superframe 2 is delivered complete
+top_slip_stale_pair_draw      top_slip_stale_pair on the stimulus seed and impairments      DR-18
+                              that the coverage build drew (offset -4.292, one echo 46
+                              samples behind, 378 Hz phase noise). Fails, see the known
+                              issues
+top_evm_loss_late             Four 64-QAM superframes of N_data 40 at 38 dB SNR. A fade     Recovery
+                              of 10 dB over the last 16 to 21 data symbols of superframe    rules
+                              1 lifts their pilot EVM to 0.47, so the EVM-loss run of 16
+                              completes on the last to the sixth-last data symbol (seeds
+                              1 to 6). One lock lost, superframes 2 and 3 delivered
+                              complete, framed count, soft-bit calibration, the
+                              completing symbol's result later than the start of
+                              superframe 2's sync slot, and superframe 2's pair marked
+                              ``lock_first`` exactly where the model's verdict comes
+                              before that sync's report
 top_first_path_far            A first path 248 samples ahead with no back-off and           DR-26
                               SMOOTH_ENABLE clear. Windows on the first path, LLRs
                               against the model
@@ -925,6 +968,41 @@ top_echo_behind               Sixteen 16-QAM superframes of N_data 8 at 30 dB SN
                               the bits sent. Fails on seeds 8 and 57 (see the known
                               issues)
 ============================  ============================================================  ======
+
+A test whose name ends in ``_draw`` repeats a draw of the coverage build,
+whose simulator draws the stimulus seed and the constrained impairments
+differently from the same seed. Every scenario prints its draw as
+constraints (``scenario draw``), and the test fixes them with the stimulus
+seed that the run printed.
+
+The EVM-loss rule cannot be driven by a noise burst. At a pilot EVM above
+the loss threshold the coarse pilot slope reports a slip every few
+symbols, and the slip erasure of the symbols after each one stops the run
+(0 to 3 dB SNR over the burst, in the model). ``top_evm_loss_late`` fades
+the signal instead, which leaves the slope clean.
+
+The figures of ``top_evm_loss_late`` from ``make test
+TESTS=top_evm_loss_late`` are given in the next table. The result column
+gives the cycle at which the equalizer passed the completing symbol's EVM
+to the frame controller, counted from the first sample of superframe 2's
+sync slot at the input. The model places that sync's report about 330
+cycles after the same point.
+
+====  ==============  ===========  ==========  ===============  =============
+Seed  Completing      Result       Verdict in  Superframe 2     Lock lost
+      symbol          (cycles)     the model   delivered
+====  ==============  ===========  ==========  ===============  =============
+1     39              1,593        late        40 of 40         1
+2     38              1,305        late        40 of 40         1
+3     37              1,017        late        40 of 40         1
+4     36              729          late        40 of 40         1
+5     35              441          late        40 of 40         1
+6     34              153          early       40 of 40         1
+====  ==============  ===========  ==========  ===============  =============
+
+Before the late verdict of section 8 of the specification was built, seeds
+1 to 5 lost superframe 2 whole (seed 1 delivered one of its 40 data
+symbols), and seed 6 passed.
 
 The soft bits are judged by the sum over a superframe's unerased LLRs of
 1 / (1 + exp(\|L\|)), the number of wrong signs that their magnitudes
@@ -1413,6 +1491,18 @@ assumed as stated by the testbench.
   made.
 * The noise variance after equalization is taken as the variance of the
   noise term of the MMSE output, sigma^2 \|H\|^2 / (\|H\|^2 + sigma^2)^2.
+* The smoothing choice of a CE symbol is decided by the model in double
+  precision. Section 5.7 of the specification gives a band around the
+  bound within which the design may decide either way, in terms of
+  sigma_n in LSB of the CE symbol's tones. The model does not form the
+  design's tone format, so it applies no band by default. On
+  ``top_slip_stale_pair_draw`` the model's r / 2 sigma_n^2 of superframe
+  2 is 1 - 1.1e-3, and the design does not smooth superframe 3 where the
+  model does. With a band of 2e-3 set by hand the run passes and
+  superframe 3 follows the unsmoothed run. No band is set in the test,
+  which is listed as a known failure. Its soft bits pass the
+  calibration check (38 wrong signs where 70.0 are predicted, none at
+  \|LLR\| 16 or more).
 * A read in the first cycle after rst_n is taken to be held off with
   PREADY low until the register block leaves reset, and then to return the
   register value.

@@ -63,6 +63,12 @@ class amr_model_rx_cfg;
   // design, which the model itself does not see
   int     fresh_sf         [$];
 
+  // Relative band around the smoothing bound r = 2 sigma_n^2 within which
+  // the design may choose either way, and the superframes whose CE symbol
+  // takes the other choice in a second run
+  real    choice_band      = 0.0;
+  int     choice_flip      [$];
+
   // Smooth the first CE symbol as if one that allowed it had been stored
   // before. Not a state of the design. A self-test sets it to watch a
   // single superframe as it runs in steady state.
@@ -157,6 +163,7 @@ class amr_model_sf_result;
   real                 resid;
   real                 distortion;
   bit                  smoothed;
+  bit                  choice_tied;
   bit                  lock_first;
   bit                  lock_lost;
   int                  lost_index   = -1;
@@ -266,6 +273,8 @@ class amr_model_rx;
   real                  set_q;
   bit                   smooth_next;
   bit                   smoothed;
+  real                  last_ratio;
+  bit                   choice_tied;
   real                  resid;
   real                  distortion     [int];
 
@@ -337,6 +346,8 @@ class amr_model_rx;
     set_q = 0.0;
     smooth_next = cfg.smooth_first;
     smoothed = 0;
+    last_ratio = -1.0;
+    choice_tied = 0;
     resid = 0.0;
     distortion.delete();
     evm_run = 0;
@@ -1045,8 +1056,15 @@ class amr_model_rx;
     for (int k = 12; k <= 550; k++) power += c_abs2(h[k]);
     power /= 539.0;
 
-    // Noise variance and smoothing choice
+    // Noise variance and smoothing choice. A choice whose ratio r / 2
+    // sigma_n^2 lay within the band of the bound may go either way.
+    choice_tied = 0;
     if (sf_index inside {cfg.fresh_sf}) smooth_next = 0;
+    else if (cfg.smooth_enable && last_ratio >= 0.0 &&
+             r_abs(last_ratio - 1.0) <= cfg.choice_band) begin
+      choice_tied = 1;
+      if (sf_index inside {cfg.choice_flip}) smooth_next = !smooth_next;
+    end
     sigma2 = set_q * power / (1.0 + set_q);
     smoothed = cfg.smooth_enable && smooth_next;
 
@@ -1073,6 +1091,7 @@ class amr_model_rx;
     end
     resid = resid / (2 * (K_MAX - 4)) / (46.0 / 64.0);
     smooth_next = (resid <= 2.0 * sigma2);
+    last_ratio = (sigma2 > 0.0) ? resid / (2.0 * sigma2) : -1.0;
   endfunction
 
   // Error variance of the stored estimate of tone k
@@ -1578,6 +1597,7 @@ class amr_model_rx;
     res.distortion = 0.0;
     foreach (distortion[k]) res.distortion += distortion[k] / distortion.size();
     res.smoothed = smoothed;
+    res.choice_tied = choice_tied;
     place_symbol(sf.sym[3], sf_index);
     res.header_ok = decode_header(sf.sym[3], sf_index, res);
 

@@ -134,6 +134,7 @@ class amr_tb_scenario;
   amr_model_stream   stream;
   amr_model_rx_cfg   rx_cfg;
   amr_model_rx       rx;
+  amr_model_rx       rx_alt;
   amr_tb_impairments imp;
   amr_rng            rng;
   expect_e           expect_sf[$];
@@ -225,12 +226,28 @@ class amr_tb_scenario;
     if (!model_after_play) run_model();
   endfunction
 
+  // A superframe whose smoothing choice lies within the band of its bound
+  // is also formed with the other choice, in a second run that flips every
+  // such choice
   function void run_model();
+    amr_model_rx_cfg alt_cfg;
+    int              tied   [$];
     rx = new(stream, rx_cfg);
     rx.run();
+    rx_alt = null;
+    foreach (rx.result[i]) if (rx.result[i].choice_tied) tied.push_back(i);
+    if (tied.size() > 0) begin
+      alt_cfg = new rx_cfg;
+      alt_cfg.choice_flip = tied;
+      rx_alt = new(stream, alt_cfg);
+      rx_alt.run();
+    end
     foreach (rx.result[i]) begin
       if (!rx.result[i].acquired || !rx.result[i].header_ok) expect_sf[i] = EXPECT_NONE;
       else if (rx.result[i].lock_lost && expect_sf[i] == EXPECT_ALL) expect_sf[i] = EXPECT_ANY;
+      if (rx_alt != null && i < rx_alt.result.size() && expect_sf[i] == EXPECT_ALL &&
+          (!rx_alt.result[i].acquired || !rx_alt.result[i].header_ok || rx_alt.result[i].lock_lost))
+        expect_sf[i] = EXPECT_ANY;
     end
   endfunction
 
@@ -267,8 +284,9 @@ class amr_tb_scenario;
           r.header_ok, r.est_rejected);
       $display("    expect %s, model EVM %.1f dB, model bit errors %0d", expect_sf[i].name(),
                r.sym.size() ? db10(evm / r.sym.size()) : 0.0, errs);
-      $display("    model noise variance %.2f dB, noise ratio %.2f dB, residual %.2f dB, smoothed %0d",
-               db10(r.sigma2), db10(r.noise_ratio), db10(r.resid), r.smoothed);
+      $display("    model noise variance %.2f dB, noise ratio %.2f dB, residual %.2f dB, smoothed %0d%s",
+               db10(r.sigma2), db10(r.noise_ratio), db10(r.resid), r.smoothed,
+               r.choice_tied ? ", choice within the band" : "");
     end
   endfunction
 endclass
@@ -751,9 +769,9 @@ class amr_tb_scenario_checks;
         erased++;
         continue;
       end
-      if (sf >= env.sc.rx.result.size() || p.data_index >= env.sc.rx.result[sf].sym.size())
+      if (sf >= env.sc.rx.result.size() || p.data_index >= env.sb.result_of(sf).sym.size())
         continue;
-      r = env.sc.rx.result[sf].sym[p.data_index];
+      r = env.sb.result_of(sf).sym[p.data_index];
       judged++;
       foreach (r.llr_q[j]) begin
         int v = p.llr[j];

@@ -31,6 +31,10 @@ class amr_tb_scoreboard;
   int             whole_packets;
   int             count_base;
 
+  // Superframes whose smoothing choice was tied and that follow the
+  // model's other choice
+  bit             other_choice[int];
+
   // Results
   int             errors;
   int             packets;
@@ -250,6 +254,7 @@ class amr_tb_scoreboard;
       return;
     end
     r = sc.rx.result[sf].sym[u.data_index];
+    if (sc.rx_alt != null && sc.rx.result[sf].choice_tied) r = tied_symbol(p, sf, r);
     if (r.dont_care) return;
 
     // Flags
@@ -263,6 +268,43 @@ class amr_tb_scoreboard;
     end
     if (r.erased) return;
     check_llrs(p, r, tag, hard_check || sc.hard[sf]);
+  endfunction
+
+  // The first packet of a superframe with a tied smoothing choice that both
+  // runs of the model compare decides which run the superframe follows
+  function amr_model_sym_result tied_symbol(amr_tb_packet p, int sf, amr_model_sym_result r);
+    amr_model_sf_result  other = sc.rx_alt.result[sf];
+    amr_model_sym_result q;
+    int                  index = p.info(0).data_index;
+    if (other_choice.exists(sf))
+      return (other_choice[sf] && index < other.sym.size()) ? other.sym[index] : r;
+    if (!other.header_ok || index >= other.sym.size()) return r;
+    q = other.sym[index];
+    if (p.info(0).sym_erased || r.erased || q.erased || r.dont_care || q.dont_care) return r;
+    other_choice[sf] = distance(p, q) < distance(p, r);
+    $display("scoreboard: superframe %0d follows the model's %s smoothing choice, tied at its bound",
+             sf, other_choice[sf] ? "other" : "own");
+    return other_choice[sf] ? q : r;
+  endfunction
+
+  // LLRs of a packet outside the tolerance of a model symbol
+  function int distance(amr_tb_packet p, amr_model_sym_result r);
+    int n = 0;
+    foreach (r.llr_q[j]) begin
+      int v = p.llr(j);
+      int q = r.llr_q[j];
+      if (p.erased(j) || j < r.llr_erased.size() && r.llr_erased[j]) continue;
+      n += (v - q > tol_abs + ((q < 0) ? -q : q) / tol_div) ||
+          (q - v > tol_abs + ((q < 0) ? -q : q) / tol_div);
+    end
+    return n;
+  endfunction
+
+  // Model results of a superframe, from the run whose smoothing choice it
+  // follows
+  function amr_model_sf_result result_of(int sf);
+    if (other_choice.exists(sf) && other_choice[sf]) return sc.rx_alt.result[sf];
+    return sc.rx.result[sf];
   endfunction
 
   // Signs where the model is confident, magnitudes within tolerance

@@ -69,7 +69,27 @@ package amr_test_pkg;
       amr_tb_scenario_checks::framed_count(env);
       void'(amr_tb_scenario_checks::llr_calibration(env));
       verdict_late(env, sf[2], last_counted);
+      pair_lock_first(env, sc.rx.result[2].lock_first);
     endtask
+
+    // A late verdict keeps the slots of superframe 2, whose pair then
+    // carries no lock_first, and an early one acquires it from SEARCH
+    static function void pair_lock_first(amr_tb_env env, bit expected);
+      int first_seq = -1;
+      foreach (amr_tb_timing_log::marks[i]) begin
+        amr_tb_slot_mark m = amr_tb_timing_log::marks[i];
+        if (first_seq < 0) first_seq = m.sf_seq;
+        if (((m.sf_seq - first_seq) & 8'hFF) != 2 || m.slot_type != SLOT_PAIR || m.midamble)
+          continue;
+        $display("test: pair of superframe 2 with lock_first %0d, model %0d", m.lock_first,
+                 expected);
+        if (m.lock_first != expected)
+          env.sb.fail($sformatf("pair of superframe 2 with lock_first %0d, model %0d",
+                                m.lock_first, expected));
+        return;
+      end
+      env.sb.fail("no pair slot of superframe 2");
+    endfunction
 
     // The result of the symbol that reaches the count must arrive after
     // the next superframe's sync slot began, or the case is not the late

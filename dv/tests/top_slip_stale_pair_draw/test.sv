@@ -6,7 +6,9 @@ package amr_test_pkg;
   import amr_tb_pkg::*;
 
   // The stimulus seed and impairments are fixed, so both simulators run the
-  // same draw of top_slip_stale_pair.
+  // same draw of top_slip_stale_pair. Superframe 2's CE symbol gives
+  // r / sigma_n^2 = 1.9978 in the model, next to the smoothing bound. The
+  // soft bits of every superframe are also judged against the bits sent.
   localparam longint unsigned STIMULUS_SEED = 64'd17315545913994921040;
 
   class amr_test;
@@ -27,6 +29,7 @@ package amr_test_pkg;
           })
         $fatal(1, "impairment constraints failed");
       amr_tb_scenario_checks::stale_slip(env, 1, 0, 1, 6, 0.0, sc);
+      void'(amr_tb_scenario_checks::llr_calibration(env, .confident_check(1)));
     endtask
   endclass
 endpackage
