@@ -923,6 +923,7 @@ top_slip_in_ce_edge           The same within 200 samples of either end of the w
 top_slip_in_ce_sweep          The same with the slip's place and direction set by the       DR-22
                               seed, 11 seeds across the window in CI and the whole
                               window in steps of 64 samples in make test-long
+                              (seeds 1 to 66)
 top_slip_in_ce_lost           Seed 35 of the sweep, whose header window shows the slip.     DR-22
                               Lock kept unless the model loses it by the EVM-loss rule
 top_slip_in_ce_lost_draw      Seed 35 of the sweep on the stimulus seed and impairments     DR-22
@@ -1003,6 +1004,18 @@ Seed  Completing      Result       Verdict in  Superframe 2     Lock lost
 Before the late verdict of section 8 of the specification was built, seeds
 1 to 5 lost superframe 2 whole (seed 1 delivered one of its 40 data
 symbols), and seed 6 passed.
+
+The CE-window sweep was run on seeds 1 to 66 with ``python3
+scripts/run_tests.py --long top_slip_in_ce_sweep``, its share of ``make
+test-long``, after the rules of section 5.8 of the specification for a CE
+symbol taken across a slip were built. Every seed passes, and superframe 2
+is delivered complete on each. Design and model agree on the slipped
+superframe's header on every seed, which passes on 28 and fails on 38, and
+the channel is given up on 46. On the 12 seeds whose slipped superframe
+leaves unerased soft bits (the slip within the first 448 samples of the
+window), those soft bits carry at most 0.43 times the wrong signs that
+their magnitudes predict. Before these rules, seeds
+16, 29 and 66 failed.
 
 The soft bits are judged by the sum over a superframe's unerased LLRs of
 1 / (1 + exp(\|L\|)), the number of wrong signs that their magnitudes
