@@ -58,10 +58,23 @@ module amr_det_peak
   localparam int unsigned PAIR_W = LANES * METRIC_W;
 
   // A first path reaches 1/8 of the peak's sum and 1/8 of the strongest
-  // path's pair correlation. The floor keeps noise lobes, whose mean is
-  // near 15, out of the history at 10 dB SNR.
+  // path's pair correlation.
   localparam int unsigned FIRST_SHIFT = 3;
-  localparam logic [METRIC_W-1:0] FIRST_FLOOR = METRIC_W'(128);
+
+  // A candidate must also clear the noise floor of the pair correlation by
+  // a wide margin, because one false candidate moves the report. The mean
+  // of c over the sync lies between 11 and 26 at 10 dB SNR, and the largest
+  // lobe ahead of the strongest path in 4,000 preambles reached 200, so the
+  // fixed floor of 256 leaves about one false candidate in 10^5 preambles.
+  // The measured floor, ten times the mean of c over about the last period,
+  // takes over where the sync's leak raises that mean.
+  localparam logic [METRIC_W-1:0] FIRST_FLOOR = METRIC_W'(256);
+  localparam int unsigned FLOOR_SUM_W = METRIC_W + $clog2(SYNC_SEG_LEN);
+  localparam int unsigned FLOOR_CMP_W = FLOOR_SUM_W + 4;
+
+  // Lobes closer than this are one path, so a candidate must not be
+  // exceeded by any of the following samples up to it.
+  localparam int unsigned LOBE_SPAN = 8;
 
   typedef struct packed {
     logic                found;
@@ -330,8 +343,9 @@ module amr_det_peak
   // ==========================================================================
 
   // A sample of the previous beat is a candidate when its pair correlation
-  // is a lobe, reaches the floor and is at least twice the value one
-  // period earlier, where the syncs alone leak into the pair reference.
+  // rises from the sample before, is not exceeded by the seven after it,
+  // clears both floors and is at least twice the value one period earlier,
+  // where the syncs alone leak into the pair reference.
   logic [LANES-1:0] cand_ok;
   logic [LANES-1:0] cand_ok_q;
   logic [LANES-1:0][METRIC_W-1:0] cand_pair_q;
@@ -342,14 +356,41 @@ module amr_det_peak
     return l == 0 ? pair_last_q : pair_prev_q[l-1];
   endfunction
 
-  function automatic logic [METRIC_W-1:0] pair_after(input int unsigned l);
-    return l == LANES - 1 ? pair_q[0] : pair_prev_q[l+1];
+  // Mean of c over about one period, as a sum that decays by 1/32 a beat
+  logic [FLOOR_SUM_W-1:0] floor_sum_q;
+  logic [FLOOR_SUM_W-1:0] beat_pair_sum;
+  logic [FLOOR_CMP_W-1:0] floor_limit;
+
+  always_comb begin
+    beat_pair_sum = '0;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      beat_pair_sum = beat_pair_sum + FLOOR_SUM_W'(pair_prev_q[l]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_sum_q <= '0;
+    end else if (advance && sum_open) begin
+      floor_sum_q <= floor_sum_q - (floor_sum_q >> PTR_W) + beat_pair_sum;
+    end
+  end
+
+  // 10 x mean = (8 + 2) x sum / 256, compared with c x 256
+  assign floor_limit = FLOOR_CMP_W'({floor_sum_q, 3'b000}) + FLOOR_CMP_W'({floor_sum_q, 1'b0});
+
+  function automatic logic [METRIC_W-1:0] pair_ahead(input int unsigned l, input int unsigned k);
+    return l + k < LANES ? pair_prev_q[l+k] : pair_q[l+k-LANES];
   endfunction
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
-      cand_ok[l] = pair_prev_q[l] > pair_before(l) && pair_prev_q[l] >= pair_after(l) &&
-          pair_prev_q[l] >= FIRST_FLOOR && {1'b0, pair_prev_q[l]} >= {pair_old[l], 1'b0};
+      cand_ok[l] = pair_prev_q[l] > pair_before(l) && pair_prev_q[l] >= FIRST_FLOOR &&
+          {1'b0, pair_prev_q[l]} >= {pair_old[l], 1'b0} &&
+          FLOOR_CMP_W'({pair_prev_q[l], 8'h00}) >= floor_limit;
+      for (int unsigned k = 1; k < LOBE_SPAN; k++) begin
+        if (pair_ahead(l, k) > pair_prev_q[l]) cand_ok[l] = 1'b0;
+      end
     end
   end
 

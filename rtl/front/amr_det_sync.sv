@@ -40,12 +40,15 @@ module amr_det_sync
   localparam logic [SPACE_W-1:0] SPACE_HIGH = SPACE_W'(SYNC_SEG_LEN + 2);
 
   // While the plateau holds, the peak of a period can move to an echo of
-  // similar level anywhere in the prefix, so any spacing up to two periods
-  // links when the new peak lies within a factor of two of the chain
-  // level. A spacing of one and a half periods or more counts as two
-  // periods, so that the chain length follows the time the sync has run.
-  localparam logic [SPACE_W-1:0] SPACE_MOVED = SPACE_W'(2 * SYNC_SEG_LEN + 2);
-  localparam logic [SPACE_W-1:0] SPACE_DOUBLE = SPACE_W'(SYNC_SEG_LEN + SYNC_SEG_LEN / 2);
+  // similar level anywhere in the prefix, and with two such paths 96 to 160
+  // samples apart the rising sum can leave up to three periods without a
+  // peak. Any spacing up to four periods then links when the new peak lies
+  // within a factor of two of the chain level, and counts as the nearest
+  // whole number of periods, so that the chain length follows the time the
+  // sync has run.
+  localparam int unsigned MOVED_PERIODS = 4;
+  localparam logic [SPACE_W-1:0] SPACE_MOVED = SPACE_W'(MOVED_PERIODS * SYNC_SEG_LEN + 2);
+  localparam int unsigned PERIOD_SHIFT = $clog2(SYNC_SEG_LEN);
   // A chain restarts once it counts 14 periods, which bounds the phase sums.
   localparam logic [CHAIN_W-1:0] CHAIN_MAX = '1;
   localparam logic [CHAIN_W-1:0] CHAIN_MIN = CHAIN_W'(6);
@@ -92,6 +95,16 @@ module amr_det_sync
   // Level rule after a report
   localparam int unsigned HOLD_NUM = 3;
   localparam int unsigned HOLD_SHIFT = 3;
+
+  // The pair repeats its prefix 2,048 and 4,096 samples after the sync end,
+  // in T1 and T2, and the weak copy of the segment in the pair can chain up
+  // to either repeat. No end test passes whose peak lies within a period of
+  // those two points after the reported peak, on any path of the channel.
+  localparam int unsigned REPEAT_BEATS = FFT_N / LANES;
+  localparam logic [HOLDOFF_W-1:0] SHADOW1_LOW = HOLDOFF_BEATS - HOLDOFF_W'(REPEAT_BEATS + PERIOD_BEATS);
+  localparam logic [HOLDOFF_W-1:0] SHADOW1_HIGH = HOLDOFF_BEATS - HOLDOFF_W'(REPEAT_BEATS - PERIOD_BEATS);
+  localparam logic [HOLDOFF_W-1:0] SHADOW2_LOW = HOLDOFF_BEATS - HOLDOFF_W'(2 * REPEAT_BEATS + PERIOD_BEATS);
+  localparam logic [HOLDOFF_W-1:0] SHADOW2_HIGH = HOLDOFF_BEATS - HOLDOFF_W'(2 * REPEAT_BEATS - PERIOD_BEATS);
 
   typedef struct packed {
     logic signed [ACC_W-1:0] re;
@@ -155,6 +168,7 @@ module amr_det_sync
   logic                exact;
   logic                level_near;
   logic [ CHAIN_W-1:0] chain_step;
+  logic [   CHAIN_W:0] chain_sum;
   logic [ CHAIN_W-1:0] chain_next;
   logic [METRIC_W-1:0] level_next;
   logic                end_pass;
@@ -167,8 +181,11 @@ module amr_det_sync
                     && (spacing >= SPACE_LOW && spacing <= SPACE_HIGH
                         || lag_armed && level_near && spacing <= SPACE_MOVED);
   assign exact = link && spacing == SPACE_EXACT;
-  assign chain_step = spacing >= SPACE_DOUBLE ? CHAIN_W'(2) : CHAIN_W'(1);
-  assign chain_next = link ? chain_q + chain_step : CHAIN_W'(1);
+  assign chain_step = CHAIN_W'((spacing + SPACE_W'(SYNC_SEG_LEN / 2)) >> PERIOD_SHIFT);
+  assign chain_sum = {1'b0, chain_q} + {1'b0, chain_step};
+  assign chain_next = !link ? CHAIN_W'(1)
+                    : chain_sum > {1'b0, CHAIN_MAX - 1'b1} ? CHAIN_MAX - 1'b1
+                    : chain_sum[CHAIN_W-1:0];
   assign level_next = link ? METRIC_W'(({1'b0, level_q} + {1'b0, peak.metric}) >> 1) : peak.metric;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -434,6 +451,7 @@ module amr_det_sync
   logic                           end_shape;
   logic  [         HOLDOFF_W-1:0] holdoff_q;
   logic  [          METRIC_W-1:0] last_level_q;
+  logic                           pair_shadow;
 
   assign check = pend_valid_q && advance && metric_index == pend_q.target;
   assign metric_next = metric_lanes[pend_q.lane];
@@ -448,8 +466,10 @@ module amr_det_sync
   assign end_shape    = (pair_next >= PAIR_HIGH
                        || (pair_next >= PAIR_LOW && next_scaled < level_scaled))
                       && (pair_lead >= next_lead || pair_lead >= next_ratio);
+  assign pair_shadow  = holdoff_q >= SHADOW1_LOW && holdoff_q <= SHADOW1_HIGH
+                      || holdoff_q >= SHADOW2_LOW && holdoff_q <= SHADOW2_HIGH;
   assign end_pass     = check && lag_armed && end_shape && pend_q.chain >= CHAIN_MIN
-                      && pend_q.coarse_ok && (holdoff_q == '0 || level_strong);
+                      && pend_q.coarse_ok && (holdoff_q == '0 || level_strong) && !pair_shadow;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
