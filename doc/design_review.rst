@@ -364,8 +364,8 @@ estimator's stream and the longer capture lead (sections 5.2, 6.2 and 7.1
 of the specification) were reviewed after they were built, from the
 specification, the model and the testbench, without the RTL bodies. The
 findings are given in the next table. DR-27, DR-28, DR-30, DR-31 and DR-33
-are fixed. DR-26 and DR-29 are improved but still fail in some draws and
-are also listed in the known issues.
+are fixed. DR-29 is improved and DR-26 is traded for a lower false rate.
+Both still fail in some draws and are also listed in the known issues.
 
 .. list-table:: Findings on the first-path acquisition
    :header-rows: 1
@@ -388,11 +388,14 @@ are also listed in the known issues.
      - high (data unflagged for s above 248)
      - Built in part. Candidates are the lobes of the pair-prefix
        correlation, two a beat, so the strongest path's own peaks hide
-       none, with the thresholds of section 5.2. From 64 to 255 the first
-       path is found within a sample in 45 of 48 draws on seeds 1 to 3. At
-       8 to 32 it is still missed in 3 to 5 of 12 draws a spacing, because
-       the strongest path's pair masks its correlation down to the floor
-       that keeps the sync's leak out at 10 dB.
+       none, with the thresholds of section 5.2. A candidate must also
+       reach 256 and 10 times the correlation's measured floor, and be the
+       largest lobe within seven samples, because a false candidate moves
+       the report. From 100 to 254 the first path is found within a sample
+       in every draw on seeds 1 to 3, and at 255 in 11 of 12. From 8 to 64
+       the strongest path's pair masks the first path's correlation to 120
+       to 300, below the floor, and the strongest path is reported in 5 to
+       12 of 12 draws a spacing (53 of 72).
      - ``det_first_path_rule`` (fails), ``top_first_path_252``
    * - DR-27
      - A path 256 samples ahead is reported as the first path, where the
@@ -418,9 +421,11 @@ are also listed in the known issues.
      - Built. A candidate's pair correlation must be at least twice its
        value one period earlier, and 3/8 of the strongest path's where its
        window holds only syncs, because the sync's leak reaches about 1/4
-       of it about 140 samples ahead. No echo behind was taken in
-       ``det_first_path_rule`` seeds 1 to 3 or in the 4,000 preambles of
-       ``det_stats`` seeds 1 to 20.
+       of it about 140 samples ahead. The floor of DR-26 removed the last
+       three draws of 800 in ``det_echo_behind`` seeds 1 to 5 that took an
+       echo about 193 behind as a first path 63 or 64 ahead. No echo
+       behind was taken in those draws, in ``det_first_path_rule`` seeds 1
+       to 3 or in the 4,000 preambles of ``det_stats`` seeds 1 to 20.
      - ``det_first_path_rule``, ``det_echo_behind``, ``det_stats``
    * - DR-29
      - An echo 1 dB down 128 samples behind at 10 dB SNR. The preamble is
@@ -432,8 +437,19 @@ are also listed in the known issues.
      - Built in part. While armed, a peak up to 514 samples after the last
        one links when its M lies within a factor of two of the chain
        level, a spacing of 384 or more counts two periods, and the lag-256
-       sum still takes exact periods only. Missed in 2 of 12 draws on
-       seeds 1 to 3.
+       sum still takes exact periods only. Now a peak up to four periods
+       after the last links while armed and counts its nearest number of
+       periods, because two paths 96 to 160 samples apart leave up to three
+       periods without a peak. With two such paths the plateau can also
+       hold through the pair, and a chain reached the pair's repeats 2,048
+       and 4,096 samples after a report, so end tests at those repeats are
+       rejected. Missed in 1 of 12 draws on seeds 1 to 3. In
+       ``det_stats_echo`` seeds 1 to 10, 196 to 200 of 200 are found and
+       seeds 1, 2 and 4 stay below 198. Most misses have two paths within
+       2.5 dB, where the metric one period after the true end is lifted to
+       136 to 305 and the end test's ratio of 7/4 fails, or the first
+       path's pair masks the strongest path's last period and neither end
+       gives a peak.
      - ``det_first_path_rule`` (fails), ``det_stats_echo``
    * - DR-30
      - A path at 1/16 of the strongest's power 100 samples ahead at 40 dB

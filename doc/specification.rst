@@ -417,8 +417,8 @@ correlation c(m) is formed in the same way over the first 128 samples of the
 pair's prefix, and peaks 127 samples after the sync end of a path. M and c
 are in the units of the reported metric below (the squared sign correlation
 over 256). The strongest path is the one whose Ms peaks highest, at sample p. A sample m at
-which c(m) exceeds c(m - 1) and is not exceeded by c(m + 1) gives a
-first-path candidate with its sync end at e = m - 127 when e lies 8 to 255
+which c(m) exceeds c(m - 1) and is not exceeded by any of c(m + 1) to
+c(m + 7) gives a first-path candidate with its sync end at e = m - 127 when e lies 8 to 255
 samples ahead of the strongest path's end (p - 254 <= e <= p - 7) and all of
 the following hold:
 
@@ -426,8 +426,20 @@ the following hold:
   and c(m) at least 3/8 of c(p + 128);
 * when e is less than 128 samples ahead, Ms(e - 1) is at least 3/16 of
   Ms(p) and c(m) at least 1/8 of c(p + 128);
-* c(m) is at least 128;
+* c(m) is at least 256, and at least 10 times the measured floor F(m);
 * c(m) is at least twice c(m - 256).
+
+The measured floor is the mean of c over about the last segment, kept as a
+sum S that is updated once a beat from the eight values of the beat before
+the candidate's, S <- S - S/32 + (sum of the eight c), with F = S/256. In
+the sync F lies between 11 and 26 at 10 dB SNR. The fixed part of the
+margin sets the false rate. Over the 4,000 preambles of the detector's
+statistics test the largest lobe of c ahead of the strongest path was 200,
+and the tail of that maximum falls by a factor of e every 13.5, so a false
+candidate is expected in about one preamble in 10^5 at 10 dB SNR. A
+candidate moves the report, so it must never be taken on noise. When no
+candidate passes, the strongest path is reported, and a preamble found on
+its strongest path stays found.
 
 The first path is the earliest candidate, or the strongest path when there
 is none. A path 256 or more samples ahead lies outside the range, so the
@@ -446,8 +458,9 @@ so the sum carries more of the test there.
 Paths less than 8 samples apart are not separated, and the back-off covers
 them.
 
-Both ratios are taken on the detector's metrics, not on the path powers. At
-the ports the rule gives the following band at 15 dB SNR and above:
+Both ratios are taken on the detector's metrics, not on the path powers.
+Where c(m) clears the floor of 256, the rule gives the following band at
+the ports at 15 dB SNR and above:
 
 =========================================  ================================
 Power of a path 8 to 255 samples ahead     Outcome
@@ -458,7 +471,12 @@ Power of a path 8 to 255 samples ahead     Outcome
 Below 1/32                                 Never reported
 =========================================  ================================
 
-A path less than 8 or 256 or more samples ahead is never reported.
+A path less than 8 or 256 or more samples ahead is never reported. Near
+the strongest path the strongest path's pair masks the first path's
+correlation, and at 15 dB SNR a path 6 dB down and 8 to 64 samples ahead
+gives c of about 120 to 300, so it is often below the floor and the
+strongest path is reported instead. The back-off covers a first path up to
+16 samples ahead.
 
 The reported end of the strongest path lies within one sample of its
 arrival, and on an arrival exactly on a sample it is that sample. The
@@ -484,6 +502,14 @@ noise. A sync is reported only when the
 known start of the pair's prefix follows it, and for 640 beats after a
 report a new chain must reach 3/8 of the reported level, because the pair's
 tones at multiples of 8 carry a weak copy of the sync segment.
+
+One preamble gives one report. The pair repeats its prefix 2,048 and 4,096
+samples after the sync end (in T1 and T2), so its pair correlation peaks
+again there on every path, and the weak copy of the segment can form a
+chain that ends at either repeat. After a report, no sync is reported whose
+strongest path's peak lies 2,048 or 4,096 samples, plus or minus 256, after
+the reported peak. The report clears the chain, so the rest of the same
+sync cannot reach the six periods a report needs before it ends.
 
 The detector advances only on valid input beats. A cycle without a valid
 beat changes no state, and the report's stamp still names the beat that

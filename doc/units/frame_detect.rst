@@ -121,12 +121,14 @@ sync about 3 dB more margin and needs one delay instead of two.
 ---------------------------
 
 A peak 254 to 258 samples after the previous one extends the chain. While
-the detector is armed, a peak up to 514 samples after the previous one also
-extends it when its M lies within a factor of two of the chain level,
-because with an echo of similar level the peak of a period can move between
-the two paths and the spacing becomes 256 plus or minus the echo delay. A
-spacing of 384 samples or more counts as two periods. Any other peak starts
-a new chain. The chain level is the mean of the chain level and the new
+the detector is armed, a peak up to 1,026 samples after the previous one
+also extends it when its M lies within a factor of two of the chain level.
+With an echo of similar level the peak of a period can move between the two
+paths, and the spacing becomes 256 plus or minus the echo delay. With two
+such paths 96 to 160 samples apart, each lobe has the other path's next lobe
+among its 20 newer beats while the sum still rises, so up to three periods
+can pass without a peak. Such a spacing counts as the nearest whole number
+of periods, and the count stops at 14. Any other peak starts a new chain. The chain level is the mean of the chain level and the new
 peak's M (not Ms), starting from the first peak. For a peak exactly 256
 samples after the previous one the sums are extended as
 
@@ -175,12 +177,18 @@ continues and a noise mean of 3,744. The sync end is then p + 1, in the next
 beat when p is in lane 7. A report clears the chain.
 
 For 640 beats after a report, which covers the pair, a chain must reach 3/8
-of the reported level to be reported. The decaying sum leaves copies of the
+of the reported level to be reported, and no end test passes while 224 to
+288 or 480 to 544 beats have passed since the report. Those windows hold the
+peaks that lie 2,048 or 4,096 samples, plus or minus 256, after the
+reported peak, where the pair repeats its prefix in T1 and T2 on every path
+of the channel. The decaying sum leaves copies of the
 sync peaks for several periods after the sync, and the pair's own tones on
 multiples of 8 form a weak periodic copy of the segment. Together they form
 a chain that meets a pair-prefix match 2,048 samples after the sync end,
-where the pair repeats its prefix. That chain is rejected twice, because
-the plateau has ended and because of the level rule.
+where the pair repeats its prefix. That chain is normally rejected because
+the plateau has ended and because of the level rule. With two paths of
+similar level the plateau can hold through the pair and the chain can reach
+3/8 of the level, and the repeat windows then reject it.
 
 4.5 First path
 --------------
@@ -193,9 +201,14 @@ samples before the strongest path's, and its c peaks 127 samples after its
 sync end.
 
 A sample of the previous beat is a candidate when c(m) exceeds the sample
-before it and is not exceeded by the sample after it, reaches 128, and is at
-least twice c(m - 256). The sync's own leak into the pair reference repeats
-every period and fails the last test. c(m - 256) comes from a 32-word delay
+before it, is not exceeded by any of the seven after it, reaches 256 and 10
+times the measured floor, and is at least twice c(m - 256). The sync's own
+leak into the pair reference repeats every period and fails the last test.
+The seven samples after m are in the same beat or the next, which is the
+current one. The floor is a sum S of the pair correlations that loses 1/32
+of itself a beat and gains the eight values of the beat before the
+candidate's, so it holds about 32 times the mean of a beat. c(m) x 256 is
+compared with 10 S. c(m - 256) comes from a 32-word delay
 of the pair correlations, and Ms(m - 128), the sum at the sample before the
 implied sync end, from a 16-word delay of the period sums, together with
 the stamp of its beat. Each beat keeps its earliest and its latest
@@ -226,6 +239,19 @@ about 1/4 of it. A nearer window overlaps the strongest path's pair, which
 takes most of the sign decisions, and the same path gives about 1/4. Its
 sum must then reach 3/16 of the peak, because at 10 dB SNR the folded sync
 lobes there reach 0.17 of the peak with a pair correlation up to 131.
+
+The floor was set from the pair correlation itself. Over the 4,000
+preambles of ``det_stats`` (10 dB SNR, seeds 1 to 20), the mean of c over
+the sync lay between 11.3 and 25.7, the largest lobe of c between 8 and 255
+samples ahead of the strongest path's end was 200, and 43 preambles had one
+of 160 or more, 4 one of 192 or more. The tail falls by a factor of e every
+13.5, which puts a lobe of 256 at about one preamble in 10^5. The earlier
+floor of 128 let lobes of 131 to 193 through in ``det_stats_echo``, where a
+second path lowers c(p + 128) and so the relative tests, and those reports
+lay 5 to 210 samples off either path. A lobe up to seven samples ahead of a
+true first path's lobe was also taken, since the oldest candidate wins.
+True first paths 6 dB down at 15 dB SNR give c of 297 to 523 at 100 to 240
+samples ahead (``det_echo``, ``det_first_path``), 10 to 26 times the floor.
 
 4.6 Latency
 -----------
@@ -326,11 +352,16 @@ Test                      Conditions                                      Result
                           a true first path, echoes 6 dB down 200 behind
                           and 3 dB down 40 behind at 30 dB, first paths
                           128, 200 and 240 ahead at 15 dB
-``det_first_path_rule``   A first path 6 dB down at every spacing from 7  Fails, 5, 11 and 9 of 92 draws
+``det_first_path_rule``   A first path 6 dB down at every spacing from 7  Fails, 18, 19 and 18 of 92 draws
                           to 256, paths at 1/8 and 1/16 in the free       on seeds 1 to 3 (table below)
                           band, paths at the edges of the band, strong
                           echoes behind, an echo 1 dB down 128 behind
                           at 10 dB
+``det_echo_behind``       Echoes 1 to 3 dB down 20 to 255 samples behind  160 draws on each of seeds 1 to
+                          the strongest path at 30 dB SNR                 5, none reported ahead
+``det_stats_echo``        200 preambles at 10 dB SNR over one echo 1 to   Fails, 196 to 200 of 200 on
+                          255 samples ahead or behind, 0 to 15 dB below   seeds 1 to 10 (below), none in
+                          the main path, then 200 noise-only slots        the noise-only slots
 ========================  ==============================================  ================================
 
 Each preamble starts at a random sample, so the sync end falls in every
@@ -339,32 +370,57 @@ exact and a first path's end may lie one sample off. 240 samples is the
 largest spacing that the default back-off of 16 samples leaves inside the
 256-sample prefix.
 
-The draws of ``det_first_path_rule`` on seeds 1 to 3 (four offsets a case
-and seed, twelve draws a case) are summarized in the next table. Offsets
-are given in samples from the path that the case expects.
+The failed draws of ``det_first_path_rule`` on seeds 1 to 3 (four offsets
+a case and seed, twelve draws a case) are given in the next table. Every
+other case passed all its draws. The failures near the strongest path
+report the strongest path, because the first path's c lies below the floor
+of section 4.5.
 
-=======================================  =====  ===========  =========================  ======
-Case                                     Exact  One off      Other outcome              Failed
-=======================================  =====  ===========  =========================  ======
-First path 6 dB down, 8 ahead            5      2            5 strongest reported       5
-First path 6 dB down, 12 ahead           5      3            4 strongest reported       4
-First path 6 dB down, 16 ahead           8      0            4 strongest reported       4
-First path 6 dB down, 24 ahead           10     2            none                       0
-First path 6 dB down, 32 ahead           8      1            3 strongest reported       3
-First path 6 dB down, 64 ahead           11     1            none                       0
-First path 6 dB down, 250 and 252        22     2            none                       0
-First path 6 dB down, 254 and 255        21     1            1 strongest reported,      2
-                                                             1 preamble missed
-First path at 1/4, 100 and 200 ahead     23     1            none                       0
-Path 7 ahead (strongest expected)        8      0            4 reported 8 or 9 ahead    4
-Path 256 ahead (strongest expected)      11     0            1 reported 255 ahead       1
-Path below 1/32, 100 and 200 ahead       36     0            none                       0
-Path at 1/8, 100 ahead, 40 dB (free)     5      0            7 strongest reported       0
-Path at 1/16, 100 ahead, 40 dB (free)    0      0            12 strongest reported      0
-Echoes behind, 30 dB                     24     0            none                       0
-Echo 1 dB down 128 behind, 10 dB         10     0            2 preambles missed         2
-Echo 6 dB down 200 behind, 10 dB         12     0            none                       0
-=======================================  =====  ===========  =========================  ======
+=======================================  ======  ==============================
+Case                                     Failed  Outcome of the failed draws
+=======================================  ======  ==============================
+First path 6 dB down, 8 ahead            11      Strongest reported
+First path 6 dB down, 12 ahead           12      Strongest reported
+First path 6 dB down, 16 ahead           10      Strongest reported
+First path 6 dB down, 24 ahead           8       Strongest reported
+First path 6 dB down, 32 ahead           7       Strongest reported
+First path 6 dB down, 64 ahead           5       Strongest reported
+First path 6 dB down, 255 ahead          1       Strongest reported
+Echo 1 dB down 128 behind, 10 dB         1       Preamble missed
+=======================================  ======  ==============================
+
+The outcomes of ``det_stats_echo`` are given in the next table. A report
+on neither path, a coarse offset over budget or a false report fails a
+seed, as do fewer than 198 preambles found.
+
+====  =====  ==========================================================
+Seed  Found  Failures
+====  =====  ==========================================================
+1     196    Missed with an echo 6 ahead (-2.3 dB), 226 behind (-0.2 dB),
+             160 ahead (-0.9 dB) and 162 ahead (-0.1 dB)
+2     197    Missed with an echo 98, 102 and 65 ahead (-1.3, -1.4 and
+             -0.1 dB), strongest path reported one sample late with a
+             first path 199 ahead at -6.3 dB
+3     199    Passes
+4     197    Missed with an echo 223 behind (-0.4 dB), 158 and 121 ahead
+             (-2.5 and -1.3 dB)
+5     199    Passes
+6     199    Missed with an echo 66 ahead (-2.2 dB), coarse offset -4.219
+             for -4.49
+7     200    Passes
+8     200    Passes
+9     200    Passes
+10    198    Passes
+====  =====  ==========================================================
+
+Most of the remaining misses have two paths within 2.5 dB. At the strongest
+path's true end c(p + 128) is 185 to 407, but the metric one period later
+is lifted to 136 to 305, so the pair correlation is only 1.0 to 1.74 times
+it and the end test fails. A peak one period before the strongest path's
+last, which the same test must reject, showed 1.12 to 1.60 in
+``det_first_path_rule``, so no ratio separates the two. In the rest, the
+first path's pair starts 96 to 160 samples before the strongest path's
+sync ends, masks that path's last period, and leaves no peak at either end.
 
 The margins of the first-path rule were read from the correlations of
 ``det_first_path_rule`` seed 1 and ``det_stats`` seeds 1, 3, 4, 7, 11 and 13,
@@ -373,10 +429,11 @@ pair correlation of 0.48 to 0.8 of the strongest path's when it lies 250 to
 255 samples ahead, and 0.2 to 0.45 (123 to 206) when it lies 8 to 32 ahead,
 with sums of 0.27 to 0.34 of the peak. At 10 dB the candidates of
 ``det_stats`` that pass the pair tests less than 128 samples ahead carry sums
-of 0.13 to 0.17 of the peak and correlations up to 131. Those 128 or more
-samples ahead come mostly from the sync's leak about 140 samples ahead, at
-up to 0.26 of the strongest path's correlation. None of the 4,000 preambles
-of ``det_stats`` on seeds 1 to 20 took a first path.
+of 0.13 to 0.17 of the peak and correlations up to 131, which the floor of
+256 now keeps out. Those 128 or more samples ahead come mostly from the
+sync's leak about 140 samples ahead, at up to 0.26 of the strongest path's
+correlation. None of the 4,000 preambles of ``det_stats`` on seeds 1 to 20
+took a first path.
 
 8. Limits
 =========
@@ -385,12 +442,13 @@ Paths less than 8 samples ahead of the strongest are not separated from it,
 and the back-off covers them. A first path's end is found within one sample
 only, and so are the ends of the search range. A first path 6 dB down at
 15 dB SNR is found, within one sample, in every draw of
-``det_first_path_rule`` from 64 to 252 samples ahead and at 24. At 8, 12,
-16 and 32 samples ahead it is missed in 3 to 5 of 12 draws each, because the
-strongest path's pair masks its correlation down to the floor of 128, and
-the report then falls back to the strongest path. At 254 and 255 one draw in
-24 fell back and one preamble was missed. With an echo 1 dB down 128
-samples behind at 10 dB SNR the preamble is still missed in 2 of 12 draws.
+``det_first_path_rule`` from 100 to 254 samples ahead. From 8 to 64 samples
+ahead it is missed in 5 to 12 of 12 draws a spacing, because the strongest
+path's pair masks its correlation below the floor of 256, and the report
+then falls back to the strongest path. At 255 one draw in 12 fell back.
+With an echo 1 dB down 128 samples behind at 10 dB SNR the preamble is
+still missed in 1 of 12 draws. The floor trades these first paths for a
+false first path in about one preamble in 10^5 at 10 dB SNR.
 ``det_first_path_rule`` takes the paths at 1/8 and 1/16 as free, and
 still requires a path 8 or 255 samples ahead at 1/4 or more to be taken and
 a path 7 or 256 ahead not to be, which the present text of section 5.2
