@@ -359,7 +359,7 @@ module amr_det_peak
   // Mean of c over about one period, as a sum that decays by 1/32 a beat
   logic [FLOOR_SUM_W-1:0] floor_sum_q;
   logic [FLOOR_SUM_W-1:0] beat_pair_sum;
-  logic [FLOOR_CMP_W-1:0] floor_limit;
+  logic [FLOOR_CMP_W-1:0] floor_limit_q;
 
   always_comb begin
     beat_pair_sum = '0;
@@ -376,8 +376,15 @@ module amr_det_peak
     end
   end
 
-  // 10 x mean = (8 + 2) x sum / 256, compared with c x 256
-  assign floor_limit = FLOOR_CMP_W'({floor_sum_q, 3'b000}) + FLOOR_CMP_W'({floor_sum_q, 1'b0});
+  // 10 x mean = (8 + 2) x sum / 256, compared with c x 256. The product is
+  // registered, so the floor lags by one beat.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_limit_q <= '0;
+    end else if (advance) begin
+      floor_limit_q <= FLOOR_CMP_W'({floor_sum_q, 3'b000}) + FLOOR_CMP_W'({floor_sum_q, 1'b0});
+    end
+  end
 
   function automatic logic [METRIC_W-1:0] pair_ahead(input int unsigned l, input int unsigned k);
     return l + k < LANES ? pair_prev_q[l+k] : pair_q[l+k-LANES];
@@ -387,7 +394,7 @@ module amr_det_peak
     for (int unsigned l = 0; l < LANES; l++) begin
       cand_ok[l] = pair_prev_q[l] > pair_before(l) && pair_prev_q[l] >= FIRST_FLOOR &&
           {1'b0, pair_prev_q[l]} >= {pair_old[l], 1'b0} &&
-          FLOOR_CMP_W'({pair_prev_q[l], 8'h00}) >= floor_limit;
+          FLOOR_CMP_W'({pair_prev_q[l], 8'h00}) >= floor_limit_q;
       for (int unsigned k = 1; k < LOBE_SPAN; k++) begin
         if (pair_ahead(l, k) > pair_prev_q[l]) cand_ok[l] = 1'b0;
       end

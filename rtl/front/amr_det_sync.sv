@@ -49,6 +49,7 @@ module amr_det_sync
   localparam int unsigned MOVED_PERIODS = 4;
   localparam logic [SPACE_W-1:0] SPACE_MOVED = SPACE_W'(MOVED_PERIODS * SYNC_SEG_LEN + 2);
   localparam int unsigned PERIOD_SHIFT = $clog2(SYNC_SEG_LEN);
+  localparam int unsigned STEP_W = $clog2(MOVED_PERIODS) + 1;
   // A chain restarts once it counts 14 periods, which bounds the phase sums.
   localparam logic [CHAIN_W-1:0] CHAIN_MAX = '1;
   localparam logic [CHAIN_W-1:0] CHAIN_MIN = CHAIN_W'(6);
@@ -181,7 +182,8 @@ module amr_det_sync
                     && (spacing >= SPACE_LOW && spacing <= SPACE_HIGH
                         || lag_armed && level_near && spacing <= SPACE_MOVED);
   assign exact = link && spacing == SPACE_EXACT;
-  assign chain_step = CHAIN_W'((spacing + SPACE_W'(SYNC_SEG_LEN / 2)) >> PERIOD_SHIFT);
+  // Nearest whole number of periods, from the bits of a linked spacing
+  assign chain_step = CHAIN_W'(spacing[PERIOD_SHIFT+:STEP_W]) + CHAIN_W'(spacing[PERIOD_SHIFT-1]);
   assign chain_sum = {1'b0, chain_q} + {1'b0, chain_step};
   assign chain_next = !link ? CHAIN_W'(1)
                     : chain_sum > {1'b0, CHAIN_MAX - 1'b1} ? CHAIN_MAX - 1'b1
