@@ -430,8 +430,9 @@ the following hold:
 * c(m) is at least twice c(m - 256).
 
 The measured floor is the mean of c over about the last segment, kept as a
-sum S that is updated once a beat from the eight values of the beat before
-the candidate's, S <- S - S/32 + (sum of the eight c), with F = S/256. In
+sum S that is updated once a beat from the eight values of a beat,
+S <- S - S/32 + (sum of the eight c), with F = S/256. The candidate is
+compared with the floor formed up to two beats before its own. In
 the sync F lies between 11 and 26 at 10 dB SNR. The fixed part of the
 margin sets the false rate. Over the 4,000 preambles of the detector's
 statistics test the largest lobe of c ahead of the strongest path was 200,

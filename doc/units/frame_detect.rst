@@ -206,9 +206,9 @@ times the measured floor, and is at least twice c(m - 256). The sync's own
 leak into the pair reference repeats every period and fails the last test.
 The seven samples after m are in the same beat or the next, which is the
 current one. The floor is a sum S of the pair correlations that loses 1/32
-of itself a beat and gains the eight values of the beat before the
-candidate's, so it holds about 32 times the mean of a beat. c(m) x 256 is
-compared with 10 S. c(m - 256) comes from a 32-word delay
+of itself a beat and gains the eight values of a beat, so it holds about
+32 times the mean of a beat. 10 S is registered and compared with
+c(m) x 256, so the floor ends two beats before the candidate's. c(m - 256) comes from a 32-word delay
 of the pair correlations, and Ms(m - 128), the sum at the sample before the
 implied sync end, from a 16-word delay of the period sums, together with
 the stamp of its beat. Each beat keeps its earliest and its latest
