@@ -21,7 +21,11 @@ module amr_det_peak
     output logic      [CYCLE_W-1:0]               metric_index,
     output logic                                  first_found,
     output logic      [CYCLE_W-1:0]               first_end_stamp,
-    output logic      [ LANE_W-1:0]               first_end_lane
+    output logic      [ LANE_W-1:0]               first_end_lane,
+    input  logic                                  fill_valid,
+    input  logic      [ LANE_W-1:0]               fill_lane,
+    output logic      [CYCLE_W-1:0]               fill_stamp,
+    output logic      [CYCLE_W-1:0]               fill_next_stamp
 );
 
   // ==========================================================================
@@ -31,6 +35,7 @@ module amr_det_peak
   localparam int unsigned SQ_W = 2 * XC_W - 1;
   localparam int unsigned M_W = SQ_W + 2;
   localparam int unsigned WINDOW = 2 * PEAK_SIDE + 1;
+  localparam int unsigned FILL_SLOT = PEAK_SIDE + FILL_LATE + 1;
   localparam int unsigned PTR_W = $clog2(PERIOD_BEATS);
   localparam int unsigned PRIME_W = 8;
 
@@ -460,12 +465,15 @@ module amr_det_peak
   // First path
   // ==========================================================================
 
+  // Peak window, entry 0 the newest beat
+  entry_t [WINDOW-1:0] window_q;
+
   // The level and lane of the latest peak are held for its end test. Peaks
   // are more than 20 beats apart, so the next one cannot replace them first.
-  logic [PSUM_W-1:0] centre_psum_q;
-  logic [PSUM_W-1:0] held_psum_q;
-  logic [LANE_W-1:0] held_lane_q;
-  logic [PSUM_W-1:0] sum_threshold;
+  logic   [PSUM_W-1:0] centre_psum_q;
+  logic   [PSUM_W-1:0] held_psum_q;
+  logic   [LANE_W-1:0] held_lane_q;
+  logic   [PSUM_W-1:0] sum_threshold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -474,6 +482,9 @@ module amr_det_peak
     end else if (peak_valid) begin
       held_psum_q <= centre_psum_q;
       held_lane_q <= peak.lane;
+    end else if (fill_valid) begin
+      held_psum_q <= window_q[FILL_SLOT].psum;
+      held_lane_q <= fill_lane;
     end
   end
 
@@ -592,7 +603,6 @@ module amr_det_peak
   // Entry 0 is the newest beat. The centre is a peak when it exceeds every
   // older entry and is not exceeded by a newer one, which makes it the only
   // peak within 160 samples on either side.
-  entry_t [WINDOW-1:0] window_q;
   logic older_below;
   logic newer_not_above;
 
@@ -617,6 +627,12 @@ module amr_det_peak
       if (window_q[PEAK_SIDE+1+k].psum >= window_q[PEAK_SIDE].psum) older_below = 1'b0;
     end
   end
+
+  // A fill stands for a missing peak one period after the last chain peak.
+  // It is placed two beats after the centre has passed that point, when
+  // the beat of the missing peak is three slots behind the centre's.
+  assign fill_stamp      = window_q[FILL_SLOT].stamp;
+  assign fill_next_stamp = window_q[FILL_SLOT-1].stamp;
 
   // ==========================================================================
   // Peak output

@@ -18,6 +18,10 @@ module amr_det_sync
     input  logic                                  first_found,
     input  logic      [CYCLE_W-1:0]               first_end_stamp,
     input  logic      [ LANE_W-1:0]               first_end_lane,
+    input  logic      [CYCLE_W-1:0]               fill_stamp,
+    input  logic      [CYCLE_W-1:0]               fill_next_stamp,
+    output logic                                  fill_valid,
+    output logic      [ LANE_W-1:0]               fill_lane,
     output logic                                  det_valid,
     output det_sync_t                             det_sync
 );
@@ -52,7 +56,18 @@ module amr_det_sync
   localparam int unsigned STEP_W = $clog2(MOVED_PERIODS) + 1;
   // A chain restarts once it counts 14 periods, which bounds the phase sums.
   localparam logic [CHAIN_W-1:0] CHAIN_MAX = '1;
-  localparam logic [CHAIN_W-1:0] CHAIN_MIN = CHAIN_W'(6);
+  localparam logic [CHAIN_W-1:0] CHAIN_MIN = CHAIN_W'(5);
+
+  // When no peak comes one period after the last chain peak, a fill takes
+  // its place, so that the end test still runs there. Two paths of similar
+  // level 96 to 160 samples apart can hide the last period of either, when
+  // the first path's pair masks the later path's last segment. A fill needs
+  // an armed chain of two, and at most two follow each other. A real peak
+  // less than a window side after a fill replaces it.
+  localparam int unsigned FILL_MAX = 2;
+  localparam logic [CHAIN_W-1:0] FILL_CHAIN_MIN = CHAIN_W'(2);
+  localparam logic [CYCLE_W-1:0] FILL_GAP = CYCLE_W'(PERIOD_BEATS + FILL_LATE);
+  localparam logic [SPACE_W-1:0] FILL_NEAR = SPACE_W'((PEAK_SIDE + 1) * LANES);
   localparam int unsigned HOLDOFF_W = 10;
 
   // After a sync, the decaying period sum and the pair's own tones 8m (a
@@ -165,6 +180,12 @@ module amr_det_sync
   logic [ CHAIN_W-1:0] chain_q;
   logic [METRIC_W-1:0] level_q;
   logic [ SPACE_W-1:0] spacing;
+  logic                prev_fill_q;
+  logic [         1:0] fill_count_q;
+  logic                centre_new_q;
+  logic                fill_near;
+  logic [ SPACE_W-1:0] spacing_link;
+  logic [ CHAIN_W-1:0] chain_base;
   logic                link;
   logic                exact;
   logic                level_near;
@@ -176,35 +197,66 @@ module amr_det_sync
 
   assign spacing    = {peak.index - prev_index_q, LANE_W'(0)} + SPACE_W'(peak.lane)
                     - SPACE_W'(prev_lane_q);
+  // A peak close after a fill is measured from the chain entry before it
+  assign fill_near = prev_fill_q && spacing < FILL_NEAR;
+  assign spacing_link = fill_near ? spacing + SPACE_W'(SYNC_SEG_LEN) : spacing;
+  assign chain_base = fill_near ? chain_q - 1'b1 : chain_q;
   assign level_near = {1'b0, peak.metric, 1'b0} >= {2'b00, level_q}
                     && {1'b0, peak.metric} <= {level_q, 1'b0};
-  assign link       = prev_valid_q && chain_q < CHAIN_MAX - 1'b1
-                    && (spacing >= SPACE_LOW && spacing <= SPACE_HIGH
-                        || lag_armed && level_near && spacing <= SPACE_MOVED);
-  assign exact = link && spacing == SPACE_EXACT;
+  assign link       = prev_valid_q && chain_base < CHAIN_MAX - 1'b1
+                    && (spacing_link >= SPACE_LOW && spacing_link <= SPACE_HIGH
+                        || lag_armed && level_near && spacing_link <= SPACE_MOVED);
+  assign exact = link && spacing_link == SPACE_EXACT && !prev_fill_q;
   // Nearest whole number of periods, from the bits of a linked spacing
-  assign chain_step = CHAIN_W'(spacing[PERIOD_SHIFT+:STEP_W]) + CHAIN_W'(spacing[PERIOD_SHIFT-1]);
-  assign chain_sum = {1'b0, chain_q} + {1'b0, chain_step};
+  assign chain_step = CHAIN_W'(spacing_link[PERIOD_SHIFT+:STEP_W])
+                    + CHAIN_W'(spacing_link[PERIOD_SHIFT-1]);
+  assign chain_sum = {1'b0, chain_base} + {1'b0, chain_step};
   assign chain_next = !link ? CHAIN_W'(1)
                     : chain_sum > {1'b0, CHAIN_MAX - 1'b1} ? CHAIN_MAX - 1'b1
                     : chain_sum[CHAIN_W-1:0];
   assign level_next = link ? METRIC_W'(({1'b0, level_q} + {1'b0, peak.metric}) >> 1) : peak.metric;
+
+  // Fill one period after the last chain entry, two beats after the centre
+  // has passed it without a peak
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      centre_new_q <= 1'b0;
+    end else begin
+      centre_new_q <= advance;
+    end
+  end
+
+  assign fill_valid = centre_new_q && !peak_valid && !end_pass && prev_valid_q && lag_armed
+                    && chain_q >= FILL_CHAIN_MIN && chain_q < CHAIN_MAX - 1'b1
+                    && fill_count_q < 2'(FILL_MAX) && peak.index - prev_index_q == FILL_GAP;
+  assign fill_lane = prev_lane_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prev_valid_q <= 1'b0;
       prev_index_q <= '0;
       prev_lane_q  <= '0;
+      prev_fill_q  <= 1'b0;
+      fill_count_q <= '0;
       chain_q      <= '0;
       level_q      <= '0;
     end else if (peak_valid) begin
       prev_valid_q <= 1'b1;
       prev_index_q <= peak.index;
       prev_lane_q  <= peak.lane;
+      prev_fill_q  <= 1'b0;
+      fill_count_q <= '0;
       chain_q      <= chain_next;
       level_q      <= level_next;
+    end else if (fill_valid) begin
+      prev_index_q <= prev_index_q + CYCLE_W'(PERIOD_BEATS);
+      prev_fill_q  <= 1'b1;
+      fill_count_q <= fill_count_q + 1'b1;
+      chain_q      <= chain_q + 1'b1;
     end else if (end_pass) begin
       prev_valid_q <= 1'b0;
+      prev_fill_q  <= 1'b0;
+      fill_count_q <= '0;
       chain_q      <= '0;
     end
   end
@@ -498,6 +550,16 @@ module amr_det_sync
       pend_q.level     <= level_next;
       pend_q.chain     <= chain_next;
       pend_q.coarse_ok <= link && coarse_valid_q;
+      pend_q.coarse    <= coarse_q;
+    end else if (fill_valid) begin
+      pend_valid_q     <= 1'b1;
+      pend_q.target    <= prev_index_q + CYCLE_W'(2 * PERIOD_BEATS);
+      pend_q.lane      <= prev_lane_q;
+      pend_q.end_stamp <= prev_lane_q == LANE_W'(LANES - 1) ? fill_next_stamp : fill_stamp;
+      pend_q.end_lane  <= prev_lane_q + 1'b1;
+      pend_q.level     <= level_q;
+      pend_q.chain     <= chain_q + 1'b1;
+      pend_q.coarse_ok <= coarse_valid_q;
       pend_q.coarse    <= coarse_q;
     end else if (check) begin
       pend_valid_q <= 1'b0;

@@ -121,6 +121,10 @@ module amr_frame_detect
   logic first_found;
   logic [CYCLE_W-1:0] first_end_stamp;
   logic [LANE_W-1:0] first_end_lane;
+  logic fill_valid;
+  logic [LANE_W-1:0] fill_lane;
+  logic [CYCLE_W-1:0] fill_stamp;
+  logic [CYCLE_W-1:0] fill_next_stamp;
 
   amr_det_peak u_peak (
       .clk            (clk),
@@ -138,7 +142,11 @@ module amr_frame_detect
       .metric_index   (metric_index),
       .first_found    (first_found),
       .first_end_stamp(first_end_stamp),
-      .first_end_lane (first_end_lane)
+      .first_end_lane (first_end_lane),
+      .fill_valid     (fill_valid),
+      .fill_lane      (fill_lane),
+      .fill_stamp     (fill_stamp),
+      .fill_next_stamp(fill_next_stamp)
   );
 
   // ==========================================================================
@@ -158,6 +166,10 @@ module amr_frame_detect
       .first_found    (first_found),
       .first_end_stamp(first_end_stamp),
       .first_end_lane (first_end_lane),
+      .fill_stamp     (fill_stamp),
+      .fill_next_stamp(fill_next_stamp),
+      .fill_valid     (fill_valid),
+      .fill_lane      (fill_lane),
       .det_valid      (det_ctrl_valid),
       .det_sync       (det_ctrl_sync)
   );
