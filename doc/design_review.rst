@@ -395,7 +395,9 @@ Both still fail in some draws and are also listed in the known issues.
        in every draw on seeds 1 to 3, and at 255 in 11 of 12. From 8 to 64
        the strongest path's pair masks the first path's correlation to 120
        to 300, below the floor, and the strongest path is reported in 5 to
-       12 of 12 draws a spacing (53 of 72).
+       12 of 12 draws a spacing (53 of 72). Before the floor, 4 of 2,000
+       preambles of ``det_stats_echo`` were reported 5 to 210 samples off
+       either path, and none are now.
      - ``det_first_path_rule`` (fails), ``top_first_path_252``
    * - DR-27
      - A path 256 samples ahead is reported as the first path, where the
@@ -440,16 +442,19 @@ Both still fail in some draws and are also listed in the known issues.
        sum still takes exact periods only. Now a peak up to four periods
        after the last links while armed and counts its nearest number of
        periods, because two paths 96 to 160 samples apart leave up to three
-       periods without a peak. With two such paths the plateau can also
-       hold through the pair, and a chain reached the pair's repeats 2,048
-       and 4,096 samples after a report, so end tests at those repeats are
-       rejected. Missed in 1 of 12 draws on seeds 1 to 3. In
-       ``det_stats_echo`` seeds 1 to 10, 196 to 200 of 200 are found and
-       seeds 1, 2 and 4 stay below 198. Most misses have two paths within
-       2.5 dB, where the metric one period after the true end is lifted to
-       136 to 305 and the end test's ratio of 7/4 fails, or the first
-       path's pair masks the strongest path's last period and neither end
-       gives a peak.
+       periods without a peak. Where the first path's pair masks the later
+       path's last period and no peak forms at either end, a fill one
+       period after the last chain entry runs the end test and the
+       first-path search there, and a report needs 5 periods, not 6. With
+       two such paths the plateau can also hold through the pair, and a
+       chain reached the pair's repeats 2,048 and 4,096 samples after a
+       report, so end tests at those repeats are rejected. Missed in none
+       of 12 draws on seeds 1 to 3. In ``det_stats_echo`` seeds 1 to 10,
+       198 to 200 of 200 are found, none in the noise-only slots. Seed 2
+       fails on two strongest-path ends one sample late and seed 6 on a
+       coarse offset 0.271 off at -4.49. Most of the 9 misses left have
+       two paths within 2.5 dB, where the metric one period after the true
+       end is lifted to 136 to 305 and the end test's ratio of 7/4 fails.
      - ``det_first_path_rule`` (fails), ``det_stats_echo``
    * - DR-30
      - A path at 1/16 of the strongest's power 100 samples ahead at 40 dB

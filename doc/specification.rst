@@ -510,7 +510,7 @@ again there on every path, and the weak copy of the segment can form a
 chain that ends at either repeat. After a report, no sync is reported whose
 strongest path's peak lies 2,048 or 4,096 samples, plus or minus 256, after
 the reported peak. The report clears the chain, so the rest of the same
-sync cannot reach the six periods a report needs before it ends.
+sync cannot reach the five periods a report needs before it ends.
 
 The detector advances only on valid input beats. A cycle without a valid
 beat changes no state, and the report's stamp still names the beat that

@@ -128,7 +128,8 @@ paths, and the spacing becomes 256 plus or minus the echo delay. With two
 such paths 96 to 160 samples apart, each lobe has the other path's next lobe
 among its 20 newer beats while the sum still rises, so up to three periods
 can pass without a peak. Such a spacing counts as the nearest whole number
-of periods, and the count stops at 14. Any other peak starts a new chain. The chain level is the mean of the chain level and the new
+of periods, and the count stops at 14. Any other peak starts a new chain.
+The chain level is the mean of the chain level and the new
 peak's M (not Ms), starting from the first peak. For a peak exactly 256
 samples after the previous one the sums are extended as
 
@@ -146,6 +147,22 @@ through the arctangent, and the report uses the result formed from the
 peaks before the last one, which is ready by the time the last peak is
 checked.
 
+When the centre of the peak window passes two beats beyond one period after
+the last chain entry without a peak, a fill is placed exactly one period
+after that entry, in its lane, and counts one period. A fill is an entry of
+the chain with the level unchanged and no phase products, so the next peak
+does not extend L, and its end test
+and first-path search run as for a peak. With two paths of similar level 96
+to 160 samples apart, the first path's pair masks the later path's last
+segment, whose peak then does not form, and the earlier path's last lobe
+lies within the window of the later path's previous one, so neither end
+gives a peak. The fill puts the end test at the later path's end, where the
+first-path search finds the earlier path. A fill needs an armed chain of two
+periods or more, and at most two follow each other. A real peak less than
+21 beats after a fill replaces it and links from the entry before it. The
+fill is decided two beats after its position leaves the centre, while the
+window still holds its stamp, and eight beats before its end test.
+
 4.4 End test and report
 -----------------------
 
@@ -153,7 +170,7 @@ Each peak p is checked when the stream reaches p + 256. The check passes
 when all of the following hold:
 
 * the detector is armed;
-* the chain holds at least 6 peaks;
+* the chain counts at least 5 periods;
 * the coarse offset was formed in the same chain;
 * the pair-prefix correlation at p + 128 is at least 2^16, or at least 2^15
   with M(p + 256) below 7/16 of the chain level;
@@ -352,16 +369,17 @@ Test                      Conditions                                      Result
                           a true first path, echoes 6 dB down 200 behind
                           and 3 dB down 40 behind at 30 dB, first paths
                           128, 200 and 240 ahead at 15 dB
-``det_first_path_rule``   A first path 6 dB down at every spacing from 7  Fails, 18, 19 and 18 of 92 draws
-                          to 256, paths at 1/8 and 1/16 in the free       on seeds 1 to 3 (table below)
+``det_first_path_rule``   A first path 6 dB down at every spacing from 7  Fails, 18 of 92 draws on each of
+                          to 256, paths at 1/8 and 1/16 in the free       seeds 1 to 3 (table below)
                           band, paths at the edges of the band, strong
                           echoes behind, an echo 1 dB down 128 behind
                           at 10 dB
 ``det_echo_behind``       Echoes 1 to 3 dB down 20 to 255 samples behind  160 draws on each of seeds 1 to
                           the strongest path at 30 dB SNR                 5, none reported ahead
-``det_stats_echo``        200 preambles at 10 dB SNR over one echo 1 to   Fails, 196 to 200 of 200 on
-                          255 samples ahead or behind, 0 to 15 dB below   seeds 1 to 10 (below), none in
-                          the main path, then 200 noise-only slots        the noise-only slots
+``det_stats_echo``        200 preambles at 10 dB SNR over one echo 1 to   Fails on seeds 2 and 6, 198 to
+                          255 samples ahead or behind, 0 to 15 dB below   200 of 200 on seeds 1 to 10
+                          the main path, then 200 noise-only slots        (below), none in the noise-only
+                                                                          slots
 ========================  ==============================================  ================================
 
 Each preamble starts at a random sample, so the sync end falls in every
@@ -386,7 +404,6 @@ First path 6 dB down, 24 ahead           8       Strongest reported
 First path 6 dB down, 32 ahead           7       Strongest reported
 First path 6 dB down, 64 ahead           5       Strongest reported
 First path 6 dB down, 255 ahead          1       Strongest reported
-Echo 1 dB down 128 behind, 10 dB         1       Preamble missed
 =======================================  ======  ==============================
 
 The outcomes of ``det_stats_echo`` are given in the next table. A report
@@ -396,21 +413,21 @@ seed, as do fewer than 198 preambles found.
 ====  =====  ==========================================================
 Seed  Found  Failures
 ====  =====  ==========================================================
-1     196    Missed with an echo 6 ahead (-2.3 dB), 226 behind (-0.2 dB),
-             160 ahead (-0.9 dB) and 162 ahead (-0.1 dB)
-2     197    Missed with an echo 98, 102 and 65 ahead (-1.3, -1.4 and
-             -0.1 dB), strongest path reported one sample late with a
-             first path 199 ahead at -6.3 dB
-3     199    Passes
-4     197    Missed with an echo 223 behind (-0.4 dB), 158 and 121 ahead
-             (-2.5 and -1.3 dB)
+1     198    Passes, missed with an echo 6 ahead (-2.3 dB) and 226 behind
+             (-0.2 dB)
+2     199    Strongest path reported one sample late with a first path
+             98 ahead (-1.3 dB) and 199 ahead (-6.3 dB), missed with an
+             echo 65 ahead (-0.1 dB)
+3     200    Passes
+4     198    Passes, missed with an echo 223 behind (-0.4 dB) and 158
+             ahead (-2.5 dB)
 5     199    Passes
-6     199    Missed with an echo 66 ahead (-2.2 dB), coarse offset -4.219
-             for -4.49
+6     199    Coarse offset -4.219 for -4.49, missed with an echo 66 ahead
+             (-2.2 dB)
 7     200    Passes
 8     200    Passes
 9     200    Passes
-10    198    Passes
+10    198    Passes, missed with an echo 8 and 64 ahead (0.0 and -0.7 dB)
 ====  =====  ==========================================================
 
 Most of the remaining misses have two paths within 2.5 dB. At the strongest
@@ -418,9 +435,12 @@ path's true end c(p + 128) is 185 to 407, but the metric one period later
 is lifted to 136 to 305, so the pair correlation is only 1.0 to 1.74 times
 it and the end test fails. A peak one period before the strongest path's
 last, which the same test must reject, showed 1.12 to 1.60 in
-``det_first_path_rule``, so no ratio separates the two. In the rest, the
-first path's pair starts 96 to 160 samples before the strongest path's
-sync ends, masks that path's last period, and leaves no peak at either end.
+``det_first_path_rule``, so no ratio of the two separates them. With an
+echo 223 behind on seed 4 a real peak 34 samples after the echo's end takes
+the place of the fill. On seed 2 a first path 98 or 199 samples ahead moves
+the peak of the strongest path's sum by one sample, and its first-path
+correlation stays below the floor, so the strongest path is reported one
+sample late where section 5.2 asks for its exact end.
 
 The margins of the first-path rule were read from the correlations of
 ``det_first_path_rule`` seed 1 and ``det_stats`` seeds 1, 3, 4, 7, 11 and 13,
@@ -446,8 +466,7 @@ only, and so are the ends of the search range. A first path 6 dB down at
 ahead it is missed in 5 to 12 of 12 draws a spacing, because the strongest
 path's pair masks its correlation below the floor of 256, and the report
 then falls back to the strongest path. At 255 one draw in 12 fell back.
-With an echo 1 dB down 128 samples behind at 10 dB SNR the preamble is
-still missed in 1 of 12 draws. The floor trades these first paths for a
+The floor trades these first paths for a
 false first path in about one preamble in 10^5 at 10 dB SNR.
 ``det_first_path_rule`` takes the paths at 1/8 and 1/16 as free, and
 still requires a path 8 or 255 samples ahead at 1/4 or more to be taken and
