@@ -7,21 +7,12 @@ import pathlib
 import subprocess
 import sys
 
+from known_list import KnownList
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TESTS = ROOT / "dv" / "tests"
 BUILD = ROOT / "build" / "sim"
 PASS_MARK = "TEST PASSED"
-
-
-def read_list(path):
-    if not path.exists():
-        return set()
-    names = set()
-    for line in path.read_text().splitlines():
-        line = line.split("#", 1)[0].strip()
-        if line:
-            names.add(line.split()[0])
-    return names
 
 
 def read_long(path):
@@ -95,7 +86,21 @@ def main():
     if missing:
         print("unknown tests: " + " ".join(missing))
         return 2
-    known = read_list(TESTS / "known_fail.list")
+    known = KnownList(TESTS / "known_fail.list")
+    for error in known.errors:
+        print(error)
+
+    # A listed seed that no run uses, in make test or in make test-long,
+    # would keep the list from being checked
+    stale = []
+    for test in known.tests():
+        if test not in found:
+            if not args.tests:
+                stale.append(f"{test} (no such test)")
+            continue
+        if test in tests:
+            for seed in known.unused_seeds(test, seeds_of(test) + long_runs.get(test, [])):
+                stale.append(f"{test} seed {seed} (not among its seeds)")
 
     jobs = [(t, s) for t in tests
             for s in (args.long and long_runs.get(t)) or seeds_of(t)]
@@ -104,17 +109,29 @@ def main():
         futures = [pool.submit(run_one, t, s, args.timeout) for t, s in jobs]
         for fut in concurrent.futures.as_completed(futures):
             test, seed, ok, log = fut.result()
-            tag = "PASS" if ok else ("KNOWN-FAIL" if test in known else "FAIL")
-            print(f"{tag:10s} {test} seed {seed}  ({log.relative_to(ROOT)})", flush=True)
-            results.append((test, ok))
+            listed = known.lists(test, seed)
+            if ok:
+                tag = "LISTED-PASS" if listed else "PASS"
+            else:
+                tag = "KNOWN-FAIL" if listed else "FAIL"
+            print(f"{tag:11s} {test} seed {seed}  ({log.relative_to(ROOT)})", flush=True)
+            results.append((test, seed, ok, listed))
 
-    passed = sum(1 for _, ok in results if ok)
-    failed = sum(1 for t, ok in results if not ok and t not in known)
-    known_failed = sum(1 for t, ok in results if not ok and t in known)
+    # A listed run that passes counts as failed, so that the list stays true
+    passed = sum(1 for _, _, ok, listed in results if ok and not listed)
+    known_failed = sum(1 for _, _, ok, listed in results if not ok and listed)
+    listed_passed = sorted((t, s) for t, s, ok, listed in results if ok and listed)
+    failed = sum(1 for _, _, ok, listed in results if not ok and not listed) + len(listed_passed)
     if known_failed:
         print(f"{known_failed} runs failed that are listed as known issues")
+    if listed_passed:
+        print(f"{len(listed_passed)} runs passed that are listed as known failures, "
+              "take them off dv/tests/known_fail.list: "
+              + ", ".join(f"{t} seed {s}" for t, s in listed_passed))
+    if stale:
+        print("dv/tests/known_fail.list names runs that are not made: " + ", ".join(stale))
     print(f"{passed} passed, {failed} failed")
-    return 1 if failed or not results else 0
+    return 1 if failed or stale or known.errors or not results else 0
 
 
 if __name__ == "__main__":
