@@ -356,6 +356,7 @@ package amr_det_tb_pkg;
     bit     expect_must   [$];
     bit     expect_seen   [$];
     longint seen_end      [$];
+    longint reported_end  [$];
     int     found;
     int     exact;
     int     near;
@@ -383,10 +384,15 @@ package amr_det_tb_pkg;
     endfunction
 
     // A report is matched to the expected sync end within one segment
+    function bit accepts(int i, longint sample_end);
+      return sample_end > expect_end[i] - SEG && sample_end < expect_end[i] + SEG;
+    endfunction
+
     function void report(longint sample_end, real coarse, int latency, bit quiet);
       int hit = -1;
+      reported_end.push_back(sample_end);
       foreach (expect_end[i]) begin
-        if (sample_end > expect_end[i] - SEG && sample_end < expect_end[i] + SEG) hit = i;
+        if (accepts(i, sample_end)) hit = i;
       end
       if (hit < 0) begin
         false_alarm++;

@@ -106,6 +106,11 @@ module tb;
     longint        echo_end;
     longint        seen;
     bit            either_strongest;
+    int            misses;
+    int            strongest_counts;
+    int            search_caused;
+    longint        moved_to;
+    bit            counted[longint];
 `endif
 
     cfg.threshold   = 16'h2666;
@@ -207,6 +212,39 @@ module tb;
                  seen - earlier_end, echo_text(i));
       end
     end
+
+    // Miss record. A miss is laid on the first-path search when a report on
+    // the strongest path would not have counted, or when a report that
+    // counted for no preamble lies where the search moves one, 7 to 256
+    // samples ahead of a path that may be the strongest.
+    misses           = 0;
+    strongest_counts = 0;
+    search_caused    = 0;
+    foreach (board.seen_end[i]) if (board.seen_end[i] >= 0) counted[board.seen_end[i]] = 1;
+    foreach (board.expect_end[i]) begin
+      bit would_count;
+      earlier_end = board.expect_end[i] - rule_delay[i];
+      strongest_end = earlier_end + strongest_delay[i];
+      echo_end = earlier_end + (echo_ahead[i] ? 0 : echo_delay[i]);
+      either_strongest = !echo_ahead[i] && echo_db[i] >= -6.02;
+      if (board.seen_end[i] >= 0) continue;
+      misses++;
+      would_count = board.accepts(i, strongest_end);
+      strongest_counts += would_count;
+      moved_to = -1;
+      foreach (board.reported_end[r]) begin
+        longint at = board.reported_end[r];
+        if (counted.exists(at)) continue;
+        if (at >= strongest_end - SEG && at <= strongest_end - 7) moved_to = strongest_end - at;
+        if (either_strongest && at >= echo_end - SEG && at <= echo_end - 7) moved_to = echo_end - at;
+      end
+      if (!would_count || moved_to >= 0) search_caused++;
+      $display("  miss record: %s, a report on the strongest path would %s, %s", echo_text(i),
+               would_count ? "have counted" : "not have counted",
+               (moved_to >= 0) ? $sformatf(
+               "reported %0d samples ahead of a strongest path by the first-path search", moved_to)
+               : (would_count ? "no report near it" : "first path not taken"));
+    end
 `endif
 
     // Noise alone at the same noise level, in stretches of ten slots
@@ -236,8 +274,10 @@ module tb;
 `ifdef DET_STATS_ECHO
     $display("echo channel: %0d on the strongest path, %0d on a first path (%0d one sample off), %0d on an echo behind, %0d on paths under 8 apart, %0d elsewhere",
              on_strongest, first_taken, one_off, on_echo, unseparated, misplaced);
+    $display("misses %0d: %0d would have counted on the strongest path, %0d caused by the first-path search",
+             misses, strongest_counts, search_caused);
     if (board.found >= 198 && noise_false == 0 && preamble_false == 0 && noise_armed < 100 &&
-        misplaced == 0 && board.coarse_over == 0 && board.late == 0) begin
+        misplaced == 0 && search_caused == 0 && board.coarse_over == 0 && board.late == 0) begin
 `else
     if (board.found >= 198 && noise_false == 0 && preamble_false == 0 && noise_armed < 100 &&
         board.exact == board.found && board.coarse_over == 0 && board.late == 0) begin
