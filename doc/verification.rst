@@ -57,7 +57,7 @@ Class                    Function
 
 The channel applies, per converter sample n, in this order: the far-end
 sample clock, multipath taps, the converter gain, an optional change of
-level from a given sample, AWGN, the carrier offset and phase noise
+level over a range of samples, AWGN, the carrier offset and phase noise
 (z = y exp(j (2 pi eps n / N + phi(n)))), the IQ imbalance r = alpha z +
 beta z* of section 6.1 of the specification, the DC offset, an optional
 gain burst and the converter. The SNR is the mean power of a data symbol
@@ -101,8 +101,14 @@ does not bind the design.
 =========================  =================================================
 Step                       Model choice
 =========================  =================================================
-DC offset                  Mean of the sync slot, removed from every sample.
-                           A report whose window holds a gain step keeps the
+DC offset                  Estimate of section 5.1 of the specification from
+                           the seven sync periods of the sync slot, in
+                           double precision from the weights rounded to
+                           2^-15, removed from every sample. The coarse
+                           offset that chooses between the plain mean and
+                           the fit is the model's own, taken with the plain
+                           mean removed and rounded to 1/256 subcarrier. A
+                           report whose window holds a gain step keeps the
                            estimate held instead, in search the IIR's run on
                            the converter codes (section 5.7).
 Gain steps                 The exponent and the scaled DC estimate of section
@@ -169,13 +175,16 @@ Timing step of the pair    b r / 2,304 added to eps_f, with the rate of the
                            latest state published before the T1 capture
                            starts
 Channel estimate           Least squares H = Y C from the CE symbol. With
-                           the back-off ramp removed, each half is smoothed
-                           on its own by (1 2 2 2 1) / 8, by (1 2 1) / 4 on
-                           k = ±2 and ±559, and by the one-sided
-                           (10 6 3 0 -3) / 16 inward from k = ±1 and ±560.
-                           The ramp is then put back.
-Noise ratio                q = (P - 2 S) / (2 S) over the bins that pass
-                           the weak-tone test, with C summed in the eight
+                           the back-off ramp removed, each half is split
+                           into runs by the DC guard band of the CE symbol
+                           and smoothed run by run: the one-sided
+                           (10 6 3 0 -3) / 16 inward at both ends of a run,
+                           (1 2 1) / 4 next to them and (1 2 2 2 1) / 8
+                           inside. A run shorter than five tones and the
+                           guard band keep their LS values. The ramp is
+                           then put back.
+Noise ratio                q = (P - 2 S) / (2 S) over every candidate bin,
+                           weak or not, with C summed in the eight
                            groups of \|b\| and S the sum of their
                            magnitudes, floored at 0. A rejected estimate
                            keeps the q of the set in force.
@@ -190,11 +199,28 @@ Smoothing choice           The residual r (mean \|H_LS - H_5tap\|^2 over the
                            r <= 2 sigma_n^2 held on the last stored one. The
                            first CE symbol of a run, and of a superframe
                            that a test names as the first after a reset
-                           (``fresh_sf``), is not smoothed.
-Estimate error             e(k) = sigma_n^2 without smoothing, and
-                           c(k) sigma_n^2 + D with it, with D from groups of
-                           16 tones of each half and 1.6 D on k = ±1 and
-                           ±560
+                           (``fresh_sf``), is not smoothed. Where r /
+                           2 sigma_n^2 lies within a band around 1
+                           (``choice_band``), either choice is taken as
+                           correct. The model then runs a second time with
+                           every such choice taken the other way, and the
+                           scoreboard compares each such superframe with
+                           the run that its first compared packet lies
+                           closer to. The band is 0 unless a test sets it
+                           (section 8).
+Estimate error             e(k) = sigma_n^2 without smoothing and on a tone
+                           that keeps its LS value, and c(k) sigma_n^2 + D
+                           with it, c by the tone's filter, with D from
+                           groups of 16 tones of each half, 1.6 D on a
+                           one-sided k = ±1 or ±560 and 2 D on the other
+                           one-sided tones
+DC guard                   k_0 = floor(-eps_hat + 1/2), with eps_hat of the
+                           set in force rounded to 2^-12 subcarrier. The
+                           soft bits of data tones with \|k - k_0\| <=
+                           DC_GUARD (3) are erased in data symbols, and the
+                           tones at DC_GUARD + 1 take twice their variance.
+                           The CE symbol latches k_0 and DC_GUARD for its
+                           guard band. The header keeps every tone.
 Midamble refresh           LS values of the T1 window on the populated half,
                            with the ramp of the predicted timing removed,
                            rotated by -arg(sum H_pair H_stored*) and then
@@ -222,21 +248,42 @@ Noise after equalization   f (sigma_n^2 + e(k)) \|H\|^2 /
 Noise factor               f = max(1, E / E_p) from all 56 pilots of a data
                            symbol that is not erased, 1 for the header and
                            erased symbols
-Header across a slip       A header whose own pilots show a slip is not
-                           erased by it nor by its pilot EVM. Its common
-                           phase and tones are taken again with the moved
-                           tau, and the slip erases the later symbols of
-                           its epoch.
+Header across a slip       A header whose own pilots show a slip is judged
+                           by its moved EVM, its pilots taken again with
+                           the ramp of tau_p plus the slip. Above 0.125 it
+                           is erased, reports no slip and holds the loop.
+                           Otherwise its common phase and tones are taken
+                           with the moved tau, and the slip erases the
+                           later symbols of its epoch.
+Channel given up           A header with valid pilots that shows a slip, or
+                           a fine residual beyond a quarter sample, marks
+                           the stored channel lost until the next CE
+                           symbol, kept or not. Every later symbol of the
+                           superframe is then erased without valid pilots,
+                           and its pairs do not refresh.
 EVM loss                   Data symbols in a row with a pilot EVM above
                            evm_loss (0.25) are counted over superframes whose
                            header passed, or over every superframe when
                            hdr_fail_max is 0. A symbol without valid pilots
                            leaves the count as it is. At evm_loss_count (16)
-                           the lock is lost, the superframe's later symbols
-                           are still formed, and the next sync acquires.
+                           the lock is lost and the superframe's later
+                           symbols are still formed. The verdict is taken
+                           727 cycles after the delayed slot start of the
+                           symbol that completes the run. When it comes
+                           after the report of the next superframe's sync,
+                           and that sync lies within one prefix of its
+                           prediction, the schedule and rate are kept and
+                           that superframe is acquired on its own slots.
+                           Otherwise its sync acquires from SEARCH.
 est_rejected               Set on every data symbol of a superframe whose
                            preamble estimate was rejected, and on the data
                            symbols after a rejected midamble estimate
+Reports near DC            Each data symbol keeps the noise variance of
+                           every data tone after equalization, and the power
+                           over sigma_n^2 that the DC left after removal
+                           puts on each tone within 16 of DC. The latter is
+                           formed from the channel's own DC and serves the
+                           reports only.
 =========================  =================================================
 
 The channel estimate, noise variance, midamble refresh, pilot EVM erasure,
@@ -343,8 +390,12 @@ Class                    Function
 ``amr_tb_scoreboard``    Packets against the model
 ``amr_tb_eq_monitor``    Bound to the design, records the equalizer's
                          output tones without driving anything
+``amr_tb_est_monitor``   Bound to the estimator, records the noise ratio
+                         of every result at its output port
 ``amr_tb_evm``           Equalized EVM of design and model per group of
                          superframes
+``amr_tb_dc``            Superframes at their own offsets, the DC sweeps
+                         and their reports near DC
 ``amr_tb_env``           Resets, configuration, watchdog and end of test
 =======================  ===================================================
 
@@ -652,6 +703,30 @@ top_evm           Six 1024-QAM superframes at 32 dB SNR,    Requirements'
                   EVM of each part within 0.5 dB of the
                   model, soft-bit calibration (section
                   3.6). Seeds 1, 2 and 3.
+top_dc_sweep      1024-QAM at 40 dB SNR, DC of 15 to 40     DC estimate and
+                  codes per rail, no echo or phase noise.   guard over the
+                  Thirty offsets: every multiple of 4/7     offset range,
+                  subcarrier from -4 to +4, ±0.30, ±0.33,   noise ratio
+                  ±0.5, ±0.75, ±1, ±2, ±3 and ±4.49. Seed
+                  1 takes the three lowest, seed 2 the
+                  next three and so on, four superframes
+                  of N_data 16 at each. The residual on
+                  the tones around -eps is printed
+                  (section 6.1). The EVM within 8 of the
+                  guard's centre, outside the guard, lies
+                  within 1 dB of the band's, the EVM of
+                  each offset within 0.5 dB of the
+                  model's, the noise ratio of each
+                  preamble estimate within 2^-7 of the
+                  model's, and no sign is wrong at \|LLR\|
+                  16 or more. Seeds 1 to 10.
+top_dc_sweep_     The same sweep at 10 dB SNR in BPSK,      DC guard at low
+bpsk              with the pilot-EVM erasure off in design  SNR
+                  and model, because the pilot EVM lies
+                  near its threshold there. Noise ratio as
+                  above, soft-bit calibration with no
+                  wrong sign at \|LLR\| 16 or more
+                  (section 3.6). Seeds 1 to 10.
 top_hdr_clip      One superframe, N_data 64, the gain set   DR-11
                   so that the largest data sample just
                   reaches full scale on the rails and in
@@ -894,13 +969,34 @@ top_slip_in_ce                A slip in the middle of the CE window. The superfr
                               magnitudes predict. Either side may pass the slipped
                               superframe's header, whose copies sum close to zero, and
                               what the design alone delivers of it is judged by its soft
-                              bits only
+                              bits only. A header that shows the slip gives up the
+                              channel, and the data symbols that leave are erased
 top_slip_in_ce_edge           The same within 200 samples of either end of the window       DR-22
 top_slip_in_ce_sweep          The same with the slip's place and direction set by the       DR-22
                               seed, 11 seeds across the window in CI and the whole
                               window in steps of 64 samples in make test-long
+                              (seeds 1 to 66)
 top_slip_in_ce_lost           Seed 35 of the sweep, whose header window shows the slip.     DR-22
                               Lock kept unless the model loses it by the EVM-loss rule
+top_slip_in_ce_lost_draw      Seed 35 of the sweep on the stimulus seed and impairments     DR-22
+                              that the coverage build drew (offset -0.322, one echo 46
+                              samples behind, 170 Hz phase noise). The header's moved EVM
+                              is 1.93 in the model, so the header fails and the channel
+                              is given up. Superframe 2 is delivered complete
+top_slip_stale_pair_draw      top_slip_stale_pair on the stimulus seed and impairments      DR-18
+                              that the coverage build drew (offset -4.292, one echo 46
+                              samples behind, 378 Hz phase noise). Fails, see the known
+                              issues
+top_evm_loss_late             Four 64-QAM superframes of N_data 40 at 38 dB SNR. A fade     Recovery
+                              of 10 dB over the last 16 to 21 data symbols of superframe    rules
+                              1 lifts their pilot EVM to 0.47, so the EVM-loss run of 16
+                              completes on the last to the sixth-last data symbol (seeds
+                              1 to 6). One lock lost, superframes 2 and 3 delivered
+                              complete, framed count, soft-bit calibration, the
+                              completing symbol's result later than the start of
+                              superframe 2's sync slot, and superframe 2's pair marked
+                              ``lock_first`` exactly where the model's verdict comes
+                              before that sync's report
 top_first_path_far            A first path 248 samples ahead with no back-off and           DR-26
                               SMOOTH_ENABLE clear. Windows on the first path, LLRs
                               against the model
@@ -925,6 +1021,53 @@ top_echo_behind               Sixteen 16-QAM superframes of N_data 8 at 30 dB SN
                               the bits sent. Fails on seeds 8 and 57 (see the known
                               issues)
 ============================  ============================================================  ======
+
+A test whose name ends in ``_draw`` repeats a draw of the coverage build,
+whose simulator draws the stimulus seed and the constrained impairments
+differently from the same seed. Every scenario prints its draw as
+constraints (``scenario draw``), and the test fixes them with the stimulus
+seed that the run printed.
+
+The EVM-loss rule cannot be driven by a noise burst. At a pilot EVM above
+the loss threshold the coarse pilot slope reports a slip every few
+symbols, and the slip erasure of the symbols after each one stops the run
+(0 to 3 dB SNR over the burst, in the model). ``top_evm_loss_late`` fades
+the signal instead, which leaves the slope clean.
+
+The figures of ``top_evm_loss_late`` from ``make test
+TESTS=top_evm_loss_late`` are given in the next table. The result column
+gives the cycle at which the equalizer passed the completing symbol's EVM
+to the frame controller, counted from the first sample of superframe 2's
+sync slot at the input. The model places that sync's report about 330
+cycles after the same point.
+
+====  ==============  ===========  ==========  ===============  =============
+Seed  Completing      Result       Verdict in  Superframe 2     Lock lost
+      symbol          (cycles)     the model   delivered
+====  ==============  ===========  ==========  ===============  =============
+1     39              1,593        late        40 of 40         1
+2     38              1,305        late        40 of 40         1
+3     37              1,017        late        40 of 40         1
+4     36              729          late        40 of 40         1
+5     35              441          late        40 of 40         1
+6     34              153          early       40 of 40         1
+====  ==============  ===========  ==========  ===============  =============
+
+Before the late verdict of section 8 of the specification was built, seeds
+1 to 5 lost superframe 2 whole (seed 1 delivered one of its 40 data
+symbols), and seed 6 passed.
+
+The CE-window sweep was run on seeds 1 to 66 with ``python3
+scripts/run_tests.py --long top_slip_in_ce_sweep``, its share of ``make
+test-long``, after the rules of section 5.8 of the specification for a CE
+symbol taken across a slip were built. Every seed passes, and superframe 2
+is delivered complete on each. Design and model agree on the slipped
+superframe's header on every seed, which passes on 28 and fails on 38, and
+the channel is given up on 46. On the 12 seeds whose slipped superframe
+leaves unerased soft bits (the slip within the first 448 samples of the
+window), those soft bits carry at most 0.43 times the wrong signs that
+their magnitudes predict. Before these rules, seeds
+16, 29 and 66 failed.
 
 The soft bits are judged by the sum over a superframe's unerased LLRs of
 1 / (1 + exp(\|L\|)), the number of wrong signs that their magnitudes
@@ -1290,21 +1433,77 @@ design's EVM, then the model's, over the part's compared symbols.
 ====  ===================  ===================  ===================  ===================
 Seed  Drawn offset         Same, \|k\| <= 8     DC worst offsets     Same, \|k\| <= 8
 ====  ===================  ===================  ===================  ===================
-1     -30.84 / -30.84 dB   -31.82 / -31.80 dB   -31.52 / -31.52 dB   -31.27 / -31.26 dB
-2     -32.34 / -32.34 dB   -30.83 / -30.79 dB   -32.40 / -32.40 dB   -29.62 / -29.66 dB
-3     -30.33 / -30.33 dB   -29.71 / -29.77 dB   -30.36 / -30.36 dB   -29.47 / -29.38 dB
+1     -27.56 / -27.56 dB   -29.37 / -29.41 dB   -31.52 / -31.52 dB   -31.25 / -31.32 dB
+2     -31.26 / -31.26 dB   -29.65 / -29.50 dB   -32.39 / -32.40 dB   -29.44 / -29.53 dB
+3     -29.32 / -29.31 dB   -30.45 / -30.43 dB   -30.38 / -30.38 dB   -30.46 / -30.37 dB
 ====  ===================  ===================  ===================  ===================
 
 The drawn offsets were 4.31, -3.18 and -3.06 subcarriers. The design and
-the model agree within 0.01 dB over the band and within 0.13 dB on the
-tones near DC of any single worst offset. At those offsets the tones near
-DC of both are up to 3.8 dB worse than the band, because the sync-slot DC
-mean leaks part of the sync.
+the model agree within 0.01 dB over the band and within 0.34 dB on the
+tones near DC of any single worst offset. The tones with \|k\| <= 8 hold
+the DC guard's tones, which keep the DC residual and an unsmoothed channel
+estimate, and on seed 2 they lie 2.7 to 3.3 dB below the band at every
+worst offset.
 
 With ``+EVM_SYMBOLS`` the figures of every compared symbol are printed,
 with its coefficient set and the phase between the design's and the
 model's tones on each half of the band. The end of every run also prints the design's last estimate
 (EST_EPS, EST_BETA_RE, EST_BETA_IM, EST_REJECT) beside the model's.
+
+6.1 DC residual across the offset range
+---------------------------------------
+
+The figures below were measured by ``make test TESTS="top_dc_sweep
+top_dc_sweep_bpsk"`` on seeds 1 to 10, with the DC estimate of section 5.1
+and the guard of section 5.9 of the specification at its reset width of 3.
+The residual is the model's power of the DC left after removal on the data
+symbols, over sigma_n^2, formed from the channel's own DC. The tones are
+grouped by their distance from the guard's centre k_0. The next table gives
+the worst of each group over the thirty offsets.
+
+==========================  ======================  ======================
+Tones                       40 dB, 1024-QAM         10 dB, BPSK
+==========================  ======================  ======================
+Inside the guard            13.3 (eps 0.330)        6.7 (eps 0.500)
+Beside it, \|k - k_0\| = 4  0.44 (eps 0.330)        0.19 (eps 0.330)
+Further out                 0.27 (eps 0.330)        0.12 (eps 0.330)
+==========================  ======================  ======================
+
+The residual inside the guard is largest just past the coarse offset of
+0.3125 where the estimate changes to the fit. It is at most 3.5 from
+\|eps\| = 0.75 on and 1.9 from \|eps\| = 1 on. The design's equalized error on each tone outside the
+guard exceeds the tone's own noise variance by at most 0.79 of it, and the
+model's by 0.78, both at eps = -0.300 on k = -5.
+
+The next table gives the EVM of the design over the data tones within 8 of
+k_0 outside the guard against its EVM over the band, at the offsets where
+the two lie furthest apart. The model agrees within 0.05 dB at each of
+them, and the noise figures of section 5.7 predict a difference of 0.3 to
+0.7 dB there, from the filters beside the guard.
+
+=======  ====  ===============  ===============  ==========
+Offset   Seed  Near DC          Band             Difference
+=======  ====  ===============  ===============  ==========
+-3.429   1     -40.33 dB        -41.50 dB        1.17 dB
+-0.300   5     -40.32 dB        -41.60 dB        1.28 dB
+0.330    6     -40.44 dB        -41.58 dB        1.14 dB
+1.714    8     -40.65 dB        -41.66 dB        1.01 dB
+=======  ====  ===============  ===============  ==========
+
+At the other 26 offsets the difference is below 1 dB. No soft bit of
+either sweep carries a wrong sign at \|LLR\| 16 or more. The worst wrong
+sign of the 1024-QAM sweep has \|LLR\| 4, and the BPSK sweep has no wrong
+sign.
+
+Both sweeps fail on every seed by the noise-ratio check. At offsets whose
+fractional part is 0, 0.25 or 0.5 the design's q lies 10 to 86 % below the
+model's, on every superframe. Elsewhere it lies within 0.19 % at 10 dB SNR,
+and at 40 dB 42 superframes lie within 0.78 % while 30 lie 0.79 to 1.52 %
+above the model's. A low q halves sigma_n^2 and shows as LLR magnitudes
+below the model's, and through the smoothing choice as a next superframe
+0.6 to 1.3 dB worse in EVM. At 10 dB SNR the design also erases symbols by
+its pilot slope or fine residual on seeds 1, 7 and 9, where the model
+erases none.
 
 7. Gate-level runs
 ==================
@@ -1413,6 +1612,18 @@ assumed as stated by the testbench.
   made.
 * The noise variance after equalization is taken as the variance of the
   noise term of the MMSE output, sigma^2 \|H\|^2 / (\|H\|^2 + sigma^2)^2.
+* The smoothing choice of a CE symbol is decided by the model in double
+  precision. Section 5.7 of the specification gives a band around the
+  bound within which the design may decide either way, in terms of
+  sigma_n in LSB of the CE symbol's tones. The model does not form the
+  design's tone format, so it applies no band by default. On
+  ``top_slip_stale_pair_draw`` the model's r / 2 sigma_n^2 of superframe
+  2 is 1 - 1.1e-3, and the design does not smooth superframe 3 where the
+  model does. With a band of 2e-3 set by hand the run passes and
+  superframe 3 follows the unsmoothed run. No band is set in the test,
+  which is listed as a known failure. Its soft bits pass the
+  calibration check (38 wrong signs where 70.0 are predicted, none at
+  \|LLR\| 16 or more).
 * A read in the first cycle after rst_n is taken to be held off with
   PREADY low until the register block leaves reset, and then to return the
   register value.
