@@ -160,6 +160,10 @@ module amr_est_noise
   // Group sums, one group every three cycles
   // ==========================================================================
 
+  // An element of a signed packed array is unsigned, so each lane's Moose
+  // sum is sign-extended explicitly. Lanes of opposite sign would otherwise
+  // add 2^40 to a component near zero.
+
   logic                     group_issue;
   logic        [GSUM_W-1:0] sum_power_q;
   logic signed [GSUM_W-1:0] sum_re_q;
@@ -200,10 +204,10 @@ module amr_est_noise
     if (group_issue) begin
       sum_power_q <= GSUM_W'(lane_post_group_power[0][group_ctrl_q.index]) +
           GSUM_W'(lane_post_group_power[1][group_ctrl_q.index]);
-      sum_re_q <= GSUM_W'(lane_post_group_moose_re[0][group_ctrl_q.index]) +
-          GSUM_W'(lane_post_group_moose_re[1][group_ctrl_q.index]);
-      sum_im_q <= GSUM_W'(lane_post_group_moose_im[0][group_ctrl_q.index]) +
-          GSUM_W'(lane_post_group_moose_im[1][group_ctrl_q.index]);
+      sum_re_q <= GSUM_W'($signed(lane_post_group_moose_re[0][group_ctrl_q.index])) +
+          GSUM_W'($signed(lane_post_group_moose_re[1][group_ctrl_q.index]));
+      sum_im_q <= GSUM_W'($signed(lane_post_group_moose_im[0][group_ctrl_q.index])) +
+          GSUM_W'($signed(lane_post_group_moose_im[1][group_ctrl_q.index]));
     end
   end
 
