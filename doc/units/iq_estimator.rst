@@ -197,7 +197,10 @@ to 16 bits, so the part keeps the precision of the exact N_j. One group
 enters every three cycles. The parts are summed with 8 fractional bits to
 D, and q = D / (P - D) is taken through the common reciprocal, rounded to
 the 11-bit mantissa and saturated to 0 below and 2047/1024 above. A group
-without a used tone contributes nothing.
+without a used tone contributes nothing. The two lanes' Moose sums of a
+group are sign-extended before they are added, because the component of
+C_j across its axis is small and the lanes often hold it with opposite
+signs.
 
 3.8 Checks
 ----------
@@ -334,41 +337,51 @@ from random state in every test.
 
 The tests are listed in the next table.
 
-============  ================================================================
-Test          Content
-============  ================================================================
-est_basic     Random pairs of both halves, with and without the window, a
-              start in the first cycle after reset, a start in mid-pair and
-              a reset in mid-pair, ready cycle against t0 + 1,000. A pair
-              cut by a start 1 to 1,080 beats after its own (23 points,
-              covering the capture, both transforms, the sequencer, the
-              lanes, the passes and the cycle of the result), each followed
-              by a pair that must match the model. No clock edge may see a
-              reset of the transform, bin store or post stage other than
-              ``rst_n``.
-est_targets   Residual image at 40 dB SNR for 6, 10.3 and 24.4 dB rejection
-              with fractional offsets 0.05 and 0.45 and whole offsets 0, +4
-              and -4, without and with the window, the same at +20 and
-              -20 ppm sample-clock offset with the rate given as the loop
-              holds it, MSE of beta-hat over eight pairs, offset 0.49 beside
-              a whole step, saturated training at 6 dB rejection
-est_acquire   Four pairs at a time: the acquisition and a tracked pair of a
-              lock at +20 or -20 ppm, then those of a new lock at the
-              opposite offset, begun while the estimator holds the rate
-              that the first lock published. Both halves, whole offsets 0,
-              +4 and -4. Residual image against the target, eps_hat against
-              the true offset within 0.0025 while tracking, and within the
-              step bias b r / 2,304 plus 0.0025 at an acquisition
-est_checks    Each of the im_beta, image, spread and offset checks alone,
-              and weak_tones on a channel of 16 equal paths 10 samples
-              apart, rejected at weak_shift 0 and accepted at weak_shift 1
-============  ================================================================
+================  ==============================================================
+Test              Content
+================  ==============================================================
+est_basic         Random pairs of both halves, with and without the window, a
+                  start in the first cycle after reset, a start in mid-pair and
+                  a reset in mid-pair, ready cycle against t0 + 1,000. A pair
+                  cut by a start 1 to 1,080 beats after its own (23 points,
+                  covering the capture, both transforms, the sequencer, the
+                  lanes, the passes and the cycle of the result), each followed
+                  by a pair that must match the model. No clock edge may see a
+                  reset of the transform, bin store or post stage other than
+                  ``rst_n``.
+est_targets       Residual image at 40 dB SNR for 6, 10.3 and 24.4 dB rejection
+                  with fractional offsets 0.05 and 0.45 and whole offsets 0, +4
+                  and -4, without and with the window, the same at +20 and
+                  -20 ppm sample-clock offset with the rate given as the loop
+                  holds it, MSE of beta-hat over eight pairs, offset 0.49 beside
+                  a whole step, saturated training at 6 dB rejection
+est_acquire       Four pairs at a time: the acquisition and a tracked pair of a
+                  lock at +20 or -20 ppm, then those of a new lock at the
+                  opposite offset, begun while the estimator holds the rate
+                  that the first lock published. Both halves, whole offsets 0,
+                  +4 and -4. Residual image against the target, eps_hat against
+                  the true offset within 0.0025 while tracking, and within the
+                  step bias b r / 2,304 plus 0.0025 at an acquisition
+est_checks        Each of the im_beta, image, spread and offset checks alone,
+                  and weak_tones on a channel of 16 equal paths 10 samples
+                  apart, rejected at weak_shift 0 and accepted at weak_shift 1
+est_noise         ``amr_est_noise`` alone. The testbench draws the bins of 539
+                  candidate tones with T2 turned by the offset, splits them
+                  between the two lanes in turn and drives the lanes' group
+                  sums. q is compared with the formula of the functional
+                  specification, section 6.3, in double precision on the same
+                  bins. Fractional offsets 0, +-0.25, +-0.5 and 0.75, which put
+                  every group's Moose term on an axis, and 0.1 and 0.371, at 30,
+                  40 and 45 dB SNR, then 16 random pairs at 25 to 50 dB
+est_noise_floor   The same at 56 to 60 dB SNR, where q is about 2^-20
+================  ==============================================================
 
 A pair passes when every reject bit agrees with the model and, for an
 accepted estimate, each coefficient is within 2e-3, beta within 2e-3, and
 eps_hat, eps_frac and the offset given by the NCO step within 1e-3
-subcarrier. The unit's tests do not yet compare the noise ratio with the
-model, and its bound checker asserts only its format. The residual image is computed from the hardware's
+subcarrier. The noise ratio passes when it lies within 2^-8 of the exact
+value relative to it, for exact values of 2^-20 and above, and below
+2^-19 otherwise. The bound checker asserts only its format. The residual image is computed from the hardware's
 coefficients applied to alpha z + beta z* with the true alpha and beta.
 
 At +-20 ppm the hardware's eps_hat must also lie within 0.0025 subcarrier
@@ -403,6 +416,8 @@ Lowest residual image across a new lock     48.1 dB              est_acquire
 beta-hat MSE against the model's            -0.19 to +0.42 dB    est_targets
 eps_hat at 0.49 beside a whole step         within 1e-4          est_targets
 Saturated training at 6 dB rejection        rejected, flagged    est_targets
+Relative error of the noise ratio           below 1.7e-3         est_noise
+Relative error of q at about 2^-20          up to 1.3e-2         est_noise_floor
 ==========================================  ===================  ============
 
 The coefficients do not depend on the rate, so the rate taken at an
