@@ -296,6 +296,12 @@ next CE symbol cancels a loss still waiting. This covers a slip inside T1,
 whose slope can stay inside the bound while the refreshed half holds part
 of the slip.
 
+The equalizer's ``eq_ch_ce_lost`` pulse marks the store lost in the same
+way. It comes at the decision of a header whose pilots show a slip or a
+quarter-sample residual, because the CE window may have held the slip. The
+superframe's midamble pairs then find no valid CE, so they neither refresh
+a half nor report a slip.
+
 6. Verification
 ===============
 
@@ -325,6 +331,9 @@ symbol. It runs, with the symbols back to back:
 - a group of tones faded at the CE that returns at a midamble above half
   the estimate's range, placed so that neither the group nor the two
   tones on each side that the smoother mixes it into hold a pilot;
+- a header one sample late with the timing loop off, kept with its slip
+  under a loose erasure threshold and erased without one under a tight
+  threshold, each giving up the stored channel;
 - 48 CE symbols that measure the stored edge tones against the exact
   channel (section 2.2).
 
