@@ -16,6 +16,8 @@ import subprocess
 import sys
 import time
 
+from known_list import KnownList
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TESTS = ROOT / "dv" / "tests"
 BUILD = ROOT / "build" / "coverage"
@@ -71,16 +73,6 @@ def unit_of(path):
 # ----------------------------------------------------------------------------
 # Test folders
 # ----------------------------------------------------------------------------
-
-def read_list(path):
-    names = set()
-    if path.exists():
-        for line in path.read_text().splitlines():
-            line = line.split("#", 1)[0].strip()
-            if line:
-                names.add(line.split()[0])
-    return names
-
 
 def first_seed(test):
     path = TESTS / test / "seeds"
@@ -508,12 +500,14 @@ def report(stats, missed_lines, missed_branches, user_hits, waivers, text):
     for (path, line, _, name), count in user_hits.items():
         if path.startswith("dv/checkers/") or path.startswith("rtl/"):
             names[(path, line, name)] += count
-    unhit = []
+    unhit, hit = [], set()
     for (path, line, name), count in sorted(names.items()):
         text.append(f"  {count:>9d}  {name}  ({path}:{line})")
         if count == 0:
             unhit.append(name)
-    return total, unhit
+        else:
+            hit.add(name)
+    return total, unhit, hit - set(unhit)
 
 
 # ----------------------------------------------------------------------------
@@ -545,20 +539,38 @@ def main():
     if missing:
         print("unknown tests: " + " ".join(missing))
         return 2
-    known_coverage = read_list(KNOWN_COVERAGE)
-    known = read_list(KNOWN_FAIL) | {n for n in known_coverage if not n.startswith("cover:")}
-    known_unhit = {n[len("cover:"):] for n in known_coverage if n.startswith("cover:")}
+    # The coverage build draws its own stimulus, so a seed of its list names
+    # the run of this build on that seed. Of known_fail.list only the lines
+    # without seeds apply here, and a pass there is not an error.
+    known_coverage = KnownList(KNOWN_COVERAGE)
+    known_fail = KnownList(KNOWN_FAIL)
+    known_unhit = known_coverage.covers()
     waivers, errors = load_waivers()
-    for error in errors:
+    for error in errors + known_coverage.errors + known_fail.errors:
         print(error)
+    errors += known_coverage.errors + known_fail.errors
+
+    def listed(test):
+        return known_coverage.lists(test, first_seed(test)) or known_fail.whole(test)
 
     failed = []
+    listed_passed = []
+    stale = []
     if not args.report_only:
         BUILD.mkdir(parents=True, exist_ok=True)
         skipped = [t for t in tests if not has_rtl(t)]
         runs = [t for t in tests if t not in skipped]
         for test in skipped:
             print(f"{'SKIP':10s} {test}  (no RTL in its file list)")
+        for test in known_coverage.tests():
+            if test not in found:
+                if not args.tests:
+                    stale.append(f"{test} (no such test)")
+            elif test in runs:
+                for seed in known_coverage.unused_seeds(test, [first_seed(test)]):
+                    stale.append(f"{test} seed {seed} (this build runs seed {first_seed(test)})")
+            elif test in skipped:
+                stale.append(f"{test} (not built here)")
 
         shared, alone = group_tests(runs)
         runs_pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
@@ -572,9 +584,12 @@ def main():
             for future in concurrent.futures.as_completed(futures):
                 for test, status, build_time, run_time, warnings in future.result():
                     if status != "PASS":
-                        tag = "KNOWN-" + status if test in known else status
-                        if test not in known:
+                        tag = "KNOWN-" + status if listed(test) else status
+                        if not listed(test):
                             failed.append(test)
+                    elif known_coverage.lists(test, first_seed(test)):
+                        tag = "LISTED-PASS"
+                        listed_passed.append(test)
                     else:
                         tag = status
                     print(f"{tag:10s} {test:18s} build {build_time:5.0f} s  run {run_time:6.0f} s  "
@@ -593,7 +608,7 @@ def main():
 
     text = [f"Merged {len(data)} runs into {merged.relative_to(ROOT)}"]
     stats, missed_lines, missed_branches, user_hits = analyse(read_points(merged), waivers)
-    total, unhit = report(stats, missed_lines, missed_branches, user_hits, waivers, text)
+    total, unhit, hit = report(stats, missed_lines, missed_branches, user_hits, waivers, text)
     text.append("")
     text.append(f"Uncovered lines and branches per file: {(BUILD / 'uncovered.txt').relative_to(ROOT)}")
     (BUILD / "report.txt").write_text("\n".join(text) + "\n")
@@ -603,8 +618,14 @@ def main():
     verdict = []
     if failed:
         verdict.append(f"{len(failed)} tests failed or did not build: {' '.join(sorted(failed))}")
+    if listed_passed:
+        verdict.append(f"{len(listed_passed)} runs listed as known failures passed, take them off "
+                       f"{KNOWN_COVERAGE.relative_to(ROOT)}: {' '.join(sorted(listed_passed))}")
+    if stale:
+        verdict.append(f"{KNOWN_COVERAGE.relative_to(ROOT)} names runs that are not made: "
+                       + ", ".join(stale))
     if errors:
-        verdict.append("exclusions without file, line or reason")
+        verdict.append("exclusions or list lines without file, line, seeds or reason")
     if line_pct < THRESHOLD:
         verdict.append(f"line coverage {line_pct:.1f} % is below {THRESHOLD:.0f} %")
     if branch_pct < THRESHOLD:
@@ -615,6 +636,14 @@ def main():
     unlisted = [name for name in unhit if name not in known_unhit]
     if unlisted:
         verdict.append(f"{len(unlisted)} cover points not hit: {' '.join(unlisted)}")
+    reached = sorted(known_unhit & hit)
+    if reached:
+        verdict.append(f"{len(reached)} cover points listed as not hit were hit, take them off "
+                       f"{KNOWN_COVERAGE.relative_to(ROOT)}: {' '.join(reached)}")
+    unknown = sorted(known_unhit - hit - set(unhit))
+    if unknown:
+        verdict.append(f"{KNOWN_COVERAGE.relative_to(ROOT)} names no cover point of the "
+                       f"checkers: {' '.join(unknown)}")
     if args.with_failed:
         verdict.append("data of failed runs merged, figures are for diagnosis only")
     print("")
