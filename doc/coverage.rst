@@ -52,12 +52,17 @@ process. The full-length runs listed in dv/tests/long.list are left out,
 as in ``make test``, except a long run given with seed ranges, which runs
 its own seeds file in both.
 
-The target fails when a test fails or does not build (unless it is listed
-in dv/tests/known_fail.list or dv/tests/known_fail_coverage.list), when line or branch coverage is below 90 %,
-when an exclusion has no reason, or when a cover property of a bound checker
-is hit by no test and not listed in dv/tests/known_fail_coverage.list,
-each listed one with its reason. The report is written to build/coverage/report.txt and
-the missed lines and branches of each file to build/coverage/uncovered.txt.
+The target fails when a test fails or does not build, unless its run is
+listed in dv/tests/known_fail_coverage.list or the test is listed without
+seeds in dv/tests/known_fail.list. It also fails when line or branch
+coverage is below 90 %, when an exclusion has no reason, and when a cover
+property of a bound checker is hit by no test and not listed in
+dv/tests/known_fail_coverage.list. A listed run that passes, a listed seed
+other than the one that the build runs, and a listed cover point that is
+hit fail the target as well, so that the list stays true. The format of
+both lists is given in the verification plan (section 5.8). The report is
+written to build/coverage/report.txt and the missed lines and branches of
+each file to build/coverage/uncovered.txt.
 
 2. Results
 ==========

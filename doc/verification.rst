@@ -700,7 +700,17 @@ c_erased_symbol           top_recovery, top_stall
 c_rejected_estimate       top_recovery, top_stall
 c_gain_step               top_reset, top_gain_fade, top_gain_rise,
                           top_gain_search, top_gain_search_quiet
+c_report_kept             top_gain_search_kept
+c_comp_bound              top_gain_comp_bound
 ========================  ==================================================
+
+The last two belong to the checker of the input conditioning
+(``amr_input_cond_checker``), which only these two top-level tests and
+``cond_basic`` bind. ``c_report_kept`` is a sync report in a cycle whose DC
+window holds the landing of a step, so that the estimate is kept (section
+5.1 of the specification). ``c_comp_bound`` is the compensation exponent at
+-2 or +2 while the DC estimate is frozen, which takes two steps in one
+direction between two sync slots in lock.
 
 5.4 Sample-clock and recovery scenarios
 ---------------------------------------
@@ -968,6 +978,19 @@ det_echo_behind      40 channels a seed, each at the four offsets of            
                      strongest path's end is reported exactly. Seeds 1 to 5.
 ===================  ===========================================================  ======
 
+``det_stats_echo`` also prints a record of every missed preamble. It gives
+the echo, whether a report on the strongest path would have counted as
+found under the rule above, and whether the detector reported the preamble
+elsewhere. A miss is laid on the first-path search when a report on the
+strongest path would not have counted, or when a report that counted for
+no preamble lies 7 to 256 samples ahead of the strongest path (or of an
+echo behind that may be the strongest). The test fails on any such miss,
+in addition to its other checks. The record ends with the number of
+misses, those that would have counted on the strongest path and those laid
+on the search. On seeds 1 to 10 the 19 misses would all have counted on
+the strongest path, the detector reported none of them elsewhere, and none
+was laid on the search.
+
 Every detector test judges the reported end by the first-path rule of
 section 5.2 of the specification. All paths arrive exactly on a sample, so
 the strongest path's end must be exact and a first path's end may lie one
@@ -1228,7 +1251,32 @@ quiet             drawn from -2 to +2 codes per rail, so the lead-in  in SEARCH,
                   hold a clean case, a step in the DC window of a
                   rejected acquisition and steps in the DC window
                   early and late.
+top_gain_search_  The scenario of top_gain_search_quiet with a        Gain steps
+kept              lead-in of 11,800 to 11,960 samples and the fall    in SEARCH,
+                  of level two slots to one slot before the first     c_report_kept
+                  sync. The lead-in raises a step at cycle 272 and
+                  the next one 38 to 88 cycles into the first sync
+                  slot, before the detector arms, so the step lands
+                  in the DC window of a report in SEARCH on every
+                  draw. Fails when no step lands there. Impairments
+                  come from the stimulus seed, so ``+ENV_SEED``
+                  repeats a run in either simulator. Seeds 1, 2 and
+                  3.
+top_gain_comp_    The scenario of top_gain_fade with the impairments  Gain steps
+bound             drawn in the same way. Exactly two steps up, both   in lock,
+                  landing between the sync slots of superframes 1     c_comp_bound
+                  and 2, which is held in lock, so the compensation
+                  exponent reaches -2 while the DC estimate is
+                  frozen. Seeds 1, 2 and 3.
 ================  ==================================================  ===========
+
+Both tests bind the checker of the input conditioning
+(``amr_input_cond_checker``) in addition to the checkers of the other
+top-level tests, so its assertions on the step compensation and the kept
+estimate are also checked at the top level, and the coverage build counts
+its cover points. The checker's assertions start at the first clock edge
+that finds the unit in reset. At the top level the unit's reset arrives
+through a register, and the edges before it see the random start state.
 
 The results with the design and model that compensate the steps are given
 in the next table. Every listed seed passes, with no scoreboard error.
@@ -1252,7 +1300,31 @@ top_gain_search   all 6  3 or 4 steps up, two in DATA slots of superframe 0 and
                          lands in a sync slot or in the pair of an acquisition
                          from SEARCH on these seeds.
 top_reset_gain    1      20 steps, superframes 0, 2, 4 and 5 whole
+top_gain_comp_    1-3    4 steps up, 2 landing in DATA slots 12 to 18 of
+bound                    superframe 1 in lock and 2 after the last superframe.
+                         11 or 12 of the 12 data symbols after the fade leave
+                         erased. Superframe 2 whole. Design and model agree
+                         within 0.01 dB on the EVM over all superframes.
 ================  =====  ========================================================
+
+The results of ``top_gain_search_kept`` are given in the next table. On
+every seed a step lands in the DC window of superframe 0, which is acquired
+from SEARCH and leaves whole, and the report keeps the IIR's estimate.
+
+====  ===========  ===========  ================  ==============================
+Seed  Offset       Landing in   Error of the      EVM of superframe 0 within 8
+                   the window   kept estimate     tones of DC, design / model
+====  ===========  ===========  ================  ==============================
+1     -0.002       48 of 224    5.48 codes        -27.04 / -27.05 dB
+2     3.436        25 of 224    5.73 codes        -17.98 / -17.95 dB
+3     -3.813       59 of 224    7.74 codes        -18.87 / -18.90 dB
+====  ===========  ===========  ================  ==============================
+
+Seed 1 fails and is listed in dv/tests/known_fail.list. Superframe 4, in
+lock and far from every step, takes a rejected estimate in the design
+(offset and spread checks, fine offset -0.4924) where the model's estimate
+passes (-0.0042) at a true offset of -0.002. The LLR magnitudes of the
+design in that superframe are about 0.6 of the model's (19 against 31).
 
 The six seeds of ``top_gain_search`` no longer reach the case they were
 chosen for, because an offset of 20 to 40 codes per rail correlates over
@@ -1279,6 +1351,45 @@ Others         No step lands in a sync slot or a pair of an acquisition
 No seed lands a step in the pair of an acquisition from SEARCH, which needs
 the detector to arm less than 30 cycles before the pair (section 7.3 of the
 specification). That case has not been run against the compensating model.
+
+5.8 Known failures
+------------------
+
+Runs that fail for a known issue are listed in dv/tests/known_fail.list,
+one test a line. A line holds the test name, the seeds that fail and the
+reason after ``#``. Seeds are single numbers or ranges such as ``3-5``, and
+a line without seeds covers every seed of the test. It is used only where
+every seed fails. An example is given below.
+
+::
+
+   top_echo_behind        8 57             # LLR magnitudes outside tolerance
+
+``make test`` (and ``make test-long``) sorts every run into one of the
+four classes of the next table. The summary line reads ``N passed, M
+failed``, where M counts the last two classes, and the target exits with 0
+only when M is 0. A line without a reason, a test listed twice, a listed
+seed that neither the seeds file nor dv/tests/long.list gives, and, in a
+run of all tests, a listed test that does not exist also fail the target.
+
+==============  ==============  ===============================================
+Class           Run             Listed
+==============  ==============  ===============================================
+PASS            passes          no
+KNOWN-FAIL      fails           yes, counted and printed as known
+FAIL            fails           no
+LISTED-PASS     passes          yes, so the line must be taken off the list
+==============  ==============  ===============================================
+
+The coverage build (Coverage, section 1) draws its own stimulus, because
+the random streams of the two simulators differ, and runs each test on the
+first seed of its seeds file. Its runs are listed in
+dv/tests/known_fail_coverage.list in the same format, where a seed names
+the coverage build's run on that seed, and a line ``cover:NAME`` names a
+cover point that no passing run reaches. Of dv/tests/known_fail.list the
+coverage build takes only the lines without seeds. ``make coverage`` fails
+on a listed run that passes, on a listed seed other than the one it runs,
+and on a listed cover point that is reached or that no checker holds.
 
 6. Measured EVM
 ===============
