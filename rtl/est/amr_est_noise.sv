@@ -189,14 +189,23 @@ module amr_est_noise
     end
   end
 
+  // A selected element of a signed packed array is unsigned, so each lane's
+  // Moose sum is sign-extended on its own. A component near zero held with
+  // opposite signs in the two lanes would otherwise come out 2^40 off.
   always_ff @(posedge clk) begin
     if (group_issue) begin
       sum_power_q <= GSUM_W'(lane_post_group_power[0][group_index_q]) +
           GSUM_W'(lane_post_group_power[1][group_index_q]);
-      sum_re_q <= GSUM_W'(lane_post_group_moose_re[0][group_index_q]) +
-          GSUM_W'(lane_post_group_moose_re[1][group_index_q]);
-      sum_im_q <= GSUM_W'(lane_post_group_moose_im[0][group_index_q]) +
-          GSUM_W'(lane_post_group_moose_im[1][group_index_q]);
+      sum_re_q <= GSUM_W'($signed(
+          lane_post_group_moose_re[0][group_index_q]
+      )) + GSUM_W'($signed(
+          lane_post_group_moose_re[1][group_index_q]
+      ));
+      sum_im_q <= GSUM_W'($signed(
+          lane_post_group_moose_im[0][group_index_q]
+      )) + GSUM_W'($signed(
+          lane_post_group_moose_im[1][group_index_q]
+      ));
     end
   end
 
