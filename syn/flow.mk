@@ -102,6 +102,7 @@ UNIT_LISTS.amr_ctrl_account   := rtl/ctrl.f
 UNIT_LISTS.amr_regs           := rtl/ctrl.f
 UNIT_LISTS.amr_cordic_rot_ch  := rtl/common.f
 UNIT_LISTS.amr_cordic_rot_eq  := rtl/common.f
+UNIT_LISTS.amr_cordic_rot_back := rtl/common.f
 UNIT_LISTS.amr_ch_delay_eq    := rtl/back.f
 UNIT_LISTS.amr_eq_ramp_pilot  := rtl/back.f
 UNIT_LISTS.amr_eq_ramp_rotate := rtl/back.f
@@ -126,6 +127,8 @@ UNIT_MODULE.amr_cordic_rot_ch      := amr_cordic_rot
 UNIT_PARAMETERS.amr_cordic_rot_ch  := IN_W=20 ANG_W=16
 UNIT_MODULE.amr_cordic_rot_eq      := amr_cordic_rot
 UNIT_PARAMETERS.amr_cordic_rot_eq  := IN_W=16 ANG_W=16
+UNIT_MODULE.amr_cordic_rot_back    := amr_cordic_rot
+UNIT_PARAMETERS.amr_cordic_rot_back := IN_W=20 ANG_W=16 IN_FRAC=4 OUT_DROP=2
 UNIT_MODULE.amr_ch_delay_eq        := amr_ch_delay
 UNIT_PARAMETERS.amr_ch_delay_eq    := WIDTH=288 DELAY=61
 UNIT_MODULE.amr_eq_ramp_pilot      := amr_eq_ramp
