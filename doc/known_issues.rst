@@ -10,14 +10,12 @@ Known issues
 1. Failing tests and missed targets
 ===================================
 
-The tests below fail at this commit. A listed test stays in ``make test``
+The tests below fail at this commit. A listed run stays in ``make test``
 and is reported as a known failure (``dv/tests/known_fail.list``, and
-``dv/tests/known_fail_coverage.list`` for the coverage build). Two of them
-hold a release. On seed 2 of ``top_two_path_bits256`` the DC residual leaks
-onto a tone just outside the DC guard and leaves one soft bit confidently
-wrong. On seed 29 of the CE-window slip sweep the superframe after the slip
-is lost. No other listed failure hands the decoder soft bits more confident
-than the scoreboard's soft-bit check allows.
+``dv/tests/known_fail_coverage.list`` for the coverage build), which name
+the failing seeds. None of them hands the decoder soft bits more confident
+than the scoreboard's soft-bit check allows, and none loses the next
+intact superframe after a fault.
 
 .. list-table:: Failing tests
    :header-rows: 1
@@ -25,68 +23,54 @@ than the scoreboard's soft-bit check allows.
 
    * - Test
      - Reason
+   * - ``top_dc_sweep``, every seed
+     - The sweep of carrier offsets at 40 dB SNR and 1024-QAM fails three
+       checks. The design adds a floor of about 3.6e-7 to the noise ratio
+       q of each pair, 64 dB below the signal, from the rounding of the
+       estimator's own transform, which the double-precision model does not
+       have. At 40 dB the design's q therefore lies up to 1.3 % above the
+       model's, against the check's 2^-7. A few LLR magnitudes per seed,
+       on the tone beside the DC guard and at k = ±560, are 0.55 to 0.6 of
+       the model's. Two causes were traced on seed 1. The design's detector
+       and the model's coarse estimate differ by 2/256 subcarrier at -4.49,
+       within the error budget of section 5.2, so the DC fit of section 5.1
+       leaves a different residual on the guard tones, and the smoother's
+       distortion D of the group next to DC comes out 0.23 sigma_n^2 in the
+       design against 0.08 in the model. With the model forced to the
+       design's coarse offset the two agree to 0.22 and the LLR failures of
+       seed 1 disappear. The design's per-symbol noise factor f also comes
+       out up to 1.5 times the model's (weakness "Noise factor
+       precision"). The EVM of the 16 tones either side of the guard's
+       centre, outside the guard, lies 1.01 to 1.28 dB above the band's at
+       4 of 30 offsets, against the 1 dB of the test, in design and model
+       alike (limit "Tones beside the DC guard"). No sign at \|LLR\| 16 or more is wrong on any seed.
+   * - ``top_dc_sweep_bpsk``, seed 5
+     - At 10 dB the model's coarse pilot slope of data symbol 11 of
+       superframe 0 is -323.7 against the slip bound of 320. The model
+       takes a false slip and erases the rest of the epoch, and the
+       design's slope falls on the other side of the bound (weakness
+       "False slips at low SNR").
+   * - ``est_noise_floor``
+     - Near q = 2^-20 (56 to 60 dB SNR) the noise ratio reads up to 1.2 %
+       above the exact value against the 2^-8 of section 6.3, because each
+       group sum is cut to 30 bits before P_j - 2 \|C_j\| is formed. At
+       40 dB the error is below 0.2 %.
+   * - ``det_stats_echo``, seeds 2 and 6
+     - At 10 dB SNR over one echo within the prefix, 198 to 200 of 200
+       preambles are found on seeds 1 to 10 with no report in the noise
+       slots, which meets the requirement. Seed 2 fails the test's timing
+       check, because a first path 98 or 199 samples ahead, below the
+       first-path floor, moves the strongest path's end one sample late
+       twice. Seed 6 fails on a coarse offset of -4.219 for -4.49. It lies
+       on the right branch, and the estimator's offset is -4.49 exactly.
    * - ``det_first_path_rule``
      - The first-path band of section 5.2 is missed near the strongest path.
-       A first path 6 dB down at 15 dB SNR is missed, and the strongest path
-       reported, in 16 of 60 draws from 8 to 32 samples ahead and in 1 of 12
-       at 255 (DR-26). A path 7 ahead is reported 8 or 9 ahead in 4 of 12
-       draws and a path 256 ahead is reported 255 ahead in 1 of 12. With an
-       echo 1 dB down 128 behind at 10 dB SNR the preamble is missed in 2 of
-       12 draws (DR-29). Seeds 1 to 3 fail 5, 11 and 8 of 92 draws. Two
-       designs of the first-path search were built, and these are the
-       figures of the second.
-   * - ``det_stats_echo``
-     - At 10 dB SNR over one echo anywhere within the prefix, 195 to 200 of
-       200 preambles are found on seeds 1 to 10, and seeds 1, 2 and 4 stay
-       below the 198 of section 5.2 (DR-29). Five reports lie on neither
-       path (26 or 5 samples ahead of a first path, 210 ahead of an earliest
-       echo, 9 ahead of the main path with an echo 247 behind), seed 9 shows
-       two false reports 2,048 samples apart and seed 6 a coarse offset
-       0.271 subcarrier off at -4.49. A superframe timed on a wrong report
-       leaves its soft bits calibrated by the noise factor, or fails its
-       header.
-   * - ``det_echo_behind``
-     - Three of 800 draws on seeds 1, 3 and 4: an echo 1 to 2 dB down about
-       193 samples behind the strongest path is reported as a first path 63
-       or 64 samples ahead (DR-28). The windows then take 16 samples of the
-       echo's previous symbol, and the pilot error of every symbol raises
-       its noise factor.
-   * - ``top_echo_behind``, seeds 8 and 57
-     - A strong echo behind the strongest path at the top level. LLR
-       magnitudes differ from the model's on a few symbols of the last
-       superframes. Every superframe is acquired, and the wrong signs stay
-       below the count that the magnitudes predict.
-   * - ``top_slip_in_ce_sweep``, seed 16, and seeds 29 and 66 of
-       ``make test-long``
-     - On seed 16 the slip falls 448 samples into the CE window. The
-       header's pilot slope lies at the slip bound, so the design finds the
-       slip, keeps the header and passes it by its CRC (section 5.8), where
-       the model finds no slip and erases it for its pilot EVM. The design
-       then counts the superframe's data toward the EVM loss and returns to
-       search, and the test's counter checks follow the model. On seed 29
-       (slip 896 samples in) both sides pass the header, the superframe's
-       data report slips that are not real and carry a saturated pilot EVM,
-       and the design returns to search by the EVM-loss rule after the next
-       superframe's sync has passed. That superframe is then not framed, and
-       only the one after it is delivered complete, against the recovery
-       rule of the requirements. The coverage build's draw of
-       ``top_slip_in_ce_lost`` shows the same. On seed 66 (slip 2,040
-       samples in) the slipped superframe's soft bits carry 5,607 wrong signs
-       where their magnitudes predict 4,650, within twice the prediction but
-       over the test's own limit for the slipped superframe of the
-       prediction plus 20. A rule for a CE symbol taken across a slip is
-       needed (DR-22).
-   * - ``top_two_path_bits256``, seed 2
-     - One wrong sign at \|LLR\| 21 on tone k = 7, next to the DC guard, at
-       a carrier offset of -2.6, where the sync leaks into the DC mean. The
-       model shows the same sign. The soft-bit check fails any wrong sign of
-       16 or more.
-   * - ``ch_eq``, seeds 3 and 10
-     - On a few tones of a smoothed CE symbol the channel store holds a value
-       0.64 to 0.71 LSB above the exact estimate, where the unit notes give
-       half an LSB. A header tone then equalizes 0.0065 from the reference
-       against the test's tolerance of 0.0056. The rounding of the smoother
-       and of the ramp rotation add up. Not fixed.
+       A first path 6 dB down at 15 dB SNR, 8 to 64 samples ahead, gives a
+       pair correlation below the first-path floor and is reported on the
+       strongest path in 53 of 72 draws, and at 255 ahead in 1 of 12
+       (DR-26). Seeds 1 to 3 fail 18 of 92 draws each. The floor keeps the
+       false first paths near one in 10^5 preambles, as section 5.2
+       requires, and three designs of the first-path search were built.
    * - ``top_drift_short``
      - Forty-eight superframes of N_data 1 at +20 ppm. One CE window lies
        1.26 samples from the true arrival against the test's limit of 1.25.
@@ -100,35 +84,35 @@ than the scoreboard's soft-bit check allows.
      - The same scenario at -20 ppm with one echo at 46 samples, on the
        coverage build's draw. One CE window lies 1.29 samples from the true
        arrival.
-   * - ``top_slip_in_ce_lost`` in the coverage build
-     - On the coverage build's draw, 39 of the 40 data symbols of the
-       superframe after the slipped one are not delivered. The cause was not
-       found. The test passes in ``make test``.
-   * - ``top_slip_stale_pair`` in the coverage build
-     - On the coverage build's draw, LLR magnitudes of superframe 3 lie
-       outside the model's tolerance, with one confident sign against the
-       model's. The cause was not found. The test passes in ``make test``.
-   * - ``ch_eq`` in the coverage build
-     - The store's rounding of seeds 3 and 10, above.
 
-2. Sign-off items not met
-=========================
+2. Requirements and sign-off items not met
+==========================================
 
-The items below miss a rule of the release's sign-off.
+The items below miss a requirement or a rule of the release's sign-off.
 
-.. list-table:: Sign-off items not met
+.. list-table:: Items not met
    :header-rows: 1
    :widths: 25 75
 
    * - Item
      - Reason
-   * - Cover points not reached
-     - ``c_report_kept`` (a gain step in the DC window of a report in
-       SEARCH) and ``c_comp_bound`` (the compensation at its bound of two
-       steps) are reached by no test. ``c_slip_reported`` and
-       ``c_header_slip_kept`` are reached by no passing run of the coverage
-       build, because ``ch_eq`` fails there. All four are listed in
-       ``dv/tests/known_fail_coverage.list``.
+   * - Coarse offset a whole branch off
+     - The requirements ask that coarse and fine offsets disagreeing at the
+       wrap reject the estimate and flag the superframe. The offset check
+       of section 6.5 compares the coarse offset with the estimate, but the
+       estimate's integer part is taken from the coarse offset, so a coarse
+       offset 8 subcarriers off at the edge of the range passes every
+       check. A harness on the estimator's checks showed this at -4.45,
+       +4.45 and -3.45. The detector gave the right branch in every test at
+       the top level. A superframe taken on the wrong branch reads its
+       pilots 8 tones away, so by reasoning its pilot EVM exceeds
+       ``EVM_ERASE`` and every data symbol leaves erased, and its header
+       fails its CRC. This was not run at the top level.
+   * - Register flush branches
+     - Flush branches that repeat a block's reset assignments were folded
+       into one clear in the estimator's noise ratio only. The other blocks
+       keep theirs, because their layouts are signed off on their present
+       text.
 
 3. Limits of operation
 ======================
@@ -147,15 +131,33 @@ The limits below are stated in the specification and hold by design.
        model's 1024-QAM EVM at 32 dB SNR is then -31.6 dB against -33.5 dB
        smoothed (``model_self``).
    * - First-path timing
-     - At 15 dB SNR and above a path ahead of the strongest is taken with
-       1/4 of its power or more and never below 1/32 (section 5.2). A first
-       path that is not taken leaves the windows on the strongest path, and
-       the back-off of 16 samples covers a first path up to 16 samples ahead.
+     - A path ahead of the strongest is taken only when its pair
+       correlation reaches 256 and 10 times the floor measured over the
+       last period (section 5.2), which keeps false first paths near one in
+       10^5 preambles at 10 dB SNR. At 15 dB a first path 6 dB down then
+       gives too small a correlation and is not taken (DR-26). A first path
+       that is not taken leaves the windows on the strongest path, and the
+       back-off of 16 samples covers a first path up to 16 samples ahead.
    * - Tones near DC
-     - Every data tone with \|k\| <= ``DC_GUARD`` (6 after reset) leaves
-       erased, 12 of the 1,064 data tones, because the DC residual lands on
-       the tone nearest -eps with up to 200 times its noise variance at
-       offsets where the sync leaks into the DC mean (section 5.9).
+     - Every data tone within ``DC_GUARD`` (3 after reset) of the tone
+       nearest -eps_hat leaves erased, at most 7 of the 1,064 data tones,
+       and the data tones at distance ``DC_GUARD`` + 1 take twice their LLR
+       variance (section 5.9). With the DC estimate of section 5.1 the
+       residual DC power outside the guard at 40 dB SNR is at most 0.44
+       sigma_n^2 beside the guard (eps = +0.33) and 0.27 further out, and
+       inside it up to 13.3 sigma_n^2 at eps = 0.33, 3.5 from \|eps\| = 0.75
+       on and 1.9 from \|eps\| = 1 on (``top_dc_sweep``, seeds 1 to 10). At
+       10 dB the figures are 0.19, 0.12 and 6.7 (``top_dc_sweep_bpsk``).
+   * - Tones beside the DC guard
+     - The guard's tones keep their least-squares channel values, and their
+       neighbours are smoothed with one-sided filters (section 5.7), which
+       keep 0.60 of the estimate's noise against 0.22 in the middle of a
+       run. The 1024-QAM EVM of the 16 tones either side of the guard's
+       centre, outside the guard, is within 1 dB of the band's at 26 of 30
+       offsets of ``top_dc_sweep`` and 1.01 to 1.28 dB above it at the other
+       four (-3.429, -0.300, 0.330 and 1.714), in design and model alike.
+       The variance of section 5.8 carries the extra error, so the soft bits
+       stay calibrated.
    * - Clip level
      - The corrector flags a sample whose corrected or derotated rail
        saturates (section 5.4). The NCO turns every sample to any phase, so
@@ -172,7 +174,8 @@ The limits below are stated in the specification and hold by design.
 =============
 
 The weaknesses below were found by tests, by the designers, by the review
-or by reasoning. None of them fails a test at this commit.
+or by reasoning. Where one of them makes a test fail, section 1 names the
+test.
 
 .. list-table:: Weaknesses
    :header-rows: 1
@@ -189,13 +192,23 @@ or by reasoning. None of them fails a test at this commit.
        6 dB of EVM on seed 1 of ``top_slip_midamble`` (334 Hz). The noise
        factor keeps the soft bits calibrated, not the EVM. The mean noise
        factor of the previous superframe could widen the bound.
-   * - Slip inside the CE window with a passing header
-     - The whole superframe is equalized with a channel taken across the
-       slip. Its data symbols report further slips that are not real (the
-       window walked to three samples against a true shift of one on seed 1
-       of ``top_slip_in_ce``) and carry a saturated pilot EVM, so a
-       superframe of more than ``EVM_LOSS_COUNT`` data symbols returns the
-       receiver to search by the EVM-loss rule. Nothing leaves unflagged.
+   * - Slip early in the CE window
+     - A slip 64 to 320 samples into the CE window leaves the header's fine
+       residual under a quarter sample, so the channel is kept and the data
+       leave unerased at -9.4 to -16.9 dB EVM (256-QAM at 40 dB, seeds 3 to
+       9 and 12 of the CE-window sweep). Their soft bits are pessimistic,
+       with at most 0.43 of the wrong signs that their magnitudes predict.
+   * - Slip in the header's own window
+     - A slip that falls in the header's prefix or window gives up the
+       channel as one in the CE window does (section 5.8), because the two
+       cannot be told apart, so the superframe's data leave erased
+       (``top_slip_in_header``). The channel comes back at the next CE
+       symbol, not at a midamble refresh, because a refreshed half would be
+       aligned to the channel taken across the slip.
+   * - EVM loss with short superframes
+     - With N_data of 3 or less every EVM-loss verdict arrives after the next
+       sync (section 8), so the receiver enters ACQUIRE on that superframe
+       and never returns to SEARCH by this rule. The watchdog still runs.
    * - Gain step in the pair of an acquisition
      - Gain requests are held while the detector is armed. A step raised
        just before the detector arms lands in the pair when it arms less
@@ -204,12 +217,15 @@ or by reasoning. None of them fails a test at this commit.
        seed of the gain tests lands a step there.
    * - DC estimate kept from the search IIR
      - A report whose DC window holds a step keeps the IIR's estimate in
-       SEARCH (section 5.1). On a lead-in shorter than the IIR's time
-       constant of 4,096 beats it has not converged. In
-       ``top_gain_search_quiet`` it lies 5.0 to 7.0 codes from the offset on
-       five of 40 seeds, and the tones within 8 of DC equalize at -15.2 to
-       -23.8 dB against -25.1 to -26.6 dB over the band, with no sign against
-       the bits sent at 16-QAM. 1024-QAM was not measured.
+       SEARCH (section 5.1), not the fit. On a lead-in shorter than the
+       IIR's time constant of 4,096 beats it has not converged. Over seeds
+       1 to 40 of ``top_gain_search_quiet`` it lies 5.0 to 7.0 codes from
+       the offset on five seeds, and the 16-QAM tones within 8 of DC
+       equalize at -12.3 to -22.1 dB in that superframe against -23.1 to
+       -24.4 dB over the band, in design and model alike, with no sign
+       against the bits sent. The next sync report loads the fit. The
+       scenario's soft-bit checks are set for 16-QAM, and 1024-QAM was not
+       measured.
    * - Search-mode steps in ``top_gain_search``
      - With a converter offset of 20 to 40 codes the detector arms on the
        lead-in and holds every request before the first acquisition, so
@@ -220,10 +236,10 @@ or by reasoning. None of them fails a test at this commit.
        so with a real excess noise about 6 % of symbols are more than 1 dB
        over-confident (DR-41).
    * - First-path margins
-     - False first-path candidates near the strongest path reached 131 at
-       10 dB SNR against the floor of 128. The end test passes a pair
-       correlation of 7/4 of the next period's metric, where early ends
-       showed up to 1.59 and true ends at least 1.94.
+     - Over the 4,000 preambles of ``det_stats`` the largest false lobe in
+       the first-path search was 200 against the floor of 256, and the
+       measured floor in the sync lay between 11.3 and 25.7. The tail
+       extrapolates to about one false candidate in 10^5 preambles.
    * - Channel estimator tables
      - The distortion table is not double-buffered. A CE symbol rewrites its
        group figures while the previous symbol's last look-ups finish about
@@ -234,15 +250,43 @@ or by reasoning. None of them fails a test at this commit.
        slip shows a fine residual below a quarter sample and is not erased
        by the slip rules. Its noise factor follows its pilot error, and it
        is erased only when its pilot EVM exceeds ``EVM_ERASE``.
-   * - Tones near DC at some offsets
-     - At carrier offsets halfway between multiples of 8/7 subcarrier
-       (near 0.57, 1.71, 2.86 and 4.0) the sync-slot DC mean leaks part of
-       the sync, and the 1024-QAM EVM of the tones within ±8 of DC is up to
-       3.8 dB worse than the band's, in the design and the model alike
-       (``top_evm``). The tones within ±6 are erased.
+   * - DC estimate near a multiple of 8 subcarriers
+     - Within 0.3125 subcarrier of a multiple of 8 the sync slot's plain
+       mean is loaded (section 5.1), because the fit's noise grows without
+       bound there. Its sync leak reaches +20.2 dB over the estimate's noise
+       at 40 dB SNR (+12.4 dB at 32 dB) and lands within 0.3125 subcarrier
+       of DC after derotation, inside the guard. Just above the bound the
+       fit's noise is +19.0 dB over the plain mean's (+10.1 dB at 0.5, 2.8 dB
+       or less from 0.75 on).
+   * - DC load after the report
+     - The fitted estimate is loaded 16 cycles after the sync report, and
+       the first beat it corrects leaves 20 cycles after it. With a first
+       path n samples ahead of the strongest, the first ceil(n / 8) - 1
+       beats of T1 (at most 31) still carry the previous estimate.
+   * - Noise factor precision
+     - Section 5.8 asks for 8 significant bits in E, E_p and their quotient.
+       The equalizer forms E as the pilots' power less twice the magnitude
+       of their sum, with the magnitude from an 18-bit vectoring rotator
+       whose inputs are cut to 15 bits. At 40 dB SNR the two terms nearly
+       cancel, so E keeps about one significant bit and comes out 0.91 to
+       1.62 times the model's (``top_dc_sweep`` seed 1, superframe 2). f is
+       never below 1, so the soft bits only lose confidence, by up to 0.55
+       where the LLRs do not saturate. Taking the magnitude as Re(S
+       exp(-j cpe)) on the full-width sums would restore the precision. Not
+       built.
+   * - Smoothing choice at its bound
+     - The design forms r and 2 sigma_n^2 in fixed point, and either choice
+       is correct within the band of section 5.7. The model decides in
+       double precision, so a test whose ratio falls within the band
+       accepts either outcome only where it sets ``choice_band``, and none
+       does at this commit. ``top_slip_stale_pair_draw`` lies 1.1e-3 below
+       the bound and passes with the model's choice.
    * - False slips at low SNR
      - The coarse pilot slope reports false slips when the pilots' SNR
-       falls below about 25 dB. Not measured below 25 dB.
+       falls below about 25 dB. At 10 dB with BPSK the model took one on
+       seed 5 of ``top_dc_sweep_bpsk`` (slope -323.7 against the bound of
+       320) where the design's slope fell on the other side. Such a slip
+       erases the rest of its epoch. Not measured below 10 dB.
    * - Window drops at the top level
      - Only the windows of a pair timed from a new sync can be dropped by
        the FFT output buffer at the top level (``top_retime_drop``). The

@@ -23,9 +23,14 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
 
 - Superframe sync from a lag-256 plateau and a cross-correlation chain, with
   timing on the first path of the channel, taken from the pair-prefix
-  correlation and told from an echo behind by its rise over the previous
-  period (misses near the strongest path are listed in the known issues),
-  and a coarse offset over ±4.5 subcarriers.
+  correlation only well above its own measured floor and told from an echo
+  behind by its rise over the previous period (misses near the strongest
+  path are listed in the known issues), one report per preamble, and a
+  coarse offset over ±4.5 subcarriers.
+- DC offset removed with an estimate loaded at each sync report from a
+  least-squares fit of the seven sync periods at the coarse offset, which
+  takes out the turning sync and its image, so that its error is set by
+  noise at every offset of the acquisition range.
 - Gain steps of the radio compensated on the sample stream, with the DC
   estimate scaled at each step, so that no symbol sees two gains, and
   requests held while the detector is armed.
@@ -35,9 +40,10 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
 - Streaming 2,048-point FFT with block floating point and an active-tone
   output buffer (pilots first for header and data symbols).
 - Least-squares channel estimate with back-off ramp removal, smoothing
-  with one-sided filters at the band edges, chosen per superframe from the
-  smoother's residual against the noise variance, midamble refresh with
-  timing ramp removal and phase alignment, and a SECDED store.
+  with one-sided filters at the band edges and beside the DC guard, chosen
+  per superframe from the smoother's residual against the noise variance,
+  midamble refresh with timing ramp removal and phase alignment, and a
+  SECDED store.
 - Noise variance from the training pair's difference, independent of the
   channel's shape, and an LLR variance per tone and per symbol that adds
   the channel estimate's own error and a noise factor from each symbol's
@@ -52,15 +58,21 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
   stored half, with erasure of every symbol taken with the old timing, of
   every symbol whose fine timing residual exceeds a quarter sample, and of
   the rest of a superframe whose refreshed half holds a slip. A header that
-  shows a slip in its own pilots is taken with the moved timing and its CRC
-  decides.
+  shows a slip in its own pilots is kept only when its EVM under the moved
+  timing passes, and it gives up the channel taken across the slip, so the
+  superframe's data leave erased until the next CE symbol.
+- An EVM-loss verdict that arrives after the next superframe's sync was
+  confirmed enters acquisition on that superframe instead of search, so the
+  next intact superframe is kept.
 - Exact symbol accounting: every framed data symbol is delivered or
   counted as dropped, abandoned slots and FFT drops included. Every window
   that the FFT output buffer drops is counted and logged, and a dropped CE
   or header window fails its superframe's header.
 - Max-log LLRs for BPSK to 1024-QAM, 48 per beat, erasure bit per LLR in
-  TUSER, erasure of the data tones near DC where the DC residual can land,
-  four-symbol output buffer that drops whole symbols.
+  TUSER, erasure of the data tones within a programmable distance of the
+  tone where the DC residual lands, which follows the carrier offset (at
+  most 7 of the 1,064 data tones after reset), four-symbol output buffer
+  that drops whole symbols.
 - APB4 registers with shadowed configuration, counters, an error log and
   interrupts, and a C register header (`sw/amr_ofdm_rx_regs.h`).
 
