@@ -1199,68 +1199,52 @@ taken and paths 7 and 256 ahead to leave the strongest path's end, as the
 band read when these checks were set. Ten of its failing draws below fall
 on these four cases only.
 
-The results on the RTL of this commit (``make test`` on 55af551) are given
-in the next table. The top-level tests of section 5.5 that cover the same
-findings are included.
+The results on the detector of this commit are given in the next table.
+The detector figures were taken by ``make test`` on 401fee4, whose
+detector RTL is that of this commit, and the pass or fail of every run
+was confirmed by ``make test`` on 16428df. The top-level tests of section
+5.5 that cover the same findings are included.
 
 ===================  =========  ==================================================
 Test                 Seeds      Result
 ===================  =========  ==================================================
-det_first_path_rule  1 to 3     Fails on every seed, 24 of 276 draws (5, 11 and
-                                8 a seed). The first path 6 dB down was missed
-                                and the strongest path reported in 16 of 60
-                                draws from 8 to 32 samples ahead and in 1 of 12
-                                at 255. A path 7 ahead was reported 8 or 9 samples
-                                ahead of the strongest in 4 of 12 draws, and a
-                                path 256 ahead 255 ahead in 1 of 12. With an
-                                echo 1 dB down 128 behind at 10 dB SNR the
-                                preamble was missed in 2 of 12. Every draw at
-                                the edges of the band passed. In the free band
-                                the path at 1/8 was taken in 5 of 12 draws and
-                                the path at 1/16 in none.
-det_echo             1 to 5,    Passes. 90 of 90 first paths reported exactly,
-                     8 to 10,   latency 69 cycles.
+det_first_path_rule  1 to 3     Fails on every seed, 18 of 92 draws a seed. A
+                                first path 6 dB down at 15 dB SNR gives a pair
+                                correlation of 120 to 300, below the floor of
+                                256, and the strongest path is reported in 11 of
+                                12 draws at 8 ahead, 12 at 12, 10 at 16, 8 at
+                                24, 7 at 32, 5 at 64 and 1 at 255. The cases of
+                                paths 7 and 256 ahead and of an echo 1 dB down
+                                128 behind now pass.
+det_echo             1 to 5,    Passes.
+                     8 to 10,
                      13 to 15,
                      17 to 20
-det_echo_jitter      6, 7, 11,  Passes. 30 of 30 within one sample, one
-                     12, 16     preamble one sample off on seeds 6, 11, 12 and
-                                16.
-det_first_path       1 to 3     Passes. 72 of 72, two first paths one sample
-                                off.
+det_echo_jitter      6, 7, 11,  Passes.
+                     12, 16
+det_first_path       1 to 3     Passes.
 det_stats            1 to 20    Passes. 200 of 200 a seed, all exact, no false
-                                report, worst coarse error 0.112 subcarrier.
-det_stats_echo       1 to 10    Fails on seeds 1 to 4 and 6 to 9, passes on 5
-                                and 10. 1,981 of 2,000 preambles found (195 to
-                                200 a seed), below 198 on seeds 1, 2 and 4.
-                                Every missed preamble but one had its echo
-                                within 2.5 dB of the main path (16 ahead and 3
-                                behind, the other 5.2 dB down 39 behind). No
-                                report in the noise slots. Seed 9 shows two
-                                false reports 2,048 samples apart. Five reports
-                                lay on neither path: 210 samples ahead of an
-                                earliest echo 41 ahead (seed 3), 26 and 5
-                                samples ahead of a first path (seeds 4, 7 and
-                                8), and 9 samples ahead of the main path with
-                                an echo 0.7 dB down 247 behind (seed 6). On seed
-                                6 the coarse offset for -4.49 was -4.219, over
-                                the 0.25 subcarrier limit. Of the other
-                                reports, 1,389 were on the strongest path
-                                exactly, 539 on the earlier path (68 one sample
-                                off, three of them on a main path with an echo
-                                1.1 to 6.0 dB down 251 to 254 behind) and 48 on
-                                paths less than 8 apart. Latency at most 71
-                                cycles.
-det_echo_behind      1 to 5     Fails on seeds 1, 3 and 4, passes on 2 and 5.
-                                3 of 800 draws fail. Echoes 1.2 to 1.9 dB down
-                                192 to 194 behind were reported 63 or 64
-                                samples ahead of the strongest path. The other
-                                797 were exact.
-top_echo_behind      1 to 8,    Passes on seeds 1 to 7 and 80. Seeds 8 and 57
-                     57, 80     fail on LLR magnitudes outside the model's
-                                tolerance on a few symbols of the later
-                                superframes. Every superframe is acquired and
-                                none is re-timed, and the wrong signs stay below
-                                the count that the magnitudes predict.
+                                report. The largest false lobe in the
+                                first-path search over the 4,000 preambles was
+                                200, and the measured floor in the sync lay
+                                between 11.3 and 25.7.
+det_stats_echo       1 to 10    198, 199, 200, 198, 199, 199, 200, 200, 200 and
+                                198 of 200 found, no report in the noise slots,
+                                and no miss caused by the first-path search.
+                                Fails on seeds 2 and 6. On seed 2 a first path
+                                98 or 199 ahead below the floor moves the
+                                strongest path's end one sample late twice. On
+                                seed 6 the coarse offset for -4.49 is -4.219,
+                                on the right branch, and the estimate's offset
+                                is -4.49. Of the 9 missed preambles most have
+                                two paths within 2.5 dB, where the metric one
+                                period after the true end reaches 1.0 to 1.74
+                                of the pair correlation, a range that early end
+                                tests also show (1.12 to 1.60).
+det_echo_behind      1 to 5     Passes. 800 of 800 draws exact.
+top_echo_behind      1 to 8,    Passes on every seed. Seeds 8 and 57 failed on
+                     57, 80     LLR magnitudes until the noise ratio's lane sums
+                                were sign-extended.
 top_first_path_252   1 to 4     Passes. The soft bits of every superframe stay
                                 within the calibration limit.
 ===================  =========  ==================================================
