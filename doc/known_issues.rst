@@ -7,7 +7,48 @@
 Known issues
 =============
 
-1. Failing tests and missed targets
+1. Findings that hold a release
+===============================
+
+Release 1.0 is not declared. Soft bits that are confidently wrong still
+leave the design in the cases below. A wrong sign at \|LLR\| 16 or more
+has odds of about 1 in 9 x 10^6. The scoreboard fails any such sign only
+in the tests that set its confident check (the two-path and DC-sweep
+tests), so the runs below pass, and their counts were read from the
+calibration lines of ``make test`` on 16428df.
+
+.. list-table:: Findings that hold a release
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Finding
+     - Figures
+   * - Slip early in the CE window
+     - A slip 64 to 320 samples into the CE window leaves the header's fine
+       residual under a quarter sample, so the channel taken across the slip
+       is kept and the data leave unerased (section 5.8). Their wrong signs
+       total less than their magnitudes predict, but a channel taken across
+       a one-sample slip errs in proportion to the tone index, while the
+       per-symbol noise factor is one figure for all tones. Seed 6 of ``top_slip_in_ce_sweep`` leaves 153 signs at
+       \|LLR\| 16 or more against the bits sent in the slipped superframe
+       (8,520 wrong, 19,546.8 predicted). A tighter bound on the header's
+       residual, or a variance that grows with \|k\| after a header that
+       shows any residual, is needed.
+   * - Phase noise and long superframes
+     - Under phase noise the interference of each tone is not Gaussian, and
+       a few signs at \|LLR\| 16 or more remain in superframes of 64
+       1024-QAM symbols: 10 and 7 on seed 3 of ``top_pn_calib`` (450 Hz,
+       40 dB), 1 on seed 1. The superframe of 1,024 symbols at +20 ppm in
+       ``top_drift`` leaves 10 among 1.1 x 10^7 soft bits. The slip tests
+       ``top_slip_in_ce_edge`` (seeds 1 and 4) and ``top_slip_in_header``
+       (seed 1) leave 1 to 3 in a superframe.
+
+The two findings that held the release before (a DC residual beside the
+DC guard, and the superframe lost after a slip in the CE window) are
+fixed. ``top_two_path_bits256`` passes on both seeds, and every seed 1 to
+66 of the CE-window slip sweep delivers the next superframe complete.
+
+2. Failing tests and missed targets
 ===================================
 
 The tests below fail at this commit. A listed run stays in ``make test``
@@ -85,7 +126,7 @@ intact superframe after a fault.
        coverage build's draw. One CE window lies 1.29 samples from the true
        arrival.
 
-2. Requirements and sign-off items not met
+3. Requirements and sign-off items not met
 ==========================================
 
 The items below miss a requirement or a rule of the release's sign-off.
@@ -114,7 +155,7 @@ The items below miss a requirement or a rule of the release's sign-off.
        keep theirs, because their layouts are signed off on their present
        text.
 
-3. Limits of operation
+4. Limits of operation
 ======================
 
 The limits below are stated in the specification and hold by design.
@@ -170,11 +211,11 @@ The limits below are stated in the specification and hold by design.
        by exactly 2 in amplitude with its DC offset, as the interface
        specification requires.
 
-4. Weaknesses
+5. Weaknesses
 =============
 
 The weaknesses below were found by tests, by the designers, by the review
-or by reasoning. Where one of them makes a test fail, section 1 names the
+or by reasoning. Where one of them makes a test fail, section 2 names the
 test.
 
 .. list-table:: Weaknesses
@@ -196,8 +237,9 @@ test.
      - A slip 64 to 320 samples into the CE window leaves the header's fine
        residual under a quarter sample, so the channel is kept and the data
        leave unerased at -9.4 to -16.9 dB EVM (256-QAM at 40 dB, seeds 3 to
-       9 and 12 of the CE-window sweep). Their soft bits are pessimistic,
-       with at most 0.43 of the wrong signs that their magnitudes predict.
+       9 and 12 of the CE-window sweep). Their wrong signs total at most
+       0.44 of what their magnitudes predict, but some are confident
+       (section 1).
    * - Slip in the header's own window
      - A slip that falls in the header's prefix or window gives up the
        channel as one in the CE window does (section 5.8), because the two
