@@ -110,6 +110,7 @@ module tb;
     int            strongest_counts;
     int            search_caused;
     longint        moved_to;
+    longint        at;
     bit            counted[longint];
 `endif
 
@@ -232,8 +233,8 @@ module tb;
       would_count = board.accepts(i, strongest_end);
       strongest_counts += would_count;
       moved_to = -1;
-      foreach (board.reported_end[r]) begin
-        longint at = board.reported_end[r];
+      for (int r = 0; r < board.reported_end.size(); r++) begin
+        at = board.reported_end[r];
         if (counted.exists(at)) continue;
         if (at >= strongest_end - SEG && at <= strongest_end - 7) moved_to = strongest_end - at;
         if (either_strongest && at >= echo_end - SEG && at <= echo_end - 7) moved_to = echo_end - at;
