@@ -130,17 +130,18 @@ are then reached from outside the macro, and both blocks route clean.
 ===============
 
 The next table lists how each block is laid out. Cell counts are those of
-``make synth UNIT=<module>``, macros included, on commit 9945e56. The input
-conditioning, frame detector, estimator, channel estimator, equalizer,
-demapper, frame controller and registers have changed since, and their
-counts were not taken again at block level. Their parts were synthesized
+``make synth UNIT=<module>``, macros included, on commit 9945e56, but for
+the input conditioning, whose count is that of its layout run on aeff932.
+The frame detector, estimator, channel estimator, equalizer, demapper,
+frame controller and registers have changed since, and their counts were
+not taken again at block level. Their parts were synthesized
 again in the layout runs of section 5.1, and the whole design in section
 5.2.
 
 ====================  ========  =======================================================
 Block                 Cells     Laid out as
 ====================  ========  =======================================================
-amr_input_cond        20,127    Whole
+amr_input_cond        38,437    Whole
 amr_frame_detect      164,370   ``amr_det_lag``, ``amr_det_xcorr``, ``amr_det_peak``,
                                 ``amr_det_sync``
 amr_delay_line        11,233    Whole
@@ -191,9 +192,9 @@ in the next table.
 ======================  ==================  =============================  ======================================
 Run name                Module              Parameters                     Instances
 ======================  ==================  =============================  ======================================
-amr_cordic_rot_ch       ``amr_cordic_rot``  ``IN_W=20``                    Four in ``amr_ch_front``, four in
-                                                                           ``amr_channel_est`` (these with
-                                                                           ``IN_FRAC=4``, ``OUT_DROP=2``)
+amr_cordic_rot_ch       ``amr_cordic_rot``  ``IN_W=20``                    Four in ``amr_ch_front``
+amr_cordic_rot_back     ``amr_cordic_rot``  ``IN_W=20``, ``IN_FRAC=4``,    Four in ``amr_channel_est`` (the ramp
+                                            ``OUT_DROP=2``                 return)
 amr_cordic_rot_eq       ``amr_cordic_rot``  ``IN_W=16``                    Four in ``amr_eq_pilot``, four in
                                                                            ``amr_eq_rotate``
 amr_ch_delay_eq         ``amr_ch_delay``    ``WIDTH=288``, ``DELAY=61``    ``u_wait`` of ``amr_eq_rotate``
@@ -257,74 +258,81 @@ cells with tap cells, without fill and macros. Area, in square
 micrometres, covers cells and macros. The commit is the one that the run
 started on, and ``rtl/`` was clean in every run.
 
-==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
-Block               Cells   Area    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)  Commit
-==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
-amr_input_cond      26,068  4,067   179       57       987       20       0    yes     pass         218       7dacb3a
-amr_det_lag         36,168  4,952   258       62       1,049     24       0    yes     pass         408       750f154
-amr_det_xcorr       60,889  7,434   713       66       1,298     25       0    yes     pass         2,463     7efdc54
-amr_det_peak        97,546  13,693  345       52       1,097     20       0    yes     pass         250       a12aedb
-amr_det_sync        14,781  1,981   270       66       1,043     24       0    yes     pass         335       4aa615f
-amr_delay_line      21,930  20,472  658       40       1,421     21       0    yes     pass         329       7efdc54
-amr_corr_matrix     22,245  2,991   163       48       979       19       0    yes     pass         398       0f8eb4b
-amr_corr_rotate     21,022  2,810   177       54       990       19       0    yes     pass         377       aa990c5
-amr_corr_nco        12,397  1,242   192       60       984       31       0    yes     pass         342       8cd2662
-amr_symbol_align    2,253   294     1,360     23       1,556     29       0    yes     pass         112       7efdc54
-amr_est_capture     17,447  2,107   286       45       1,266     23       0    yes     pass         352       750f154
-amr_est_bins        18,378  6,529   300       64       1,044     17       0    yes     pass         104       feddb9f
-amr_est_ratio_lane  26,654  3,576   183       59       990       20       0    yes     pass         150       feddb9f
-amr_est_noise       17,953  2,218   175       60       1,027     23       0    yes     pass         171       12cfe2c
-amr_est_passes      2,121   231     81        63       915       25       0    yes     pass         49        12cfe2c
-amr_est_coef        3,803   415     272       58       1,015     33       0    yes     pass         49        12cfe2c
-amr_est_offset      1,057   121     367       56       1,239     25       0    yes     pass         62        12cfe2c
-amr_est_checks      1,425   158     150       62       863       27       0    yes     pass         65        2975bef
-amr_fft_butterfly   4,879   1,892   680       49       1,229     16       0    yes     pass         122       7efdc54
-amr_fft_bf2         5,074   1,723   401       46       1,072     22       0    yes     pass         139       7efdc54
-amr_fft_bf3         5,221   1,267   512       43       1,148     21       0    yes     pass         141       50e3449
-amr_fft_bf4         6,507   1,476   304       44       1,021     24       0    yes     pass         144       50e3449
-amr_fft_bf5         11,250  1,453   648       32       1,212     18       0    yes     pass         129       4f45bf3
-amr_fft_bf6         8,082   1,017   436       37       1,109     19       0    yes     pass         78        50e3449
-amr_fft_bf7         4,998   632     622       48       1,194     24       0    yes     pass         131       50e3449
-amr_fft_bf8         4,986   598     446       47       1,103     30       0    yes     pass         129       50e3449
-amr_fft_rotate      20,555  2,800   244       48       1,234     19       0    yes     pass         328       7efdc54
-amr_fft_rot2        20,201  2,774   262       50       1,245     21       0    yes     pass         154       50e3449
-amr_fft_rot3        18,850  2,538   304       35       1,258     20       0    yes     pass         234       4f45bf3
-amr_fft_rot4        25,703  3,224   224       54       1,231     20       0    yes     pass         358       4f45bf3
-amr_fft_dft8        10,062  1,384   489       41       1,182     19       0    yes     pass         146       315b5ee
-amr_fft_obuf        54,950  18,039  392       55       1,218     21       0    yes     pass         272       315b5ee
-amr_ch_noise        13,705  1,796   141       56       1,013     18       0    yes     pass         233       2b73627
-amr_ch_distortion   19,298  2,717   292       57       1,033     21       0    yes     pass         291       2b73627
-amr_ch_refresh      3,046   2,411   982       34       1,358     28       0    yes     pass         64        2b73627
-amr_ch_align        20,558  2,835   176       50       982       19       0    yes     pass         309       5f5ff2b
-amr_ch_lookup       7,181   1,889   887       33       1,219     19       0    yes     pass         68        2b73627
-amr_ch_store        24,380  5,904   784       52       1,263     33       0    yes     pass         554       80b72ad
-amr_ch_smooth       12,759  1,790   577       51       1,390     19       0    yes     pass         132       ddf6fba
-amr_cordic_rot_ch   11,771  1,657   321       66       1,256     24       0    yes     pass         227       0f8eb4b
-amr_eq_tone         20,670  2,719   158       50       1,197     19       0    yes     pass         237       2b73627
-amr_eq_factor       8,032   977     195       54       1,044     21       0    yes     pass         92        7dacb3a
-amr_eq_slip_cpe     15,770  2,216   309       56       1,056     21       0    yes     pass         351       7dacb3a
-amr_eq_track        5,989   782     112       51       955       20       0    yes     pass         115       7dacb3a
-amr_eq_fine         23,627  3,229   202       38       1,232     19       0    yes     pass         399       0f8eb4b
-amr_cordic_rot_eq   8,450   1,192   464       64       1,340     22       0    yes     pass         182       0f8eb4b
-amr_cordic_vec      7,735   1,085   264       63       1,245     23       0    yes     pass         228       670f599
-amr_eq_ramp_pilot   1,458   182     493       37       1,349     33       0    yes     pass         84        315b5ee
-amr_eq_ramp_rotate  2,366   294     337       35       1,278     33       0    yes     pass         105       4f45bf3
-amr_ch_delay_eq     2,375   1,325   1,367     21       1,434     21       0    yes     pass         71        50e3449
-amr_dmp_llr         19,148  2,529   206       52       1,212     18       0    yes     pass         474       4aa615f
-amr_dmp_pack        10,130  1,250   745       40       1,257     27       0    yes     pass         190       2b73627
-amr_out_buffer      29,413  20,298  1,098     59       1,450     8        0    yes     pass         530       670f599
-amr_frame_ctrl      16,236  2,194   230       33       1,044     21       0    yes     pass         120       7dacb3a
-amr_regs            8,938   1,232   337       56       1,075     28       0    yes     pass         121       7dacb3a
-==================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
+===================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
+Block                Cells   Area    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)  Commit
+===================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
+amr_input_cond       45,426  6,519   184       53       997       19       0    yes     pass         709       aeff932
+amr_det_lag          36,168  4,952   258       62       1,049     24       0    yes     pass         408       750f154
+amr_det_xcorr        60,889  7,434   713       66       1,298     25       0    yes     pass         2,463     7efdc54
+amr_det_peak         99,252  13,932  325       47       1,093     18       0    yes     pass         1,375     f698c68
+amr_det_sync         15,021  2,007   287       68       819       25       0    yes     pass         446       f698c68
+amr_delay_line       21,930  20,472  658       40       1,421     21       0    yes     pass         329       7efdc54
+amr_corr_matrix      22,245  2,991   163       48       979       19       0    yes     pass         398       0f8eb4b
+amr_corr_rotate      21,022  2,810   177       54       990       19       0    yes     pass         377       aa990c5
+amr_corr_nco         12,397  1,242   192       60       984       31       0    yes     pass         342       8cd2662
+amr_symbol_align     2,253   294     1,360     23       1,556     29       0    yes     pass         112       7efdc54
+amr_est_capture      17,447  2,107   286       45       1,266     23       0    yes     pass         352       750f154
+amr_est_bins         18,378  6,529   300       64       1,044     17       0    yes     pass         104       feddb9f
+amr_est_ratio_lane   26,654  3,576   183       59       990       20       0    yes     pass         150       feddb9f
+amr_est_noise        18,037  2,225   188       66       1,007     21       0    yes     pass         224       f378045
+amr_est_passes       2,121   231     81        63       915       25       0    yes     pass         49        12cfe2c
+amr_est_coef         3,803   415     272       58       1,015     33       0    yes     pass         49        12cfe2c
+amr_est_offset       1,057   121     367       56       1,239     25       0    yes     pass         62        12cfe2c
+amr_est_checks       1,425   158     150       62       863       27       0    yes     pass         65        2975bef
+amr_fft_butterfly    4,879   1,892   680       49       1,229     16       0    yes     pass         122       7efdc54
+amr_fft_bf2          5,074   1,723   401       46       1,072     22       0    yes     pass         139       7efdc54
+amr_fft_bf3          5,221   1,267   512       43       1,148     21       0    yes     pass         141       50e3449
+amr_fft_bf4          6,507   1,476   304       44       1,021     24       0    yes     pass         144       50e3449
+amr_fft_bf5          11,250  1,453   648       32       1,212     18       0    yes     pass         129       4f45bf3
+amr_fft_bf6          8,082   1,017   436       37       1,109     19       0    yes     pass         78        50e3449
+amr_fft_bf7          4,998   632     622       48       1,194     24       0    yes     pass         131       50e3449
+amr_fft_bf8          4,986   598     446       47       1,103     30       0    yes     pass         129       50e3449
+amr_fft_rotate       20,555  2,800   244       48       1,234     19       0    yes     pass         328       7efdc54
+amr_fft_rot2         20,201  2,774   262       50       1,245     21       0    yes     pass         154       50e3449
+amr_fft_rot3         18,850  2,538   304       35       1,258     20       0    yes     pass         234       4f45bf3
+amr_fft_rot4         25,703  3,224   224       54       1,231     20       0    yes     pass         358       4f45bf3
+amr_fft_dft8         10,062  1,384   489       41       1,182     19       0    yes     pass         146       315b5ee
+amr_fft_obuf         54,950  18,039  392       55       1,218     21       0    yes     pass         272       315b5ee
+amr_ch_noise         13,705  1,796   141       56       1,013     18       0    yes     pass         585       01c7128
+amr_ch_distortion    19,298  2,717   292       57       1,033     21       0    yes     pass         291       2b73627
+amr_ch_refresh       3,046   2,411   982       34       1,358     28       0    yes     pass         64        2b73627
+amr_ch_align         20,558  2,835   176       50       982       19       0    yes     pass         309       5f5ff2b
+amr_ch_lookup        7,181   1,889   887       33       1,219     19       0    yes     pass         68        2b73627
+amr_ch_store         24,380  5,904   784       52       1,263     33       0    yes     pass         554       80b72ad
+amr_ch_smooth        14,356  2,022   287       50       1,046     20       0    yes     pass         485       01c7128
+amr_cordic_rot_ch    11,771  1,657   321       66       1,256     24       0    yes     pass         369       01c7128
+amr_cordic_rot_back  11,909  1,683   290       64       1,247     24       0    yes     pass         326       01c7128
+amr_eq_tone          20,897  2,734   190       52       1,219     18       0    yes     pass         805       01c7128
+amr_eq_factor        8,032   977     195       54       1,044     21       0    yes     pass         383       01c7128
+amr_eq_slip_cpe      16,958  2,367   248       54       1,029     20       0    yes     pass         987       01c7128
+amr_eq_track         5,989   782     112       51       955       20       0    yes     pass         115       7dacb3a
+amr_eq_fine          23,627  3,229   202       38       1,232     19       0    yes     pass         399       0f8eb4b
+amr_cordic_rot_eq    8,450   1,192   464       64       1,340     22       0    yes     pass         459       01c7128
+amr_cordic_vec       7,735   1,085   264       63       1,245     23       0    yes     pass         228       670f599
+amr_eq_ramp_pilot    1,458   182     493       37       1,349     33       0    yes     pass         84        315b5ee
+amr_eq_ramp_rotate   2,366   294     337       35       1,278     33       0    yes     pass         105       4f45bf3
+amr_ch_delay_eq      2,375   1,325   1,367     21       1,434     21       0    yes     pass         71        50e3449
+amr_dmp_llr          19,148  2,529   206       52       1,212     18       0    yes     pass         474       4aa615f
+amr_dmp_pack         10,130  1,250   745       40       1,257     27       0    yes     pass         190       2b73627
+amr_out_buffer       29,413  20,298  1,098     59       1,450     8        0    yes     pass         530       670f599
+amr_frame_ctrl       16,166  2,208   188       27       1,049     22       0    yes     pass         691       f698c68
+amr_regs             8,927   1,226   330       65       1,069     27       0    yes     pass         479       f698c68
+===================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 
 Every run in the table ended with all nets routed, no violation from the
 router, no negative slack at either corner, and the routed netlist proved
-equal to its RTL. The final RTL is that of commit 12cfe2c. Every row whose
-RTL, or a type of ``amr_pkg`` that it reads, changed since commit 4625bdc
-was laid out again on a commit whose RTL of that row is the final one (the
-commits a12aedb, feddb9f, 2b73627, 7dacb3a and 4aa615f differ from 12cfe2c
-only in other blocks, and 2975bef has its RTL). The other rows keep the figures of their
-earlier commits, whose RTL of the row is unchanged.
+equal to its RTL. The final RTL is that of commit c0135f5. Every row whose
+RTL changed since commit 12cfe2c was laid out again on a commit whose RTL of
+that row is the final one (aeff932, f378045, f698c68 and 01c7128 differ
+from c0135f5 only in other blocks). The shared rotator gained two
+parameters whose defaults leave its logic as it was, and its rows were laid
+out again all the same. The channel estimator's parts that read its package
+(``amr_ch_align``, ``amr_ch_distortion``, ``amr_ch_lookup``,
+``amr_ch_refresh``, ``amr_ch_store``) use none of the types or functions
+that changed there, and the frame detector's package gained one constant
+that only the parts laid out again read, so those rows keep their figures.
+The other rows keep the figures of their earlier commits, whose RTL of the
+row is unchanged.
 
 Every block and part of section 4 has a row. The runs shared the machine
 with other jobs, so their times vary by several times with its load. Most
@@ -334,25 +342,25 @@ of the time of ``amr_det_xcorr`` went to its equivalence check.
 ---------------
 
 The next table gives the figures of ``make synth`` for ``amr_ofdm_rx`` on
-commit 12cfe2c, the final RTL, with four threads on a machine shared with
-simulation and layout runs. Slack is the synthesis estimate of the layout,
-with wires, port buffers and a clock tree included.
+commit 01c7128, whose RTL is the final one, with four threads on a machine
+shared with simulation and layout runs. Slack is the synthesis estimate of
+the layout, with wires, port buffers and a clock tree included.
 
 =================================  ================
 Figure                             Value
 =================================  ================
-Cells, macros included             1,188,072
-Registers                          216,383
-Area                               239,940 um2
-Worst setup slack, slow corner     37 ps
-CPU time                           835 s
-Peak memory                        10.4 GB
+Cells, macros included             1,211,015
+Registers                          219,169
+Area                               243,325 um2
+Worst setup slack, slow corner     94 ps
+CPU time                           1,279 s
+Peak memory                        10.5 GB
 =================================  ================
 
-The latest path runs from a configuration register to the DC estimate of
-the input conditioning (``u_regs.active_q[277]`` to
-``u_input_cond.dc_re_q[31]``), through the scaling of the estimate at a gain
-step. No timing exception was added for it.
+The latest path runs inside the ramp-return rotator of the channel
+estimator (``u_channel_est.g_back[0].u_rot``), from the angle register of
+its last stage but one to the next x register. No timing exception was
+added for it.
 
 6. Limits
 =========
