@@ -1662,10 +1662,13 @@ gate-xstart                     4625bdc   pass    4,005   50 s
 gate-sim, top_smoke, seed 1     7c3db01   pass    11,495  307 s
 gate-sim, top_smoke, seed 2     7c3db01   pass    11,495  107 s
 gate-xstart                     7c3db01   pass    4,005   51 s
+gate-sim, top_smoke, seed 1     01c7128   pass    11,495  228 s
+gate-sim, top_smoke, seed 2     01c7128   pass    11,495  216 s
+gate-xstart                     01c7128   pass    4,005   152 s
 ==============================  ========  ======  ======  =========
 
-The last row was run with the top-level testbench of the RTL runs, which
-the gate-level runs now share. It ends in the same cycle as the RTL run of
+The rows from 7c3db01 on were run with the top-level testbench of the RTL
+runs, which the gate-level runs now share. It ends in the same cycle as the RTL run of
 the test. The earlier rows used a copy of that testbench without the
 monitors, which ended three cycles earlier.
 
