@@ -120,11 +120,21 @@ intact superframe after a fault.
        pulled back by the sync correction (section 5.10) at a gain of 1/4
        only. A gain of 1/2 passes this test but moves the windows after a
        single sync two samples off.
-   * - ``top_drift_short2_draw``, and ``top_drift_short2`` in the coverage
-       build
-     - The same scenario at -20 ppm with one echo at 46 samples, on the
-       coverage build's draw. One CE window lies 1.29 samples from the true
-       arrival.
+   * - ``top_drift_short2_draw``
+     - The same scenario at -20 ppm with one echo at 46 samples, on a draw
+       that the coverage build once took. One CE window lies 1.29 samples
+       from the true arrival.
+   * - ``det_stats_echo`` in the coverage build
+     - On the coverage build's draw 197 of 200 preambles are found. The
+       three misses have an echo 138 to 209 samples ahead within 0.8 dB of
+       the main path, a report on the strongest path would have caught each
+       of them, and none was caused by the first-path search (DR-29).
+   * - ``top_far_sync_stall`` in the coverage build
+     - On the coverage build's draw, data symbol 0 of superframe 2 leaves
+       three LLR magnitudes at 0.6 of the model's (19 against 31), the
+       per-symbol scale that the noise factor's lost precision gives
+       (weakness "Noise factor precision"). It was not traced further on
+       this draw, and the test passes in ``make test``.
 
 3. Requirements and sign-off items not met
 ==========================================
@@ -149,6 +159,11 @@ The items below miss a requirement or a rule of the release's sign-off.
        pilots 8 tones away, so by reasoning its pilot EVM exceeds
        ``EVM_ERASE`` and every data symbol leaves erased, and its header
        fails its CRC. This was not run at the top level.
+   * - Cover point not reached
+     - ``c_fit_dropped`` (a gain step that lands in the 16 cycles between a
+       sync report and the load of its fit, which then loads nothing) is
+       reached by no test. It is listed in
+       ``dv/tests/known_fail_coverage.list``.
    * - Register flush branches
      - Flush branches that repeat a block's reset assignments were folded
        into one clear in the estimator's noise ratio only. The other blocks
