@@ -68,39 +68,41 @@ each file to build/coverage/uncovered.txt.
 ==========
 
 The figures in the next table were measured by ``make coverage`` on eight
-cores in a clean-checkout run of CI on commit 4e4704e, the final RTL, over
-the 84 runs that passed.
+cores shared with layout runs, on commit 4605e96, whose RTL is the final
+one, over the 94 runs that passed.
 
 ==============  ===============  ========  ===============  ========
 Unit            Lines            %         Branches         %
 ==============  ===============  ========  ===============  ========
-input_cond      110 / 110        100.0     51 / 51          100.0
-frame_detect    233 / 233        100.0     195 / 195        100.0
+input_cond      124 / 124        100.0     45 / 45          100.0
+frame_detect    267 / 267        100.0     209 / 209        100.0
 delay_line      30 / 30          100.0     40 / 40          100.0
-iq_estimator    713 / 723        98.6      291 / 303        96.0
+iq_estimator    666 / 672        99.1      285 / 296        96.3
 corrector       98 / 98          100.0     55 / 56          98.2
 symbol_align    49 / 49          100.0     24 / 24          100.0
 fft             347 / 347        100.0     118 / 118        100.0
-channel_est     396 / 404        98.0      259 / 263        98.5
-equalizer       490 / 520        94.2      304 / 307        99.0
-demapper        223 / 223        100.0     91 / 92          98.9
+channel_est     409 / 415        98.6      257 / 258        99.6
+equalizer       492 / 516        95.3      309 / 312        99.0
+demapper        232 / 232        100.0     98 / 98          100.0
 out_buffer      86 / 86          100.0     51 / 52          98.1
-frame_ctrl      435 / 437        99.5      216 / 219        98.6
+frame_ctrl      457 / 459        99.6      224 / 229        97.8
 regs            254 / 254        100.0     44 / 44          100.0
 top             27 / 27          100.0     0 / 0            100.0
 common          120 / 120        100.0     114 / 114        100.0
-Total           3,611 / 3,661    98.6      1,853 / 1,878    98.7
+Total           3,725 / 3,763    99.0      1,937 / 1,959    98.9
 ==============  ===============  ========  ===============  ========
 
 Both figures clear the 90 % target. Seven test folders fail under Verilator,
-and their data is left out of the figures. ch_eq, det_first_path_rule,
-det_stats_echo and top_drift_short2_draw fail in the project simulator too
-and are listed in dv/tests/known_fail.list. top_drift_short2,
-top_slip_in_ce_lost and top_slip_stale_pair pass there but fail on the
-impairments that the coverage build draws, and are listed with their
-reasons in dv/tests/known_fail_coverage.list. Four cover points are not
-reached by a passing run (``c_slip_reported``, ``c_header_slip_kept``,
-``c_report_kept`` and ``c_comp_bound``) and are listed there too.
+and their data is left out of the figures. det_first_path_rule,
+est_noise_floor, top_dc_sweep and top_drift_short2_draw fail in the project
+simulator too and are listed in dv/tests/known_fail.list. det_stats_echo,
+top_drift_short2 and top_far_sync_stall fail on the stimulus that the
+coverage build draws, and are listed with their reasons in
+dv/tests/known_fail_coverage.list. In that run det_stats_echo stopped on a
+null dereference of its report walk, which the commit after it removed, and
+its draw then found 197 of 200 preambles in ``make coverage
+TESTS=det_stats_echo``. One cover point, ``c_fit_dropped``, is not reached
+by a passing run and is listed there too.
 
 3. Exclusions
 =============

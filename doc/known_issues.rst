@@ -120,10 +120,11 @@ intact superframe after a fault.
        pulled back by the sync correction (section 5.10) at a gain of 1/4
        only. A gain of 1/2 passes this test but moves the windows after a
        single sync two samples off.
-   * - ``top_drift_short2_draw``
-     - The same scenario at -20 ppm with one echo at 46 samples, on a draw
-       that the coverage build once took. One CE window lies 1.29 samples
-       from the true arrival.
+   * - ``top_drift_short2_draw``, and ``top_drift_short2`` in the coverage
+       build
+     - The same scenario at -20 ppm with one echo at 46 samples, on the
+       coverage build's draw. One CE window lies 1.29 samples from the true
+       arrival.
    * - ``det_stats_echo`` in the coverage build
      - On the coverage build's draw 197 of 200 preambles are found. The
        three misses have an echo 138 to 209 samples ahead within 0.8 dB of
