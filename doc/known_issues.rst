@@ -15,7 +15,7 @@ leave the design in the cases below. A wrong sign at \|LLR\| 16 or more
 has odds of about 1 in 9 x 10^6. The scoreboard fails any such sign only
 in the tests that set its confident check (the two-path and DC-sweep
 tests), so the runs below pass, and their counts were read from the
-calibration lines of ``make test`` on 16428df.
+calibration lines of ``make test`` on 1882e0f.
 
 .. list-table:: Findings that hold a release
    :header-rows: 1

@@ -1202,7 +1202,7 @@ on these four cases only.
 The results on the detector of this commit are given in the next table.
 The detector figures were taken by ``make test`` on 401fee4, whose
 detector RTL is that of this commit, and the pass or fail of every run
-was confirmed by ``make test`` on 16428df. The top-level tests of section
+was confirmed by ``make test`` on 1882e0f. The top-level tests of section
 5.5 that cover the same findings are included.
 
 ===================  =========  ==================================================

@@ -102,44 +102,47 @@ in `tools/`.
 
 ## Status
 
-This commit is not a release. The soft bits now carry a noise variance
-from the training pair, the channel estimate's own error and a noise factor
-per symbol, gain steps are compensated on the stream, and the final RTL was
-synthesized, laid out block by block and run at gate level. One finding
-can still hand the decoder a confident wrong soft bit: at fractional
-carrier offsets near the sync-leak offsets, the DC residual leaks onto
-data tones just outside the DC guard (``top_two_path_bits256`` seed 2, one
-sign at |LLR| 21 on tone 7). The first-path search also misses its band
-near the strongest path, and with one strong echo some seeds find fewer
-than 198 of 200 preambles at 10 dB SNR. Every open item is listed in
-`doc/known_issues.rst`, with the failing tests, the limits of operation and
-the known weaknesses.
+This commit is not a release. The two findings that held release 1.0 are
+fixed: the DC estimate is now a fit whose error is set by noise at every
+carrier offset, with a DC guard that follows the offset, and a slip in the
+CE window no longer loses the next superframe. Counting the wrong signs
+at |LLR| 16 or more in every test that measures soft-bit calibration then
+showed confident wrong soft bits that still leave the design: up to 153 in
+a superframe whose CE window takes a slip 64 to 320 samples in
+(`top_slip_in_ce_sweep` seed 6, 84 on seed 5), and up to 10 in a superframe
+under phase noise (`top_pn_calib`) or in the long drift run (`top_drift`).
+These hold the release and head `doc/known_issues.rst`, with the failing
+tests, the limits of operation and the known weaknesses. The final RTL was
+synthesized, every block changed since the last layout was laid out again,
+and the netlist was run at gate level.
 
 ## Measured results
 
 Each figure names the make target that measured it, the test inside it and
-the commit it ran on. The RTL of commit 12cfe2c is the RTL of this commit.
-Commit 55af551 differs from it in one select of the estimator's noise
-ratio, which picks the same operand in every state reachable after reset.
+the commit it ran on. The RTL of this commit is that of 1882e0f, and every
+commit named here from 1882e0f on has the same RTL.
 
 | Figure | Target | Result |
 |---|---|---|
-| Estimate ready after the last T2 sample (limit 1,000 cycles) | `make test` (`est_basic`) on 55af551 | 570 cycles, plus the fixed 15-cycle delay of the estimator's stream at the top level |
-| Offset estimate at an acquisition after a lock at the opposite ±20 ppm offset | `make test` (`est_acquire`, seeds 1 to 3) on 55af551 | within 0.0068 subcarrier, residual image 48.1 dB worst |
-| Residual image, 6 to 24.4 dB input image rejection, 40 dB SNR (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on 55af551 | 58.4 dB worst with the window, 38.4 dB without |
-| Residual image at +20 and -20 ppm sample-clock offset (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on 55af551 | 41.2 dB worst |
-| MSE of beta-hat against the model's (limit 1 dB) | `make test` (`est_targets`, seeds 1 to 5) on 55af551 | within -0.19 to +0.42 dB |
-| Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`, seeds 1 to 20) on 55af551 | 200 of 200 on every seed, all exact, none |
-| The same with one echo anywhere within the prefix | `make test` (`det_stats_echo`, seeds 1 to 10) on 55af551 | 195 to 200 of 200, three seeds below 198 (see the known issues) |
+| Estimate ready after the last T2 sample (limit 1,000 cycles) | `make test` (`est_basic`) on 1882e0f | 570 cycles, plus the fixed 15-cycle delay of the estimator's stream at the top level |
+| Offset estimate at an acquisition after a lock at the opposite ±20 ppm offset | `make test` (`est_acquire`, seeds 1 to 3) on 1882e0f | within 0.0068 subcarrier, residual image 48.1 dB worst |
+| Residual image, 6 to 24.4 dB input image rejection, 40 dB SNR (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on 1882e0f | 58.4 dB worst with the window, 38.4 dB without |
+| Residual image at +20 and -20 ppm sample-clock offset (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on 1882e0f | 41.2 dB worst |
+| MSE of beta-hat against the model's (limit 1 dB) | `make test` (`est_targets`, seeds 1 to 5) on 1882e0f | within -0.19 to +0.42 dB |
+| Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`, seeds 1 to 20) on 1882e0f | 200 of 200 on every seed, all exact, none |
+| The same with one echo anywhere within the prefix | `make test` (`det_stats_echo`, seeds 1 to 10) on 1882e0f | 198 to 200 of 200 on every seed, none in the noise slots; seeds 2 and 6 fail the test's timing and coarse-offset checks (see the known issues) |
 | FFT quantization noise at -12 dBFS RMS | `make test` (`fft_core`) on df58f66, FFT unchanged since | 70.45 dB below the signal |
-| NCO error power | `make test` (`corr_basic`) on 55af551 | -67.08 dB |
-| Equalized 1024-QAM EVM at 32 dB SNR against the model (limit 0.5 dB), image, offset, multipath, phase noise and DC on | `make test` (`top_evm`, seeds 1 to 3) on 55af551 | design -27.55 to -32.52 dB, within 0.01 dB of the model |
-| Same over one superframe of 1,024 symbols at +20 ppm, the first after a reset and so unsmoothed | `make test` (`top_drift`) on 55af551 | design -28.54 dB, model -28.55 dB; first ten symbols after each midamble 0.01 dB apart |
-| Soft-bit calibration, wrong signs against twice the count the magnitudes predict plus 20 | `make test` (`top_pn_calib`, `top_evm`, `top_two_path_bits`, `top_two_path_bits256`, the CE-window slip tests) on 55af551 | every superframe within the limit, at most 1.31 times the prediction where more than 20 wrong signs are predicted; one sign at \|LLR\| 21 (`top_two_path_bits256` seed 2) |
-| Header peak-to-average (DR-11), limit 1 dB over the data's 99.9th percentile | `make test` (`model_papr`) on 55af551 | worst header 11.53 dB against 11.60 dB for data |
-| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on 4e4704e | 98.6 % of lines, 98.7 % of branches over 84 runs; four cover points not reached, listed in `doc/known_issues.rst` |
-| One-line RTL faults of the mutant table | `make mutants` on 4aa615f | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
-| Whole design at the slow corner, 450 MHz | `make synth` on 12cfe2c | 1,188,072 cells, 239,940 um2, +37 ps estimated setup slack |
-| Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>`, 55 runs, 22 of them on the blocks and parts changed since the last layout, on the commits of `doc/implementation.rst` | all routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL (smallest setup slack 81 ps, smallest hold slack 8 ps) |
-| Synthesized whole-design netlist in a top-level test | `make gate-sim` with the netlist of 12cfe2c (`top_smoke`, seeds 1 and 2) | pass, 11,495 cycles each |
-| Synthesized netlist started from unknown values | `make gate-xstart` with the netlist of 12cfe2c | pass: TVALID and PREADY low during reset, every control output known in the 4,000 cycles after it |
+| NCO error power | `make test` (`corr_basic`) on 1882e0f | -67.08 dB |
+| Equalized 1024-QAM EVM at 32 dB SNR against the model (limit 0.5 dB), image, offset, multipath, phase noise and DC on | `make test` (`top_evm`, seeds 1 to 3) on 1882e0f | design -27.56 to -32.50 dB, within 0.01 dB of the model |
+| Same over one superframe of 1,024 symbols at +20 ppm, the first after a reset and so unsmoothed | `make test` (`top_drift`) on 1882e0f | design -28.54 dB, model -28.55 dB; first ten symbols after each midamble 0.01 dB apart |
+| Residual DC power outside the DC guard over a tone's noise variance, carrier offsets -4.5 to +4.5 | `make test` (`top_dc_sweep`, seeds 1 to 10, 40 dB; `top_dc_sweep_bpsk`, 10 dB) on 1882e0f | at most 0.44 beside the guard and 0.27 further out at 40 dB, 0.19 and 0.12 at 10 dB; no sign at \|LLR\| 16 or more |
+| Next superframe after a slip anywhere in the CE window | `make test-long` (`top_slip_in_ce_sweep`, seeds 1 to 66) on 177d567 | delivered complete on all 66 seeds |
+| Next superframe after an EVM-loss verdict on the last data symbols | `make test` (`top_evm_loss_late`, seeds 1 to 6) on 1882e0f | delivered complete on every seed |
+| Soft-bit calibration, wrong signs against twice the count the magnitudes predict plus 20 | `make test` (every test that prints it, 596 superframes) on 1882e0f | every superframe within the limit, at most 1.33 times the prediction where more than 20 wrong signs are predicted; 191 signs at \|LLR\| 16 or more in tests without the confident check, 153 of them in one slipped superframe (see the known issues) |
+| Header peak-to-average (DR-11), limit 1 dB over the data's 99.9th percentile | `make test` (`model_papr`) on 1882e0f | worst header 11.53 dB against 11.60 dB for data |
+| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on 4605e96 | 99.0 % of lines, 98.9 % of branches over 94 runs; one cover point not reached, listed in `doc/known_issues.rst` |
+| One-line RTL faults of the mutant table | `make mutants` on 177d567 | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
+| Whole design at the slow corner, 450 MHz | `make synth` on 01c7128 | 1,211,015 cells, 243,325 um2, +94 ps estimated setup slack |
+| Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>`, 56 runs, 14 of them on the blocks and parts changed by this RTL, on the commits of `doc/implementation.rst` | all routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL (smallest setup slack 81 ps, smallest hold slack 8 ps) |
+| Synthesized whole-design netlist in a top-level test | `make gate-sim` with the netlist of 01c7128 (`top_smoke`, seeds 1 and 2) | pass, 11,495 cycles each |
+| Synthesized netlist started from unknown values | `make gate-xstart` with the netlist of 01c7128 | pass: TVALID and PREADY low during reset, every control output known in the 4,000 cycles after it |
