@@ -165,6 +165,12 @@ The items below miss a requirement or a rule of the release's sign-off.
        sync report and the load of its fit, which then loads nothing) is
        reached by no test. It is listed in
        ``dv/tests/known_fail_coverage.list``.
+   * - Time of a CI run
+     - The requirements aim at half an hour for the whole CI run. A
+       clean-clone run of ``.ci/run`` on 0552173 took 35 min 19 s on eight
+       cores with nothing else running. The coverage build's one Verilator
+       build of the top-level testbench took 1,117 s of it. The runs of the
+       previous RTL took 20 to 26 minutes.
    * - Register flush branches
      - Flush branches that repeat a block's reset assignments were folded
        into one clear in the estimator's noise ratio only. The other blocks
