@@ -419,6 +419,25 @@ endclass
 
 class amr_tb_gain_scenarios;
 
+  // Impairments drawn from the scenario's own generator rather than by
+  // randomize(), so that +ENV_SEED repeats a run in either simulator. The
+  // converter offset of each rail lies within dc_max codes.
+  static function void own_impairments(amr_tb_scenario sc, int dc_max);
+    sc.imp.eps_milli = int'(sc.rng.range(0, 8900)) - 4450;
+    sc.imp.psi_percent = int'(sc.rng.range(0, 180)) - 90;
+    sc.imp.irr_decidb = sc.rng.range(200, 244);
+    sc.imp.n_echo = sc.rng.range(0, 1);
+    sc.imp.echo_delay[0] = sc.rng.range(1, 48);
+    sc.imp.echo_milli_re[0] = int'(sc.rng.range(0, 600)) - 300;
+    sc.imp.echo_milli_im[0] = int'(sc.rng.range(0, 600)) - 300;
+    sc.imp.dc_re = int'(sc.rng.range(0, 2 * dc_max)) - dc_max;
+    sc.imp.dc_im = int'(sc.rng.range(0, 2 * dc_max)) - dc_max;
+    sc.imp.snr_db = 35;
+    sc.imp.pn_linewidth_hz = sc.rng.range(0, 500);
+    sc.imp.apply(sc.channel);
+    $display("test: impairments %s", sc.imp.describe());
+  endfunction
+
   // Four 16-QAM superframes of N_data 24. The level at the converter
   // changes by level_db inside data symbol 12 of superframe 1, which leaves
   // 12 symbols after it, fewer than the EVM-loss count. Steps are enabled

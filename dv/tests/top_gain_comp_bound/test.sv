@@ -19,23 +19,9 @@ package amr_test_pkg;
       int                  landed;
       bit                  locked;
 
-      // Impairments from the own generator, so that +ENV_SEED repeats a run
-      // in either simulator
       sc = new(env.seed);
       sc.n_data = 24;
-      sc.imp.eps_milli = int'(sc.rng.range(0, 8900)) - 4450;
-      sc.imp.psi_percent = int'(sc.rng.range(0, 180)) - 90;
-      sc.imp.irr_decidb = sc.rng.range(200, 244);
-      sc.imp.n_echo = sc.rng.range(0, 1);
-      sc.imp.echo_delay[0] = sc.rng.range(1, 48);
-      sc.imp.echo_milli_re[0] = int'(sc.rng.range(0, 600)) - 300;
-      sc.imp.echo_milli_im[0] = int'(sc.rng.range(0, 600)) - 300;
-      sc.imp.dc_re = int'(sc.rng.range(0, 80)) - 40;
-      sc.imp.dc_im = int'(sc.rng.range(0, 80)) - 40;
-      sc.imp.snr_db = 35;
-      sc.imp.pn_linewidth_hz = sc.rng.range(0, 500);
-      sc.imp.apply(sc.channel);
-      $display("test: impairments %s", sc.imp.describe());
+      amr_tb_gain_scenarios::own_impairments(sc, 40);
       for (int i = 0; i < 4; i++) sf.push_back(sc.add_sf(MOD_QAM16));
       sc.channel.level_from = sf[1].data_symbol(12).start + sc.rng.range(0, N_SLOT - 1);
       sc.channel.level_db   = -10.0;

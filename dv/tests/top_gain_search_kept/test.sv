@@ -13,8 +13,6 @@ package amr_test_pkg;
       amr_model_superframe sf   [$];
       int                  hits;
 
-      // Impairments from the own generator, so that +ENV_SEED repeats a run
-      // in either simulator
       sc = new(env.seed);
       sc.n_data = 8;
       // The lead-in's noise raises a step at cycle 272 and the next one about
@@ -22,19 +20,7 @@ package amr_test_pkg;
       // cycles into the first sync slot, before the detector arms, so that
       // the step lands in the slot's DC window.
       sc.lead_in = LANES * sc.rng.range(1475, 1495);
-      sc.imp.eps_milli = int'(sc.rng.range(0, 8900)) - 4450;
-      sc.imp.psi_percent = int'(sc.rng.range(0, 180)) - 90;
-      sc.imp.irr_decidb = sc.rng.range(200, 244);
-      sc.imp.n_echo = sc.rng.range(0, 1);
-      sc.imp.echo_delay[0] = sc.rng.range(1, 48);
-      sc.imp.echo_milli_re[0] = int'(sc.rng.range(0, 600)) - 300;
-      sc.imp.echo_milli_im[0] = int'(sc.rng.range(0, 600)) - 300;
-      sc.imp.dc_re = int'(sc.rng.range(0, 4)) - 2;
-      sc.imp.dc_im = int'(sc.rng.range(0, 4)) - 2;
-      sc.imp.snr_db = 35;
-      sc.imp.pn_linewidth_hz = sc.rng.range(0, 500);
-      sc.imp.apply(sc.channel);
-      $display("test: impairments %s", sc.imp.describe());
+      amr_tb_gain_scenarios::own_impairments(sc, 2);
       for (int i = 0; i < 6; i++) sf.push_back(sc.add_sf(MOD_QAM16, EXPECT_ANY));
       sc.channel.level_from = sf[0].start - 2 * N_SLOT + sc.rng.range(0, N_SLOT - 1);
       sc.channel.level_db   = -10.0;
