@@ -13,6 +13,7 @@ rtl/back/amr_channel_est.sv
 rtl/back/amr_eq_tone.sv
 rtl/back/amr_eq_ramp.sv
 rtl/back/amr_eq_fine.sv
+rtl/back/amr_eq_evm_sum.sv
 rtl/back/amr_eq_pilot.sv
 rtl/back/amr_eq_slip_cpe.sv
 rtl/back/amr_eq_track.sv

@@ -84,6 +84,7 @@ UNIT_LISTS.amr_ch_store       := rtl/back.f
 UNIT_LISTS.amr_equalizer      := rtl/back.f
 UNIT_LISTS.amr_eq_pilot       := rtl/back.f
 UNIT_LISTS.amr_eq_fine        := rtl/back.f
+UNIT_LISTS.amr_eq_evm_sum     := rtl/back.f
 UNIT_LISTS.amr_eq_track       := rtl/back.f
 UNIT_LISTS.amr_eq_rotate      := rtl/back.f
 UNIT_LISTS.amr_eq_ramp        := rtl/back.f

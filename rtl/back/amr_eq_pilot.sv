@@ -61,7 +61,6 @@ module amr_eq_pilot
 
   // EVM arithmetic
   localparam int unsigned EVM_FRAC = 26;
-  localparam int unsigned MAG_SHIFT = 14;
   localparam int unsigned CLIP_DROP = 10;
   localparam int unsigned CLIP_W = 23;
   localparam int unsigned COUNTS = 1 << COUNT_W;
@@ -404,19 +403,17 @@ module amr_eq_pilot
   // Stage 6: scale both sums into the vectoring inputs
   // ==========================================================================
 
-  logic                      vec_valid_q;
-  logic signed [  VEC_W-1:0] cpe_re_q;
-  logic signed [  VEC_W-1:0] cpe_im_q;
-  logic        [SHIFT_W-1:0] cpe_shift_q;
-  logic signed [  VEC_W-1:0] slope_re_q;
-  logic signed [  VEC_W-1:0] slope_im_q;
+  logic                    vec_valid_q;
+  logic signed [VEC_W-1:0] cpe_re_q;
+  logic signed [VEC_W-1:0] cpe_im_q;
+  logic signed [VEC_W-1:0] slope_re_q;
+  logic signed [VEC_W-1:0] slope_im_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vec_valid_q <= 1'b0;
       cpe_re_q    <= '0;
       cpe_im_q    <= '0;
-      cpe_shift_q <= '0;
       slope_re_q  <= '0;
       slope_im_q  <= '0;
     end else begin
@@ -426,17 +423,16 @@ module amr_eq_pilot
         logic [SHIFT_W-1:0] slope_shift;
         cpe_shift   = SHIFT_W'(scale_shift(32'(sum_s_re_q), 32'(sum_s_im_q), VEC_W - 3));
         slope_shift = SHIFT_W'(scale_shift(32'(sum_step_re_q), 32'(sum_step_im_q), VEC_W - 3));
-        cpe_re_q    <= VEC_W'(sum_s_re_q >>> cpe_shift);
-        cpe_im_q    <= VEC_W'(sum_s_im_q >>> cpe_shift);
-        cpe_shift_q <= cpe_shift;
-        slope_re_q  <= VEC_W'(sum_step_re_q >>> slope_shift);
-        slope_im_q  <= VEC_W'(sum_step_im_q >>> slope_shift);
+        cpe_re_q   <= VEC_W'(sum_s_re_q >>> cpe_shift);
+        cpe_im_q   <= VEC_W'(sum_s_im_q >>> cpe_shift);
+        slope_re_q <= VEC_W'(sum_step_re_q >>> slope_shift);
+        slope_im_q <= VEC_W'(sum_step_im_q >>> slope_shift);
       end
     end
   end
 
   logic                    cpe_valid;
-  logic        [  VEC_W:0] cpe_mag;
+  logic        [  VEC_W:0] cpe_unused_mag;
   logic signed [ANG_W-1:0] cpe_angle;
   logic                    slope_unused_valid;
   logic        [  VEC_W:0] slope_unused_mag;
@@ -452,7 +448,7 @@ module amr_eq_pilot
       .in_x     (cpe_re_q),
       .in_y     (cpe_im_q),
       .out_valid(cpe_valid),
-      .out_mag  (cpe_mag),
+      .out_mag  (cpe_unused_mag),
       .out_angle(cpe_angle)
   );
 
@@ -471,19 +467,42 @@ module amr_eq_pilot
   );
 
   // Symbol sums held while the vectoring runs
-  logic [    E_W-1:0] hold_e_q;
+  logic [E_W-1:0] hold_e_q;
   logic [COUNT_W-1:0] hold_n_q;
-  logic [SHIFT_W-1:0] hold_shift_q;
 
   always_ff @(posedge clk) begin
     if (sums_done_q) begin
       hold_e_q <= sum_e_q;
       hold_n_q <= sum_n_q;
     end
-    if (vec_valid_q) begin
-      hold_shift_q <= cpe_shift_q;
-    end
   end
+
+  // ==========================================================================
+  // Error sum at full width
+  // ==========================================================================
+
+  // The magnitude of the phase vectoring has only its 15 input bits, and
+  // sum |z|^2 + n - 2 |S| nearly cancels at high SNR, so the error sum is
+  // taken from the uncut sums. It is ready one cycle before the phase.
+  logic                    error_unused_valid;
+  logic signed [SUM_W-1:0] error_sum;
+
+  amr_eq_evm_sum #(
+      .S_W    (S_W),
+      .POWER_W(E_W),
+      .COUNT_W(COUNT_W),
+      .SUM_W  (SUM_W)
+  ) u_evm_sum (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sums_done_q),
+      .in_s_re  (sum_s_re_q),
+      .in_s_im  (sum_s_im_q),
+      .in_power (sum_e_q),
+      .in_count (sum_n_q),
+      .out_valid(error_unused_valid),
+      .out_sum  (error_sum)
+  );
 
   // ==========================================================================
   // EVM
@@ -510,14 +529,8 @@ module amr_eq_pilot
     end else begin
       evm_num_valid_q <= cpe_valid;
       if (cpe_valid) begin
-        evm_num_q <= $signed(
-            {2'b0, hold_e_q}
-        ) + ($signed(
-            (E_W + 2)'(hold_n_q)
-        ) <<< EVM_FRAC) - ($signed(
-            (E_W + 2)'(cpe_mag)
-        ) <<< (hold_shift_q + SHIFT_W'(MAG_SHIFT)));
-        stat_cpe <= cpe_angle;
+        evm_num_q  <= (E_W + 2)'(error_sum);
+        stat_cpe   <= cpe_angle;
         stat_slope <= slope_angle;
       end
 
@@ -554,6 +567,8 @@ module amr_eq_pilot
   assign power_count = hold_n_q;
 
   logic unused_signals;
-  assign unused_signals = ^{slope_unused_valid, slope_unused_mag, rot_unused_valid};
+  assign unused_signals = ^{
+      slope_unused_valid, slope_unused_mag, rot_unused_valid, cpe_unused_mag, error_unused_valid
+  };
 
 endmodule
