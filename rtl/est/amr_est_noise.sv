@@ -26,19 +26,21 @@ module amr_est_noise
   // Parameters
   // ==========================================================================
 
-  // Every sum is scaled by the shift that gives the total power P 30 bits.
-  // A group's P_j - 2 |C_j| is N_j / (P_j + 2 |C_j|) with the exact
-  // N_j = P_j^2 - 4 |C_j|^2 from the squares of 15-bit halves, kept from
-  // bit 16, so only the denominator comes from a 16-bit square root.
-  localparam int unsigned NORM_W = 30;
+  // Every sum is scaled by the shift that gives the total power P 36 bits,
+  // which keeps them whole at the bin store's normal level. A group's
+  // P_j - 2 |C_j| is N_j / (P_j + 2 |C_j|) with N_j = P_j^2 - 4 |C_j|^2
+  // from the squares of 18-bit halves, kept from bit 26, so only the
+  // denominator comes from a 16-bit square root.
+  localparam int unsigned NORM_W = 36;
   localparam int unsigned HALF_W = NORM_W / 2;
   localparam int unsigned PART_W = 2 * HALF_W;
-  localparam int unsigned SQUARE_DROP = 16;
+  localparam int unsigned SQUARE_DROP = 26;
   localparam int unsigned SQUARE_W = 2 * NORM_W - SQUARE_DROP;
   localparam int unsigned DIFF_W = SQUARE_W + 3;
   localparam int unsigned WIDTH_W = SQUARE_W + 2;
   localparam int unsigned ROOT_IN_W = 32;
-  localparam int unsigned ROOT_DROP = 2 * HALF_W - SQUARE_DROP;
+  localparam int unsigned DEN_SHIFT = NORM_W - 16;
+  localparam int unsigned ROOT_DROP = 2 * DEN_SHIFT - SQUARE_DROP;
   localparam int unsigned GSUM_W = GROUP_SUM_W + 1;
   localparam int unsigned LEAD_W = 7;
   localparam int unsigned VAL_W = 16;
@@ -278,10 +280,10 @@ module amr_est_noise
     end
   end
 
-  // P_j from bit 15 follows its square, for the denominator
+  // P_j from bit 20 follows its square, for the denominator
   always_ff @(posedge clk) begin
     if (square_ctrl_q.issue[0]) begin
-      power_part_q <= VAL_W'(operand_q[0] >> HALF_W);
+      power_part_q <= VAL_W'(operand_q[0] >> DEN_SHIFT);
     end
     if (square_ctrl_q.part_valid && square_ctrl_q.part_first) begin
       power_square_q <= power_part_q;
@@ -291,7 +293,7 @@ module amr_est_noise
     end
   end
 
-  // x^2 = h^2 2^30 + 2 h l 2^15 + l^2, taken from bit 16
+  // x^2 = h^2 2^36 + 2 h l 2^18 + l^2, taken from bit 26
   always_ff @(posedge clk) begin
     if (|square_ctrl_q.issue) begin
       part_high_q <= PART_W'(operand[NORM_W-1:HALF_W]) * PART_W'(operand[NORM_W-1:HALF_W]);
@@ -440,7 +442,7 @@ module amr_est_noise
     end
   end
 
-  // The root and the scaled P_j both stand for 2^15 units.
+  // The root and the scaled P_j both stand for 2^20 units.
   always_ff @(posedge clk) begin
     if (root_valid) begin
       recip_x_q <= ROOT_IN_W'(part_power_q[quotient_ctrl_q.root_out_index]) + ROOT_IN_W'(root);
@@ -449,7 +451,7 @@ module amr_est_noise
     end
   end
 
-  // The part is N_j 2^16 / (2^15 den) = mant x recip 2^(shift - rshift - 14),
+  // The part is N_j 2^26 / (2^20 den) = mant x recip 2^(shift - rshift - 9),
   // placed with SUM_FRAC fractional bits. Results come in group order.
   logic [GROUP_W-1:0] recip_index_q;
 
@@ -467,7 +469,8 @@ module amr_est_noise
     if (recip_valid) begin
       part_prod_q <= (2 * VAL_W)'(part_mant_q[recip_index_q]) * (2 * VAL_W)'(recip_mant16);
       part_exp_q  <= EXP_SUM_W'(part_shift_q[recip_index_q]) - EXP_SUM_W'(recip_shift) +
-          EXP_SUM_W'(SUM_FRAC) - EXP_SUM_W'(14);
+          EXP_SUM_W'(SUM_FRAC) + EXP_SUM_W'(SQUARE_DROP) -
+          EXP_SUM_W'(DEN_SHIFT + 15);
     end
   end
 
