@@ -499,7 +499,8 @@ with the two halves of the sync segment summed over periods,
    M(m) = \|head(m - 128)\|^2 + \|tail(m)\|^2,   Ms(m) = M(m) + 3/4 Ms(m - 256),
 
 where head and tail are the correlations of the 128 samples ending at their
-argument with the first and second half of the segment. The pair-prefix
+argument with the first and second half of the segment. Their integer form
+is given with the coarse offset below. The pair-prefix
 correlation c(m) is formed in the same way over the first 128 samples of the
 pair's prefix, and peaks 127 samples after the sync end of a path. M and c
 are in the units of the reported metric below (the squared sign correlation
@@ -573,17 +574,93 @@ first path's arrival, because the strongest path's correlation adds a slope
 under the first path's lobes. A path taken at 7 ahead is therefore reported
 8 or 9 ahead, and one at 256 ahead is reported 254 or 255 ahead.
 
-The detector also reports the coarse offset eps_c in subcarriers (signed,
-8 fractional bits). The lag-256 phase alone aliases at ±4 subcarriers, and
-the detector resolves the branch over the whole range below 4.5
-subcarriers. The coarse error budget is 0.25 subcarrier at 10 dB SNR with
-image rejection down to 6 dB and any fractional offset.
+The detector also reports the coarse offset eps_c in subcarriers, a signed
+12-bit value with 8 fractional bits. The coarse error budget is 0.25
+subcarrier at 10 dB SNR with image rejection down to 6 dB and any fractional
+offset. The value is formed from the sign correlations of the strongest
+path's sync by the steps below, all of which are exact integer arithmetic
+up to the angle.
+
+Each input sample x(n), with n = 8c + l for lane l of valid beat c, is
+reduced to its signs, u(n) = sg(Re x(n)) + j sg(Im x(n)), where sg(v) is +1
+for v >= 0 and -1 for v < 0. The reference is the sync segment s(n) of
+section 3.2 cut to eight levels per rail. With A the largest magnitude of
+any real or imaginary part of s(n) over n = 0 to 255, a rail value v gives
+the code round(127 v / A) and the level 2 floor(code / 34) + 1, an odd
+integer from -7 to +7. With g(n) the complex level of segment sample n,
+
+   head(m) = sum over i = 0 to 127 of u(m - 127 + i) g*(i),
+
+   tail(m) = sum over i = 0 to 127 of u(m - 127 + i) g*(128 + i),
+
+   M(m) = floor((\|head(m - 128)\|^2 + \|tail(m)\|^2) / 256),
+
+   Ms(m) = M(m) + Ms(m - 256) - floor(Ms(m - 256) / 4).
+
+Ms starts from zero at reset. Because of the floor, a sum started later
+agrees with it to within 3 after about 40 periods.
+
+The value of a beat is the largest Ms of its eight samples, the lowest lane
+winning a tie. A beat is a peak when its value exceeds the value of each of
+the 20 beats before it and is not exceeded by any of the 20 beats after it.
+The peak sample p is the sample that gave the beat its value. A peak 254 to
+258 samples after the previous peak of a chain extends that chain when the
+chain holds fewer than 14 peaks, and any other peak starts a new chain. Over
+the peaks p_0, p_1, ... of a chain, p_0 being the one that started it, the
+lag-256 and lag-128 sums are
+
+   L = sum over k with p_k - p_(k-1) = 256 of
+       head(p_k - 128) head*(p_(k-1) - 128) + tail(p_k) tail*(p_(k-1)),
+
+   S = sum over k of tail(p_k) head*(p_k - 128).
+
+A peak 255 or 257 samples after the previous one adds to S only. The report
+takes L and S over every peak of its chain except the last, the one whose
+end test passes, and it needs at least one term in L. On a sync whose every
+period peaks at its segment end, with E the strongest path's sync end, the
+chain holds p_k = E - 2,049 + 256 k for k = 0 to 8, so L sums the links
+k = 1 to 7 and S the peaks k = 0 to 7.
+
+Before its angle is taken, each sum is scaled into 18 bits. With h the
+position of the highest set bit over both parts, where a negative part v
+is taken as -v - 1, both parts are shifted right by max(0, h - 16) bits
+with rounding toward minus infinity. With phi_L and phi_S the angles of the
+scaled L and S in turns, in [-1/2, 1/2), the two offsets in units of 1/256
+subcarrier are
+
+   e_L = floor(2,048 phi_L + 33/64),   e_S = floor(4,096 phi_S + 17/32).
+
+The offsets 33/64 and 17/32 in place of 1/2 come from the arctangent, which
+rounds its angle twice, to 2^-23 and then to 2^-16 of a turn. e_L lies
+from -1,024 to +1,024 and is exact modulo 8 subcarriers (2,048 units).
+The lag-128 offset e_S has the range of 16 subcarriers but a bias of a few
+tenths, and it chooses between e_L and the one other candidate eight
+subcarriers away on the far side of zero:
+
+* eps_c = e_L - 2,048 when e_L > 0 and e_S - e_L < -1,024;
+* eps_c = e_L + 2,048 when e_L < 0 and e_S - e_L > 1,024;
+* eps_c = e_L otherwise, so a difference of exactly 1,024 keeps e_L, and
+  e_L = 0 is never moved.
+
+A double-precision model of these steps gives the reported value exactly
+unless 2,048 phi_L + 33/64 or 4,096 phi_S + 17/32 lies within 1/64 of an
+integer, which covers the error of the arctangent for every scaled sum of
+magnitude 2^10 or more. A model of the steps gave the reported value for
+all 12 reports of ``top_dc_sweep`` seed 1 and all 200 of ``det_stats``
+seed 1. The chain has two further links, taken only while the detector is
+armed: a peak up to four periods late whose M lies within a factor of two
+of the chain level, and a fill in place of a missing period (the frame
+detector's unit notes, section 4.3). A fill or a link other than 256
+samples adds no term to L. They arise where the peak moves between two
+paths of similar level, and a model without them differed on 13 of the 199
+reports of ``det_stats_echo`` seed 6, every one with an echo within 3 dB
+of the main path.
 
 The report comes 39 cycles after the beat that holds the strongest path's
 sync end was at the detector's input (38 cycles when that end is in lane 0).
 The reported end can lie up to 255 samples earlier, so the report comes at
 most 71 cycles after the beat that holds it. Reports are at least 32 cycles
-apart. The coarse offset is a signed 12-bit value with 8 fractional bits.
+apart.
 The metric is the peak level of the cross-correlation chain (the squared
 sign correlation over 256), near 500 at 10 dB SNR and near 2,300 without
 noise. A sync is reported only when the
