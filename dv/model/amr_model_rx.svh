@@ -77,6 +77,8 @@ endclass
 
 class amr_model_est;
   real   eps_c;
+  bit    eps_c_tied;
+  string eps_c_note;
   real   eps_f;
   real   eps_hat;
   int    m;
@@ -227,6 +229,7 @@ class amr_model_rx;
   int                   conv_exp       [];
   bit                   comp_stale;
   cplx_r                iir;
+  cplx_r                iir_trace      [longint];
   longint               iir_beat;
   longint               last_report;
 
@@ -282,8 +285,11 @@ class amr_model_rx;
   int                   lost_watch_sf;
   int                   lost_watch_epoch;
 
-  // Last accepted total offset, in the coarse format
+  // Last accepted total offset, in the coarse format, and whether the last
+  // coarse offset lay within the arctangent's error of a rounding step
   real                  last_eps;
+  bit                   coarse_tied;
+  string                coarse_note;
 
   // Noise ratio of the set in force, and the figures of the stored CE
   // symbol: the smoothing choice, the residual r and the distortion D of
@@ -332,6 +338,7 @@ class amr_model_rx;
     comp_stale = 1;
     iir = c_make(0.0, 0.0);
     iir_beat = 0;
+    iir_trace.delete();
     last_report = -1;
     last_eps = 0.0;
     loop_int = 0.0;
@@ -531,6 +538,7 @@ class amr_model_rx;
     real k = $pow(2.0, -cfg.dc_shift);
     for (longint b = iir_beat; b < to_beat && b < beats(); b++) begin
       cplx_r m = c_make(0.0, 0.0);
+      iir_trace[b] = iir;
       if (step_lands_in(b + 1, b + 1)) begin
         int last = -1;
         foreach (st.step_at[j]) if (st.step_at[j] / LANES == b + 1) last = j;
@@ -546,6 +554,13 @@ class amr_model_rx;
       iir = c_add(iir, c_scale(c_sub(m, iir), k));
     end
     if (to_beat > iir_beat) iir_beat = to_beat;
+  endfunction
+
+  // IIR estimate that the conditioning subtracts from the samples of a beat
+  // in search, rounded half up to whole output units
+  function cplx_r iir_applied(longint b);
+    cplx_r d = iir_trace.exists(b) ? iir_trace[b] : iir;
+    return c_make($floor(d.re * 16.0 + 0.5) / 16.0, $floor(d.im * 16.0 + 0.5) / 16.0);
   endfunction
 
   // A search period ends at the report of the acquisition that closes it.
@@ -884,32 +899,34 @@ class amr_model_rx;
   // Coarse offset from the sync slot
   // ==========================================================================
 
-  function real coarse(longint first);
-    cplx_r acc = c_make(0.0, 0.0);
-    real lag, best_metric = -1.0, best = 0.0;
+  // The detector's coarse offset of section 5.2, from the signs of the
+  // conditioned stream from 16 periods before the sync to past its end.
+  // The signs take the DC estimate that the conditioning holds while the
+  // sync passes, the IIR's in search and the last one loaded otherwise.
+  function real coarse(amr_model_superframe sf, bit from_search);
+    longint sync_end = st.rx_pos(sf.sym[0].start) + strongest_path() + N_SLOT;
+    longint first = sync_end - N_SLOT - 16 * 256;
+    longint last = sync_end + 256;
+    byte    u_re[], u_im[];
+    bit     found;
+    int     value;
 
-    for (longint n = first + N_CP; n < first + N_SLOT - N_CP; n++)
-    acc = c_add(acc, c_mul(raw(n + N_CP), c_conj(raw(n))));
-    lag = c_arg(acc) * N_FFT / (2.0 * PI * N_CP);
-
-    // Branch by cross-correlation with the known tones
-    for (int q = -1; q <= 1; q++) begin
-      real cand = lag + 8.0 * q;
-      cplx_r x[];
-      cplx_r sum = c_make(0.0, 0.0);
-      if (cand > 4.75 || cand < -4.75) continue;
-      x = new[N_FFT];
-      foreach (x[i])
-      x[i] = c_mul(raw(first + N_CP + i), c_expj(-2.0 * PI * cand * (N_CP + i) / N_FFT));
-      amr_fft::transform(x);
-      for (int j = 1; j <= N_SYNC_TONE; j++)
-      sum = c_add(sum, c_scale(x[bin_of(8*j)], amr_model_seq::bpsk(amr_model_seq::sync_bit[j-1])));
-      if (c_abs2(sum) > best_metric) begin
-        best_metric = c_abs2(sum);
-        best = cand;
-      end
+    if (first < 0) first = 0;
+    first -= first % LANES;
+    if (last > st.length) last = st.length;
+    u_re = new[last - first];
+    u_im = new[last - first];
+    foreach (u_re[i]) begin
+      longint n = first + i;
+      cplx_r  d = from_search ? iir_applied(beat_index(n)) : dc_at(n);
+      real    scale = 16.0 * cfg.digital_gain / 256.0 * $pow(2.0, comp_at(n));
+      u_re[i] = ($floor((st.adc_i[n] - d.re) * scale + 0.5) >= 0.0) ? 1 : -1;
+      u_im[i] = ($floor((st.adc_q[n] - d.im) * scale + 0.5) >= 0.0) ? 1 : -1;
     end
-    return best;
+    value = amr_model_coarse::offset(u_re, u_im, first, sync_end, found, coarse_tied, coarse_note);
+    if (!found)
+      $error("model: coarse offset of the sync ending at %0d not formed, %s", sync_end, coarse_note);
+    return real'(value) / 256.0;
   endfunction
 
   // ==========================================================================
@@ -1687,22 +1704,20 @@ class amr_model_rx;
     end
     last_report = report_beat;
 
-    // DC from seven sync periods of converter codes. A step that lands
-    // from the window's second beat up to 310 beats after its first keeps
-    // the estimate held, the IIR's in search. The coarse offset that
-    // chooses the estimate is taken with the plain mean removed, which
-    // stands in for the detector's own handling of the DC.
-    keep = step_lands_in(window_beat + 1, window_beat + 310);
+    // Coarse offset from the sync as the conditioning passed it, before
+    // this report's load. Then DC from seven sync periods of converter
+    // codes. A step that lands from the window's second beat up to 310
+    // beats after its first keeps the estimate held, the IIR's in search.
+    eps_c = coarse(sf, from_search);
+    keep  = step_lands_in(window_beat + 1, window_beat + 310);
     if (keep && from_search) begin
       dc_est  = iir;
       dc_beat = report_beat;
     end
     if (!keep) begin
-      dc_est  = sync_dc(res.dc_first, 0.0);
+      dc_est  = sync_dc(res.dc_first, eps_c);
       dc_beat = window_beat;
     end
-    eps_c = coarse(st.rx_pos(sf.sym[0].start));
-    if (!keep) dc_est = sync_dc(res.dc_first, coarse_format(eps_c));
 
     // The conditioning subtracts the estimate rounded half up to whole
     // output units (1/16 code). The rounding error lands near DC after
@@ -1725,6 +1740,8 @@ class amr_model_rx;
     e = estimate(sf.sym[1], eps_c,
                  res.lock_first ? 0.0 : rate_at(cycle_of(capture_start(sf.sym[1]))),
                  capture_start(sf.sym[1]));
+    e.eps_c_tied = coarse_tied;
+    e.eps_c_note = coarse_note;
     res.est.push_back(e);
     res.est_rejected = e.rejected;
     if (e.rejected && !set_valid) begin

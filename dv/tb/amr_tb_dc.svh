@@ -55,15 +55,23 @@ class amr_tb_dc_point;
   endfunction
 endclass
 
-// Noise ratios that the estimator gave, with the cycle of each, filled by
-// the bound amr_tb_est_monitor
+// Noise ratios that the estimator gave and the coarse offsets that it
+// started with, with the cycle of each, filled by the bound
+// amr_tb_est_monitor
 class amr_tb_est_probe;
-  static longint cycle[$];
-  static int     ratio[$];
+  static longint cycle       [$];
+  static int     ratio       [$];
+  static longint start_cycle [$];
+  static int     start_coarse[$];
 
   static function void add(longint c, int code);
     cycle.push_back(c);
     ratio.push_back(code);
+  endfunction
+
+  static function void add_start(longint c, int coarse);
+    start_cycle.push_back(c);
+    start_coarse.push_back(coarse);
   endfunction
 
   // Mantissa in bits 10 to 0, exponent in bits 15 to 11, value
@@ -216,6 +224,7 @@ class amr_tb_dc;
     env.drain();
 
     noise_ratios(env);
+    coarse_offsets(env);
     foreach (points[p]) begin
       collect(env, points[p]);
       worst_sign(env, points[p]);
@@ -277,6 +286,39 @@ class amr_tb_dc;
                     i,
                     design_q,
                     model_q
+                    ));
+    end
+  endfunction
+
+  // The coarse offset that each preamble estimate started with against the
+  // model's, which forms it from the sync as section 5.2 of the
+  // specification gives. The two must be equal unless the model's angle lay
+  // within 1/64 of a rounding step.
+  static function void coarse_offsets(amr_tb_env env);
+    foreach (env.sc.rx.result[i]) begin
+      amr_model_sf_result res = env.sc.rx.result[i];
+      longint             capture;
+      int                 found = -1;
+      int                 model_value;
+      if (!res.acquired || res.est.size() == 0) continue;
+      capture = env.driver.cycle_of(env.sc.rx.capture_start(env.sc.stream.sf[i].sym[1]));
+      foreach (amr_tb_est_probe::start_cycle[r])
+      if (found < 0 && amr_tb_est_probe::start_cycle[r] >= capture - 64 &&
+          amr_tb_est_probe::start_cycle[r] <= capture + 256)
+        found = r;
+      model_value = round_int(res.est[0].eps_c * 256.0);
+      if (found < 0) begin
+        env.sb.fail($sformatf("superframe %0d: no estimator start at its pair", i));
+        continue;
+      end
+      $display("dc: superframe %0d coarse offset, design %0d/256, model %0d/256 (%s)", i,
+               amr_tb_est_probe::start_coarse[found], model_value, res.est[0].eps_c_note);
+      if (amr_tb_est_probe::start_coarse[found] != model_value && !res.est[0].eps_c_tied)
+        env.sb.fail($sformatf(
+                    "superframe %0d: coarse offset %0d/256, model %0d/256",
+                    i,
+                    amr_tb_est_probe::start_coarse[found],
+                    model_value
                     ));
     end
   endfunction
