@@ -274,7 +274,7 @@ amr_symbol_align     2,253   294     1,360     23       1,556     29       0    
 amr_est_capture      17,447  2,107   286       45       1,266     23       0    yes     pass         352       750f154
 amr_est_bins         18,378  6,529   300       64       1,044     17       0    yes     pass         104       feddb9f
 amr_est_ratio_lane   26,654  3,576   183       59       990       20       0    yes     pass         150       feddb9f
-amr_est_noise        18,037  2,225   188       66       1,007     21       0    yes     pass         224       f378045
+amr_est_noise        18,679  2,318   205       62       1,026     24       0    yes     pass         174       4af4067
 amr_est_passes       2,121   231     81        63       915       25       0    yes     pass         49        12cfe2c
 amr_est_coef         3,803   415     272       58       1,015     33       0    yes     pass         49        12cfe2c
 amr_est_offset       1,057   121     367       56       1,239     25       0    yes     pass         62        12cfe2c

@@ -186,9 +186,12 @@ eps_hat as it was.
 ``amr_est_noise`` starts when the lane sums are complete and takes 68
 cycles, well inside the 172 cycles that the passes and coefficients take,
 so the result cycle does not move. The sums are scaled by the one shift
-that gives the total power P 30 bits. For each of the eight groups j it
-forms N_j = P_j^2 - 4 \|C_j\|^2 from the squares of 15-bit halves, kept
-from bit 16, and the part
+that gives the total power P 36 bits, which leaves them whole at the
+bin store's normal level. Near q = 2^-20 a group's P_j - 2 \|C_j\| is
+only about 2^-20 of P_j, so every bit cut from the sums before the
+difference is formed costs a bit of q. For each of the eight groups j the stage
+forms N_j = P_j^2 - 4 \|C_j\|^2 from the squares of 18-bit halves, kept
+from bit 26, and the part
 
    P_j - 2 \|C_j\| = N_j / (P_j + 2 \|C_j\|).
 
@@ -238,6 +241,7 @@ Sum of rho_b            2 x 26    14
 Sum of \|rho_b\|^2      32        18
 Moose term              2 x 43    none        Whole products
 Group sums              3 x 40    none        Per lane and group of \|b\|
+Scaled sums of q        36        none        P with its leading one at bit 35
 Noise ratio             16        none        Mantissa x 2^-(exponent + 10)
 Working alpha, beta     2 x 16    14          Post stage
 c11 to c22              18        14          Result
@@ -265,8 +269,9 @@ Requirement                         t0 + 1,000
 
 Synthesis of the unit alone at the slow corner gives 219,322 cells and
 meets the 2,222 ps clock with 56 ps to spare by the layout estimate, with
-the noise ratio (14,616 cells in ``amr_est_noise``, 5 ps to spare alone,
-at the sum of two lanes' group values). Layout was not run.
+the noise ratio (15,232 cells in ``amr_est_noise``, 17 ps to spare alone
+by the same estimate, at the sum of two lanes' group values). The layout
+figures of the parts are given in the implementation document.
 
 The latency is fixed while the common blocks keep their latencies. Every
 stage holds at most one 16x16 multiply or one add of about 32 bits. The
@@ -374,6 +379,10 @@ est_noise         ``amr_est_noise`` alone. The testbench draws the bins of 539
                   every group's Moose term on an axis, and 0.1 and 0.371, at 30,
                   40 and 45 dB SNR, then 16 random pairs at 25 to 50 dB
 est_noise_floor   The same at 56 to 60 dB SNR, where q is about 2^-20
+est_q_floor       The whole estimator on 12 pairs of one path with the window on
+                  and the channel's noise off, fractional offsets 0.05 to 0.45
+                  from the whole one. The floor is q less the model's q, and
+                  must lie above 0 and at most 2^-20 on every pair
 ================  ==============================================================
 
 A pair passes when every reject bit agrees with the model and, for an
@@ -416,8 +425,9 @@ Lowest residual image across a new lock     48.1 dB              est_acquire
 beta-hat MSE against the model's            -0.19 to +0.42 dB    est_targets
 eps_hat at 0.49 beside a whole step         within 1e-4          est_targets
 Saturated training at 6 dB rejection        rejected, flagged    est_targets
-Relative error of the noise ratio           below 1.7e-3         est_noise
-Relative error of q at about 2^-20          up to 1.3e-2         est_noise_floor
+Relative error of the noise ratio           below 4.9e-4         est_noise
+Relative error of q at about 2^-20          below 4.7e-4         est_noise_floor
+Floor of q, window on, noise off            2.9e-7 to 4.5e-7     est_q_floor
 ==========================================  ===================  ============
 
 The coefficients do not depend on the rate, so the rate taken at an
