@@ -1456,12 +1456,25 @@ noise and phase noise. The sample clock moves T2 against T1 by 2,048 r /
 all bins at once it would raise q by 1.9 x 10^-4 at 20 ppm, about four
 times the noise ratio at 40 dB SNR. The groups are short enough that the
 ramp raises q by less than 3 x 10^-6. q is saturated at 0 from below and
-carries at least 8 significant bits down to 2^-20. A q of 0 gives
-sigma_n^2 = 0. Without smoothing v(k) is then 0 and every LLR saturates,
-whatever the noise factor (section 5.8). With smoothing v(k) = D (section
-5.7), and the LLRs of tones with a nonzero D stay finite. The estimator works on
-uncorrected samples, so the image of the noise on the empty mirror tones
-adds to it, which raises q by 1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB
+carries at least 8 significant bits down to 2^-20.
+
+That precision holds for q formed from the stored bins. The window, the
+estimator's transform and the normalization of the bins to 16 bits round
+every sample and bin, and T1 and T2 take independent rounding errors
+unless they are equal sample by sample. The design's q therefore lies
+above that of an exact transform by a floor. With the window on and the
+channel's noise off, the test est_q_floor measures this floor at
+2.9 x 10^-7 to 4.5 x 10^-7, on average 64.5 dB below the signal per bin,
+which raises q by about 0.6 % at 40 dB SNR. About 80 % of the floor comes
+from rounding the operands of the transform's twiddle multipliers to 16
+bits, about 10 % from the normalization of the bins, and the rest from the
+other roundings of the window and the transform.
+
+A q of 0 gives sigma_n^2 = 0. Without smoothing v(k) is then 0 and every
+LLR saturates, whatever the noise factor (section 5.8). With smoothing
+v(k) = D (section 5.7), and the LLRs of tones with a nonzero D stay
+finite. The estimator works on uncorrected samples, so the image of the
+noise on the empty mirror tones adds to it, which raises q by 1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB
 image rejection). This keeps the soft bits slightly pessimistic, never
 confident.
 
