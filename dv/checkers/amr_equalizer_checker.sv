@@ -300,6 +300,22 @@ module amr_eq_fine_checker
 
 endmodule
 
+// ============================================================================
+// Pilot statistics: the error sum is ready before the phase
+// ============================================================================
+
+module amr_eq_pilot_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic cpe_valid,
+    input logic error_valid
+);
+
+  a_error_before_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) cpe_valid |-> $past(error_valid));
+
+endmodule
+
 bind amr_equalizer amr_equalizer_checker u_checker (.*);
 
 bind amr_eq_track amr_eq_track_checker u_checker (.*);
@@ -316,3 +332,10 @@ bind amr_eq_rotate amr_eq_rotate_checker u_checker (
 );
 
 bind amr_eq_fine amr_eq_fine_checker u_checker (.*);
+
+bind amr_eq_pilot amr_eq_pilot_checker u_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cpe_valid  (cpe_valid),
+    .error_valid(error_valid)
+);

@@ -484,7 +484,7 @@ module amr_eq_pilot
   // The magnitude of the phase vectoring has only its 15 input bits, and
   // sum |z|^2 + n - 2 |S| nearly cancels at high SNR, so the error sum is
   // taken from the uncut sums. It is ready one cycle before the phase.
-  logic                    error_unused_valid;
+  logic                    error_valid;
   logic signed [SUM_W-1:0] error_sum;
 
   amr_eq_evm_sum #(
@@ -500,7 +500,7 @@ module amr_eq_pilot
       .in_s_im  (sum_s_im_q),
       .in_power (sum_e_q),
       .in_count (sum_n_q),
-      .out_valid(error_unused_valid),
+      .out_valid(error_valid),
       .out_sum  (error_sum)
   );
 
@@ -568,7 +568,7 @@ module amr_eq_pilot
 
   logic unused_signals;
   assign unused_signals = ^{
-      slope_unused_valid, slope_unused_mag, rot_unused_valid, cpe_unused_mag, error_unused_valid
+      slope_unused_valid, slope_unused_mag, rot_unused_valid, cpe_unused_mag, error_valid
   };
 
 endmodule

@@ -40,4 +40,5 @@ dv/checkers/amr_ch_refresh_checker.sv
 dv/checkers/amr_channel_est_checker.sv
 dv/checkers/amr_equalizer_checker.sv
 dv/checkers/amr_eq_factor_checker.sv
+dv/checkers/amr_eq_evm_sum_checker.sv
 dv/tests/ch_eq/tb.sv
