@@ -418,11 +418,13 @@ module amr_eq_pilot
       slope_im_q  <= '0;
     end else begin
       vec_valid_q <= sums_done_q;
+      // The slope keeps one input bit more than the phase, so that its
+      // angle stays within one unit of the exact one at the slip bound.
       if (sums_done_q) begin
         logic [SHIFT_W-1:0] cpe_shift;
         logic [SHIFT_W-1:0] slope_shift;
         cpe_shift   = SHIFT_W'(scale_shift(32'(sum_s_re_q), 32'(sum_s_im_q), VEC_W - 3));
-        slope_shift = SHIFT_W'(scale_shift(32'(sum_step_re_q), 32'(sum_step_im_q), VEC_W - 3));
+        slope_shift = SHIFT_W'(scale_shift(32'(sum_step_re_q), 32'(sum_step_im_q), VEC_W - 2));
         cpe_re_q   <= VEC_W'(sum_s_re_q >>> cpe_shift);
         cpe_im_q   <= VEC_W'(sum_s_im_q >>> cpe_shift);
         slope_re_q <= VEC_W'(sum_step_re_q >>> slope_shift);
