@@ -165,9 +165,10 @@ amr_channel_est       149,027   ``amr_ch_noise``, ``amr_ch_distortion``,
                                 ``amr_cordic_rot_ch``
 amr_equalizer         200,655   ``amr_eq_tone``, ``amr_eq_track``,
                                 ``amr_eq_factor``, ``amr_eq_slip_cpe``, and for
-                                ``amr_eq_pilot`` (83,926) ``amr_eq_fine``,
-                                ``amr_cordic_rot_eq``, ``amr_cordic_vec``,
-                                ``amr_eq_ramp_pilot``, and for ``amr_eq_rotate``
+                                ``amr_eq_pilot`` (92,229) ``amr_eq_fine``,
+                                ``amr_eq_evm_sum``, ``amr_cordic_rot_eq``,
+                                ``amr_cordic_vec``, ``amr_eq_ramp_pilot``,
+                                and for ``amr_eq_rotate``
                                 (42,938) ``amr_cordic_rot_eq``, ``amr_ch_delay_eq``,
                                 ``amr_eq_ramp_rotate``
 amr_demapper          81,713    ``amr_dmp_llr``, ``amr_dmp_pack``
@@ -210,6 +211,9 @@ out as ``amr_fft_bf2`` to ``amr_fft_bf8`` and ``amr_fft_rot2`` to
 ``amr_fft_rot4``, at the parameters of the instance of the same number
 (``u_bf2``, ``u_rot2`` and so on). ``amr_cordic_vec`` is laid out at its
 default parameters, which match both vectoring units of ``amr_eq_pilot``.
+``amr_eq_pilot`` came to 92,229 cells and 10 ps of slack in its own
+synthesis on commit 4c03be9, with the full-width error sum
+(``amr_eq_evm_sum``), and is laid out as its parts.
 ``amr_ch_smooth`` is laid out at the parameters of its one instance
 (``u_smooth`` of ``amr_ch_front``). The instances of every other part
 share one set of parameters, and the part is laid out at that set. ``amr_det_xcorr``,
@@ -307,6 +311,7 @@ amr_eq_factor        8,032   977     195       54       1,044     21       0    
 amr_eq_slip_cpe      16,958  2,367   248       54       1,029     20       0    yes     pass         987       01c7128
 amr_eq_track         5,989   782     112       51       955       20       0    yes     pass         115       7dacb3a
 amr_eq_fine          23,627  3,229   202       38       1,232     19       0    yes     pass         399       0f8eb4b
+amr_eq_evm_sum       11,210  1,489   161       64       1,187     24       0    yes     pass         170       800285f
 amr_cordic_rot_eq    8,450   1,192   464       64       1,340     22       0    yes     pass         459       01c7128
 amr_cordic_vec       7,735   1,085   264       63       1,245     23       0    yes     pass         228       670f599
 amr_eq_ramp_pilot    1,458   182     493       37       1,349     33       0    yes     pass         84        315b5ee
@@ -332,7 +337,11 @@ out again all the same. The channel estimator's parts that read its package
 that changed there, and the frame detector's package gained one constant
 that only the parts laid out again read, so those rows keep their figures.
 The other rows keep the figures of their earlier commits, whose RTL of the
-row is unchanged.
+row is unchanged. The full-width error sum added ``amr_eq_evm_sum``, whose
+RTL has not changed since its run, and changed the own logic of
+``amr_eq_pilot`` (its error sum and the slope's input scale), which is
+timed in synthesis only. The other parts of ``amr_eq_pilot`` are
+unchanged.
 
 Every block and part of section 4 has a row. The runs shared the machine
 with other jobs, so their times vary by several times with its load. Most

@@ -963,7 +963,29 @@ v(p) \|H_p\|^2 / (\|H_p\|^2 + sigma_n^2)^2 over the same pilots (section
 4.4). Both sums are taken before any rounding to the EVM format, and E,
 E_p and the quotient carry at least 8 significant bits, because at 40 dB
 SNR the predicted EVM is only a few LSBs of that format. The quotient may
-be rounded up, never down. The pilots of a symbol leave the FFT before its
+be rounded up, never down. The limits are given in the next table, each
+against the exact value over the same pilots as the equalizer holds them,
+with a pilot of unit power as 1.
+
+=============  ================================================================
+Quantity       Limit
+=============  ================================================================
+E              Not below the exact sum, and at most 2^-19 above it
+E_p            At most 0.4 % of the exact sum below it and 0.03 % above it,
+               with each pilot's term limited to 64
+1 / f          E_p / E of the two sums above, rounded down by at most 2^-6
+               of it, or 1 where E / E_p is below 1
+Slope          Within 1 of the angle of the exact neighbour sum, in 2^-16
+               turns
+=============  ================================================================
+
+The share of 1 / f comes from the quotient, rounded up to 8 significant
+bits, and its inverse, rounded down to 8 significant bits. At 40 dB SNR,
+where E is about 4e-3 over 56 pilots, the limit of E is 4.8e-4 of it. A
+slip is decided as the exact angle decides it wherever that angle lies
+more than 1 from the bound.
+
+The pilots of a symbol leave the FFT before its
 data tones (section 4.3), so the factor applies to the symbol that
 measured it. The floor of 1 keeps the soft bits from growing more
 confident than the figures of section 5.7 allow, at the cost of about

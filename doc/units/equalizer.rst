@@ -27,6 +27,7 @@ Module                 Content
                        erasure, status
 ``amr_eq_tone``        MMSE equalization and soft-bit weight of one tone
 ``amr_eq_pilot``       Pilot ramp removal, phase, slope, EVM
+``amr_eq_evm_sum``     Pilot error sum from the full-width pilot sums
 ``amr_eq_factor``      Noise factor of a data symbol from its pilots
 ``amr_eq_fine``        Fine timing residual from mirror pilot pairs
 ``amr_eq_slip_cpe``    Pilot phase with the ramp moved by one sample
@@ -135,10 +136,10 @@ from a table of 256 / (257 + m) on the eight fraction bits, one step above
 the weight, so that the sum is never above the exact one. The terms are
 summed in 2^-30 units, and each is limited to just under 64, which can only
 raise f. The sums run in two 18-bit halves that are joined once per
-symbol, so that no stage holds an add wider than 24 bits. E is the EVM
-numerator of ``amr_eq_pilot``, the sum of
-\|z - 1\|^2 over the valid pilots in 2^-26 units before its division and
-rounding. The formats are given in the next table.
+symbol, so that no stage holds an add wider than 24 bits. E is the error
+sum of ``amr_eq_evm_sum`` (section 4), the sum of \|z - 1\|^2 over the
+valid pilots in 2^-26 units, before the EVM's division and rounding. The
+formats are given in the next table.
 
 ==============  ===========================================================
 Quantity        Format
@@ -183,15 +184,29 @@ taken off.
 
 Pilot p is valid when its channel word is good and the symbol is not
 erased on the channel stream. With z_p the pilot after sign and ramp
-removal, the unit forms S = sum z_p, E = sum |z_p|^2, the count n and the
+removal, the unit forms S = sum z_p, P = sum |z_p|^2, the count n and the
 slope sum sum z_p z_(p-1)* over neighbouring valid pilots (20 tones apart,
 also across DC). Two ``amr_cordic_vec`` instances give the phase error
-theta = arg S and the slope, both in 2^-16 turns.
+theta = arg S and the slope, both in 2^-16 turns. Each takes its sum
+shifted down to 16 bits of magnitude on the larger rail for the phase, and
+to 17 bits for the slope. The slope's angle then lies within 0.75 of a unit
+of the exact one (0.5 of it from the output rounding), inside the 1 unit
+of the specification.
 
 The EVM is taken after the phase error is removed. Because theta is the
 angle of S, the sum over the valid pilots of |z_p e^(-j theta) - 1|^2
-equals E - 2 |S| + n, so no second pass over the pilots is needed. The
-EVM is that sum times 2^16 / n, from a table, saturated to 0xFFFF.
+equals P - 2 |S| + n, so no second pass over the pilots is needed. At
+40 dB SNR the two terms agree to about one part in 30,000, and the
+magnitude of the phase vectoring, with its 16 input bits, would leave
+about one significant bit. ``amr_eq_evm_sum`` therefore takes |S| from
+the full sums. It folds S into the first quadrant, scales both rails by
+1 / K of its 16 steps (a 31-bit constant one LSB low, in three 11-bit
+slices) and runs a vectoring on 40-bit rails with 14 guard bits, whose x
+then ends as 2 |S| in 2^-26 units. The error sum P + n - 2 |S| is raised
+by 32 LSB, the bound of the truncations, so that it never falls below the
+exact sum, and it lies at most 128 LSB (2^-19) above it. It is ready 21
+cycles after the symbol's sums, one cycle before the phase. The EVM is
+that sum times 2^16 / n, from a table, saturated to 0xFFFF.
 
 ``amr_eq_fine`` keeps the seven negative pilot beats in flops. Positive
 beat 7 + j meets beat 6 - j with the lanes reversed, so each positive
@@ -352,6 +367,11 @@ reciprocal, and the whole unit 228,110 cells and 2 ps. The filter choice
 from the guard bounds leaves more than 1.6 ns of slack at the tone's first
 register.
 
+The full-width error sum adds ``amr_eq_evm_sum``, which synthesis alone
+gives 9,942 cells and 1 ps, with a 42-bit add in its last stage. Its
+layout meets the slow corner with 161 ps to spare. The pilot module with
+it, synthesized whole, gives 92,229 cells and 10 ps.
+
 
 7. Verification
 ===============
@@ -374,10 +394,26 @@ estimator notes).
 
 The soft-bit weight and the noise factor are compared with the model in
 the top-level tests, where every soft bit of a delivered symbol must lie
-within the scoreboard's tolerance of the model's. In the superframes of
-``top_evm`` seed 1 where the channel estimator and the model make the
-same smoothing choice, the noise factors of the first four data symbols
-lie between 1.4 % below and 5.6 % above the model's.
+within the scoreboard's tolerance of the model's. Over the data symbols
+whose model factor exceeds 1.05, the design's factor lies from 0.8 %
+below to 1.8 % above the model's on ``top_evm`` seeds 1 to 3 (167
+symbols), and from 1.7 % below to 2.5 % above on ``top_pn_calib`` seeds
+1 and 2 (506 symbols). The error sums lie within 2.7 % of the model's,
+because the equalized pilots differ, and the rounding of the quotient and
+its inverse raises f by 0.01 % to 1.13 %.
+
+The ``eq_evm_sum`` test drives ``amr_eq_evm_sum`` alone and compares
+every error sum with P + n - 2 \|S\| of the same pilots in double
+precision. It runs ten corners (full-scale pilots in each quadrant, half
+of them negated, one LSB, no pilots, and zero pilots counted) and 3,000
+random pilot sets of 0 to 56 pilots, each at an amplitude of 0.2 to 3.8,
+a random phase and an SNR of 0 to 70 dB (40 dB drawn more often, one set
+in ten without noise), rounded and saturated to the tone format. The
+first set enters in the cycle after reset, and a reset lands while a set
+is in the pipeline. Every sum must lie between the exact one and 2^-19
+above it, and on the sets of 56 pilots at 40 dB within 2^-9 of it. On
+seeds 1 to 3 every sum lies 27 to 80 LSB of 2^-26 above the exact one,
+and the worst share at 40 dB is 1.3e-4.
 
 The ``eq_timing`` test drives the equalizer alone with header and data
 symbols whose pilots carry the far end's timing ramp against the window,
@@ -429,3 +465,6 @@ the inverse of E_p is known before the EVM numerator arrives and that
 numerator two cycles before the decision, that a factor follows every
 decision by three cycles with a mantissa from 128 to 256, that it is 1 for
 the header and erased symbols, and that it never raises a tone's weight.
+Further checkers assert that the error sum is ready before the phase, and
+that pilot sums enter ``amr_eq_evm_sum`` at least 21 cycles apart and
+leave it 21 cycles later.
