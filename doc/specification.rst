@@ -1470,12 +1470,20 @@ from rounding the operands of the transform's twiddle multipliers to 16
 bits, about 10 % from the normalization of the bins, and the rest from the
 other roundings of the window and the transform.
 
+With noise on, the rounding errors also meet the noise in P - 2 S. For a
+floor F the design's q then scatters about the model's q plus F with a
+standard deviation of about (2 q F / 539)^(1/2), which is 2.7 x 10^-7 or
+0.5 % of q at 40 dB SNR. Over the 120 preamble pairs of top_dc_sweep,
+seeds 1 to 10 at 40 dB, the design's q less the model's had a mean of
+3.3 x 10^-7 and a standard deviation of 2.9 x 10^-7, and 43 pairs lay
+more than 2^-7 of q apart.
+
 A q of 0 gives sigma_n^2 = 0. Without smoothing v(k) is then 0 and every
 LLR saturates, whatever the noise factor (section 5.8). With smoothing
 v(k) = D (section 5.7), and the LLRs of tones with a nonzero D stay
 finite. The estimator works on uncorrected samples, so the image of the
-noise on the empty mirror tones adds to it, which raises q by 1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB
-image rejection). This keeps the soft bits slightly pessimistic, never
+noise on the empty mirror tones adds to it, which raises q by
+1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB image rejection). This keeps the soft bits slightly pessimistic, never
 confident.
 
 6.4 Corrector coefficients
