@@ -1483,8 +1483,8 @@ LLR saturates, whatever the noise factor (section 5.8). With smoothing
 v(k) = D (section 5.7), and the LLRs of tones with a nonzero D stay
 finite. The estimator works on uncorrected samples, so the image of the
 noise on the empty mirror tones adds to it, which raises q by
-1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB image rejection). This keeps the soft bits slightly pessimistic, never
-confident.
+1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB image rejection). This keeps
+the soft bits slightly pessimistic, never confident.
 
 6.4 Corrector coefficients
 --------------------------
