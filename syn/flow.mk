@@ -59,6 +59,7 @@ UNIT_LISTS.amr_symbol_align   := rtl/front_b.f
 UNIT_LISTS.amr_iq_estimator   := rtl/fft.f rtl/est.f
 UNIT_LISTS.amr_est_capture    := rtl/est.f
 UNIT_LISTS.amr_est_bins       := rtl/est.f
+UNIT_LISTS.amr_est_edge       := rtl/est.f
 UNIT_LISTS.amr_est_ratio_lane := rtl/est.f
 UNIT_LISTS.amr_est_post       := rtl/est.f
 UNIT_LISTS.amr_est_noise      := rtl/est.f

@@ -242,6 +242,7 @@ package amr_pkg;
   } coef_set_t;
 
   typedef struct packed {
+    logic branch;
     logic im_beta;
     logic image;
     logic spread;

@@ -29,7 +29,12 @@ module amr_est_bins
     output cplx_t      [        1:0]                  bins_lane_p2,
     output cplx_t      [        1:0]                  bins_lane_m2,
     output logic       [POWER_W-1:0]                  bins_lane_threshold,
-    output logic                                      bins_post_overflow
+    output logic                                      bins_post_overflow,
+    output logic                                      bins_edge_valid,
+    output logic                                      bins_edge_window,
+    output logic       [        7:0]                  bins_edge_cycle,
+    output cplx_t      [        1:0]                  bins_edge_tone,
+    output logic       [POWER_W-1:0]                  bins_edge_power
 );
 
   // ==========================================================================
@@ -214,6 +219,13 @@ module amr_est_bins
     end
   end
 
+  // Edge lanes for the branch test: core lanes 2 and 5 are stored slots 2
+  // and 3.
+  assign bins_edge_valid  = valid_w2;
+  assign bins_edge_window = window_w2;
+  assign bins_edge_cycle  = cycle_w2;
+  assign bins_edge_tone   = {tone_w2[3], tone_w2[2]};
+
   // ==========================================================================
   // Stage 3: store write
   // ==========================================================================
@@ -354,6 +366,8 @@ module amr_est_bins
       bins_lane_threshold <= cfg_weak_shift >= 8'(POWER_W) ? '0 : power_sum_q >> cfg_weak_shift;
     end
   end
+
+  assign bins_edge_power = power_sum_q;
 
   // ==========================================================================
   // Pair sequencer

@@ -26,6 +26,7 @@ module amr_est_checks
     input  logic        [       PROD_W:0] post_check_beta_power,
     input  logic signed [    EPS16_W-1:0] offset_check_coarse16,
     input  logic signed [    EPS16_W-1:0] offset_check_hat16,
+    input  logic                          edge_check_branch,
     output est_reject_t                   check_post_reject
 );
 
@@ -77,6 +78,7 @@ module amr_est_checks
     check_post_reject.offset     = offset_abs_q > (EPS16_W'(cfg.offset_max) << 4);
     check_post_reject.flagged    = capture_post_flagged || bins_post_overflow;
     check_post_reject.weak_tones = post_check_count < (COUNT_W + 1)'(MIN_TONES);
+    check_post_reject.branch     = edge_check_branch;
   end
 
 endmodule

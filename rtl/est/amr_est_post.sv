@@ -21,6 +21,7 @@ module amr_est_post
     input  logic signed [  RATE_W-1:0]                                  capture_rate,
     input  logic                                                        capture_post_flagged,
     input  logic                                                        bins_post_overflow,
+    input  logic                                                        edge_check_branch,
     input  logic        [         1:0]                                  lane_post_done,
     input  logic signed [         1:0][ RHO_SUM_W-1:0]                  lane_post_rho_re,
     input  logic signed [         1:0][ RHO_SUM_W-1:0]                  lane_post_rho_im,
@@ -605,6 +606,7 @@ module amr_est_post
       .post_check_beta_power  (beta_power_q),
       .offset_check_coarse16  (coarse16),
       .offset_check_hat16     (offset_hat16),
+      .edge_check_branch      (edge_check_branch),
       .check_post_reject      (reject)
   );
 

@@ -141,6 +141,11 @@ module amr_iq_estimator
   cplx_t [        1:0]                  bins_lane_m2;
   logic  [POWER_W-1:0]                  bins_lane_threshold;
   logic                                 bins_post_overflow;
+  logic                                 bins_edge_valid;
+  logic                                 bins_edge_window;
+  logic  [        7:0]                  bins_edge_cycle;
+  cplx_t [        1:0]                  bins_edge_tone;
+  logic  [POWER_W-1:0]                  bins_edge_power;
 
   amr_est_bins #(
       .POWER_W(POWER_W)
@@ -166,7 +171,41 @@ module amr_iq_estimator
       .bins_lane_p2       (bins_lane_p2),
       .bins_lane_m2       (bins_lane_m2),
       .bins_lane_threshold(bins_lane_threshold),
-      .bins_post_overflow (bins_post_overflow)
+      .bins_post_overflow (bins_post_overflow),
+      .bins_edge_valid    (bins_edge_valid),
+      .bins_edge_window   (bins_edge_window),
+      .bins_edge_cycle    (bins_edge_cycle),
+      .bins_edge_tone     (bins_edge_tone),
+      .bins_edge_power    (bins_edge_power)
+  );
+
+  // ==========================================================================
+  // Band-edge branch test
+  // ==========================================================================
+
+  logic edge_check_done;
+  logic edge_check_branch;
+  logic edge_done_unused;
+
+  // The test is complete long before the post stage reads it, which only
+  // the bound checker confirms.
+  assign edge_done_unused = edge_check_done;
+
+  amr_est_edge #(
+      .POWER_W(POWER_W)
+  ) u_edge (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (pipe_flush),
+      .capture_coarse    (capture_coarse),
+      .capture_lower_half(capture_lower_half),
+      .bins_edge_valid   (bins_edge_valid),
+      .bins_edge_window  (bins_edge_window),
+      .bins_edge_cycle   (bins_edge_cycle),
+      .bins_edge_tone    (bins_edge_tone),
+      .bins_edge_power   (bins_edge_power),
+      .edge_check_done   (edge_check_done),
+      .edge_check_branch (edge_check_branch)
   );
 
   // ==========================================================================
@@ -244,6 +283,7 @@ module amr_iq_estimator
       .capture_rate            (capture_rate),
       .capture_post_flagged    (capture_post_flagged),
       .bins_post_overflow      (bins_post_overflow),
+      .edge_check_branch       (edge_check_branch),
       .lane_post_done          (lane_post_done),
       .lane_post_rho_re        (lane_post_rho_re),
       .lane_post_rho_im        (lane_post_rho_im),

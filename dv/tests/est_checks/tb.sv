@@ -8,9 +8,11 @@ module tb;
   import amr_model_pkg::*;
   import amr_est_tb_pkg::*;
 
-  localparam longint WATCHDOG = 40_000;
+  localparam longint WATCHDOG = 200_000;
   localparam int COMB_PATHS = 16;
   localparam int COMB_SPACING = 10;
+  localparam int RANGE_PAIRS = 36;
+  localparam int BRANCH_OFFSETS[4] = '{-4450, 4450, -3450, 3450};
 
   `include "amr_est_tb_harness.svh"
 
@@ -94,6 +96,54 @@ module tb;
     s.c.window_enable = 1'b0;
     s.build();
     expect_reject(s, "");
+
+    // Coarse offset a whole branch off. The detector's format holds only
+    // the error toward the far side of zero, so that one is taken on both
+    // halves at each offset, at 10 dB SNR and 6 dB image rejection. The
+    // other checks cannot see it, so only the branch bit is compared.
+    env.thr = new();
+    foreach (BRANCH_OFFSETS[i]) begin
+      for (int half = 0; half < 2; half++) begin
+        s = make_case("branch", 60, 50, 10, BRANCH_OFFSETS[i] > 0 ? -8000 : 8000);
+        s.c.eps_int = BRANCH_OFFSETS[i] / 1000;
+        s.c.eps_frac_x1000 = BRANCH_OFFSETS[i] % 1000;
+        s.c.lower = half[0];
+        s.c.taps = 1;
+        s.c.window_enable = i[0];
+        s.build();
+        env.run_pair(s, o, 0, 0, 0);
+        $display("est_checks: %s: reject%s", s.c.describe(), env.sb.reject_text(o.result.reject));
+        if (!o.result.reject.branch) begin
+          env.sb.fail($sformatf("%s: coarse %.4f passes the branch test", s.c.describe(), s.coarse
+                      ));
+        end
+      end
+    end
+
+    // Correct coarse offsets across the range at 10 dB SNR and 6 dB image
+    // rejection must never fail the branch test.
+    begin
+      int passed = 0;
+      for (int n = 0; n < RANGE_PAIRS; n++) begin
+        int eps_x1000 = -4490 + (8980 * n) / (RANGE_PAIRS - 1);
+        s = make_case("branch range", 60, 50, 10, 0);
+        s.c.eps_int = eps_x1000 / 1000;
+        s.c.eps_frac_x1000 = eps_x1000 % 1000;
+        s.c.coarse_error_x1000 = $urandom_range(500) - 250;
+        s.c.lower = n[0];
+        s.c.taps = 1;
+        s.c.window_enable = n[1];
+        s.build();
+        env.run_pair(s, o, 0, 0, 0);
+        if (o.result.reject.branch) begin
+          env.sb.fail($sformatf(
+                      "%s: correct coarse %.4f fails the branch test", s.c.describe(), s.coarse));
+        end else begin
+          passed++;
+        end
+      end
+      $display("est_checks: branch test passed %0d of %0d correct estimates", passed, RANGE_PAIRS);
+    end
 
     // Default bounds accept again
     env.thr = new();

@@ -313,6 +313,7 @@ package amr_est_tb_pkg;
       if (r.offset) text = {text, " offset"};
       if (r.flagged) text = {text, " flagged"};
       if (r.weak_tones) text = {text, " weak_tones"};
+      if (r.branch) text = {text, " branch"};
       return text;
     endfunction
 
@@ -500,7 +501,7 @@ package amr_est_tb_pkg;
 
     // Run one pair to its result and check it against the model
     task run_pair(est_stimulus s, output est_observed o, input bit from_start = 0,
-                  input bit skip_lead = 0);
+                  input bit skip_lead = 0, input bit model_check = 1);
       int waited = 0;
       // An acquisition keeps the rate that the previous lock published
       if (!s.c.acquire && s.c.rate() != published_rate) publish_rate(s.c.rate());
@@ -525,7 +526,7 @@ package amr_est_tb_pkg;
       end
       o.result = results[0];
       o.ready_cycles = int'(result_cycles[0] - t0_cycle);
-      sb.check(s, o);
+      if (model_check) sb.check(s, o);
     endtask
   endclass
 
