@@ -281,7 +281,7 @@ sections 5.7 and 5.9).
 EST_EPS holds eps_hat in bits 15:0 and eps_frac in bits 31:16. EST_BETA_RE,
 EST_BETA_IM and EST_C11 to EST_C22 hold their 18-bit values sign-extended.
 EST_REJECT holds the failed checks: bit 0 weak_tones, 1 flagged, 2 offset,
-3 spread, 4 image and 5 im_beta. EVM holds the pilot EVM of the last
+3 spread, 4 image, 5 im_beta and 6 branch. EVM holds the pilot EVM of the last
 equalized symbol in bits 15:0, and LOOP_DELTA the tracker's NCO delta.
 
 5.6 Events

@@ -1570,11 +1570,53 @@ spread             the spread exceeds spread_max
 offset             \|eps_c - eps_hat\| exceeds offset_max
 flagged            a capture window held a flagged sample
 weak_tones         fewer than 64 tones were used
+branch             the band edge of the pair does not lie where eps_c
+                   puts it (below)
 =================  ====================================================
 
 The bounds im_beta_max, image_max and spread_max are unsigned fractions
 with 16 fractional bits, and offset_max is in subcarriers with 12 fractional
 bits. An FFT overflow in either capture counts as a flagged window.
+
+The detector's lag-256 phase is exact only modulo 8 subcarriers, so eps_c
+can lie a whole branch (8 subcarriers) off the true offset. The offset check
+cannot see such an error, because m is taken from eps_c (section 6.3), and
+the bins 12 to 550 read for the estimate are populated either way. The
+branch check looks instead at the outer edge of the populated half, at
+tone 560 + m_c for an upper-half pair and -560 + m_c for a lower-half pair.
+Its inner group holds the five bins 2 to 6 bins inside that edge and its
+outer group the five bins 2 to 6 bins outside it. G_in and G_out are the
+powers \|R(b)\|^2 of each group summed over T1 and T2, and P is the T1
+power summed over the 539 candidate bins of the populated half, as for the
+weak-tone test. A group fails as follows:
+
+* the inner group when 192 G_in < P and G_in < 8 G_out;
+* the outer group when 192 G_out > P.
+
+192 G > P puts the mean bin power of a group above 539 / 1,920 (-5.5 dB)
+of the mean candidate bin. The factor of 8 keeps an inner group that a
+channel notch has faded, as long as it stands 9 dB clear of the outer one.
+
+Only an eps_c beyond 3.5 subcarriers can lie a branch off an offset inside
+the acquisition range, and then on one side only. Above +3.5 the true edge
+of an upper-half pair lies 8 bins nearer to DC, which empties the inner
+group, and below -3.5 it lies 8 bins further out, which fills the outer
+group. The check therefore tests the inner group when eps_c > 3.5 and the
+outer group when eps_c < -3.5 on an upper-half pair, the outer group when
+eps_c > 3.5 and the inner group when eps_c < -3.5 on a lower-half pair, and
+never fails with \|eps_c\| <= 3.5. A coarse offset 8 subcarriers off on
+the other side would lie beyond the 12-bit format.
+
+On a single path at 10 dB SNR and 6 dB image rejection the check rejected
+all 80 branch errors of ``est_checks`` on seeds 1 to 10 (offsets -4.45,
++4.45, -3.45 and +3.45, both halves) and none of its 720 correct estimates
+across the range, 480 of them beyond 3.5 subcarriers where the check runs
+(``make sim-one TEST=est_checks SEED=n``). A correct estimate fails only
+when noise and leakage lift the outer group to -5.5 dB, or when a channel
+notch takes the inner group below -5.5 dB and within 9 dB of the outer
+group. A branch error passes only when a notch takes the true edge group
+below -5.5 dB, or when noise lifts an empty inner group to -5.5 dB or to
+8 times the outer group.
 
 The result is ready within 1,000 cycles of the cycle that holds the last T2
 sample. That sample reaches the estimator 15 cycles after the block's input

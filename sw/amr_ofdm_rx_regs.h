@@ -237,6 +237,8 @@
 #define AMR_RX_EST_REJECT_IMAGE_MASK                 0x00000010u
 #define AMR_RX_EST_REJECT_IM_BETA_SHIFT              5u
 #define AMR_RX_EST_REJECT_IM_BETA_MASK               0x00000020u
+#define AMR_RX_EST_REJECT_BRANCH_SHIFT               6u
+#define AMR_RX_EST_REJECT_BRANCH_MASK                0x00000040u
 
 /* EST_C11 */
 #define AMR_RX_EST_C11_OFFSET                        0x0D0u

@@ -36,6 +36,7 @@ amr_iq_estimator           Top, pipeline flush, loop rate, result register
 amr_est_capture            Start and beat count, window, level of T1, flags
 amr_fft_core               Streaming 2,048-point transform (FFT unit)
 amr_est_bins               Normalization, bin store, T1 power, pair sequencer
+amr_est_edge               Band-edge powers and the branch test
 amr_est_ratio_lane         Per-tone ratio, square and Moose term, two of them
 amr_est_post               Sequence, shared arithmetic, sums, result
 amr_est_passes             Mean ratio, alpha and beta passes
@@ -224,6 +225,16 @@ n (spread_max + \|beta_0\|^2), which equals the mean of
 in either window sets ``flagged`` as well, because the bins of such a
 window are not meaningful.
 
+``amr_est_edge`` forms the branch test from the normalized tones of core
+lanes 2 and 5, which carry bins 512 to 767 and -768 to -513, so the edge
+region of either half passes one bin a cycle and needs no store. The
+position of each bin against the edge comes from the bit-reversed output
+cycle and m_c. Each bin power is (re^2 + im^2) / 2^9, truncated as for the
+T1 power sum, and the group sums take 27 bits. The sums are scaled and
+compared in two registered stages after the last T2 cycle, so the result
+is ready about 520 cycles before the post stage reads it, which the bound
+checker asserts.
+
 4. Formats
 ==========
 
@@ -364,7 +375,12 @@ est_acquire       Four pairs at a time: the acquisition and a tracked pair of a
                   step bias b r / 2,304 plus 0.0025 at an acquisition
 est_checks        Each of the im_beta, image, spread and offset checks alone,
                   and weak_tones on a channel of 16 equal paths 10 samples
-                  apart, rejected at weak_shift 0 and accepted at weak_shift 1
+                  apart, rejected at weak_shift 0 and accepted at weak_shift 1.
+                  A coarse offset 8 subcarriers off at -4.45, +4.45, -3.45 and
+                  +3.45 on both halves, and 72 correct coarse offsets (48 of
+                  them beyond 3.5 subcarriers), all at 10 dB SNR and 6 dB
+                  image rejection on one path. Only the branch bit is compared
+                  there
 est_noise         ``amr_est_noise`` alone. The testbench draws the bins of 539
                   candidate tones with T2 turned by the offset, splits them
                   between the two lanes in turn and drives the lanes' group

@@ -17,7 +17,9 @@ module amr_iq_estimator_checker
     input logic                                  core_bins_valid,
     input logic                                  core_bins_first,
     input logic                                  core_bins_last,
-    input logic        [LANES-1:0][FFT_LOG2-1:0] core_bins_k
+    input logic        [LANES-1:0][FFT_LOG2-1:0] core_bins_k,
+    input logic                                  post_valid,
+    input logic                                  edge_check_done
 );
 
   // ==========================================================================
@@ -74,6 +76,11 @@ module amr_iq_estimator_checker
       est_ctrl_result.noise_ratio[NOISE_RATIO_W-1:NOISE_RATIO_MANT_W] == '1 ||
       est_ctrl_result.noise_ratio == '0)
   else $error("amr_iq_estimator: noise ratio mantissa not normalized");
+
+  // The branch test reaches the post stage's reject bits before they are read
+  a_edge_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) post_valid |-> edge_check_done)
+  else $error("amr_iq_estimator: result formed before the branch test");
 
   a_single_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) est_ctrl_valid |=> !est_ctrl_valid)

@@ -11,7 +11,8 @@ module tb;
   localparam longint WATCHDOG = 200_000;
   localparam int COMB_PATHS = 16;
   localparam int COMB_SPACING = 10;
-  localparam int RANGE_PAIRS = 36;
+  localparam int RANGE_PAIRS = 24;
+  localparam int EDGE_PAIRS = 48;
   localparam int BRANCH_OFFSETS[4] = '{-4450, 4450, -3450, 3450};
 
   `include "amr_est_tb_harness.svh"
@@ -142,7 +143,28 @@ module tb;
           passed++;
         end
       end
-      $display("est_checks: branch test passed %0d of %0d correct estimates", passed, RANGE_PAIRS);
+      // The test runs only beyond 3.5 subcarriers, so most pairs go there
+      for (int n = 0; n < EDGE_PAIRS; n++) begin
+        int eps_x1000 = $urandom_range(4490, 3600);
+        if (n[0]) eps_x1000 = -eps_x1000;
+        s = make_case("branch edge", 60, 50, 10, 0);
+        s.c.eps_int = eps_x1000 / 1000;
+        s.c.eps_frac_x1000 = eps_x1000 % 1000;
+        s.c.coarse_error_x1000 = $urandom_range(100) - 50;
+        s.c.lower = n[1];
+        s.c.taps = 1;
+        s.c.window_enable = n[2];
+        s.build();
+        env.run_pair(s, o, 0, 0, 0);
+        if (o.result.reject.branch) begin
+          env.sb.fail($sformatf(
+                      "%s: correct coarse %.4f fails the branch test", s.c.describe(), s.coarse));
+        end else begin
+          passed++;
+        end
+      end
+      $display("est_checks: branch test passed %0d of %0d correct estimates", passed,
+               RANGE_PAIRS + EDGE_PAIRS);
     end
 
     // Default bounds accept again
