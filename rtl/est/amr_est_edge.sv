@@ -45,14 +45,18 @@ module amr_est_edge
   // one of them on the wrong side of the real edge.
   localparam logic signed [DIST_W-1:0] NEAR = DIST_W'(2);
   localparam logic signed [DIST_W-1:0] FAR = DIST_W'(6);
+  localparam logic signed [DIST_W-1:0] DEEP_NEAR = DIST_W'(10);
+  localparam logic signed [DIST_W-1:0] DEEP_FAR = DIST_W'(14);
 
   // A group counts as populated when it holds more than 10/539 x 1/3.56 of
   // the T1 power of the 539 candidate tones, -5.5 dB from the mean power of
   // ten populated bins, so its sum over T1 and T2 is scaled by 192. A faded
-  // inner group still passes when it holds eight times the outer group.
+  // inner group still passes when it holds a quarter of the deep group, 10
+  // to 14 bins inside the edge, which is populated on either branch and
+  // fades with it on a short channel.
   localparam int unsigned SCALE_HIGH = 7;
   localparam int unsigned SCALE_LOW = 6;
-  localparam int unsigned CONTRAST_SHIFT = 3;
+  localparam int unsigned CONTRAST_SHIFT = 2;
 
   // Only a coarse offset beyond 3.5 subcarriers can lie a branch off an
   // offset inside the acquisition range, and its branch error can go one
@@ -89,6 +93,7 @@ module amr_est_edge
   logic                last_e1;
   logic                inner_e1;
   logic                outer_e1;
+  logic                deep_e1;
   logic [SQUARE_W-1:0] square_re_e1;
   logic [SQUARE_W-1:0] square_im_e1;
 
@@ -109,6 +114,7 @@ module amr_est_edge
     if (bins_edge_valid) begin
       inner_e1     <= distance >= -FAR && distance <= -NEAR;
       outer_e1     <= distance >= NEAR && distance <= FAR;
+      deep_e1      <= distance >= -DEEP_FAR && distance <= -DEEP_NEAR;
       square_re_e1 <= SQUARE_W'(tone.re * tone.re);
       square_im_e1 <= SQUARE_W'(tone.im * tone.im);
     end
@@ -122,6 +128,7 @@ module amr_est_edge
   logic                    last_e2;
   logic                    inner_e2;
   logic                    outer_e2;
+  logic                    deep_e2;
   logic [TONE_POWER_W-1:0] power_e2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -141,6 +148,7 @@ module amr_est_edge
     if (valid_e1) begin
       inner_e2 <= inner_e1;
       outer_e2 <= outer_e1;
+      deep_e2  <= deep_e1;
       power_e2 <= TONE_POWER_W'(({1'b0, square_re_e1} + {1'b0, square_im_e1}) >> POWER_SHIFT);
     end
   end
@@ -151,20 +159,24 @@ module amr_est_edge
 
   logic [GROUP_W-1:0] inner_sum_q;
   logic [GROUP_W-1:0] outer_sum_q;
+  logic [GROUP_W-1:0] deep_sum_q;
   logic               summed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inner_sum_q <= '0;
       outer_sum_q <= '0;
+      deep_sum_q  <= '0;
       summed_q    <= 1'b0;
     end else if (flush) begin
       inner_sum_q <= '0;
       outer_sum_q <= '0;
+      deep_sum_q  <= '0;
       summed_q    <= 1'b0;
     end else begin
       if (valid_e2 && inner_e2) inner_sum_q <= inner_sum_q + GROUP_W'(power_e2);
       if (valid_e2 && outer_e2) outer_sum_q <= outer_sum_q + GROUP_W'(power_e2);
+      if (valid_e2 && deep_e2) deep_sum_q <= deep_sum_q + GROUP_W'(power_e2);
       summed_q <= valid_e2 && last_e2;
     end
   end
@@ -192,7 +204,7 @@ module amr_est_edge
     if (summed_q) begin
       inner_scaled_q <= (SCALED_W'(inner_sum_q) << SCALE_HIGH) + (SCALED_W'(inner_sum_q) << SCALE_LOW);
       outer_scaled_q <= (SCALED_W'(outer_sum_q) << SCALE_HIGH) + (SCALED_W'(outer_sum_q) << SCALE_LOW);
-      contrast_q <= SCALED_W'(inner_sum_q) >= (SCALED_W'(outer_sum_q) << CONTRAST_SHIFT);
+      contrast_q <= (SCALED_W'(inner_sum_q) << CONTRAST_SHIFT) >= SCALED_W'(deep_sum_q);
     end
   end
 

@@ -100,15 +100,15 @@ module tb;
 
     // Coarse offset a whole branch off. The detector's format holds only
     // the error toward the far side of zero, so that one is taken on both
-    // halves at each offset, at 10 dB SNR and 6 dB image rejection. The
-    // other checks cannot see it, so only the branch bit is compared.
+    // halves at each offset, at 10 and 35 dB SNR and 6 dB image rejection.
+    // The other checks cannot see it, so only the branch bit is compared.
     env.thr = new();
     foreach (BRANCH_OFFSETS[i]) begin
-      for (int half = 0; half < 2; half++) begin
-        s = make_case("branch", 60, 50, 10, BRANCH_OFFSETS[i] > 0 ? -8000 : 8000);
+      for (int draw = 0; draw < 4; draw++) begin
+        s = make_case("branch", 60, 50, draw[1] ? 35 : 10, BRANCH_OFFSETS[i] > 0 ? -8000 : 8000);
         s.c.eps_int = BRANCH_OFFSETS[i] / 1000;
         s.c.eps_frac_x1000 = BRANCH_OFFSETS[i] % 1000;
-        s.c.lower = half[0];
+        s.c.lower = draw[0];
         s.c.taps = 1;
         s.c.window_enable = i[0];
         s.build();
