@@ -1590,12 +1590,14 @@ powers \|R(b)\|^2 of each group summed over T1 and T2, and P is the T1
 power summed over the 539 candidate bins of the populated half, as for the
 weak-tone test. A group fails as follows:
 
-* the inner group when 192 G_in < P and G_in < 8 G_out;
+* the inner group when 192 G_in < P and 4 G_in < G_deep;
 * the outer group when 192 G_out > P.
 
 192 G > P puts the mean bin power of a group above 539 / 1,920 (-5.5 dB)
-of the mean candidate bin. The factor of 8 keeps an inner group that a
-channel notch has faded, as long as it stands 9 dB clear of the outer one.
+of the mean candidate bin. G_deep is the same sum over the five bins 10 to
+14 bins inside the edge, which are populated on either branch. It keeps an
+inner group that a channel notch has faded, as long as the group holds a
+quarter of the power deeper in the band.
 
 Only an eps_c beyond 3.5 subcarriers can lie a branch off an offset inside
 the acquisition range, and then on one side only. Above +3.5 the true edge
@@ -1608,15 +1610,16 @@ never fails with \|eps_c\| <= 3.5. A coarse offset 8 subcarriers off on
 the other side would lie beyond the 12-bit format.
 
 On a single path at 10 dB SNR and 6 dB image rejection the check rejected
-all 80 branch errors of ``est_checks`` on seeds 1 to 10 (offsets -4.45,
-+4.45, -3.45 and +3.45, both halves) and none of its 720 correct estimates
+all 160 branch errors of ``est_checks`` on seeds 1 to 10 (offsets -4.45,
++4.45, -3.45 and +3.45, both halves, also at 35 dB SNR) and none of its
+720 correct estimates
 across the range, 480 of them beyond 3.5 subcarriers where the check runs
 (``make sim-one TEST=est_checks SEED=n``). A correct estimate fails only
 when noise and leakage lift the outer group to -5.5 dB, or when a channel
-notch takes the inner group below -5.5 dB and within 9 dB of the outer
+notch takes the inner group below -5.5 dB and below a quarter of the deep
 group. A branch error passes only when a notch takes the true edge group
-below -5.5 dB, or when noise lifts an empty inner group to -5.5 dB or to
-8 times the outer group.
+below -5.5 dB, or when noise lifts an empty inner group to -5.5 dB or to a
+quarter of the deep group.
 
 The result is ready within 1,000 cycles of the cycle that holds the last T2
 sample. That sample reaches the estimator 15 cycles after the block's input

@@ -377,9 +377,10 @@ est_checks        Each of the im_beta, image, spread and offset checks alone,
                   and weak_tones on a channel of 16 equal paths 10 samples
                   apart, rejected at weak_shift 0 and accepted at weak_shift 1.
                   A coarse offset 8 subcarriers off at -4.45, +4.45, -3.45 and
-                  +3.45 on both halves, and 72 correct coarse offsets (48 of
-                  them beyond 3.5 subcarriers), all at 10 dB SNR and 6 dB
-                  image rejection on one path. Only the branch bit is compared
+                  +3.45 on both halves at 10 and 35 dB SNR, and 72 correct
+                  coarse offsets (48 of
+                  them beyond 3.5 subcarriers) at 10 dB SNR, all at 6 dB image
+                  rejection on one path. Only the branch bit is compared
                   there
 est_noise         ``amr_est_noise`` alone. The testbench draws the bins of 539
                   candidate tones with T2 turned by the offset, splits them
