@@ -94,13 +94,14 @@ module amr_slot_timing_checker
       axis_user_t user;
       user = m_axis_tuser;
       if (user.first || open_packet == null) begin
-        open_packet            = new();
-        open_packet.cycle      = cycle;
-        open_packet.sf_seq     = user.sf_seq;
-        open_packet.data_index = user.data_index;
-        open_packet.modulation = user.modulation;
-        open_packet.sym_erased = user.sym_erased;
-        open_packet.truncated  = 1'b0;
+        open_packet              = new();
+        open_packet.cycle        = cycle;
+        open_packet.sf_seq       = user.sf_seq;
+        open_packet.data_index   = user.data_index;
+        open_packet.modulation   = user.modulation;
+        open_packet.sym_erased   = user.sym_erased;
+        open_packet.est_rejected = user.est_rejected;
+        open_packet.truncated    = 1'b0;
       end
       open_packet.truncated |= user.truncated;
       for (int i = 0; i < LLRS_PER_BEAT; i++) begin

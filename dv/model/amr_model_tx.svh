@@ -95,8 +95,7 @@ class amr_model_tx;
 
     // Sync
     s = new(KIND_SYNC);
-    for (int j = 1; j <= N_SYNC_TONE; j++)
-    s.set_tone(8 * j, c_make(amr_model_seq::bpsk(amr_model_seq::sync_bit[j-1]), 0.0));
+    set_sync(s);
     sf.sym.push_back(s);
 
     // Preamble pair
@@ -143,6 +142,15 @@ class amr_model_tx;
     if (sf.cut_after >= 0)
       while (sf.sym[$].kind != KIND_DATA || sf.sym[$].data_index >= sf.cut_after)
       void'(sf.sym.pop_back());
+  endfunction
+
+  // Sync tones, moved by shift bins for a far end whose sync and pair
+  // disagree. A move of 8 keeps the sync periodic in its segments and puts
+  // the coarse offset one whole branch away from the pair's.
+  static function void set_sync(amr_model_symbol s, int shift = 0);
+    foreach (s.freq[i]) s.freq[i] = c_make(0.0, 0.0);
+    for (int j = 1; j <= N_SYNC_TONE; j++)
+    s.set_tone(8 * j + shift, c_make(amr_model_seq::bpsk(amr_model_seq::sync_bit[j-1]), 0.0));
   endfunction
 
   static function amr_model_symbol pair(bit midamble, bit lower);

@@ -339,6 +339,7 @@ class amr_tb_llr_packet;
   int     data_index;
   int     modulation;
   bit     sym_erased;
+  bit     est_rejected;
   bit     truncated;
   int     llr        [$];
 endclass
@@ -976,8 +977,9 @@ class amr_tb_scenario_checks;
   endfunction
   // One 1024-QAM superframe of 1,024 data symbols at a sample-clock
   // offset, with every impairment on. Drift alone erases nothing, and the
-  // soft bits stay calibrated.
-  static task full_superframe_drift(amr_tb_env env, real ppm);
+  // soft bits stay calibrated. With confident_check set, no soft bit may
+  // carry a confident sign against the bit sent.
+  static task full_superframe_drift(amr_tb_env env, real ppm, bit confident_check = 0);
     amr_tb_scenario     sc = new(env.seed);
     amr_tb_timing_check tc;
     amr_tb_evm_group    after_midamble;
@@ -1013,8 +1015,43 @@ class amr_tb_scenario_checks;
     expect_count(env, SCN_EVENT_CH_REFRESH_SKIPPED, "CH_REFRESH_SKIPPED", 0, 0);
     tc = timing(env);
     pilot_evm(env);
-    void'(llr_calibration(env));
+    void'(llr_calibration(env, .confident_check(confident_check)));
   endtask
+
+  // Six superframes of 64 data symbols under 450 Hz of phase noise at
+  // 40 dB, 1024-QAM and 256-QAM in turn. Each data symbol carries its own
+  // intercarrier interference, which the per-symbol noise factor must bring
+  // into its soft bits.
+  static task pn_calib(amr_tb_env env, bit confident_check = 0);
+    localparam int SUPERFRAMES = 6;
+    amr_tb_scenario sc = new(env.seed);
+
+    sc.n_data = 64;
+    if (!sc.imp.randomize() with {
+          snr_db == 40;
+          pn_linewidth_hz == 450;
+          irr_decidb inside {[60 : 244]};
+          eps_milli % 1000 inside {[-450 : -50], [50 : 450]};
+          n_echo inside {[2 : 3]};
+          dc_re inside {[-40 : -15], [15 : 40]};
+          dc_im inside {[-40 : -15], [15 : 40]};
+        })
+      $fatal(1, "impairment constraints failed");
+    sc.imp.apply(sc.channel);
+    for (int i = 0; i < SUPERFRAMES; i++) void'(sc.add_sf(i % 2 ? MOD_QAM256 : MOD_QAM1024));
+    sc.build();
+
+    start_without_holdover(env, sc);
+    for (int i = 0; i < SUPERFRAMES; i++)
+      void'(env.evm.add_group($sformatf("superframe %0d", i), i, i, 0.5));
+    amr_tb_timing_log::keep_packets = 1;
+    env.play();
+    env.drain();
+
+    expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
+    void'(llr_calibration(env, .confident_check(confident_check)));
+  endtask
+
   // Back-to-back superframes at a sample-clock offset with one echo; drift
   // alone erases nothing and takes no slip
   static task back_to_back_drift(amr_tb_env env, real ppm, int n_data, int superframes, mod_e mod);
@@ -1105,8 +1142,9 @@ class amr_tb_scenario_checks;
   // after it. Within 200 samples of an edge, early in the window the header
   // passes with a channel taken mostly after the slip, and late in it the
   // header shows the slip. What leaves unerased must not contradict the
-  // bits sent more often than its soft bits admit.
-  static task slip_in_ce(amr_tb_env env, bit near_edge);
+  // bits sent more often than its soft bits admit, and with confident_check
+  // set none of it may carry a confident sign against the bit sent.
+  static task slip_in_ce(amr_tb_env env, bit near_edge, bit confident_check = 0);
     amr_tb_scenario      sc = new(env.seed);
     amr_model_superframe slipped;
     int                  offset;
@@ -1123,7 +1161,7 @@ class amr_tb_scenario_checks;
       ));
     else offset = N_CP + 824 + int'(sc.rng.range(0, 400));
     dir = sc.rng.range(0, 1) ? 1 : -1;
-    slip_in_ce_at(env, sc, slipped, offset, dir);
+    slip_in_ce_at(env, sc, slipped, offset, dir, confident_check);
   endtask
 
   // Four superframes of 40 data symbols at one SNR and modulation. Returns
@@ -1135,7 +1173,8 @@ class amr_tb_scenario_checks;
   // (-1) on the even one.
   // A caller that repeats another simulator's draw passes its scenario,
   // with the impairments drawn, and that run's seed.
-  static task slip_in_ce_sweep(amr_tb_env env, amr_tb_scenario drawn = null, int seed = 0);
+  static task slip_in_ce_sweep(amr_tb_env env, amr_tb_scenario drawn = null, int seed = 0,
+                               bit confident_check = 0);
     int                  sweep;
     int                  step;
     int                  place;
@@ -1152,7 +1191,7 @@ class amr_tb_scenario_checks;
     slipped = slip_in_ce_stream(sc, (sweep == 2) ? 30 : 40,
                                 (sweep == 1) ? MOD_QAM1024 : MOD_QAM256, drawn != null);
     $display("test: sweep %0d, slip of %0d at sample %0d of the CE window", sweep, dir, place);
-    slip_in_ce_at(env, sc, slipped, N_CP - 16 + place, dir);
+    slip_in_ce_at(env, sc, slipped, N_CP - 16 + place, dir, confident_check);
   endtask
 
   static function amr_model_superframe slip_in_ce_stream(amr_tb_scenario sc, int snr, mod_e mod,
@@ -1177,7 +1216,7 @@ class amr_tb_scenario_checks;
 
   // Slip of dir at sample offset of the slipped superframe's CE slot
   static task slip_in_ce_at(amr_tb_env env, amr_tb_scenario sc, amr_model_superframe slipped,
-                            int offset, int dir);
+                            int offset, int dir, bit confident_check = 0);
     sc.channel.slip_at  = slipped.sym[2].start + offset;
     sc.channel.slip_dir = dir;
     sc.build();
@@ -1201,8 +1240,51 @@ class amr_tb_scenario_checks;
     env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
     play_counting_losses(env, 0);
     env.drain();
-    void'(llr_calibration(env));
+    void'(llr_calibration(env, .confident_check(confident_check)));
     slipped_calibration(env, 1);
+  endtask
+
+  // One-sample slip in the prefix of the header slot of superframe 1 of
+  // four 256-QAM superframes at 38 dB, so the CE window holds the old
+  // timing and the header window the new. The header's tones can be turned
+  // back by the moved timing and its CRC protects it, so the slip must not
+  // cost the whole superframe, only the data symbols before the window
+  // moves.
+  static task slip_in_header(amr_tb_env env, bit confident_check = 0);
+    localparam int LOSS_ALLOWED = 10;
+    amr_tb_scenario      sc = new(env.seed);
+    amr_model_superframe sf                 [4];
+    int unsigned         failed_headers;
+    int unsigned         dropped;
+
+    sc.n_data = 100;
+    sc.draw_impairments(38);
+    sf[0] = sc.add_sf(MOD_QAM256);
+    sf[1] = sc.add_sf(MOD_QAM256, EXPECT_ANY);
+    sf[2] = sc.add_sf(MOD_QAM256);
+    sf[3] = sc.add_sf(MOD_QAM256);
+    sc.channel.slip_at = sf[1].sym[3].start + 100;
+    sc.channel.slip_dir = sc.rng.range(0, 1) ? 1 : -1;
+    sc.rx_cfg.slip_guard = 2;
+    sc.build();
+    $display("test: slip of %0d in the header slot", sc.channel.slip_dir);
+
+    amr_tb_timing_log::keep_packets = 1;
+    env.exact_drops = 0;
+    start_without_holdover(env, sc);
+    play_counting_losses(env, 0);
+    env.drain();
+
+    count(env, EVENT_HDR_FAIL, failed_headers);
+    count(env, EVENT_SYM_DROPPED, dropped);
+    $display("failed headers %0d, dropped symbols %0d", failed_headers, dropped);
+    if (failed_headers != 0 || dropped > LOSS_ALLOWED)
+      env.sb.fail($sformatf(
+                  "a slip before the header window cost %0d failed headers and %0d dropped symbols",
+                  failed_headers,
+                  dropped
+                  ));
+    void'(llr_calibration(env, .confident_check(confident_check)));
   endtask
 
   // The model's figures of a header that may show a slip
@@ -1496,6 +1578,66 @@ class amr_tb_scenario_checks;
                   "timing: net window moves %0d for a true shift of %.2f samples",
                   tc.moves_up - tc.moves_down,
                   tc.true_shift()
+                  ));
+  endtask
+
+  // Four 64-QAM superframes, of which the first and the third carry a sync
+  // moved by eight subcarriers against their pairs, so the detector takes
+  // the coarse offset a whole branch off. The true offset lies within half
+  // a subcarrier of the edge that the move crosses. Both estimates are
+  // rejected. The first acquisition returns to search, and the intact
+  // superframe after it is acquired. The third keeps the set of the second
+  // and leaves whole with est_rejected set on every symbol, which the
+  // scoreboard compares with the model.
+  static task branch_off(amr_tb_env env);
+    amr_tb_scenario      sc = new(env.seed);
+    amr_model_superframe sf                 [4];
+    int                  dir;
+    int unsigned         rejected;
+    int                  flagged = 0;
+
+    dir = sc.rng.range(0, 1) ? 1 : -1;
+    sc.n_data = 12;
+    if (!sc.imp.randomize() with {
+          snr_db == 35;
+          n_echo <= 1;
+          (dir > 0) -> eps_milli inside {[-4450 : -3550]};
+          (dir < 0) -> eps_milli inside {[3550 : 4450]};
+        })
+      $fatal(1, "impairment constraints failed");
+    sc.imp.apply(sc.channel);
+    foreach (sf[i]) sf[i] = sc.add_sf(MOD_QAM64);
+    amr_model_tx::set_sync(sf[0].sym[0], 8 * dir);
+    amr_model_tx::set_sync(sf[2].sym[0], 8 * dir);
+    sc.build();
+    $display("test: sync moved by %0d bins, offset %.3f", 8 * dir, sc.channel.eps);
+
+    // The first superframe delivers nothing, so the first packet seen
+    // belongs to the second
+    amr_tb_timing_log::keep_packets = 1;
+    start_without_holdover(env, sc);
+    env.sb.first_seq_zero = 0;
+    foreach (sc.rx.result[i]) begin
+      amr_model_sf_result r = sc.rx.result[i];
+      foreach (r.est[j])
+        $display("model superframe %0d estimate %0d: eps_c %.3f, eps_hat %.3f, rejected%s", i, j,
+                 r.est[j].eps_c, r.est[j].eps_hat, r.est[j].rejected ? r.est[j].reason : " no");
+      if ((i == 0 || i == 2) && (r.est.size() == 0 || !r.est[0].rejected))
+        env.sb.fail($sformatf(
+                    "superframe %0d: the model accepts an estimate on the wrong branch", i));
+    end
+    env.play();
+    env.drain();
+
+    expect_count(env, EVENT_EST_REJECTED, "EST_REJECTED", 2, 2);
+    no_untagged_errors(env);
+    foreach (amr_tb_timing_log::packets[i]) flagged += amr_tb_timing_log::packets[i].est_rejected;
+    $display("packets with est_rejected %0d", flagged);
+    if (flagged != sc.n_data)
+      env.sb.fail($sformatf(
+                  "%0d packets carry est_rejected, the %0d of the superframe taken on the wrong branch expected",
+                  flagged,
+                  sc.n_data
                   ));
   endtask
 
