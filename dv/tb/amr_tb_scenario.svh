@@ -804,8 +804,8 @@ class amr_tb_scenario_checks;
 
   static function real llr_calibration(amr_tb_env env, real limit = 2.0, int allowance = 20,
                                        bit confident_check = 0);
-    real predicted[int], ratio, worst = 0.0;
-    int wrong[int], confident[int], count_[int], seq_sf[int];
+    real predicted[int], magnitude[int], ratio, worst = 0.0;
+    int wrong[int], confident[int], count_[int], seq_sf[int], nonzero[int];
     int first_seq = -1;
     foreach (amr_tb_timing_log::packets[i]) begin
       amr_tb_llr_packet p = amr_tb_timing_log::packets[i];
@@ -820,6 +820,8 @@ class amr_tb_scenario_checks;
       if (sym == null) continue;
       if (!count_.exists(sf)) begin
         predicted[sf] = 0.0;
+        magnitude[sf] = 0.0;
+        nonzero[sf] = 0;
         wrong[sf] = 0;
         confident[sf] = 0;
         count_[sf] = 0;
@@ -831,6 +833,8 @@ class amr_tb_scenario_checks;
         v = p.llr[j];
         if (v == amr_tb_llr_packet::ERASED || v == 0) continue;
         predicted[sf] += wrong_sign_odds(v);
+        magnitude[sf] += (v < 0) ? -v : v;
+        nonzero[sf]++;
         if (sym.bits[j] == 0 && v < 0 || sym.bits[j] == 1 && v > 0) begin
           wrong[sf]++;
           if (v >= CONFIDENT_LLR || v <= -CONFIDENT_LLR) confident[sf]++;
@@ -843,9 +847,9 @@ class amr_tb_scenario_checks;
       ratio = (wrong[sf] + 1.0) / (predicted[sf] + 1.0);
       if (ratio > worst) worst = ratio;
       $display(
-          "LLR calibration, superframe %0d (%s): %0d packets, %0d signs against the bits sent, %.1f predicted by the magnitudes, ratio %.2f, %0d wrong with |LLR| >= %0d",
+          "LLR calibration, superframe %0d (%s): %0d packets, %0d signs against the bits sent, %.1f predicted by the magnitudes, ratio %.2f, %0d wrong with |LLR| >= %0d, mean |LLR| %.3f",
           sf, mod.name(), count_[sf], wrong[sf], predicted[sf], ratio,
-          confident[sf], CONFIDENT_LLR);
+          confident[sf], CONFIDENT_LLR, nonzero[sf] ? magnitude[sf] / nonzero[sf] : 0.0);
       if (wrong[sf] > limit * predicted[sf] + allowance)
         env.sb.fail($sformatf(
                     "superframe %0d: %0d LLR signs against the bits sent where the magnitudes predict %.1f",
