@@ -934,7 +934,7 @@ class amr_model_rx;
     cplx_r r1[], r2[];
     int  used_bins[$];
     real p1       [$];
-    real mean_p = 0.0, thr;
+    real mean_p = 0.0, thr, p_sum;
     cplx_r rho_sum = c_make(0.0, 0.0), moose = c_make(0.0, 0.0), rho[$];
     longint w1 = (first < 0) ? win_start(s, 0) : first;
     int     mc = round_int(eps_c);
@@ -952,6 +952,7 @@ class amr_model_rx;
       p1.push_back(c_abs2(r1[bin_of(b)]));
       mean_p += p1[$];
     end
+    p_sum = mean_p;
     mean_p /= used_bins.size();
     thr = mean_p / real'(1 << cfg.weak_shift);
 
@@ -1027,8 +1028,33 @@ class amr_model_rx;
     if (r_abs(eps_c - e.eps_hat) > cfg.offset_max) e.reason = {e.reason, " offset"};
     if (flagged_in(w1, 2 * N_FFT, 0)) e.reason = {e.reason, " flagged"};
     if (e.used < cfg.min_tones) e.reason = {e.reason, " weak_tones"};
+    if (branch_off(s.lower_half, eps_c, mc, r1, r2, p_sum)) e.reason = {e.reason, " branch"};
     e.rejected = (e.reason != "");
     return e;
+  endfunction
+
+  // A coarse offset beyond 3.5 subcarriers may lie a whole branch off, and
+  // the outer edge of the populated half then lies 8 bins from where eps_c
+  // puts it. Above +3.5 an upper-half pair's true edge lies nearer to DC,
+  // which empties the group just inside the expected edge, and below -3.5
+  // it lies further out, which fills the group just outside. A lower-half
+  // pair swaps the two. Each group holds the bins 2 to 6 from the edge, over
+  // T1 and T2, against the T1 power p_sum of the candidate bins.
+  static function bit branch_off(bit lower_half, real eps_c, int mc, ref cplx_r r1[],
+                                 ref cplx_r r2[], input real p_sum);
+    int  edge = (lower_half ? -K_MAX : K_MAX) + mc;
+    int  inward = lower_half ? 1 : -1;
+    real g_in = 0.0, g_out = 0.0;
+    bit  test_inner, test_outer;
+    for (int d = 2; d <= 6; d++) begin
+      g_in  += c_abs2(r1[bin_of(edge + inward * d)]) + c_abs2(r2[bin_of(edge + inward * d)]);
+      g_out += c_abs2(r1[bin_of(edge - inward * d)]) + c_abs2(r2[bin_of(edge - inward * d)]);
+    end
+    test_inner = lower_half ? eps_c < -3.5 : eps_c > 3.5;
+    test_outer = lower_half ? eps_c > 3.5 : eps_c < -3.5;
+    if (test_inner) return 192.0 * g_in < p_sum && g_in < 8.0 * g_out;
+    if (test_outer) return 192.0 * g_out > p_sum;
+    return 0;
   endfunction
 
   // Image left after correcting with an estimate, in dB below the signal
