@@ -28,6 +28,7 @@ rtl/back/amr_channel_est.sv
 rtl/back/amr_eq_tone.sv
 rtl/back/amr_eq_ramp.sv
 rtl/back/amr_eq_fine.sv
+rtl/back/amr_eq_evm_sum.sv
 rtl/back/amr_eq_pilot.sv
 rtl/back/amr_eq_slip_cpe.sv
 rtl/back/amr_eq_track.sv
@@ -39,4 +40,5 @@ dv/checkers/amr_ch_refresh_checker.sv
 dv/checkers/amr_channel_est_checker.sv
 dv/checkers/amr_equalizer_checker.sv
 dv/checkers/amr_eq_factor_checker.sv
+dv/checkers/amr_eq_evm_sum_checker.sv
 dv/tests/ch_eq/tb.sv
