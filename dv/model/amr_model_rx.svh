@@ -1042,13 +1042,15 @@ class amr_model_rx;
   // T1 and T2, against the T1 power p_sum of the candidate bins.
   static function bit branch_off(bit lower_half, real eps_c, int mc, ref cplx_r r1[],
                                  ref cplx_r r2[], input real p_sum);
-    int  edge = (lower_half ? -K_MAX : K_MAX) + mc;
+    int  edge_bin = (lower_half ? -K_MAX : K_MAX) + mc;
     int  inward = lower_half ? 1 : -1;
     real g_in = 0.0, g_out = 0.0;
     bit  test_inner, test_outer;
     for (int d = 2; d <= 6; d++) begin
-      g_in  += c_abs2(r1[bin_of(edge + inward * d)]) + c_abs2(r2[bin_of(edge + inward * d)]);
-      g_out += c_abs2(r1[bin_of(edge - inward * d)]) + c_abs2(r2[bin_of(edge - inward * d)]);
+      int inner = bin_of(edge_bin + inward * d);
+      int outer = bin_of(edge_bin - inward * d);
+      g_in  += c_abs2(r1[inner]) + c_abs2(r2[inner]);
+      g_out += c_abs2(r1[outer]) + c_abs2(r2[outer]);
     end
     test_inner = lower_half ? eps_c < -3.5 : eps_c > 3.5;
     test_outer = lower_half ? eps_c > 3.5 : eps_c < -3.5;
