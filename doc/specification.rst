@@ -1040,7 +1040,29 @@ v(p) \|H_p\|^2 / (\|H_p\|^2 + sigma_n^2)^2 over the same pilots (section
 4.4). Both sums are taken before any rounding to the EVM format, and E,
 E_p and the quotient carry at least 8 significant bits, because at 40 dB
 SNR the predicted EVM is only a few LSBs of that format. The quotient may
-be rounded up, never down. The pilots of a symbol leave the FFT before its
+be rounded up, never down. The limits are given in the next table, each
+against the exact value over the same pilots as the equalizer holds them,
+with a pilot of unit power as 1.
+
+=============  ================================================================
+Quantity       Limit
+=============  ================================================================
+E              Not below the exact sum, and at most 2^-19 above it
+E_p            At most 0.4 % of the exact sum below it and 0.03 % above it,
+               with each pilot's term limited to 64
+1 / f          E_p / E of the two sums above, rounded down by at most 2^-6
+               of it, or 1 where E / E_p is below 1
+Slope          Within 1 of the angle of the exact neighbour sum, in 2^-16
+               turns
+=============  ================================================================
+
+The share of 1 / f comes from the quotient, rounded up to 8 significant
+bits, and its inverse, rounded down to 8 significant bits. At 40 dB SNR,
+where E is about 4e-3 over 56 pilots, the limit of E is 4.8e-4 of it. A
+slip is decided as the exact angle decides it wherever that angle lies
+more than 1 from the bound.
+
+The pilots of a symbol leave the FFT before its
 data tones (section 4.3), so the factor applies to the symbol that
 measured it. The floor of 1 keeps the soft bits from growing more
 confident than the figures of section 5.7 allow, at the cost of about
@@ -1547,13 +1569,21 @@ from rounding the operands of the transform's twiddle multipliers to 16
 bits, about 10 % from the normalization of the bins, and the rest from the
 other roundings of the window and the transform.
 
+With noise on, the rounding errors also meet the noise in P - 2 S. For a
+floor F the design's q then scatters about the model's q plus F with a
+standard deviation of about (2 q F / 539)^(1/2), which is 2.7 x 10^-7 or
+0.5 % of q at 40 dB SNR. Over the 120 preamble pairs of top_dc_sweep,
+seeds 1 to 10 at 40 dB, the design's q less the model's had a mean of
+3.3 x 10^-7 and a standard deviation of 2.9 x 10^-7, and 43 pairs lay
+more than 2^-7 of q apart.
+
 A q of 0 gives sigma_n^2 = 0. Without smoothing v(k) is then 0 and every
 LLR saturates, whatever the noise factor (section 5.8). With smoothing
 v(k) = D (section 5.7), and the LLRs of tones with a nonzero D stay
 finite. The estimator works on uncorrected samples, so the image of the
-noise on the empty mirror tones adds to it, which raises q by 1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB
-image rejection). This keeps the soft bits slightly pessimistic, never
-confident.
+noise on the empty mirror tones adds to it, which raises q by
+1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB image rejection). This keeps
+the soft bits slightly pessimistic, never confident.
 
 6.4 Corrector coefficients
 --------------------------
@@ -1583,11 +1613,56 @@ spread             the spread exceeds spread_max
 offset             \|eps_c - eps_hat\| exceeds offset_max
 flagged            a capture window held a flagged sample
 weak_tones         fewer than 64 tones were used
+branch             the band edge of the pair does not lie where eps_c
+                   puts it (below)
 =================  ====================================================
 
 The bounds im_beta_max, image_max and spread_max are unsigned fractions
 with 16 fractional bits, and offset_max is in subcarriers with 12 fractional
 bits. An FFT overflow in either capture counts as a flagged window.
+
+The detector's lag-256 phase is exact only modulo 8 subcarriers, so eps_c
+can lie a whole branch (8 subcarriers) off the true offset. The offset check
+cannot see such an error, because m is taken from eps_c (section 6.3), and
+the bins 12 to 550 read for the estimate are populated either way. The
+branch check looks instead at the outer edge of the populated half, at
+tone 560 + m_c for an upper-half pair and -560 + m_c for a lower-half pair.
+Its inner group holds the five bins 2 to 6 bins inside that edge and its
+outer group the five bins 2 to 6 bins outside it. G_in and G_out are the
+powers \|R(b)\|^2 of each group summed over T1 and T2, and P is the T1
+power summed over the 539 candidate bins of the populated half, as for the
+weak-tone test. A group fails as follows:
+
+* the inner group when 192 G_in < P and 4 G_in < G_deep;
+* the outer group when 192 G_out > P.
+
+192 G > P puts the mean bin power of a group above 539 / 1,920 (-5.5 dB)
+of the mean candidate bin. G_deep is the same sum over the five bins 10 to
+14 bins inside the edge, which are populated on either branch. It keeps an
+inner group that a channel notch has faded, as long as the group holds a
+quarter of the power deeper in the band.
+
+Only an eps_c beyond 3.5 subcarriers can lie a branch off an offset inside
+the acquisition range, and then on one side only. Above +3.5 the true edge
+of an upper-half pair lies 8 bins nearer to DC, which empties the inner
+group, and below -3.5 it lies 8 bins further out, which fills the outer
+group. The check therefore tests the inner group when eps_c > 3.5 and the
+outer group when eps_c < -3.5 on an upper-half pair, the outer group when
+eps_c > 3.5 and the inner group when eps_c < -3.5 on a lower-half pair, and
+never fails with \|eps_c\| <= 3.5. A coarse offset 8 subcarriers off on
+the other side would lie beyond the 12-bit format.
+
+On a single path at 10 dB SNR and 6 dB image rejection the check rejected
+all 160 branch errors of ``est_checks`` on seeds 1 to 10 (offsets -4.45,
++4.45, -3.45 and +3.45, both halves, also at 35 dB SNR) and none of its
+720 correct estimates
+across the range, 480 of them beyond 3.5 subcarriers where the check runs
+(``make sim-one TEST=est_checks SEED=n``). A correct estimate fails only
+when noise and leakage lift the outer group to -5.5 dB, or when a channel
+notch takes the inner group below -5.5 dB and below a quarter of the deep
+group. A branch error passes only when a notch takes the true edge group
+below -5.5 dB, or when noise lifts an empty inner group to -5.5 dB or to a
+quarter of the deep group.
 
 The result is ready within 1,000 cycles of the cycle that holds the last T2
 sample. That sample reaches the estimator 15 cycles after the block's input

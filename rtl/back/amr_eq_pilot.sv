@@ -418,11 +418,13 @@ module amr_eq_pilot
       slope_im_q  <= '0;
     end else begin
       vec_valid_q <= sums_done_q;
+      // The slope keeps one input bit more than the phase, so that its
+      // angle stays within one unit of the exact one at the slip bound.
       if (sums_done_q) begin
         logic [SHIFT_W-1:0] cpe_shift;
         logic [SHIFT_W-1:0] slope_shift;
         cpe_shift   = SHIFT_W'(scale_shift(32'(sum_s_re_q), 32'(sum_s_im_q), VEC_W - 3));
-        slope_shift = SHIFT_W'(scale_shift(32'(sum_step_re_q), 32'(sum_step_im_q), VEC_W - 3));
+        slope_shift = SHIFT_W'(scale_shift(32'(sum_step_re_q), 32'(sum_step_im_q), VEC_W - 2));
         cpe_re_q   <= VEC_W'(sum_s_re_q >>> cpe_shift);
         cpe_im_q   <= VEC_W'(sum_s_im_q >>> cpe_shift);
         slope_re_q <= VEC_W'(sum_step_re_q >>> slope_shift);
@@ -484,7 +486,7 @@ module amr_eq_pilot
   // The magnitude of the phase vectoring has only its 15 input bits, and
   // sum |z|^2 + n - 2 |S| nearly cancels at high SNR, so the error sum is
   // taken from the uncut sums. It is ready one cycle before the phase.
-  logic                    error_unused_valid;
+  logic                    error_valid;
   logic signed [SUM_W-1:0] error_sum;
 
   amr_eq_evm_sum #(
@@ -500,7 +502,7 @@ module amr_eq_pilot
       .in_s_im  (sum_s_im_q),
       .in_power (sum_e_q),
       .in_count (sum_n_q),
-      .out_valid(error_unused_valid),
+      .out_valid(error_valid),
       .out_sum  (error_sum)
   );
 
@@ -568,7 +570,7 @@ module amr_eq_pilot
 
   logic unused_signals;
   assign unused_signals = ^{
-      slope_unused_valid, slope_unused_mag, rot_unused_valid, cpe_unused_mag, error_unused_valid
+      slope_unused_valid, slope_unused_mag, rot_unused_valid, cpe_unused_mag, error_valid
   };
 
 endmodule
