@@ -264,16 +264,17 @@ EQ_TIMING       0        TIMING_ENABLE     1         Timing loop and ramp on
 EQ_TIMING       7:4      TIMING_KT         1         Timing gain shift
 EQ_TIMING       11:8     TIMING_KR         4         Rate gain shift
 DMP             7:0      LLR_SCALE         16        LLR scale, 4 fraction bits
-DMP             11:8     DC_GUARD          3         Guard half-width at -eps
+DMP             11:8     DC_GUARD          4         Guard half-width at -eps
 ==============  =======  ================  ========  ===========================
 
 The formats of the thresholds are those of the units in the functional
 specification. A limit of 0 in HDR_FAIL_MAX, EVM_LOSS_COUNT or WATCHDOG
 disables its rule. An N_DATA of 0 acts as 1, and one above 1,024 as 1,024.
 DC_GUARD erases the soft bits of the data tones within DC_GUARD of the tone
-nearest -eps_hat, at most 2 DC_GUARD + 1 of them (7 after reset), and keeps
-those tones out of the channel smoothing (functional specification,
-sections 5.7 and 5.9).
+nearest -eps_hat, at most 2 DC_GUARD + 1 of them (9 after reset). The
+channel smoothing keeps the tones within DC_GUARD - 2 of that tone, and the
+tone itself, out of its filters (functional specification, sections 5.7
+and 5.9).
 
 5.5 Status of the last estimate
 -------------------------------

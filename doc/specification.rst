@@ -717,19 +717,13 @@ tones inward of it, which is exact for a channel linear in k and keeps 0.60
 of the least-squares noise power (the 5-tap filter keeps 0.22). With
 smoothing disabled every tone keeps its least-squares value.
 
-The DC guard of section 5.9 is kept out of the smoothing in the same way as
-the DC gap. Its tones hold the DC residual in their least-squares values,
-and the 5-tap filter would pass 1/16 of a tone's residual power to each
-neighbour and 1/64 to the next. At the worst offset of section 5.9 and
-40 dB SNR, the tones inside the guard would add up to 1.08 sigma_n^2 at
-G = 1 and 0.12 sigma_n^2 at G = 3 to the estimate error of a tone outside
-it, against 0.22 sigma_n^2 from that tone's own noise.
-
-For the CE symbol the guard band B is the set of tones with
-\|k - k_0\| <= G, with k_0 formed as in section 5.9 from the eps_hat of the
-set that derotated the CE symbol, and G the value of ``DC_GUARD`` when the
-CE symbol reaches the channel estimator. B is latched with the smoothing
-choice and holds for every midamble refresh until the next CE symbol.
+The centre of the DC guard of section 5.9 is kept out of the smoothing in
+the same way as the DC gap. For the CE symbol the smoothing band B is the
+set of tones with \|k - k_0\| <= max(G - 2, 0), with k_0 formed as in
+section 5.9 from the eps_hat of the set that derotated the CE symbol, and G
+the value of ``DC_GUARD`` when the CE symbol reaches the channel estimator.
+B is latched with the smoothing choice and holds for every midamble refresh
+until the next CE symbol.
 
 Each half is split at B into runs of consecutive tones outside B. In a run
 of at least five tones the first and the last tone take the one-sided
@@ -737,9 +731,30 @@ filter over themselves and the four tones inward of the run, the second and
 the second-last take (1 2 1) / 4, and the others the 5-tap filter. The tones
 of a shorter run and the tones inside B keep their least-squares values. A
 half that B does not reach is one run, with the filters given above. For
-example, k_0 = 3 with G = 1 leaves k = 1 as a run of one tone, unsmoothed,
-and k = 5 takes the one-sided filter over k = 5 to 9 and k = 6 takes
-(1 2 1) / 4.
+example, k_0 = 3 with G = 3 gives B = {2, 3, 4} and leaves k = 1 as a run
+of one tone, unsmoothed. Then k = 5 takes the one-sided filter over k = 5
+to 9, k = 6 takes (1 2 1) / 4, and k = 7, the first data tone outside the
+guard, takes the 5-tap filter.
+
+B is two tones narrower than the guard on each side for G >= 2, so that
+the one-sided filter and (1 2 1) / 4 fall on the outer tones of the guard,
+whose soft bits are erased in data symbols, and every data tone outside
+the guard keeps 0.22 of the least-squares noise. With B equal to the guard,
+the tones beside it kept 0.60 and 0.375, which left the data tones within
+8 of k_0 0.36 to 0.45 dB worse than the band at 40 dB SNR from the filters
+alone.
+
+The outer tones of the guard hold the DC residual in their least-squares
+values, and the 5-tap filter passes 1/16 of a tone's residual power to each
+neighbour and 1/64 to the next, with the signs of the CE values taken as
+independent. At the worst offset of section 5.9 and 40 dB SNR, the
+residual of the tones around the first data tone outside the guard adds
+0.10 sigma_n^2 to its estimate error at G = 4 (0.057 sigma_n^2 of it from
+the guard's tones) and 0.19 sigma_n^2 at G = 3. The one-sided filter on
+that tone passed 0.20 and 0.31 sigma_n^2 of the same residuals. This error
+is not part of e(k) below. Together with the residual of the data symbol
+itself it stays below the doubled sigma^2 of the tone beside the guard
+(section 5.9).
 
 The smoother assumes that the channel varies slowly across tones. A path
 tau samples after the one that the window is timed on turns by
@@ -846,7 +861,7 @@ Estimate error. The error variance of each tone's stored estimate is
 where c(k) is the share of white noise that the tone's filter keeps: 0.22
 for the 5-tap filter, 0.375 for (1 2 1) / 4 and 0.60 for the one-sided
 filter. A tone that keeps its least-squares value under smoothing (inside
-the guard band or in a run shorter than five) has e(k) = sigma_n^2. D is
+B or in a run shorter than five) has e(k) = sigma_n^2. D is
 the smoother's distortion, measured on the same CE symbol in groups of 16
 adjacent tones (\|k\| = 1 to 16, 17 to 32 and so on in each
 half), because it follows the channel's own shape
@@ -857,9 +872,9 @@ others), divided by 46/64, and D = max(0, r_g - sigma_n^2) x 46/64 for
 every tone of the group, except that tones
 \|k\| = 1 and 560 take 1.6 times their group's D, because the edge filter
 passes a late path's error up to 1.56 times as strongly. Every other tone
-that takes the one-sided filter, which is beside the guard band, takes 2
+that takes the one-sided filter, which is beside B, takes 2
 times its group's D. The residuals r and r_g are taken from the 5-tap
-values over the same tones whatever the guard band. The figures
+values over the same tones whatever B. The figures
 sigma_n^2, D and the choice are set by the CE symbol and hold until the
 next one. They are carried to the equalizer with every tone (section 4.4).
 
@@ -1119,7 +1134,10 @@ A tone outside the guard lies at least G + 1/2 from -eps_hat, so its
 residual is at most P_DC / (pi^2 (G + 1/2)^2), with P_DC in units of the
 tone's noise variance sigma_n^2 (section 5.7). The reset value of
 ``DC_GUARD`` is the smallest G for which no tone outside the guard carries
-more than sigma_n^2 at any offset from -4.5 to +4.5. Noise alone gives the
+more than sigma_n^2 / 2 at any offset from -4.5 to +4.5. With sigma_n^2 as
+the bound (G = 3), the residual of the data symbols averaged up to 0.2
+sigma_n^2 over the data tones within 8 of k_0, which alone made their EVM
+0.6 dB worse than the band's at 40 dB SNR. Noise alone gives the
 window mean of section 5.1 a P_DC of 1.14 (2,048 / 1,792). The
 least-squares estimate raises this by 19.0 dB at a coarse offset of
 \|eps_c\| = 0.3125, 10.1 dB at 0.5 and at most 2.8 dB from 0.75 on. Below
@@ -1137,10 +1155,11 @@ G      32 dB SNR         40 dB SNR
 1      2.24              2.94
 2      0.88              1.16
 3      0.47              0.62
+4      0.29              0.38
 =====  ================  ================
 
-The reset value is 3, which erases at most 7 of the 1,064 data tones. A tone
-beside the guard then carries less than sigma_n^2 of residual, which the
+The reset value is 4, which erases at most 9 of the 1,064 data tones. A tone
+beside the guard then carries less than sigma_n^2 / 2 of residual, which the
 doubled sigma^2 covers because f v(k) is at least sigma_n^2. The tones
 further out carry less again and are not treated.
 

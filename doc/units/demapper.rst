@@ -129,7 +129,7 @@ rejected is not erased, and carries ``est_rejected`` in TUSER.
 ------------
 
 The soft bits of the data tones within ``DC_GUARD`` of the tone nearest
--eps_hat are erased as well, at most 2 ``DC_GUARD`` + 1 tones a symbol (7
+-eps_hat are erased as well, at most 2 ``DC_GUARD`` + 1 tones a symbol (9
 after reset). A table of four centres, one for each coefficient set
 number, is written with floor(-eps_hat + 1/2) whenever the frame
 controller arms a set that is not a kept one, and the symbol's
