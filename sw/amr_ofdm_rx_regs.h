@@ -196,7 +196,7 @@
 
 /* DMP */
 #define AMR_RX_DMP_OFFSET                            0x0A0u
-#define AMR_RX_DMP_RESET                             0x00000310u
+#define AMR_RX_DMP_RESET                             0x00000410u
 #define AMR_RX_DMP_LLR_SCALE_SHIFT                   0u
 #define AMR_RX_DMP_LLR_SCALE_MASK                    0x000000FFu
 #define AMR_RX_DMP_DC_GUARD_SHIFT                    8u

@@ -97,11 +97,13 @@ it (upward from a = 0 and 560, downward from a = 559 and 1,119). No filter
 reaches across DC or past the band. The residual and the copy written to
 the midamble half store are rounded to a quarter LSB.
 
-The DC guard band (functional specification, section 5.7) is treated like
-the DC gap. Its bounds are latched at the first beat of a clean CE symbol
-from the centre of the CE's coefficient set, held in a table of four
-centres written at every armed set that is not a kept one, and from
-``DC_GUARD``. The smoother chooses each tone's filter from its index and
+The smoothing band around the DC guard's centre (functional specification,
+section 5.7) is treated like the DC gap. Its bounds are latched at the
+first beat of a clean CE symbol from the centre of the CE's coefficient
+set, held in a table of four centres written at every armed set that is not
+a kept one, and from ``DC_GUARD`` less 2 (0 for a ``DC_GUARD`` below 3). The
+two outer tones of each side of the guard therefore take the run-end
+filters, and the first data tones outside it the 5-tap filter. The smoother chooses each tone's filter from its index and
 the bounds one stage ahead of the window, so the choice adds no latency.
 Each tone's run between the band edges and the guard gives the filter:
 the ends of a run of five or more take the one-sided weights inward of the
@@ -359,10 +361,14 @@ symbol. It runs, with the symbols back to back:
 - a header one sample late with the timing loop off, kept with its slip
   under a loose erasure threshold and erased without one under a tight
   threshold, each giving up the stored channel;
-- five superframes with a DC guard band, from offsets of -2.5, +4.5,
-  +0.3, -1 and -4.5 subcarriers and ``DC_GUARD`` of 1, 2, 3, 15 and 0,
-  each with a header, data and a midamble refresh, and a write to
-  ``DC_GUARD`` after the CE symbol that must not move the band;
+- eight superframes with a smoothing band, from offsets of -2.5, +4.5,
+  +0.3, -1, -4.5, +2.75, -3.25 and +0.5 subcarriers and ``DC_GUARD`` of 1,
+  2, 3, 15, 0, 4, 3 and 4, which place the band in the upper half (k = 3,
+  5 and 2 to 4, with runs of one to four tones left between it and DC), in
+  the lower half (k = -4, and -5 to -1 against the DC gap), on the DC gap
+  (k = -1 to 1) and across it (k = -2 to 2 and -12 to 14), each with a
+  header, data and a midamble refresh, and a write to ``DC_GUARD`` after
+  the CE symbol that must not move the band;
 - 48 CE symbols that measure the stored edge tones against the exact
   channel (section 2.2).
 

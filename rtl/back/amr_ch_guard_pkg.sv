@@ -32,6 +32,14 @@ package amr_ch_guard_pkg;
     return centre_t'(shifted >>> EPS_FRAC);
   endfunction
 
+  // The smoothing band leaves the two outer tones of each side of the guard
+  // to the run-end filters, because their soft bits are erased anyway.
+  function automatic logic [DC_GUARD_W-1:0] smooth_half_width(
+      input logic [DC_GUARD_W-1:0] guard_half_width);
+    if (guard_half_width > DC_GUARD_W'(2)) return guard_half_width - DC_GUARD_W'(2);
+    return '0;
+  endfunction
+
   function automatic guard_band_t guard_band(input centre_t centre,
                                              input logic [DC_GUARD_W-1:0] half_width);
     guard_band_t band;

@@ -146,7 +146,7 @@ module amr_channel_est
   end
 
   // ==========================================================================
-  // DC guard band by coefficient set
+  // Smoothing band by coefficient set
   // ==========================================================================
 
   // The band of the CE symbol's own set is latched with the smoothing choice.
@@ -170,7 +170,7 @@ module amr_channel_est
     if (!rst_n) begin
       guard_q <= GUARD_NONE;
     end else if (ce_start) begin
-      guard_q <= guard_band(centre_table_q[info.desc.coef_id], cfg_dc_guard);
+      guard_q <= guard_band(centre_table_q[info.desc.coef_id], smooth_half_width(cfg_dc_guard));
     end
   end
 

@@ -142,7 +142,7 @@ module amr_regs
     value.eq.timing_enable    = 1'b1;
     value.eq.timing_kt        = 4'd1;
     value.eq.timing_kr        = 4'd4;
-    value.dmp.dc_guard        = DC_GUARD_W'(3);
+    value.dmp.dc_guard        = DC_GUARD_W'(4);
     value.dmp.llr_scale       = 8'd16;
     return value;
   endfunction

@@ -506,6 +506,11 @@ module tb;
     end
   endtask
 
+  // Half-width of the smoothing band for a guard half-width g
+  function automatic int smooth_width_model(int g);
+    return (g > 2) ? g - 2 : 0;
+  endfunction
+
   // Set 0 with a new offset, whose nearest tone to -eps_hat centres the
   // guard band of the next CE
   int guard_centre_model = 0;
@@ -551,8 +556,8 @@ module tb;
     end
     if (!flagged) begin
       smooth_ce = cfg.smooth_enable && smooth_next;
-      band_low  = guard_centre_model - int'(cfg_dc_guard);
-      band_high = guard_centre_model + int'(cfg_dc_guard);
+      band_low  = guard_centre_model - smooth_width_model(int'(cfg_dc_guard));
+      band_high = guard_centre_model + smooth_width_model(int'(cfg_dc_guard));
       smooth_model(ls, 0, 1119, smooth_ce, est, group_sum, group_count);
       for (int a = 0; a < 1120; a++) begin
         h_model[a]     = est[a];
@@ -1229,20 +1234,23 @@ module tb;
     wait_idle();
     cfg.evm_erase = 16'hFFFF;
 
-    // DC guard bands that follow the offset. A band beside DC leaves a run
-    // of one to three tones unsmoothed, and the tones beside the band take
-    // the one-sided filter, also for the refresh. A write to the guard after
-    // the CE does not move the band of its superframe.
+    // Smoothing bands that follow the offset, two tones narrower than the
+    // guard. A band beside DC leaves a run of one to four tones unsmoothed,
+    // and the tones beside the band take the one-sided filter, also for the
+    // refresh. The bands lie in either half, at the DC gap and across it. A
+    // write to the guard after the CE does not move the band of its
+    // superframe.
     begin
-      automatic int eps_list  [5] = '{-10240, 18432, 1229, -4096, -18432};
-      automatic int width_list[5] = '{1, 2, 3, 15, 0};
-      for (int i = 0; i < 5; i++) begin
+      localparam int BANDS = 8;
+      automatic int eps_list  [BANDS] = '{-10240, 18432, 1229, -4096, -18432, 11264, -13312, 2048};
+      automatic int width_list[BANDS] = '{1, 2, 3, 15, 0, 4, 3, 4};
+      for (int i = 0; i < BANDS; i++) begin
         sf_seq++;
         new_channel(AMP);
         arm_offset(eps_list[i]);
         cfg_dc_guard = DC_GUARD_W'(width_list[i]);
         send_ce(1'b0);
-        cfg_dc_guard = DC_GUARD_W'(width_list[(i+1)%5]);
+        cfg_dc_guard = DC_GUARD_W'(width_list[(i+1)%BANDS]);
         send_data(SLOT_HDR, 0, E_CE, 0.05, 1'b0);
         send_data(SLOT_DATA, 0, E_CE, 0.1, 1'b0);
         send_pair(i % 2 == 0, 1'b0, 1'b0, 0.2, 1'b1);

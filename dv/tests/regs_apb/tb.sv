@@ -113,7 +113,7 @@ module tb;
       '{"EQ_EVM", 'h090, 'h40002000, 'hFFFFFFFF, K_CONFIG},
       '{"EQ_LOOP", 'h094, 'h01140F28, 'h011F1F3F, K_CONFIG},
       '{"EQ_TIMING", 'h098, 'h00000411, 'h00000FF1, K_CONFIG},
-      '{"DMP", 'h0A0, 'h00000310, 'h00000FFF, K_CONFIG},
+      '{"DMP", 'h0A0, 'h00000410, 'h00000FFF, K_CONFIG},
       '{"EST_EPS", 'h0C0, 0, 'hFFFFFFFF, K_STATUS},
       '{"EST_BETA_RE", 'h0C4, 0, 'hFFFFFFFF, K_STATUS},
       '{"EST_BETA_IM", 'h0C8, 0, 'hFFFFFFFF, K_STATUS},
