@@ -16,7 +16,7 @@ class amr_model_rx_cfg;
   real offset_max          = 0.375;
   int  min_tones           = 64;
   int  llr_scale           = 16;
-  int  dc_guard            = 3;
+  int  dc_guard            = 4;
   int  slip_guard          = 10;
   bit  smooth_enable       = 1;
   real evm_erase           = 0.125;
@@ -302,8 +302,8 @@ class amr_model_rx;
   real                  resid;
   real                  distortion     [int];
 
-  // DC guard band of the stored CE symbol, latched with its smoothing
-  // choice, and the filter that each tone took
+  // Smoothing band of the stored CE symbol, two tones inside the DC guard,
+  // latched with its smoothing choice, and the filter that each tone took
   int                   guard_k0;
   int                   guard_width;
   int                   filter_of      [int];
@@ -383,7 +383,7 @@ class amr_model_rx;
     resid = 0.0;
     distortion.delete();
     guard_k0 = 0;
-    guard_width = cfg.dc_guard;
+    guard_width = smoothing_band(cfg.dc_guard);
     filter_of.delete();
     evm_run = 0;
     lock_losses = 0;
@@ -1102,6 +1102,10 @@ class amr_model_rx;
     return int'($floor(-set_eps + 0.5));
   endfunction
 
+  static function int smoothing_band(int guard);
+    return (guard > 2) ? guard - 2 : 0;
+  endfunction
+
   function bit in_guard_band(int k);
     int d = k - guard_k0;
     return ((d < 0) ? -d : d) <= guard_width;
@@ -1206,7 +1210,7 @@ class amr_model_rx;
     sigma2 = set_q * power / (1.0 + set_q);
     smoothed = cfg.smooth_enable && smooth_next;
     guard_k0 = guard_centre();
-    guard_width = cfg.dc_guard;
+    guard_width = smoothing_band(cfg.dc_guard);
 
     // Residual and distortion, measured whether or not the symbol is
     // smoothed. The distortion is taken in groups of 16 tones of each half.
