@@ -26,6 +26,7 @@ module amr_iq_estimator
   localparam int unsigned WIDE_W = 43;
   localparam int unsigned GROUP_SUM_W = 40;
   localparam int unsigned COUNT_W = 10;
+  localparam int unsigned EST_FFT_MUL_W = 18;
 
   // ==========================================================================
   // Loop rate
@@ -105,7 +106,10 @@ module amr_iq_estimator
   logic       [LANES-1:0][FFT_LOG2-1:0] core_bins_k;
   logic                                 core_bins_overflow;
 
-  amr_fft_core u_fft_core (
+  // The wider operands lower the rounding floor of the noise ratio.
+  amr_fft_core #(
+      .MUL_W(EST_FFT_MUL_W)
+  ) u_fft_core (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (pipe_flush),

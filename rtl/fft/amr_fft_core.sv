@@ -4,7 +4,9 @@
 
 module amr_fft_core
   import amr_pkg::*;
-(
+#(
+    parameter int unsigned MUL_W = 16
+) (
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  logic                                 flush,
@@ -23,9 +25,9 @@ module amr_fft_core
   // Widths along the pipeline
   // ==========================================================================
 
-  // Component widths after each step. The rounding shifts keep every
-  // multiplier input at 16 bits and leave two bits of headroom above the
-  // peak of a full-scale OFDM symbol.
+  // Component widths after each step. With 16-bit multiplier operands the
+  // rounding shifts leave two bits of headroom above the peak of a
+  // full-scale OFDM symbol.
   localparam int unsigned BF1_W = SAMPLE_W + 1;
   localparam int unsigned BF2_W = BF1_W + 1;
   localparam int unsigned ROT1_W = 19;
@@ -39,6 +41,13 @@ module amr_fft_core
   localparam int unsigned BF8_W = BF7_W + 1;
   localparam int unsigned ROT4_W = 20;
   localparam int unsigned DFT_W = ROT4_W + 3;
+
+  // A wider multiplier operand (up to 18 bits) keeps its extra bits below
+  // the LSB of the 16-bit one. Each rotator then drops that many fewer bits
+  // before the multiply and keeps that many fewer guard bits after it, so
+  // the saturation points and the widths after each rotator stay the same.
+  localparam int unsigned BASE_MUL_W = 16;
+  localparam int unsigned FINE_W = MUL_W - BASE_MUL_W;
 
   localparam int unsigned COUNT_W = 8;
   localparam logic [COUNT_W-1:0] COUNT_LAST = '1;
@@ -182,9 +191,11 @@ module amr_fft_core
 
   amr_fft_rotate #(
       .IN_W (BF2_W),
-      .SHIFT(2),
-      .GUARD(2),
-      .TABLE(TABLE_STAGE1)
+      .SHIFT(2 - FINE_W),
+      .GUARD(2 - FINE_W),
+      .TABLE(TABLE_STAGE1),
+      .MUL_W(MUL_W),
+      .OUT_W(ROT1_W)
   ) u_rot1 (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -237,9 +248,11 @@ module amr_fft_core
 
   amr_fft_rotate #(
       .IN_W (BF4_W),
-      .SHIFT(4),
-      .GUARD(2),
-      .TABLE(TABLE_STAGE2)
+      .SHIFT(4 - FINE_W),
+      .GUARD(2 - FINE_W),
+      .TABLE(TABLE_STAGE2),
+      .MUL_W(MUL_W),
+      .OUT_W(ROT2_W)
   ) u_rot2 (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -292,9 +305,11 @@ module amr_fft_core
 
   amr_fft_rotate #(
       .IN_W (BF6_W),
-      .SHIFT(3),
-      .GUARD(2),
-      .TABLE(TABLE_STAGE3)
+      .SHIFT(3 - FINE_W),
+      .GUARD(2 - FINE_W),
+      .TABLE(TABLE_STAGE3),
+      .MUL_W(MUL_W),
+      .OUT_W(ROT3_W)
   ) u_rot3 (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -351,9 +366,11 @@ module amr_fft_core
 
   amr_fft_rotate #(
       .IN_W (BF8_W),
-      .SHIFT(3),
-      .GUARD(3),
-      .TABLE(TABLE_LANE)
+      .SHIFT(3 - FINE_W),
+      .GUARD(3 - FINE_W),
+      .TABLE(TABLE_LANE),
+      .MUL_W(MUL_W),
+      .OUT_W(ROT4_W)
   ) u_rot4 (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -369,7 +386,8 @@ module amr_fft_core
   );
 
   amr_fft_dft8 #(
-      .IN_W(ROT4_W)
+      .IN_W (ROT4_W),
+      .MUL_W(MUL_W)
   ) u_dft8 (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -6,6 +6,7 @@ module amr_fft_dft8
   import amr_pkg::*;
 #(
     parameter int unsigned IN_W  = 20,
+    parameter int unsigned MUL_W = 16,
     parameter int unsigned OUT_W = IN_W + 3
 ) (
     input  logic                        clk,
@@ -26,9 +27,9 @@ module amr_fft_dft8
   localparam int unsigned L2_W = IN_W + 2;
   localparam int unsigned ROTATE_DELAY = 4;
 
-  // W8 rotation settings
-  localparam int unsigned ROTATE_SHIFT = 4;
-  localparam int unsigned ROTATE_GUARD = 4;
+  // W8 rotation settings, at unit scale for any operand width
+  localparam int unsigned ROTATE_SHIFT = 4 - (MUL_W - 16);
+  localparam int unsigned ROTATE_GUARD = ROTATE_SHIFT;
   localparam int unsigned ROTATE_TABLE_W8 = 4;
 
   logic                        first_s1;
@@ -103,6 +104,7 @@ module amr_fft_dft8
       .SHIFT(ROTATE_SHIFT),
       .GUARD(ROTATE_GUARD),
       .TABLE(ROTATE_TABLE_W8),
+      .MUL_W(MUL_W),
       .OUT_W(L1_W)
   ) u_rotate (
       .clk      (clk),

@@ -11,7 +11,8 @@ module amr_fft_rotate
     parameter int unsigned SHIFT = 2,
     parameter int unsigned GUARD = 2,
     parameter int unsigned TABLE = 0,
-    parameter int unsigned OUT_W = 17 + GUARD
+    parameter int unsigned MUL_W = 16,
+    parameter int unsigned OUT_W = MUL_W + 1 + GUARD
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -35,9 +36,10 @@ module amr_fft_rotate
   localparam int unsigned TABLE_STAGE3 = 2;
   localparam int unsigned TABLE_LANE = 3;
 
-  localparam int unsigned MUL_W = 16;
-  localparam int unsigned PROD_W = 2 * MUL_W;
+  localparam int unsigned TWIDDLE_W = TW_W / 2;
+  localparam int unsigned PROD_W = MUL_W + TWIDDLE_W;
   localparam int unsigned ROUND_W = IN_W + 1;
+  localparam int unsigned ROUND_BIAS = (SHIFT > 0) ? (1 << (SHIFT - 1)) - 1 : 0;
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned DROP = TW_FRAC - GUARD;
   localparam int unsigned HALF = 1 << (DROP - 1);
@@ -109,7 +111,8 @@ module amr_fft_rotate
   function automatic logic [ROUND_W-1:0] round_even(input logic [IN_W-1:0] value);
     logic [ROUND_W-1:0] offset;
     logic [ROUND_W-1:0] sum;
-    offset = ROUND_W'((1 << (SHIFT - 1)) - 1) + ROUND_W'(value[SHIFT]);
+    if (SHIFT == 0) return ROUND_W'($signed(value));
+    offset = ROUND_W'(ROUND_BIAS) + ROUND_W'(value[SHIFT]);
     sum    = ROUND_W'($signed(value)) + offset;
     return ROUND_W'($signed(sum) >>> SHIFT);
   endfunction
@@ -149,10 +152,10 @@ module amr_fft_rotate
   always_ff @(posedge clk) begin
     flag_s2 <= flag_s1;
     for (int l = 0; l < NUM; l++) begin
-      prod_rr_s2[l] <= $signed(data_re_s1[l]) * $signed(twiddle_s1[l][TW_W-1-:MUL_W]);
-      prod_ii_s2[l] <= $signed(data_im_s1[l]) * $signed(twiddle_s1[l][MUL_W-1:0]);
-      prod_ri_s2[l] <= $signed(data_re_s1[l]) * $signed(twiddle_s1[l][MUL_W-1:0]);
-      prod_ir_s2[l] <= $signed(data_im_s1[l]) * $signed(twiddle_s1[l][TW_W-1-:MUL_W]);
+      prod_rr_s2[l] <= $signed(data_re_s1[l]) * $signed(twiddle_s1[l][TW_W-1-:TWIDDLE_W]);
+      prod_ii_s2[l] <= $signed(data_im_s1[l]) * $signed(twiddle_s1[l][TWIDDLE_W-1:0]);
+      prod_ri_s2[l] <= $signed(data_re_s1[l]) * $signed(twiddle_s1[l][TWIDDLE_W-1:0]);
+      prod_ir_s2[l] <= $signed(data_im_s1[l]) * $signed(twiddle_s1[l][TW_W-1-:TWIDDLE_W]);
     end
   end
 
