@@ -116,6 +116,11 @@ UNIT_LISTS.amr_fft_bf8        := rtl/fft.f
 UNIT_LISTS.amr_fft_rot2       := rtl/fft.f
 UNIT_LISTS.amr_fft_rot3       := rtl/fft.f
 UNIT_LISTS.amr_fft_rot4       := rtl/fft.f
+UNIT_LISTS.amr_fft_rot1_est   := rtl/fft.f
+UNIT_LISTS.amr_fft_rot2_est   := rtl/fft.f
+UNIT_LISTS.amr_fft_rot3_est   := rtl/fft.f
+UNIT_LISTS.amr_fft_rot4_est   := rtl/fft.f
+UNIT_LISTS.amr_fft_dft8_est   := rtl/fft.f
 
 # A block laid out at a reduced size, or at the parameters of its one
 # user, names its top parameters as UNIT_PARAMETERS.<module> := NAME=VALUE ...
@@ -155,6 +160,18 @@ UNIT_MODULE.amr_fft_rot3           := amr_fft_rotate
 UNIT_PARAMETERS.amr_fft_rot3       := IN_W=21 SHIFT=3 GUARD=2 TABLE=2
 UNIT_MODULE.amr_fft_rot4           := amr_fft_rotate
 UNIT_PARAMETERS.amr_fft_rot4       := IN_W=21 SHIFT=3 GUARD=3 TABLE=3
+
+# The estimator's transform, with 18-bit multiplier operands
+UNIT_MODULE.amr_fft_rot1_est       := amr_fft_rotate
+UNIT_PARAMETERS.amr_fft_rot1_est   := IN_W=18 SHIFT=0 GUARD=0 TABLE=0 MUL_W=18
+UNIT_MODULE.amr_fft_rot2_est       := amr_fft_rotate
+UNIT_PARAMETERS.amr_fft_rot2_est   := IN_W=21 SHIFT=2 GUARD=0 TABLE=1 MUL_W=18
+UNIT_MODULE.amr_fft_rot3_est       := amr_fft_rotate
+UNIT_PARAMETERS.amr_fft_rot3_est   := IN_W=21 SHIFT=1 GUARD=0 TABLE=2 MUL_W=18
+UNIT_MODULE.amr_fft_rot4_est       := amr_fft_rotate
+UNIT_PARAMETERS.amr_fft_rot4_est   := IN_W=21 SHIFT=1 GUARD=1 TABLE=3 MUL_W=18
+UNIT_MODULE.amr_fft_dft8_est       := amr_fft_dft8
+UNIT_PARAMETERS.amr_fft_dft8_est   := MUL_W=18
 
 unit_module = $(or $(UNIT_MODULE.$(1)),$(1))
 
