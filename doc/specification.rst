@@ -700,7 +700,8 @@ The data-path FFT is a streaming 2,048-point transform at eight samples a
 cycle, followed by an output buffer that emits the active tones in the
 order of section 4.3 and drops a window that would overwrite a symbol not
 yet read. The estimator contains a second instance of the same core,
-without the output buffer.
+without the output buffer and with 18-bit multiplier operands in place of
+16-bit ones (section 6.3).
 
 5.7 Channel estimator
 ---------------------
@@ -1462,21 +1463,27 @@ That precision holds for q formed from the stored bins. The window, the
 estimator's transform and the normalization of the bins to 16 bits round
 every sample and bin, and T1 and T2 take independent rounding errors
 unless they are equal sample by sample. The design's q therefore lies
-above that of an exact transform by a floor. With the window on and the
-channel's noise off, the test est_q_floor measures this floor at
-2.9 x 10^-7 to 4.5 x 10^-7, on average 64.5 dB below the signal per bin,
-which raises q by about 0.6 % at 40 dB SNR. About 80 % of the floor comes
-from rounding the operands of the transform's twiddle multipliers to 16
-bits, about 10 % from the normalization of the bins, and the rest from the
-other roundings of the window and the transform.
+above that of an exact transform by a floor. Most of that floor came from
+rounding the operands of the transform's twiddle multipliers, so the
+estimator's transform rounds them to 18 bits, where the data path's rounds
+them to 16. The butterflies, the scaling and the saturation points are
+those of the data path. With the window on and the channel's noise off the
+floor must lie above 0 and at most 2^-22 (2.4 x 10^-7) on every pair. The
+test est_q_floor measures it at 1.7 x 10^-8 to 1.5 x 10^-7, on average
+7.6 x 10^-8 or 71.2 dB below the signal per bin, which raises q by about
+0.13 % at 40 dB SNR. With 16-bit operands the same test measured
+2.9 x 10^-7 to 4.5 x 10^-7. What remains comes mainly from the
+normalization of the bins and from the roundings of the window and of the
+multiplier outputs, which the wider operands leave as they were.
 
 With noise on, the rounding errors also meet the noise in P - 2 S. For a
 floor F the design's q then scatters about the model's q plus F with a
-standard deviation of about (2 q F / 539)^(1/2), which is 2.7 x 10^-7 or
-0.5 % of q at 40 dB SNR. Over the 120 preamble pairs of top_dc_sweep,
+standard deviation of about (2 q F / 539)^(1/2), which is 1.3 x 10^-7 or
+0.22 % of q at 40 dB SNR. Over the 120 preamble pairs of top_dc_sweep,
 seeds 1 to 10 at 40 dB, the design's q less the model's had a mean of
-3.3 x 10^-7 and a standard deviation of 2.9 x 10^-7, and 43 pairs lay
-more than 2^-7 of q apart.
+8.8 x 10^-8 and a standard deviation of 1.3 x 10^-7. It lay between
+-0.37 % and +0.65 % of the model's q, and no pair lay more than 2^-7 of q
+apart.
 
 A q of 0 gives sigma_n^2 = 0. Without smoothing v(k) is then 0 and every
 LLR saturates, whatever the noise factor (section 5.8). With smoothing

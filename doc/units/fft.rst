@@ -65,34 +65,49 @@ The data path ties ``flush`` low.
 3.1 Pipeline and widths
 -----------------------
 
-Every multiplier takes 16-bit operands, so each twiddle multiply is
-preceded by a rounding stage. Twiddles are 16-bit with 14 fractional bits.
-A complex multiply takes four stages: round, four products, sums, and the
+The core's one parameter is listed in the next table.
+
+==========  =======  ==========================================================
+Parameter   Default  Description
+==========  =======  ==========================================================
+MUL_W       16       Multiplier operand width, 16 to 18. The data path uses
+                     16 and the estimator's core 18
+==========  =======  ==========================================================
+
+Each twiddle multiply is preceded by a rounding stage that brings the
+operand to MUL_W bits. Twiddles are 16-bit with 14 fractional bits. A
+complex multiply takes four stages: round, four products, sums, and the
 final rounding to the output width. The pipeline is given in the next
 table. Widths are per real component, and the step is the weight of one
-LSB in units of the input LSB.
+LSB in units of the input LSB. The last two columns give the step of the
+rounded multiplier operand at either width.
 
-===========================  ======  =====  ======  ============================
-Step                         Delay   Bits   Step    Note
-===========================  ======  =====  ======  ============================
+===========================  ======  =====  ======  ===========  ===========
+Step                         Delay   Bits   Step    Operand, 16  Operand, 18
+===========================  ======  =====  ======  ===========  ===========
 Input register                       16     1
 Butterfly 1, delay 128       129     17     1
 Butterfly 2, delay 64, -j    65      18     1
-Rotate 1, W256               4       19     1       rounded to 16 bits, step 4
+Rotate 1, W256               4       19     1       4            1
 Butterfly 3, delay 32        33      20     1
 Butterfly 4, delay 16, -j    17      21     1
-Rotate 2, W64                4       19     4       rounded to 16 bits, step 16
+Rotate 2, W64                4       19     4       16           4
 Butterfly 5, delay 8         9       20     4
 Butterfly 6, delay 4, -j     5       21     4
-Rotate 3, W16                4       19     8       rounded to 16 bits, step 32
+Rotate 3, W16                4       19     8       32           8
 Butterfly 7, delay 2         3       20     8
 Butterfly 8, delay 1, -j     2       21     8
-Lane twiddle, W2048^(l k1)   4       20     8       rounded to 16 bits, step 64
+Lane twiddle, W2048^(l k1)   4       20     8       64           16
 Lanes l and l + 4            1       21     8
-W8 on lanes 1 and 3          4       21     8       rounded to 16 bits, step 128
+W8 on lanes 1 and 3          4       21     8       128          32
 Lanes l and l + 2            1       22     8
 Neighbouring lanes           1       23     8
-===========================  ======  =====  ======  ============================
+===========================  ======  =====  ======  ===========  ===========
+
+An 18-bit operand carries two more fractional bits than a 16-bit one over
+the same range. The widths, steps and delays of the table, and so the
+core's latency, are the same at either width, and with MUL_W at 16 the core
+is the one of the data path bit for bit.
 
 The final step of 8 makes the output the DFT divided by 2\ :sup:`3`, as
 the specification requires. The 23-bit result is sign-extended to the
@@ -104,10 +119,13 @@ of the 8-point transform are folded into their adders.
 
 The rounding stages before the multipliers round ties to even. Rounding
 ties upward would add a small positive bias to every sample, which the
-butterflies after it collect in bin 0. The multiplier outputs keep two to four guard bits and are rounded
-half up, which leaves a negligible bias.
+butterflies after it collect in bin 0. The multiplier outputs are rounded
+half up to the step of the table, which leaves a negligible bias. At 16
+bits they keep two to four guard bits below the operand step, and at 18
+bits none to two.
 
-Each rounding stage saturates at 16 bits. Its range is about four times
+Each rounding stage saturates at the operand width, at the same value at
+either width. Its range is about four times
 the peak that a full-scale OFDM symbol reaches at that point, except at
 rotate 1, whose range covers every possible value. A saturation sets a
 flag that travels with the sample through the delay lines, and
@@ -262,38 +280,43 @@ The tests compare the design with a double-precision radix-2 transform in
 the testbench, which is itself checked against a direct DFT sum on
 random bins. The tests are listed in the next table.
 
-==========  ===================================================================
-Test        Content
-==========  ===================================================================
-fft_core    45 windows of random samples, full-scale and -12 dBFS OFDM
-            symbols, training-like symbols, full-scale constants and tones.
-            Back to back, at slot spacing and with random gaps, and a reset
-            with two windows in flight followed by a window in the first
-            cycle after reset. Every bin is compared, and latency, bin
-            indices, framing and overflow are checked.
-fft_path    Three superframes as the aligner sends them (sync slot, pair,
-            CE, header, 70 data symbols with a pair after every 32), a
-            reset in mid-superframe, then a window in the first cycle after
-            reset and a further superframe. Every tone's order, index, pilot
-            bit and value, and every symbol's descriptor, flagged bit,
-            overflow, exponent and latency are checked. Then three
-            schedules that test the overwrite guard: a CE window 282 cycles
-            after T2 (nothing dropped), 281 cycles after T2 (exactly the CE
-            window dropped), ten windows back to back (some dropped), a T1
-            window 270 cycles after two DATA windows back to back (T1 and
-            its T2 dropped), the same at 282 cycles (T1 kept, T2 dropped),
-            a T1 window 260 cycles after a DATA slot (T2 dropped), and a
-            header window 273 and 274 cycles after the CE window of a pair
-            (dropped and kept), each followed by normal traffic. The
-            windows that do not leave must be exactly those that the guard
-            dropped, each reported on ``fft_ctrl_drop_desc`` with its
-            descriptor and in order, no T1 may be dropped without its T2,
-            the DATA windows among them must be exactly those counted by
-            ``fft_ctrl_sym_dropped``, and the others must leave intact and
-            in order.
-==========  ===================================================================
+==============  ===================================================================
+Test            Content
+==============  ===================================================================
+fft_core        45 windows of random samples, full-scale and -12 dBFS OFDM
+                symbols, training-like symbols, full-scale constants and tones.
+                Back to back, at slot spacing and with random gaps, and a reset
+                with two windows in flight followed by a window in the first
+                cycle after reset. Every bin is compared, and latency, bin
+                indices, framing and overflow are checked.
+fft_core_fine   The same with the core built at 18-bit operands (MUL_W of
+                18), as the estimator uses it
+fft_path        Three superframes as the aligner sends them (sync slot, pair,
+                CE, header, 70 data symbols with a pair after every 32), a
+                reset in mid-superframe, then a window in the first cycle after
+                reset and a further superframe. Every tone's order, index, pilot
+                bit and value, and every symbol's descriptor, flagged bit,
+                overflow, exponent and latency are checked. Then three
+                schedules that test the overwrite guard: a CE window 282 cycles
+                after T2 (nothing dropped), 281 cycles after T2 (exactly the CE
+                window dropped), ten windows back to back (some dropped), a T1
+                window 270 cycles after two DATA windows back to back (T1 and
+                its T2 dropped), the same at 282 cycles (T1 kept, T2 dropped),
+                a T1 window 260 cycles after a DATA slot (T2 dropped), and a
+                header window 273 and 274 cycles after the CE window of a pair
+                (dropped and kept), each followed by normal traffic. The
+                windows that do not leave must be exactly those that the guard
+                dropped, each reported on ``fft_ctrl_drop_desc`` with its
+                descriptor and in order, no T1 may be dropped without its T2,
+                the DATA windows among them must be exactly those counted by
+                ``fft_ctrl_sym_dropped``, and the others must leave intact and
+                in order.
+==============  ===================================================================
 
-Both tests start the design from random state and run on three seeds. The
+The core tests tie ``flush`` low, as the data path does. Left open, it
+takes a random value from the random start state and can hold the core
+in flush for the whole run. The three tests start the design from random
+state and run on three seeds. The
 checkers assert window framing, the information queue, that no buffer is
 written while it holds an unread symbol, that a result is kept or dropped
 whole, that no result is dropped unless the test breaks the spacing rule
@@ -320,6 +343,8 @@ Quantity                                           Result
 =================================================  ============================
 Largest error of a bin part                        61 to 79 output LSBs
 Quantization noise at -12 dBFS RMS, active tones   70.4 to 70.6 dB below signal
+Largest error of a bin part, 18-bit operands       19 to 26 output LSBs
+Quantization noise at -12 dBFS, 18-bit operands    80.2 to 80.3 dB below signal
 Full-scale OFDM symbols without overflow           all, over 2,000 symbols
 Full-scale constants and tones                     all flagged as overflow
 Latency of amr_fft                                 550 to 574 cycles

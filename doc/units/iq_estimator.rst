@@ -16,7 +16,8 @@ and NCO step, together with the noise ratio q of the pair. It works on the
 undelayed conditioned stream. A start marks
 the first beat of the T1 window, and the 512 beats from there (T1, then
 T2) pass through an optional Hamming window into the unit's own streaming
-FFT core. The bins that the ratio needs are kept in a bin store. A
+FFT core, which takes 18-bit multiplier operands to keep its rounding out
+of the noise ratio. The bins that the ratio needs are kept in a bin store. A
 sequencer reads the tone pairs (b, -b) in the order in which the core
 completes them and feeds two ratio lanes, which sum the per-tone ratio,
 its square, the Moose term and the pair power. A sequential stage then
@@ -274,7 +275,9 @@ by the same estimate, at the sum of two lanes' group values). The layout
 figures of the parts are given in the implementation document.
 
 The latency is fixed while the common blocks keep their latencies. Every
-stage holds at most one 16x16 multiply or one add of about 32 bits. The
+stage holds at most one multiply or one add of about 32 bits. The
+multipliers are 16x16, but for the 18x16 twiddle multipliers of the
+transform, whose latency is that of the data path's core. The
 post stage is a state machine that shares four multipliers, one
 reciprocal, one square root and one CORDIC, and gives each variable
 shift, multiply and rounding a state of its own. The state machine,
@@ -382,7 +385,7 @@ est_noise_floor   The same at 56 to 60 dB SNR, where q is about 2^-20
 est_q_floor       The whole estimator on 12 pairs of one path with the window on
                   and the channel's noise off, fractional offsets 0.05 to 0.45
                   from the whole one. The floor is q less the model's q, and
-                  must lie above 0 and at most 2^-20 on every pair
+                  must lie above 0 and at most 2^-22 on every pair
 ================  ==============================================================
 
 A pair passes when every reject bit agrees with the model and, for an
@@ -427,7 +430,7 @@ eps_hat at 0.49 beside a whole step         within 1e-4          est_targets
 Saturated training at 6 dB rejection        rejected, flagged    est_targets
 Relative error of the noise ratio           below 4.9e-4         est_noise
 Relative error of q at about 2^-20          below 4.7e-4         est_noise_floor
-Floor of q, window on, noise off            2.9e-7 to 4.5e-7     est_q_floor
+Floor of q, window on, noise off            1.7e-8 to 1.5e-7     est_q_floor
 ==========================================  ===================  ============
 
 The coefficients do not depend on the rate, so the rate taken at an

@@ -10,7 +10,7 @@ module tb;
 
   localparam int PAIRS = 12;
   localparam int NOISE_OFF_DB = 300;
-  localparam real FLOOR_LIMIT = 1.0 / 1048576.0;
+  localparam real FLOOR_LIMIT = 1.0 / 4194304.0;
   localparam longint WATCHDOG = 400_000;
 
   `include "amr_est_tb_harness.svh"

@@ -19,6 +19,11 @@ interface amr_fft_core_if
   logic                                 out_overflow;
 endinterface
 
+// Operand width of the core, 18 in the file list of fft_core_fine
+`ifndef AMR_FFT_TB_MUL_W
+`define AMR_FFT_TB_MUL_W 16
+`endif
+
 module tb;
 
   import amr_pkg::*;
@@ -28,6 +33,7 @@ module tb;
   // Settings
   // ==========================================================================
 
+  localparam int MUL_W = `AMR_FFT_TB_MUL_W;
   localparam int LATENCY = 287;
   localparam int WATCHDOG = 200_000;
   localparam real SQNR_MIN_DB = 60.0;
@@ -37,9 +43,12 @@ module tb;
 
   amr_fft_core_if bus (.clk(clk));
 
-  amr_fft_core u_dut (
+  amr_fft_core #(
+      .MUL_W(MUL_W)
+  ) u_dut (
       .clk         (clk),
       .rst_n       (bus.rst_n),
+      .flush       (1'b0),
       .in_valid    (bus.in_valid),
       .in_first    (bus.in_first),
       .in_sample   (bus.in_sample),
@@ -348,8 +357,9 @@ module tb;
     if (board.expected.size() != 0 || board.pending.size() != 0)
       board.fail($sformatf("%0d windows never left", board.expected.size()));
     sqnr_db = 10.0 * $log10(board.signal_power / board.noise_power);
-    $display("windows checked %0d, largest error %0.2f LSB, SQNR at -12 dBFS %0.2f dB",
-             board.checked, board.max_error, sqnr_db);
+    $display(
+        "operands %0d bits, windows checked %0d, largest error %0.2f LSB, SQNR at -12 dBFS %0.2f dB",
+        MUL_W, board.checked, board.max_error, sqnr_db);
     if (sqnr_db < SQNR_MIN_DB) board.fail("quantization noise above the limit");
     if (board.checked < 40) board.fail("too few windows checked");
     if (u_dut.u_amr_fft_core_checker.failures != 0) board.fail("checker assertions failed");
