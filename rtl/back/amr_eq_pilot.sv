@@ -483,7 +483,7 @@ module amr_eq_pilot
   // Error sum at full width
   // ==========================================================================
 
-  // The magnitude of the phase vectoring has only its 15 input bits, and
+  // The magnitude of the phase vectoring has only its 16 input bits, and
   // sum |z|^2 + n - 2 |S| nearly cancels at high SNR, so the error sum is
   // taken from the uncut sums. It is ready one cycle before the phase.
   logic                    error_valid;
