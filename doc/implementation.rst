@@ -316,7 +316,7 @@ amr_dmp_llr          19,148  2,529   206       52       1,212     18       0    
 amr_dmp_pack         10,130  1,250   745       40       1,257     27       0    yes     pass         190       2b73627
 amr_out_buffer       29,413  20,298  1,098     59       1,450     8        0    yes     pass         530       670f599
 amr_frame_ctrl       16,166  2,208   188       27       1,049     22       0    yes     pass         691       f698c68
-amr_regs             8,927   1,226   330       65       1,069     27       0    yes     pass         479       f698c68
+amr_regs             8,915   1,231   377       56       1,090     28       0    yes     pass         358       2f064a1
 ===================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 
 Every run in the table ended with all nets routed, no violation from the
@@ -332,7 +332,11 @@ out again all the same. The channel estimator's parts that read its package
 that changed there, and the frame detector's package gained one constant
 that only the parts laid out again read, so those rows keep their figures.
 The other rows keep the figures of their earlier commits, whose RTL of the
-row is unchanged.
+row is unchanged. ``amr_regs`` was laid out again for the reset value of
+``DC_GUARD``. The width of the smoothing band is formed in the own logic of
+``amr_channel_est``, which no part covers, from a function that only it
+calls in ``amr_ch_guard_pkg``, so the parts that read that package keep
+their figures.
 
 Every block and part of section 4 has a row. The runs shared the machine
 with other jobs, so their times vary by several times with its load. Most
