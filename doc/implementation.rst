@@ -149,7 +149,8 @@ amr_corrector         51,609    ``amr_corr_matrix``, ``amr_corr_rotate``,
                                 ``amr_corr_nco``
 amr_symbol_align      1,297     Whole
 amr_iq_estimator      195,855   ``amr_est_capture``, ``amr_est_bins``,
-                                ``amr_est_ratio_lane``, and for ``amr_est_post``
+                                ``amr_est_edge``, ``amr_est_ratio_lane``, and for
+                                ``amr_est_post``
                                 (41,581 cells laid out) ``amr_est_noise``,
                                 ``amr_est_passes``, ``amr_est_coef``,
                                 ``amr_est_offset``, ``amr_est_checks``, and the
@@ -272,13 +273,14 @@ amr_corr_rotate      21,022  2,810   177       54       990       19       0    
 amr_corr_nco         12,397  1,242   192       60       984       31       0    yes     pass         342       8cd2662
 amr_symbol_align     2,253   294     1,360     23       1,556     29       0    yes     pass         112       7efdc54
 amr_est_capture      17,447  2,107   286       45       1,266     23       0    yes     pass         352       750f154
-amr_est_bins         18,378  6,529   300       64       1,044     17       0    yes     pass         104       feddb9f
+amr_est_bins         19,895  6,590   306       61       1,052     18       0    yes     pass         246       02ec94f
+amr_est_edge         1,938   249     259       56       1,025     25       0    yes     pass         118       4e94f53
 amr_est_ratio_lane   26,654  3,576   183       59       990       20       0    yes     pass         150       feddb9f
 amr_est_noise        18,037  2,225   188       66       1,007     21       0    yes     pass         224       f378045
 amr_est_passes       2,121   231     81        63       915       25       0    yes     pass         49        12cfe2c
 amr_est_coef         3,803   415     272       58       1,015     33       0    yes     pass         49        12cfe2c
 amr_est_offset       1,057   121     367       56       1,239     25       0    yes     pass         62        12cfe2c
-amr_est_checks       1,425   158     150       62       863       27       0    yes     pass         65        2975bef
+amr_est_checks       1,410   158     173       63       864       30       0    yes     pass         75        e1191aa
 amr_fft_butterfly    4,879   1,892   680       49       1,229     16       0    yes     pass         122       7efdc54
 amr_fft_bf2          5,074   1,723   401       46       1,072     22       0    yes     pass         139       7efdc54
 amr_fft_bf3          5,221   1,267   512       43       1,148     21       0    yes     pass         141       50e3449
