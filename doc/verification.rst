@@ -752,6 +752,22 @@ top_pn_calib      Six superframes of N_data 64, 1024-QAM    Noise factor,
                   0.5 dB of the model, soft-bit
                   calibration (section 3.6). Seeds 1, 2
                   and 3.
+top_branch_off    Four 64-QAM superframes of N_data 12 at   Branch check
+                  35 dB SNR. The sync tones of the first    (section 6.5 of
+                  and the third are moved by 8 bins, and    the
+                  the true offset lies 3.55 to 4.45         specification)
+                  subcarriers from zero on the side where
+                  the move keeps the sync's apparent
+                  offset inside ±4.5, so the detector's
+                  coarse offset lies a whole branch off
+                  the pair's. Both estimates rejected in
+                  the model, the first acquisition
+                  delivers nothing, and the third
+                  superframe leaves whole on the kept set
+                  with ``est_rejected`` set on exactly its
+                  12 symbols. EST_REJECTED 2, or 3 with
+                  the capture at the sync predicted after
+                  the last superframe. Seeds 1 to 4.
 ================  ========================================  ==================
 
 The FFT output banking (SR-6), the estimator deadline (DR-1), the pilot

@@ -1039,12 +1039,14 @@ class amr_model_rx;
   // which empties the group just inside the expected edge, and below -3.5
   // it lies further out, which fills the group just outside. A lower-half
   // pair swaps the two. Each group holds the bins 2 to 6 from the edge, over
-  // T1 and T2, against the T1 power p_sum of the candidate bins.
+  // T1 and T2, against the T1 power p_sum of the candidate bins. A faded
+  // inner group is kept while it holds a quarter of the deep group, 10 to 14
+  // bins inside the edge, which is populated on either branch.
   static function bit branch_off(bit lower_half, real eps_c, int mc, ref cplx_r r1[],
                                  ref cplx_r r2[], input real p_sum);
     int  edge_bin = (lower_half ? -K_MAX : K_MAX) + mc;
     int  inward = lower_half ? 1 : -1;
-    real g_in = 0.0, g_out = 0.0;
+    real g_in = 0.0, g_out = 0.0, g_deep = 0.0;
     bit  test_inner, test_outer;
     for (int d = 2; d <= 6; d++) begin
       int inner = bin_of(edge_bin + inward * d);
@@ -1052,9 +1054,13 @@ class amr_model_rx;
       g_in  += c_abs2(r1[inner]) + c_abs2(r2[inner]);
       g_out += c_abs2(r1[outer]) + c_abs2(r2[outer]);
     end
+    for (int d = 10; d <= 14; d++) begin
+      int deep = bin_of(edge_bin + inward * d);
+      g_deep += c_abs2(r1[deep]) + c_abs2(r2[deep]);
+    end
     test_inner = lower_half ? eps_c < -3.5 : eps_c > 3.5;
     test_outer = lower_half ? eps_c > 3.5 : eps_c < -3.5;
-    if (test_inner) return 192.0 * g_in < p_sum && g_in < 8.0 * g_out;
+    if (test_inner) return 192.0 * g_in < p_sum && 4.0 * g_in < g_deep;
     if (test_outer) return 192.0 * g_out > p_sum;
     return 0;
   endfunction
