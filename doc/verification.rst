@@ -106,17 +106,21 @@ DC offset                  Estimate of section 5.1 of the specification from
                            double precision from the weights rounded to
                            2^-15, removed from every sample. The coarse
                            offset that chooses between the plain mean and
-                           the fit is the model's own, taken with the plain
-                           mean removed and rounded to 1/256 subcarrier. A
+                           the fit is that of the next row. A
                            report whose window holds a gain step keeps the
                            estimate held instead, in search the IIR's run on
                            the converter codes (section 5.7).
 Gain steps                 The exponent and the scaled DC estimate of section
                            5.1 of the specification, from the steps,
                            requests and resets that the testbench played
-Coarse offset              Lag-256 phase of the sync slot, branch chosen by
-                           cross-correlation with the sync tones among
-                           candidates 8 subcarriers apart
+Coarse offset              The sign correlations of section 5.2 of the
+                           specification over the strongest path's chain,
+                           from the signs of the conditioned stream with the
+                           DC estimate held while the sync passes (the
+                           IIR's in search). Ms starts from zero 16 periods
+                           before the sync. A value whose angle lies within
+                           1/64 of a rounding step is marked, and either
+                           neighbour is then accepted.
 FFT windows                On the grid of the acquisition sync, 2,304
                            samples a slot, moved by the window position W
                            and less a back-off of 16 samples. The pair's
@@ -217,10 +221,11 @@ Estimate error             e(k) = sigma_n^2 without smoothing and on a tone
 DC guard                   k_0 = floor(-eps_hat + 1/2), with eps_hat of the
                            set in force rounded to 2^-12 subcarrier. The
                            soft bits of data tones with \|k - k_0\| <=
-                           DC_GUARD (3) are erased in data symbols, and the
+                           DC_GUARD (4) are erased in data symbols, and the
                            tones at DC_GUARD + 1 take twice their variance.
                            The CE symbol latches k_0 and DC_GUARD for its
-                           guard band. The header keeps every tone.
+                           smoothing band, \|k - k_0\| <= max(DC_GUARD - 2,
+                           0). The header keeps every tone.
 Midamble refresh           LS values of the T1 window on the populated half,
                            with the ramp of the predicted timing removed,
                            rotated by -arg(sum H_pair H_stored*) and then
@@ -718,15 +723,19 @@ top_dc_sweep      1024-QAM at 40 dB SNR, DC of 15 to 40     DC estimate and
                   each offset within 0.5 dB of the
                   model's, the noise ratio of each
                   preamble estimate within 2^-7 of the
-                  model's, and no sign is wrong at \|LLR\|
-                  16 or more. Seeds 1 to 10.
+                  model's, its coarse offset equal to the
+                  model's unless the model marks it as
+                  within 1/64 of a rounding step, and no
+                  sign is wrong at \|LLR\| 16 or more.
+                  Seeds 1 to 10.
 top_dc_sweep_     The same sweep at 10 dB SNR in BPSK,      DC guard at low
 bpsk              with the pilot-EVM erasure off in design  SNR
                   and model, because the pilot EVM lies
-                  near its threshold there. Noise ratio as
-                  above, soft-bit calibration with no
-                  wrong sign at \|LLR\| 16 or more
-                  (section 3.6). Seeds 1 to 10.
+                  near its threshold there. Noise ratio
+                  and coarse offset as above, soft-bit
+                  calibration with no wrong sign at
+                  \|LLR\| 16 or more (section 3.6).
+                  Seeds 1 to 10.
 top_hdr_clip      One superframe, N_data 64, the gain set   DR-11
                   so that the largest data sample just
                   reaches full scale on the rails and in
@@ -1565,56 +1574,102 @@ model's tones on each half of the band. The end of every run also prints the des
 ---------------------------------------
 
 The figures below were measured by ``make test TESTS="top_dc_sweep
-top_dc_sweep_bpsk"`` on seeds 1 to 10, with the DC estimate of section 5.1
-and the guard of section 5.9 of the specification at its reset width of 3.
-The residual is the model's power of the DC left after removal on the data
-symbols, over sigma_n^2, formed from the channel's own DC. The tones are
-grouped by their distance from the guard's centre k_0. The next table gives
-the worst of each group over the thirty offsets.
+top_dc_sweep_bpsk"`` on seeds 1 to 10, with the DC estimate of section 5.1,
+the coarse offset of section 5.2, and the guard of section 5.9 of the
+specification at its reset width of 4, whose smoothing band reaches 2 tones
+from k_0. Both sweeps pass on every seed. The residual is the model's power
+of the DC left after removal on the data symbols, over sigma_n^2, formed
+from the channel's own DC. The tones are grouped by their distance from the
+guard's centre k_0. The next table gives the worst of each group over the
+thirty offsets.
 
 ==========================  ======================  ======================
 Tones                       40 dB, 1024-QAM         10 dB, BPSK
 ==========================  ======================  ======================
-Inside the guard            13.3 (eps 0.330)        6.7 (eps 0.500)
-Beside it, \|k - k_0\| = 4  0.44 (eps 0.330)        0.19 (eps 0.330)
-Further out                 0.27 (eps 0.330)        0.12 (eps 0.330)
+Inside the guard            12.7 (eps 0.330)        13.9 (eps -0.300)
+Beside it, \|k - k_0\| = 5  0.26 (eps 0.330)        0.31 (eps -0.300)
+Further out                 0.18 (eps 0.330)        0.21 (eps -0.300)
 ==========================  ======================  ======================
 
 The residual inside the guard is largest just past the coarse offset of
-0.3125 where the estimate changes to the fit. It is at most 3.5 from
-\|eps\| = 0.75 on and 1.9 from \|eps\| = 1 on. The design's equalized error on each tone outside the
-guard exceeds the tone's own noise variance by at most 0.79 of it, and the
-model's by 0.78, both at eps = -0.300 on k = -5.
+0.3125 where the estimate changes to the fit. At 40 dB the design's
+equalized error on each tone outside the guard exceeds the tone's own noise
+variance by at most 0.66 of it, and the model's by 0.67, both at eps =
+-1.000 on k = -5. At 10 dB both reach 0.62, at eps = 1.714 on k = -9.
 
-The next table gives the EVM of the design over the data tones within 8 of
-k_0 outside the guard against its EVM over the band, at the offsets where
-the two lie furthest apart. The model agrees within 0.05 dB at each of
-them, and the noise figures of section 5.7 predict a difference of 0.3 to
-0.7 dB there, from the filters beside the guard.
+The next table gives, for each offset, the EVM of the data tones within 8
+of k_0 outside the guard less the EVM over the band. The test requires at
+most 1 dB at 40 dB SNR and does not judge it at 10 dB.
 
-=======  ====  ===============  ===============  ==========
-Offset   Seed  Near DC          Band             Difference
-=======  ====  ===============  ===============  ==========
--3.429   1     -40.33 dB        -41.50 dB        1.17 dB
--0.300   5     -40.32 dB        -41.60 dB        1.28 dB
-0.330    6     -40.44 dB        -41.58 dB        1.14 dB
-1.714    8     -40.65 dB        -41.66 dB        1.01 dB
-=======  ====  ===============  ===============  ==========
+=======  ====  ====  ============  ===========  ============  ===========
+Offset   Seed  k_0   Design 40 dB  Model 40 dB  Design 10 dB  Model 10 dB
+=======  ====  ====  ============  ===========  ============  ===========
+-4.490   1     4     0.81 dB       0.77 dB      1.55 dB       1.54 dB
+-4.000   1     4     0.21 dB       0.19 dB      -0.08 dB      -0.08 dB
+-3.429   1     3     0.44 dB       0.42 dB      0.39 dB       0.39 dB
+-3.000   2     3     -0.60 dB      -0.58 dB     -0.64 dB      -0.64 dB
+-2.857   2     3     -0.02 dB      -0.02 dB     -0.01 dB      -0.01 dB
+-2.286   2     2     -0.23 dB      -0.20 dB     -0.21 dB      -0.21 dB
+-2.000   3     2     -0.48 dB      -0.53 dB     -0.81 dB      -0.81 dB
+-1.714   3     2     -0.44 dB      -0.44 dB     -0.49 dB      -0.49 dB
+-1.143   3     1     -0.18 dB      -0.16 dB     -0.24 dB      -0.25 dB
+-1.000   4     1     0.00 dB       0.02 dB      -0.28 dB      -0.28 dB
+-0.750   4     1     -0.15 dB      -0.14 dB     -0.12 dB      -0.12 dB
+-0.571   4     1     0.56 dB       0.58 dB      0.51 dB       0.51 dB
+-0.500   5     1     0.48 dB       0.50 dB      0.14 dB       0.14 dB
+-0.330   5     0     0.34 dB       0.33 dB      0.31 dB       0.31 dB
+-0.300   5     0     0.66 dB       0.64 dB      0.88 dB       0.88 dB
+0.000    6     0     -0.27 dB      -0.27 dB     -0.31 dB      -0.31 dB
+0.300    6     0     0.29 dB       0.27 dB      0.26 dB       0.25 dB
+0.330    6     0     0.82 dB       0.83 dB      0.76 dB       0.76 dB
+0.500    7     0     -0.24 dB      -0.27 dB     -0.32 dB      -0.32 dB
+0.571    7     -1    -0.06 dB      -0.05 dB     0.07 dB       0.07 dB
+0.750    7     -1    -0.27 dB      -0.26 dB     0.00 dB       0.00 dB
+1.000    8     -1    0.74 dB       0.73 dB      0.08 dB       0.08 dB
+1.143    8     -1    -0.54 dB      -0.54 dB     -0.44 dB      -0.44 dB
+1.714    8     -2    0.71 dB       0.70 dB      0.41 dB       0.41 dB
+2.000    9     -2    0.16 dB       0.14 dB      0.21 dB       0.21 dB
+2.286    9     -2    0.28 dB       0.25 dB      0.11 dB       0.12 dB
+2.857    9     -3    -0.02 dB      -0.04 dB     0.11 dB       0.11 dB
+3.000    10    -3    0.31 dB       0.27 dB      0.06 dB       0.07 dB
+3.429    10    -3    0.45 dB       0.44 dB      0.12 dB       0.12 dB
+4.000    10    -4    0.17 dB       0.20 dB      0.24 dB       0.24 dB
+=======  ====  ====  ============  ===========  ============  ===========
 
-At the other 26 offsets the difference is below 1 dB. No soft bit of
-either sweep carries a wrong sign at \|LLR\| 16 or more. The worst wrong
-sign of the 1024-QAM sweep has \|LLR\| 4, and the BPSK sweep has no wrong
-sign.
+The largest difference at 40 dB is 0.82 dB in the design and 0.83 dB in the
+model, at eps = 0.330, and design and model agree within 0.05 dB at every
+offset. No soft bit of either sweep carries a wrong sign at any magnitude.
 
-Both sweeps fail on every seed by the noise-ratio check. At offsets whose
-fractional part is 0, 0.25 or 0.5 the design's q lies 10 to 86 % below the
-model's, on every superframe. Elsewhere it lies within 0.19 % at 10 dB SNR,
-and at 40 dB 42 superframes lie within 0.78 % while 30 lie 0.79 to 1.52 %
-above the model's. A low q halves sigma_n^2 and shows as LLR magnitudes
-below the model's, and through the smoothing choice as a next superframe
-0.6 to 1.3 dB worse in EVM. At 10 dB SNR the design also erases symbols by
-its pilot slope or fine residual on seeds 1, 7 and 9, where the model
-erases none.
+The coarse offset that each preamble estimate started with equals the
+model's on 239 of the 240 preambles of the two sweeps. The other
+(``top_dc_sweep`` seed 2, superframe 10) was -584/256 in the design and
+-585/256 in the model, whose e_L lay within 1/64 of a rounding step, where
+section 5.2 of the specification allows either value. The model marked 8
+preambles so.
+
+The design's noise ratio q less the model's is given in the next table,
+over the 120 preamble estimates of each sweep. The check allows 2^-7 of
+the model's q (0.78 %).
+
+=============  ==============  ================  =====================
+Sweep          Mean            Std. deviation    Range
+=============  ==============  ================  =====================
+40 dB          8.8 x 10^-8     1.35 x 10^-7      -0.37 % to +0.65 %
+10 dB          7.0 x 10^-6     1.5 x 10^-5       -0.05 % to +0.06 %
+=============  ==============  ================  =====================
+
+At 40 dB the mean is the rounding floor of the estimator's transform
+(section 6.3 of the specification), about 0.16 % of q. No estimate lies
+outside 2^-7.
+
+At 10 dB, seed 5 takes a coarse pilot slope of -323.7 in the model on data
+symbol 11 of superframe 0, against the slip bound of 320. Design and model
+both report a slip there and erase the rest of the epoch. Before the
+estimator's transform took 18-bit operands, the design's beta of that
+superframe lay 2.6 x 10^-3 from the model's in its imaginary part, and its
+pilots gave a slope of -319.5 and no slip. Section 5.8 of the specification
+gives no band at the bound, so this symbol depends on the estimate agreeing
+that closely.
 
 7. Gate-level runs
 ==================
