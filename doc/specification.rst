@@ -290,16 +290,44 @@ L = (min |y - s|^2 over points with the bit set - min |y - s|^2 over points
 with the bit clear) / sigma^2, where y is the equalized tone and sigma^2 its
 error variance after equalization,
 
-   sigma^2 = f v(k) \|H\|^2 / (\|H\|^2 + sigma_n^2)^2.
+   sigma^2 = (1 + s(k) (Q - 1) + (f - 1) P) v(k) \|H\|^2 / (\|H\|^2 + sigma_n^2)^2.
 
 Here H is the stored channel estimate of the tone, sigma_n^2 the noise
 variance of section 5.7, v(k) = sigma_n^2 + e(k) the noise variance plus
 the error variance e(k) of the channel estimate itself (section 5.7), and f
-the symbol's noise factor (section 5.8), which is 1 for the header. A data
-tone just beside the DC guard takes twice this sigma^2 (section 5.9). A
-positive LLR favours bit 0. The output
-is round(L x llr_scale / 16) saturated to -31 to +31, in 6-bit two's
-complement. The value -32 is never sent.
+the symbol's noise factor (section 5.8), which is 1 for the header. The
+other terms are:
+
+- s(k) = e(k) / v(k), the channel estimate's share of v(k);
+- Q = max(1, \|y\|^2), the power of the equalized tone y, at least 1;
+- P = 23/8, a constant just above the peak-to-mean power of 1024-QAM
+  (2.82).
+
+The error of the stored estimate is the same in every symbol of the
+superframe and multiplies the point sent, so on a point s it adds
+\|s\|^2 e(k) rather than e(k). The term s(k) (Q - 1) takes that share at
+the tone's own power, with \|y\|^2 standing for \|s\|^2, and the floor at 1
+leaves the inner points at the figures of section 5.7. The noise factor
+is measured on pilots of unit power, and the error it finds beyond the
+figures comes mostly from the stored estimate too, so its excess f - 1 is
+taken at the peak power P of every constellation. Without these terms the
+corner points of 1024-QAM under 450 Hz of phase noise, and the tones of a
+superframe whose CE symbol was taken across a slip, carried up to 2.8 and
+14 times the error variance that their soft bits assumed. The terms cost
+up to 8 % of the mean \|LLR\| of a smoothed superframe at 40 dB without
+phase noise, and up to 30 % after an unsmoothed CE symbol, where e(k) =
+sigma_n^2 and the corner points really do carry 1.9 times the variance
+of the figures.
+
+A data tone just beside the DC guard takes twice this sigma^2 (section
+5.9). A positive LLR favours bit 0. The output is round(L x llr_scale /
+16) saturated to -31 to +31, in 6-bit two's complement. The value -32 is
+never sent.
+
+The design may round sigma^2 up, never down. It rounds s(k) up to a
+multiple of 1/16, raises Q by at most 1/32, and cuts 1 / sigma^2 to the
+four fraction bits of the SNR field, so that its 1 / sigma^2 lies from
+0.86 to 1 times the exact value.
 
 The LLRs of a data symbol are numbered j = m d + i for bit i of data tone d.
 LLR j goes to beat floor(j / 48) at TDATA[6 (j mod 48) +: 6]. A symbol takes
@@ -959,8 +987,17 @@ interference, which the superframe's figures of section 5.7 do not hold.
 Each data symbol therefore scales its LLR variance by the factor
 f = max(1, E / E_p), where E is the sum of \|y_p - P_p\|^2 over its valid
 pilots and E_p the sum that the figures predict,
-v(p) \|H_p\|^2 / (\|H_p\|^2 + sigma_n^2)^2 over the same pilots (section
-4.4). Both sums are taken before any rounding to the EVM format, and E,
+v'(p) \|H_p\|^2 / (\|H_p\|^2 + sigma_n^2)^2 over the same pilots. Here
+v'(p) is v(p) of section 4.4 with the smoother's distortion D of the
+pilot's own tone limited to sigma_n^2, so v'(p) = v(p) for every pilot
+whose D is at most sigma_n^2 and whenever the CE symbol was not smoothed.
+A CE symbol taken across a slip early in its window carries an error that
+is correlated across neighbouring tones. The smoother's residual sees
+little of it, and the groups' D over- and understate it by up to 20
+times. An unlimited D on a few pilots then held f at 1 while the tones of
+other groups erred at 14 times their variance. With the limit, such a
+symbol shows an f of 10 to 50, and its soft bits lose nearly all their
+weight. Both sums are taken before any rounding to the EVM format, and E,
 E_p and the quotient carry at least 8 significant bits, because at 40 dB
 SNR the predicted EVM is only a few LSBs of that format. The quotient may
 be rounded up, never down. The pilots of a symbol leave the FFT before its
@@ -1141,7 +1178,8 @@ G      32 dB SNR         40 dB SNR
 
 The reset value is 3, which erases at most 7 of the 1,064 data tones. A tone
 beside the guard then carries less than sigma_n^2 of residual, which the
-doubled sigma^2 covers because f v(k) is at least sigma_n^2. The tones
+doubled sigma^2 covers because the variance of section 4.4 before
+equalization is at least sigma_n^2. The tones
 further out carry less again and are not treated.
 
 The output buffer holds four symbols. A symbol that cannot be taken whole
