@@ -130,7 +130,7 @@ UNIT_PARAMETERS.amr_cordic_rot_eq  := IN_W=16 ANG_W=16
 UNIT_MODULE.amr_cordic_rot_back    := amr_cordic_rot
 UNIT_PARAMETERS.amr_cordic_rot_back := IN_W=20 ANG_W=16 IN_FRAC=4 OUT_DROP=2
 UNIT_MODULE.amr_ch_delay_eq        := amr_ch_delay
-UNIT_PARAMETERS.amr_ch_delay_eq    := WIDTH=288 DELAY=61
+UNIT_PARAMETERS.amr_ch_delay_eq    := WIDTH=344 DELAY=61
 UNIT_MODULE.amr_eq_ramp_pilot      := amr_eq_ramp
 UNIT_PARAMETERS.amr_eq_ramp_pilot  := FIXED_STEPS=1 K_START=0
 UNIT_MODULE.amr_eq_ramp_rotate     := amr_eq_ramp

@@ -61,12 +61,14 @@ module amr_eq_factor_checker
 endmodule
 
 // ============================================================================
-// Soft-bit weight: the factor never raises a tone's weight
+// Soft-bit weight: the factor and the point's variance never raise a weight
 // ============================================================================
 
 module amr_eq_weight_checker
   import amr_pkg::*;
-(
+#(
+    parameter int unsigned LATENCY = 9
+) (
     input logic                                       clk,
     input logic                                       rst_n,
     input logic                                       wait_valid,
@@ -74,27 +76,28 @@ module amr_eq_weight_checker
     input logic       [TONES_PER_BEAT-1:0][SNR_W-1:0] field
 );
 
-  logic [TONES_PER_BEAT-1:0][SNR_W-1:0] field_past;
-  logic                                 bounded;
+  logic [LATENCY-2:0][TONES_PER_BEAT-1:0][SNR_W-1:0] field_past;
+  logic                                              bounded;
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      field_past[l] <= {
+      field_past[0][l] <= {
         weight_q[l].exponent, weight_q[l].mantissa[WEIGHT_MANT_W-1-:SNR_W-WEIGHT_EXP_W]
       };
     end
+    field_past[LATENCY-2:1] <= field_past[LATENCY-3:0];
   end
 
   always_comb begin
     bounded = 1'b1;
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      bounded = bounded && field[l] <= field_past[l];
+      bounded = bounded && field[l] <= field_past[LATENCY-2][l];
     end
   end
 
-  // A beat leaving the wait line reaches the field two cycles later
+  // A beat leaving the wait line reaches the scaled field nine cycles later
   a_weight_not_raised :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_valid |-> ##2 bounded);
+  assert property (@(posedge clk) disable iff (!rst_n) wait_valid |-> ##LATENCY bounded);
 
 endmodule
 
@@ -105,5 +108,5 @@ bind amr_eq_rotate amr_eq_weight_checker u_weight_checker (
     .rst_n     (rst_n),
     .wait_valid(wait_valid),
     .weight_q  (weight_q),
-    .field     (snr_q[0])
+    .field     (scaled_q[0])
 );

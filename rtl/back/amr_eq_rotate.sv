@@ -10,29 +10,30 @@ module amr_eq_rotate
     parameter int unsigned ANG_W  = 16,
     parameter int unsigned DELAY  = 61
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             in_valid,
-    input  cplx_t       [TONES_PER_BEAT-1:0]                 in_y,
-    input  eq_weight_t  [TONES_PER_BEAT-1:0]                 in_weight,
-    input  logic        [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] in_k,
-    input  logic        [TONES_PER_BEAT-1:0]                 in_pilot,
-    input  logic        [TONES_PER_BEAT-1:0]                 in_h_bad,
-    input  logic                                             in_first,
-    input  logic                                             in_last,
-    input  logic                                             in_parity,
-    input  slot_desc_t                                       in_desc,
-    input  logic                                             apply_valid,
-    input  logic                                             apply_parity,
-    input  logic                                             apply_erase,
-    input  logic signed [         ANG_W-1:0]                 apply_cpe,
-    input  logic        [        RAMP_W-1:0]                 apply_base,
-    input  logic        [   (1<<STEP_W)-1:1][    RAMP_W-1:0] apply_step,
-    input  logic                                             factor_valid,
-    input  logic                                             factor_set,
-    input  eq_factor_t                                       factor,
-    output logic                                             eq_dmp_valid,
-    output eq_beat_t                                         eq_dmp_beat
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                in_valid,
+    input  cplx_t       [TONES_PER_BEAT-1:0]                    in_y,
+    input  eq_weight_t  [TONES_PER_BEAT-1:0]                    in_weight,
+    input  logic        [TONES_PER_BEAT-1:0][ERROR_SHARE_W-1:0] in_error_share,
+    input  logic        [TONES_PER_BEAT-1:0][   TONE_IDX_W-1:0] in_k,
+    input  logic        [TONES_PER_BEAT-1:0]                    in_pilot,
+    input  logic        [TONES_PER_BEAT-1:0]                    in_h_bad,
+    input  logic                                                in_first,
+    input  logic                                                in_last,
+    input  logic                                                in_parity,
+    input  slot_desc_t                                          in_desc,
+    input  logic                                                apply_valid,
+    input  logic                                                apply_parity,
+    input  logic                                                apply_erase,
+    input  logic signed [         ANG_W-1:0]                    apply_cpe,
+    input  logic        [        RAMP_W-1:0]                    apply_base,
+    input  logic        [   (1<<STEP_W)-1:1][       RAMP_W-1:0] apply_step,
+    input  logic                                                factor_valid,
+    input  logic                                                factor_set,
+    input  eq_factor_t                                          factor,
+    output logic                                                eq_dmp_valid,
+    output eq_beat_t                                            eq_dmp_beat
 );
 
   // ==========================================================================
@@ -93,15 +94,16 @@ module amr_eq_rotate
   // ==========================================================================
 
   typedef struct packed {
-    cplx_t [TONES_PER_BEAT-1:0]                y;
-    eq_weight_t [TONES_PER_BEAT-1:0]           weight;
-    logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] k;
-    logic [TONES_PER_BEAT-1:0]                 pilot;
-    logic [TONES_PER_BEAT-1:0]                 h_bad;
-    logic                                      first;
-    logic                                      last;
-    logic                                      parity;
-    slot_desc_t                                desc;
+    cplx_t [TONES_PER_BEAT-1:0]                   y;
+    eq_weight_t [TONES_PER_BEAT-1:0]              weight;
+    logic [TONES_PER_BEAT-1:0][ERROR_SHARE_W-1:0] error_share;
+    logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0]    k;
+    logic [TONES_PER_BEAT-1:0]                    pilot;
+    logic [TONES_PER_BEAT-1:0]                    h_bad;
+    logic                                         first;
+    logic                                         last;
+    logic                                         parity;
+    slot_desc_t                                   desc;
   } wait_t;
 
   localparam int unsigned WAIT_W = $bits(wait_t);
@@ -112,15 +114,16 @@ module amr_eq_rotate
   logic               wait_valid;
 
   always_comb begin
-    wait_in.y      = in_y;
-    wait_in.weight = in_weight;
-    wait_in.k      = in_k;
-    wait_in.pilot  = in_pilot;
-    wait_in.h_bad  = in_h_bad;
-    wait_in.first  = in_first;
-    wait_in.last   = in_last;
-    wait_in.parity = in_parity;
-    wait_in.desc   = in_desc;
+    wait_in.y           = in_y;
+    wait_in.weight      = in_weight;
+    wait_in.error_share = in_error_share;
+    wait_in.k           = in_k;
+    wait_in.pilot       = in_pilot;
+    wait_in.h_bad       = in_h_bad;
+    wait_in.first       = in_first;
+    wait_in.last        = in_last;
+    wait_in.parity      = in_parity;
+    wait_in.desc        = in_desc;
   end
 
   amr_ch_delay #(
@@ -251,43 +254,214 @@ module amr_eq_rotate
   // Soft-bit weight
   // ==========================================================================
 
-  // The tone weight times 1 / f, cut to the four mantissa bits of the
-  // output field. Both cuts round the weight down. A weight below the
-  // field's range is sent as its least value. The all-ones weight stands
-  // for a zero noise variance, whose soft bits saturate whatever f is, so it
-  // is passed on unscaled.
+  // The tone weight times 1 / f keeps eight fraction bits until the point's
+  // variance has been applied, and is cut once to the four of the output
+  // field. Every cut rounds the weight down. A weight below the field's
+  // range is sent as its least value. The all-ones weight stands for a
+  // zero noise variance, whose soft bits saturate whatever f is, so it is
+  // passed on unscaled.
   localparam int unsigned SCALE_PROD_W = 2 * FACTOR_MANT_W;
   localparam int unsigned SNR_MANT_W = SNR_W - WEIGHT_EXP_W;
+  localparam int unsigned WIDE_MANT_W = 8;
 
-  function automatic logic [SNR_W-1:0] scale_weight(input eq_weight_t tone_weight,
-                                                    input eq_factor_t inverse);
-    logic        [SCALE_PROD_W-1:0] product;
-    logic signed [WEIGHT_EXP_W+1:0] exponent;
-    logic        [  SNR_MANT_W-1:0] mantissa;
+  typedef struct packed {
+    logic                    top;
+    logic                    least;
+    logic [WEIGHT_EXP_W-1:0] exponent;
+    logic [WIDE_MANT_W-1:0]  mantissa;
+  } wide_weight_t;
+
+  function automatic wide_weight_t scale_weight(input eq_weight_t tone_weight,
+                                                input eq_factor_t inverse);
+    logic         [SCALE_PROD_W-1:0] product;
+    logic signed  [WEIGHT_EXP_W+1:0] exponent;
+    wide_weight_t                    wide;
     product  = {1'b1, tone_weight.mantissa} * inverse.mantissa;
     exponent = (WEIGHT_EXP_W + 2)'(tone_weight.exponent) - (WEIGHT_EXP_W + 2)'(inverse.shift);
     if (product[SCALE_PROD_W-2]) begin
-      mantissa = product[SCALE_PROD_W-3-:SNR_MANT_W];
+      wide.mantissa = product[SCALE_PROD_W-3-:WIDE_MANT_W];
     end else begin
-      mantissa = product[SCALE_PROD_W-4-:SNR_MANT_W];
+      wide.mantissa = product[SCALE_PROD_W-4-:WIDE_MANT_W];
       exponent = exponent - (WEIGHT_EXP_W + 2)'(1);
     end
-    if (tone_weight == '1) return '1;
-    if (exponent < 0) return '0;
+    wide.top      = tone_weight == '1;
+    wide.least    = exponent < 0;
+    wide.exponent = WEIGHT_EXP_W'(exponent);
+    return wide;
+  endfunction
+
+  // ==========================================================================
+  // Variance of the point
+  // ==========================================================================
+
+  // The weight is divided by G = u (1 + s (Q - 1)) + (1 - u) P, with
+  // u = 1 / f, s the estimate's share, Q = max(1, |y|^2) and P = 23/8.
+  // Every step rounds G up.
+  localparam int unsigned MAG_DROP = 4;
+  localparam int unsigned MAG_W = TONE_W - MAG_DROP;
+  localparam int unsigned POWER_W = 2 * MAG_W + 1;
+  localparam int unsigned POWER_ONE = 1 << (2 * (TONE_W - 3 - MAG_DROP));
+  localparam int unsigned EXCESS_DROP = 10;
+  localparam int unsigned EXCESS_W = POWER_W - EXCESS_DROP;
+  localparam int unsigned UNIT_FRAC = 12;
+  localparam int unsigned UNIT_W = UNIT_FRAC + 1;
+  localparam int unsigned A_FRAC = 14;
+  localparam int unsigned TERM_W = ERROR_SHARE_W + EXCESS_W;
+  localparam int unsigned A_W = TERM_W + 1;
+  localparam int unsigned UA_W = UNIT_W + A_W;
+  localparam int unsigned PEAK_W = UNIT_W + 5;
+  localparam int unsigned G_W = UA_W - A_FRAC + 1;
+  localparam int unsigned G_LEAD_W = $clog2(G_W);
+  localparam int unsigned G_MANT_W = 6;
+  localparam int unsigned INV_FRAC = 10;
+  localparam int unsigned INV_W = INV_FRAC + 1;
+  localparam int unsigned INVS = 1 << G_MANT_W;
+  localparam int unsigned APPLY_W = WIDE_MANT_W + 1 + INV_W;
+  localparam int unsigned PEAK_NUM = 23;
+  localparam int unsigned PEAK_SHIFT = 3;
+  localparam int unsigned WEIGHT_STAGES = 7;
+  localparam int unsigned SCALED_STAGES = SIDE_DELAY - 1 - WEIGHT_STAGES;
+
+  // 1 / (1 + m / 64) in 2^-10, rounded down
+  function automatic logic [INVS-1:0][INV_W-1:0] inverse_table();
+    logic [INVS-1:0][INV_W-1:0] table_bits;
+    for (int unsigned m = 0; m < INVS; m++) begin
+      table_bits[m] = INV_W'((INVS << INV_FRAC) / (INVS + m));
+    end
+    return table_bits;
+  endfunction
+
+  localparam logic [INVS-1:0][INV_W-1:0] INV_G = inverse_table();
+
+  // |rail| in 2^-9 units, rounded up
+  function automatic logic [MAG_W-1:0] magnitude(input logic signed [TONE_W-1:0] rail);
+    logic [TONE_W:0] absolute;
+    absolute = rail[TONE_W-1] ?
+        (TONE_W + 1)'(-$signed({rail[TONE_W-1], rail})) : (TONE_W + 1)'(rail);
+    return MAG_W'((absolute + (TONE_W + 1)'((1 << MAG_DROP) - 1)) >> MAG_DROP);
+  endfunction
+
+  // Weight divided by (1 + m / 64) x 2^e and cut to the output field
+  function automatic logic [SNR_W-1:0] apply_g(
+      input wide_weight_t wide, input logic [INV_W-1:0] inverse, input logic [G_LEAD_W-1:0] g_exp);
+    logic        [     APPLY_W-1:0] product;
+    logic signed [WEIGHT_EXP_W+4:0] exponent;
+    logic        [  SNR_MANT_W-1:0] mantissa;
+    product  = {1'b1, wide.mantissa} * inverse;
+    exponent = (WEIGHT_EXP_W + 5)'(wide.exponent) - (WEIGHT_EXP_W + 5)'(g_exp);
+    if (product[APPLY_W-2]) begin
+      mantissa = product[APPLY_W-3-:SNR_MANT_W];
+    end else begin
+      mantissa = product[APPLY_W-4-:SNR_MANT_W];
+      exponent = exponent - (WEIGHT_EXP_W + 5)'(1);
+    end
+    if (wide.top) return '1;
+    if (wide.least || exponent < 0) return '0;
     return {WEIGHT_EXP_W'(exponent), mantissa};
   endfunction
 
-  eq_weight_t [TONES_PER_BEAT-1:0]                                weight_q;
-  eq_factor_t                                                     weight_factor_q;
-  logic       [    SIDE_DELAY-2:0][TONES_PER_BEAT-1:0][SNR_W-1:0] snr_q;
+  eq_weight_t   [TONES_PER_BEAT-1:0]                                weight_q;
+  eq_factor_t                                                       weight_factor_q;
+  wide_weight_t [ WEIGHT_STAGES-1:0][TONES_PER_BEAT-1:0]            wide_q;
+  logic         [TONES_PER_BEAT-1:0][         MAG_W-1:0]            mag_re_q;
+  logic         [TONES_PER_BEAT-1:0][         MAG_W-1:0]            mag_im_q;
+  logic         [TONES_PER_BEAT-1:0][ ERROR_SHARE_W-1:0]            share_c1;
+  logic         [TONES_PER_BEAT-1:0][ ERROR_SHARE_W-1:0]            share_c2;
+  logic         [TONES_PER_BEAT-1:0][ ERROR_SHARE_W-1:0]            share_c3;
+  logic         [TONES_PER_BEAT-1:0][       POWER_W-1:0]            power_c2;
+  logic         [TONES_PER_BEAT-1:0][      EXCESS_W-1:0]            excess_c3;
+  logic         [TONES_PER_BEAT-1:0][        TERM_W-1:0]            term_c4;
+  logic         [TONES_PER_BEAT-1:0][           A_W-1:0]            a_c5;
+  logic         [TONES_PER_BEAT-1:0][           G_W-1:0]            ua_c6;
+  logic         [TONES_PER_BEAT-1:0][           G_W-1:0]            g_c7;
+  logic         [TONES_PER_BEAT-1:0][         INV_W-1:0]            inverse_c8;
+  logic         [TONES_PER_BEAT-1:0][      G_LEAD_W-1:0]            g_exp_c8;
+  logic         [        UNIT_W-1:0]                                unit_c2;
+  logic         [        UNIT_W-1:0]                                unit_c3;
+  logic         [        UNIT_W-1:0]                                unit_c4;
+  logic         [        UNIT_W-1:0]                                unit_c5;
+  logic         [        PEAK_W-1:0]                                peak_c3;
+  logic         [        PEAK_W-1:0]                                peak_c4;
+  logic         [        PEAK_W-1:0]                                peak_c5;
+  logic         [        PEAK_W-1:0]                                peak_c6;
+  logic         [ SCALED_STAGES-1:0][TONES_PER_BEAT-1:0][SNR_W-1:0] scaled_q;
 
+  // Tone weight times 1 / f
   always_ff @(posedge clk) begin
     weight_q        <= wait_out.weight;
     weight_factor_q <= factor_q[wait_out.parity];
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      snr_q[0][l] <= scale_weight(weight_q[l], weight_factor_q);
+      wide_q[0][l] <= scale_weight(weight_q[l], weight_factor_q);
     end
-    snr_q[SIDE_DELAY-2:1] <= snr_q[SIDE_DELAY-3:0];
+    wide_q[WEIGHT_STAGES-1:1] <= wide_q[WEIGHT_STAGES-2:0];
+  end
+
+  // Excess power of the tone over 1 in 2^-8 units, and (1 - u) P
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      mag_re_q[l] <= magnitude(wait_out.y[l].re);
+      mag_im_q[l] <= magnitude(wait_out.y[l].im);
+      share_c1[l] <= wait_out.error_share[l];
+      power_c2[l] <= POWER_W'(mag_re_q[l] * mag_re_q[l]) + POWER_W'(mag_im_q[l] * mag_im_q[l]);
+      share_c2[l] <= share_c1[l];
+      if (power_c2[l] > POWER_W'(POWER_ONE)) begin
+        excess_c3[l] <= EXCESS_W'((power_c2[l] - POWER_W'(POWER_ONE) +
+                                   POWER_W'((1 << EXCESS_DROP) - 1)) >> EXCESS_DROP);
+      end else begin
+        excess_c3[l] <= '0;
+      end
+      share_c3[l] <= share_c2[l];
+    end
+    unit_c2 <= UNIT_W'({weight_factor_q.mantissa, 4'b0} >> weight_factor_q.shift);
+    unit_c3 <= unit_c2;
+    peak_c3 <= PEAK_W'((PEAK_W'((1 << UNIT_FRAC) - unit_c2) * PEAK_W'(PEAK_NUM) +
+                        PEAK_W'((1 << PEAK_SHIFT) - 1)) >> PEAK_SHIFT);
+  end
+
+  // A = 1 + s (Q - 1) in 2^-14 units, G in 2^-12 units
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      term_c4[l] <= share_c3[l] * excess_c3[l];
+      a_c5[l]    <= A_W'(1 << A_FRAC) + A_W'(term_c4[l]);
+      ua_c6[l]   <= G_W'((unit_c5 * a_c5[l] + UA_W'((1 << A_FRAC) - 1)) >> A_FRAC);
+      g_c7[l]    <= ua_c6[l] + G_W'(peak_c6);
+    end
+    unit_c4 <= unit_c3;
+    unit_c5 <= unit_c4;
+    peak_c4 <= peak_c3;
+    peak_c5 <= peak_c4;
+    peak_c6 <= peak_c5;
+  end
+
+  // Leading one and mantissa of G, rounded up, and its inverse
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      logic [G_LEAD_W-1:0] lead;
+      logic [   G_W-2:0] normal;
+      logic [  G_MANT_W:0] mantissa;
+      lead = G_LEAD_W'(UNIT_FRAC);
+      for (int unsigned i = UNIT_FRAC; i < G_W; i++) begin
+        if (g_c7[l][i]) lead = G_LEAD_W'(i);
+      end
+      normal = (G_W - 1)'(g_c7[l] << (G_LEAD_W'(G_W - 1) - lead));
+      mantissa = (G_MANT_W + 1)'(normal[G_W-2-:G_MANT_W]) +
+          (G_MANT_W + 1)'(normal[G_W-G_MANT_W-2:0] != '0);
+      if (mantissa[G_MANT_W]) begin
+        inverse_c8[l] <= INV_G[0];
+        g_exp_c8[l]   <= lead - G_LEAD_W'(UNIT_FRAC) + G_LEAD_W'(1);
+      end else begin
+        inverse_c8[l] <= INV_G[mantissa[G_MANT_W-1:0]];
+        g_exp_c8[l]   <= lead - G_LEAD_W'(UNIT_FRAC);
+      end
+    end
+  end
+
+  // Weight over G, then the wait for the rotators
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      scaled_q[0][l] <= apply_g(wide_q[WEIGHT_STAGES-1][l], inverse_c8[l], g_exp_c8[l]);
+    end
+    scaled_q[SCALED_STAGES-1:1] <= scaled_q[SCALED_STAGES-2:0];
   end
 
   // ==========================================================================
@@ -311,7 +485,7 @@ module amr_eq_rotate
       eq_dmp_beat.tone[l].re <= clip_tone(rot_re[l]);
       eq_dmp_beat.tone[l].im <= clip_tone(rot_im[l]);
     end
-    eq_dmp_beat.snr       <= snr_q[SIDE_DELAY-2];
+    eq_dmp_beat.snr       <= scaled_q[SCALED_STAGES-1];
     eq_dmp_beat.erase     <= out_side.h_bad | {TONES_PER_BEAT{out_side.erase}};
     eq_dmp_beat.pilot     <= out_side.pilot;
     eq_dmp_beat.k         <= out_side.k;

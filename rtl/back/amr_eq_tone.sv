@@ -8,19 +8,21 @@ module amr_eq_tone
 #(
     localparam int unsigned POWER_W = 32
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         in_valid,
-    input  cplx_t                        in_y,
-    input  cplx_t                        in_h,
-    input  logic        [   POWER_W-1:0] in_noise,
-    input  logic        [   POWER_W-1:0] in_distortion,
-    input  logic                         in_smoothed,
-    input  filter_e                      in_filter,
-    input  logic        [TONE_IDX_W-1:0] in_k,
-    input  logic signed [     EXP_W-1:0] in_exp_diff,
-    output cplx_t                        out_y,
-    output eq_weight_t                   out_weight
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            in_valid,
+    input  cplx_t                           in_y,
+    input  cplx_t                           in_h,
+    input  logic        [      POWER_W-1:0] in_noise,
+    input  logic        [      POWER_W-1:0] in_distortion,
+    input  logic                            in_smoothed,
+    input  filter_e                         in_filter,
+    input  logic        [   TONE_IDX_W-1:0] in_k,
+    input  logic signed [        EXP_W-1:0] in_exp_diff,
+    input  logic                            in_pilot,
+    output cplx_t                           out_y,
+    output eq_weight_t                      out_weight,
+    output logic        [ERROR_SHARE_W-1:0] out_error_share
 );
 
   // ==========================================================================
@@ -72,6 +74,7 @@ module amr_eq_tone
   logic        [        POWER_W-1:0] noise_s1;
   logic        [        POWER_W-1:0] distortion_s1;
   logic                              smoothed_s1;
+  logic                              pilot_s1;
   logic                              double_s1;
   logic        [        SHARE_W-1:0] share_s1;
   logic signed [          EXP_W-1:0] exp_s1;
@@ -81,6 +84,7 @@ module amr_eq_tone
   logic        [POWER_W+SHARE_W-1:0] share_s2;
   logic        [        POWER_W-1:0] distortion_s2;
   logic                              smoothed_s2;
+  logic                              pilot_s2;
   cplx_t                             y_s2;
   cplx_t                             h_s2;
   logic signed [          EXP_W-1:0] exp_s2;
@@ -114,6 +118,7 @@ module amr_eq_tone
     noise_s1      <= in_noise;
     distortion_s1 <= in_distortion;
     smoothed_s1   <= in_smoothed && in_filter != FILTER_NONE;
+    pilot_s1      <= in_pilot;
     double_s1     <= double_distortion;
     share_s1      <= share;
     exp_s1        <= in_exp_diff;
@@ -123,6 +128,7 @@ module amr_eq_tone
     share_s2      <= noise_s1 * share_s1;
     distortion_s2 <= double_s1 ? double_power(distortion_s1) : distortion_s1;
     smoothed_s2   <= smoothed_s1;
+    pilot_s2      <= pilot_s1;
     y_s2          <= y_s1;
     h_s2          <= h_s1;
     exp_s2        <= exp_s1;
@@ -132,7 +138,10 @@ module amr_eq_tone
   // Stage 3 and 4: denominator, LLR noise variance
   // ==========================================================================
 
-  // v = sigma^2 + e, with e = sigma^2 unsmoothed or c sigma^2 + D smoothed
+  // v = sigma^2 + e, with e = sigma^2 unsmoothed or c sigma^2 + D smoothed.
+  // A pilot's D is limited to sigma^2, because the pilots' weights only set
+  // the noise factor's prediction, which must not hide a CE symbol's error
+  // behind a few groups whose D is far too large.
   logic [POWER_W-1:0] power_s3;
   logic [POWER_W-1:0] noise_s3;
   logic [  POWER_W:0] variance_part_s3;
@@ -160,7 +169,7 @@ module amr_eq_tone
     noise_s3 <= noise_s2;
     if (smoothed_s2) begin
       variance_part_s3 <= {1'b0, noise_s2} + (POWER_W + 1)'(share_s2 >> SHARE_W);
-      distortion_s3    <= distortion_s2;
+      distortion_s3    <= (pilot_s2 && distortion_s2 > noise_s2) ? noise_s2 : distortion_s2;
     end else begin
       variance_part_s3 <= {noise_s2, 1'b0};
       distortion_s3    <= '0;
@@ -176,6 +185,31 @@ module amr_eq_tone
   assign den_s4 = den_sum_s4[POWER_W] ? '1 : den_sum_s4[POWER_W-1:0];
   assign variance_s4 = (variance_sum_s4[POWER_W+1:POWER_W] != '0) ? '1 :
       variance_sum_s4[POWER_W-1:0];
+
+  // ==========================================================================
+  // Noise mantissa for the estimate's share
+  // ==========================================================================
+
+  // sigma^2 taken as its upper 16 bits from the leading one, rounded down
+  localparam int unsigned NOISE_TOP_W = 16;
+  localparam int unsigned LEAD_W = $clog2(POWER_W);
+
+  logic [NOISE_TOP_W-1:0] noise_top_s4;
+  logic [     LEAD_W-1:0] noise_lead_s4;
+
+  always_ff @(posedge clk) begin
+    logic [LEAD_W-1:0] lead;
+    lead = '0;
+    for (int unsigned i = 0; i < POWER_W; i++) begin
+      if (noise_s3[i]) lead = LEAD_W'(i);
+    end
+    noise_lead_s4 <= lead;
+    if (lead >= LEAD_W'(NOISE_TOP_W - 1)) begin
+      noise_top_s4 <= NOISE_TOP_W'(noise_s3 >> (lead - LEAD_W'(NOISE_TOP_W - 1)));
+    end else begin
+      noise_top_s4 <= NOISE_TOP_W'(noise_s3 << (LEAD_W'(NOISE_TOP_W - 1) - lead));
+    end
+  end
 
   // ==========================================================================
   // Reciprocals
@@ -234,12 +268,14 @@ module amr_eq_tone
   // ahead of the denominator.
   localparam int unsigned OP_DELAY = RECIP_LATENCY + 2;
 
-  cplx_t       [     OP_DELAY-1:0]              y_dly_q;
-  cplx_t       [     OP_DELAY-1:0]              h_dly_q;
-  logic signed [     OP_DELAY-1:0][  EXP_W-1:0] exp_dly_q;
-  logic        [RECIP_LATENCY-1:0][POWER_W-1:0] den_dly_q;
-  logic        [RECIP_LATENCY-1:0]              power_zero_dly_q;
-  logic        [RECIP_LATENCY-1:0]              variance_zero_dly_q;
+  cplx_t       [     OP_DELAY-1:0]                  y_dly_q;
+  cplx_t       [     OP_DELAY-1:0]                  h_dly_q;
+  logic signed [     OP_DELAY-1:0][      EXP_W-1:0] exp_dly_q;
+  logic        [RECIP_LATENCY-1:0][    POWER_W-1:0] den_dly_q;
+  logic        [RECIP_LATENCY-1:0]                  power_zero_dly_q;
+  logic        [RECIP_LATENCY-1:0]                  variance_zero_dly_q;
+  logic        [RECIP_LATENCY-1:0][NOISE_TOP_W-1:0] noise_top_dly_q;
+  logic        [RECIP_LATENCY-1:0][     LEAD_W-1:0] noise_lead_dly_q;
 
   always_ff @(posedge clk) begin
     y_dly_q             <= {y_dly_q[OP_DELAY-2:0], y_s2};
@@ -248,6 +284,8 @@ module amr_eq_tone
     den_dly_q           <= {den_dly_q[RECIP_LATENCY-2:0], den_s4};
     power_zero_dly_q    <= {power_zero_dly_q[RECIP_LATENCY-2:0], power_s4 == '0};
     variance_zero_dly_q <= {variance_zero_dly_q[RECIP_LATENCY-2:0], variance_s4 == '0};
+    noise_top_dly_q     <= {noise_top_dly_q[RECIP_LATENCY-2:0], noise_top_s4};
+    noise_lead_dly_q    <= {noise_lead_dly_q[RECIP_LATENCY-2:0], noise_lead_s4};
   end
 
   cplx_t                     y_r;
@@ -266,20 +304,22 @@ module amr_eq_tone
 
   // The weight (|H|^2 + sigma^2)^2 / (v |H|^2) is formed as the product of
   // the two ratios (|H|^2 + sigma^2) / |H|^2 and (|H|^2 + sigma^2) / v.
-  logic signed [TONE_W+RECIP_W:0] g_re_s5;
-  logic signed [TONE_W+RECIP_W:0] g_im_s5;
-  logic        [     SHIFT_W-1:0] g_drop_s5;
-  logic        [     SHIFT_W-1:0] den_shift_s5;
-  cplx_t                          y_s5;
-  logic signed [       EXP_W-1:0] exp_s5;
-  logic        [      MANT_W-1:0] den_val_mant_s5;
-  logic signed [     W_EXP_W-1:0] den_val_exp_s5;
-  logic        [     RECIP_W-1:0] power_recip_mant_s5;
-  logic        [     SHIFT_W-1:0] power_recip_shift_s5;
-  logic        [     RECIP_W-1:0] variance_recip_mant_s5;
-  logic        [     SHIFT_W-1:0] variance_recip_shift_s5;
-  logic                           power_zero_s5;
-  logic                           variance_zero_s5;
+  logic signed [       TONE_W+RECIP_W:0] g_re_s5;
+  logic signed [       TONE_W+RECIP_W:0] g_im_s5;
+  logic        [            SHIFT_W-1:0] g_drop_s5;
+  logic        [            SHIFT_W-1:0] den_shift_s5;
+  cplx_t                                 y_s5;
+  logic signed [              EXP_W-1:0] exp_s5;
+  logic        [             MANT_W-1:0] den_val_mant_s5;
+  logic signed [            W_EXP_W-1:0] den_val_exp_s5;
+  logic        [            RECIP_W-1:0] power_recip_mant_s5;
+  logic        [            SHIFT_W-1:0] power_recip_shift_s5;
+  logic        [            RECIP_W-1:0] variance_recip_mant_s5;
+  logic        [            SHIFT_W-1:0] variance_recip_shift_s5;
+  logic                                  power_zero_s5;
+  logic                                  variance_zero_s5;
+  logic        [NOISE_TOP_W+RECIP_W-1:0] error_product_s5;
+  logic signed [            SHIFT_W+1:0] error_shift_s5;
 
   always_ff @(posedge clk) begin
     logic [SHIFT_W-1:0] msb;
@@ -300,30 +340,56 @@ module amr_eq_tone
     end else begin
       den_val_mant_s5 <= MANT_W'(den_r << (SHIFT_W'(MANT_W - 1) - msb));
     end
-    den_val_exp_s5          <= W_EXP_W'(msb) - W_EXP_W'(MANT_W - 1);
-    power_recip_mant_s5     <= power_recip_mant;
-    power_recip_shift_s5    <= power_recip_shift;
-    variance_recip_mant_s5  <= variance_recip_mant;
+    den_val_exp_s5 <= W_EXP_W'(msb) - W_EXP_W'(MANT_W - 1);
+    power_recip_mant_s5 <= power_recip_mant;
+    power_recip_shift_s5 <= power_recip_shift;
+    variance_recip_mant_s5 <= variance_recip_mant;
     variance_recip_shift_s5 <= variance_recip_shift;
-    power_zero_s5           <= power_zero_dly_q[RECIP_LATENCY-1];
-    variance_zero_s5        <= variance_zero_dly_q[RECIP_LATENCY-1];
+    power_zero_s5 <= power_zero_dly_q[RECIP_LATENCY-1];
+    variance_zero_s5 <= variance_zero_dly_q[RECIP_LATENCY-1];
+
+    // 64 sigma^2 / v = product x 2^(lead - 26 - shift)
+    error_product_s5 <= noise_top_dly_q[RECIP_LATENCY-1] * variance_recip_mant;
+    error_shift_s5 <= (SHIFT_W + 2)'(20) + $signed(
+        {2'b0, variance_recip_shift}
+    ) - $signed(
+        (SHIFT_W + 2)'(noise_lead_dly_q[RECIP_LATENCY-1])
+    );
   end
 
   // ==========================================================================
-  // Stage 6: gain to 18 bits, weight ratios
+  // Stage 6: gain to 18 bits, weight ratios, estimate's share
   // ==========================================================================
 
-  logic signed [    G_W-1:0] g_re_s6;
-  logic signed [    G_W-1:0] g_im_s6;
-  logic signed [    G_W-1:0] g_neg_s6;
-  logic signed [SCALE_W-1:0] out_shift_s6;
-  cplx_t                     y_s6;
-  logic        [RATIO_W-1:0] power_ratio_s6;
-  logic signed [W_EXP_W-1:0] power_ratio_exp_s6;
-  logic        [RATIO_W-1:0] variance_ratio_s6;
-  logic signed [W_EXP_W-1:0] variance_ratio_exp_s6;
-  logic                      power_zero_s6;
-  logic                      variance_zero_s6;
+  // The share e / v = 1 - sigma^2 / v in 1/64 steps, rounded up. The 2^-12
+  // added before the floor keeps an exact half (v = 2 sigma^2) at 32/64,
+  // which the rounded-down mantissas would otherwise move to 33/64.
+  localparam int unsigned SHARE_FRAC = 6;
+  localparam int unsigned SHARE_MAX = 64;
+
+  function automatic logic [ERROR_SHARE_W-1:0] error_share_code(
+      input logic [NOISE_TOP_W+RECIP_W-1:0] product, input logic signed [SHIFT_W+1:0] shift);
+    logic [NOISE_TOP_W+RECIP_W-1:0] scaled;
+    logic [NOISE_TOP_W+RECIP_W-1:0] whole;
+    if (shift < 0) return '0;
+    scaled = product >> shift;
+    whole  = (scaled + (NOISE_TOP_W + RECIP_W)'(1)) >> SHARE_FRAC;
+    if (whole >= (NOISE_TOP_W + RECIP_W)'(SHARE_MAX)) return '0;
+    return ERROR_SHARE_W'(SHARE_MAX) - ERROR_SHARE_W'(whole);
+  endfunction
+
+  logic signed [          G_W-1:0] g_re_s6;
+  logic signed [          G_W-1:0] g_im_s6;
+  logic signed [          G_W-1:0] g_neg_s6;
+  logic signed [      SCALE_W-1:0] out_shift_s6;
+  cplx_t                           y_s6;
+  logic        [      RATIO_W-1:0] power_ratio_s6;
+  logic signed [      W_EXP_W-1:0] power_ratio_exp_s6;
+  logic        [      RATIO_W-1:0] variance_ratio_s6;
+  logic signed [      W_EXP_W-1:0] variance_ratio_exp_s6;
+  logic                            power_zero_s6;
+  logic                            variance_zero_s6;
+  logic        [ERROR_SHARE_W-1:0] error_share_s6;
 
   always_ff @(posedge clk) begin
     g_re_s6 <= G_W'(g_re_s5 >>> g_drop_s5);
@@ -338,6 +404,7 @@ module amr_eq_tone
     variance_ratio_exp_s6 <= den_val_exp_s5 - W_EXP_W'(variance_recip_shift_s5);
     power_zero_s6 <= power_zero_s5;
     variance_zero_s6 <= variance_zero_s5;
+    error_share_s6 <= error_share_code(error_product_s5, error_shift_s5);
   end
 
   // ==========================================================================
@@ -347,16 +414,17 @@ module amr_eq_tone
   // Both ratios lie in [2^31, 2^33), so one bit decides the alignment. The
   // dropped bits only lower the weight. Each 16-bit ratio m stands for
   // m x 2^(e - 1), and the exponent carries the sum of both e.
-  logic signed [ PROD_W-1:0] p_rr_s7;
-  logic signed [ PROD_W-1:0] p_ii_s7;
-  logic signed [ PROD_W-1:0] p_ri_s7;
-  logic signed [ PROD_W-1:0] p_ir_s7;
-  logic signed [SCALE_W-1:0] out_shift_s7;
-  logic        [ MANT_W-1:0] power_ratio_s7;
-  logic        [ MANT_W-1:0] variance_ratio_s7;
-  logic signed [W_EXP_W-1:0] ratio_exp_s7;
-  logic                      power_zero_s7;
-  logic                      variance_zero_s7;
+  logic signed [       PROD_W-1:0] p_rr_s7;
+  logic signed [       PROD_W-1:0] p_ii_s7;
+  logic signed [       PROD_W-1:0] p_ri_s7;
+  logic signed [       PROD_W-1:0] p_ir_s7;
+  logic signed [      SCALE_W-1:0] out_shift_s7;
+  logic        [       MANT_W-1:0] power_ratio_s7;
+  logic        [       MANT_W-1:0] variance_ratio_s7;
+  logic signed [      W_EXP_W-1:0] ratio_exp_s7;
+  logic                            power_zero_s7;
+  logic                            variance_zero_s7;
+  logic        [ERROR_SHARE_W-1:0] error_share_s7;
 
   always_ff @(posedge clk) begin
     logic signed [W_EXP_W-1:0] exponent;
@@ -382,6 +450,7 @@ module amr_eq_tone
     ratio_exp_s7     <= exponent;
     power_zero_s7    <= power_zero_s6;
     variance_zero_s7 <= variance_zero_s6;
+    error_share_s7   <= error_share_s6;
   end
 
   // ==========================================================================
@@ -393,17 +462,18 @@ module amr_eq_tone
   localparam int unsigned LOW_W = 18;
   localparam int unsigned HIGH_W = PROD_W - LOW_W;
 
-  logic        [     LOW_W:0] low_re_s8;
-  logic        [     LOW_W:0] low_im_s8;
-  logic signed [  HIGH_W-1:0] high_rr_s8;
-  logic signed [  HIGH_W-1:0] high_ii_s8;
-  logic signed [  HIGH_W-1:0] high_ri_s8;
-  logic signed [  HIGH_W-1:0] high_ir_s8;
-  logic signed [ SCALE_W-1:0] out_shift_s8;
-  logic        [2*MANT_W-1:0] weight_prod_s8;
-  logic signed [ W_EXP_W-1:0] weight_exp_s8;
-  logic                       power_zero_s8;
-  logic                       variance_zero_s8;
+  logic        [          LOW_W:0] low_re_s8;
+  logic        [          LOW_W:0] low_im_s8;
+  logic signed [       HIGH_W-1:0] high_rr_s8;
+  logic signed [       HIGH_W-1:0] high_ii_s8;
+  logic signed [       HIGH_W-1:0] high_ri_s8;
+  logic signed [       HIGH_W-1:0] high_ir_s8;
+  logic signed [      SCALE_W-1:0] out_shift_s8;
+  logic        [     2*MANT_W-1:0] weight_prod_s8;
+  logic signed [      W_EXP_W-1:0] weight_exp_s8;
+  logic                            power_zero_s8;
+  logic                            variance_zero_s8;
+  logic        [ERROR_SHARE_W-1:0] error_share_s8;
 
   always_ff @(posedge clk) begin
     low_re_s8        <= {1'b0, p_rr_s7[LOW_W-1:0]} + {1'b0, p_ii_s7[LOW_W-1:0]};
@@ -417,16 +487,18 @@ module amr_eq_tone
     weight_exp_s8    <= ratio_exp_s7;
     power_zero_s8    <= power_zero_s7;
     variance_zero_s8 <= variance_zero_s7;
+    error_share_s8   <= error_share_s7;
   end
 
   // The weight is (1 + mantissa / 256) x 2^(exponent - 14). A zero variance
   // gives the all-ones code and a zero channel the least weight, which the
   // reciprocals of zero would not. The all-ones code is kept for the zero
   // variance, so a finite weight stops one step below it.
-  logic signed [   PROD_W:0] sum_re_s9;
-  logic signed [   PROD_W:0] sum_im_s9;
-  logic signed [SCALE_W-1:0] out_shift_s9;
-  eq_weight_t                weight_s9;
+  logic signed [         PROD_W:0] sum_re_s9;
+  logic signed [         PROD_W:0] sum_im_s9;
+  logic signed [      SCALE_W-1:0] out_shift_s9;
+  eq_weight_t                      weight_s9;
+  logic        [ERROR_SHARE_W-1:0] error_share_s9;
 
   always_ff @(posedge clk) begin
     logic signed [HIGH_W:0] high_re;
@@ -437,9 +509,10 @@ module amr_eq_tone
         (HIGH_W + 1)'($signed({1'b0, low_re_s8[LOW_W]}));
     high_im = (HIGH_W + 1)'(high_ri_s8) + (HIGH_W + 1)'(high_ir_s8) +
         (HIGH_W + 1)'($signed({1'b0, low_im_s8[LOW_W]}));
-    sum_re_s9    <= {high_re, low_re_s8[LOW_W-1:0]};
-    sum_im_s9    <= {high_im, low_im_s8[LOW_W-1:0]};
-    out_shift_s9 <= out_shift_s8;
+    sum_re_s9      <= {high_re, low_re_s8[LOW_W-1:0]};
+    sum_im_s9      <= {high_im, low_im_s8[LOW_W-1:0]};
+    out_shift_s9   <= out_shift_s8;
+    error_share_s9 <= error_share_s8;
 
     if (weight_prod_s8[2*MANT_W-1]) begin
       mantissa = weight_prod_s8[2*MANT_W-2-:WEIGHT_MANT_W];
@@ -474,9 +547,10 @@ module amr_eq_tone
   endfunction
 
   always_ff @(posedge clk) begin
-    out_y.re   <= scale(sum_re_s9, out_shift_s9);
-    out_y.im   <= scale(sum_im_s9, out_shift_s9);
+    out_y.re <= scale(sum_re_s9, out_shift_s9);
+    out_y.im <= scale(sum_im_s9, out_shift_s9);
     out_weight <= weight_s9;
+    out_error_share <= error_share_s9;
   end
 
   logic unused_valid;

@@ -129,24 +129,27 @@ module amr_equalizer
   // Equalization
   // ==========================================================================
 
-  cplx_t      [TONES_PER_BEAT-1:0] eq_y;
-  eq_weight_t [TONES_PER_BEAT-1:0] eq_weight;
+  cplx_t      [TONES_PER_BEAT-1:0]                    eq_y;
+  eq_weight_t [TONES_PER_BEAT-1:0]                    eq_weight;
+  logic       [TONES_PER_BEAT-1:0][ERROR_SHARE_W-1:0] eq_error_share;
 
   for (genvar l = 0; l < TONES_PER_BEAT; l++) begin : g_tone
     amr_eq_tone u_tone (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .in_valid     (ch_eq_valid),
-        .in_y         (tones.tone[l]),
-        .in_h         (ch_eq_beat.h[l]),
-        .in_noise     (noise),
-        .in_distortion(distortion[l]),
-        .in_smoothed  (ch_eq_beat.smoothed),
-        .in_filter    (tone_filter(tones.k[l], ch_eq_guard)),
-        .in_k         (tones.k[l]),
-        .in_exp_diff  (tones.info.exponent),
-        .out_y        (eq_y[l]),
-        .out_weight   (eq_weight[l])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .in_valid       (ch_eq_valid),
+        .in_y           (tones.tone[l]),
+        .in_h           (ch_eq_beat.h[l]),
+        .in_noise       (noise),
+        .in_distortion  (distortion[l]),
+        .in_smoothed    (ch_eq_beat.smoothed),
+        .in_filter      (tone_filter(tones.k[l], ch_eq_guard)),
+        .in_k           (tones.k[l]),
+        .in_exp_diff    (tones.info.exponent),
+        .in_pilot       (tones.pilot[l]),
+        .out_y          (eq_y[l]),
+        .out_weight     (eq_weight[l]),
+        .out_error_share(eq_error_share[l])
     );
   end
 
@@ -537,29 +540,30 @@ module amr_equalizer
       .ANG_W (ANG_W),
       .DELAY (RESULT_DELAY)
   ) u_rotate (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (eq_valid && eq_side.beat >= BEAT_W'(PILOT_BEATS)),
-      .in_y        (eq_y),
-      .in_weight   (eq_weight),
-      .in_k        (eq_side.k),
-      .in_pilot    (eq_side.pilot),
-      .in_h_bad    (eq_side.h_bad),
-      .in_first    (eq_side.first),
-      .in_last     (eq_side.last),
-      .in_parity   (eq_side.parity),
-      .in_desc     (eq_side.desc),
-      .apply_valid (apply_valid),
-      .apply_parity(apply_parity),
-      .apply_erase (apply_erase),
-      .apply_cpe   (apply_cpe),
-      .apply_base  (apply_base),
-      .apply_step  (apply_step),
-      .factor_valid(factor_valid),
-      .factor_set  (factor_parity),
-      .factor      (factor),
-      .eq_dmp_valid(eq_dmp_valid),
-      .eq_dmp_beat (eq_dmp_beat)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (eq_valid && eq_side.beat >= BEAT_W'(PILOT_BEATS)),
+      .in_y          (eq_y),
+      .in_weight     (eq_weight),
+      .in_error_share(eq_error_share),
+      .in_k          (eq_side.k),
+      .in_pilot      (eq_side.pilot),
+      .in_h_bad      (eq_side.h_bad),
+      .in_first      (eq_side.first),
+      .in_last       (eq_side.last),
+      .in_parity     (eq_side.parity),
+      .in_desc       (eq_side.desc),
+      .apply_valid   (apply_valid),
+      .apply_parity  (apply_parity),
+      .apply_erase   (apply_erase),
+      .apply_cpe     (apply_cpe),
+      .apply_base    (apply_base),
+      .apply_step    (apply_step),
+      .factor_valid  (factor_valid),
+      .factor_set    (factor_parity),
+      .factor        (factor),
+      .eq_dmp_valid  (eq_dmp_valid),
+      .eq_dmp_beat   (eq_dmp_beat)
   );
 
   logic unused_signals;

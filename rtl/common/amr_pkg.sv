@@ -326,6 +326,10 @@ package amr_pkg;
   localparam int unsigned FACTOR_MANT_W = 9;
   localparam int unsigned FACTOR_SHIFT_W = 5;
 
+  // Channel estimate's share of a tone's LLR noise variance, in 1/64 steps
+  // from 0 to 64
+  localparam int unsigned ERROR_SHARE_W = 7;
+
   typedef struct packed {
     logic [WEIGHT_EXP_W-1:0]  exponent;
     logic [WEIGHT_MANT_W-1:0] mantissa;
