@@ -1228,13 +1228,17 @@ class amr_model_rx;
     last_ratio = (sigma2 > 0.0) ? resid / (2.0 * sigma2) : -1.0;
   endfunction
 
-  // Error variance of the stored estimate of tone k
-  function real estimate_error(int k);
+  // Error variance of the stored estimate of tone k. The noise factor's
+  // prediction takes the smoother's distortion limited to the noise.
+  function real estimate_error(int k, bit distortion_limited = 0);
+    real d;
     if (!smoothed) return sigma2;
+    d = distortion[k];
+    if (distortion_limited && d > sigma2) d = sigma2;
     case (filter_of[k])
-      FILTER_EDGE:  return 0.60 * sigma2 + distortion[k];
-      FILTER_THREE: return 0.375 * sigma2 + distortion[k];
-      FILTER_FIVE:  return 0.22 * sigma2 + distortion[k];
+      FILTER_EDGE:  return 0.60 * sigma2 + d;
+      FILTER_THREE: return 0.375 * sigma2 + d;
+      FILTER_FIVE:  return 0.22 * sigma2 + d;
       default:      return sigma2;
     endcase
   endfunction
@@ -1242,10 +1246,25 @@ class amr_model_rx;
   // Error variance of an equalized tone with noise factor f. A stream
   // without noise gives q = 0 and a variance of 0, so the variance is
   // floored to keep the LLRs finite. They then saturate.
-  function real tone_variance(int k, real f = 1.0);
+  function real tone_variance(int k, real f = 1.0, bit distortion_limited = 0);
     real g = c_abs2(h[k]);
-    real v = f * (sigma2 + estimate_error(k)) * g / ((g + sigma2) ** 2);
+    real v = f * (sigma2 + estimate_error(k, distortion_limited)) * g / ((g + sigma2) ** 2);
     return (v > 1.0e-200) ? v : 1.0e-200;
+  endfunction
+
+  // Variance behind the soft bits of a tone equalized to y, with noise
+  // factor f. The estimate's error is the same in every symbol and scales
+  // with the point sent, so its share of v(k) is taken at the tone's own
+  // power, floored at 1. The noise factor is found on unit-power pilots, so
+  // its excess is taken at the peak power of 1024-QAM.
+  localparam real PEAK_POWER = 23.0 / 8.0;
+
+  function real llr_variance(int k, cplx_r y, real f);
+    real e = estimate_error(k);
+    real share = (sigma2 + e > 0.0) ? e / (sigma2 + e) : 0.0;
+    real power = c_abs2(y);
+    if (power < 1.0) power = 1.0;
+    return (1.0 + share * (power - 1.0) + (f - 1.0) * PEAK_POWER) * tone_variance(k);
   endfunction
 
   // Midamble refresh of the populated half from T1 alone, with the pair's
@@ -1424,7 +1443,8 @@ class amr_model_rx;
 
     // Noise factor against the EVM that the CE figures predict
     r.pilot_evm_pred = 0.0;
-    foreach (amr_model_seq::pilot_k[p]) r.pilot_evm_pred += tone_variance(amr_model_seq::pilot_k[p]);
+    foreach (amr_model_seq::pilot_k[p])
+    r.pilot_evm_pred += tone_variance(amr_model_seq::pilot_k[p], 1.0, 1);
     r.pilot_evm_pred /= N_PILOT;
     r.noise_factor = 1.0;
     if (!header && !r.erased && r.pilot_evm > r.pilot_evm_pred)
@@ -1437,7 +1457,7 @@ class amr_model_rx;
       int k = amr_model_seq::data_k[d];
       r.eq[d]   = clip_tone(c_mul(mmse(y[bin_of(k)], h[k]),
                                   c_expj(2.0 * PI * k * ramp_tau / N_FFT - r.cpe)));
-      var_eq[d] = tone_variance(k, r.noise_factor);
+      var_eq[d] = llr_variance(k, r.eq[d], r.noise_factor);
     end
   endfunction
 

@@ -153,7 +153,7 @@ module tb;
         gain[d] = c_add(gain[d], c_mul(r.eq[d], c_conj(s)));
         power[d] += c_abs2(s);
         noise += c_abs2(c_sub(r.eq[d], s)) /
-            rx.tone_variance(amr_model_seq::data_k[d], r.noise_factor);
+            rx.llr_variance(amr_model_seq::data_k[d], r.eq[d], r.noise_factor);
       end
       foreach (r.llr_q[i]) begin
         int q = r.llr_q[i];
