@@ -54,6 +54,8 @@ module tb;
     bit    sf_smoothed   [$];
     real   sf_distortion [$];
     real   sf_resid      [$];
+    real   sf_weight     [$];
+    real   sf_weight_f   [$];
 
     function new(string name);
       this.name = name;
@@ -131,6 +133,7 @@ module tb;
     cplx_r gain                                       [N_DATA_TONE];
     real   power                                      [N_DATA_TONE];
     int    used = 0;
+    real   weight = 0.0, weight_f = 0.0;
     int    wrong_before = f.wrong;
     real   predicted_before = f.predicted;
 
@@ -153,6 +156,10 @@ module tb;
         gain[d] = c_add(gain[d], c_mul(r.eq[d], c_conj(s)));
         power[d] += c_abs2(s);
         noise += c_abs2(c_sub(r.eq[d], s)) /
+            rx.llr_variance(amr_model_seq::data_k[d], r.eq[d], r.noise_factor);
+        weight += rx.tone_variance(amr_model_seq::data_k[d]) /
+            rx.llr_variance(amr_model_seq::data_k[d], r.eq[d], r.noise_factor);
+        weight_f += rx.tone_variance(amr_model_seq::data_k[d], r.noise_factor) /
             rx.llr_variance(amr_model_seq::data_k[d], r.eq[d], r.noise_factor);
       end
       foreach (r.llr_q[i]) begin
@@ -182,6 +189,8 @@ module tb;
     f.sf_smoothed.push_back(res.smoothed);
     f.sf_distortion.push_back((res.sigma2 > 0.0) ? res.distortion / res.sigma2 : 0.0);
     f.sf_resid.push_back((res.sigma2 > 0.0) ? res.resid / res.sigma2 : 0.0);
+    f.sf_weight.push_back(used ? weight / (used * N_DATA_TONE) : 0.0);
+    f.sf_weight_f.push_back(used ? weight_f / (used * N_DATA_TONE) : 0.0);
     if (used < 2) return;
 
     // Static error of the tones that the 5-tap smoother covers
@@ -324,6 +333,19 @@ module tb;
   // Halfway between multiples of 8/7 subcarrier the sync leaks into the DC
   // estimate, and the residual lands on the tone nearest -eps. Reported, not
   // judged.
+  // Magnitude of the soft bits on a clean channel at 40 dB, as a share of
+  // what the figures of the CE symbol alone give and of what they give with
+  // the noise factor. The first superframe after a reset is not smoothed.
+  // Reported, not judged.
+  task automatic clean_cost();
+    calib_figures f = run_case("1024-QAM 40 dB clean", make_channel(40.0, 0.0, 19), 5, 4, 24, 19);
+    foreach (f.sf_weight[i])
+      $display(
+          "%s: superframe %0d %s, LLR magnitude %.3f of the figures alone, %.3f of the figures with the noise factor",
+          f.name, i, f.sf_smoothed[i] ? "smoothed" : "not smoothed", f.sf_weight[i],
+          f.sf_weight_f[i]);
+  endtask
+
   task automatic dc_leak();
     void'(run_case("256-QAM 40 dB offset -4.167", make_channel(40.0, 0.0, 16, -4.167), 4, 2, 24,
                    16));
@@ -336,6 +358,7 @@ module tb;
     every_impairment();
     two_path();
     dc_leak();
+    clean_cost();
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
