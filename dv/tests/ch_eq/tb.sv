@@ -396,6 +396,22 @@ module tb;
     return (1.0 + noise_share(a)) * noise_model + dist_model[a];
   endfunction
 
+  // A pilot's prediction takes the distortion at most sigma_n^2
+  function automatic real pilot_variance(int a);
+    if (!smooth_ce || tone_kind(a) == KIND_NONE) return 2.0 * noise_model;
+    return (1.0 + noise_share(a)) * noise_model +
+        ((dist_model[a] > noise_model) ? noise_model : dist_model[a]);
+  endfunction
+
+  // Factor of the point's variance: 1 + s (Q - 1) + (f - 1) 23/8
+  function automatic real point_factor(int a, cplx_r y, real f);
+    real q = cabs2(y);
+    real v = tone_variance(a);
+    real share = (v > 0.0) ? (v - noise_model) / v : 0.0;
+    if (q < 1.0) q = 1.0;
+    return 1.0 + share * (q - 1.0) + (f - 1.0) * 2.875;
+  endfunction
+
   // The testbench has no training pair, so the ratio is the one the
   // estimator would measure on this channel: the injected noise over the
   // mean channel power of k = 12 to 550, in the estimator's ratio format.
@@ -745,7 +761,7 @@ module tb;
         cplx_r z = cscale(y[a], pilot_value(p));
         s = cadd(s, z);
         power += cabs2(y[a]);
-        predicted += tone_variance(
+        predicted += pilot_variance(
             a
         ) * stored_power(
             h_model[a]
@@ -792,7 +808,7 @@ module tb;
       e.y_share[j] = y_share[a];
       e.erase[j] = e.sym_erase || h_bad_model[a];
       e.weight[j] = (stored_power(h_model[a]) + noise_model) ** 2 /
-          (factor * tone_variance(a) * stored_power(h_model[a]));
+          (point_factor(a, e.y[j], factor) * tone_variance(a) * stored_power(h_model[a]));
     end
     smooth_queue.push_back(smooth_ce);
     expect_queue.push_back(e);
