@@ -197,7 +197,7 @@ amr_cordic_rot_back     ``amr_cordic_rot``  ``IN_W=20``, ``IN_FRAC=4``,    Four 
                                             ``OUT_DROP=2``                 return)
 amr_cordic_rot_eq       ``amr_cordic_rot``  ``IN_W=16``                    Four in ``amr_eq_pilot``, four in
                                                                            ``amr_eq_rotate``
-amr_ch_delay_eq         ``amr_ch_delay``    ``WIDTH=288``, ``DELAY=61``    ``u_wait`` of ``amr_eq_rotate``
+amr_ch_delay_eq         ``amr_ch_delay``    ``WIDTH=344``, ``DELAY=61``    ``u_wait`` of ``amr_eq_rotate``
 amr_eq_ramp_pilot       ``amr_eq_ramp``     ``FIXED_STEPS=1``              ``u_ramp`` of ``amr_eq_pilot``
 amr_eq_ramp_rotate      ``amr_eq_ramp``     ``K_START=-561``               ``u_ramp`` of ``amr_eq_rotate``
 ======================  ==================  =============================  ======================================
@@ -226,7 +226,10 @@ is given as none of size. The figures are those of the block counts of this
 section, and the logic added since (the noise-ratio transport of the
 channel estimator, the noise factor's wiring in the equalizer and the
 rotation stage's factor, the estimator post stage's own logic) was not
-counted again.
+counted again. The point's variance of ``amr_eq_rotate`` is the
+exception. That module alone was synthesized on commit 43cf6f5 to 52,194
+cells with 10 ps of slack at the slow corner, against 44,142 cells
+before, and the difference is added to its row.
 
 ==================  ===================================  ==============
 Module              Logic in no part                     Cells
@@ -241,7 +244,8 @@ amr_channel_est     Own logic                            3,200
 amr_ch_front        Own logic                            7,700
 amr_equalizer       Own logic                            None of size
 amr_eq_pilot        Own logic                            19,000
-amr_eq_rotate       Own logic (result sets)              11,400
+amr_eq_rotate       Own logic (result sets, point        19,300
+                    variance)
 amr_demapper        Own logic                            5,000
 ==================  ===================================  ==============
 
@@ -302,7 +306,7 @@ amr_ch_store         24,380  5,904   784       52       1,263     33       0    
 amr_ch_smooth        14,356  2,022   287       50       1,046     20       0    yes     pass         485       01c7128
 amr_cordic_rot_ch    11,771  1,657   321       66       1,256     24       0    yes     pass         369       01c7128
 amr_cordic_rot_back  11,909  1,683   290       64       1,247     24       0    yes     pass         326       01c7128
-amr_eq_tone          20,897  2,734   190       52       1,219     18       0    yes     pass         805       01c7128
+amr_eq_tone          22,531  2,951   186       49       1,208     18       0    yes     pass         451       43cf6f5
 amr_eq_factor        8,032   977     195       54       1,044     21       0    yes     pass         383       01c7128
 amr_eq_slip_cpe      16,958  2,367   248       54       1,029     20       0    yes     pass         987       01c7128
 amr_eq_track         5,989   782     112       51       955       20       0    yes     pass         115       7dacb3a
@@ -311,7 +315,7 @@ amr_cordic_rot_eq    8,450   1,192   464       64       1,340     22       0    
 amr_cordic_vec       7,735   1,085   264       63       1,245     23       0    yes     pass         228       670f599
 amr_eq_ramp_pilot    1,458   182     493       37       1,349     33       0    yes     pass         84        315b5ee
 amr_eq_ramp_rotate   2,366   294     337       35       1,278     33       0    yes     pass         105       4f45bf3
-amr_ch_delay_eq      2,375   1,325   1,367     21       1,434     21       0    yes     pass         71        50e3449
+amr_ch_delay_eq      2,575   1,571   1,364     23       1,430     20       0    yes     pass         85        43cf6f5
 amr_dmp_llr          19,148  2,529   206       52       1,212     18       0    yes     pass         474       4aa615f
 amr_dmp_pack         10,130  1,250   745       40       1,257     27       0    yes     pass         190       2b73627
 amr_out_buffer       29,413  20,298  1,098     59       1,450     8        0    yes     pass         530       670f599

@@ -325,9 +325,10 @@ A data tone just beside the DC guard takes twice this sigma^2 (section
 never sent.
 
 The design may round sigma^2 up, never down. It rounds s(k) up to a
-multiple of 1/16, raises Q by at most 1/32, and cuts 1 / sigma^2 to the
-four fraction bits of the SNR field, so that its 1 / sigma^2 lies from
-0.86 to 1 times the exact value.
+multiple of 1/64, raises Q by at most 2^-6, and cuts 1 / sigma^2 to the
+four fraction bits of the SNR field. For a tone with \|y\|^2 up to P its
+1 / sigma^2 therefore lies from 0.86 to 1 times the exact value, with f as
+the design measured it. A tone further out may be lower still.
 
 The LLRs of a data symbol are numbered j = m d + i for bit i of data tone d.
 LLR j goes to beat floor(j / 48) at TDATA[6 (j mod 48) +: 6]. A symbol takes

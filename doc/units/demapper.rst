@@ -52,7 +52,8 @@ in the unit-power constellation, rounded half away from zero and
 saturated to +-31. The SNR field holds 1 / sigma^2 as
 (16 + f) x 2^(e - 18), with the fraction f in bits 3 to 0 and the
 exponent e in bits 8 to 4, so it spans 2^-14 to 253,952 and already
-includes the symbol's noise factor. The weight (16 + f) x llr_scale,
+includes the symbol's noise factor and the point's factor of the
+functional specification's section 4.4. The weight (16 + f) x llr_scale,
 times 1 / (2 (2^m - 1) / 3) from a table, is normalized to a 12-bit
 mantissa, so every soft bit is one 30 x 12 multiply and a shift of up to
 59 bits. The pipeline has nine stages, as given in the next table.

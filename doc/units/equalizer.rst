@@ -115,14 +115,49 @@ fraction and a 5-bit exponent, w = (1 + m / 256) x 2^(e - 14), and every
 cut rounds it down. A zero v gives the all-ones code, and a zero channel
 the least weight. A finite weight stops one step below the all-ones code.
 
-The data tones carry this weight through the wait line, and it is
-multiplied there by the symbol's 1 / f (section 2.2) and cut to the four
-fraction bits of the ``snr`` field, rounding down again. The field spans
-2^-14 to 253,952, and a weight below the range is sent as 2^-14, where
-every soft bit rounds to zero. The all-ones code of a zero v is passed on
-without the factor, so that those soft bits saturate as the specification
-requires for a zero noise variance. Together the cuts lower the weight by at
-most 8 % against the exact one, so the soft bits are never more
+The tone equalizer also gives the channel estimate's share s = e / v =
+1 - sigma_n^2 / v in 1/64 steps, rounded up, as a 7-bit code from 0 to
+64. It multiplies the upper 16 bits of sigma_n^2 by the mantissa of 1 / v,
+shifts the product to 64 sigma_n^2 / v with six fraction bits, adds one
+of these (2^-12 of the share) and takes the floor, so that the exact half
+of an unsmoothed tone stays at 32. For a pilot the distortion D is
+limited to sigma_n^2 before v is formed, so the pilots' weights carry the
+limited prediction of section 2.2. Data tones keep their whole D.
+
+The data tones carry the weight and the share through the wait line. The
+weight is multiplied there by the symbol's 1 / f (section 2.2) and kept
+with eight fraction bits. It is then divided by the point's factor of the
+specification's section 4.4, formed with u = 1 / f as
+
+   G = u (1 + s (Q - 1)) + (1 - u) 23/8,
+
+which equals (1 + s (Q - 1) + (f - 1) 23/8) / f. Q = max(1, \|y\|^2) is
+taken from the tone before its rotation, which has the same magnitude,
+with each rail rounded up to 2^-9. The steps are given in the next table.
+
+======  ==============================================================
+Cycle   Step after the wait line
+======  ==============================================================
+1       Rail magnitudes, weight and factor registered
+2       \|y\|^2, weight times 1 / f, u in 2^-12 units (rounded down)
+3       Q - 1 in 2^-8 units (rounded up), (1 - u) 23/8 (rounded up)
+4       s (Q - 1)
+5       A = 1 + s (Q - 1) in 2^-14 units
+6       u A in 2^-12 units (rounded up)
+7       G = u A + (1 - u) 23/8
+8       Leading one of G, six fraction bits rounded up, 1 / G from a
+        64-entry table rounded down
+9       Weight times 1 / G, cut to the ``snr`` field
+======  ==============================================================
+
+G is at least 1, so the division never raises a weight. These cycles lie
+inside the rotators' latency, and the output timing of section 6 is
+unchanged. The field spans 2^-14 to 253,952, and a weight below the range
+is sent as 2^-14, where every soft bit rounds to zero. The all-ones code
+of a zero v is passed on without the factor, so that those soft bits
+saturate as the specification requires for a zero noise variance.
+Together the cuts lower the weight by at most 14 % against the exact one
+for a tone with \|y\|^2 up to 23/8, so the soft bits are never more
 confident than the specification's.
 
 2.2 Noise factor
@@ -130,7 +165,8 @@ confident than the specification's.
 
 ``amr_eq_factor`` forms the factor f = max(1, E / E_p) of every data symbol
 from its own pilots. E_p is the sum of 1 / w over the valid pilots, taken
-from the weights that the tone equalizers give the pilots. Each 1 / w comes
+from the weights that the tone equalizers give the pilots, whose
+distortion is limited to sigma_n^2 (section 2.1). Each 1 / w comes
 from a table of 256 / (257 + m) on the eight fraction bits, one step above
 the weight, so that the sum is never above the exact one. The terms are
 summed in 2^-30 units, and each is limited to just under 64, which can only
@@ -366,11 +402,26 @@ delta of every data symbol. The reference forms the weight of section
 2.1 with v(k) and the noise factor f of every data symbol, taken from the
 model's unrounded pilot error sums, and with H rounded to the store's LSB,
 because a tone faded to a few LSB changes its weight by tens of percent
-with that rounding. The weight must lie within 0.88 to 1.06 of it. On
-the 35 of seeds 1 to 60 that pass, the worst weight lies 10.5 % from the
-reference. Weights fail only on the seeds where the unit smooths a CE
-symbol that the specification leaves unsmoothed (section 6 of the channel
-estimator notes).
+with that rounding. The reference weight includes the point's factor of
+section 2.1, with s and Q taken exactly from v(k) and the expected tone,
+and the pilots' prediction with D limited to sigma_n^2. The weight must
+lie within 0.88 to 1.06 of it. Weights fail only on the seeds where the
+unit smooths a CE symbol that the specification leaves unsmoothed
+(section 6 of the channel estimator notes). The point's factor takes the
+excess of f at 23/8, so a noise factor that the unit measures a few
+percent high lowers the weight by about three times as much. With the
+pilot error sum of full precision, the 16 seeds of the test pass and the
+worst weight lies 10.1 % below the reference. With the earlier error sum,
+whose f came out up to 2.6 % above the reference's here, 11 of the 16
+seeds fail on weights 12 % to 17 % low.
+
+The ``eq_tone_share`` test drives one tone equalizer with 20,000 random
+tones (channel, sigma_n^2, D, smoothing, filter, index and pilot flag),
+and checks each weight against the exact value of section 2.1 (never
+above it, at least 0.985 of it below the top code) and each share code
+against the exact s in 1/64 steps rounded up. On seeds 1 to 3 the lowest
+weight lies 0.996 of the exact one, and about 2,400 pilots per seed have
+their D limited.
 
 The soft-bit weight and the noise factor are compared with the model in
 the top-level tests, where every soft bit of a delivered symbol must lie
