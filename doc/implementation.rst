@@ -229,7 +229,10 @@ rotation stage's factor, the estimator post stage's own logic) was not
 counted again. The point's variance of ``amr_eq_rotate`` is the
 exception. That module alone was synthesized on commit 43cf6f5 to 52,194
 cells with 10 ps of slack at the slow corner, against 44,142 cells
-before, and the difference is added to its row.
+before, and the difference is added to its row. Because the point's
+variance lies in its own logic, ``amr_eq_rotate`` was also laid out whole
+on that commit, above the 40,000 cells at which its parts stand for it,
+and its row in section 5.1 covers that logic.
 
 ==================  ===================================  ==============
 Module              Logic in no part                     Cells
@@ -315,6 +318,7 @@ amr_cordic_rot_eq    8,450   1,192   464       64       1,340     22       0    
 amr_cordic_vec       7,735   1,085   264       63       1,245     23       0    yes     pass         228       670f599
 amr_eq_ramp_pilot    1,458   182     493       37       1,349     33       0    yes     pass         84        315b5ee
 amr_eq_ramp_rotate   2,366   294     337       35       1,278     33       0    yes     pass         105       4f45bf3
+amr_eq_rotate        66,750  10,385  212       44       1,227     19       0    yes     pass         831       43cf6f5
 amr_ch_delay_eq      2,575   1,571   1,364     23       1,430     20       0    yes     pass         85        43cf6f5
 amr_dmp_llr          19,148  2,529   206       52       1,212     18       0    yes     pass         474       4aa615f
 amr_dmp_pack         10,130  1,250   745       40       1,257     27       0    yes     pass         190       2b73627
