@@ -152,8 +152,10 @@ amr_iq_estimator      195,855   ``amr_est_capture``, ``amr_est_bins``,
                                 ``amr_est_ratio_lane``, and for ``amr_est_post``
                                 (41,581 cells laid out) ``amr_est_noise``,
                                 ``amr_est_passes``, ``amr_est_coef``,
-                                ``amr_est_offset``, ``amr_est_checks``, and the
-                                FFT parts below for its transform
+                                ``amr_est_offset``, ``amr_est_checks``, and for
+                                its transform the butterflies below with
+                                ``amr_fft_rot1_est`` to ``amr_fft_rot4_est`` and
+                                ``amr_fft_dft8_est``
 amr_fft               151,643   ``amr_fft_butterfly``, ``amr_fft_bf2`` to
                                 ``amr_fft_bf8``, ``amr_fft_rotate``, ``amr_fft_rot2``
                                 to ``amr_fft_rot4``, ``amr_fft_dft8``,
@@ -200,15 +202,30 @@ amr_cordic_rot_eq       ``amr_cordic_rot``  ``IN_W=16``                    Four 
 amr_ch_delay_eq         ``amr_ch_delay``    ``WIDTH=288``, ``DELAY=61``    ``u_wait`` of ``amr_eq_rotate``
 amr_eq_ramp_pilot       ``amr_eq_ramp``     ``FIXED_STEPS=1``              ``u_ramp`` of ``amr_eq_pilot``
 amr_eq_ramp_rotate      ``amr_eq_ramp``     ``K_START=-561``               ``u_ramp`` of ``amr_eq_rotate``
+amr_fft_rot1_est        ``amr_fft_rotate``  ``SHIFT=0``, ``GUARD=0``,      ``u_rot1`` of the estimator's core
+                                            ``MUL_W=18``
+amr_fft_rot2_est        ``amr_fft_rotate``  ``IN_W=21``, ``SHIFT=2``,      ``u_rot2`` of the estimator's core
+                                            ``GUARD=0``, ``TABLE=1``,
+                                            ``MUL_W=18``
+amr_fft_rot3_est        ``amr_fft_rotate``  ``IN_W=21``, ``SHIFT=1``,      ``u_rot3`` of the estimator's core
+                                            ``GUARD=0``, ``TABLE=2``,
+                                            ``MUL_W=18``
+amr_fft_rot4_est        ``amr_fft_rotate``  ``IN_W=21``, ``SHIFT=1``,      ``u_rot4`` of the estimator's core
+                                            ``GUARD=1``, ``TABLE=3``,
+                                            ``MUL_W=18``
+amr_fft_dft8_est        ``amr_fft_dft8``    ``MUL_W=18``                   ``u_dft8`` of the estimator's core
 ======================  ==================  =============================  ======================================
 
 ``amr_fft_butterfly``, ``amr_fft_rotate`` and ``amr_fft_dft8`` are laid
 out at their default parameters, which match the first butterfly
-(``u_bf1``), the first rotator (``u_rot1``) and the DFT8 of
-``amr_fft_core``. The other butterflies and rotators of the core are laid
-out as ``amr_fft_bf2`` to ``amr_fft_bf8`` and ``amr_fft_rot2`` to
+(``u_bf1``), the first rotator (``u_rot1``) and the DFT8 of the data
+path's ``amr_fft_core``. The other butterflies and rotators of that core
+are laid out as ``amr_fft_bf2`` to ``amr_fft_bf8`` and ``amr_fft_rot2`` to
 ``amr_fft_rot4``, at the parameters of the instance of the same number
-(``u_bf2``, ``u_rot2`` and so on). ``amr_cordic_vec`` is laid out at its
+(``u_bf2``, ``u_rot2`` and so on). The estimator's core takes 18-bit
+multiplier operands, which change its rotators and DFT8 but not its
+butterflies, so only those are laid out again under run names of their
+own. ``amr_cordic_vec`` is laid out at its
 default parameters, which match both vectoring units of ``amr_eq_pilot``.
 ``amr_ch_smooth`` is laid out at the parameters of its one instance
 (``u_smooth`` of ``amr_ch_front``). The instances of every other part
@@ -292,6 +309,11 @@ amr_fft_rot2         20,201  2,774   262       50       1,245     21       0    
 amr_fft_rot3         18,850  2,538   304       35       1,258     20       0    yes     pass         234       4f45bf3
 amr_fft_rot4         25,703  3,224   224       54       1,231     20       0    yes     pass         358       4f45bf3
 amr_fft_dft8         10,062  1,384   489       41       1,182     19       0    yes     pass         146       315b5ee
+amr_fft_rot1_est     21,826  3,016   204       48       1,208     23       0    yes     pass         339       ec6dda8
+amr_fft_rot2_est     22,377  3,054   236       40       1,227     22       0    yes     pass         235       e93c0a6
+amr_fft_rot3_est     20,677  2,783   268       41       1,242     20       0    yes     pass         234       e93c0a6
+amr_fft_rot4_est     27,369  3,459   223       57       1,227     22       0    yes     pass         291       ec6dda8
+amr_fft_dft8_est     10,179  1,406   413       44       1,169     18       0    yes     pass         166       e93c0a6
 amr_fft_obuf         54,950  18,039  392       55       1,218     21       0    yes     pass         272       315b5ee
 amr_ch_noise         13,705  1,796   141       56       1,013     18       0    yes     pass         585       01c7128
 amr_ch_distortion    19,298  2,717   292       57       1,033     21       0    yes     pass         291       2b73627
