@@ -304,11 +304,11 @@ amr_fft_bf5          11,250  1,453   648       32       1,212     18       0    
 amr_fft_bf6          8,082   1,017   436       37       1,109     19       0    yes     pass         78        50e3449
 amr_fft_bf7          4,998   632     622       48       1,194     24       0    yes     pass         131       50e3449
 amr_fft_bf8          4,986   598     446       47       1,103     30       0    yes     pass         129       50e3449
-amr_fft_rotate       20,555  2,800   244       48       1,234     19       0    yes     pass         328       7efdc54
-amr_fft_rot2         20,201  2,774   262       50       1,245     21       0    yes     pass         154       50e3449
-amr_fft_rot3         18,850  2,538   304       35       1,258     20       0    yes     pass         234       4f45bf3
-amr_fft_rot4         25,703  3,224   224       54       1,231     20       0    yes     pass         358       4f45bf3
-amr_fft_dft8         10,062  1,384   489       41       1,182     19       0    yes     pass         146       315b5ee
+amr_fft_rotate       20,555  2,800   244       48       1,234     19       0    yes     pass         218       e93c0a6
+amr_fft_rot2         20,201  2,774   262       50       1,245     21       0    yes     pass         203       83b17a2
+amr_fft_rot3         18,850  2,538   304       35       1,258     20       0    yes     pass         209       83b17a2
+amr_fft_rot4         25,703  3,224   224       54       1,231     20       0    yes     pass         262       83b17a2
+amr_fft_dft8         10,062  1,384   489       41       1,182     19       0    yes     pass         125       83b17a2
 amr_fft_rot1_est     21,826  3,016   204       48       1,208     23       0    yes     pass         339       ec6dda8
 amr_fft_rot2_est     22,377  3,054   236       40       1,227     22       0    yes     pass         235       e93c0a6
 amr_fft_rot3_est     20,677  2,783   268       41       1,242     20       0    yes     pass         234       e93c0a6
@@ -355,6 +355,16 @@ that changed there, and the frame detector's package gained one constant
 that only the parts laid out again read, so those rows keep their figures.
 The other rows keep the figures of their earlier commits, whose RTL of the
 row is unchanged.
+
+The FFT rotator and DFT8 gained a multiplier operand width on commit
+953e486, whose default of 16 bits leaves the data path's logic as it was.
+The data path's rows (``amr_fft_rotate``, ``amr_fft_rot2`` to
+``amr_fft_rot4``, ``amr_fft_dft8``) were laid out again on e93c0a6 and
+83b17a2, which carry that RTL, and gave the same cells, area and slack as
+before. The estimator's parts at 18 bits (``amr_fft_rot1_est`` to
+``amr_fft_rot4_est``, ``amr_fft_dft8_est``) came to 102,428 cells, 7.4 %
+more than the 95,371 of the data path's, with at least 204 ps of setup
+slack at the slow corner.
 
 Every block and part of section 4 has a row. The runs shared the machine
 with other jobs, so their times vary by several times with its load. Most
