@@ -271,8 +271,11 @@ Requirement                         t0 + 1,000
 Synthesis of the unit alone at the slow corner gives 219,322 cells and
 meets the 2,222 ps clock with 56 ps to spare by the layout estimate, with
 the noise ratio (15,232 cells in ``amr_est_noise``, 17 ps to spare alone
-by the same estimate, at the sum of two lanes' group values). The layout
-figures of the parts are given in the implementation document.
+by the same estimate, at the sum of two lanes' group values). These
+figures predate the transform's 18-bit operands, whose rotators and DFT8
+came to about 7,000 cells more when laid out, and the unit was not
+synthesized again. The layout figures of the parts are given in the
+implementation document.
 
 The latency is fixed while the common blocks keep their latencies. Every
 stage holds at most one multiply or one add of about 32 bits. The
