@@ -14,6 +14,7 @@ rtl/back/amr_ch_delay.sv
 rtl/back/amr_eq_tone.sv
 rtl/back/amr_eq_ramp.sv
 rtl/back/amr_eq_fine.sv
+rtl/back/amr_eq_evm_sum.sv
 rtl/back/amr_eq_pilot.sv
 rtl/back/amr_eq_slip_cpe.sv
 rtl/back/amr_eq_track.sv
@@ -22,4 +23,5 @@ rtl/back/amr_eq_rotate.sv
 rtl/back/amr_equalizer.sv
 dv/checkers/amr_equalizer_checker.sv
 dv/checkers/amr_eq_factor_checker.sv
+dv/checkers/amr_eq_evm_sum_checker.sv
 dv/tests/eq_timing/tb.sv
