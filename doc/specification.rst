@@ -312,7 +312,7 @@ is measured on pilots of unit power, and the error it finds beyond the
 figures comes mostly from the stored estimate too, so its excess f - 1 is
 taken at the peak power P of every constellation. Without these terms the
 corner points of 1024-QAM under 450 Hz of phase noise, and the tones of a
-superframe whose CE symbol was taken across a slip, carried up to 2.8 and
+superframe whose CE symbol was taken across a slip, carried up to 3.2 and
 14 times the error variance that their soft bits assumed. The terms cost
 up to 8 % of the mean \|LLR\| of a smoothed superframe at 40 dB without
 phase noise, and up to 30 % after an unsmoothed CE symbol, where e(k) =
@@ -996,9 +996,9 @@ A CE symbol taken across a slip early in its window carries an error that
 is correlated across neighbouring tones. The smoother's residual sees
 little of it, and the groups' D over- and understate it by up to 20
 times. An unlimited D on a few pilots then held f at 1 while the tones of
-other groups erred at 14 times their variance. With the limit, such a
-symbol shows an f of 10 to 50, and its soft bits lose nearly all their
-weight. Both sums are taken before any rounding to the EVM format, and E,
+other groups erred at 14 times their variance. With the limit, the data
+symbols after a slip 64 to 320 samples into the CE window show an f of 14
+to 300 at 40 dB SNR, and their soft bits lose nearly all their weight. Both sums are taken before any rounding to the EVM format, and E,
 E_p and the quotient carry at least 8 significant bits, because at 40 dB
 SNR the predicted EVM is only a few LSBs of that format. The quotient may
 be rounded up, never down. The pilots of a symbol leave the FFT before its
