@@ -290,7 +290,7 @@ L = (min |y - s|^2 over points with the bit set - min |y - s|^2 over points
 with the bit clear) / sigma^2, where y is the equalized tone and sigma^2 its
 error variance after equalization,
 
-   sigma^2 = (1 + s(k) (Q - 1) + (f - 1) P) v(k) \|H\|^2 / (\|H\|^2 + sigma_n^2)^2.
+   sigma^2 = (1 + a(k) (Q - 1) + (f - 1) P) v(k) \|H\|^2 / (\|H\|^2 + sigma_n^2)^2.
 
 Here H is the stored channel estimate of the tone, sigma_n^2 the noise
 variance of section 5.7, v(k) = sigma_n^2 + e(k) the noise variance plus
@@ -298,14 +298,14 @@ the error variance e(k) of the channel estimate itself (section 5.7), and f
 the symbol's noise factor (section 5.8), which is 1 for the header. The
 other terms are:
 
-- s(k) = e(k) / v(k), the channel estimate's share of v(k);
+- a(k) = e(k) / v(k), the channel estimate's share of v(k);
 - Q = max(1, \|y\|^2), the power of the equalized tone y, at least 1;
 - P = 23/8, a constant just above the peak-to-mean power of 1024-QAM
   (2.82).
 
 The error of the stored estimate is the same in every symbol of the
 superframe and multiplies the point sent, so on a point s it adds
-\|s\|^2 e(k) rather than e(k). The term s(k) (Q - 1) takes that share at
+\|s\|^2 e(k) rather than e(k). The term a(k) (Q - 1) takes that share at
 the tone's own power, with \|y\|^2 standing for \|s\|^2, and the floor at 1
 leaves the inner points at the figures of section 5.7. The noise factor
 is measured on pilots of unit power, and the error it finds beyond the
@@ -317,14 +317,15 @@ superframe whose CE symbol was taken across a slip, carried up to 3.2 and
 up to 8 % of the mean \|LLR\| of a smoothed superframe at 40 dB without
 phase noise, and up to 30 % after an unsmoothed CE symbol, where e(k) =
 sigma_n^2 and the corner points really do carry 1.9 times the variance
-of the figures.
+of the figures. Under 450 Hz of phase noise at 40 dB the mean \|LLR\| of a
+superframe falls to 0.71 to 0.98 of the same superframe without the two terms.
 
 A data tone just beside the DC guard takes twice this sigma^2 (section
 5.9). A positive LLR favours bit 0. The output is round(L x llr_scale /
 16) saturated to -31 to +31, in 6-bit two's complement. The value -32 is
 never sent.
 
-The design may round sigma^2 up, never down. It rounds s(k) up to a
+The design may round sigma^2 up, never down. It rounds a(k) up to a
 multiple of 1/64, raises Q by at most 2^-6, and cuts 1 / sigma^2 to the
 four fraction bits of the SNR field. For a tone with \|y\|^2 up to P its
 1 / sigma^2 therefore lies from 0.86 to 1 times the exact value, with f as

@@ -115,7 +115,7 @@ fraction and a 5-bit exponent, w = (1 + m / 256) x 2^(e - 14), and every
 cut rounds it down. A zero v gives the all-ones code, and a zero channel
 the least weight. A finite weight stops one step below the all-ones code.
 
-The tone equalizer also gives the channel estimate's share s = e / v =
+The tone equalizer also gives the channel estimate's share a = e / v =
 1 - sigma_n^2 / v in 1/64 steps, rounded up, as a 7-bit code from 0 to
 64. It multiplies the upper 16 bits of sigma_n^2 by the mantissa of 1 / v,
 shifts the product to 64 sigma_n^2 / v with six fraction bits, adds one
@@ -129,9 +129,9 @@ weight is multiplied there by the symbol's 1 / f (section 2.2) and kept
 with eight fraction bits. It is then divided by the point's factor of the
 specification's section 4.4, formed with u = 1 / f as
 
-   G = u (1 + s (Q - 1)) + (1 - u) 23/8,
+   G = u (1 + a (Q - 1)) + (1 - u) 23/8,
 
-which equals (1 + s (Q - 1) + (f - 1) 23/8) / f. Q = max(1, \|y\|^2) is
+which equals (1 + a (Q - 1) + (f - 1) 23/8) / f. Q = max(1, \|y\|^2) is
 taken from the tone before its rotation, which has the same magnitude,
 with each rail rounded up to 2^-9. The steps are given in the next table.
 
@@ -141,8 +141,8 @@ Cycle   Step after the wait line
 1       Rail magnitudes, weight and factor registered
 2       \|y\|^2, weight times 1 / f, u in 2^-12 units (rounded down)
 3       Q - 1 in 2^-8 units (rounded up), (1 - u) 23/8 (rounded up)
-4       s (Q - 1)
-5       A = 1 + s (Q - 1) in 2^-14 units
+4       a (Q - 1)
+5       A = 1 + a (Q - 1) in 2^-14 units
 6       u A in 2^-12 units (rounded up)
 7       G = u A + (1 - u) 23/8
 8       Leading one of G, six fraction bits rounded up, 1 / G from a
@@ -403,7 +403,7 @@ delta of every data symbol. The reference forms the weight of section
 model's unrounded pilot error sums, and with H rounded to the store's LSB,
 because a tone faded to a few LSB changes its weight by tens of percent
 with that rounding. The reference weight includes the point's factor of
-section 2.1, with s and Q taken exactly from v(k) and the expected tone,
+section 2.1, with a and Q taken exactly from v(k) and the expected tone,
 and the pilots' prediction with D limited to sigma_n^2. The weight must
 lie within 0.88 to 1.06 of it. Weights fail only on the seeds where the
 unit smooths a CE symbol that the specification leaves unsmoothed
@@ -419,7 +419,7 @@ The ``eq_tone_share`` test drives one tone equalizer with 20,000 random
 tones (channel, sigma_n^2, D, smoothing, filter, index and pilot flag),
 and checks each weight against the exact value of section 2.1 (never
 above it, at least 0.985 of it below the top code) and each share code
-against the exact s in 1/64 steps rounded up. On seeds 1 to 3 the lowest
+against the exact a in 1/64 steps rounded up. On seeds 1 to 3 the lowest
 weight lies 0.996 of the exact one, and about 2,400 pilots per seed have
 their D limited.
 
