@@ -369,15 +369,16 @@ out again all the same. The channel estimator's parts that read its package
 that changed there, and the frame detector's package gained one constant
 that only the parts laid out again read, so those rows keep their figures.
 The other rows keep the figures of their earlier commits, whose RTL of the
-row is unchanged. The full-width error sum added ``amr_eq_evm_sum``, whose
-RTL has not changed since its run, and changed the own logic of
-``amr_eq_pilot`` (its error sum and the slope's input scale), which is
-timed in synthesis only. The other parts of ``amr_eq_pilot`` are
-unchanged. ``amr_regs`` was laid out again for the reset value of
+row is unchanged. ``amr_regs`` was laid out again for the reset value of
 ``DC_GUARD``. The width of the smoothing band is formed in the own logic of
 ``amr_channel_est``, which no part covers, from a function that only it
 calls in ``amr_ch_guard_pkg``, so the parts that read that package keep
 their figures.
+The full-width error sum added ``amr_eq_evm_sum``, whose
+RTL has not changed since its run, and changed the own logic of
+``amr_eq_pilot`` (its error sum and the slope's input scale), which is
+timed in synthesis only. The other parts of ``amr_eq_pilot`` are
+unchanged.
 
 The FFT rotator and DFT8 gained a multiplier operand width on commit
 953e486, whose default of 16 bits leaves the data path's logic as it was.
