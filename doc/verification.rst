@@ -1662,14 +1662,15 @@ At 40 dB the mean is the rounding floor of the estimator's transform
 (section 6.3 of the specification), about 0.16 % of q. No estimate lies
 outside 2^-7.
 
-At 10 dB, seed 5 takes a coarse pilot slope of -323.7 in the model on data
-symbol 11 of superframe 0, against the slip bound of 320. Design and model
-both report a slip there and erase the rest of the epoch. Before the
-estimator's transform took 18-bit operands, the design's beta of that
-superframe lay 2.6 x 10^-3 from the model's in its imaginary part, and its
-pilots gave a slope of -319.5 and no slip. Section 5.8 of the specification
-gives no band at the bound, so this symbol depends on the estimate agreeing
-that closely.
+At 10 dB the model's coarse pilot slope has an rms of 86 units over the 200
+unslipped symbols of seed 5, with the predicted timing within 0.05 sample of
+the true one. On data symbol 11 of superframe 0 it reaches -323.5, beyond
+the slip bound of 320, and design and model both report a false slip there
+and erase the rest of the epoch. Before the estimator's transform took
+18-bit operands, the design's beta of that superframe lay 2.6 x 10^-3 from
+the model's in its imaginary part, and its pilots gave a slope of -319.5 and
+no slip. Section 5.8 of the specification gives no band at the bound, so
+this symbol depends on the estimate agreeing that closely.
 
 7. Gate-level runs
 ==================
