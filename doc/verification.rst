@@ -166,6 +166,12 @@ Fixed point                Four passes from beta_0, each computing alpha_i
                            from beta_i, then beta_(i+1) = rho alpha_i*. The
                            final pair is (alpha_3, beta_4), whose ratio is
                            exactly rho.
+Estimate checks            The checks of section 6.5 in double precision,
+                           the branch check on the powers of the bins 2 to
+                           6 inside and outside the populated half's edge
+                           at ±560 + m_c and 10 to 14 inside it, over T1
+                           and T2, against the T1 power of the candidate
+                           bins, only where \|eps_c\| exceeds 3.5
 Coefficient swap           Preamble set from the CE slot start, midamble
                            set from the start of the first data slot after
                            the pair, NCO phase continuous across each swap
@@ -241,13 +247,18 @@ Loop clear                 A passing estimate is armed 575 cycles after the
                            estimate clears nothing.
 Pilot EVM                  Mean of \|y_p - P_p\|^2 after the common phase
                            is removed. A data symbol above 0.125 is erased.
-Noise after equalization   f (sigma_n^2 + e(k)) \|H\|^2 /
-                           (\|H\|^2 + sigma_n^2)^2 per tone, floored at
-                           10^-200 so that a stream without noise (q = 0)
-                           gives saturated LLRs and not a division by zero
+Noise after equalization   (1 + s(k) (Q - 1) + (f - 1) 23/8) v(k) \|H\|^2 /
+                           (\|H\|^2 + sigma_n^2)^2 per tone, with s(k) =
+                           e(k) / v(k) and Q = max(1, \|y\|^2) of the
+                           equalized tone after its rotation and
+                           saturation, for the header and data symbols
+                           alike. The figures' part is floored at 10^-200
+                           so that a stream without noise (q = 0) gives
+                           saturated LLRs and not a division by zero
 Noise factor               f = max(1, E / E_p) from all 56 pilots of a data
                            symbol that is not erased, 1 for the header and
-                           erased symbols
+                           erased symbols. E_p takes each pilot's D limited
+                           to sigma_n^2
 Header across a slip       A header whose own pilots show a slip is judged
                            by its moved EVM, its pilots taken again with
                            the ramp of tau_p plus the slip. Above 0.125 it
@@ -548,9 +559,16 @@ Confident signs         Where a test asks for it, no wrong sign with
 Kept packets            At least one unerased packet
 ======================  ====================================================
 
+The confident signs are asked for by ``top_two_path_bits``,
+``top_two_path_bits256``, ``top_dc_sweep``, ``top_dc_sweep_bpsk``,
+``top_slip_stale_pair_draw``, ``top_slip_in_ce``, ``top_slip_in_ce_edge``,
+``top_slip_in_ce_sweep`` (also on seeds 1 to 66 in ``make test-long``),
+``top_slip_in_header``, ``top_pn_calib`` and ``top_drift``.
+
 Every run of a test with the check prints, for each superframe, its
-modulation, the wrong signs, the predicted count, their ratio and the wrong
-signs with \|L\| of 16 or more. The check bounds over-confident soft bits
+modulation, the wrong signs, the predicted count, their ratio, the wrong
+signs with \|L\| of 16 or more and the mean \|L\| of its nonzero soft
+bits. The check bounds over-confident soft bits
 only. Pessimistic soft bits, which predict more wrong signs than occur, are
 reported and not judged.
 
@@ -1089,11 +1107,21 @@ test-long``, after the rules of section 5.8 of the specification for a CE
 symbol taken across a slip were built. Every seed passes, and superframe 2
 is delivered complete on each. Design and model agree on the slipped
 superframe's header on every seed, which passes on 28 and fails on 38, and
-the channel is given up on 46. On the 12 seeds whose slipped superframe
-leaves unerased soft bits (the slip within the first 448 samples of the
-window), those soft bits carry at most 0.43 times the wrong signs that
-their magnitudes predict. Before these rules, seeds
-16, 29 and 66 failed.
+the channel is given up on 46. Before these rules, seeds 16, 29 and 66
+failed.
+
+The sweep was run again on seeds 1 to 66 with the confident check set,
+after the soft-bit variance of section 4.4 of the specification took the
+estimate's share at the tone's power and the noise factor's excess at the
+peak power. Every seed passes, and no soft bit of any superframe carries a
+wrong sign at \|L\| of 16 or more. The 12 seeds whose slipped superframe
+leaves unerased soft bits are seeds 1 to 9, 12, 13 and 15 (the slip within
+the first 448 samples of the window). With the slip at the first sample
+(seeds 1 and 2) its soft bits have a mean \|L\| of 25.7 and 31.0, and
+those of the other ten have a mean \|L\| of 1.1 to 4.6 with no wrong sign
+where their magnitudes predict 546 to 18,096. Under the previous variance
+seeds 3 to 7, 9 and 12, the only ones of seeds 1 to 12 so measured, left 1
+to 153 wrong signs at \|L\| of 16 or more in the slipped superframe.
 
 The soft bits are judged by the sum over a superframe's unerased LLRs of
 1 / (1 + exp(\|L\|)), the number of wrong signs that their magnitudes
