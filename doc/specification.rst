@@ -312,7 +312,7 @@ is measured on pilots of unit power, and the error it finds beyond the
 figures comes mostly from the stored estimate too, so its excess f - 1 is
 taken at the peak power P of every constellation. Without these terms the
 corner points of 1024-QAM under 450 Hz of phase noise, and the tones of a
-superframe whose CE symbol was taken across a slip, carried up to 2.8 and
+superframe whose CE symbol was taken across a slip, carried up to 3.2 and
 14 times the error variance that their soft bits assumed. The terms cost
 up to 8 % of the mean \|LLR\| of a smoothed superframe at 40 dB without
 phase noise, and up to 30 % after an unsmoothed CE symbol, where e(k) =
@@ -325,9 +325,10 @@ A data tone just beside the DC guard takes twice this sigma^2 (section
 never sent.
 
 The design may round sigma^2 up, never down. It rounds s(k) up to a
-multiple of 1/16, raises Q by at most 1/32, and cuts 1 / sigma^2 to the
-four fraction bits of the SNR field, so that its 1 / sigma^2 lies from
-0.86 to 1 times the exact value.
+multiple of 1/64, raises Q by at most 2^-6, and cuts 1 / sigma^2 to the
+four fraction bits of the SNR field. For a tone with \|y\|^2 up to P its
+1 / sigma^2 therefore lies from 0.86 to 1 times the exact value, with f as
+the design measured it. A tone further out may be lower still.
 
 The LLRs of a data symbol are numbered j = m d + i for bit i of data tone d.
 LLR j goes to beat floor(j / 48) at TDATA[6 (j mod 48) +: 6]. A symbol takes
@@ -1072,9 +1073,9 @@ A CE symbol taken across a slip early in its window carries an error that
 is correlated across neighbouring tones. The smoother's residual sees
 little of it, and the groups' D over- and understate it by up to 20
 times. An unlimited D on a few pilots then held f at 1 while the tones of
-other groups erred at 14 times their variance. With the limit, such a
-symbol shows an f of 10 to 50, and its soft bits lose nearly all their
-weight. Both sums are taken before any rounding to the EVM format, and E,
+other groups erred at 14 times their variance. With the limit, the data
+symbols after a slip 64 to 320 samples into the CE window show an f of 14
+to 300 at 40 dB SNR, and their soft bits lose nearly all their weight. Both sums are taken before any rounding to the EVM format, and E,
 E_p and the quotient carry at least 8 significant bits, because at 40 dB
 SNR the predicted EVM is only a few LSBs of that format. The quotient may
 be rounded up, never down. The limits are given in the next table, each
