@@ -352,43 +352,41 @@ amr_ch_delay_eq      2,575   1,571   1,364     23       1,430     20       0    
 amr_dmp_llr          19,148  2,529   206       52       1,212     18       0    yes     pass         474       4aa615f
 amr_dmp_pack         10,130  1,250   745       40       1,257     27       0    yes     pass         190       2b73627
 amr_out_buffer       29,413  20,298  1,098     59       1,450     8        0    yes     pass         530       670f599
-amr_frame_ctrl       16,166  2,208   188       27       1,049     22       0    yes     pass         691       f698c68
-amr_regs             8,915   1,231   377       56       1,090     28       0    yes     pass         358       2f064a1
+amr_frame_ctrl       16,054  2,202   176       34       1,050     18       0    yes     pass         148       900bd06
+amr_regs             8,951   1,237   341       61       1,076     28       0    yes     pass         110       65d3c2e
 ===================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 
 Every run in the table ended with all nets routed, no violation from the
 router, no negative slack at either corner, and the routed netlist proved
-equal to its RTL. The final RTL is that of commit c0135f5. Every row whose
-RTL changed since commit 12cfe2c was laid out again on a commit whose RTL of
-that row is the final one (aeff932, f378045, f698c68 and 01c7128 differ
-from c0135f5 only in other blocks). The shared rotator gained two
-parameters whose defaults leave its logic as it was, and its rows were laid
-out again all the same. The channel estimator's parts that read its package
-(``amr_ch_align``, ``amr_ch_distortion``, ``amr_ch_lookup``,
-``amr_ch_refresh``, ``amr_ch_store``) use none of the types or functions
-that changed there, and the frame detector's package gained one constant
-that only the parts laid out again read, so those rows keep their figures.
-The other rows keep the figures of their earlier commits, whose RTL of the
-row is unchanged. ``amr_regs`` was laid out again for the reset value of
-``DC_GUARD``. The width of the smoothing band is formed in the own logic of
-``amr_channel_est``, which no part covers, from a function that only it
-calls in ``amr_ch_guard_pkg``, so the parts that read that package keep
-their figures.
-The full-width error sum added ``amr_eq_evm_sum``, whose
-RTL has not changed since its run, and changed the own logic of
-``amr_eq_pilot`` (its error sum and the slope's input scale), which is
-timed in synthesis only. The other parts of ``amr_eq_pilot`` are
-unchanged.
+equal to its RTL. The final RTL is that of commit 65d3c2e. Every row whose
+RTL changed since commit c0135f5 was laid out again on a commit whose RTL
+of that row is the final one. Those are the estimator's noise ratio
+(``amr_est_noise``), bin store (``amr_est_bins``), checks
+(``amr_est_checks``) and new edge test (``amr_est_edge``), the FFT rotators
+and DFT8, the new error sum of the pilots (``amr_eq_evm_sum``), the tone
+equalizer (``amr_eq_tone``), the rotation stage (``amr_eq_rotate``, now laid
+out whole), its wait line (``amr_ch_delay_eq``), the frame controller and
+the registers. The frame controller and the registers read the estimator's
+result type, which gained the branch bit. The frame controller's run on
+900bd06 has its final RTL, because the later change to the package only
+added a constant that it does not read.
 
-The FFT rotator and DFT8 gained a multiplier operand width on commit
-953e486, whose default of 16 bits leaves the data path's logic as it was.
-The data path's rows (``amr_fft_rotate``, ``amr_fft_rot2`` to
-``amr_fft_rot4``, ``amr_fft_dft8``) were laid out again on e93c0a6 and
-83b17a2, which carry that RTL, and gave the same cells, area and slack as
-before. The estimator's parts at 18 bits (``amr_fft_rot1_est`` to
-``amr_fft_rot4_est``, ``amr_fft_dft8_est``) came to 102,428 cells, 7.4 %
-more than the 95,371 of the data path's, with at least 204 ps of setup
-slack at the slow corner.
+The FFT rotator and DFT8 gained a multiplier operand width whose default
+of 16 bits leaves the data path's logic as it was. The data path's rows
+(``amr_fft_rotate``, ``amr_fft_rot2`` to ``amr_fft_rot4``,
+``amr_fft_dft8``) were laid out again on that RTL and gave the same cells,
+area and slack as before. The estimator's parts at 18 bits
+(``amr_fft_rot1_est`` to ``amr_fft_rot4_est``, ``amr_fft_dft8_est``) came
+to 102,428 cells, 7.4 % more than the 95,371 of the data path's, with at
+least 204 ps of setup slack at the slow corner.
+
+The changes in the own logic of ``amr_eq_pilot`` (the error sum's wiring
+and the slope's input scale), ``amr_equalizer``, ``amr_channel_est`` (the
+width of the smoothing band, from a function that only it calls in
+``amr_ch_guard_pkg``), ``amr_iq_estimator`` and ``amr_fft_core`` are timed
+in the synthesis of the whole design only, as the logic that joins the
+parts always is. The other rows keep the figures of their earlier commits,
+whose RTL of the row is unchanged.
 
 Every block and part of section 4 has a row. The runs shared the machine
 with other jobs, so their times vary by several times with its load. Most
@@ -398,25 +396,26 @@ of the time of ``amr_det_xcorr`` went to its equivalence check.
 ---------------
 
 The next table gives the figures of ``make synth`` for ``amr_ofdm_rx`` on
-commit 01c7128, whose RTL is the final one, with four threads on a machine
+commit 65d3c2e, whose RTL is the final one, with four threads on a machine
 shared with simulation and layout runs. Slack is the synthesis estimate of
 the layout, with wires, port buffers and a clock tree included.
 
 =================================  ================
 Figure                             Value
 =================================  ================
-Cells, macros included             1,211,015
-Registers                          219,169
-Area                               243,325 um2
-Worst setup slack, slow corner     94 ps
-CPU time                           1,279 s
-Peak memory                        10.5 GB
+Cells, macros included             1,235,721
+Registers                          223,373
+Area                               247,203 um2
+Worst setup slack, slow corner     15 ps
+CPU time                           960 s
+Peak memory                        8.8 GB
 =================================  ================
 
-The latest path runs inside the ramp-return rotator of the channel
-estimator (``u_channel_est.g_back[0].u_rot``), from the angle register of
-its last stage but one to the next x register. No timing exception was
-added for it.
+The latest path runs inside the first lane rotator of the estimator's
+transform (``u_iq_estimator.u_fft_core.u_rot1``), from an operand register
+to a product register of its 18-bit multiply. The next is in the frame
+controller's timing accumulator, 15 ps behind it. No timing exception was
+added for either.
 
 6. Limits
 =========
