@@ -153,8 +153,10 @@ amr_iq_estimator      195,855   ``amr_est_capture``, ``amr_est_bins``,
                                 ``amr_est_post``
                                 (41,581 cells laid out) ``amr_est_noise``,
                                 ``amr_est_passes``, ``amr_est_coef``,
-                                ``amr_est_offset``, ``amr_est_checks``, and the
-                                FFT parts below for its transform
+                                ``amr_est_offset``, ``amr_est_checks``, and for
+                                its transform the butterflies below with
+                                ``amr_fft_rot1_est`` to ``amr_fft_rot4_est`` and
+                                ``amr_fft_dft8_est``
 amr_fft               151,643   ``amr_fft_butterfly``, ``amr_fft_bf2`` to
                                 ``amr_fft_bf8``, ``amr_fft_rotate``, ``amr_fft_rot2``
                                 to ``amr_fft_rot4``, ``amr_fft_dft8``,
@@ -202,15 +204,30 @@ amr_cordic_rot_eq       ``amr_cordic_rot``  ``IN_W=16``                    Four 
 amr_ch_delay_eq         ``amr_ch_delay``    ``WIDTH=344``, ``DELAY=61``    ``u_wait`` of ``amr_eq_rotate``
 amr_eq_ramp_pilot       ``amr_eq_ramp``     ``FIXED_STEPS=1``              ``u_ramp`` of ``amr_eq_pilot``
 amr_eq_ramp_rotate      ``amr_eq_ramp``     ``K_START=-561``               ``u_ramp`` of ``amr_eq_rotate``
+amr_fft_rot1_est        ``amr_fft_rotate``  ``SHIFT=0``, ``GUARD=0``,      ``u_rot1`` of the estimator's core
+                                            ``MUL_W=18``
+amr_fft_rot2_est        ``amr_fft_rotate``  ``IN_W=21``, ``SHIFT=2``,      ``u_rot2`` of the estimator's core
+                                            ``GUARD=0``, ``TABLE=1``,
+                                            ``MUL_W=18``
+amr_fft_rot3_est        ``amr_fft_rotate``  ``IN_W=21``, ``SHIFT=1``,      ``u_rot3`` of the estimator's core
+                                            ``GUARD=0``, ``TABLE=2``,
+                                            ``MUL_W=18``
+amr_fft_rot4_est        ``amr_fft_rotate``  ``IN_W=21``, ``SHIFT=1``,      ``u_rot4`` of the estimator's core
+                                            ``GUARD=1``, ``TABLE=3``,
+                                            ``MUL_W=18``
+amr_fft_dft8_est        ``amr_fft_dft8``    ``MUL_W=18``                   ``u_dft8`` of the estimator's core
 ======================  ==================  =============================  ======================================
 
 ``amr_fft_butterfly``, ``amr_fft_rotate`` and ``amr_fft_dft8`` are laid
 out at their default parameters, which match the first butterfly
-(``u_bf1``), the first rotator (``u_rot1``) and the DFT8 of
-``amr_fft_core``. The other butterflies and rotators of the core are laid
-out as ``amr_fft_bf2`` to ``amr_fft_bf8`` and ``amr_fft_rot2`` to
+(``u_bf1``), the first rotator (``u_rot1``) and the DFT8 of the data
+path's ``amr_fft_core``. The other butterflies and rotators of that core
+are laid out as ``amr_fft_bf2`` to ``amr_fft_bf8`` and ``amr_fft_rot2`` to
 ``amr_fft_rot4``, at the parameters of the instance of the same number
-(``u_bf2``, ``u_rot2`` and so on). ``amr_cordic_vec`` is laid out at its
+(``u_bf2``, ``u_rot2`` and so on). The estimator's core takes 18-bit
+multiplier operands, which change its rotators and DFT8 but not its
+butterflies, so only those are laid out again under run names of their
+own. ``amr_cordic_vec`` is laid out at its
 default parameters, which match both vectoring units of ``amr_eq_pilot``.
 ``amr_eq_pilot`` came to 92,229 cells and 10 ps of slack in its own
 synthesis on commit 4c03be9, with the full-width error sum
@@ -287,7 +304,7 @@ amr_est_capture      17,447  2,107   286       45       1,266     23       0    
 amr_est_bins         19,895  6,590   306       61       1,052     18       0    yes     pass         246       02ec94f
 amr_est_edge         1,938   249     259       56       1,025     25       0    yes     pass         118       4e94f53
 amr_est_ratio_lane   26,654  3,576   183       59       990       20       0    yes     pass         150       feddb9f
-amr_est_noise        18,037  2,225   188       66       1,007     21       0    yes     pass         224       f378045
+amr_est_noise        18,679  2,318   205       62       1,026     24       0    yes     pass         174       4af4067
 amr_est_passes       2,121   231     81        63       915       25       0    yes     pass         49        12cfe2c
 amr_est_coef         3,803   415     272       58       1,015     33       0    yes     pass         49        12cfe2c
 amr_est_offset       1,057   121     367       56       1,239     25       0    yes     pass         62        12cfe2c
@@ -300,11 +317,16 @@ amr_fft_bf5          11,250  1,453   648       32       1,212     18       0    
 amr_fft_bf6          8,082   1,017   436       37       1,109     19       0    yes     pass         78        50e3449
 amr_fft_bf7          4,998   632     622       48       1,194     24       0    yes     pass         131       50e3449
 amr_fft_bf8          4,986   598     446       47       1,103     30       0    yes     pass         129       50e3449
-amr_fft_rotate       20,555  2,800   244       48       1,234     19       0    yes     pass         328       7efdc54
-amr_fft_rot2         20,201  2,774   262       50       1,245     21       0    yes     pass         154       50e3449
-amr_fft_rot3         18,850  2,538   304       35       1,258     20       0    yes     pass         234       4f45bf3
-amr_fft_rot4         25,703  3,224   224       54       1,231     20       0    yes     pass         358       4f45bf3
-amr_fft_dft8         10,062  1,384   489       41       1,182     19       0    yes     pass         146       315b5ee
+amr_fft_rotate       20,555  2,800   244       48       1,234     19       0    yes     pass         218       e93c0a6
+amr_fft_rot2         20,201  2,774   262       50       1,245     21       0    yes     pass         203       83b17a2
+amr_fft_rot3         18,850  2,538   304       35       1,258     20       0    yes     pass         209       83b17a2
+amr_fft_rot4         25,703  3,224   224       54       1,231     20       0    yes     pass         262       83b17a2
+amr_fft_dft8         10,062  1,384   489       41       1,182     19       0    yes     pass         125       83b17a2
+amr_fft_rot1_est     21,826  3,016   204       48       1,208     23       0    yes     pass         339       ec6dda8
+amr_fft_rot2_est     22,377  3,054   236       40       1,227     22       0    yes     pass         235       e93c0a6
+amr_fft_rot3_est     20,677  2,783   268       41       1,242     20       0    yes     pass         234       e93c0a6
+amr_fft_rot4_est     27,369  3,459   223       57       1,227     22       0    yes     pass         291       ec6dda8
+amr_fft_dft8_est     10,179  1,406   413       44       1,169     18       0    yes     pass         166       e93c0a6
 amr_fft_obuf         54,950  18,039  392       55       1,218     21       0    yes     pass         272       315b5ee
 amr_ch_noise         13,705  1,796   141       56       1,013     18       0    yes     pass         585       01c7128
 amr_ch_distortion    19,298  2,717   292       57       1,033     21       0    yes     pass         291       2b73627
@@ -331,7 +353,7 @@ amr_dmp_llr          19,148  2,529   206       52       1,212     18       0    
 amr_dmp_pack         10,130  1,250   745       40       1,257     27       0    yes     pass         190       2b73627
 amr_out_buffer       29,413  20,298  1,098     59       1,450     8        0    yes     pass         530       670f599
 amr_frame_ctrl       16,166  2,208   188       27       1,049     22       0    yes     pass         691       f698c68
-amr_regs             8,927   1,226   330       65       1,069     27       0    yes     pass         479       f698c68
+amr_regs             8,915   1,231   377       56       1,090     28       0    yes     pass         358       2f064a1
 ===================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 
 Every run in the table ended with all nets routed, no violation from the
@@ -347,11 +369,26 @@ out again all the same. The channel estimator's parts that read its package
 that changed there, and the frame detector's package gained one constant
 that only the parts laid out again read, so those rows keep their figures.
 The other rows keep the figures of their earlier commits, whose RTL of the
-row is unchanged. The full-width error sum added ``amr_eq_evm_sum``, whose
+row is unchanged. ``amr_regs`` was laid out again for the reset value of
+``DC_GUARD``. The width of the smoothing band is formed in the own logic of
+``amr_channel_est``, which no part covers, from a function that only it
+calls in ``amr_ch_guard_pkg``, so the parts that read that package keep
+their figures.
+The full-width error sum added ``amr_eq_evm_sum``, whose
 RTL has not changed since its run, and changed the own logic of
 ``amr_eq_pilot`` (its error sum and the slope's input scale), which is
 timed in synthesis only. The other parts of ``amr_eq_pilot`` are
 unchanged.
+
+The FFT rotator and DFT8 gained a multiplier operand width on commit
+953e486, whose default of 16 bits leaves the data path's logic as it was.
+The data path's rows (``amr_fft_rotate``, ``amr_fft_rot2`` to
+``amr_fft_rot4``, ``amr_fft_dft8``) were laid out again on e93c0a6 and
+83b17a2, which carry that RTL, and gave the same cells, area and slack as
+before. The estimator's parts at 18 bits (``amr_fft_rot1_est`` to
+``amr_fft_rot4_est``, ``amr_fft_dft8_est``) came to 102,428 cells, 7.4 %
+more than the 95,371 of the data path's, with at least 204 ps of setup
+slack at the slow corner.
 
 Every block and part of section 4 has a row. The runs shared the machine
 with other jobs, so their times vary by several times with its load. Most

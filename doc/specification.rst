@@ -290,7 +290,7 @@ L = (min |y - s|^2 over points with the bit set - min |y - s|^2 over points
 with the bit clear) / sigma^2, where y is the equalized tone and sigma^2 its
 error variance after equalization,
 
-   sigma^2 = (1 + s(k) (Q - 1) + (f - 1) P) v(k) \|H\|^2 / (\|H\|^2 + sigma_n^2)^2.
+   sigma^2 = (1 + a(k) (Q - 1) + (f - 1) P) v(k) \|H\|^2 / (\|H\|^2 + sigma_n^2)^2.
 
 Here H is the stored channel estimate of the tone, sigma_n^2 the noise
 variance of section 5.7, v(k) = sigma_n^2 + e(k) the noise variance plus
@@ -298,14 +298,14 @@ the error variance e(k) of the channel estimate itself (section 5.7), and f
 the symbol's noise factor (section 5.8), which is 1 for the header. The
 other terms are:
 
-- s(k) = e(k) / v(k), the channel estimate's share of v(k);
+- a(k) = e(k) / v(k), the channel estimate's share of v(k);
 - Q = max(1, \|y\|^2), the power of the equalized tone y, at least 1;
 - P = 23/8, a constant just above the peak-to-mean power of 1024-QAM
   (2.82).
 
 The error of the stored estimate is the same in every symbol of the
 superframe and multiplies the point sent, so on a point s it adds
-\|s\|^2 e(k) rather than e(k). The term s(k) (Q - 1) takes that share at
+\|s\|^2 e(k) rather than e(k). The term a(k) (Q - 1) takes that share at
 the tone's own power, with \|y\|^2 standing for \|s\|^2, and the floor at 1
 leaves the inner points at the figures of section 5.7. The noise factor
 is measured on pilots of unit power, and the error it finds beyond the
@@ -317,14 +317,15 @@ superframe whose CE symbol was taken across a slip, carried up to 3.2 and
 up to 8 % of the mean \|LLR\| of a smoothed superframe at 40 dB without
 phase noise, and up to 30 % after an unsmoothed CE symbol, where e(k) =
 sigma_n^2 and the corner points really do carry 1.9 times the variance
-of the figures.
+of the figures. Under 450 Hz of phase noise at 40 dB the mean \|LLR\| of a
+superframe falls to 0.71 to 0.98 of the same superframe without the two terms.
 
 A data tone just beside the DC guard takes twice this sigma^2 (section
 5.9). A positive LLR favours bit 0. The output is round(L x llr_scale /
 16) saturated to -31 to +31, in 6-bit two's complement. The value -32 is
 never sent.
 
-The design may round sigma^2 up, never down. It rounds s(k) up to a
+The design may round sigma^2 up, never down. It rounds a(k) up to a
 multiple of 1/64, raises Q by at most 2^-6, and cuts 1 / sigma^2 to the
 four fraction bits of the SNR field. For a tone with \|y\|^2 up to P its
 1 / sigma^2 therefore lies from 0.86 to 1 times the exact value, with f as
@@ -806,7 +807,8 @@ The data-path FFT is a streaming 2,048-point transform at eight samples a
 cycle, followed by an output buffer that emits the active tones in the
 order of section 4.3 and drops a window that would overwrite a symbol not
 yet read. The estimator contains a second instance of the same core,
-without the output buffer.
+without the output buffer and with 18-bit multiplier operands in place of
+16-bit ones (section 6.3).
 
 5.7 Channel estimator
 ---------------------
@@ -823,19 +825,13 @@ tones inward of it, which is exact for a channel linear in k and keeps 0.60
 of the least-squares noise power (the 5-tap filter keeps 0.22). With
 smoothing disabled every tone keeps its least-squares value.
 
-The DC guard of section 5.9 is kept out of the smoothing in the same way as
-the DC gap. Its tones hold the DC residual in their least-squares values,
-and the 5-tap filter would pass 1/16 of a tone's residual power to each
-neighbour and 1/64 to the next. At the worst offset of section 5.9 and
-40 dB SNR, the tones inside the guard would add up to 1.08 sigma_n^2 at
-G = 1 and 0.12 sigma_n^2 at G = 3 to the estimate error of a tone outside
-it, against 0.22 sigma_n^2 from that tone's own noise.
-
-For the CE symbol the guard band B is the set of tones with
-\|k - k_0\| <= G, with k_0 formed as in section 5.9 from the eps_hat of the
-set that derotated the CE symbol, and G the value of ``DC_GUARD`` when the
-CE symbol reaches the channel estimator. B is latched with the smoothing
-choice and holds for every midamble refresh until the next CE symbol.
+The centre of the DC guard of section 5.9 is kept out of the smoothing in
+the same way as the DC gap. For the CE symbol the smoothing band B is the
+set of tones with \|k - k_0\| <= max(G - 2, 0), with k_0 formed as in
+section 5.9 from the eps_hat of the set that derotated the CE symbol, and G
+the value of ``DC_GUARD`` when the CE symbol reaches the channel estimator.
+B is latched with the smoothing choice and holds for every midamble refresh
+until the next CE symbol.
 
 Each half is split at B into runs of consecutive tones outside B. In a run
 of at least five tones the first and the last tone take the one-sided
@@ -843,9 +839,30 @@ filter over themselves and the four tones inward of the run, the second and
 the second-last take (1 2 1) / 4, and the others the 5-tap filter. The tones
 of a shorter run and the tones inside B keep their least-squares values. A
 half that B does not reach is one run, with the filters given above. For
-example, k_0 = 3 with G = 1 leaves k = 1 as a run of one tone, unsmoothed,
-and k = 5 takes the one-sided filter over k = 5 to 9 and k = 6 takes
-(1 2 1) / 4.
+example, k_0 = 3 with G = 3 gives B = {2, 3, 4} and leaves k = 1 as a run
+of one tone, unsmoothed. Then k = 5 takes the one-sided filter over k = 5
+to 9, k = 6 takes (1 2 1) / 4, and k = 7, the first data tone outside the
+guard, takes the 5-tap filter.
+
+B is two tones narrower than the guard on each side for G >= 2, so that
+the one-sided filter and (1 2 1) / 4 fall on the outer tones of the guard,
+whose soft bits are erased in data symbols, and every data tone outside
+the guard keeps 0.22 of the least-squares noise. With B equal to the guard,
+the tones beside it kept 0.60 and 0.375, which left the data tones within
+8 of k_0 0.36 to 0.45 dB worse than the band at 40 dB SNR from the filters
+alone.
+
+The outer tones of the guard hold the DC residual in their least-squares
+values, and the 5-tap filter passes 1/16 of a tone's residual power to each
+neighbour and 1/64 to the next, with the signs of the CE values taken as
+independent. At the worst offset of section 5.9 and 40 dB SNR, the
+residual of the tones around the first data tone outside the guard adds
+0.10 sigma_n^2 to its estimate error at G = 4 (0.057 sigma_n^2 of it from
+the guard's tones) and 0.19 sigma_n^2 at G = 3. The one-sided filter on
+that tone passed 0.20 and 0.31 sigma_n^2 of the same residuals. This error
+is not part of e(k) below. Together with the residual of the data symbol
+itself it stays below the doubled sigma^2 of the tone beside the guard
+(section 5.9).
 
 The smoother assumes that the channel varies slowly across tones. A path
 tau samples after the one that the window is timed on turns by
@@ -952,7 +969,7 @@ Estimate error. The error variance of each tone's stored estimate is
 where c(k) is the share of white noise that the tone's filter keeps: 0.22
 for the 5-tap filter, 0.375 for (1 2 1) / 4 and 0.60 for the one-sided
 filter. A tone that keeps its least-squares value under smoothing (inside
-the guard band or in a run shorter than five) has e(k) = sigma_n^2. D is
+B or in a run shorter than five) has e(k) = sigma_n^2. D is
 the smoother's distortion, measured on the same CE symbol in groups of 16
 adjacent tones (\|k\| = 1 to 16, 17 to 32 and so on in each
 half), because it follows the channel's own shape
@@ -963,9 +980,9 @@ others), divided by 46/64, and D = max(0, r_g - sigma_n^2) x 46/64 for
 every tone of the group, except that tones
 \|k\| = 1 and 560 take 1.6 times their group's D, because the edge filter
 passes a late path's error up to 1.56 times as strongly. Every other tone
-that takes the one-sided filter, which is beside the guard band, takes 2
+that takes the one-sided filter, which is beside B, takes 2
 times its group's D. The residuals r and r_g are taken from the 5-tap
-values over the same tones whatever the guard band. The figures
+values over the same tones whatever B. The figures
 sigma_n^2, D and the choice are set by the CE symbol and hold until the
 next one. They are carried to the equalizer with every tone (section 4.4).
 
@@ -1256,7 +1273,10 @@ A tone outside the guard lies at least G + 1/2 from -eps_hat, so its
 residual is at most P_DC / (pi^2 (G + 1/2)^2), with P_DC in units of the
 tone's noise variance sigma_n^2 (section 5.7). The reset value of
 ``DC_GUARD`` is the smallest G for which no tone outside the guard carries
-more than sigma_n^2 at any offset from -4.5 to +4.5. Noise alone gives the
+more than sigma_n^2 / 2 at any offset from -4.5 to +4.5. With sigma_n^2 as
+the bound (G = 3), the residual of the data symbols averaged up to 0.2
+sigma_n^2 over the data tones within 8 of k_0, which alone made their EVM
+0.6 dB worse than the band's at 40 dB SNR. Noise alone gives the
 window mean of section 5.1 a P_DC of 1.14 (2,048 / 1,792). The
 least-squares estimate raises this by 19.0 dB at a coarse offset of
 \|eps_c\| = 0.3125, 10.1 dB at 0.5 and at most 2.8 dB from 0.75 on. Below
@@ -1274,10 +1294,11 @@ G      32 dB SNR         40 dB SNR
 1      2.24              2.94
 2      0.88              1.16
 3      0.47              0.62
+4      0.29              0.38
 =====  ================  ================
 
-The reset value is 3, which erases at most 7 of the 1,064 data tones. A tone
-beside the guard then carries less than sigma_n^2 of residual, which the
+The reset value is 4, which erases at most 9 of the 1,064 data tones. A tone
+beside the guard then carries less than sigma_n^2 / 2 of residual, which the
 doubled sigma^2 covers because the variance of section 4.4 before
 equalization is at least sigma_n^2. The tones
 further out carry less again and are not treated.
@@ -1594,14 +1615,41 @@ noise and phase noise. The sample clock moves T2 against T1 by 2,048 r /
 all bins at once it would raise q by 1.9 x 10^-4 at 20 ppm, about four
 times the noise ratio at 40 dB SNR. The groups are short enough that the
 ramp raises q by less than 3 x 10^-6. q is saturated at 0 from below and
-carries at least 8 significant bits down to 2^-20. A q of 0 gives
-sigma_n^2 = 0. Without smoothing v(k) is then 0 and every LLR saturates,
-whatever the noise factor (section 5.8). With smoothing v(k) = D (section
-5.7), and the LLRs of tones with a nonzero D stay finite. The estimator works on
-uncorrected samples, so the image of the noise on the empty mirror tones
-adds to it, which raises q by 1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB
-image rejection). This keeps the soft bits slightly pessimistic, never
-confident.
+carries at least 8 significant bits down to 2^-20.
+
+That precision holds for q formed from the stored bins. The window, the
+estimator's transform and the normalization of the bins to 16 bits round
+every sample and bin, and T1 and T2 take independent rounding errors
+unless they are equal sample by sample. The design's q therefore lies
+above that of an exact transform by a floor. Most of that floor came from
+rounding the operands of the transform's twiddle multipliers, so the
+estimator's transform rounds them to 18 bits, where the data path's rounds
+them to 16. The butterflies, the scaling and the saturation points are
+those of the data path. With the window on and the channel's noise off the
+floor must lie above 0 and at most 2^-22 (2.4 x 10^-7) on every pair. The
+test est_q_floor measures it at 1.7 x 10^-8 to 1.5 x 10^-7, on average
+7.6 x 10^-8 or 71.2 dB below the signal per bin, which raises q by about
+0.13 % at 40 dB SNR. With 16-bit operands the same test measured
+2.9 x 10^-7 to 4.5 x 10^-7. What remains comes mainly from the
+normalization of the bins and from the roundings of the window and of the
+multiplier outputs, which the wider operands leave as they were.
+
+With noise on, the rounding errors also meet the noise in P - 2 S. For a
+floor F the design's q then scatters about the model's q plus F with a
+standard deviation of about (2 q F / 539)^(1/2), which is 1.3 x 10^-7 or
+0.22 % of q at 40 dB SNR. Over the 120 preamble pairs of top_dc_sweep,
+seeds 1 to 10 at 40 dB, the design's q less the model's had a mean of
+8.8 x 10^-8 and a standard deviation of 1.3 x 10^-7. It lay between
+-0.37 % and +0.65 % of the model's q, and no pair lay more than 2^-7 of q
+apart.
+
+A q of 0 gives sigma_n^2 = 0. Without smoothing v(k) is then 0 and every
+LLR saturates, whatever the noise factor (section 5.8). With smoothing
+v(k) = D (section 5.7), and the LLRs of tones with a nonzero D stay
+finite. The estimator works on uncorrected samples, so the image of the
+noise on the empty mirror tones adds to it, which raises q by
+1 + \|beta\|^2 / \|alpha\|^2 (1 dB at 6 dB image rejection). This keeps
+the soft bits slightly pessimistic, never confident.
 
 6.4 Corrector coefficients
 --------------------------
