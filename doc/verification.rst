@@ -1128,7 +1128,7 @@ leaves unerased soft bits are seeds 1 to 9, 12, 13 and 15 (the slip within
 the first 448 samples of the window). With the slip at the first sample
 (seeds 1 and 2) its soft bits have a mean \|L\| of 25.7 and 31.0, and
 those of the other ten have a mean \|L\| of 1.1 to 4.6 with no wrong sign
-where their magnitudes predict 546 to 18,096. Under the previous variance
+where their magnitudes predict 537 to 18,041. Under the previous variance
 seeds 3 to 7, 9 and 12, the only ones of seeds 1 to 12 so measured, left 1
 to 153 wrong signs at \|L\| of 16 or more in the slipped superframe.
 
