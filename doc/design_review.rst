@@ -740,3 +740,85 @@ the specification) were worked through against the DC estimate of section
      - The demapper takes the half-width at each header and the channel
        estimator latches the band with the CE symbol.
      - ``dmp_llr``, ``ch_eq`` (writes after the header and the CE)
+
+7. Findings by test after the DC guard
+=======================================
+
+The faults below were found by tests and traced by reading the design and
+the model, not by a review of the plan. Their fixes changed sections 4.4,
+5.2, 5.7, 5.8, 5.9, 6.3 and 6.5 of the specification. No review by
+reviewers outside that work was held for the changed sections. DC-3 and
+DC-4 above give the guard's reset value and smoothing as they were
+reviewed, and FT-5 gives them as they are now.
+
+.. list-table:: Findings by test
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FT-1
+     - A CE symbol taken across a slip 64 to 320 samples into its window,
+       or under phase noise, leaves an error that is fixed per tone. It is
+       multiplicative for the data, so the corner points of 1024-QAM carry
+       up to 3.2 times the variance that the soft bits assume, and groups
+       whose D overstates the error held the noise factor at 1. Up to 153
+       signs at \|LLR\| 16 or more were wrong in one superframe.
+     - high (confident wrong soft bits)
+     - The channel estimate's share of the variance is taken at the
+       equalized point's power, the noise factor's excess is weighted by
+       23/8, and the pilots' prediction limits D to sigma_n^2 (sections 4.4
+       and 5.8).
+     - ``top_slip_in_ce_sweep`` (seeds 1 to 66 in ``make test-long``),
+       ``top_pn_calib``, ``top_drift``, ``top_slip_in_ce_edge``,
+       ``top_slip_in_header``, all with the confident check,
+       ``eq_tone_share``, ``model_llr_calib``
+   * - FT-2
+     - The estimate's whole offset is taken from the coarse offset, so a
+       coarse offset 8 subcarriers off near the edge of the range passes
+       every check of section 6.5.
+     - high (superframe on the wrong branch)
+     - A branch check compares the power of five-tone groups at the edge
+       of the pair's populated half when \|eps_c\| exceeds 3.5 (section
+       6.5).
+     - ``est_checks``, ``top_branch_off``
+   * - FT-3
+     - The pilots' error sum E was formed from a magnitude whose inputs
+       were cut to 15 bits, so at 40 dB SNR it kept about one significant
+       bit and the noise factor read up to 1.6 times the exact one.
+     - medium (soft bits under-confident)
+     - E is taken from the uncut pilot sums through a wide vectoring of its
+       own, with its limits stated in section 5.8.
+     - ``eq_evm_sum``, ``top_dc_sweep``
+   * - FT-4
+     - The estimator's transform rounds its multiplier operands to 16
+       bits, which puts a floor of about 3.3e-7 under q. At 40 dB 43 of 120
+       pairs lay more than 2^-7 from the model's q. The group sums of q
+       were also cut to 30 bits.
+     - low (q a little high)
+     - The estimator's instance of the transform takes 18-bit operands,
+       and q's group sums are scaled to 36 bits (section 6.3).
+     - ``est_q_floor``, ``est_noise_floor``, ``fft_core_fine``,
+       ``top_dc_sweep``
+   * - FT-5
+     - The one-sided filters beside the DC guard kept 0.60 and 0.375 of the
+       estimate's noise, and the 1024-QAM EVM of the tones within 8 of the
+       guard's centre lay 1.01 to 1.28 dB above the band's at four offsets
+       of the DC sweep.
+     - low (EVM beside the guard)
+     - The smoothing band stops two tones inside the guard, and
+       ``DC_GUARD`` resets to 4 (sections 5.7 and 5.9).
+     - ``ch_eq``, ``top_dc_sweep``
+   * - FT-6
+     - The model formed its coarse offset from the raw samples, and the
+       design from the signs of the sync, so the DC fit of section 5.1
+       left a different residual near DC in design and model.
+     - low (model mismatch)
+     - Section 5.2 states the design's coarse offset exactly, and the model
+       is built from it.
+     - ``top_dc_sweep``, ``top_dc_sweep_bpsk`` (coarse offset checked
+       against the model)
+

@@ -10,43 +10,18 @@ Known issues
 1. Findings that hold a release
 ===============================
 
-Release 1.0 is not declared. Soft bits that are confidently wrong still
-leave the design in the cases below. A wrong sign at \|LLR\| 16 or more
-has odds of about 1 in 9 x 10^6. The scoreboard fails any such sign only
-in the tests that set its confident check (the two-path and DC-sweep
-tests), so the runs below pass, and their counts were read from the
-calibration lines of ``make test`` on 1882e0f.
-
-.. list-table:: Findings that hold a release
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Finding
-     - Figures
-   * - Slip early in the CE window
-     - A slip 64 to 320 samples into the CE window leaves the header's fine
-       residual under a quarter sample, so the channel taken across the slip
-       is kept and the data leave unerased (section 5.8). Their wrong signs
-       total less than their magnitudes predict, but a channel taken across
-       a one-sample slip errs in proportion to the tone index, while the
-       per-symbol noise factor is one figure for all tones. Seed 6 of ``top_slip_in_ce_sweep`` leaves 153 signs at
-       \|LLR\| 16 or more against the bits sent in the slipped superframe
-       (8,520 wrong, 19,546.8 predicted). A tighter bound on the header's
-       residual, or a variance that grows with \|k\| after a header that
-       shows any residual, is needed.
-   * - Phase noise and long superframes
-     - Under phase noise the interference of each tone is not Gaussian, and
-       a few signs at \|LLR\| 16 or more remain in superframes of 64
-       1024-QAM symbols: 10 and 7 on seed 3 of ``top_pn_calib`` (450 Hz,
-       40 dB), 1 on seed 1. The superframe of 1,024 symbols at +20 ppm in
-       ``top_drift`` leaves 10 among 1.1 x 10^7 soft bits. The slip tests
-       ``top_slip_in_ce_edge`` (seeds 1 and 4) and ``top_slip_in_header``
-       (seed 1) leave 1 to 3 in a superframe.
-
-The two findings that held the release before (a DC residual beside the
-DC guard, and the superframe lost after a slip in the CE window) are
-fixed. ``top_two_path_bits256`` passes on both seeds, and every seed 1 to
-66 of the CE-window slip sweep delivers the next superframe complete.
+No known finding holds a release, and this commit is release 1.0. The soft
+bits that left confidently wrong after a slip early in the CE window and
+under phase noise now take their variance at the equalized point's power,
+with the noise factor's excess weighted by 23/8 and the pilots' prediction
+taken with the smoother's distortion limited to sigma_n^2 (sections 4.4
+and 5.8). The slip, phase-noise and drift tests that print the soft-bit
+calibration now also fail any wrong sign at \|LLR\| 16 or more, and none
+is left (``make test``). Before, seeds 6 and 5 of ``top_slip_in_ce_sweep``
+left 153 and 84 such signs, seed 3 of ``top_pn_calib`` 7 and 13,
+``top_drift`` 10, ``top_slip_in_ce_edge`` 2 and 3 and
+``top_slip_in_header`` 1. The soft bits lose some confidence for it
+(section 4, "Soft-bit weight").
 
 2. Failing tests and missed targets
 ===================================
@@ -64,38 +39,6 @@ intact superframe after a fault.
 
    * - Test
      - Reason
-   * - ``top_dc_sweep``, every seed
-     - The sweep of carrier offsets at 40 dB SNR and 1024-QAM fails three
-       checks. The design adds a floor of about 3.6e-7 to the noise ratio
-       q of each pair, 64 dB below the signal, from the rounding of the
-       estimator's own transform, which the double-precision model does not
-       have. At 40 dB the design's q therefore lies up to 1.3 % above the
-       model's, against the check's 2^-7. A few LLR magnitudes per seed,
-       on the tone beside the DC guard and at k = ±560, are 0.55 to 0.6 of
-       the model's. Two causes were traced on seed 1. The design's detector
-       and the model's coarse estimate differ by 2/256 subcarrier at -4.49,
-       within the error budget of section 5.2, so the DC fit of section 5.1
-       leaves a different residual on the guard tones, and the smoother's
-       distortion D of the group next to DC comes out 0.23 sigma_n^2 in the
-       design against 0.08 in the model. With the model forced to the
-       design's coarse offset the two agree to 0.22 and the LLR failures of
-       seed 1 disappear. The design's per-symbol noise factor f also comes
-       out up to 1.5 times the model's (weakness "Noise factor
-       precision"). The EVM of the 16 tones either side of the guard's
-       centre, outside the guard, lies 1.01 to 1.28 dB above the band's at
-       4 of 30 offsets, against the 1 dB of the test, in design and model
-       alike (limit "Tones beside the DC guard"). No sign at \|LLR\| 16 or more is wrong on any seed.
-   * - ``top_dc_sweep_bpsk``, seed 5
-     - At 10 dB the model's coarse pilot slope of data symbol 11 of
-       superframe 0 is -323.7 against the slip bound of 320. The model
-       takes a false slip and erases the rest of the epoch, and the
-       design's slope falls on the other side of the bound (weakness
-       "False slips at low SNR").
-   * - ``est_noise_floor``
-     - Near q = 2^-20 (56 to 60 dB SNR) the noise ratio reads up to 1.2 %
-       above the exact value against the 2^-8 of section 6.3, because each
-       group sum is cut to 30 bits before P_j - 2 \|C_j\| is formed. At
-       40 dB the error is below 0.2 %.
    * - ``det_stats_echo``, seeds 2 and 6
      - At 10 dB SNR over one echo within the prefix, 198 to 200 of 200
        preambles are found on seeds 1 to 10 with no report in the noise
@@ -131,11 +74,14 @@ intact superframe after a fault.
        the main path, a report on the strongest path would have caught each
        of them, and none was caused by the first-path search (DR-29).
    * - ``top_far_sync_stall`` in the coverage build
-     - On the coverage build's draw, data symbol 0 of superframe 2 leaves
-       three LLR magnitudes at 0.6 of the model's (19 against 31), the
-       per-symbol scale that the noise factor's lost precision gives
-       (weakness "Noise factor precision"). It was not traced further on
-       this draw, and the test passes in ``make test``.
+     - On the coverage build's draw (35 dB, 378 Hz of phase noise, one
+       echo), data symbol 0 of superframe 2, the first intact superframe
+       after the stall, leaves LLR magnitudes at 0.36 to 0.5 of the
+       model's (18 against 31 in the coverage build, 32 tones, and one tone
+       in the project simulator with the same draw). The loss of precision
+       in the noise factor that was named here before is fixed, and the
+       cause that remains is not traced at this commit. The test passes in
+       ``make test``.
 
 3. Requirements and sign-off items not met
 ==========================================
@@ -148,18 +94,6 @@ The items below miss a requirement or a rule of the release's sign-off.
 
    * - Item
      - Reason
-   * - Coarse offset a whole branch off
-     - The requirements ask that coarse and fine offsets disagreeing at the
-       wrap reject the estimate and flag the superframe. The offset check
-       of section 6.5 compares the coarse offset with the estimate, but the
-       estimate's integer part is taken from the coarse offset, so a coarse
-       offset 8 subcarriers off at the edge of the range passes every
-       check. A harness on the estimator's checks showed this at -4.45,
-       +4.45 and -3.45. The detector gave the right branch in every test at
-       the top level. A superframe taken on the wrong branch reads its
-       pilots 8 tones away, so by reasoning its pilot EVM exceeds
-       ``EVM_ERASE`` and every data symbol leaves erased, and its header
-       fails its CRC. This was not run at the top level.
    * - Cover point not reached
      - ``c_fit_dropped`` (a gain step that lands in the 16 cycles between a
        sync report and the load of its fit, which then loads nothing) is
@@ -171,6 +105,12 @@ The items below miss a requirement or a rule of the release's sign-off.
        cores with nothing else running. The coverage build's one Verilator
        build of the top-level testbench took 1,117 s of it. The runs of the
        previous RTL took 20 to 26 minutes.
+   * - Review of the changed sections
+     - The fixes of section 7 of the design review record changed the
+       soft bits' variance, the coarse offset's statement, the smoothing
+       beside the DC guard and the estimator's checks. They were found and
+       checked by tests, and no review by reviewers outside that work was
+       held for the changed sections.
    * - Register flush branches
      - Flush branches that repeat a block's reset assignments were folded
        into one clear in the estimator's noise ratio only. The other blocks
@@ -202,25 +142,36 @@ The limits below are stated in the specification and hold by design.
        that is not taken leaves the windows on the strongest path, and the
        back-off of 16 samples covers a first path up to 16 samples ahead.
    * - Tones near DC
-     - Every data tone within ``DC_GUARD`` (3 after reset) of the tone
-       nearest -eps_hat leaves erased, at most 7 of the 1,064 data tones,
+     - Every data tone within ``DC_GUARD`` (4 after reset) of the tone
+       nearest -eps_hat leaves erased, at most 9 of the 1,064 data tones,
        and the data tones at distance ``DC_GUARD`` + 1 take twice their LLR
        variance (section 5.9). With the DC estimate of section 5.1 the
-       residual DC power outside the guard at 40 dB SNR is at most 0.44
-       sigma_n^2 beside the guard (eps = +0.33) and 0.27 further out, and
-       inside it up to 13.3 sigma_n^2 at eps = 0.33, 3.5 from \|eps\| = 0.75
-       on and 1.9 from \|eps\| = 1 on (``top_dc_sweep``, seeds 1 to 10). At
-       10 dB the figures are 0.19, 0.12 and 6.7 (``top_dc_sweep_bpsk``).
+       residual DC power at 40 dB SNR is at most 0.26 sigma_n^2 beside the
+       guard and 0.18 further out, and inside it up to 12.7, all at
+       eps = 0.330. At 10 dB the figures are 0.31, 0.21 and 13.9, at
+       eps = -0.300 (``top_dc_sweep`` and ``top_dc_sweep_bpsk``, seeds 1 to
+       10).
    * - Tones beside the DC guard
-     - The guard's tones keep their least-squares channel values, and their
-       neighbours are smoothed with one-sided filters (section 5.7), which
-       keep 0.60 of the estimate's noise against 0.22 in the middle of a
-       run. The 1024-QAM EVM of the 16 tones either side of the guard's
-       centre, outside the guard, is within 1 dB of the band's at 26 of 30
-       offsets of ``top_dc_sweep`` and 1.01 to 1.28 dB above it at the other
-       four (-3.429, -0.300, 0.330 and 1.714), in design and model alike.
-       The variance of section 5.8 carries the extra error, so the soft bits
-       stay calibrated.
+     - The smoothing band stops two tones inside the DC guard (section
+       5.7), so with ``DC_GUARD`` of 2 or more every data tone outside the
+       guard takes the 5-tap filter. Only the DC gap's own edge tones (±1,
+       ±2) keep the one-sided and (1 2 1) / 4 filters. The 1024-QAM EVM of
+       the data tones within 8 of the guard's centre, outside the guard,
+       lies at most 0.82 dB above the band's over the 30 offsets of
+       ``top_dc_sweep`` (seeds 1 to 10, 0.83 dB in the model), at
+       eps = 0.330, where the data symbols' own DC residual averages 0.16
+       sigma_n^2 over those tones. The margin to the test's 1 dB is 0.18 dB.
+   * - Soft-bit weight
+     - The soft bits' variance takes the channel estimate's share at the
+       equalized point's power and the noise factor's excess at 23/8
+       (section 4.4), which covers the corner points of 1024-QAM under an
+       error that is fixed per tone. On a clean 1024-QAM channel at 40 dB
+       the mean LLR magnitude is 0.92 to 0.95 of the former rule's after a
+       smoothed CE symbol and 0.90 after an unsmoothed one, and 0.71 to 0.98
+       of it under 450 Hz of phase noise (``model_llr_calib``,
+       ``top_pn_calib``). The wrong signs then total 0.29 to 0.55 of what
+       the magnitudes predict in ``top_evm`` seed 1, so the soft bits are
+       pessimistic.
    * - Clip level
      - The corrector flags a sample whose corrected or derotated rail
        saturates (section 5.4). The NCO turns every sample to any phase, so
@@ -257,11 +208,14 @@ test.
        factor of the previous superframe could widen the bound.
    * - Slip early in the CE window
      - A slip 64 to 320 samples into the CE window leaves the header's fine
-       residual under a quarter sample, so the channel is kept and the data
-       leave unerased at -9.4 to -16.9 dB EVM (256-QAM at 40 dB, seeds 3 to
-       9 and 12 of the CE-window sweep). Their wrong signs total at most
-       0.44 of what their magnitudes predict, but some are confident
-       (section 1).
+       residual under a quarter sample, so the channel taken across the
+       slip is kept and the data leave unerased at -9.4 to -16.9 dB EVM
+       (256-QAM at 40 dB). Their noise factor reads 14 to 300, so their soft
+       bits keep almost no weight, and none of them is wrong at \|LLR\| 16
+       or more (``top_slip_in_ce_sweep``). A header residual bound cannot
+       tell these slips from drift, because a slip 64 samples in leaves a
+       residual of 0.041 to 0.074 sample, against up to 0.046 of drift
+       between CE and header at 20 ppm before the rate converges.
    * - Slip in the header's own window
      - A slip that falls in the header's prefix or window gives up the
        channel as one in the CE window does (section 5.8), because the two
@@ -327,17 +281,6 @@ test.
        the first beat it corrects leaves 20 cycles after it. With a first
        path n samples ahead of the strongest, the first ceil(n / 8) - 1
        beats of T1 (at most 31) still carry the previous estimate.
-   * - Noise factor precision
-     - Section 5.8 asks for 8 significant bits in E, E_p and their quotient.
-       The equalizer forms E as the pilots' power less twice the magnitude
-       of their sum, with the magnitude from an 18-bit vectoring rotator
-       whose inputs are cut to 15 bits. At 40 dB SNR the two terms nearly
-       cancel, so E keeps about one significant bit and comes out 0.91 to
-       1.62 times the model's (``top_dc_sweep`` seed 1, superframe 2). f is
-       never below 1, so the soft bits only lose confidence, by up to 0.55
-       where the LLRs do not saturate. Taking the magnitude as Re(S
-       exp(-j cpe)) on the full-width sums would restore the precision. Not
-       built.
    * - Smoothing choice at its bound
      - The design forms r and 2 sigma_n^2 in fixed point, and either choice
        is correct within the band of section 5.7. The model decides in
@@ -346,11 +289,24 @@ test.
        does at this commit. ``top_slip_stale_pair_draw`` lies 1.1e-3 below
        the bound and passes with the model's choice.
    * - False slips at low SNR
-     - The coarse pilot slope reports false slips when the pilots' SNR
-       falls below about 25 dB. At 10 dB with BPSK the model took one on
-       seed 5 of ``top_dc_sweep_bpsk`` (slope -323.7 against the bound of
-       320) where the design's slope fell on the other side. Such a slip
-       erases the rest of its epoch. Not measured below 10 dB.
+     - At 10 dB with BPSK the coarse pilot slope has an rms of about 86
+       units, so the bound of 320 is crossed about once in 200 symbols. A
+       false slip erases the rest of its epoch. On seed 5 of
+       ``top_dc_sweep_bpsk`` the slope of data symbol 11 of superframe 0 is
+       -323.5, and design and model take the slip together only while
+       their estimates agree within a few 10^-3 in beta. Section 5.8 gives
+       no band at the bound. Not measured below 10 dB.
+   * - Branch check under multipath
+     - The branch check of section 6.5 judges five-tone groups at the edge
+       of the pair's populated half. A channel notch over the edge group
+       can reject a correct estimate (inner group below -5.5 dB and below a
+       quarter of the deeper group) or hide a branch error (true edge group
+       below -5.5 dB). ``est_checks`` seeds 1 to 10 reject 160 of 160
+       branch errors at 10 and 35 dB and none of 720 correct estimates at
+       10 dB SNR and 6 dB image rejection over one path. The rate under
+       multipath is not measured. A superframe taken on the wrong branch
+       reads its pilots 8 tones away, so by reasoning its pilot EVM
+       exceeds ``EVM_ERASE`` and its header fails its CRC.
    * - Window drops at the top level
      - Only the windows of a pair timed from a new sync can be dropped by
        the FFT output buffer at the top level (``top_retime_drop``). The
@@ -382,7 +338,7 @@ test.
        the channel estimator and the equalizer), and hold between blocks,
        are timed only in the whole-design synthesis.
    * - Whole-design timing margin
-     - The whole design meets 450 MHz by 37 ps in the synthesis estimate of
+     - The whole design meets 450 MHz by 15 ps in the synthesis estimate of
        the layout (``make synth``). Synthesis trades spare time for area, so
        the figure is small by construction, but the design has not been laid
        out in one piece.

@@ -35,19 +35,25 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
   estimate scaled at each step, so that no symbol sees two gains, and
   requests held while the detector is armed.
 - IQ-imbalance and fractional-offset estimate from the training pair with an
-  optional Hamming window, four fixed-point passes and sanity checks.
+  optional Hamming window, four fixed-point passes and sanity checks, on the
+  estimator's own transform with 18-bit multiplier operands. A check of the
+  pair's band edge rejects an estimate whose coarse offset lies a whole
+  branch off.
 - Eight-lane widely linear correction and a phase-continuous 32-bit NCO.
 - Streaming 2,048-point FFT with block floating point and an active-tone
   output buffer (pilots first for header and data symbols).
 - Least-squares channel estimate with back-off ramp removal, smoothing
-  with one-sided filters at the band edges and beside the DC guard, chosen
+  with one-sided filters at the band edges and kept out of the middle of
+  the DC guard, chosen
   per superframe from the smoother's residual against the noise variance,
   midamble refresh with timing ramp removal and phase alignment, and a
   SECDED store.
 - Noise variance from the training pair's difference, independent of the
   channel's shape, and an LLR variance per tone and per symbol that adds
-  the channel estimate's own error and a noise factor from each symbol's
-  pilot error.
+  the channel estimate's own error at the equalized point's power and a
+  noise factor from each symbol's pilot error, so that an error fixed per
+  tone (a CE symbol taken across a slip, or under phase noise) leaves no
+  confident wrong soft bit.
 - One-tap MMSE equalizer, pilot common-phase removal, second-order offset
   loop, pilot EVM with erasure.
 - Sample-clock offset tracking up to ±20 ppm: a second-order timing loop
@@ -71,7 +77,7 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
 - Max-log LLRs for BPSK to 1024-QAM, 48 per beat, erasure bit per LLR in
   TUSER, erasure of the data tones within a programmable distance of the
   tone where the DC residual lands, which follows the carrier offset (at
-  most 7 of the 1,064 data tones after reset), four-symbol output buffer
+  most 9 of the 1,064 data tones after reset), four-symbol output buffer
   that drops whole symbols.
 - APB4 registers with shadowed configuration, counters, an error log and
   interrupts, and a C register header (`sw/amr_ofdm_rx_regs.h`).
@@ -102,47 +108,46 @@ in `tools/`.
 
 ## Status
 
-This commit is not a release. The two findings that held release 1.0 are
-fixed: the DC estimate is now a fit whose error is set by noise at every
-carrier offset, with a DC guard that follows the offset, and a slip in the
-CE window no longer loses the next superframe. Counting the wrong signs
-at |LLR| 16 or more in every test that measures soft-bit calibration then
-showed confident wrong soft bits that still leave the design: up to 153 in
-a superframe whose CE window takes a slip 64 to 320 samples in
-(`top_slip_in_ce_sweep` seed 6, 84 on seed 5), and up to 10 in a superframe
-under phase noise (`top_pn_calib`) or in the long drift run (`top_drift`).
-These hold the release and head `doc/known_issues.rst`, with the failing
-tests, the limits of operation and the known weaknesses. The final RTL was
+This commit is release 1.0. No known finding holds it: the DC estimate's
+error is set by noise at every carrier offset, a slip in the CE window no
+longer loses the next superframe, and no test leaves a soft bit wrong at
+|LLR| 16 or more. Tests that still fail, the limits of operation and the
+known weaknesses are listed in `doc/known_issues.rst`. The final RTL was
 synthesized, every block changed since the last layout was laid out again,
-and the netlist was run at gate level.
+and the netlist was run at gate level. The requirements' later work
+(frequency-dependent IQ correction and the rest) is not built.
 
 ## Measured results
 
 Each figure names the make target that measured it, the test inside it and
-the commit it ran on. The RTL of this commit is that of 1882e0f, and every
-commit named here from 1882e0f on has the same RTL.
+the commit it ran on. The RTL of this commit is that of 65d3c2e, and every
+commit named here from 65d3c2e on has the same RTL.
 
 | Figure | Target | Result |
 |---|---|---|
-| Estimate ready after the last T2 sample (limit 1,000 cycles) | `make test` (`est_basic`) on 1882e0f | 570 cycles, plus the fixed 15-cycle delay of the estimator's stream at the top level |
-| Offset estimate at an acquisition after a lock at the opposite ±20 ppm offset | `make test` (`est_acquire`, seeds 1 to 3) on 1882e0f | within 0.0068 subcarrier, residual image 48.1 dB worst |
-| Residual image, 6 to 24.4 dB input image rejection, 40 dB SNR (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on 1882e0f | 58.4 dB worst with the window, 38.4 dB without |
-| Residual image at +20 and -20 ppm sample-clock offset (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on 1882e0f | 41.2 dB worst |
-| MSE of beta-hat against the model's (limit 1 dB) | `make test` (`est_targets`, seeds 1 to 5) on 1882e0f | within -0.19 to +0.42 dB |
-| Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`, seeds 1 to 20) on 1882e0f | 200 of 200 on every seed, all exact, none |
-| The same with one echo anywhere within the prefix | `make test` (`det_stats_echo`, seeds 1 to 10) on 1882e0f | 198 to 200 of 200 on every seed, none in the noise slots; seeds 2 and 6 fail the test's timing and coarse-offset checks (see the known issues) |
-| FFT quantization noise at -12 dBFS RMS | `make test` (`fft_core`) on df58f66, FFT unchanged since | 70.45 dB below the signal |
-| NCO error power | `make test` (`corr_basic`) on 1882e0f | -67.08 dB |
-| Equalized 1024-QAM EVM at 32 dB SNR against the model (limit 0.5 dB), image, offset, multipath, phase noise and DC on | `make test` (`top_evm`, seeds 1 to 3) on 1882e0f | design -27.56 to -32.50 dB, within 0.01 dB of the model |
-| Same over one superframe of 1,024 symbols at +20 ppm, the first after a reset and so unsmoothed | `make test` (`top_drift`) on 1882e0f | design -28.54 dB, model -28.55 dB; first ten symbols after each midamble 0.01 dB apart |
-| Residual DC power outside the DC guard over a tone's noise variance, carrier offsets -4.5 to +4.5 | `make test` (`top_dc_sweep`, seeds 1 to 10, 40 dB; `top_dc_sweep_bpsk`, 10 dB) on 1882e0f | at most 0.44 beside the guard and 0.27 further out at 40 dB, 0.19 and 0.12 at 10 dB; no sign at \|LLR\| 16 or more |
-| Next superframe after a slip anywhere in the CE window | `make test-long` (`top_slip_in_ce_sweep`, seeds 1 to 66) on 177d567 | delivered complete on all 66 seeds |
-| Next superframe after an EVM-loss verdict on the last data symbols | `make test` (`top_evm_loss_late`, seeds 1 to 6) on 1882e0f | delivered complete on every seed |
-| Soft-bit calibration, wrong signs against twice the count the magnitudes predict plus 20 | `make test` (every test that prints it, 596 superframes) on 1882e0f | every superframe within the limit, at most 1.33 times the prediction where more than 20 wrong signs are predicted; 191 signs at \|LLR\| 16 or more in tests without the confident check, 153 of them in one slipped superframe (see the known issues) |
-| Header peak-to-average (DR-11), limit 1 dB over the data's 99.9th percentile | `make test` (`model_papr`) on 1882e0f | worst header 11.53 dB against 11.60 dB for data |
+| Estimate ready after the last T2 sample (limit 1,000 cycles) | `make test` (`est_basic`) on cc8a162 | 570 cycles, plus the fixed 15-cycle delay of the estimator's stream at the top level |
+| Offset estimate at an acquisition after a lock at the opposite ±20 ppm offset | `make test` (`est_acquire`, seeds 1 to 3) on cc8a162 | within 0.0068 subcarrier, residual image 48.1 dB worst |
+| Residual image, 6 to 24.4 dB input image rejection, 40 dB SNR (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on cc8a162 | 58.6 dB worst with the window, 38.4 dB without |
+| Residual image at +20 and -20 ppm sample-clock offset (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on cc8a162 | 41.1 dB worst |
+| MSE of beta-hat against the model's (limit 1 dB) | `make test` (`est_targets`, seeds 1 to 5) on cc8a162 | within -0.14 to +0.36 dB |
+| Noise ratio q of the pair against the model's exact q at 40 dB (check 2^-7) | `make test` (`top_dc_sweep`, seeds 1 to 10, 120 pairs) on 30bb84b | -0.37 % to +0.65 %; rounding floor of the estimator's transform 1.7e-8 to 1.5e-7 (`est_q_floor`) |
+| Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`, seeds 1 to 20) on cc8a162 | 200 of 200 on every seed, all exact, none |
+| The same with one echo anywhere within the prefix | `make test` (`det_stats_echo`, seeds 1 to 10) on cc8a162 | 198 to 200 of 200 on every seed, none in the noise slots; seeds 2 and 6 fail the test's timing and coarse-offset checks (see the known issues) |
+| Coarse offset against a model built from section 5.2 alone | `make test` (`top_dc_sweep`, `top_dc_sweep_bpsk`, seeds 1 to 10) on 30bb84b | equal on 239 of 240 preambles, the other within the stated rounding band |
+| Coarse offset a whole branch off, 10 and 35 dB SNR, 6 dB image rejection | `make test` (`est_checks`, seeds 1 to 10; `top_branch_off`, seeds 1 to 4) on cc8a162 | 160 of 160 rejected, none of 720 correct estimates rejected; rejected at the top level with the superframe flagged |
+| FFT quantization noise at -12 dBFS RMS | `make test` (`fft_core`; `fft_core_fine` for the estimator's 18-bit operands) on cc8a162 | 70.46 dB below the signal; 80.2 dB at 18 bits |
+| NCO error power | `make test` (`corr_basic`) on cc8a162 | -67.09 dB |
+| Equalized 1024-QAM EVM at 32 dB SNR against the model (limit 0.5 dB), image, offset, multipath, phase noise and DC on | `make test` (`top_evm`, seeds 1 to 3) on cc8a162 | design -32.50 to -29.85 dB per offset, within 0.01 dB of the model |
+| Same over one superframe of 1,024 symbols at +20 ppm, the first after a reset and so unsmoothed | `make test` (`top_drift`) on cc8a162 | design -28.54 dB, model -28.55 dB; first ten symbols after each midamble 0.01 dB apart |
+| DC sweep at 40 dB SNR, 1024-QAM, 30 carrier offsets from -4.49 to +4.49 | `make test` (`top_dc_sweep`, seeds 1 to 10) on 30bb84b | EVM of the tones within 8 of the guard's centre at most 0.82 dB above the band's (limit 1 dB), residual DC at most 0.26 sigma_n^2 beside the guard and 0.18 further out, no wrong soft-bit sign |
+| The same at 10 dB SNR, BPSK | `make test` (`top_dc_sweep_bpsk`, seeds 1 to 10) on 30bb84b | residual DC at most 0.31 sigma_n^2 beside the guard and 0.21 further out, no wrong soft-bit sign |
+| Next superframe after a slip anywhere in the CE window | `make test-long` (`top_slip_in_ce_sweep`, seeds 1 to 66) on 4ee027e | delivered complete on all 66 seeds, no sign wrong at \|LLR\| 16 or more |
+| Next superframe after an EVM-loss verdict on the last data symbols | `make test` (`top_evm_loss_late`, seeds 1 to 6) on cc8a162 | delivered complete on every seed |
+| Soft-bit calibration, wrong signs against twice the count the magnitudes predict plus 20 | `make test` (every test that prints it, 596 superframes) on cc8a162 | every superframe within the limit, at most 0.83 times the prediction where more than 20 wrong signs are predicted, no sign wrong at \|LLR\| 16 or more |
+| Header peak-to-average (DR-11), limit 1 dB over the data's 99.9th percentile | `make test` (`model_papr`) on cc8a162 | worst header 11.53 dB against 11.60 dB for data |
 | Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on 4605e96 | 99.0 % of lines, 98.9 % of branches over 94 runs; one cover point not reached, listed in `doc/known_issues.rst` |
 | One-line RTL faults of the mutant table | `make mutants` on 177d567 | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
-| Whole design at the slow corner, 450 MHz | `make synth` on 01c7128 | 1,211,015 cells, 243,325 um2, +94 ps estimated setup slack |
-| Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>`, 56 runs, 14 of them on the blocks and parts changed by this RTL, on the commits of `doc/implementation.rst` | all routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL (smallest setup slack 81 ps, smallest hold slack 8 ps) |
-| Synthesized whole-design netlist in a top-level test | `make gate-sim` with the netlist of 01c7128 (`top_smoke`, seeds 1 and 2) | pass, 11,495 cycles each |
-| Synthesized netlist started from unknown values | `make gate-xstart` with the netlist of 01c7128 | pass: TVALID and PREADY low during reset, every control output known in the 4,000 cycles after it |
+| Whole design at the slow corner, 450 MHz | `make synth` on 65d3c2e | 1,235,721 cells, 247,203 um2, +15 ps estimated setup slack |
+| Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>`, 64 runs, 22 of them on the blocks and parts changed by this RTL, on the commits of `doc/implementation.rst` | all routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL (smallest setup slack 81 ps, smallest hold slack 8 ps) |
+| Synthesized whole-design netlist in a top-level test | `make gate-sim` with the netlist of 65d3c2e (`top_smoke`, seeds 1 and 2) | pass, 11,495 cycles each |
+| Synthesized netlist started from unknown values | `make gate-xstart` with the netlist of 65d3c2e | pass: TVALID and PREADY low during reset, every control output known in the 4,000 cycles after it |
