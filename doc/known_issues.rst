@@ -74,14 +74,23 @@ intact superframe after a fault.
        the main path, a report on the strongest path would have caught each
        of them, and none was caused by the first-path search (DR-29).
    * - ``top_far_sync_stall`` in the coverage build
-     - On the coverage build's draw (35 dB, 378 Hz of phase noise, one
-       echo), data symbol 0 of superframe 2, the first intact superframe
-       after the stall, leaves LLR magnitudes at 0.36 to 0.5 of the
-       model's (18 against 31 in the coverage build, 32 tones, and one tone
-       in the project simulator with the same draw). The loss of precision
-       in the noise factor that was named here before is fixed, and the
-       cause that remains is not traced at this commit. The test passes in
-       ``make test``.
+     - When a far-off sync cuts a superframe short, the last data slot of
+       the old grid can send its tracker delta to the corrector after the
+       new estimator set has been taken. The corrector drops only a delta
+       that is already pending at the take, so it applies this late delta,
+       formed under the old estimate, to the first data symbols of the next
+       superframe, where section 5.4 requires it to be dropped. On the
+       coverage build's draw a delta of -15,456 (2^-32 turns per sample,
+       0.0074 subcarrier) runs data symbols 0 to 2 of superframe 2. The
+       pilot error sum of data symbol 0 rises to 1.82 times the model's, so
+       its noise factor reads 2.46 against 1.34 and its soft bits fall to
+       about 0.38 of the model's (up to 32 LLR magnitudes out of
+       tolerance). The soft bits lose confidence and none is wrong at
+       \|LLR\| 16 or more. By estimate the late delta accounts for about
+       0.010 of the 0.026 excess in that pilot error sum, and the rest is
+       not traced. The loop recovers within about 25 data symbols. The
+       same draw fails one LLR magnitude in the project simulator, and the
+       test passes on its own seeds in ``make test``.
 
 3. Requirements and sign-off items not met
 ==========================================

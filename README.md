@@ -112,7 +112,12 @@ This commit is release 1.0. No known finding holds it: the DC estimate's
 error is set by noise at every carrier offset, a slip in the CE window no
 longer loses the next superframe, and no test leaves a soft bit wrong at
 |LLR| 16 or more. Tests that still fail, the limits of operation and the
-known weaknesses are listed in `doc/known_issues.rst`. The final RTL was
+known weaknesses are listed in `doc/known_issues.rst`. One of them is a
+defect against the specification: after a superframe cut short by a
+far-off sync, a tracker delta of the old estimate can still reach the
+corrector and run the first data symbols of the next superframe, whose
+soft bits then lose confidence (`top_far_sync_stall` on the coverage
+build's draw). No soft bit becomes wrongly confident from it. The final RTL was
 synthesized, every block changed since the last layout was laid out again,
 and the netlist was run at gate level. The requirements' later work
 (frequency-dependent IQ correction and the rest) is not built.
