@@ -10,18 +10,23 @@ Known issues
 1. Findings that hold a release
 ===============================
 
-No known finding holds a release, and this commit is release 1.0. The soft
-bits that left confidently wrong after a slip early in the CE window and
-under phase noise now take their variance at the equalized point's power,
-with the noise factor's excess weighted by 23/8 and the pilots' prediction
-taken with the smoother's distortion limited to sigma_n^2 (sections 4.4
-and 5.8). The slip, phase-noise and drift tests that print the soft-bit
-calibration now also fail any wrong sign at \|LLR\| 16 or more, and none
-is left (``make test``). Before, seeds 6 and 5 of ``top_slip_in_ce_sweep``
-left 153 and 84 such signs, seed 3 of ``top_pn_calib`` 7 and 13,
-``top_drift`` 10, ``top_slip_in_ce_edge`` 2 and 3 and
-``top_slip_in_header`` 1. The soft bits lose some confidence for it
-(section 4, "Soft-bit weight").
+Release 1.0 is not declared. The soft bits that left confidently wrong
+after a slip early in the CE window and under phase noise now take their
+variance at the equalized point's power, with the noise factor's excess
+weighted by 23/8 and the pilots' prediction taken with the smoother's
+distortion limited to sigma_n^2 (sections 4.4 and 5.8). The slip,
+phase-noise and drift tests that print the soft-bit calibration now also
+fail any wrong sign at \|LLR\| 16 or more, and in ``make test`` none is
+left. Before, seeds 6 and 5 of ``top_slip_in_ce_sweep`` left 153 and 84
+such signs, seed 3 of ``top_pn_calib`` 7 and 13, ``top_drift`` 10,
+``top_slip_in_ce_edge`` 2 and 3 and ``top_slip_in_header`` 1. The soft
+bits lose some confidence for it (section 4, "Soft-bit weight").
+
+The coverage build's own draw of ``top_drift`` still leaves 2 wrong signs
+at \|LLR\| 16 or more among the 1.1 x 10^7 soft bits of one superframe of
+1,024 1024-QAM symbols (32 dB SNR, 175 Hz of phase noise, two echoes,
+10.3 dB image rejection, ``make coverage`` on 05131cf). The cause is not
+traced, and this finding holds the release.
 
 2. Failing tests and missed targets
 ===================================
@@ -73,6 +78,22 @@ intact superframe after a fault.
        three misses have an echo 138 to 209 samples ahead within 0.8 dB of
        the main path, a report on the strongest path would have caught each
        of them, and none was caused by the first-path search (DR-29).
+   * - ``top_drift`` in the coverage build
+     - Two wrong signs at \|LLR\| 16 or more (section 1).
+   * - ``est_acquire`` in the coverage build
+     - On the coverage build's draw the estimate of the first lock at
+       eps = -4.300, -20 ppm, three taps, 10.3 dB image rejection and
+       40 dB SNR is rejected, so the first lock fails. The test does not
+       print which check failed. The branch check of section 6.5, which
+       runs beyond \|eps_c\| = 3.5 and is new, is the likely cause and is
+       not confirmed (weakness "Branch check under multipath"). The test
+       passed in the coverage build before the branch check was added.
+   * - ``top_sync_step_m3`` in the coverage build
+     - On the coverage build's draw data symbol 2 of superframe 6 leaves
+       137 LLR magnitudes below the model's (14 against 25). Not traced.
+       The test passed in the coverage build before the soft bits'
+       variance weighted the noise factor's excess by 23/8, which enlarges
+       any difference of the noise factor between design and model.
    * - ``top_far_sync_stall`` in the coverage build
      - When a far-off sync cuts a superframe short, the last data slot of
        the old grid can send its tracker delta to the corrector after the

@@ -108,19 +108,20 @@ in `tools/`.
 
 ## Status
 
-This commit is release 1.0. No known finding holds it: the DC estimate's
-error is set by noise at every carrier offset, a slip in the CE window no
-longer loses the next superframe, and no test leaves a soft bit wrong at
-|LLR| 16 or more. Tests that still fail, the limits of operation and the
-known weaknesses are listed in `doc/known_issues.rst`. One of them is a
-defect against the specification: after a superframe cut short by a
-far-off sync, a tracker delta of the old estimate can still reach the
-corrector and run the first data symbols of the next superframe, whose
-soft bits then lose confidence (`top_far_sync_stall` on the coverage
-build's draw). No soft bit becomes wrongly confident from it. The final RTL was
-synthesized, every block changed since the last layout was laid out again,
-and the netlist was run at gate level. The requirements' later work
-(frequency-dependent IQ correction and the rest) is not built.
+This commit is not a release. The DC estimate's error is set by noise at
+every carrier offset, a slip in the CE window no longer loses the next
+superframe, and no run of `make test` leaves a soft bit wrong at |LLR| 16
+or more. The coverage build's own draw of `top_drift` still leaves two
+such signs in 1.1 x 10^7, which holds release 1.0. Tests that still fail,
+the limits of operation and the known weaknesses are listed in
+`doc/known_issues.rst`. One of them is a defect against the
+specification: after a superframe cut short by a far-off sync, a tracker
+delta of the old estimate can still reach the corrector and run the first
+data symbols of the next superframe, whose soft bits then lose confidence.
+The final RTL was synthesized, every block changed since the last layout
+was laid out again, and the netlist was run at gate level. The
+requirements' later work (frequency-dependent IQ correction and the rest)
+is not built.
 
 ## Measured results
 
@@ -150,8 +151,8 @@ commit named here from 65d3c2e on has the same RTL.
 | Next superframe after an EVM-loss verdict on the last data symbols | `make test` (`top_evm_loss_late`, seeds 1 to 6) on cc8a162 | delivered complete on every seed |
 | Soft-bit calibration, wrong signs against twice the count the magnitudes predict plus 20 | `make test` (every test that prints it, 596 superframes) on cc8a162 | every superframe within the limit, at most 0.83 times the prediction where more than 20 wrong signs are predicted, no sign wrong at \|LLR\| 16 or more |
 | Header peak-to-average (DR-11), limit 1 dB over the data's 99.9th percentile | `make test` (`model_papr`) on cc8a162 | worst header 11.53 dB against 11.60 dB for data |
-| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on 4605e96 | 99.0 % of lines, 98.9 % of branches over 94 runs; one cover point not reached, listed in `doc/known_issues.rst` |
-| One-line RTL faults of the mutant table | `make mutants` on 177d567 | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
+| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on 05131cf | 98.9 % of lines, 98.9 % of branches over 98 runs; one cover point and six runs of the coverage build's own draws listed in `doc/known_issues.rst` |
+| One-line RTL faults of the mutant table | `make mutants` on 05131cf | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
 | Whole design at the slow corner, 450 MHz | `make synth` on 65d3c2e | 1,235,721 cells, 247,203 um2, +15 ps estimated setup slack |
 | Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>`, 64 runs, 22 of them on the blocks and parts changed by this RTL, on the commits of `doc/implementation.rst` | all routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL (smallest setup slack 81 ps, smallest hold slack 8 ps) |
 | Synthesized whole-design netlist in a top-level test | `make gate-sim` with the netlist of 65d3c2e (`top_smoke`, seeds 1 and 2) | pass, 11,495 cycles each |
