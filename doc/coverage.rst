@@ -67,9 +67,9 @@ each file to build/coverage/uncovered.txt.
 2. Results
 ==========
 
-The figures in the next table were measured by ``make coverage`` on eight
-cores shared with layout runs, on commit 4605e96, whose RTL is the final
-one, over the 94 runs that passed.
+The figures in the next table were measured by ``make coverage`` in the
+clean-clone CI run of commit 05131cf, whose RTL is the final one, on eight
+cores, over the 98 runs that passed.
 
 ==============  ===============  ========  ===============  ========
 Unit            Lines            %         Branches         %
@@ -77,32 +77,34 @@ Unit            Lines            %         Branches         %
 input_cond      124 / 124        100.0     45 / 45          100.0
 frame_detect    267 / 267        100.0     209 / 209        100.0
 delay_line      30 / 30          100.0     40 / 40          100.0
-iq_estimator    666 / 672        99.1      285 / 296        96.3
+iq_estimator    719 / 725        99.2      306 / 318        96.2
 corrector       98 / 98          100.0     55 / 56          98.2
 symbol_align    49 / 49          100.0     24 / 24          100.0
-fft             347 / 347        100.0     118 / 118        100.0
+fft             347 / 347        100.0     119 / 119        100.0
 channel_est     409 / 415        98.6      257 / 258        99.6
-equalizer       492 / 516        95.3      309 / 312        99.0
+equalizer       576 / 605        95.2      347 / 350        99.1
 demapper        232 / 232        100.0     98 / 98          100.0
 out_buffer      86 / 86          100.0     51 / 52          98.1
 frame_ctrl      457 / 459        99.6      224 / 229        97.8
 regs            254 / 254        100.0     44 / 44          100.0
 top             27 / 27          100.0     0 / 0            100.0
 common          120 / 120        100.0     114 / 114        100.0
-Total           3,725 / 3,763    99.0      1,937 / 1,959    98.9
+other           67 / 67          100.0     64 / 64          100.0
+Total           3,862 / 3,905    98.9      1,997 / 2,020    98.9
 ==============  ===============  ========  ===============  ========
 
-Both figures clear the 90 % target. Seven test folders fail under Verilator,
-and their data is left out of the figures. det_first_path_rule,
-est_noise_floor, top_dc_sweep and top_drift_short2_draw fail in the project
-simulator too and are listed in dv/tests/known_fail.list. det_stats_echo,
-top_drift_short2 and top_far_sync_stall fail on the stimulus that the
-coverage build draws, and are listed with their reasons in
-dv/tests/known_fail_coverage.list. In that run det_stats_echo stopped on a
-null dereference of its report walk, which the commit after it removed, and
-its draw then found 197 of 200 preambles in ``make coverage
-TESTS=det_stats_echo``. One cover point, ``c_fit_dropped``, is not reached
-by a passing run and is listed there too.
+Both figures clear the 90 % target. The row "other" holds the input
+conditioning's DC fit (``amr_cond_dc_fit``), whose name matches no unit
+pattern of the script. Eight test folders fail under Verilator, and their
+data is left out of the figures. det_first_path_rule and
+top_drift_short2_draw fail in the project simulator too and are listed in
+dv/tests/known_fail.list. det_stats_echo, est_acquire, top_drift,
+top_drift_short2, top_far_sync_stall and top_sync_step_m3 fail on the
+stimulus that the coverage build draws, and are listed with their reasons
+in dv/tests/known_fail_coverage.list. est_acquire, top_drift and
+top_sync_step_m3 passed in the coverage build before this RTL. One cover
+point, ``c_fit_dropped``, is not reached by a passing run and is listed
+there too.
 
 3. Exclusions
 =============
