@@ -25,8 +25,11 @@ bits lose some confidence for it (section 4, "Soft-bit weight").
 The coverage build's own draw of ``top_drift`` still leaves 2 wrong signs
 at \|LLR\| 16 or more among the 1.1 x 10^7 soft bits of one superframe of
 1,024 1024-QAM symbols (32 dB SNR, 175 Hz of phase noise, two echoes,
-10.3 dB image rejection, ``make coverage`` on 05131cf). The cause is not
-traced, and this finding holds the release.
+10.3 dB image rejection, ``make coverage`` on 05131cf). The same draw in
+the project simulator (``make sim-one TEST=top_drift
+SIM_ARGS=+ENV_SEED=17315545913994921040`` on 807bad2, 164 Hz and -2.528
+subcarrier as the simulator draws them) leaves 5 such signs. The cause is
+not traced, and this finding holds the release.
 
 2. Failing tests and missed targets
 ===================================
