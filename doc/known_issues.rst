@@ -134,10 +134,10 @@ The items below miss a requirement or a rule of the release's sign-off.
        ``dv/tests/known_fail_coverage.list``.
    * - Time of a CI run
      - The requirements aim at half an hour for the whole CI run. A
-       clean-clone run of ``.ci/run`` on 0552173 took 35 min 19 s on eight
-       cores with nothing else running. The coverage build's one Verilator
-       build of the top-level testbench took 1,117 s of it. The runs of the
-       previous RTL took 20 to 26 minutes.
+       clean-clone run of ``.ci/run`` on 807bad2 took 35 min 30 s on eight
+       cores with nothing else running, and one on 05131cf 36 min 30 s.
+       The coverage build's one Verilator build of the top-level testbench
+       takes about 1,180 s of it.
    * - Review of the changed sections
      - The fixes of section 7 of the design review record changed the
        soft bits' variance, the coarse offset's statement, the smoothing
