@@ -48,6 +48,29 @@ module tb;
     end
   endtask
 
+  // Run a correct coarse offset, drawn within +-spread of the true one, and
+  // expect the branch test to pass it
+  task automatic expect_branch_kept(string name, int eps_x1000, int spread, bit lower, bit window,
+                                    inout int passed);
+    est_stimulus s;
+    est_observed o;
+    s = make_case(name, 60, 50, 10, 0);
+    s.c.eps_int = eps_x1000 / 1000;
+    s.c.eps_frac_x1000 = eps_x1000 % 1000;
+    s.c.coarse_error_x1000 = $urandom_range(2 * spread) - spread;
+    s.c.lower = lower;
+    s.c.taps = 1;
+    s.c.window_enable = window;
+    s.build();
+    env.run_pair(s, o, 0, 0, 0);
+    if (o.result.reject.branch) begin
+      env.sb.fail($sformatf(
+                  "%s: correct coarse %.4f fails the branch test", s.c.describe(), s.coarse));
+    end else begin
+      passed++;
+    end
+  endtask
+
   initial begin
     est_stimulus s;
     est_observed o;
@@ -126,42 +149,14 @@ module tb;
     begin
       int passed = 0;
       for (int n = 0; n < RANGE_PAIRS; n++) begin
-        int eps_x1000 = -4490 + (8980 * n) / (RANGE_PAIRS - 1);
-        s = make_case("branch range", 60, 50, 10, 0);
-        s.c.eps_int = eps_x1000 / 1000;
-        s.c.eps_frac_x1000 = eps_x1000 % 1000;
-        s.c.coarse_error_x1000 = $urandom_range(500) - 250;
-        s.c.lower = n[0];
-        s.c.taps = 1;
-        s.c.window_enable = n[1];
-        s.build();
-        env.run_pair(s, o, 0, 0, 0);
-        if (o.result.reject.branch) begin
-          env.sb.fail($sformatf(
-                      "%s: correct coarse %.4f fails the branch test", s.c.describe(), s.coarse));
-        end else begin
-          passed++;
-        end
+        expect_branch_kept("branch range", -4490 + (8980 * n) / (RANGE_PAIRS - 1), 250, n[0], n[1],
+                           passed);
       end
       // The test runs only beyond 3.5 subcarriers, so most pairs go there
       for (int n = 0; n < EDGE_PAIRS; n++) begin
         int eps_x1000 = $urandom_range(4490, 3600);
         if (n[0]) eps_x1000 = -eps_x1000;
-        s = make_case("branch edge", 60, 50, 10, 0);
-        s.c.eps_int = eps_x1000 / 1000;
-        s.c.eps_frac_x1000 = eps_x1000 % 1000;
-        s.c.coarse_error_x1000 = $urandom_range(100) - 50;
-        s.c.lower = n[1];
-        s.c.taps = 1;
-        s.c.window_enable = n[2];
-        s.build();
-        env.run_pair(s, o, 0, 0, 0);
-        if (o.result.reject.branch) begin
-          env.sb.fail($sformatf(
-                      "%s: correct coarse %.4f fails the branch test", s.c.describe(), s.coarse));
-        end else begin
-          passed++;
-        end
+        expect_branch_kept("branch edge", eps_x1000, 50, n[1], n[2], passed);
       end
       $display("est_checks: branch test passed %0d of %0d correct estimates", passed,
                RANGE_PAIRS + EDGE_PAIRS);
