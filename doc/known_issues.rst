@@ -37,9 +37,10 @@ not traced, and this finding holds the release.
 The tests below fail at this commit. A listed run stays in ``make test``
 and is reported as a known failure (``dv/tests/known_fail.list``, and
 ``dv/tests/known_fail_coverage.list`` for the coverage build), which name
-the failing seeds. None of them hands the decoder soft bits more confident
-than the scoreboard's soft-bit check allows, and none loses the next
-intact superframe after a fault.
+the failing seeds and the failure that each is listed for. A listed run
+that fails in any other way fails its target, so every other check of the
+scoreboard, soft-bit confidence and symbol accounting among them, still
+holds on these runs.
 
 .. list-table:: Failing tests
    :header-rows: 1

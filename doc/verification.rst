@@ -1535,15 +1535,26 @@ specification). That case has not been run against the compensating model.
 5.8 Known failures
 ------------------
 
-Runs that fail for a known issue are listed in dv/tests/known_fail.list,
-one test a line. A line holds the test name, the seeds that fail and the
-reason after ``#``. Seeds are single numbers or ranges such as ``3-5``, and
-a line without seeds covers every seed of the test. It is used only where
-every seed fails. An example is given below.
+Runs that fail for a known issue are listed in dv/tests/known_fail.list.
+A line holds the test name, the seeds that fail, the failure that the run
+is listed for as a quoted regular expression, and the reason after ``#``.
+Seeds are single numbers or ranges such as ``3-5``, and a line without
+seeds covers every seed of the test. A test may stand on several lines
+whose seeds do not overlap, one for each failure. An example is given
+below.
 
 ::
 
-   top_echo_behind        8 57             # LLR magnitudes outside tolerance
+   top_echo_behind  8 57  "LLR magnitudes outside tolerance"  # first symbols after the echo
+
+A failure line of a log is a line of the simulator that reports an error
+or a fatal error, or a time-out of the run, without the closing count of
+the testbench (``TEST FAILED with N errors``). A listed run that fails is
+a known failure only when its log holds at least one failure line and
+every failure line matches the listed expression. Any other failure of the
+run, a failure without a failure line and a time-out sort it as FAIL, and
+the first failure line that the expression does not explain is printed
+beside it. Every later check of a listed run therefore still counts.
 
 ``make test`` (and ``make test-long``) sorts every run into one of the
 four classes of the next table. The summary line reads ``N passed, M
@@ -1567,9 +1578,11 @@ first seed of its seeds file. Its runs are listed in
 dv/tests/known_fail_coverage.list in the same format, where a seed names
 the coverage build's run on that seed, and a line ``cover:NAME`` names a
 cover point that no passing run reaches. Of dv/tests/known_fail.list the
-coverage build takes only the lines without seeds. ``make coverage`` fails
-on a listed run that passes, on a listed seed other than the one it runs,
-and on a listed cover point that is reached or that no checker holds.
+coverage build takes only the lines without seeds. A listed run of the
+coverage build is a known failure under the same rule of failure lines,
+and a build that fails never is. ``make coverage`` fails on a listed run
+that passes, on a listed seed other than the one it runs, and on a listed
+cover point that is reached or that no checker holds.
 
 6. Measured EVM
 ===============

@@ -553,6 +553,14 @@ def main():
     def listed(test):
         return known_coverage.lists(test, first_seed(test)) or known_fail.whole(test)
 
+    def unexplained(test):
+        """Failure lines of a listed run that its listed failure does not
+        explain."""
+        known = known_coverage if known_coverage.lists(test, first_seed(test)) else known_fail
+        log = BUILD / test / "run.log"
+        text = log.read_text(errors="replace") if log.exists() else ""
+        return known.explains(test, first_seed(test), text)
+
     failed = []
     listed_passed = []
     stale = []
@@ -583,9 +591,18 @@ def main():
             futures += [pool.submit(own_build, t, first_seed(t), 1, args.timeout) for t in alone]
             for future in concurrent.futures.as_completed(futures):
                 for test, status, build_time, run_time, warnings in future.result():
+                    note = ""
                     if status != "PASS":
-                        tag = "KNOWN-" + status if listed(test) else status
-                        if not listed(test):
+                        # A build failure is never a known one, and a listed
+                        # run must fail for its listed reason alone
+                        known = status == "FAIL" and listed(test)
+                        if known:
+                            lines = unexplained(test)
+                            if lines:
+                                known = False
+                                note = f"  not the listed failure: {lines[0]}"
+                        tag = "KNOWN-" + status if known else status
+                        if not known:
                             failed.append(test)
                     elif known_coverage.lists(test, first_seed(test)):
                         tag = "LISTED-PASS"
@@ -593,7 +610,7 @@ def main():
                     else:
                         tag = status
                     print(f"{tag:10s} {test:18s} build {build_time:5.0f} s  run {run_time:6.0f} s  "
-                          f"warnings {warnings}", flush=True)
+                          f"warnings {warnings}{note}", flush=True)
         runs_pool.shutdown()
 
     names = ["coverage.dat", "failed.dat"] if args.with_failed else ["coverage.dat"]

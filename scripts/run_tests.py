@@ -110,11 +110,19 @@ def main():
         for fut in concurrent.futures.as_completed(futures):
             test, seed, ok, log = fut.result()
             listed = known.lists(test, seed)
+            note = ""
             if ok:
                 tag = "LISTED-PASS" if listed else "PASS"
+            elif listed:
+                # A listed run must fail for its listed reason and no other
+                unexplained = known.explains(test, seed, log.read_text(errors="replace"))
+                if unexplained:
+                    listed = False
+                    note = f"  not the listed failure: {unexplained[0]}"
+                tag = "FAIL" if unexplained else "KNOWN-FAIL"
             else:
-                tag = "KNOWN-FAIL" if listed else "FAIL"
-            print(f"{tag:11s} {test} seed {seed}  ({log.relative_to(ROOT)})", flush=True)
+                tag = "FAIL"
+            print(f"{tag:11s} {test} seed {seed}  ({log.relative_to(ROOT)}){note}", flush=True)
             results.append((test, seed, ok, listed))
 
     # A listed run that passes counts as failed, so that the list stays true

@@ -94,6 +94,7 @@ module tb;
     det_scene      scene;
     int            noise_false;
     int            preamble_false;
+    int            failures;
 `ifdef DET_STATS_ECHO
     int            misplaced;
     int            first_taken;
@@ -277,16 +278,49 @@ module tb;
              on_strongest, first_taken, one_off, on_echo, unseparated, misplaced);
     $display("misses %0d: %0d would have counted on the strongest path, %0d caused by the first-path search",
              misses, strongest_counts, search_caused);
-    if (board.found >= 198 && noise_false == 0 && preamble_false == 0 && noise_armed < 100 &&
-        misplaced == 0 && search_caused == 0 && board.coarse_over == 0 && board.late == 0) begin
-`else
-    if (board.found >= 198 && noise_false == 0 && preamble_false == 0 && noise_armed < 100 &&
-        board.exact == board.found && board.coarse_over == 0 && board.late == 0) begin
 `endif
-      $display("TEST PASSED");
-    end else begin
-      $error("TEST FAILED");
+
+    // Verdict, one line for each check that fails
+    failures = 0;
+    if (board.found < 198) begin
+      failures++;
+      $error("check: %0d of %0d preambles found, fewer than 198", board.found, PREAMBLES);
     end
+    if (noise_false != 0 || preamble_false != 0) begin
+      failures++;
+      $error("check: false reports, %0d in the noise slots and %0d among the preambles",
+             noise_false, preamble_false);
+    end
+    if (noise_armed >= 100) begin
+      failures++;
+      $error("check: armed for %0d cycles in the noise slots, 100 or more", noise_armed);
+    end
+    if (board.coarse_over != 0) begin
+      failures++;
+      $error("check: %0d coarse offsets over budget, worst error %.3f subcarrier",
+             board.coarse_over, board.worst_coarse);
+    end
+    if (board.late != 0) begin
+      failures++;
+      $error("check: %0d reports late", board.late);
+    end
+`ifdef DET_STATS_ECHO
+    if (misplaced != 0) begin
+      failures++;
+      $error("check: %0d reports away from every path", misplaced);
+    end
+    if (search_caused != 0) begin
+      failures++;
+      $error("check: %0d misses caused by the first-path search", search_caused);
+    end
+`else
+    if (board.exact != board.found) begin
+      failures++;
+      $error("check: %0d of %0d reports not exact", board.found - board.exact, board.found);
+    end
+`endif
+    if (failures == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", failures);
     $finish;
   end
 
