@@ -52,10 +52,13 @@ process. The full-length runs listed in dv/tests/long.list are left out,
 as in ``make test``, except a long run given with seed ranges, which runs
 its own seeds file in both.
 
-The target fails when a test fails or does not build, unless its run is
-listed in dv/tests/known_fail_coverage.list or the test is listed without
-seeds in dv/tests/known_fail.list. It also fails when line or branch
-coverage is below 90 %, when an exclusion has no reason, and when a cover
+The target fails when a test does not build, and when a test fails,
+unless its run is listed in dv/tests/known_fail_coverage.list, or the test
+is listed without seeds in dv/tests/known_fail.list, and every failure line
+of its log matches the listed failure (verification plan, section 5.8). It
+also fails when line or branch coverage is below 90 %, when an exclusion
+has no reason or its quoted text no longer stands on its first line, and
+when a cover
 property of a bound checker is hit by no test and not listed in
 dv/tests/known_fail_coverage.list. A listed run that passes, a listed seed
 other than the one that the build runs, and a listed cover point that is
@@ -110,7 +113,10 @@ there too.
 =============
 
 Exclusions are kept in dv/coverage_waivers.txt, one a line, as a file
-pattern, a line, a range or the word ``return``, and a reason. They fall
+pattern, then the word ``return`` or a line or range followed by the quoted
+text of its first line, and a reason. ``make coverage`` fails when that
+text no longer stands on the line, so an exclusion that an edit has moved
+off its point never takes another one out. They fall
 into the three groups of the next table, with the points that each took out
 of the run of section 2 (``build/coverage/report.txt``). Three ranges match
 no point in that build and are kept for other Verilator releases.

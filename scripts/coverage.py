@@ -313,7 +313,13 @@ def in_scope(path):
 RETURN_POINT = re.compile(r"(\)|:|\belse)\s*return\b")
 
 
+WAIVER_LINE = re.compile(r'^(\S+)\s+(\d+(?:-\d+)?)\s+"([^"]+)"\s+(\S.*)$')
+WAIVER_RETURN = re.compile(r"^(\S+)\s+return\s+(\S.*)$")
+
+
 def load_waivers():
+    """A line or range waiver quotes the text of its first line, which must
+    still stand there, so that a waiver left behind by an edit fails."""
     waivers, errors = [], []
     if not WAIVERS.exists():
         return waivers, errors
@@ -321,15 +327,23 @@ def load_waivers():
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        words = line.split(None, 2)
-        if len(words) < 3 or not re.fullmatch(r"\d+(-\d+)?|return", words[1]):
-            errors.append(f"{WAIVERS.name}:{number}: needs file, line, range or return, and a reason")
+        where = f"{WAIVERS.name}:{number}"
+        returns = WAIVER_RETURN.match(line)
+        lines = WAIVER_LINE.match(line)
+        if returns:
+            waivers.append({"file": returns.group(1), "span": "return",
+                            "reason": returns.group(2), "used": 0, "return": True})
             continue
-        low, _, high = words[1].partition("-")
-        waiver = {"file": words[0], "span": words[1], "reason": words[2], "used": 0,
-                  "return": words[1] == "return"}
-        if not waiver["return"]:
-            waiver["low"], waiver["high"] = int(low), int(high or low)
+        if not lines:
+            errors.append(f"{where}: needs file, then return or a line or range with the "
+                          "quoted text of its first line, and a reason")
+            continue
+        path, span, text, reason = lines.groups()
+        low, _, high = span.partition("-")
+        waiver = {"file": path, "span": span, "reason": reason, "used": 0, "return": False,
+                  "low": int(low), "high": int(high or low)}
+        if text not in source_line(path, waiver["low"]):
+            errors.append(f'{where}: line {low} of {path} does not read "{text}"')
         waivers.append(waiver)
     return waivers, errors
 
