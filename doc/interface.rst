@@ -115,6 +115,9 @@ Timing      The first converter beat at the new gain is the one sampled in
 A radio whose steps differ from a factor of 2 leaves the difference in the
 conditioned stream from the landing to the next sync slot.
 
+``rst_n`` or a soft reset withdraws an open request, and the radio must
+then not make the step.
+
 4. APB4 port
 ============
 
@@ -138,7 +141,8 @@ to a read-only (RO) register also completes with PSLVERR and changes
 nothing. Reserved bits read as zero and ignore writes. Byte strobes select
 the bytes that a write changes in read-write (RW) registers and the bytes
 whose bits a write-one-to-clear (W1C) write may clear. A write to a counter
-clears it whatever the data and strobes.
+clears it whatever the data and strobes. A write to LOG_STATUS completes
+without PSLVERR.
 
 5.2 Map
 -------
@@ -276,11 +280,21 @@ channel smoothing keeps the tones within DC_GUARD - 2 of that tone, and the
 tone itself, out of its filters (functional specification, sections 5.7
 and 5.9).
 
+Only the reset values of LOOP_KP, LOOP_KI, TIMING_KT and TIMING_KR are
+supported. Far from them the loops can oscillate and erase most symbols
+(LOOP_KP 8 or LOOP_KI 13, for example). DC_ENABLE low needs a converter
+without offset, because the DC guard does not cover one.
+
 5.5 Status of the last estimate
 -------------------------------
 
-EST_EPS holds eps_hat in bits 15:0 and eps_frac in bits 31:16. EST_BETA_RE,
-EST_BETA_IM and EST_C11 to EST_C22 hold their 18-bit values sign-extended.
+EST_EPS holds eps_hat in bits 15:0 and eps_frac in bits 31:16, each in
+subcarriers with 12 fraction bits. EST_BETA_RE, EST_BETA_IM and EST_C11 to
+EST_C22 hold their 18-bit values sign-extended, beta with 16 fraction bits
+and the coefficients with 14. EST_NCO_STEP holds the NCO step in 2^-32
+turns a sample. The step is formed from the estimate with 16 fraction bits,
+of which EST_EPS is the rounding to 12, so it is not exactly
+-EST_EPS x 2^9.
 EST_REJECT holds the failed checks: bit 0 weak_tones, 1 flagged, 2 offset,
 3 spread, 4 image, 5 im_beta and 6 branch. EVM holds the pilot EVM of the last
 equalized symbol in bits 15:0, and LOOP_DELTA the tracker's NCO delta.
@@ -342,6 +356,13 @@ full log
 Superframe boundary in the access cycle of a      The boundary copies the
 write to a staged register                        older value. The new value
                                                   is copied at the next one.
+                                                  A write whose access cycle
+                                                  is up to 5 cycles after the
+                                                  converter beat that holds
+                                                  the first sample of the
+                                                  sync slot applies to that
+                                                  superframe, and one from 6
+                                                  cycles on to the next.
 SOFT_RST written while LOG_DATA is read           Both take effect. The soft
                                                   reset does not touch the
                                                   log, counters or registers.

@@ -356,6 +356,12 @@ follows. Gain steps are requested from the radio only while the frame
 controller allows them and the detector is not armed (section 7.3), with a
 settle time after each acknowledged step.
 
+Outside SEARCH a change of the converter's offset is removed at the next
+sync report. A step of about the sync's level can hide that sync. Until
+the search IIR has settled, about 2^dc_shift beats after a reset, a
+preamble can be missed when the converter's offset is of the order of the
+sync's level.
+
 Every acknowledged step is compensated inside the conditioning, so that
 nothing after it sees the step. The radio changes the converter input by
 exactly a factor of 2 per step (interface specification, section 3). The
@@ -1232,6 +1238,8 @@ leave erased. Those of a failed header are dropped and counted (section 8).
 The demapper computes the LLRs of section 4.4 for DATA symbols with the
 modulation of the superframe's header, and sends the LLRs of the HDR symbol
 to the frame controller instead of the output, with the scrambler still on.
+The header's LLRs are the scaled values of section 4.4, so an LLR_SCALE of
+0 fails every header.
 The frame controller answers within 8 cycles of the header's last LLR beat,
 with the local ``sf_seq`` of that header. A data symbol of a superframe
 whose header failed is dropped and counted, and all drops are counted by
@@ -1760,7 +1768,8 @@ State       Meaning
 SEARCH      No timing. Every confirmed sync starts an acquisition.
 ACQUIRE     A sync was found; its estimate, CE and header are in progress.
 TRACK       The superframe timing is locked and the header passed.
-HOLDOVER    A predicted sync was not confirmed; timing is carried forward.
+HOLDOVER    A predicted sync was not confirmed. Timing is carried forward,
+            and the superframe is received on the predicted slots.
 LOST        Lock was lost; the controller returns to SEARCH.
 ==========  ===============================================================
 
