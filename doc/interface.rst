@@ -320,7 +320,9 @@ Number  Name                 Log   Source
 
 Every event of a logged type is counted. Its log entry is written one
 cycle a type, lowest number first, so events of one type less than a few
-cycles apart share one entry.
+cycles apart share one entry. A sync that the detector withholds after a
+reset is not an event, and its superframe is not received (functional
+specification, section 5.2).
 
 5.7 Requests that meet
 ----------------------

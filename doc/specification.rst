@@ -400,8 +400,9 @@ cycles before the cycle of the report, which leaves at least 36 beats of
 the strongest path's sync slot before the window and 27 after it. A sync
 end reported one sample apart can move this window by one beat. The
 estimate is formed from the converter codes of the window before any
-correction. A report less than 290 cycles after the conditioned stream
-becomes valid loads nothing.
+correction. After a reset (``rst_n`` or a soft reset) the window is first
+full 290 cycles after the conditioned stream becomes valid, and the
+detector reports no sync before then (section 5.2).
 
 The window is split into seven periods of 32 beats, and P_p (p = 0 to 6,
 earliest first) is the complex sum of the converter codes of period p. The
@@ -709,6 +710,16 @@ sync cannot reach the five periods a report needs before it ends.
 The detector advances only on valid input beats. A cycle without a valid
 beat changes no state, and the report's stamp still names the beat that
 held the sync end.
+
+After ``rst_n`` or a soft reset, a sync end that the detector finds while
+the DC window of section 5.1 is not yet full is not reported. These are
+the reports that would come less than 290 cycles after the conditioned
+stream becomes valid, which it does 5 cycles after the first converter
+beat that the data path takes (section 9). Such a sync is not counted in
+SYNC_FOUND, starts no acquisition and corrects no timing, and its
+superframe is not received. The detector's own state moves on as after a
+report, so the chain is cleared and the level rule and the repeat windows
+apply. The next preamble is reported and acquired as usual.
 
 The estimator's capture of T1 would begin 59 cycles after the reported end
 on the undelayed stream, before a report on a first path well ahead of the
@@ -1969,6 +1980,11 @@ SYM_DELIVERED plus SYM_DROPPED read over the same interval.
 clears the data path and the frame controller and keeps the configuration,
 the counters and the error log. While any part is in reset its ports accept
 no transfer: PREADY and TVALID stay low.
+
+The data path takes its first converter beat after ``rst_n`` at the fifth
+rising edge of ``clk`` after ``rst_n`` rises, and after a soft reset at the
+third rising edge after the one that ends the APB write that clears
+SOFT_RST.
 
 A soft reset that finds a symbol partly sent lets the output buffer finish
 it, with every remaining LLR erased and TLAST on its last beat, and counts

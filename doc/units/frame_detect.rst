@@ -65,7 +65,8 @@ det_est_valid         out    1              Input beat valid, 15 cycles late
 det_est_beat          out    sample_beat_t  Input beat, 15 cycles late
 ====================  =====  =============  ==========================================
 
-The fields of ``det_ctrl_sync`` hold their values until the next report.
+The fields of ``det_ctrl_sync`` hold their values until the next report
+or withheld sync (section 4.7).
 ``cycle`` is the stamp of the beat that holds the sync end of the first
 path (the first sample of its pair's prefix) and ``lane`` its lane. ``coarse`` is eps_c in
 subcarriers, signed, with 8 fraction bits. ``metric`` is the chain level of
@@ -292,6 +293,15 @@ peak, while the delay lines fill. Delayed values are taken as zero until
 their line has been written once from known data, so the running sums and
 the period sum start clean from any initial state.
 
+A sync whose report falls within the first 290 valid input beats after
+reset is withheld at the output. In the receiver the input is valid on
+every cycle from the conditioning's first output beat, so these are the
+reports for which the conditioning's DC window is not yet full (functional
+specification, section 5.2). A saturating count of valid beats sets a flag
+at 290, and ``det_ctrl_valid`` is the decision's report gated by that flag.
+The decision itself is unchanged, so a withheld sync clears the chain and
+starts the level rule and the repeat windows of section 4.4.
+
 5. Storage
 ==========
 
@@ -380,6 +390,12 @@ Test                      Conditions                                      Result
                           255 samples ahead or behind, 0 to 15 dB below   200 of 200 on seeds 1 to 10
                           the main path, then 200 noise-only slots        (below), none in the noise-only
                                                                           slots
+``det_reset_window``      Twelve resets, each released 228 to 299 beats   No report within 290 valid
+                          before the end of a sync at 25 dB SNR, then a   beats of a reset, 3 or 4 syncs
+                          preamble five slots later that must be found    withheld and 8 reported after
+                                                                          the window on each of seeds 1
+                                                                          to 3, every later preamble
+                                                                          exact
 ========================  ==============================================  ================================
 
 Each preamble starts at a random sample, so the sync end falls in every

@@ -119,7 +119,8 @@ exact.
 After reset the delays hold no valid data. Each edge that would come from
 a beat not yet written is replaced by zero, and a report starts no fit
 until 293 beats have entered the delays, which is 290 cycles after
-``cond_dp_valid`` rises.
+``cond_dp_valid`` rises. The detector withholds every sync that it finds
+before then, so in the receiver every report finds the window full.
 
 3.4 Window fit
 --------------

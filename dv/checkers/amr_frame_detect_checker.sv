@@ -11,6 +11,7 @@ module amr_frame_detect_checker
     input logic      cond_det_valid,
     input logic      det_ctrl_valid,
     input det_sync_t det_ctrl_sync,
+    input logic      sync_valid,
     input logic      peak_valid,
     input logic      lag_armed,
     input logic      first_found,
@@ -79,6 +80,28 @@ module amr_frame_detect_checker
   else $error("amr_frame_detect: report during reset");
 
   // ==========================================================================
+  // Reports after reset
+  // ==========================================================================
+
+  // No report before the conditioning's DC window has filled
+  localparam int unsigned WINDOW_BEATS = 290;
+
+  logic [8:0] valid_beats_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_beats_q <= '0;
+    end else if (cond_det_valid && valid_beats_q != 9'(WINDOW_BEATS)) begin
+      valid_beats_q <= valid_beats_q + 1'b1;
+    end
+  end
+
+  a_report_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    det_ctrl_valid |-> valid_beats_q == 9'(WINDOW_BEATS))
+  else $error("amr_frame_detect: report less than %0d beats after reset", WINDOW_BEATS);
+
+  // ==========================================================================
   // Estimator stream
   // ==========================================================================
 
@@ -119,6 +142,9 @@ module amr_frame_detect_checker
 
   c_input_gap :
   cover property (@(posedge clk) disable iff (!rst_n) lag_armed && !cond_det_valid);
+
+  c_report_withheld :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_valid && !det_ctrl_valid);
 
 endmodule
 

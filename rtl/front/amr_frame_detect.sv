@@ -153,6 +153,8 @@ module amr_frame_detect
   // Sync decision
   // ==========================================================================
 
+  logic sync_valid;
+
   amr_det_sync u_sync (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -170,9 +172,33 @@ module amr_frame_detect
       .fill_next_stamp(fill_next_stamp),
       .fill_valid     (fill_valid),
       .fill_lane      (fill_lane),
-      .det_valid      (det_ctrl_valid),
+      .det_valid      (sync_valid),
       .det_sync       (det_ctrl_sync)
   );
+
+  // ==========================================================================
+  // Report after reset
+  // ==========================================================================
+
+  // A sync found less than 290 valid beats after reset is withheld, because
+  // the conditioning's DC window is not yet full and loads nothing for it.
+  localparam int unsigned WINDOW_BEATS = 290;
+  localparam int unsigned WINDOW_W = $clog2(WINDOW_BEATS);
+
+  logic [WINDOW_W-1:0] window_count_q;
+  logic                window_full_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_count_q <= '0;
+      window_full_q  <= 1'b0;
+    end else if (cond_det_valid && !window_full_q) begin
+      window_count_q <= window_count_q + 1'b1;
+      window_full_q  <= window_count_q == WINDOW_W'(WINDOW_BEATS - 1);
+    end
+  end
+
+  assign det_ctrl_valid = sync_valid && window_full_q;
 
   // ==========================================================================
   // Estimator stream
