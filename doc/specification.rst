@@ -780,10 +780,16 @@ Coefficients and step change only at a delayed slot start. An estimator
 set that the frame controller arms is taken at the first delayed slot start
 whose type is neither PAIR nor PAIR2. An armed set marked ``keep`` leaves the
 coefficients and step as they were and marks the descriptors of the
-superframe ``est_rejected``. Taking a new estimator set clears the
-tracker's delta and drops a pending one, because that delta was formed
-under the old estimate. A tracker delta is taken at the next delayed DATA
-slot start. An arm in the cycle of a take waits for the next boundary. The
+superframe ``est_rejected``. A tracker delta is taken at the next delayed
+DATA slot start. Taking a new estimator set clears the tracker's delta. It
+also drops a pending delta and every delta that reaches the corrector in
+the 576 cycles that start with the take, because those deltas were formed
+from symbols corrected under the old estimate. A data symbol's delta
+reaches the corrector 727 to 751 cycles after the delayed start of its
+slot (section 5.8), so no delta of a symbol before the take reaches a
+symbol of the new set, whether the set is taken after a midamble or after
+a far-off sync, and every delta of a symbol from the take on is kept. An
+arm in the cycle of a take waits for the next boundary. The
 corrector stamps ``coef_id`` and ``est_rejected`` on every beat. After
 reset the coefficients are the identity and the step is zero. The phase
 stays continuous across every change of step.

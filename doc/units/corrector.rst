@@ -114,15 +114,24 @@ Delta pending, slot type DATA,  The delta is taken. The step becomes the
 no new set taken in the cycle   absolute step plus the delta.
 ==============================  ==============================================
 
+A take with keep = 0 also loads a hold count of 575, which runs down by one
+a cycle. A delta that arrives in the cycle of the take or while the count
+is not zero is discarded, so the window covers 576 cycles. The delta of a
+data symbol reaches the corrector 727 to 751 cycles after its delayed slot
+start, so the window holds the late deltas of the symbols before the take,
+such as that of the old grid's last data slot after a far-off sync, and
+ends before the first delta of the new set.
+
 ``est_rejected`` stays set until a set with keep = 0 is taken. An arm in
 the same cycle as a slot start that takes a set is kept pending for the
 next boundary, since the decision sees the registers as they were. The
 coefficient identifier and ``est_rejected`` are written into the
 descriptor of every beat from the values in force for that beat. After
 reset the coefficients are the identity (c11 = c22 = 2^14), both steps are
-zero, the identifier is 0 and ``est_rejected`` is clear.
+zero, the identifier is 0, ``est_rejected`` is clear and no delta is held
+off.
 
-The discarded delta follows from the rule that a new estimate clears the
+The discarded deltas follow from the rule that a new estimate clears the
 tracker's integrator, because a delta formed under the old estimate is
 stale.
 
@@ -155,9 +164,15 @@ applies the swap rules itself, computes the correction in exact integers
 and the rotation in double precision with the ideal phase. Every sample
 must lie within |y| pi / 4,096 x 1.1 + 2 LSB of the model, and the error
 power of the whole run must be at least 60 dB below the signal power. Beats before the first swap must be bit-exact.
+A rail's ``sat`` flag is checked wherever the rotation at the phase that
+addresses the table (the lane phase rounded to 12 bits) leaves the rail
+more than 7 LSB inside full scale. The model drops the deltas that arrive
+in the 576 cycles from a take with keep = 0, and each run must drop at
+least three.
 
 The checker ``amr_corrector_checker`` keeps its own record of what was
 armed and asserts that the coefficients and the absolute step change only
 in the cycle after an armed set boundary, and the total step only after an
-armed set or delta boundary. It also asserts the latency and that control
-outputs are known.
+armed set or delta boundary. A delta in the 576 cycles from a take with
+keep = 0 is never armed there. It also asserts the latency and that
+control outputs are known.

@@ -25,7 +25,10 @@ module amr_corrector_checker
 );
 
   // Requests armed since the last boundary that could take them, kept apart
-  // from the design's own pending registers
+  // from the design's own pending registers. A delta that arrives less than
+  // DELTA_HOLD cycles after a new set is taken is never armed.
+  localparam int unsigned DELTA_HOLD = 576;
+
   logic                            set_armed_q;
   logic                            set_keep_q;
   logic                            delta_armed_q;
@@ -39,11 +42,16 @@ module amr_corrector_checker
   logic                            delta_taken_q;
   logic       [4*COEF_W+NCO_W-1:0] coef_prev_q;
   logic       [         NCO_W-1:0] step_prev_q;
+  logic                            new_set;
+  logic       [               9:0] since_set_q;
+  logic                            delta_late;
 
   assign start          = dly_corr_valid && dly_corr_beat.slot_start;
   assign start_type     = dly_corr_beat.desc.slot_type;
   assign set_boundary   = start && start_type != SLOT_PAIR && start_type != SLOT_PAIR2;
   assign delta_boundary = start && start_type == SLOT_DATA;
+  assign new_set        = set_boundary && set_armed_q && !set_keep_q;
+  assign delta_late     = new_set || since_set_q < 10'(DELTA_HOLD - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,9 +64,10 @@ module amr_corrector_checker
       delta_taken_q <= 1'b0;
       coef_prev_q   <= '0;
       step_prev_q   <= '0;
+      since_set_q   <= '1;
     end else begin
       prev_ok_q     <= 1'b1;
-      set_taken_q   <= set_boundary && set_armed_q && !set_keep_q;
+      set_taken_q   <= new_set;
       delta_taken_q <= delta_boundary && delta_armed_q;
       coef_prev_q   <= {c11_q, c12_q, c21_q, c22_q, step_abs_q};
       step_prev_q   <= step_q;
@@ -68,9 +77,14 @@ module amr_corrector_checker
       end else if (set_boundary) begin
         set_armed_q <= 1'b0;
       end
-      if (eq_corr_delta_valid) begin
+      if (new_set) begin
+        since_set_q <= '0;
+      end else if (since_set_q != '1) begin
+        since_set_q <= since_set_q + 1'b1;
+      end
+      if (eq_corr_delta_valid && !delta_late) begin
         delta_armed_q <= 1'b1;
-      end else if (delta_boundary || (set_boundary && set_armed_q && !set_keep_q)) begin
+      end else if (delta_boundary || new_set) begin
         delta_armed_q <= 1'b0;
       end
       valid_q <= {valid_q[LATENCY-2:0], dly_corr_valid};
@@ -109,6 +123,13 @@ module amr_corrector_checker
       {corr_align_valid, corr_align_beat.slot_start}
   ))
   else $error("amr_corrector: control output unknown");
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_delta_after_set :
+  cover property (@(posedge clk) disable iff (!rst_n) eq_corr_delta_valid && delta_late);
 
 endmodule
 

@@ -22,6 +22,8 @@ module amr_corrector
   localparam int unsigned TRIG_W = 17;
   localparam int unsigned LATENCY = 7;
   localparam int unsigned SET_ID_W = $bits(ctrl_corr_set_id);
+  localparam int unsigned DELTA_HOLD = 576;
+  localparam int unsigned HOLD_W = $clog2(DELTA_HOLD);
   localparam logic signed [COEF_W-1:0] COEF_ONE = COEF_W'(1 << COEF_FRAC);
 
   // Beat fields that bypass the arithmetic
@@ -48,6 +50,8 @@ module amr_corrector
   logic        [SET_ID_W-1:0] set_id_q;
   logic                       delta_pending_q;
   logic        [   NCO_W-1:0] delta_q;
+  logic                       delta_accept;
+  logic        [  HOLD_W-1:0] delta_hold_q;
 
   logic signed [  COEF_W-1:0] c11_q;
   logic signed [  COEF_W-1:0] c12_q;
@@ -69,6 +73,12 @@ module amr_corrector
   assign take_new = take_set && !set_keep_q;
   assign take_delta = in_start && delta_pending_q && in_type == SLOT_DATA && !take_new;
 
+  // A delta that arrives less than two slots after a new set is taken was
+  // formed from a symbol corrected under the old set, so it is dropped like
+  // a pending one. The new set's first symbol gives its delta no earlier
+  // than 727 cycles after the take.
+  assign delta_accept = eq_corr_delta_valid && !take_new && delta_hold_q == '0;
+
   assign step_abs_next = take_new ? {set_q.nco_step} : step_abs_q;
   assign step_delta_next = take_new ? '0 : take_delta ? delta_q : step_delta_q;
   assign coef_id_next = take_new ? set_id_q : coef_id_q;
@@ -85,6 +95,7 @@ module amr_corrector
       set_id_q        <= '0;
       delta_pending_q <= 1'b0;
       delta_q         <= '0;
+      delta_hold_q    <= '0;
     end else begin
       if (ctrl_corr_arm) begin
         set_pending_q <= 1'b1;
@@ -94,7 +105,12 @@ module amr_corrector
       end else if (take_set) begin
         set_pending_q <= 1'b0;
       end
-      if (eq_corr_delta_valid) begin
+      if (take_new) begin
+        delta_hold_q <= HOLD_W'(DELTA_HOLD - 1);
+      end else if (delta_hold_q != '0) begin
+        delta_hold_q <= delta_hold_q - 1'b1;
+      end
+      if (delta_accept) begin
         delta_pending_q <= 1'b1;
         delta_q         <= eq_corr_delta;
       end else if (take_delta || take_new) begin

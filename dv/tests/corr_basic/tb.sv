@@ -10,6 +10,7 @@ module tb;
   localparam real TWO_PI = 6.283185307179586;
   localparam real ACCURACY_MIN_DB = 60.0;
   localparam real PHASE_STEP = TWO_PI / 4096.0;
+  localparam int unsigned DELTA_HOLD = 576;
 
   // ==========================================================================
   // Harness
@@ -152,6 +153,8 @@ module tb;
     bit          [ 1:0] set_id;
     bit                 delta_pending;
     bit          [31:0] delta;
+    // Cycles left in which a delta is dropped after a new set
+    int unsigned        hold;
     // Phase of the next sample
     bit          [31:0] phi;
     expect_t            queue           [$];
@@ -159,6 +162,7 @@ module tb;
     int unsigned        sets_taken;
     int unsigned        keeps_taken;
     int unsigned        deltas_taken;
+    int unsigned        deltas_held;
     int unsigned        pair_arms_taken;
     int unsigned        matrix_sats;
     bit                 armed_in_pair;
@@ -175,6 +179,7 @@ module tb;
       changed = 0;
       set_pending = 0;
       delta_pending = 0;
+      hold = 0;
       phi = 0;
       armed_in_pair = 0;
       queue.delete();
@@ -205,6 +210,7 @@ module tb;
           coef_id = set_id;
           rejected = 0;
           delta_pending = 0;
+          hold = DELTA_HOLD;
           changed = 1;
           sets_taken++;
           if (armed_in_pair) pair_arms_taken++;
@@ -234,6 +240,8 @@ module tb;
         longint re_in, im_in, re_c, im_c;
         bit clip_re, clip_im;
         real theta, yr, yi;
+        real table_theta, table_re, table_im;
+        bit [31:0] table_phase;
         re_in = beat.beat.sample[l].re;
         im_in = beat.beat.sample[l].im;
         re_c  = scale(c11 * re_in + c12 * im_in, 14, clip_re);
@@ -246,8 +254,16 @@ module tb;
         e.ideal_im[l] = yi;
         e.unc[l] = beat.beat.unc[l];
         e.sat[l] = beat.beat.sat[l] || clip_re || clip_im;
-        // Within reach of the output range the rotation may or may not clip
-        e.sat_open[l] = !e.sat[l] && (yr > 32760.0 || yr < -32760.0 || yi > 32760.0 || yi < -32760.0);
+        // Within reach of the output range the rotation may or may not clip.
+        // The reach is judged at the phase that addresses the NCO table, the
+        // lane phase rounded to 12 bits, because the phase error alone can
+        // move a rail by more than the margin.
+        table_phase = phi + l * step + 32'h0008_0000;
+        table_theta = TWO_PI * real'(table_phase >> 20) / 4096.0;
+        table_re = real'(re_c) * $cos(table_theta) - real'(im_c) * $sin(table_theta);
+        table_im = real'(re_c) * $sin(table_theta) + real'(im_c) * $cos(table_theta);
+        e.sat_open[l] = !e.sat[l] && (table_re > 32760.0 || table_re < -32760.0 ||
+                                      table_im > 32760.0 || table_im < -32760.0);
       end
       phi = phi + 8 * step;
       queue.push_back(e);
@@ -262,10 +278,13 @@ module tb;
         set_id = id;
         armed_in_pair = in_pair;
       end
-      if (delta_valid) begin
+      if (delta_valid && hold != 0) begin
+        deltas_held++;
+      end else if (delta_valid) begin
         delta_pending = 1;
         delta = new_delta;
       end
+      if (hold != 0) hold--;
     endfunction
   endclass
 
@@ -471,6 +490,7 @@ module tb;
     $display("sets %0d, keeps %0d, deltas %0d, sets armed in a pair %0d, same-cycle arms %0d",
              model.sets_taken, model.keeps_taken, model.deltas_taken, model.pair_arms_taken,
              same_cycle_arms);
+    $display("deltas dropped after a new set %0d", model.deltas_held);
     $display("matrix saturations %0d, worst excess over bound %0.3f LSB", model.matrix_sats,
              worst_excess);
     $display("NCO accuracy %0.2f dB (limit %0.1f dB)", accuracy_db, ACCURACY_MIN_DB);
@@ -483,7 +503,8 @@ module tb;
       errors++;
     end
     if (model.sets_taken < 5 || model.keeps_taken < 1 || model.deltas_taken < 3 ||
-        model.pair_arms_taken < 3 || model.matrix_sats == 0 || exact_beats < 100) begin
+        model.pair_arms_taken < 3 || model.matrix_sats == 0 || exact_beats < 100 ||
+        model.deltas_held < 3) begin
       $error("a swap case was not exercised");
       errors++;
     end
