@@ -406,8 +406,9 @@ cycles before the cycle of the report, which leaves at least 36 beats of
 the strongest path's sync slot before the window and 27 after it. A sync
 end reported one sample apart can move this window by one beat. The
 estimate is formed from the converter codes of the window before any
-correction. A report less than 290 cycles after the conditioned stream
-becomes valid loads nothing.
+correction. After a reset (``rst_n`` or a soft reset) the window is first
+full 290 cycles after the conditioned stream becomes valid, and the
+detector reports no sync before then (section 5.2).
 
 The window is split into seven periods of 32 beats, and P_p (p = 0 to 6,
 earliest first) is the complex sum of the converter codes of period p. The
@@ -716,6 +717,16 @@ The detector advances only on valid input beats. A cycle without a valid
 beat changes no state, and the report's stamp still names the beat that
 held the sync end.
 
+After ``rst_n`` or a soft reset, a sync end that the detector finds while
+the DC window of section 5.1 is not yet full is not reported. These are
+the reports that would come less than 290 cycles after the conditioned
+stream becomes valid, which it does 5 cycles after the first converter
+beat that the data path takes (section 9). Such a sync is not counted in
+SYNC_FOUND, starts no acquisition and corrects no timing, and its
+superframe is not received. The detector's own state moves on as after a
+report, so the chain is cleared and the level rule and the repeat windows
+apply. The next preamble is reported and acquired as usual.
+
 The estimator's capture of T1 would begin 59 cycles after the reported end
 on the undelayed stream, before a report on a first path well ahead of the
 strongest can arrive. The detector therefore passes the conditioned stream
@@ -775,10 +786,16 @@ Coefficients and step change only at a delayed slot start. An estimator
 set that the frame controller arms is taken at the first delayed slot start
 whose type is neither PAIR nor PAIR2. An armed set marked ``keep`` leaves the
 coefficients and step as they were and marks the descriptors of the
-superframe ``est_rejected``. Taking a new estimator set clears the
-tracker's delta and drops a pending one, because that delta was formed
-under the old estimate. A tracker delta is taken at the next delayed DATA
-slot start. An arm in the cycle of a take waits for the next boundary. The
+superframe ``est_rejected``. A tracker delta is taken at the next delayed
+DATA slot start. Taking a new estimator set clears the tracker's delta. It
+also drops a pending delta and every delta that reaches the corrector in
+the 576 cycles that start with the take, because those deltas were formed
+from symbols corrected under the old estimate. A data symbol's delta
+reaches the corrector 727 to 751 cycles after the delayed start of its
+slot (section 5.8), so no delta of a symbol before the take reaches a
+symbol of the new set, whether the set is taken after a midamble or after
+a far-off sync, and every delta of a symbol from the take on is kept. An
+arm in the cycle of a take waits for the next boundary. The
 corrector stamps ``coef_id`` and ``est_rejected`` on every beat. After
 reset the coefficients are the identity and the step is zero. The phase
 stays continuous across every change of step.
@@ -1978,6 +1995,11 @@ SYM_DELIVERED plus SYM_DROPPED read over the same interval.
 clears the data path and the frame controller and keeps the configuration,
 the counters and the error log. While any part is in reset its ports accept
 no transfer: PREADY and TVALID stay low.
+
+The data path takes its first converter beat after ``rst_n`` at the fifth
+rising edge of ``clk`` after ``rst_n`` rises, and after a soft reset at the
+third rising edge after the one that ends the APB write that clears
+SOFT_RST.
 
 A soft reset that finds a symbol partly sent lets the output buffer finish
 it, with every remaining LLR erased and TLAST on its last beat, and counts
