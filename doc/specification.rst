@@ -1776,9 +1776,9 @@ with a passing estimate drops lock at once and starts an acquisition from
 it. The old superframe's symbols in flight either leave or are counted as
 dropped (section 8). An unconfirmed prediction enters HOLDOVER, which lasts
 at most ``holdover_max`` superframes before LOST. From any state, loss of
-lock reaches SEARCH within 16 cycles, except for a late EVM-loss verdict
-after the next sync was confirmed, which enters ACQUIRE in the next cycle
-(section 8).
+lock reaches SEARCH within 16 cycles, except for a late header-failure or
+EVM-loss verdict after the next sync was confirmed, which enters ACQUIRE in
+the next cycle (section 8).
 
 A sync within two samples of its prediction keeps the predicted grid and
 window position, not the detector's position, which enters only through the
@@ -1891,7 +1891,11 @@ FFT overflow                           The symbol is erased. On a CE symbol
                                        it acts as a flagged CE symbol.
 Flagged or overflowed midamble         The pair does not refresh the channel.
 Header failure, dropped CE or HDR      The superframe's data symbols dropped
-                                       and counted, timing kept.
+                                       and counted, timing kept. After
+                                       ``hdr_fail_max`` in a row, back to
+                                       SEARCH, or to ACQUIRE on the next
+                                       superframe when its sync was confirmed
+                                       first.
 Pilot EVM over the erasure threshold   The symbol is erased.
 Pilot EVM over the loss threshold      After ``evm_loss_count`` data symbols
                                        in a row, back to SEARCH, or to
@@ -1929,26 +1933,28 @@ reach the frame controller before their header's verdict, so each result
 waits until the verdict of its superframe's header is known and is applied
 in order.
 
-Late EVM-loss verdict. The EVM results of the last three or four data
+Late loss-of-lock verdict. The EVM results of the last three or four data
 symbols of a superframe reach the frame controller after the next
-superframe's sync slot has begun, so a run can complete with a result of
-superframe f after the schedule has created the pair of the next superframe
-f'. When f''s sync was confirmed within two samples of its prediction,
-re-timed f' or was taken as a far-off sync (section 7.1) before the run
-completes, the controller does not pass through LOST and SEARCH, which would
-abandon f'. It gives up the old lock, counts one LOCK_LOST event and enters
-ACQUIRE, and f' proceeds as an acquisition from its own preamble on the
-slots already created for it. The holdover, header-failure and EVM-loss
-counts restart, the watchdog runs on, and the set of coefficients held stays
-valid. The estimate of f''s pair is taken as any estimate in ACQUIRE, and a
-passing header of f' or a later superframe enters TRACK (section 7.1). The
-slots of f' keep their descriptors, so they carry no ``lock_first`` and the
-equalizer keeps its rate. EVM results of superframes before f' that arrive
-after the verdict are discarded, so they neither count nor restart the new
-run. A run that completes before f''s sync is confirmed, or while the
-schedule runs in HOLDOVER on a prediction, returns to SEARCH as usual, and a
-sync reported while the state passes through LOST is kept until SEARCH and
-starts an acquisition there.
+superframe's sync slot has begun, and with N_data of 5 or less so does the
+verdict of its header. The header-failure count or an EVM-loss run can
+therefore complete with a verdict or result of superframe f after the
+schedule has created the pair of the next superframe f'. When f''s sync was confirmed within two
+samples of its prediction, re-timed f' or was taken as a far-off sync
+(section 7.1) before the count completes, the controller does not pass
+through LOST and SEARCH, which would abandon f'. It gives up the old lock,
+counts one LOCK_LOST event and enters ACQUIRE, and f' proceeds as an
+acquisition from its own preamble on the slots already created for it. The
+holdover, header-failure and EVM-loss counts restart, the watchdog runs on,
+and the set of coefficients held stays valid. The estimate of f''s pair is
+taken as any estimate in ACQUIRE, and a passing header of f' or a later
+superframe enters TRACK (section 7.1). The slots of f' keep their
+descriptors, so they carry no ``lock_first`` and the equalizer keeps its
+rate. EVM results of superframes before f' that arrive after the verdict
+are discarded, so they neither count nor restart the new run. A count that
+completes before f''s sync is confirmed, or while the schedule runs in
+HOLDOVER on a prediction, returns to SEARCH as usual, and a sync reported
+while the state passes through LOST is kept until SEARCH and starts an
+acquisition there.
 
 A DATA slot that the schedule has created counts as framed. It either leaves
 as a packet, is dropped by the output buffer, or is abandoned, and every

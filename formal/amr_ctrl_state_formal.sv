@@ -19,6 +19,7 @@ module amr_ctrl_state_formal
     input logic      hdr_state_valid,
     input logic      hdr_state_ok,
     input logic      hdr_state_current,
+    input logic      hdr_state_late,
     input logic      eq_state_valid,
     input logic      eq_state_evm_loss,
     input logic      eq_state_late
@@ -49,6 +50,7 @@ module amr_ctrl_state_formal
       .hdr_state_valid      (hdr_state_valid),
       .hdr_state_ok         (hdr_state_ok),
       .hdr_state_current    (hdr_state_current),
+      .hdr_state_late       (hdr_state_late),
       .eq_state_valid       (eq_state_valid),
       .eq_state_evm_loss    (eq_state_evm_loss),
       .eq_state_late        (eq_state_late),
@@ -143,7 +145,7 @@ module amr_ctrl_state_formal
       assert (!enable_low_q || state_q == ST_SEARCH || state_q == ST_LOST);
       // Without progress the watchdog returns the controller to SEARCH
       assert (idle_cycles_q <= 5'(cfg.watchdog));
-      // A late EVM-loss verdict enters ACQUIRE, not LOST
+      // A late loss-of-lock verdict enters ACQUIRE, not LOST
       assert (!state_late_q || state_q == ST_ACQUIRE);
     end
   end

@@ -220,9 +220,10 @@ HOLDOVER                               passed since the acquisition
 hdr_fail_max failed headers in a row   LOST
 evm_loss_count data symbols with       LOST
 ``evm_loss`` in a row (section 4.1)
-The same, completed by a result of an  ACQUIRE, ``lock_lost`` pulse
-earlier superframe after the sync of
-the one being created was timed
+Either count completed by a verdict    ACQUIRE, ``lock_lost`` pulse
+or result of an earlier superframe
+after the sync of the one being
+created was timed
 watchdog cycles without progress       LOST, ``watchdog`` pulse
 ``cfg.enable`` low                     LOST
 LOST                                   SEARCH in the next cycle
@@ -249,7 +250,8 @@ a queue of four in arrival order. While ``hdr_fail_max`` is above 0, a
 result of a failed header leaves the queue without reaching the counter.
 The queue is cleared whenever lock is not held.
 
-The EVM-loss verdict is late when the result that completes the run
+A loss-of-lock verdict is late when the header verdict that completes the
+header-failure count, or the EVM result that completes the EVM-loss run,
 belongs to a superframe other than the one being created and that
 superframe's sync was confirmed, re-timed or taken as far off since its
 SYNC slot was created (``sync_timed_q``, cleared at each SYNC slot and
@@ -398,13 +400,16 @@ Test                  Checks
                       was confirmed (ACQUIRE on that superframe, no LOST or
                       SEARCH, all its DATA slots framed), watchdog, reset
                       in mid-traffic with a sync in the first cycle after it,
-                      header failures, a rejected estimate while tracking, a
-                      sync reported while the state passes through LOST, the
-                      two-sample tolerance, slips inside and outside a pair,
-                      a slip reported by an older superframe, a disable
-                      beside a DATA slot whose marker waits, which must count
-                      one drop, slips from both reporters across epochs, and
-                      FFT window drops: a CE and a header window dropped in
+                      header failures completed before the next sync was
+                      confirmed (SEARCH) and after it (ACQUIRE on that
+                      superframe as for the late EVM loss), a rejected
+                      estimate while tracking, a sync reported while the
+                      state passes through LOST, the two-sample tolerance,
+                      slips inside and outside a pair, a slip reported by an
+                      older superframe, a disable beside a DATA slot whose
+                      marker waits, which must count one drop, slips from
+                      both reporters across epochs, and FFT window drops: a
+                      CE and a header window dropped in
                       different superframes, whose headers must fail (the
                       header one within three cycles of the drop) while every
                       other header passes and the lock holds, and a midamble

@@ -141,7 +141,7 @@ module amr_frame_ctrl_checker
     !cfg.enable [* 2] |-> !ctrl_dly_slot_start && !ctrl_est_start
                           && ctrl_regs_state inside {ST_SEARCH, ST_LOST});
 
-  // A late EVM-loss verdict keeps the superframe whose sync was confirmed
+  // A late loss-of-lock verdict keeps the superframe whose sync was confirmed
   a_late_to_acquire :
   assert property (@(posedge clk) disable iff (!rst_n)
     late_acquire |=> ctrl_regs_state == ST_ACQUIRE);

@@ -19,6 +19,7 @@ module amr_ctrl_state
     input  logic        hdr_state_valid,
     input  logic        hdr_state_ok,
     input  logic        hdr_state_current,
+    input  logic        hdr_state_late,
     input  logic        eq_state_valid,
     input  logic        eq_state_evm_loss,
     input  logic        eq_state_late,
@@ -45,6 +46,7 @@ module amr_ctrl_state
   logic                   progress_c;
   logic                   holdover_out_c;
   logic                   hdr_out_c;
+  logic                   hdr_lose_c;
   logic                   evm_out_c;
   logic                   evm_lose_c;
   logic                   state_late_acquire;
@@ -67,6 +69,7 @@ module amr_ctrl_state
                    && hdr_fail_count_q + HDR_FAIL_W'(1'b1) >= cfg.hdr_fail_max;
     evm_out_c      = eq_state_valid && eq_state_evm_loss && cfg.evm_loss_count != '0
                    && evm_count_q + EVM_COUNT_W'(1'b1) >= cfg.evm_loss_count;
+    hdr_lose_c = hdr_out_c && !hdr_state_late;
     evm_lose_c = evm_out_c && !eq_state_late;
     watchdog_out_c = cfg.watchdog != '0 && !progress_c
                    && watchdog_count_q + WATCHDOG_W'(1'b1) >= cfg.watchdog;
@@ -74,12 +77,13 @@ module amr_ctrl_state
     far_drop_c     = sched_state_est_valid && sched_state_est_pass && sched_state_est_far
                    && (state_q == ST_TRACK || state_q == ST_HOLDOVER);
 
-    state_lose_lock = locked_c && (!cfg.enable || holdover_out_c || hdr_out_c || evm_lose_c
+    state_lose_lock = locked_c && (!cfg.enable || holdover_out_c || hdr_lose_c || evm_lose_c
                                    || watchdog_out_c || reject_out_c);
 
-    // A run completed by a result of an earlier superframe, after the sync
-    // of the one being created was confirmed, keeps that superframe.
-    state_late_acquire = locked_c && evm_out_c && eq_state_late && !state_lose_lock;
+    // A count completed by a verdict of an earlier superframe, after the
+    // sync of the one being created was confirmed, keeps that superframe.
+    state_late_acquire = locked_c && ((hdr_out_c && hdr_state_late) || (evm_out_c && eq_state_late))
+                       && !state_lose_lock;
   end
 
   logic unused_cfg;

@@ -395,6 +395,7 @@ module amr_frame_ctrl
   logic                state_late_q;
   logic                sync_timed_q;
   logic                evm_late_c;
+  logic                hdr_late_c;
 
   assign locked_c = state_q == ST_ACQUIRE || state_q == ST_TRACK || state_q == ST_HOLDOVER;
 
@@ -409,7 +410,9 @@ module amr_frame_ctrl
     end
   end
 
+  // Verdicts of superframes older than the one whose sync was timed
   assign evm_late_c = sync_timed_q && evm_state_sf != sched_sf_seq;
+  assign hdr_late_c = sync_timed_q && ctrl_dmp_verdict.sf_seq != sched_sf_seq;
 
   amr_ctrl_evm u_evm (
       .clk               (clk),
@@ -442,6 +445,7 @@ module amr_frame_ctrl
       .hdr_state_valid      (ctrl_dmp_verdict_valid),
       .hdr_state_ok         (ctrl_dmp_verdict.ok),
       .hdr_state_current    (verdict_current_c),
+      .hdr_state_late       (hdr_late_c),
       .eq_state_valid       (evm_state_valid),
       .eq_state_evm_loss    (evm_state_loss),
       .eq_state_late        (evm_late_c),

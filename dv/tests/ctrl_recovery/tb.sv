@@ -521,16 +521,47 @@ module tb;
     if (vif.state != ST_TRACK) fail($sformatf("state %s after reset", vif.state.name()));
   endtask
 
-  // Header failures in a row lose lock
-  task automatic header_failures();
+  // Header failures in a row lose lock. A verdict that completes the count
+  // before the next sync is confirmed returns to SEARCH. One that arrives
+  // after it keeps that superframe as an acquisition, with every DATA slot
+  // framed and none dropped.
+  task automatic header_failures(bit late);
     longint e0 = 8 * 230 + 7;
-    start_scenario("header failures");
-    for (int k = 0; k < 8; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
+    longint search_at;
+    int     data_seen;
+    start_scenario(late ? "header failures, late verdict" : "header failures");
+
+    // Verdicts 600 cycles after the HDR marker come inside the last data
+    // slot, and the default 1,800 after the next sync was confirmed
+    if (!late) env.hdr_delay = 600;
+    for (int k = 0; k < 9; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
     env.hdr_corrupt_q = '{0, 1, 1, 0, 1, 1, 1};
-    run_to(floor_div8(e0) + 8 * SF_CYCLES);
-    if (env.hdr_fails < 5 || env.lock_losts != 1 || lock_lost_cycles.size() != 1) begin
+    run_to(floor_div8(e0) + 7 * SF_CYCLES + 3500);
+    if (env.hdr_fails != 5 || env.lock_losts != 1 || lock_lost_cycles.size() != 1) begin
       fail($sformatf("header fails %0d, locks lost %0d", env.hdr_fails, env.lock_losts));
+      return;
     end
+    if (vif.state != ST_TRACK) fail($sformatf("state %s after the failures", vif.state.name()));
+
+    search_at = first_state_cycle(ST_SEARCH, floor_div8(e0));
+    if (!late) begin
+      if (search_at < 0 || search_at > lock_lost_cycles[0] + 16)
+        fail("header failures did not return to SEARCH");
+      return;
+    end
+
+    if (search_at >= 0 || first_state_cycle(ST_LOST, floor_div8(e0)) >= 0)
+      fail("late header failures passed through LOST or SEARCH");
+    if (first_state_cycle(ST_ACQUIRE, lock_lost_cycles[0] - 2) < 0)
+      fail("late header failures not acquired on the next superframe");
+    data_seen = 0;
+    foreach (env.markers[i]) begin
+      if (env.markers[i].desc.sf_seq == 7 && env.markers[i].desc.slot_type == SLOT_DATA)
+        data_seen++;
+    end
+    if (data_seen != N_DATA || sym_drops != 0)
+      fail($sformatf("%0d DATA markers of the kept superframe and %0d drops, expected %0d and 0",
+                     data_seen, sym_drops, N_DATA));
   endtask
 
   // A rejected estimate while tracking keeps the lock and the older set
@@ -858,7 +889,8 @@ module tb;
     loss_beside_data();
     watchdog();
     reset_mid_traffic();
-    header_failures();
+    header_failures(0);
+    header_failures(1);
     rejected_in_track();
     sync_during_loss(0);
     sync_during_loss(1);
