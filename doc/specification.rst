@@ -1810,12 +1810,15 @@ A one-sample slip (+1 meaning the symbols arrive one sample late) is
 reported by the equalizer in ``eq_status_t`` or by the channel estimator in
 ``ch_status_t`` for a midamble pair. A report is taken when its symbol's
 ``epoch`` is the current epoch and its ``sf_seq`` is that of the superframe
-still being created, lock is held and no slip waits. The equalizer's report
-wins when both arrive in one cycle. The slip moves W and A by its sign at
-the next SYNC, HDR or DATA slot created, in place of any move of the
-accumulator at that slot, and the epoch advances there. Slots created while
-the slip waits carry ``erase``. A report from an earlier epoch was measured
-before the move, so one slip moves the window once.
+still being created, lock is held and no slip waits. The SYNC slot is the
+first slot of the next superframe, so from the cycle in which the schedule
+creates it, a report of the superframe before is dropped and not counted as
+a SLIP event. The equalizer's report wins when both arrive in one cycle.
+The slip moves W and A by its sign at the next SYNC, HDR or DATA slot
+created, in place of any move of the accumulator at that slot, and the
+epoch advances there. Slots created while the slip waits carry ``erase``.
+A report from an earlier epoch was measured before the move, so one slip
+moves the window once.
 
 7.2 Configuration copies
 ------------------------

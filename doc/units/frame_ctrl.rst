@@ -269,16 +269,19 @@ can wrap.
 A status from the equalizer or the channel estimator with a non-zero
 ``slip`` in ACQUIRE, TRACK or HOLDOVER is taken when no slip waits, its
 descriptor's epoch is the current epoch and its sf_seq is that of the
-schedule's current superframe, and ``ctrl_regs_slip`` pulses. The
-equalizer's report is taken first when both arrive together. A report
-from an older superframe comes from a symbol whose superframe has no slots
-left to create, or from the cut-off symbols of a far end that restarted,
-so it is ignored. A slip of +1 means that the far end's symbols now arrive
-one sample later. The next SYNC, HDR or DATA slot created starts at
-P + slip, in place of any accumulator move there, and every later slot and
-the predicted sync move with it. The epoch advances at that slot. Slots
-created while the slip waits carry ``erase``. Symbols marked before the
-move carry the old epoch, and their reports are ignored.
+superframe whose slots the schedule is creating, and ``ctrl_regs_slip``
+pulses. From the cycle that creates a SYNC slot, that superframe is the next
+one, whose number the following PAIR slot takes. A report of the old
+superframe taken later would move the next superframe's HDR slot but not its
+CE slot. The equalizer's report is taken first when both arrive together. A
+report from an older superframe comes from a symbol whose superframe has no
+slots left to create, or from the cut-off symbols of a far end that
+restarted, so it is ignored. A slip of +1 means that the far end's symbols
+now arrive one sample later. The next SYNC, HDR or DATA slot created starts
+at P + slip, in place of any accumulator move there, and every later slot
+and the predicted sync move with it. The epoch advances at that slot. Slots
+created while the slip waits carry ``erase``. Symbols marked before the move
+carry the old epoch, and their reports are ignored.
 
 6. Header check
 ===============
@@ -406,10 +409,12 @@ Test                  Checks
                       estimate while tracking, a sync reported while the
                       state passes through LOST, the two-sample tolerance,
                       slips inside and outside a pair, a slip reported by an
-                      older superframe, a disable beside a DATA slot whose
-                      marker waits, which must count one drop, slips from
-                      both reporters across epochs, and FFT window drops: a
-                      CE and a header window dropped in
+                      older superframe, a slip of the old superframe reported
+                      in the cycle that creates the next SYNC slot and later
+                      inside that slot, which must move nothing, a disable
+                      beside a DATA slot whose marker waits, which must count
+                      one drop, slips from both reporters across epochs, and
+                      FFT window drops: a CE and a header window dropped in
                       different superframes, whose headers must fail (the
                       header one within three cycles of the drop) while every
                       other header passes and the lock holds, and a midamble

@@ -558,6 +558,15 @@ module amr_ctrl_sched
   // Timing accumulator and slips
   // ==========================================================================
 
+  // A slip is taken only for the superframe whose slots are being created,
+  // which from its SYNC slot on is the next one. A move taken later would
+  // land on the next superframe's HDR slot, after its CE window.
+  logic                sync_created_c;
+  logic [SF_SEQ_W-1:0] slip_sf_seq_c;
+
+  assign sync_created_c = slot_type_q == SLOT_SYNC || (create_c && create_type_c == SLOT_SYNC);
+  assign slip_sf_seq_c  = sync_created_c ? sf_next_q : sf_seq_q;
+
   amr_ctrl_timing #(
       .SYNC_OFS_W(SYNC_OFS_W)
   ) u_timing (
@@ -575,7 +584,7 @@ module amr_ctrl_sched
       .create_acquire(det_search_c),
       .create_new_sf(create_new_sf_c),
       .create_sf_seq(create_sf_seq_c),
-      .current_sf_seq(sf_seq_q),
+      .current_sf_seq(slip_sf_seq_c),
       .eq_timing(eq_sched_timing),
       .eq_status_valid(eq_sched_valid),
       .eq_status(eq_sched_status),

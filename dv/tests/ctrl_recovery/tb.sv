@@ -709,6 +709,35 @@ module tb;
     if (env.lock_losts != 0 || vif.state != ST_TRACK) fail("lock lost around the stale slip");
   endtask
 
+  // A slip reported by a symbol of the old superframe once the next SYNC
+  // slot has been created, in the cycle of its creation or later, moves
+  // nothing. The next superframe keeps the timing of its own sync.
+  task automatic slip_in_sync(bit at_create);
+    longint e0 = 8 * 270 + 7;
+    longint e1;
+    longint sync_create;
+    longint report;
+    marker_t expected[$];
+    start_scenario(at_create ? "slip as the next SYNC slot is created" :
+                               "slip inside the next SYNC slot");
+    for (int k = 0; k < 4; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
+    e1 = e0 + SF_SAMPLES;
+    sync_create = floor_div8(e1 + (4 + N_DATA) * SLOT);
+    report = at_create ? sync_create : sync_create + $urandom_range(1, 287);
+    run_to(report);
+    eq_send = 1;
+    eq_slip = 2'sd1;
+    step();
+    run_to(floor_div8(e0) + 4 * SF_CYCLES);
+    if (env.slips != 0) fail($sformatf("%0d slips taken", env.slips));
+    expect_sf(e1, 1, expected);
+    check_sf_markers(1, expected, "slip in the sync slot");
+    expected.delete();
+    expect_sf(e0 + 2 * SF_SAMPLES, 2, expected);
+    check_sf_markers(2, expected, "after the slip in the sync slot");
+    if (env.lock_losts != 0 || vif.state != ST_TRACK) fail("lock lost around the slip");
+  endtask
+
   // Lock lost while a DATA slot's marker waits: the slot was framed and never
   // leaves, so it is counted as dropped.
   task automatic loss_beside_data();
@@ -899,6 +928,8 @@ module tb;
     slip(1);
     slip(0);
     slip_stale();
+    slip_in_sync(0);
+    slip_in_sync(1);
     slip_epochs();
     window_drops();
     errors += env.errors;
