@@ -1764,6 +1764,10 @@ HOLDOVER    A predicted sync was not confirmed; timing is carried forward.
 LOST        Lock was lost; the controller returns to SEARCH.
 ==========  ===============================================================
 
+Every sync reported in SEARCH starts an acquisition whose slots are marked
+and framed as usual, however long the controller has been in SEARCH and
+however often the cycle counter that stamps the slots has wrapped meanwhile.
+
 A first acquisition whose estimate is rejected, with no earlier valid set,
 returns to SEARCH. In TRACK the next sync is predicted from N_data. A sync
 confirmed within two samples of its prediction keeps the timing, and its

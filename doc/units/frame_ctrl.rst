@@ -97,8 +97,11 @@ superframe that the rebase replaces.
 
 Markers therefore leave in increasing stamp order, at most 128 cycles after
 their stamp, with at most five outstanding. As a guard, a marker whose
-stamp is not above the last one issued, or that is more than 1,100 cycles
-old, is dropped.
+stamp is not above the last one issued since the schedule last started, or
+that is more than 1,100 cycles old, is dropped. The order guard is cleared
+whenever the schedule stops, because the stamps are compared as signed
+16-bit differences and after 2^15 cycles in SEARCH every new stamp would
+look older than the last one issued.
 
 2.3 Captures
 ------------
@@ -413,8 +416,11 @@ Test                  Checks
                       in the cycle that creates the next SYNC slot and later
                       inside that slot, which must move nothing, a disable
                       beside a DATA slot whose marker waits, which must count
-                      one drop, slips from both reporters across epochs, and
-                      FFT window drops: a CE and a header window dropped in
+                      one drop, slips from both reporters across epochs, a
+                      far end that returns 40,000 to 56,000 cycles after lock
+                      was given up by holdover or by a disable, whose
+                      superframes must be framed as laid out, and FFT window
+                      drops: a CE and a header window dropped in
                       different superframes, whose headers must fail (the
                       header one within three cycles of the drop) while every
                       other header passes and the lock holds, and a midamble

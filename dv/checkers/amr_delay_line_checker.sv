@@ -20,14 +20,19 @@ module amr_delay_line_checker
 
   localparam int unsigned MARKER_LATE_MAX = 1100;
 
-  logic               seen_q;
-  logic               started_q;
-  logic               in_seen_q;
-  logic               out_seen_q;
-  logic [CYCLE_W-1:0] prev_cycle_q;
-  logic [CYCLE_W-1:0] last_cycle_q;
-  logic [CYCLE_W-1:0] order_distance;
-  logic [CYCLE_W-1:0] issue_distance;
+  logic                 seen_q;
+  logic                 started_q;
+  logic                 in_seen_q;
+  logic                 out_seen_q;
+  logic   [CYCLE_W-1:0] prev_cycle_q;
+  logic   [CYCLE_W-1:0] last_cycle_q;
+  logic   [CYCLE_W-1:0] issue_distance;
+
+  // Stamps are ordered as times on the checker's own cycle count, so that
+  // the order also holds after 2^15 cycles or more without a marker.
+  longint               now;
+  longint               stamp_time;
+  longint               last_time;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -37,7 +42,9 @@ module amr_delay_line_checker
       out_seen_q   <= 1'b0;
       prev_cycle_q <= '0;
       last_cycle_q <= '0;
+      now          <= 0;
     end else begin
+      now          <= now + 1;
       started_q    <= 1'b1;
       in_seen_q    <= in_seen_q || cond_dly_valid;
       out_seen_q   <= out_seen_q || dly_corr_valid;
@@ -45,12 +52,13 @@ module amr_delay_line_checker
       if (ctrl_dly_slot_start) begin
         seen_q       <= 1'b1;
         last_cycle_q <= ctrl_dly_slot_cycle;
+        last_time    <= stamp_time;
       end
     end
   end
 
-  assign order_distance = ctrl_dly_slot_cycle - last_cycle_q;
   assign issue_distance = ctrl_dly_cycle - ctrl_dly_slot_cycle;
+  assign stamp_time     = now - longint'(signed'(issue_distance));
 
   // ==========================================================================
   // Input rules
@@ -67,7 +75,7 @@ module amr_delay_line_checker
 
   a_marker_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_dly_slot_start && seen_q |-> order_distance != '0 && !order_distance[CYCLE_W-1])
+    ctrl_dly_slot_start && seen_q |-> stamp_time > last_time)
   else $error("amr_delay_line: marker stamp %0d not after %0d", ctrl_dly_slot_cycle, last_cycle_q);
 
   a_marker_late :

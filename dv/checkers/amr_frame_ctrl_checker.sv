@@ -38,16 +38,24 @@ module amr_frame_ctrl_checker
   // Marker order, outstanding count and lateness
   // ==========================================================================
 
-  logic [CYCLE_W-1:0] last_stamp;
-  logic               any_marker;
-  logic [CYCLE_W-1:0] open_stamp  [$];
-  int                 outstanding;
+  // Stamps are compared as times on the checker's own cycle count, so that
+  // the order also holds after 2^15 cycles or more without a marker.
+  longint               now;
+  longint               stamp_time;
+  longint               last_time;
+  logic                 any_marker;
+  logic   [CYCLE_W-1:0] open_stamp  [$];
+  int                   outstanding;
+
+  assign stamp_time = now - longint'(signed'(CYCLE_W'(ctrl_det_cycle - ctrl_dly_slot_cycle)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      now        <= 0;
       any_marker <= 1'b0;
       open_stamp.delete();
     end else begin
+      now <= now + 1;
       // A marker stays outstanding until its output cycle, stamp + 1,152.
       while (open_stamp.size() > 0
              && CYCLE_W'(ctrl_det_cycle - open_stamp[0]) == CYCLE_W'(DELAY_CYCLES)) begin
@@ -55,7 +63,7 @@ module amr_frame_ctrl_checker
       end
       if (ctrl_dly_slot_start) begin
         open_stamp.push_back(ctrl_dly_slot_cycle);
-        last_stamp <= ctrl_dly_slot_cycle;
+        last_time  <= stamp_time;
         any_marker <= 1'b1;
       end
     end
@@ -65,7 +73,7 @@ module amr_frame_ctrl_checker
 
   a_marker_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_dly_slot_start && any_marker |-> signed'(CYCLE_W'(ctrl_dly_slot_cycle - last_stamp)) > 0);
+    ctrl_dly_slot_start && any_marker |-> stamp_time > last_time);
 
   a_marker_late :
   assert property (@(posedge clk) disable iff (!rst_n)

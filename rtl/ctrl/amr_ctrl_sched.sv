@@ -429,7 +429,12 @@ module amr_ctrl_sched
       end else if (create_c || issue_due_c) begin
         marker_pending_q <= 1'b0;
       end
-      if (issue_c) begin
+
+      // The order guard restarts with the schedule, because after 2^15 cycles
+      // in SEARCH every new stamp would look older than the last one issued.
+      if (stop_c) begin
+        issued_any_q <= 1'b0;
+      end else if (issue_c) begin
         last_stamp_q <= marker_stamp_q;
         issued_any_q <= 1'b1;
       end

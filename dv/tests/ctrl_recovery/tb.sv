@@ -738,6 +738,51 @@ module tb;
     if (env.lock_losts != 0 || vif.state != ST_TRACK) fail("lock lost around the slip");
   endtask
 
+  // A far end that returns 40,000 to 56,000 cycles after lock was given up,
+  // by holdover or by a disable, is acquired and framed. Its stamps then lie
+  // more than 2^15 cycles after the last marker of the old schedule.
+  task automatic long_search(bit by_disable);
+    longint e0 = 8 * 250 + 5;
+    longint e_back;
+    longint back_cycle;
+    int     back_seq;
+    marker_t expected[$];
+    start_scenario(by_disable ? "far end back long after a disable" :
+                                "far end back long after holdover", 0);
+    env.add_sync(e0, 20, 0);
+    env.add_sync(e0 + SF_SAMPLES, 20, 0);
+    if (by_disable) begin
+      run_to(floor_div8(e0) + SF_CYCLES + 5 * 288);
+      vif.cfg.enable = 1'b0;
+      repeat (5) step();
+      vif.cfg.enable = 1'b1;
+    end
+    run_to(floor_div8(e0) + 3 * SF_CYCLES);
+    if (vif.state != ST_SEARCH || env.lock_losts != 1) begin
+      fail($sformatf("state %s and %0d locks lost before the far end returns", vif.state.name(),
+                     env.lock_losts));
+      return;
+    end
+
+    e_back = 8 * (env.marker_issue_cycle[$] + $urandom_range(40_000, 56_000)) + 3;
+    for (int k = 0; k < 4; k++) env.add_sync(e_back + k * SF_SAMPLES, 20, 0);
+    back_cycle = floor_div8(e_back);
+    run_to(back_cycle + 2 * SF_CYCLES + 3100);
+    if (vif.state != ST_TRACK) fail($sformatf("state %s after the return", vif.state.name()));
+    back_seq = -1;
+    foreach (env.markers[i])
+      if (back_seq < 0 && env.marker_issue_cycle[i] >= back_cycle) back_seq = env.markers[i].desc.sf_seq;
+    if (back_seq < 0) begin
+      fail("no marker after the far end returned");
+      return;
+    end
+    for (int k = 0; k < 3; k++) begin
+      expected.delete();
+      expect_sf(e_back + k * SF_SAMPLES, back_seq + k, expected);
+      check_sf_markers(back_seq + k, expected, "after the return");
+    end
+  endtask
+
   // Lock lost while a DATA slot's marker waits: the slot was framed and never
   // leaves, so it is counted as dropped.
   task automatic loss_beside_data();
@@ -932,6 +977,8 @@ module tb;
     slip_in_sync(1);
     slip_epochs();
     window_drops();
+    long_search(0);
+    long_search(1);
     errors += env.errors;
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
@@ -939,7 +986,7 @@ module tb;
   end
 
   initial begin
-    repeat (400_000) @(posedge clk);
+    repeat (600_000) @(posedge clk);
     $fatal(1, "watchdog: test did not finish");
   end
 
