@@ -1790,6 +1790,10 @@ HOLDOVER    A predicted sync was not confirmed. Timing is carried forward,
 LOST        Lock was lost; the controller returns to SEARCH.
 ==========  ===============================================================
 
+Every sync reported in SEARCH starts an acquisition whose slots are marked
+and framed as usual, however long the controller has been in SEARCH and
+however often the cycle counter that stamps the slots has wrapped meanwhile.
+
 A first acquisition whose estimate is rejected, with no earlier valid set,
 returns to SEARCH. In TRACK the next sync is predicted from N_data. A sync
 confirmed within two samples of its prediction keeps the timing, and its
@@ -1802,9 +1806,9 @@ with a passing estimate drops lock at once and starts an acquisition from
 it. The old superframe's symbols in flight either leave or are counted as
 dropped (section 8). An unconfirmed prediction enters HOLDOVER, which lasts
 at most ``holdover_max`` superframes before LOST. From any state, loss of
-lock reaches SEARCH within 16 cycles, except for a late EVM-loss verdict
-after the next sync was confirmed, which enters ACQUIRE in the next cycle
-(section 8).
+lock reaches SEARCH within 16 cycles, except for a late header-failure or
+EVM-loss verdict after the next sync was confirmed, which enters ACQUIRE in
+the next cycle (section 8).
 
 A sync within two samples of its prediction keeps the predicted grid and
 window position, not the detector's position, which enters only through the
@@ -1836,12 +1840,15 @@ A one-sample slip (+1 meaning the symbols arrive one sample late) is
 reported by the equalizer in ``eq_status_t`` or by the channel estimator in
 ``ch_status_t`` for a midamble pair. A report is taken when its symbol's
 ``epoch`` is the current epoch and its ``sf_seq`` is that of the superframe
-still being created, lock is held and no slip waits. The equalizer's report
-wins when both arrive in one cycle. The slip moves W and A by its sign at
-the next SYNC, HDR or DATA slot created, in place of any move of the
-accumulator at that slot, and the epoch advances there. Slots created while
-the slip waits carry ``erase``. A report from an earlier epoch was measured
-before the move, so one slip moves the window once.
+still being created, lock is held and no slip waits. The SYNC slot is the
+first slot of the next superframe, so from the cycle in which the schedule
+creates it, a report of the superframe before is dropped and not counted as
+a SLIP event. The equalizer's report wins when both arrive in one cycle.
+The slip moves W and A by its sign at the next SYNC, HDR or DATA slot
+created, in place of any move of the accumulator at that slot, and the
+epoch advances there. Slots created while the slip waits carry ``erase``.
+A report from an earlier epoch was measured before the move, so one slip
+moves the window once.
 
 7.2 Configuration copies
 ------------------------
@@ -1917,7 +1924,11 @@ FFT overflow                           The symbol is erased. On a CE symbol
                                        it acts as a flagged CE symbol.
 Flagged or overflowed midamble         The pair does not refresh the channel.
 Header failure, dropped CE or HDR      The superframe's data symbols dropped
-                                       and counted, timing kept.
+                                       and counted, timing kept. After
+                                       ``hdr_fail_max`` in a row, back to
+                                       SEARCH, or to ACQUIRE on the next
+                                       superframe when its sync was confirmed
+                                       first.
 Pilot EVM over the erasure threshold   The symbol is erased.
 Pilot EVM over the loss threshold      After ``evm_loss_count`` data symbols
                                        in a row, back to SEARCH, or to
@@ -1955,26 +1966,28 @@ reach the frame controller before their header's verdict, so each result
 waits until the verdict of its superframe's header is known and is applied
 in order.
 
-Late EVM-loss verdict. The EVM results of the last three or four data
+Late loss-of-lock verdict. The EVM results of the last three or four data
 symbols of a superframe reach the frame controller after the next
-superframe's sync slot has begun, so a run can complete with a result of
-superframe f after the schedule has created the pair of the next superframe
-f'. When f''s sync was confirmed within two samples of its prediction,
-re-timed f' or was taken as a far-off sync (section 7.1) before the run
-completes, the controller does not pass through LOST and SEARCH, which would
-abandon f'. It gives up the old lock, counts one LOCK_LOST event and enters
-ACQUIRE, and f' proceeds as an acquisition from its own preamble on the
-slots already created for it. The holdover, header-failure and EVM-loss
-counts restart, the watchdog runs on, and the set of coefficients held stays
-valid. The estimate of f''s pair is taken as any estimate in ACQUIRE, and a
-passing header of f' or a later superframe enters TRACK (section 7.1). The
-slots of f' keep their descriptors, so they carry no ``lock_first`` and the
-equalizer keeps its rate. EVM results of superframes before f' that arrive
-after the verdict are discarded, so they neither count nor restart the new
-run. A run that completes before f''s sync is confirmed, or while the
-schedule runs in HOLDOVER on a prediction, returns to SEARCH as usual, and a
-sync reported while the state passes through LOST is kept until SEARCH and
-starts an acquisition there.
+superframe's sync slot has begun, and with N_data of 5 or less so does the
+verdict of its header. The header-failure count or an EVM-loss run can
+therefore complete with a verdict or result of superframe f after the
+schedule has created the pair of the next superframe f'. When f''s sync was confirmed within two
+samples of its prediction, re-timed f' or was taken as a far-off sync
+(section 7.1) before the count completes, the controller does not pass
+through LOST and SEARCH, which would abandon f'. It gives up the old lock,
+counts one LOCK_LOST event and enters ACQUIRE, and f' proceeds as an
+acquisition from its own preamble on the slots already created for it. The
+holdover, header-failure and EVM-loss counts restart, the watchdog runs on,
+and the set of coefficients held stays valid. The estimate of f''s pair is
+taken as any estimate in ACQUIRE, and a passing header of f' or a later
+superframe enters TRACK (section 7.1). The slots of f' keep their
+descriptors, so they carry no ``lock_first`` and the equalizer keeps its
+rate. EVM results of superframes before f' that arrive after the verdict
+are discarded, so they neither count nor restart the new run. A count that
+completes before f''s sync is confirmed, or while the schedule runs in
+HOLDOVER on a prediction, returns to SEARCH as usual, and a sync reported
+while the state passes through LOST is kept until SEARCH and starts an
+acquisition there.
 
 A DATA slot that the schedule has created counts as framed. It either leaves
 as a packet, is dropped by the output buffer, or is abandoned, and every

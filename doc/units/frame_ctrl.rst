@@ -97,8 +97,11 @@ superframe that the rebase replaces.
 
 Markers therefore leave in increasing stamp order, at most 128 cycles after
 their stamp, with at most five outstanding. As a guard, a marker whose
-stamp is not above the last one issued, or that is more than 1,100 cycles
-old, is dropped.
+stamp is not above the last one issued since the schedule last started, or
+that is more than 1,100 cycles old, is dropped. The order guard is cleared
+whenever the schedule stops, because the stamps are compared as signed
+16-bit differences and after 2^15 cycles in SEARCH every new stamp would
+look older than the last one issued.
 
 2.3 Captures
 ------------
@@ -220,9 +223,10 @@ HOLDOVER                               passed since the acquisition
 hdr_fail_max failed headers in a row   LOST
 evm_loss_count data symbols with       LOST
 ``evm_loss`` in a row (section 4.1)
-The same, completed by a result of an  ACQUIRE, ``lock_lost`` pulse
-earlier superframe after the sync of
-the one being created was timed
+Either count completed by a verdict    ACQUIRE, ``lock_lost`` pulse
+or result of an earlier superframe
+after the sync of the one being
+created was timed
 watchdog cycles without progress       LOST, ``watchdog`` pulse
 ``cfg.enable`` low                     LOST
 LOST                                   SEARCH in the next cycle
@@ -249,7 +253,8 @@ a queue of four in arrival order. While ``hdr_fail_max`` is above 0, a
 result of a failed header leaves the queue without reaching the counter.
 The queue is cleared whenever lock is not held.
 
-The EVM-loss verdict is late when the result that completes the run
+A loss-of-lock verdict is late when the header verdict that completes the
+header-failure count, or the EVM result that completes the EVM-loss run,
 belongs to a superframe other than the one being created and that
 superframe's sync was confirmed, re-timed or taken as far off since its
 SYNC slot was created (``sync_timed_q``, cleared at each SYNC slot and
@@ -267,16 +272,19 @@ can wrap.
 A status from the equalizer or the channel estimator with a non-zero
 ``slip`` in ACQUIRE, TRACK or HOLDOVER is taken when no slip waits, its
 descriptor's epoch is the current epoch and its sf_seq is that of the
-schedule's current superframe, and ``ctrl_regs_slip`` pulses. The
-equalizer's report is taken first when both arrive together. A report
-from an older superframe comes from a symbol whose superframe has no slots
-left to create, or from the cut-off symbols of a far end that restarted,
-so it is ignored. A slip of +1 means that the far end's symbols now arrive
-one sample later. The next SYNC, HDR or DATA slot created starts at
-P + slip, in place of any accumulator move there, and every later slot and
-the predicted sync move with it. The epoch advances at that slot. Slots
-created while the slip waits carry ``erase``. Symbols marked before the
-move carry the old epoch, and their reports are ignored.
+superframe whose slots the schedule is creating, and ``ctrl_regs_slip``
+pulses. From the cycle that creates a SYNC slot, that superframe is the next
+one, whose number the following PAIR slot takes. A report of the old
+superframe taken later would move the next superframe's HDR slot but not its
+CE slot. The equalizer's report is taken first when both arrive together. A
+report from an older superframe comes from a symbol whose superframe has no
+slots left to create, or from the cut-off symbols of a far end that
+restarted, so it is ignored. A slip of +1 means that the far end's symbols
+now arrive one sample later. The next SYNC, HDR or DATA slot created starts
+at P + slip, in place of any accumulator move there, and every later slot
+and the predicted sync move with it. The epoch advances at that slot. Slots
+created while the slip waits carry ``erase``. Symbols marked before the move
+carry the old epoch, and their reports are ignored.
 
 6. Header check
 ===============
@@ -398,13 +406,21 @@ Test                  Checks
                       was confirmed (ACQUIRE on that superframe, no LOST or
                       SEARCH, all its DATA slots framed), watchdog, reset
                       in mid-traffic with a sync in the first cycle after it,
-                      header failures, a rejected estimate while tracking, a
-                      sync reported while the state passes through LOST, the
-                      two-sample tolerance, slips inside and outside a pair,
-                      a slip reported by an older superframe, a disable
+                      header failures completed before the next sync was
+                      confirmed (SEARCH) and after it (ACQUIRE on that
+                      superframe as for the late EVM loss), a rejected
+                      estimate while tracking, a sync reported while the
+                      state passes through LOST, the two-sample tolerance,
+                      slips inside and outside a pair, a slip reported by an
+                      older superframe, a slip of the old superframe reported
+                      in the cycle that creates the next SYNC slot and later
+                      inside that slot, which must move nothing, a disable
                       beside a DATA slot whose marker waits, which must count
-                      one drop, slips from both reporters across epochs, and
-                      FFT window drops: a CE and a header window dropped in
+                      one drop, slips from both reporters across epochs, a
+                      far end that returns 40,000 to 56,000 cycles after lock
+                      was given up by holdover or by a disable, whose
+                      superframes must be framed as laid out, and FFT window
+                      drops: a CE and a header window dropped in
                       different superframes, whose headers must fail (the
                       header one within three cycles of the drop) while every
                       other header passes and the lock holds, and a midamble

@@ -521,16 +521,47 @@ module tb;
     if (vif.state != ST_TRACK) fail($sformatf("state %s after reset", vif.state.name()));
   endtask
 
-  // Header failures in a row lose lock
-  task automatic header_failures();
+  // Header failures in a row lose lock. A verdict that completes the count
+  // before the next sync is confirmed returns to SEARCH. One that arrives
+  // after it keeps that superframe as an acquisition, with every DATA slot
+  // framed and none dropped.
+  task automatic header_failures(bit late);
     longint e0 = 8 * 230 + 7;
-    start_scenario("header failures");
-    for (int k = 0; k < 8; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
+    longint search_at;
+    int     data_seen;
+    start_scenario(late ? "header failures, late verdict" : "header failures");
+
+    // Verdicts 600 cycles after the HDR marker come inside the last data
+    // slot, and the default 1,800 after the next sync was confirmed
+    if (!late) env.hdr_delay = 600;
+    for (int k = 0; k < 9; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
     env.hdr_corrupt_q = '{0, 1, 1, 0, 1, 1, 1};
-    run_to(floor_div8(e0) + 8 * SF_CYCLES);
-    if (env.hdr_fails < 5 || env.lock_losts != 1 || lock_lost_cycles.size() != 1) begin
+    run_to(floor_div8(e0) + 7 * SF_CYCLES + 3500);
+    if (env.hdr_fails != 5 || env.lock_losts != 1 || lock_lost_cycles.size() != 1) begin
       fail($sformatf("header fails %0d, locks lost %0d", env.hdr_fails, env.lock_losts));
+      return;
     end
+    if (vif.state != ST_TRACK) fail($sformatf("state %s after the failures", vif.state.name()));
+
+    search_at = first_state_cycle(ST_SEARCH, floor_div8(e0));
+    if (!late) begin
+      if (search_at < 0 || search_at > lock_lost_cycles[0] + 16)
+        fail("header failures did not return to SEARCH");
+      return;
+    end
+
+    if (search_at >= 0 || first_state_cycle(ST_LOST, floor_div8(e0)) >= 0)
+      fail("late header failures passed through LOST or SEARCH");
+    if (first_state_cycle(ST_ACQUIRE, lock_lost_cycles[0] - 2) < 0)
+      fail("late header failures not acquired on the next superframe");
+    data_seen = 0;
+    foreach (env.markers[i]) begin
+      if (env.markers[i].desc.sf_seq == 7 && env.markers[i].desc.slot_type == SLOT_DATA)
+        data_seen++;
+    end
+    if (data_seen != N_DATA || sym_drops != 0)
+      fail($sformatf("%0d DATA markers of the kept superframe and %0d drops, expected %0d and 0",
+                     data_seen, sym_drops, N_DATA));
   endtask
 
   // A rejected estimate while tracking keeps the lock and the older set
@@ -676,6 +707,80 @@ module tb;
     expect_sf(e0 + 2 * SF_SAMPLES, 2, expected);
     check_sf_markers(2, expected, "after stale slip");
     if (env.lock_losts != 0 || vif.state != ST_TRACK) fail("lock lost around the stale slip");
+  endtask
+
+  // A slip reported by a symbol of the old superframe once the next SYNC
+  // slot has been created, in the cycle of its creation or later, moves
+  // nothing. The next superframe keeps the timing of its own sync.
+  task automatic slip_in_sync(bit at_create);
+    longint e0 = 8 * 270 + 7;
+    longint e1;
+    longint sync_create;
+    longint report;
+    marker_t expected[$];
+    start_scenario(at_create ? "slip as the next SYNC slot is created" :
+                               "slip inside the next SYNC slot");
+    for (int k = 0; k < 4; k++) env.add_sync(e0 + k * SF_SAMPLES, 20, 0);
+    e1 = e0 + SF_SAMPLES;
+    sync_create = floor_div8(e1 + (4 + N_DATA) * SLOT);
+    report = at_create ? sync_create : sync_create + $urandom_range(1, 287);
+    run_to(report);
+    eq_send = 1;
+    eq_slip = 2'sd1;
+    step();
+    run_to(floor_div8(e0) + 4 * SF_CYCLES);
+    if (env.slips != 0) fail($sformatf("%0d slips taken", env.slips));
+    expect_sf(e1, 1, expected);
+    check_sf_markers(1, expected, "slip in the sync slot");
+    expected.delete();
+    expect_sf(e0 + 2 * SF_SAMPLES, 2, expected);
+    check_sf_markers(2, expected, "after the slip in the sync slot");
+    if (env.lock_losts != 0 || vif.state != ST_TRACK) fail("lock lost around the slip");
+  endtask
+
+  // A far end that returns 40,000 to 56,000 cycles after lock was given up,
+  // by holdover or by a disable, is acquired and framed. Its stamps then lie
+  // more than 2^15 cycles after the last marker of the old schedule.
+  task automatic long_search(bit by_disable);
+    longint e0 = 8 * 250 + 5;
+    longint e_back;
+    longint back_cycle;
+    int     back_seq;
+    marker_t expected[$];
+    start_scenario(by_disable ? "far end back long after a disable" :
+                                "far end back long after holdover", 0);
+    env.add_sync(e0, 20, 0);
+    env.add_sync(e0 + SF_SAMPLES, 20, 0);
+    if (by_disable) begin
+      run_to(floor_div8(e0) + SF_CYCLES + 5 * 288);
+      vif.cfg.enable = 1'b0;
+      repeat (5) step();
+      vif.cfg.enable = 1'b1;
+    end
+    run_to(floor_div8(e0) + 3 * SF_CYCLES);
+    if (vif.state != ST_SEARCH || env.lock_losts != 1) begin
+      fail($sformatf("state %s and %0d locks lost before the far end returns", vif.state.name(),
+                     env.lock_losts));
+      return;
+    end
+
+    e_back = 8 * (env.marker_issue_cycle[$] + $urandom_range(40_000, 56_000)) + 3;
+    for (int k = 0; k < 4; k++) env.add_sync(e_back + k * SF_SAMPLES, 20, 0);
+    back_cycle = floor_div8(e_back);
+    run_to(back_cycle + 2 * SF_CYCLES + 3100);
+    if (vif.state != ST_TRACK) fail($sformatf("state %s after the return", vif.state.name()));
+    back_seq = -1;
+    foreach (env.markers[i])
+      if (back_seq < 0 && env.marker_issue_cycle[i] >= back_cycle) back_seq = env.markers[i].desc.sf_seq;
+    if (back_seq < 0) begin
+      fail("no marker after the far end returned");
+      return;
+    end
+    for (int k = 0; k < 3; k++) begin
+      expected.delete();
+      expect_sf(e_back + k * SF_SAMPLES, back_seq + k, expected);
+      check_sf_markers(back_seq + k, expected, "after the return");
+    end
   endtask
 
   // Lock lost while a DATA slot's marker waits: the slot was framed and never
@@ -858,7 +963,8 @@ module tb;
     loss_beside_data();
     watchdog();
     reset_mid_traffic();
-    header_failures();
+    header_failures(0);
+    header_failures(1);
     rejected_in_track();
     sync_during_loss(0);
     sync_during_loss(1);
@@ -867,8 +973,12 @@ module tb;
     slip(1);
     slip(0);
     slip_stale();
+    slip_in_sync(0);
+    slip_in_sync(1);
     slip_epochs();
     window_drops();
+    long_search(0);
+    long_search(1);
     errors += env.errors;
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
@@ -876,7 +986,7 @@ module tb;
   end
 
   initial begin
-    repeat (400_000) @(posedge clk);
+    repeat (600_000) @(posedge clk);
     $fatal(1, "watchdog: test did not finish");
   end
 
