@@ -3,6 +3,7 @@ rtl/common/amr_math_pkg.sv
 rtl/common/amr_seq_pkg.sv
 rtl/common/amr_ram_pkg.sv
 rtl/common/amr_reset_sync.sv
+rtl/common/amr_reset_release.sv
 rtl/common/amr_ram_sp_macro.sv
 rtl/common/amr_ram_rf_macro.sv
 rtl/common/amr_ram_sp.sv

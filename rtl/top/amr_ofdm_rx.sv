@@ -62,6 +62,48 @@ module amr_ofdm_rx
       .rst_n_out(dp_rst_n)
   );
 
+  // Each block takes its reset from a release register of its own, so that
+  // the synchronizers reach one register per block and the reset tree of
+  // every block is timed in that block's layout.
+  typedef struct packed {
+    logic regs;
+    logic obuf;
+    logic ctrl;
+  } full_rst_t;
+
+  typedef struct packed {
+    logic cond;
+    logic det;
+    logic est;
+    logic dly;
+    logic corr;
+    logic align;
+    logic fft;
+    logic ch;
+    logic eq;
+    logic dmp;
+    logic ctrl;
+  } dp_rst_t;
+
+  full_rst_t rst_release_n;
+  dp_rst_t   dp_rst_release_n;
+
+  amr_reset_release #(
+      .COPIES($bits(full_rst_t))
+  ) u_rst_release (
+      .clk      (clk),
+      .rst_n_in (rst_sync_n),
+      .rst_n_out(rst_release_n)
+  );
+
+  amr_reset_release #(
+      .COPIES($bits(dp_rst_t))
+  ) u_dp_rst_release (
+      .clk      (clk),
+      .rst_n_in (dp_rst_n),
+      .rst_n_out(dp_rst_release_n)
+  );
+
   // ==========================================================================
   // Interconnect
   // ==========================================================================
@@ -175,7 +217,7 @@ module amr_ofdm_rx
 
   amr_input_cond u_input_cond (
       .clk                 (clk),
-      .rst_n               (dp_rst_n),
+      .rst_n               (dp_rst_release_n.cond),
       .cfg                 (regs_cfg.cond),
       .adc_cond_i          (adc_rx_i),
       .adc_cond_q          (adc_rx_q),
@@ -197,7 +239,7 @@ module amr_ofdm_rx
 
   amr_frame_detect u_frame_detect (
       .clk           (clk),
-      .rst_n         (dp_rst_n),
+      .rst_n         (dp_rst_release_n.det),
       .cfg           (regs_cfg.det),
       .cond_det_valid(cond_dp_valid),
       .cond_det_beat (cond_dp_beat),
@@ -211,7 +253,7 @@ module amr_ofdm_rx
 
   amr_iq_estimator u_iq_estimator (
       .clk                (clk),
-      .rst_n              (dp_rst_n),
+      .rst_n              (dp_rst_release_n.est),
       .cfg                (regs_cfg.est),
       .cond_est_valid     (det_est_valid),
       .cond_est_beat      (det_est_beat),
@@ -226,7 +268,7 @@ module amr_ofdm_rx
 
   amr_delay_line u_delay_line (
       .clk                   (clk),
-      .rst_n                 (dp_rst_n),
+      .rst_n                 (dp_rst_release_n.dly),
       .cond_dly_valid        (cond_dp_valid),
       .cond_dly_beat         (cond_dp_beat),
       .ctrl_dly_cycle        (ctrl_det_cycle),
@@ -243,7 +285,7 @@ module amr_ofdm_rx
 
   amr_corrector u_corrector (
       .clk                (clk),
-      .rst_n              (dp_rst_n),
+      .rst_n              (dp_rst_release_n.corr),
       .dly_corr_valid     (dly_corr_valid),
       .dly_corr_beat      (dly_corr_beat),
       .ctrl_corr_arm      (ctrl_corr_arm),
@@ -258,7 +300,7 @@ module amr_ofdm_rx
 
   amr_symbol_align u_symbol_align (
       .clk                   (clk),
-      .rst_n                 (dp_rst_n),
+      .rst_n                 (dp_rst_release_n.align),
       .corr_align_valid      (corr_align_valid),
       .corr_align_beat       (corr_align_beat),
       .align_fft_valid       (align_fft_valid),
@@ -272,7 +314,7 @@ module amr_ofdm_rx
 
   amr_fft u_fft (
       .clk                 (clk),
-      .rst_n               (dp_rst_n),
+      .rst_n               (dp_rst_release_n.fft),
       .align_fft_valid     (align_fft_valid),
       .align_fft_beat      (align_fft_beat),
       .fft_ch_valid        (fft_ch_valid),
@@ -285,7 +327,7 @@ module amr_ofdm_rx
 
   amr_channel_est u_channel_est (
       .clk                    (clk),
-      .rst_n                  (dp_rst_n),
+      .rst_n                  (dp_rst_release_n.ch),
       .cfg                    (regs_cfg.eq),
       .cfg_dc_guard           (regs_cfg.dmp.dc_guard),
       .fft_ch_valid           (fft_ch_valid),
@@ -310,7 +352,7 @@ module amr_ofdm_rx
 
   amr_equalizer u_equalizer (
       .clk                (clk),
-      .rst_n              (dp_rst_n),
+      .rst_n              (dp_rst_release_n.eq),
       .cfg                (regs_cfg.eq),
       .ch_eq_valid        (ch_eq_valid),
       .ch_eq_beat         (ch_eq_beat),
@@ -330,7 +372,7 @@ module amr_ofdm_rx
 
   amr_demapper u_demapper (
       .clk                   (clk),
-      .rst_n                 (dp_rst_n),
+      .rst_n                 (dp_rst_release_n.dmp),
       .cfg                   (regs_cfg.dmp),
       .eq_dmp_valid          (eq_dmp_valid),
       .eq_dmp_beat           (eq_dmp_beat),
@@ -351,7 +393,7 @@ module amr_ofdm_rx
   // open packet instead of withdrawing TVALID.
   amr_out_buffer u_out_buffer (
       .clk                (clk),
-      .rst_n              (rst_sync_n),
+      .rst_n              (rst_release_n.obuf),
       .soft_rst           (regs_soft_rst),
       .dmp_obuf_valid     (dmp_obuf_valid),
       .dmp_obuf_beat      (dmp_obuf_beat),
@@ -371,8 +413,8 @@ module amr_ofdm_rx
 
   amr_frame_ctrl u_frame_ctrl (
       .clk                      (clk),
-      .rst_n                    (dp_rst_n),
-      .rst_full_n               (rst_sync_n),
+      .rst_n                    (dp_rst_release_n.ctrl),
+      .rst_full_n               (rst_release_n.ctrl),
       .regs_ctrl_soft_rst       (regs_soft_rst),
       .cfg                      (regs_cfg.ctrl),
       .regs_ctrl_timing_on      (regs_cfg.eq.timing_enable),
@@ -470,7 +512,7 @@ module amr_ofdm_rx
 
   amr_regs u_regs (
       .clk                  (clk),
-      .rst_n                (rst_sync_n),
+      .rst_n                (rst_release_n.regs),
       .s_apb_psel           (s_apb_psel),
       .s_apb_penable        (s_apb_penable),
       .s_apb_pwrite         (s_apb_pwrite),
