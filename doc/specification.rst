@@ -1970,6 +1970,24 @@ clears the data path and the frame controller and keeps the configuration,
 the counters and the error log. While any part is in reset its ports accept
 no transfer: PREADY and TVALID stay low.
 
+Both resets take effect at once and end on a rising edge of ``clk``. The
+edges at which the parts leave reset are given in the next table. They are
+counted from the release of ``rst_n``, or from the edge that completes the
+write that clears SOFT_RST. A part that leaves reset at edge n takes its
+first input at edge n + 1, and PREADY rises one edge after the register
+block leaves reset (section 4 of the interface specification). A write
+that sets SOFT_RST holds the data path and the frame controller in reset
+from the edge that completes it.
+
+===============  ==============================================  ==========
+Reset ends       Part                                            Edge
+===============  ==============================================  ==========
+``rst_n``        Register block, output buffer and the count of  3
+                 framed symbols in flight
+``rst_n``        Data path and the rest of the frame controller  5
+SOFT_RST         Data path and frame controller                  3
+===============  ==============================================  ==========
+
 A soft reset that finds a symbol partly sent lets the output buffer finish
 it, with every remaining LLR erased and TLAST on its last beat, and counts
 the symbol as dropped.

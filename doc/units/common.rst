@@ -12,8 +12,9 @@ Common blocks
 
 The common blocks are shared by several units. They are the two RAM
 wrappers with their macro models, the SECDED encoder and decoder, two
-pipelined CORDIC engines, a reciprocal, an integer square root and a
-synchronous FIFO. Every pipelined block accepts one operand per cycle,
+pipelined CORDIC engines, a reciprocal, an integer square root, a
+synchronous FIFO, and the reset synchronizer and release register
+(section 8). Every pipelined block accepts one operand per cycle,
 has a fixed latency and a reset only on its valid chain. Its datapath
 registers load only when their stage is valid and have no reset.
 
@@ -349,7 +350,33 @@ registers, behind a word still in flight. With this, ``empty`` is low
 whenever ``count`` is non-zero and both builds behave the same at the
 ports.
 
-8. Verification
+8. Resets
+=========
+
+``amr_reset_sync`` is a two-stage reset synchronizer. It is cleared at once
+by its input and releases its output at the second rising edge after the
+input rises. ``amr_reset_release`` holds COPIES release registers, each
+cleared at once by the input and released at the first rising edge after
+it. Every copy is kept as a register of its own and is also gated by the
+input, so that it is low whenever the input is. The ports of the release
+registers are listed in the next table.
+
+==========  =====  ======  ==============================================
+Port        Dir    Width   Description
+==========  =====  ======  ==============================================
+clk         in     1       Clock
+rst_n_in    in     1       Synchronized reset, active low
+rst_n_out   out    COPIES  Released copies, active low
+==========  =====  ======  ==============================================
+
+The top level synchronizes ``rst_n``, and separately the data-path reset
+that the soft reset also asserts. Each synchronizer drives one release
+register for every block on its reset, and that register drives the
+block's ``rst_n`` (and ``rst_full_n`` of the frame controller). The
+synchronizers then reach one register per block, and every block's reset
+tree lies inside the block, where its layout times it.
+
+9. Verification
 ===============
 
 Each block has a test under ``dv/tests`` that compares it with an

@@ -13,9 +13,10 @@ Register block
 ``amr_regs`` is the APB4 slave of the block. It holds the staged and the
 active configuration, the control register, the 32-bit event counters, the
 error log and the interrupt registers, and it reads the controller's
-status. It runs on ``clk`` with the synchronized ``rst_n`` and is not
-cleared by the soft reset. The register map is section 5 of the interface
-specification. The unit is split into the modules of the next table.
+status. It runs on ``clk`` with the synchronized and released ``rst_n``
+and is not cleared by the soft reset. The register map is section 5 of
+the interface specification. The unit is split into the modules of the
+next table.
 
 =======================  ==================================================
 Module                   Content
@@ -29,11 +30,14 @@ Module                   Content
 =============
 
 PREADY is low while ``rst_n`` is asserted and high from the first cycle
-after it, so every access completes in its first access cycle. Read data
-and the error are registered in the setup phase, so the access phase
-drives PRDATA from a flop. A read has its side effect, the log pop, and a
-write its effect at the end of the access phase. PRDATA is zero outside
-access phases.
+after it, so every access completes in its first access cycle. The unit's
+``rst_n`` comes from the reset synchronizer of the top level and a release
+register, which end the reset at the third rising edge of ``clk`` after
+``rst_n`` of ``amr_ofdm_rx`` is released. PREADY therefore rises at the
+fourth. Read data and the error are registered in the setup phase, so the
+access phase drives PRDATA from a flop. A read has its side effect, the
+log pop, and a write its effect at the end of the access phase. PRDATA is
+zero outside access phases.
 
 3. Configuration
 ================
