@@ -60,6 +60,11 @@ export PLACE_DENSITY    ?= 0.60
 # Timing repair
 # ============================================================================
 
+# Reset recovery and removal are timed from clock tree synthesis on, once
+# placement has buffered the reset nets, so that its repair and every later
+# step see them.
+export PRE_CTS_TCL = $(PROJECT_DIR)/pnr/reset_timing.tcl
+
 # Hold is repaired on the estimate of global routing. A margin of 20 ps
 # keeps it met once the detailed routes are extracted, which moved
 # macro data pins by a few picoseconds.

@@ -29,11 +29,29 @@ foreach corner {WC BC} {
           [worst_slack -corner $corner -max] [worst_slack -corner $corner -min]]
 }
 
+# Recovery and removal are the checks of the asynchronous path group. A
+# corner without such a path prints none, which fails the run.
+proc reset_slack {corner delay} {
+  set paths [find_timing_paths -path_group asynchronous -corner $corner -path_delay $delay]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [format %.1f [sta::time_sta_ui [[lindex $paths 0] slack]]]
+}
+
+foreach corner {WC BC} {
+  puts [format "corner %s recovery %s removal %s" $corner \
+          [reset_slack $corner max] [reset_slack $corner min]]
+}
+
 foreach corner {WC BC} {
   foreach delay {max min} {
     puts "=== worst $delay path at $corner"
     report_checks -corner $corner -path_delay $delay -format full_clock_expanded \
       -fields {fanout} -digits 1
+    puts "=== worst reset $delay path at $corner"
+    report_checks -corner $corner -path_delay $delay -path_group asynchronous \
+      -format full_clock_expanded -fields {fanout} -digits 1
   }
 }
 

@@ -22,7 +22,9 @@ set_clock_uncertainty -hold  10.0 [get_clocks clk]
 
 # Every block input is driven by a register of a neighbouring block and
 # every output is captured by one, so each side of a block boundary is
-# given a fifth of the period for wiring and the other block.
+# given a fifth of the period for wiring and the other block. The reset
+# inputs take the same budget, because each is driven by a release
+# register of the top level.
 #
 # The earliest input change is set at a twentieth of the period. The
 # driving register hangs on the same clock tree, so its data leaves no
@@ -34,7 +36,6 @@ set out_max [expr {0.20 * $clk_period}]
 set out_min [expr {-0.02 * $clk_period}]
 
 set data_inputs [all_inputs -no_clocks]
-set reset_ports [get_ports -quiet rst_n]
 
 set_input_delay  -clock clk -max $in_max  $data_inputs
 set_input_delay  -clock clk -min $in_min  $data_inputs
@@ -48,10 +49,14 @@ set_load 2.0 [all_outputs]
 # Exceptions
 # ============================================================================
 
-# The reset input is asserted asynchronously and released by the top-level
-# synchronizer. It stays untimed in the block runs because its net is not
-# buffered before placement, and its release is checked where the
-# synchronizer is placed.
-if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
+# Recovery and removal are left untimed until the layout has buffered the
+# reset nets after placement. Unbuffered, a reset net of a few thousand
+# loads misses by nanoseconds, and synthesis would relax the whole clock
+# for it. The layout removes this exception before clock tree synthesis
+# (pnr/reset_timing.tcl), so that step, every later one and the corner
+# report time the release of the reset input at both corners.
+set reset_pins [all_registers -async_pins]
+
+if {[llength $reset_pins] > 0} {
+  set_false_path -to $reset_pins
 }
