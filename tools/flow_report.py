@@ -23,6 +23,13 @@ def metrics(path):
         return {}
 
 
+def number(text):
+    try:
+        return float(text)
+    except ValueError:
+        return None
+
+
 def main():
     run_dir = Path(sys.argv[1])
     unit = sys.argv[2]
@@ -51,6 +58,12 @@ def main():
     for corner, setup, hold in re.findall(r"^corner (\w+) setup (\S+) hold (\S+)$", corners, re.M):
         figures[f"setup_{corner}_ps"] = float(setup)
         figures[f"hold_{corner}_ps"] = float(hold)
+
+    # Reset recovery and removal; a corner that has none leaves a gap
+    for corner, recovery, removal in re.findall(r"^corner (\w+) recovery (\S+) removal (\S+)$",
+                                                corners, re.M):
+        figures[f"recovery_{corner}_ps"] = number(recovery)
+        figures[f"removal_{corner}_ps"] = number(removal)
     open_nets = re.search(r"^open nets (\d+)$", corners, re.M)
     figures["routed"] = bool(open_nets) and int(open_nets.group(1)) == 0
 
@@ -68,10 +81,13 @@ def main():
         figures["run_time_s"] = int(times[-1]) - int(times[0])
 
     # Sign-off: all nets routed, no router violation, no negative slack,
-    # equivalence proved
+    # reset recovery and removal timed at both corners, equivalence proved
     slacks = [value for key, value in figures.items() if key.startswith(("setup_", "hold_"))]
+    resets = [value for key, value in figures.items() if key.startswith(("recovery_", "removal_"))]
+    resets_timed = len(resets) == 4 and None not in resets
     figures["signed_off"] = (figures["routed"] and figures["drc"] == 0 and len(slacks) == 4
-                             and min(slacks) >= 0 and figures["eqcheck"] == "pass")
+                             and min(slacks) >= 0 and resets_timed and min(resets) >= 0
+                             and figures["eqcheck"] == "pass")
 
     (run_dir / "summary.json").write_text(json.dumps(figures, indent=1) + "\n")
     print(" ".join(f"{key}={value}" for key, value in figures.items()))

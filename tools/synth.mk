@@ -51,7 +51,8 @@ LAYOUT_CMD     = $(MAKE) -C $(FLOW_HOME) \
                    NUM_CORES=$(JOBS) \
                    > $(PNR_DIR)/layout.log 2>&1
 
-# Slack at both corners and open nets, on the routed database
+# Slack, reset recovery and removal at both corners, and open nets, on the
+# routed database
 CORNER_CMD     = WC_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" \
                  BC_LIBS="$(FAST_CELL_LIBS) $(MACRO_LIBS)" \
                  LAYOUT_ODB=$(PNR_RESULTS)/6_final.odb \
