@@ -77,11 +77,31 @@ tree ahead of the driving register, which the ideal input clock of a
 block run leaves out. Without it, the layout would add hold buffers on
 every input for a race that the full design does not have.
 
-The one exception is a false path from ``rst_n``. The reset is asserted
-asynchronously, and its net is not buffered before placement. Its release
-comes from the reset synchronizer at the top level, so recovery and
-removal are checked where that synchronizer and its loads are placed
-together.
+The reset inputs take the same budgets. The two reset synchronizers of the
+top level drive only release registers (``amr_reset_release``), one for
+each block that their reset reaches. Each release register drives one
+reset input of one block, and nothing else. A block run therefore times
+recovery and removal from its reset input through the reset tree to every
+load, against the same input budget as the data inputs. A part of a block
+that is laid out in parts takes the block's reset at its own ``rst_n``
+port, and its run times that port in the same way. The release registers
+sit in the top level rather than in the blocks, because the equivalence
+check accepts a clear pin of a block run only when it comes from an
+input.
+
+The one exception is a false path to every asynchronous set and reset pin
+before placement. The reset nets are not buffered until placement, and an
+unbuffered net of a few thousand loads would miss by nanoseconds, for
+which synthesis would relax the whole clock. Synthesis and the floorplan
+and placement steps of the layout run with the exception. The layout
+removes it before clock tree synthesis (``pnr/reset_timing.tcl``, named by
+``PRE_CTS_TCL`` in ``pnr/config.mk``). The timing repair of clock tree
+synthesis and global routing, and the corner report, then time recovery
+and removal at both corners. The corner report gives the worst recovery
+and removal slack at each corner beside setup and hold, and a run whose
+report has no recovery or removal path at a corner fails. The top level
+is synthesized only, so its ``rst_n`` input, which reaches only the two
+synchronizers, is never timed.
 
 3. Libraries and settings
 =========================
@@ -427,6 +447,14 @@ The following limits hold for the figures above:
 - A block run times its ports against the budgets of section 2. Paths
   between blocks are timed only in the synthesis of the whole design, and
   their hold is not checked.
+- Reset recovery and removal are timed in the layout runs only, from clock
+  tree synthesis on. Synthesis, that of the whole design included, leaves
+  them out. The top-level nets from the synchronizers to the release
+  registers are not timed, and those from the release registers to the
+  blocks are covered only by the input budget of each block run.
+- The runs of section 5.1 were made before the release registers, with a
+  constraint file that left every reset untimed. They give no recovery or
+  removal slack.
 - The logic that joins the parts of a block is timed in synthesis only.
 - Each block was laid out from the RTL of the commit in its row. Where
   that RTL differs from the final RTL, section 5.1 says so.
