@@ -122,11 +122,10 @@ then not make the step.
 ============
 
 The APB4 port follows the AMBA APB protocol version 2.0 with PREADY and
-PSLVERR. Out of reset the port has no wait states, so an access completes
-in its first access phase. PREADY is low while the register block is in
-reset, and an access whose setup phase fell in reset waits until it ends.
-PREADY rises at the fourth rising edge of ``clk`` after ``rst_n`` is
-released, so the first access completes at the fifth edge at the earliest.
+PSLVERR. PREADY is low while ``rst_n`` is asserted and rises at the fourth
+rising edge of ``clk`` after its release. An access set up before then
+waits. From that edge on the port has no wait states, so an access
+completes in its first access phase.
 Accesses are 32-bit, and byte strobes apply to writes of read-write
 registers.
 

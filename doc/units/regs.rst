@@ -29,12 +29,11 @@ Module                   Content
 2. APB timing
 =============
 
-PREADY is low while ``rst_n`` is asserted and high from the first cycle
-after it, so every access completes in its first access cycle. The unit's
-``rst_n`` comes from the reset synchronizer of the top level and a release
-register, which end the reset at the third rising edge of ``clk`` after
-``rst_n`` of ``amr_ofdm_rx`` is released. PREADY therefore rises at the
-fourth. Read data and the error are registered in the setup phase, so the
+The unit's ``rst_n`` comes from the reset synchronizer of the top level
+and a release register, which end the reset at the third rising edge of
+``clk`` after ``rst_n`` of ``amr_ofdm_rx`` is released. PREADY is low while
+the unit is in reset and rises at the fourth edge. An access set up before
+then waits, and every later access completes in its first access cycle. Read data and the error are registered in the setup phase, so the
 access phase drives PRDATA from a flop. A read has its side effect, the
 log pop, and a write its effect at the end of the access phase. PRDATA is
 zero outside access phases.
