@@ -14,6 +14,7 @@ module amr_eq_factor
     input  logic                             in_valid,
     input  logic        [        BEAT_W-1:0] in_beat,
     input  eq_weight_t  [TONES_PER_BEAT-1:0] in_weight,
+    input  eq_bias_t    [TONES_PER_BEAT-1:0] in_bias,
     input  logic        [TONES_PER_BEAT-1:0] in_pilot,
     input  logic        [TONES_PER_BEAT-1:0] in_h_bad,
     input  logic                             in_erase,
@@ -33,8 +34,9 @@ module amr_eq_factor
 
   // The predicted pilot variances 1 / w are summed in 2^-30 units, each
   // limited to just under 64. A limited term only lowers the sum, which
-  // raises f. The measured sum E comes in 2^-26 units.
+  // raises f. The measured sum E and the pilots' biases come in 2^-26 units.
   localparam int unsigned TERM_W = 36;
+  localparam int unsigned BIAS_SUM_W = BIAS_W + 6;
   localparam int unsigned TERM_SHIFT_MIN = 8;
   localparam int unsigned SUM_W = TERM_W + 6;
   localparam int unsigned INV_W = 16;
@@ -87,10 +89,11 @@ module amr_eq_factor
 
   // 1 / w = 2^(14 - e) x 256 / (257 + m) is inv x 2^(28 - e) in 2^-30 units.
   // An invalid pilot enters as a zero inverse at the least shift.
-  logic                                        pilot_beat;
-  logic [TONES_PER_BEAT-1:0][       INV_W-1:0] pilot_inverse_q;
-  logic [TONES_PER_BEAT-1:0][WEIGHT_EXP_W-1:0] pilot_exponent_q;
-  logic [TONES_PER_BEAT-1:0][      TERM_W-1:0] term_q;
+  logic                                            pilot_beat;
+  logic     [TONES_PER_BEAT-1:0][       INV_W-1:0] pilot_inverse_q;
+  logic     [TONES_PER_BEAT-1:0][WEIGHT_EXP_W-1:0] pilot_exponent_q;
+  logic     [TONES_PER_BEAT-1:0][      TERM_W-1:0] term_q;
+  eq_bias_t [TONES_PER_BEAT-1:0]                   bias_q;
 
   assign pilot_beat = in_valid && in_beat < BEAT_W'(PILOT_BEATS);
 
@@ -99,9 +102,11 @@ module amr_eq_factor
       if (pilot_beat && in_pilot[l] && !in_h_bad[l] && !in_erase) begin
         pilot_inverse_q[l]  <= INV_WEIGHT[in_weight[l].mantissa];
         pilot_exponent_q[l] <= in_weight[l].exponent;
+        bias_q[l]           <= in_bias[l];
       end else begin
         pilot_inverse_q[l]  <= '0;
         pilot_exponent_q[l] <= WEIGHT_EXP_W'(TERM_SHIFT_MIN);
+        bias_q[l]           <= '0;
       end
       if (pilot_exponent_q[l] < WEIGHT_EXP_W'(TERM_SHIFT_MIN)) begin
         term_q[l] <= '1;
@@ -181,6 +186,26 @@ module amr_eq_factor
     end
   end
 
+  // Bias sum of the valid pilots, one stage ahead of the predicted sum
+  logic [           1:0][BIAS_W:0] bias_pair_q;
+  logic [    BIAS_W+1:0]           bias_beat_q;
+  logic [BIAS_SUM_W-1:0]           bias_sum_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      bias_pair_q[h] <= (BIAS_W + 1)'(bias_q[2*h]) + (BIAS_W + 1)'(bias_q[2*h+1]);
+    end
+    bias_beat_q <= (BIAS_W + 2)'(bias_pair_q[0]) + (BIAS_W + 2)'(bias_pair_q[1]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bias_sum_q <= '0;
+    end else if (stage_valid_q[2]) begin
+      bias_sum_q <= (stage_first_q[2] ? '0 : bias_sum_q) + BIAS_SUM_W'(bias_beat_q);
+    end
+  end
+
   // ==========================================================================
   // Inverse of the predicted sum
   // ==========================================================================
@@ -212,12 +237,13 @@ module amr_eq_factor
   end
 
   // ==========================================================================
-  // Measured sum to 17 bits, rounded up
+  // Measured sum less the bias sum, to 17 bits and rounded up
   // ==========================================================================
 
   logic                     measure_valid_q;
   logic        [NORM_W-2:0] measure_top_q;
   logic                     measure_rest_q;
+  logic        [LEAD_W-1:0] measure_drop_q;
   logic signed [FEXP_W-1:0] measure_exp_q;
   logic        [NORM_W-1:0] measure_q;
   logic signed [FEXP_W-1:0] measure_exp2_q;
@@ -230,7 +256,9 @@ module amr_eq_factor
     end
   end
 
-  // A negative sum, which rounding can give, counts as zero
+  // A negative sum, which rounding can give, counts as zero. The bias sum is
+  // taken off at the measured sum's scale, rounded down, after the measured
+  // sum has been rounded up.
   always_ff @(posedge clk) begin
     if (evm_valid) begin
       logic [EVM_SUM_W-1:0] magnitude;
@@ -242,9 +270,19 @@ module amr_eq_factor
       measure_top_q  <= (NORM_W - 1)'(magnitude >> drop);
       measure_rest_q <= (magnitude & ~({EVM_SUM_W{1'b1}} << drop)) != '0;
       measure_exp_q  <= FEXP_W'(drop);
+      measure_drop_q <= drop;
     end
     if (measure_valid_q) begin
-      measure_q      <= NORM_W'(measure_top_q) + NORM_W'(measure_rest_q);
+      logic        [BIAS_SUM_W-1:0] bias;
+      logic signed [    NORM_W+1:0] difference;
+      bias = bias_sum_q >> measure_drop_q;
+      difference = (NORM_W + 2)'(measure_top_q) + (NORM_W + 2)'(measure_rest_q) -
+          (NORM_W + 2)'(bias[NORM_W-1:0]);
+      if (bias[BIAS_SUM_W-1:NORM_W] != '0 || difference < 0) begin
+        measure_q <= '0;
+      end else begin
+        measure_q <= NORM_W'(difference);
+      end
       measure_exp2_q <= measure_exp_q + QUOTIENT_EXP - FEXP_W'(inverse_shift_q);
     end
   end

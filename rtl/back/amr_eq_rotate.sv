@@ -16,6 +16,7 @@ module amr_eq_rotate
     input  cplx_t       [TONES_PER_BEAT-1:0]                    in_y,
     input  eq_weight_t  [TONES_PER_BEAT-1:0]                    in_weight,
     input  logic        [TONES_PER_BEAT-1:0][ERROR_SHARE_W-1:0] in_error_share,
+    input  eq_gain_t    [TONES_PER_BEAT-1:0]                    in_gain,
     input  logic        [TONES_PER_BEAT-1:0][   TONE_IDX_W-1:0] in_k,
     input  logic        [TONES_PER_BEAT-1:0]                    in_pilot,
     input  logic        [TONES_PER_BEAT-1:0]                    in_h_bad,
@@ -249,6 +250,25 @@ module amr_eq_rotate
   always_ff @(posedge clk) begin
     out_side_q <= {out_side_q[SIDE_DELAY-2:0], out_side_in};
   end
+
+  // The inverse gains skip the rotators in a second ring, which holds them
+  // until the tones leave.
+  localparam int unsigned GAIN_W = $bits(in_gain);
+
+  logic [GAIN_W-1:0] gain_bits;
+  logic              gain_unused_valid;
+
+  amr_ch_delay #(
+      .WIDTH(GAIN_W),
+      .DELAY(DELAY + SIDE_DELAY)
+  ) u_gain_wait (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_data  (in_gain),
+      .out_valid(gain_unused_valid),
+      .out_data (gain_bits)
+  );
 
   // ==========================================================================
   // Soft-bit weight
@@ -485,17 +505,18 @@ module amr_eq_rotate
       eq_dmp_beat.tone[l].re <= clip_tone(rot_re[l]);
       eq_dmp_beat.tone[l].im <= clip_tone(rot_im[l]);
     end
-    eq_dmp_beat.snr       <= scaled_q[SCALED_STAGES-1];
-    eq_dmp_beat.erase     <= out_side.h_bad | {TONES_PER_BEAT{out_side.erase}};
-    eq_dmp_beat.pilot     <= out_side.pilot;
-    eq_dmp_beat.k         <= out_side.k;
-    eq_dmp_beat.first     <= out_side.first;
-    eq_dmp_beat.last      <= out_side.last;
-    eq_dmp_beat.sym_erase <= out_side.erase;
-    eq_dmp_beat.desc      <= out_side.desc;
+    eq_dmp_beat.snr          <= scaled_q[SCALED_STAGES-1];
+    eq_dmp_beat.inverse_gain <= gain_bits;
+    eq_dmp_beat.erase        <= out_side.h_bad | {TONES_PER_BEAT{out_side.erase}};
+    eq_dmp_beat.pilot        <= out_side.pilot;
+    eq_dmp_beat.k            <= out_side.k;
+    eq_dmp_beat.first        <= out_side.first;
+    eq_dmp_beat.last         <= out_side.last;
+    eq_dmp_beat.sym_erase    <= out_side.erase;
+    eq_dmp_beat.desc         <= out_side.desc;
   end
 
   logic unused_signals;
-  assign unused_signals = ^rot_unused_valid;
+  assign unused_signals = ^{rot_unused_valid, gain_unused_valid};
 
 endmodule

@@ -22,7 +22,9 @@ module amr_eq_tone
     input  logic                            in_pilot,
     output cplx_t                           out_y,
     output eq_weight_t                      out_weight,
-    output logic        [ERROR_SHARE_W-1:0] out_error_share
+    output logic        [ERROR_SHARE_W-1:0] out_error_share,
+    output eq_gain_t                        out_gain,
+    output eq_bias_t                        out_bias
 );
 
   // ==========================================================================
@@ -190,12 +192,15 @@ module amr_eq_tone
   // Noise mantissa for the estimate's share
   // ==========================================================================
 
-  // sigma^2 taken as its upper 16 bits from the leading one, rounded down
+  // sigma^2 and |H|^2 taken as their upper 16 bits from the leading one,
+  // rounded down
   localparam int unsigned NOISE_TOP_W = 16;
   localparam int unsigned LEAD_W = $clog2(POWER_W);
 
   logic [NOISE_TOP_W-1:0] noise_top_s4;
   logic [     LEAD_W-1:0] noise_lead_s4;
+  logic [NOISE_TOP_W-1:0] power_top_s4;
+  logic [     LEAD_W-1:0] power_lead_s4;
 
   always_ff @(posedge clk) begin
     logic [LEAD_W-1:0] lead;
@@ -208,6 +213,20 @@ module amr_eq_tone
       noise_top_s4 <= NOISE_TOP_W'(noise_s3 >> (lead - LEAD_W'(NOISE_TOP_W - 1)));
     end else begin
       noise_top_s4 <= NOISE_TOP_W'(noise_s3 << (LEAD_W'(NOISE_TOP_W - 1) - lead));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [LEAD_W-1:0] lead;
+    lead = '0;
+    for (int unsigned i = 0; i < POWER_W; i++) begin
+      if (power_s3[i]) lead = LEAD_W'(i);
+    end
+    power_lead_s4 <= lead;
+    if (lead >= LEAD_W'(NOISE_TOP_W - 1)) begin
+      power_top_s4 <= NOISE_TOP_W'(power_s3 >> (lead - LEAD_W'(NOISE_TOP_W - 1)));
+    end else begin
+      power_top_s4 <= NOISE_TOP_W'(power_s3 << (LEAD_W'(NOISE_TOP_W - 1) - lead));
     end
   end
 
@@ -271,21 +290,27 @@ module amr_eq_tone
   cplx_t       [     OP_DELAY-1:0]                  y_dly_q;
   cplx_t       [     OP_DELAY-1:0]                  h_dly_q;
   logic signed [     OP_DELAY-1:0][      EXP_W-1:0] exp_dly_q;
+  logic        [     OP_DELAY-1:0]                  pilot_dly_q;
   logic        [RECIP_LATENCY-1:0][    POWER_W-1:0] den_dly_q;
   logic        [RECIP_LATENCY-1:0]                  power_zero_dly_q;
   logic        [RECIP_LATENCY-1:0]                  variance_zero_dly_q;
   logic        [RECIP_LATENCY-1:0][NOISE_TOP_W-1:0] noise_top_dly_q;
   logic        [RECIP_LATENCY-1:0][     LEAD_W-1:0] noise_lead_dly_q;
+  logic        [RECIP_LATENCY-1:0][NOISE_TOP_W-1:0] power_top_dly_q;
+  logic        [RECIP_LATENCY-1:0][     LEAD_W-1:0] power_lead_dly_q;
 
   always_ff @(posedge clk) begin
     y_dly_q             <= {y_dly_q[OP_DELAY-2:0], y_s2};
     h_dly_q             <= {h_dly_q[OP_DELAY-2:0], h_s2};
     exp_dly_q           <= {exp_dly_q[OP_DELAY-2:0], exp_s2};
+    pilot_dly_q         <= {pilot_dly_q[OP_DELAY-2:0], pilot_s2};
     den_dly_q           <= {den_dly_q[RECIP_LATENCY-2:0], den_s4};
     power_zero_dly_q    <= {power_zero_dly_q[RECIP_LATENCY-2:0], power_s4 == '0};
     variance_zero_dly_q <= {variance_zero_dly_q[RECIP_LATENCY-2:0], variance_s4 == '0};
     noise_top_dly_q     <= {noise_top_dly_q[RECIP_LATENCY-2:0], noise_top_s4};
     noise_lead_dly_q    <= {noise_lead_dly_q[RECIP_LATENCY-2:0], noise_lead_s4};
+    power_top_dly_q     <= {power_top_dly_q[RECIP_LATENCY-2:0], power_top_s4};
+    power_lead_dly_q    <= {power_lead_dly_q[RECIP_LATENCY-2:0], power_lead_s4};
   end
 
   cplx_t                     y_r;
@@ -302,8 +327,10 @@ module amr_eq_tone
   // Stage 5: conj(H) times the reciprocal mantissa
   // ==========================================================================
 
-  // The weight (|H|^2 + sigma^2)^2 / (v |H|^2) is formed as the product of
-  // the two ratios (|H|^2 + sigma^2) / |H|^2 and (|H|^2 + sigma^2) / v.
+  // A pilot's weight (|H|^2 + sigma^2)^2 / (v |H|^2) is formed as the
+  // product of the two ratios (|H|^2 + sigma^2) / |H|^2 and
+  // (|H|^2 + sigma^2) / v. A data tone's weight is |H|^2 / v alone, and the
+  // first ratio is its inverse gain.
   logic signed [       TONE_W+RECIP_W:0] g_re_s5;
   logic signed [       TONE_W+RECIP_W:0] g_im_s5;
   logic        [            SHIFT_W-1:0] g_drop_s5;
@@ -312,6 +339,9 @@ module amr_eq_tone
   logic signed [              EXP_W-1:0] exp_s5;
   logic        [             MANT_W-1:0] den_val_mant_s5;
   logic signed [            W_EXP_W-1:0] den_val_exp_s5;
+  logic        [             MANT_W-1:0] num_mant_s5;
+  logic signed [            W_EXP_W-1:0] num_exp_s5;
+  logic                                  pilot_s5;
   logic        [            RECIP_W-1:0] power_recip_mant_s5;
   logic        [            SHIFT_W-1:0] power_recip_shift_s5;
   logic        [            RECIP_W-1:0] variance_recip_mant_s5;
@@ -320,9 +350,18 @@ module amr_eq_tone
   logic                                  variance_zero_s5;
   logic        [NOISE_TOP_W+RECIP_W-1:0] error_product_s5;
   logic signed [            SHIFT_W+1:0] error_shift_s5;
+  logic        [NOISE_TOP_W+RECIP_W-1:0] bias_product_s5;
+  logic signed [            SHIFT_W+1:0] bias_exp_s5;
+
+  // The reciprocals of v and of the denominator are lowered by two LSBs,
+  // more than their rounding error, so that the weight and the bias are
+  // never above the exact ones.
+  localparam logic [RECIP_W-1:0] RECIP_MARGIN = RECIP_W'(2);
 
   always_ff @(posedge clk) begin
     logic [SHIFT_W-1:0] msb;
+    logic [ MANT_W-1:0] den_val_mant;
+    logic [RECIP_W-1:0] den_low;
     g_re_s5      <= $signed(h_r.re) * $signed({1'b0, den_mant});
     g_im_s5      <= -($signed(h_r.im) * $signed({1'b0, den_mant}));
     g_drop_s5    <= (den_shift + 6'd2) >> 1;
@@ -336,14 +375,25 @@ module amr_eq_tone
       if (den_r[i]) msb = SHIFT_W'(i);
     end
     if (msb >= SHIFT_W'(MANT_W - 1)) begin
-      den_val_mant_s5 <= MANT_W'(den_r >> (msb - SHIFT_W'(MANT_W - 1)));
+      den_val_mant = MANT_W'(den_r >> (msb - SHIFT_W'(MANT_W - 1)));
     end else begin
-      den_val_mant_s5 <= MANT_W'(den_r << (SHIFT_W'(MANT_W - 1) - msb));
+      den_val_mant = MANT_W'(den_r << (SHIFT_W'(MANT_W - 1) - msb));
     end
+    den_val_mant_s5 <= den_val_mant;
     den_val_exp_s5 <= W_EXP_W'(msb) - W_EXP_W'(MANT_W - 1);
+    pilot_s5 <= pilot_dly_q[OP_DELAY-1];
+
+    // Numerator of the second ratio
+    if (pilot_dly_q[OP_DELAY-1]) begin
+      num_mant_s5 <= den_val_mant;
+      num_exp_s5  <= W_EXP_W'(msb) - W_EXP_W'(MANT_W - 1);
+    end else begin
+      num_mant_s5 <= power_top_dly_q[RECIP_LATENCY-1];
+      num_exp_s5  <= W_EXP_W'(power_lead_dly_q[RECIP_LATENCY-1]) - W_EXP_W'(MANT_W - 1);
+    end
     power_recip_mant_s5 <= power_recip_mant;
     power_recip_shift_s5 <= power_recip_shift;
-    variance_recip_mant_s5 <= variance_recip_mant;
+    variance_recip_mant_s5 <= variance_recip_mant - RECIP_MARGIN;
     variance_recip_shift_s5 <= variance_recip_shift;
     power_zero_s5 <= power_zero_dly_q[RECIP_LATENCY-1];
     variance_zero_s5 <= variance_zero_dly_q[RECIP_LATENCY-1];
@@ -354,6 +404,15 @@ module amr_eq_tone
         {2'b0, variance_recip_shift}
     ) - $signed(
         (SHIFT_W + 2)'(noise_lead_dly_q[RECIP_LATENCY-1])
+    );
+
+    // 1 - g = sigma^2 / (|H|^2 + sigma^2) = product x 2^(exponent - 32)
+    den_low = den_mant - RECIP_MARGIN;
+    bias_product_s5 <= noise_top_dly_q[RECIP_LATENCY-1] * den_low;
+    bias_exp_s5 <= $signed(
+        (SHIFT_W + 2)'(noise_lead_dly_q[RECIP_LATENCY-1])
+    ) - $signed(
+        {2'b0, den_shift}
     );
   end
 
@@ -390,6 +449,9 @@ module amr_eq_tone
   logic                            power_zero_s6;
   logic                            variance_zero_s6;
   logic        [ERROR_SHARE_W-1:0] error_share_s6;
+  logic                            pilot_s6;
+  logic        [       MANT_W-1:0] bias_mant_s6;
+  logic signed [      SHIFT_W+1:0] bias_exp_s6;
 
   always_ff @(posedge clk) begin
     g_re_s6 <= G_W'(g_re_s5 >>> g_drop_s5);
@@ -400,11 +462,21 @@ module amr_eq_tone
     // ratio = product x 2^(exponent - 17)
     power_ratio_s6 <= den_val_mant_s5 * power_recip_mant_s5;
     power_ratio_exp_s6 <= den_val_exp_s5 - W_EXP_W'(power_recip_shift_s5);
-    variance_ratio_s6 <= den_val_mant_s5 * variance_recip_mant_s5;
-    variance_ratio_exp_s6 <= den_val_exp_s5 - W_EXP_W'(variance_recip_shift_s5);
+    variance_ratio_s6 <= num_mant_s5 * variance_recip_mant_s5;
+    variance_ratio_exp_s6 <= num_exp_s5 - W_EXP_W'(variance_recip_shift_s5);
     power_zero_s6 <= power_zero_s5;
     variance_zero_s6 <= variance_zero_s5;
     error_share_s6 <= error_share_code(error_product_s5, error_shift_s5);
+    pilot_s6 <= pilot_s5;
+
+    // 1 - g = mantissa x 2^exponent
+    if (bias_product_s5[RATIO_W-2]) begin
+      bias_mant_s6 <= bias_product_s5[RATIO_W-2-:MANT_W];
+      bias_exp_s6  <= bias_exp_s5 - $signed((SHIFT_W + 2)'(MANT_W - 1));
+    end else begin
+      bias_mant_s6 <= bias_product_s5[RATIO_W-3-:MANT_W];
+      bias_exp_s6  <= bias_exp_s5 - $signed((SHIFT_W + 2)'(MANT_W));
+    end
   end
 
   // ==========================================================================
@@ -413,44 +485,60 @@ module amr_eq_tone
 
   // Both ratios lie in [2^31, 2^33), so one bit decides the alignment. The
   // dropped bits only lower the weight. Each 16-bit ratio m stands for
-  // m x 2^(e - 1), and the exponent carries the sum of both e.
+  // m x 2^(e - 1). A data tone's weight takes a ratio of one in place of
+  // the first.
+  localparam logic [MANT_W-1:0] RATIO_ONE = MANT_W'(1 << (MANT_W - 1));
+  localparam logic signed [W_EXP_W-1:0] RATIO_ONE_EXP = -$signed(W_EXP_W'(MANT_W - 2));
+
   logic signed [       PROD_W-1:0] p_rr_s7;
   logic signed [       PROD_W-1:0] p_ii_s7;
   logic signed [       PROD_W-1:0] p_ri_s7;
   logic signed [       PROD_W-1:0] p_ir_s7;
   logic signed [      SCALE_W-1:0] out_shift_s7;
-  logic        [       MANT_W-1:0] power_ratio_s7;
+  logic        [  GAIN_MANT_W-1:0] gain_mant_s7;
+  logic signed [      W_EXP_W-1:0] power_exp_s7;
   logic        [       MANT_W-1:0] variance_ratio_s7;
-  logic signed [      W_EXP_W-1:0] ratio_exp_s7;
+  logic signed [      W_EXP_W-1:0] variance_exp_s7;
   logic                            power_zero_s7;
   logic                            variance_zero_s7;
   logic        [ERROR_SHARE_W-1:0] error_share_s7;
+  logic        [       MANT_W-1:0] weight_factor_s7;
+  logic signed [      W_EXP_W-1:0] weight_factor_exp_s7;
+  logic        [     2*MANT_W-1:0] bias_square_s7;
+  logic signed [      SHIFT_W+2:0] bias_exp_s7;
 
   always_ff @(posedge clk) begin
-    logic signed [W_EXP_W-1:0] exponent;
+    logic        [ MANT_W-1:0] power_ratio;
+    logic signed [W_EXP_W-1:0] power_exp;
     p_rr_s7      <= $signed(y_s6.re) * g_re_s6;
     p_ii_s7      <= $signed(y_s6.im) * g_neg_s6;
     p_ri_s7      <= $signed(y_s6.re) * g_im_s6;
     p_ir_s7      <= $signed(y_s6.im) * g_re_s6;
     out_shift_s7 <= out_shift_s6;
 
-    exponent = power_ratio_exp_s6 + variance_ratio_exp_s6;
     if (power_ratio_s6[RATIO_W-2]) begin
-      power_ratio_s7 <= power_ratio_s6[RATIO_W-2-:MANT_W];
-      exponent = exponent + W_EXP_W'(1);
+      power_ratio = power_ratio_s6[RATIO_W-2-:MANT_W];
+      power_exp   = power_ratio_exp_s6 + W_EXP_W'(1);
     end else begin
-      power_ratio_s7 <= power_ratio_s6[RATIO_W-3-:MANT_W];
+      power_ratio = power_ratio_s6[RATIO_W-3-:MANT_W];
+      power_exp   = power_ratio_exp_s6;
     end
+    gain_mant_s7         <= power_ratio[MANT_W-2-:GAIN_MANT_W];
+    power_exp_s7         <= power_exp;
+    weight_factor_s7     <= pilot_s6 ? power_ratio : RATIO_ONE;
+    weight_factor_exp_s7 <= pilot_s6 ? power_exp : RATIO_ONE_EXP;
     if (variance_ratio_s6[RATIO_W-2]) begin
       variance_ratio_s7 <= variance_ratio_s6[RATIO_W-2-:MANT_W];
-      exponent = exponent + W_EXP_W'(1);
+      variance_exp_s7   <= variance_ratio_exp_s6 + W_EXP_W'(1);
     end else begin
       variance_ratio_s7 <= variance_ratio_s6[RATIO_W-3-:MANT_W];
+      variance_exp_s7   <= variance_ratio_exp_s6;
     end
-    ratio_exp_s7     <= exponent;
     power_zero_s7    <= power_zero_s6;
     variance_zero_s7 <= variance_zero_s6;
     error_share_s7   <= error_share_s6;
+    bias_square_s7   <= bias_mant_s6 * bias_mant_s6;
+    bias_exp_s7      <= (SHIFT_W + 3)'(bias_exp_s6) <<< 1;
   end
 
   // ==========================================================================
@@ -474,6 +562,15 @@ module amr_eq_tone
   logic                            power_zero_s8;
   logic                            variance_zero_s8;
   logic        [ERROR_SHARE_W-1:0] error_share_s8;
+  eq_gain_t                        gain_s8;
+  logic        [       BIAS_W-1:0] bias_s8;
+
+  // 1 / g = (m / 2^15) x 2^(e + 14). Rounding can take it just below one,
+  // which is sent as one, and a gain beyond the code's range takes the
+  // all-ones code.
+  localparam logic signed [W_EXP_W-1:0] GAIN_OFFSET = W_EXP_W'(MANT_W - 2);
+  localparam logic signed [W_EXP_W-1:0] GAIN_EXP_MAX = W_EXP_W'((1 << GAIN_EXP_W) - 1);
+  localparam logic [BIAS_W-1:0] BIAS_ONE = BIAS_W'(1 << BIAS_FRAC);
 
   always_ff @(posedge clk) begin
     low_re_s8        <= {1'b0, p_rr_s7[LOW_W-1:0]} + {1'b0, p_ii_s7[LOW_W-1:0]};
@@ -483,11 +580,44 @@ module amr_eq_tone
     high_ri_s8       <= p_ri_s7[PROD_W-1:LOW_W];
     high_ir_s8       <= p_ir_s7[PROD_W-1:LOW_W];
     out_shift_s8     <= out_shift_s7;
-    weight_prod_s8   <= power_ratio_s7 * variance_ratio_s7;
-    weight_exp_s8    <= ratio_exp_s7;
+    weight_prod_s8   <= weight_factor_s7 * variance_ratio_s7;
+    weight_exp_s8    <= weight_factor_exp_s7 + variance_exp_s7;
     power_zero_s8    <= power_zero_s7;
     variance_zero_s8 <= variance_zero_s7;
     error_share_s8   <= error_share_s7;
+  end
+
+  // Inverse gain code
+  always_ff @(posedge clk) begin
+    logic signed [W_EXP_W-1:0] exponent;
+    exponent = power_exp_s7 + GAIN_OFFSET;
+    if (power_zero_s7 || exponent > GAIN_EXP_MAX) begin
+      gain_s8 <= '1;
+    end else if (exponent < 0) begin
+      gain_s8 <= '0;
+    end else begin
+      gain_s8.exponent <= GAIN_EXP_W'(exponent);
+      gain_s8.mantissa <= gain_mant_s7;
+    end
+  end
+
+  // (1 - g)^2 in 2^-26 units, rounded down and limited to one
+  localparam logic signed [SHIFT_W+2:0] BIAS_SHIFT_MAX = (SHIFT_W + 3)'(2 * MANT_W);
+
+  always_ff @(posedge clk) begin
+    logic signed [ SHIFT_W+2:0] shift;
+    logic        [2*MANT_W-1:0] term;
+    shift = -(bias_exp_s7 + $signed((SHIFT_W + 3)'(BIAS_FRAC)));
+    term  = bias_square_s7 >> shift;
+    if (shift < 0) begin
+      bias_s8 <= BIAS_ONE;
+    end else if (shift >= BIAS_SHIFT_MAX) begin
+      bias_s8 <= '0;
+    end else if (term > (2 * MANT_W)'(BIAS_ONE)) begin
+      bias_s8 <= BIAS_ONE;
+    end else begin
+      bias_s8 <= BIAS_W'(term);
+    end
   end
 
   // The weight is (1 + mantissa / 256) x 2^(exponent - 14). A zero variance
@@ -499,6 +629,8 @@ module amr_eq_tone
   logic signed [      SCALE_W-1:0] out_shift_s9;
   eq_weight_t                      weight_s9;
   logic        [ERROR_SHARE_W-1:0] error_share_s9;
+  eq_gain_t                        gain_s9;
+  logic        [       BIAS_W-1:0] bias_s9;
 
   always_ff @(posedge clk) begin
     logic signed [HIGH_W:0] high_re;
@@ -513,6 +645,8 @@ module amr_eq_tone
     sum_im_s9      <= {high_im, low_im_s8[LOW_W-1:0]};
     out_shift_s9   <= out_shift_s8;
     error_share_s9 <= error_share_s8;
+    gain_s9        <= gain_s8;
+    bias_s9        <= bias_s8;
 
     if (weight_prod_s8[2*MANT_W-1]) begin
       mantissa = weight_prod_s8[2*MANT_W-2-:WEIGHT_MANT_W];
@@ -551,6 +685,8 @@ module amr_eq_tone
     out_y.im <= scale(sum_im_s9, out_shift_s9);
     out_weight <= weight_s9;
     out_error_share <= error_share_s9;
+    out_gain <= gain_s9;
+    out_bias <= bias_s9;
   end
 
   logic unused_valid;

@@ -132,6 +132,8 @@ module amr_equalizer
   cplx_t      [TONES_PER_BEAT-1:0]                    eq_y;
   eq_weight_t [TONES_PER_BEAT-1:0]                    eq_weight;
   logic       [TONES_PER_BEAT-1:0][ERROR_SHARE_W-1:0] eq_error_share;
+  eq_gain_t   [TONES_PER_BEAT-1:0]                    eq_gain;
+  eq_bias_t   [TONES_PER_BEAT-1:0]                    eq_bias;
 
   for (genvar l = 0; l < TONES_PER_BEAT; l++) begin : g_tone
     amr_eq_tone u_tone (
@@ -149,7 +151,9 @@ module amr_equalizer
         .in_pilot       (tones.pilot[l]),
         .out_y          (eq_y[l]),
         .out_weight     (eq_weight[l]),
-        .out_error_share(eq_error_share[l])
+        .out_error_share(eq_error_share[l]),
+        .out_gain       (eq_gain[l]),
+        .out_bias       (eq_bias[l])
     );
   end
 
@@ -517,6 +521,7 @@ module amr_equalizer
       .in_valid     (eq_valid),
       .in_beat      (eq_side.beat),
       .in_weight    (eq_weight),
+      .in_bias      (eq_bias),
       .in_pilot     (eq_side.pilot),
       .in_h_bad     (eq_side.h_bad),
       .in_erase     (eq_side.desc.erase),
@@ -546,6 +551,7 @@ module amr_equalizer
       .in_y          (eq_y),
       .in_weight     (eq_weight),
       .in_error_share(eq_error_share),
+      .in_gain       (eq_gain),
       .in_k          (eq_side.k),
       .in_pilot      (eq_side.pilot),
       .in_h_bad      (eq_side.h_bad),

@@ -331,6 +331,13 @@ package amr_pkg;
   // from 0 to 64
   localparam int unsigned ERROR_SHARE_W = 7;
 
+  // Inverse MMSE gain of a tone, (1 + mantissa / 4096) x 2^exponent, and the
+  // squared bias (1 - g)^2 of a pilot in 2^-26 units
+  localparam int unsigned GAIN_MANT_W = 12;
+  localparam int unsigned GAIN_EXP_W = 4;
+  localparam int unsigned BIAS_FRAC = 26;
+  localparam int unsigned BIAS_W = BIAS_FRAC + 1;
+
   typedef struct packed {
     logic [WEIGHT_EXP_W-1:0]  exponent;
     logic [WEIGHT_MANT_W-1:0] mantissa;
@@ -342,8 +349,16 @@ package amr_pkg;
   } eq_factor_t;
 
   typedef struct packed {
+    logic [GAIN_EXP_W-1:0]  exponent;
+    logic [GAIN_MANT_W-1:0] mantissa;
+  } eq_gain_t;
+
+  typedef logic [BIAS_W-1:0] eq_bias_t;
+
+  typedef struct packed {
     cplx_t [TONES_PER_BEAT-1:0]                tone;
     logic [TONES_PER_BEAT-1:0][SNR_W-1:0]      snr;
+    eq_gain_t [TONES_PER_BEAT-1:0]             inverse_gain;
     logic [TONES_PER_BEAT-1:0]                 erase;
     logic [TONES_PER_BEAT-1:0]                 pilot;
     logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] k;

@@ -184,7 +184,7 @@ module tb;
   bit          h_bad_model        [1120];
   real         dist_model         [1120];
   real         h_bound            [1120];
-  cplx_r       ce_est_queue       [$][1120];
+  cplx_r       ce_est_queue       [   $] [1120];
   real         store_worst = 0.0;
   real         noise_model;
   real         noise_sigma;
@@ -201,6 +201,9 @@ module tb;
     cplx_r      y[DATA_TONES];
     real        y_share[DATA_TONES];
     real        weight[DATA_TONES];
+    real        gain[DATA_TONES];
+    real        bias[DATA_TONES];
+    real        h_rel[DATA_TONES];
     bit         erase[DATA_TONES];
     bit         sym_erase;
     bit         evm_none;
@@ -399,8 +402,9 @@ module tb;
   // A pilot's prediction takes the distortion at most sigma_n^2
   function automatic real pilot_variance(int a);
     if (!smooth_ce || tone_kind(a) == KIND_NONE) return 2.0 * noise_model;
-    return (1.0 + noise_share(a)) * noise_model +
-        ((dist_model[a] > noise_model) ? noise_model : dist_model[a]);
+    return (1.0 + noise_share(
+        a
+    )) * noise_model + ((dist_model[a] > noise_model) ? noise_model : dist_model[a]);
   endfunction
 
   // Factor of the point's variance: 1 + s (Q - 1) + (f - 1) 23/8
@@ -721,6 +725,7 @@ module tb;
     cplx_r      s = '{0.0, 0.0};
     real        power = 0.0;
     real        predicted = 0.0;
+    real        bias = 0.0;
     real        factor = 1.0;
     int         n = 0;
     expect_t    e;
@@ -773,6 +778,7 @@ module tb;
         ) / (stored_power(
             h_model[a]
         ) + noise_model) ** 2;
+        bias += (noise_model / (stored_power(h_model[a]) + noise_model)) ** 2;
         n++;
       end
     end
@@ -802,9 +808,10 @@ module tb;
       erase_sf         = sf_seq;
       erase_epoch      = epoch_count;
     end
-    // Noise factor of a data symbol from its pilot error before rounding
+    // Noise factor of a data symbol from its pilot error before rounding,
+    // less the pilots' MMSE bias
     if (slot == SLOT_DATA && !e.sym_erase && predicted > 0.0) begin
-      factor = (power - 2.0 * $sqrt(cabs2(s)) + n) / predicted;
+      factor = (power - 2.0 * $sqrt(cabs2(s)) + n - bias) / predicted;
       if (factor < 1.0) factor = 1.0;
     end
     for (int j = 0; j < DATA_TONES; j++) begin
@@ -812,8 +819,10 @@ module tb;
       e.y[j] = clip_tone_model(cmul(clip_tone_model(y[a]), cexpj(-e.cpe)));
       e.y_share[j] = y_share[a];
       e.erase[j] = e.sym_erase || h_bad_model[a];
-      e.weight[j] = (stored_power(h_model[a]) + noise_model) ** 2 /
-          (point_factor(a, e.y[j], factor) * tone_variance(a) * stored_power(h_model[a]));
+      e.weight[j] = stored_power(h_model[a]) / (point_factor(a, e.y[j], factor) * tone_variance(a));
+      e.gain[j] = (stored_power(h_model[a]) + noise_model) / stored_power(h_model[a]);
+      e.bias[j] = noise_model / (stored_power(h_model[a]) + noise_model);
+      e.h_rel[j] = power_spread(a);
     end
     smooth_queue.push_back(smooth_ce);
     expect_queue.push_back(e);
@@ -863,6 +872,7 @@ module tb;
           end
           if (!e.sym_erase && !e.erase[j]) begin
             check_weight(j, eq_dmp_beat.snr[l], e.weight[j]);
+            check_gain(j, eq_dmp_beat.inverse_gain[l], e.gain[j], e.bias[j], e.h_rel[j]);
             if (diff > worst_diff) worst_diff = diff;
             err_power += diff * diff;
             ref_power += cabs2(e.y[j]);
@@ -926,6 +936,36 @@ module tb;
     if (ratio < 0.88 || ratio > 1.06) begin
       fail($sformatf(
            "symbol %0d tone %0d: weight %f, expected %f", symbols_checked, j, seen, expected));
+    end
+  endfunction
+
+  // Inverse gain field, (1 + m / 4096) x 2^e, against the rounded model H
+  // and the model's sigma_n^2. The field carries 2^-11 of itself. The unit
+  // holds sigma_n^2 in its own 11-bit format and its H within the store's
+  // bound of the model's, which move 1 / g = 1 + sigma^2 / |H|^2 by their
+  // relative errors times the noise's share 1 - g.
+  real worst_gain = 0.0;
+  int  gains_checked = 0;
+
+  // Relative bound on |H|^2 of the unit's store against the rounded model,
+  // from the store's bound plus the rounding in each part
+  function automatic real power_spread(int a);
+    real magnitude = $sqrt(stored_power(h_model[a]));
+    real slack = $sqrt(2.0) * (h_bound[a] + 0.5);
+    if (magnitude <= slack) return -1.0;
+    return (2.0 * magnitude * slack + slack * slack) / (magnitude * magnitude);
+  endfunction
+
+  function automatic void check_gain(int j, eq_gain_t field, real expected, real share, real h_rel);
+    real seen = (1.0 + field.mantissa / 4096.0) * (2.0 ** field.exponent);
+    real spread = (seen > expected) ? seen / expected - 1.0 : 1.0 - seen / expected;
+    if (h_rel < 0.0 || expected * (1.0 - share * h_rel) >= 2.0 ** 16) return;
+    gains_checked++;
+    if (spread > worst_gain) worst_gain = spread;
+    if (spread > 2.0 ** -11 + share * (2.0 ** -10 + h_rel)) begin
+      fail($sformatf(
+           "symbol %0d tone %0d: inverse gain %f, expected %f", symbols_checked, j, seen, expected
+           ));
     end
   endfunction
 
@@ -1316,6 +1356,7 @@ module tb;
              symbols_checked, worst_diff, 10.0 * $log10(ref_power / (err_power + 1.0e-30)));
     $display("ch_eq: worst SNR weight error %.1f%%, largest weight %.0f", 100.0 * worst_weight,
              top_weight);
+    $display("ch_eq: %0d inverse gains checked, worst error %.2e", gains_checked, worst_gain);
     if (errors == 0) $display("TEST PASSED");
     else $error("ch_eq: %0d errors", errors);
     $finish;
@@ -1346,17 +1387,22 @@ module tb;
         fail("CE tones stored with no estimate expected");
       end else begin
         for (int l = 0; l < 4; l++) begin
-          automatic int    a = u_ch.back_side.active + l;
+          automatic int a = u_ch.back_side.active + l;
           automatic cplx_r exact = clip_h(ce_est_queue[0][a]);
-          automatic cplx_r seen = '{
-              real'($signed(u_ch.back_h[l].re)),
-              real'($signed(u_ch.back_h[l].im))
-          };
-          automatic real   error = part_error(seen, exact);
+          automatic
+          cplx_r
+          seen = '{real'($signed(u_ch.back_h[l].re)), real'($signed(u_ch.back_h[l].im))};
+          automatic real error = part_error(seen, exact);
           if (error > store_worst) store_worst = error;
           if (error > STORE_BOUND) begin
-            fail($sformatf("tone a = %0d stored (%.0f, %.0f), exact (%f, %f)", a, seen.re,
-                           seen.im, exact.re, exact.im));
+            fail($sformatf(
+                 "tone a = %0d stored (%.0f, %.0f), exact (%f, %f)",
+                 a,
+                 seen.re,
+                 seen.im,
+                 exact.re,
+                 exact.im
+                 ));
           end
         end
         if (u_ch.back_side.last) void'(ce_est_queue.pop_front());

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb.sv : tone weight and estimate share against exact arithmetic
+// tb.sv : tone weight, share, gain and bias against exact arithmetic
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -12,6 +12,9 @@ module tb;
   localparam int unsigned LATENCY = 17;
   localparam int unsigned TONES = 20000;
   localparam real WEIGHT_LOW = 0.985;
+  localparam real GAIN_LOW = 1.0 - 2.0 ** -11;
+  localparam real GAIN_HIGH = 1.0 + 2.0 ** -15;
+  localparam real BIAS_LOW = 1.0 - 2.0 ** -12;
   localparam eq_weight_t WEIGHT_TOP = '{exponent: '1, mantissa: 8'd254};
 
   logic                            clk = 1'b0;
@@ -29,6 +32,8 @@ module tb;
   cplx_t                           out_y;
   eq_weight_t                      out_weight;
   logic        [ERROR_SHARE_W-1:0] out_error_share;
+  eq_gain_t                        out_gain;
+  eq_bias_t                        out_bias;
 
   always #1.111ns clk = ~clk;
 
@@ -47,7 +52,9 @@ module tb;
       .in_pilot       (in_pilot),
       .out_y          (out_y),
       .out_weight     (out_weight),
-      .out_error_share(out_error_share)
+      .out_error_share(out_error_share),
+      .out_gain       (out_gain),
+      .out_bias       (out_bias)
   );
 
   // ==========================================================================
@@ -57,14 +64,21 @@ module tb;
   typedef struct {
     real weight;
     real share;
+    real gain;
+    real bias;
   } expect_t;
 
-  expect_t expected           [$];
+  expect_t expected              [$];
   int      errors = 0;
   int      checked = 0;
   int      pilots = 0;
   int      capped = 0;
   real     worst_weight = 1.0;
+  real     worst_gain_low = 1.0;
+  real     worst_gain_high = 1.0;
+  real     worst_bias = 1.0;
+  int      gains_capped = 0;
+  int      below = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -81,7 +95,10 @@ module tb;
   endfunction
 
   // v = sigma^2 + e of the unit's own definition, a pilot's D limited to
-  // sigma^2
+  // sigma^2. A pilot's weight is the inverse of its MMSE output's error
+  // variance, v |H|^2 / (|H|^2 + sigma^2)^2, and a data tone's weight is
+  // g^2 / sigma^2 = |H|^2 / v. The inverse gain is (|H|^2 + sigma^2) / |H|^2
+  // and the bias (sigma^2 / (|H|^2 + sigma^2))^2.
   function automatic void reference(logic [POWER_W-1:0] noise, logic [POWER_W-1:0] distortion,
                                     bit smoothed, filter_e filter, logic [TONE_IDX_W-1:0] k,
                                     bit pilot, cplx_t h, output expect_t e, output bit cap);
@@ -103,8 +120,10 @@ module tb;
       v = 2 * n;
     end
     if (v > 64'hFFFF_FFFF) v = 64'hFFFF_FFFF;
-    e.weight = (g + n) * (g + n) / (real'(v) * g);
+    e.weight = pilot ? (g + n) * (g + n) / (real'(v) * g) : g / real'(v);
     e.share  = 1.0 - real'(n) / real'(v);
+    e.gain   = (g + n) / g;
+    e.bias   = (real'(n) / (g + n)) ** 2;
   endfunction
 
   // The share is rounded up after 1/64 of a step is taken off, so an exact
@@ -124,9 +143,19 @@ module tb;
     return (1.0 + w.mantissa / 256.0) * 2.0 ** (real'(w.exponent) - 14.0);
   endfunction
 
+  function automatic real gain_value(eq_gain_t w);
+    return (1.0 + w.mantissa / 4096.0) * 2.0 ** real'(w.exponent);
+  endfunction
+
   // ==========================================================================
   // Stimulus
   // ==========================================================================
+
+  // One tone in four has a faded channel, down to a few LSBs and zero
+  function automatic logic signed [TONE_W-1:0] random_rail(bit faded);
+    int limit = faded ? (1 << $urandom_range(10, 0)) : 4000;
+    return TONE_W'($signed($urandom_range(2 * limit, 0)) - limit);
+  endfunction
 
   function automatic logic [POWER_W-1:0] random_power(int low, int high);
     int bits = $urandom_range(high, low);
@@ -137,6 +166,7 @@ module tb;
   initial begin : main
     expect_t e;
     bit cap;
+    bit faded;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_exp_diff = '0;
@@ -144,11 +174,12 @@ module tb;
     rst_n <= 1'b1;
     for (int n = 0; n < TONES; n++) begin
       @(posedge clk);
-      in_valid      <= 1'b1;
-      in_y.re       <= TONE_W'($urandom);
-      in_y.im       <= TONE_W'($urandom);
-      in_h.re       <= TONE_W'($signed($urandom_range(8000, 0)) - 4000);
-      in_h.im       <= TONE_W'($signed($urandom_range(8000, 0)) - 4000);
+      in_valid <= 1'b1;
+      in_y.re  <= TONE_W'($urandom);
+      in_y.im  <= TONE_W'($urandom);
+      faded = $urandom_range(3, 0) == 0;
+      in_h.re       <= random_rail(faded);
+      in_h.im       <= random_rail(faded);
       in_noise      <= random_power(4, 22);
       in_distortion <= ($urandom_range(3, 0) == 0) ? '0 : random_power(1, 26);
       in_smoothed   <= $urandom_range(3, 0) != 0;
@@ -163,6 +194,9 @@ module tb;
     $display(
         "eq_tone_share: %0d tones checked, %0d pilots, %0d with D limited, lowest weight ratio %.4f",
         checked, pilots, capped, worst_weight);
+    $display(
+        "eq_tone_share: %0d weights below the least code, inverse gain %.7f to %.7f of exact, %0d at the top code, lowest bias ratio %.6f",
+        below, worst_gain_low, worst_gain_high, gains_capped, worst_bias);
     if (checked != TONES) fail($sformatf("%0d of %0d tones checked", checked, TONES));
     if (errors == 0) $display("TEST PASSED");
     else $error("eq_tone_share: %0d errors", errors);
@@ -177,6 +211,8 @@ module tb;
       if (in_h.re == 0 && in_h.im == 0) begin
         e.weight = -1.0;
         e.share  = -1.0;
+        e.gain   = -1.0;
+        e.bias   = (in_noise != 0) ? 1.0 : 0.0;
         cap      = 1'b0;
       end else begin
         reference(in_noise, in_distortion, in_smoothed, in_filter, in_k, in_pilot, in_h, e, cap);
@@ -199,7 +235,13 @@ module tb;
     if (rst_n && valid_q[LATENCY-1]) begin
       automatic expect_t e = expected.pop_front();
       checked++;
-      if (e.weight > 0.0 && out_weight != '1) begin
+      // A weight below the code's range takes the least code
+      if (e.weight > 0.0 && e.weight < weight_value('0)) begin
+        below++;
+        if (out_weight != '0)
+          fail($sformatf(
+               "tone %0d: weight %g, expected the least code", checked, weight_value(out_weight)));
+      end else if (e.weight > 0.0 && out_weight != '1) begin
         automatic real seen = weight_value(out_weight);
         automatic real ratio = seen / e.weight;
         automatic real share64 = 64.0 * e.share;
@@ -212,7 +254,37 @@ module tb;
           fail($sformatf(
                "tone %0d: share %0d / 64, expected %.4f / 64", checked, out_error_share, share64));
       end
+      check_gain(e);
+      check_bias(e);
     end
   end
+
+  // Gains beyond the code's range take the all-ones code. A zero channel
+  // takes it too.
+  function automatic void check_gain(expect_t e);
+    real seen = gain_value(out_gain);
+    real ratio;
+    if (e.gain < 0.0 || e.gain >= gain_value('1)) begin
+      gains_capped++;
+      if (out_gain != '1)
+        fail($sformatf("tone %0d: gain %g, expected the top code", checked, seen));
+      return;
+    end
+    ratio = seen / e.gain;
+    if (e.gain < 1.0 + 2.0 ** -12 && out_gain == '0) ratio = 1.0;
+    if (ratio < worst_gain_low) worst_gain_low = ratio;
+    if (ratio > worst_gain_high) worst_gain_high = ratio;
+    if (ratio < GAIN_LOW || ratio > GAIN_HIGH)
+      fail($sformatf("tone %0d: inverse gain %.6f, expected %.6f", checked, seen, e.gain));
+  endfunction
+
+  // Never above the exact bias, at most 2^-12 of it and one LSB below
+  function automatic void check_bias(expect_t e);
+    real exact = e.bias * 2.0 ** BIAS_FRAC;
+    real seen = real'(out_bias);
+    if (exact >= 4096.0 && seen / exact < worst_bias) worst_bias = seen / exact;
+    if (seen > exact || seen < exact * BIAS_LOW - 1.0)
+      fail($sformatf("tone %0d: bias %0d, expected %.2f", checked, out_bias, exact));
+  endfunction
 
 endmodule
