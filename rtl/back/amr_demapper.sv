@@ -25,7 +25,7 @@ module amr_demapper
 );
 
   localparam int unsigned BITS_MAX = 10;
-  localparam int unsigned LLR_LATENCY = 9;
+  localparam int unsigned LLR_LATENCY = 10;
   localparam int unsigned INDEX_W = 11;
   localparam int unsigned DATA_DELAY = 8;
   localparam int unsigned SNR_MANT_W = SNR_W - WEIGHT_EXP_W;
@@ -230,6 +230,7 @@ module amr_demapper
         .in_y         (beat.tone[tone]),
         .in_snr       (snr[tone]),
         .in_modulation(modulation),
+        .in_gain      (beat.inverse_gain[tone]),
         .in_scale     (cfg.llr_scale),
         .out_llr      (llr[tone])
     );

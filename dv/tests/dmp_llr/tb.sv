@@ -42,21 +42,32 @@ package dmp_llr_pkg;
     return (16.0 + snr[3:0]) * (2.0 ** ($signed({1'b0, snr[8:4]}) - 18));
   endfunction
 
+  function automatic real gain_value(eq_gain_t gain);
+    return (1.0 + gain.mantissa / 4096.0) * (2.0 ** gain.exponent);
+  endfunction
+
+  // The demapper limits z to 128 levels either side of the axis
+  localparam real Z_LIMIT_LEVELS = 128.0;
+
   function automatic int round_away(real value);
     if (value >= 0.0) return int'($floor(value + 0.5));
     return -int'($floor(-value + 0.5));
   endfunction
 
-  // Exact max-log soft bits by search over the levels of each axis
-  function automatic void tone_llrs(mod_e modulation, real y_re, real y_im, real snr, int scale,
-                                    output int llr[10]);
+  // Exact max-log soft bits of z = y / g by search over the levels of each
+  // axis, weighted by the SNR field g^2 / sigma^2
+  function automatic void tone_llrs(mod_e modulation, real y_re, real y_im, real inverse_gain,
+                                    real snr, int scale, output int llr[10]);
     int  m = tone_bits(modulation);
     int  axis_bits = (m == 1) ? 1 : m / 2;
     int  levels = 1 << axis_bits;
     real s = point_scale(modulation);
+    real limit = Z_LIMIT_LEVELS * s;
     for (int n = 0; n < 10; n++) llr[n] = 0;
     for (int axis = 0; axis < ((m == 1) ? 1 : 2); axis++) begin
-      real y = (axis == 0) ? y_re : y_im;
+      real y = ((axis == 0) ? y_re : y_im) * inverse_gain;
+      if (y > limit) y = limit;
+      if (y < -limit) y = -limit;
       for (int i = 0; i < axis_bits; i++) begin
         real d0 = 1.0e30;
         real d1 = 1.0e30;
@@ -96,6 +107,7 @@ package dmp_llr_pkg;
     bit               [DATA_IDX_W-1:0] data_index;
     cplx_t                             tone           [DATA_TONES];
     bit               [     SNR_W-1:0] snr            [DATA_TONES];
+    eq_gain_t                          gain           [DATA_TONES];
     bit                                erase          [DATA_TONES];
 
     constraint c_mod {modulation inside {[MOD_BPSK : MOD_QAM1024]};}
@@ -122,10 +134,13 @@ package dmp_llr_pkg;
       for (int d = 0; d < DATA_TONES; d++) begin
         real re;
         real im;
+        real g;
+        gain[d] = draw_gain();
+        g = 1.0 / gain_value(gain[d]);
         re = axis_level(levels, $urandom_range(0, levels - 1), s);
         im = (bits == 1) ? 0.0 : axis_level(levels, $urandom_range(0, levels - 1), s);
-        re += noise * s * gauss();
-        im += noise * s * gauss();
+        re = g * (re + noise * s * gauss());
+        im = g * (im + noise * s * gauss());
         // A few outliers far outside the constellation
         if ($urandom_range(0, 199) == 0) begin
           re = ($urandom_range(0, 1) ? 1.0 : -1.0) * ($urandom_range(0, 390) / 100.0);
@@ -135,6 +150,23 @@ package dmp_llr_pkg;
         snr[d]     = {5'(snr_exp_base + $urandom_range(0, 2)), 4'($urandom_range(0, 15))};
         erase[d]   = $urandom_range(0, 999) < erase_permille;
       end
+    endfunction
+
+    // Half the tones carry the unit gain of the zero code, the others a
+    // random gain, a few of them faded by up to the largest code
+    static function eq_gain_t draw_gain();
+      eq_gain_t gain;
+      case ($urandom_range(
+          0, 19
+      ))
+        0, 1, 2, 3, 4, 5, 6, 7, 8, 9: gain = '0;
+        10: gain = '1;
+        11, 12:
+        gain = '{exponent: GAIN_EXP_W'($urandom_range(4, 15)), mantissa: GAIN_MANT_W'($urandom)};
+        default:
+        gain = '{exponent: GAIN_EXP_W'($urandom_range(0, 3)), mantissa: GAIN_MANT_W'($urandom)};
+      endcase
+      return gain;
     endfunction
 
     static function real gauss();
@@ -257,8 +289,8 @@ module tb;
     if (sym.header) begin
       expect_hdr_t h;
       for (int d = 0; d < DATA_TONES; d++) begin
-        tone_llrs(MOD_BPSK, sym.tone[d].re / 8192.0, sym.tone[d].im / 8192.0, snr_value(sym.snr[d]),
-                  scale, llr);
+        tone_llrs(MOD_BPSK, sym.tone[d].re / 8192.0, sym.tone[d].im / 8192.0, gain_value(sym.gain[d]
+                  ), snr_value(sym.snr[d]), scale, llr);
         h.erase[d] = sym.erase[d] || sym_erased;
         h.llr[d]   = h.erase[d] ? 0 : llr[0];
       end
@@ -280,8 +312,8 @@ module tb;
         for (int d = 0; d < DATA_TONES; d++) begin
           int distance = centre_distance(d, centre);
           logic [SNR_W-1:0] snr = (distance == guard + 1) ? beside_snr(sym.snr[d]) : sym.snr[d];
-          tone_llrs(modulation, sym.tone[d].re / 8192.0, sym.tone[d].im / 8192.0, snr_value(snr),
-                    scale, llr);
+          tone_llrs(modulation, sym.tone[d].re / 8192.0, sym.tone[d].im / 8192.0, gain_value(
+                    sym.gain[d]), snr_value(snr), scale, llr);
           for (int i = 0; i < bits; i++) begin
             bit erased = sym.erase[d] || sym_erased || distance <= guard;
             e.erase.push_back(erased);
@@ -410,10 +442,11 @@ module tb;
       eq_dmp_beat.desc.est_rejected <= sym.est_rejected;
       eq_dmp_beat.desc.coef_id      <= sym.coef_id;
       for (int l = 0; l < 4; l++) begin
-        eq_dmp_beat.tone[l]  <= sym.tone[4*b+l];
-        eq_dmp_beat.snr[l]   <= sym.snr[4*b+l];
-        eq_dmp_beat.erase[l] <= sym.erase[4*b+l];
-        eq_dmp_beat.k[l]     <= TONE_IDX_W'(data_k[4*b+l]);
+        eq_dmp_beat.tone[l]         <= sym.tone[4*b+l];
+        eq_dmp_beat.snr[l]          <= sym.snr[4*b+l];
+        eq_dmp_beat.inverse_gain[l] <= sym.gain[4*b+l];
+        eq_dmp_beat.erase[l]        <= sym.erase[4*b+l];
+        eq_dmp_beat.k[l]            <= TONE_IDX_W'(data_k[4*b+l]);
       end
       @(posedge clk);
     end
