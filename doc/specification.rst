@@ -285,10 +285,13 @@ section 8, and it counts towards ``hdr_fail_max``.
 4.4 Soft bits
 -------------
 
-The demapper computes max-log LLRs in the unit-power constellation,
-L = (min |y - s|^2 over points with the bit set - min |y - s|^2 over points
-with the bit clear) / sigma^2, where y is the equalized tone and sigma^2 its
-error variance after equalization,
+The equalized tone y of section 5.8 carries the MMSE gain
+g = \|H\|^2 / (\|H\|^2 + sigma_n^2) on the point sent, y = g s + n, and
+sigma^2 is the error variance of n. The demapper computes max-log LLRs
+against the points of the unit-power constellation scaled by that gain,
+
+   L = (min \|y - g s\|^2 over points with the bit set
+   - min \|y - g s\|^2 over points with the bit clear) / sigma^2,
 
    sigma^2 = (1 + a(k) (Q - 1) + (f - 1) P) v(k) \|H\|^2 / (\|H\|^2 + sigma_n^2)^2.
 
@@ -302,6 +305,16 @@ other terms are:
 - Q = max(1, \|y\|^2), the power of the equalized tone y, at least 1;
 - P = 23/8, a constant just above the peak-to-mean power of 1024-QAM
   (2.82).
+
+With z = y / g, the same LLR is
+
+   L = (min \|z - s\|^2 over points with the bit set
+   - min \|z - s\|^2 over points with the bit clear) x g^2 / sigma^2,
+
+   g^2 / sigma^2 = \|H\|^2 / ((1 + a(k) (Q - 1) + (f - 1) P) v(k)).
+
+A tone with \|H\| = 0 has g = 0, and its LLRs are 0. The header's LLRs
+take the same metric.
 
 The error of the stored estimate is the same in every symbol of the
 superframe and multiplies the point sent, so on a point s it adds
@@ -326,10 +339,19 @@ A data tone just beside the DC guard takes twice this sigma^2 (section
 never sent.
 
 The design may round sigma^2 up, never down. It rounds a(k) up to a
-multiple of 1/64, raises Q by at most 2^-6, and cuts 1 / sigma^2 to the
+multiple of 1/64, raises Q by at most 2^-6, and cuts g^2 / sigma^2 to the
 four fraction bits of the SNR field. For a tone with \|y\|^2 up to P its
-1 / sigma^2 therefore lies from 0.86 to 1 times the exact value, with f as
-the design measured it. A tone further out may be lower still.
+g^2 / sigma^2 therefore lies from 0.86 to 1 times the exact value, with f
+as the design measured it. A tone further out may be lower still. A tone
+whose g^2 / sigma^2 lies below 2^-14 gives LLRs of 0.
+
+The design forms z from y with 1 / g at most 2^-11 of itself below the
+exact value and at most 2^-15 above it, for H and sigma_n^2 as it holds
+them. A tone whose 1 / g reaches 2^16 takes 1 / g just below 2^16, which
+leaves every non-zero axis of z at 8 or more. Each axis of z is limited to
+128 times the point scale of section 3.4, that is to 128 for BPSK and to
+128 / sqrt(2 (2^m - 1) / 3) otherwise. Both limits act only beyond the
+outer level of every constellation, where they can only lower \|L\|.
 
 The LLRs of a data symbol are numbered j = m d + i for bit i of data tone d.
 LLR j goes to beat floor(j / 48) at TDATA[6 (j mod 48) +: 6]. A symbol takes
@@ -1081,8 +1103,12 @@ Noise factor. Phase noise gives every symbol its own intercarrier
 interference, which the superframe's figures of section 5.7 do not hold.
 Each data symbol therefore scales its LLR variance by the factor
 f = max(1, E / E_p), where E is the sum of \|y_p - P_p\|^2 over its valid
-pilots and E_p the sum that the figures predict,
-v'(p) \|H_p\|^2 / (\|H_p\|^2 + sigma_n^2)^2 over the same pilots. Here
+pilots less the sum of their biases (1 - g_p)^2, with g_p the MMSE gain of
+section 4.4 at pilot p, and E_p the sum that the figures predict,
+v'(p) \|H_p\|^2 / (\|H_p\|^2 + sigma_n^2)^2 over the same pilots. The
+bias is the error (g_p - 1) P_p that the MMSE filter itself leaves on a
+pilot, which the figures do not hold. A pilot in a deep fade would
+otherwise add up to 1 to E against a prediction near 0. Here
 v'(p) is v(p) of section 4.4 with the smoother's distortion D of the
 pilot's own tone limited to sigma_n^2, so v'(p) = v(p) for every pilot
 whose D is at most sigma_n^2 and whenever the CE symbol was not smoothed.
@@ -1102,7 +1128,8 @@ with a pilot of unit power as 1.
 =============  ================================================================
 Quantity       Limit
 =============  ================================================================
-E              Not below the exact sum, and at most 2^-19 above it
+E              Not below the exact value, and at most 2^-18 plus 2^-14 of the
+               pilot error sum and 2^-12 of the bias sum above it
 E_p            At most 0.4 % of the exact sum below it and 0.03 % above it,
                with each pilot's term limited to 64
 1 / f          E_p / E of the two sums above, rounded down by at most 2^-6
@@ -1113,7 +1140,7 @@ Slope          Within 1 of the angle of the exact neighbour sum, in 2^-16
 
 The share of 1 / f comes from the quotient, rounded up to 8 significant
 bits, and its inverse, rounded down to 8 significant bits. At 40 dB SNR,
-where E is about 4e-3 over 56 pilots, the limit of E is 4.8e-4 of it. A
+where E is about 4e-3 over 56 pilots, the limit of E is 1.0e-3 of it. A
 slip is decided as the exact angle decides it wherever that angle lies
 more than 1 from the bound.
 
