@@ -15,7 +15,8 @@ the predicted timing ramp from the 56 pilots, measures the common phase
 error, pilot EVM, coarse slope and fine timing residual from them, updates
 the timing and residual-offset loops, and rotates the data tones by the
 updated ramp and the common phase. Each data tone carries the weight of
-its soft bits, scaled by its symbol's noise factor. Only the data tones are passed on.
+its soft bits, scaled by its symbol's noise factor, and its inverse MMSE
+gain. Only the data tones are passed on.
 Pilots come first, so the data tones wait in a fixed delay until their
 symbol's results are known. The unit is split into the modules of the next
 table.
@@ -25,14 +26,15 @@ Module                 Content
 =====================  ======================================================
 ``amr_equalizer``      Input, tone equalization, symbol decisions, slip
                        erasure, status
-``amr_eq_tone``        MMSE equalization and soft-bit weight of one tone
+``amr_eq_tone``        MMSE equalization, soft-bit weight, gain and bias of
+                       one tone
 ``amr_eq_pilot``       Pilot ramp removal, phase, slope, EVM
 ``amr_eq_evm_sum``     Pilot error sum from the full-width pilot sums
 ``amr_eq_factor``      Noise factor of a data symbol from its pilots
 ``amr_eq_fine``        Fine timing residual from mirror pilot pairs
 ``amr_eq_slip_cpe``    Pilot phase with the ramp moved by one sample
 ``amr_eq_track``       Timing loop, ramp set-up, residual offset loop
-``amr_eq_rotate``      Wait line, result sets, data-tone rotation
+``amr_eq_rotate``      Wait line, gain ring, result sets, data-tone rotation
 ``amr_eq_ramp``        Per-tone ramp angles, four tones a beat
 ``amr_ch_delay``       Wait line memory (shared with the channel estimator)
 =====================  ======================================================
@@ -65,28 +67,31 @@ formats on the output stream are given in the next table.
 Field          Format
 =============  ===============================================================
 tone           Q2.13, saturated to +-32,767
-snr            1 / sigma^2 = (16 + bits 3 to 0) x 2^(bits 8 to 4 - 18)
+snr            g^2 / sigma^2 = (16 + bits 3 to 0) x 2^(bits 8 to 4 - 18)
+inverse_gain   1 / g = (1 + bits 11 to 0 / 4,096) x 2^(bits 15 to 12)
 erase          ``h_bad`` of the tone, or the symbol erased
 first, last    first and last data beat (266 beats a symbol)
 sym_erase      the symbol is erased
 =============  ===============================================================
 
-2.1 Soft-bit weight
--------------------
+2.1 Soft-bit weight and gain
+----------------------------
 
-The soft-bit weight is 1 / sigma^2 of the functional specification's
-section 4.4 for f = 1,
+The soft-bit weight of a data tone is g^2 / sigma^2 of the functional
+specification's section 4.4 for f = 1,
 
-   w = (|H|^2 + sigma_n^2)^2 / (v |H|^2) = (|H|^2 + sigma_n^2) / |H|^2
-       x (|H|^2 + sigma_n^2) / v,
+   w = \|H\|^2 / v,
 
-with v = sigma_n^2 + e(k) the LLR noise variance. ``amr_eq_tone`` forms v
-from the channel stream's ``noise_var``, ``distortion`` and ``smoothed``
-fields and the tone index. Without smoothing v = 2 sigma_n^2. With
-smoothing v = (1 + c) sigma_n^2 + D, where D is the ``distortion`` field
-as it arrives and c is the share of white noise that the tone's smoother
-filter keeps, taken exactly from the filter taps as given in the next
-table. The specification rounds these to 0.22, 0.375 and 0.60.
+with v = sigma_n^2 + e(k) the LLR noise variance. A pilot's weight is the
+inverse of its MMSE output's error variance,
+(\|H\|^2 + sigma_n^2)^2 / (v \|H\|^2), because the noise factor's
+prediction (section 2.2) is taken on the MMSE output. ``amr_eq_tone``
+forms v from the channel stream's ``noise_var``, ``distortion`` and
+``smoothed`` fields and the tone index. Without smoothing v = 2 sigma_n^2.
+With smoothing v = (1 + c) sigma_n^2 + D, where D is the ``distortion``
+field as it arrives and c is the share of white noise that the tone's
+smoother filter keeps, taken exactly from the filter taps as given in the
+next table. The specification rounds these to 0.22, 0.375 and 0.60.
 
 =====================  ============  ==========================
 Tones                  c             Filter
@@ -108,13 +113,32 @@ exception is a one-sided filter beside the guard band, whose D the
 equalizer doubles, saturating at the top of the 32-bit figure. The MMSE
 filter keeps using sigma_n^2.
 
-Two ``amr_recip`` instances give 1 / |H|^2 and 1 / v beside the one of the
-denominator. Each ratio is the denominator's 16-bit mantissa times an
-18-bit reciprocal mantissa, cut to 16 bits, and the two ratios are
-multiplied. The weight leaves the tone equalizer as a float with an 8-bit
-fraction and a 5-bit exponent, w = (1 + m / 256) x 2^(e - 14), and every
-cut rounds it down. A zero v gives the all-ones code, and a zero channel
-the least weight. A finite weight stops one step below the all-ones code.
+Two ``amr_recip`` instances give 1 / \|H\|^2 and 1 / v beside the one of
+the denominator. The inverse gain 1 / g = (\|H\|^2 + sigma_n^2) / \|H\|^2
+is the denominator's 16-bit mantissa times the 18-bit mantissa of
+1 / \|H\|^2, cut to 16 bits. A data tone's weight is the 16-bit mantissa
+of \|H\|^2 times that of 1 / v, cut to 16 bits. A pilot's weight is the
+denominator's mantissa times that of 1 / v, cut to 16 bits and multiplied
+by the inverse gain. The reciprocal of v is lowered by two LSBs, more than
+its rounding error, so that no weight exceeds the exact one. The weight
+leaves the tone equalizer as a float with an 8-bit fraction and a 5-bit
+exponent, w = (1 + m / 256) x 2^(e - 14), and every cut rounds it down. A
+zero v gives the all-ones code, and a zero channel or a weight below
+2^-14 the least code. A finite weight stops one step below the all-ones
+code.
+
+The inverse gain leaves with its 12 fraction bits cut from the 16-bit
+ratio, within 2^-11 below and 2^-15 above the exact value. A ratio that
+rounding takes just below one is sent as one. A zero channel and a gain
+of 2^16 or more take the all-ones code, just below 2^16.
+
+For the noise factor, the tone equalizer also gives the squared bias
+(1 - g)^2 = (sigma_n^2 / (\|H\|^2 + sigma_n^2))^2 in 2^-26 units, at most 1.
+The upper 16 bits of sigma_n^2 are multiplied by the denominator's
+reciprocal mantissa, lowered by two LSBs, and the product, cut to 16
+bits, is squared and shifted to the output. Every cut rounds down, so the
+bias lies at most 2^-12 of itself plus one LSB below the exact value and
+never above it.
 
 The tone equalizer also gives the channel estimate's share a = e / v =
 1 - sigma_n^2 / v in 1/64 steps, rounded up, as a 7-bit code from 0 to
@@ -125,8 +149,10 @@ of an unsmoothed tone stays at 32. For a pilot the distortion D is
 limited to sigma_n^2 before v is formed, so the pilots' weights carry the
 limited prediction of section 2.2. Data tones keep their whole D.
 
-The data tones carry the weight and the share through the wait line. The
-weight is multiplied there by the symbol's 1 / f (section 2.2) and kept
+The data tones carry the weight and the share through the wait line, and
+their inverse gains through a second ring of 85 cycles (``u_gain_wait``,
+64 bits wide), which skips the rotators and meets the tones at the
+output. The weight is multiplied by the symbol's 1 / f (section 2.2) and kept
 with eight fraction bits. It is then divided by the point's factor of the
 specification's section 4.4, formed with u = 1 / f as
 
@@ -172,15 +198,20 @@ from a table of 256 / (257 + m) on the eight fraction bits, one step above
 the weight, so that the sum is never above the exact one. The terms are
 summed in 2^-30 units, and each is limited to just under 64, which can only
 raise f. The sums run in two 18-bit halves that are joined once per
-symbol, so that no stage holds an add wider than 24 bits. E is the error
-sum of ``amr_eq_evm_sum`` (section 4), the sum of \|z - 1\|^2 over the
-valid pilots in 2^-26 units, before the EVM's division and rounding. The
-formats are given in the next table.
+symbol, so that no stage holds an add wider than 24 bits. The bias sum B
+of the valid pilots, taken from the tone equalizers' (1 - g)^2 in 2^-26
+units, runs beside it on 33 bits and is complete one stage earlier. The
+pilot error sum is that of ``amr_eq_evm_sum`` (section 4), the sum of
+\|z - 1\|^2 over the valid pilots in 2^-26 units, before the EVM's
+division and rounding. E is that sum, cut to 17 bits and rounded up, less
+B shifted to the same scale and rounded down. A negative difference counts
+as zero. The formats are given in the next table.
 
 ==============  ===========================================================
 Quantity        Format
 ==============  ===========================================================
-E               cut to 17 bits, rounded up
+E               error sum cut to 17 bits, rounded up, less the bias sum at
+                the same scale, rounded down
 1 / E_p         ``amr_recip`` mantissa plus two LSBs, above its rounding
                 error
 f               E / E_p rounded up to 8 significant bits, then max(1, f)
@@ -408,6 +439,30 @@ gives 9,942 cells and 1 ps, with a 42-bit add in its last stage. Its
 layout meets the slow corner with 161 ps to spare. The pilot module with
 it, synthesized whole, gives 92,229 cells and 10 ps.
 
+The inverse gain, the data tones' weight and the pilots' bias sit in
+stages 4 to 8 of the tone equalizer (the mantissa of \|H\|^2 beside that
+of sigma_n^2, a 16 x 18 product of sigma_n^2 and the denominator's
+reciprocal, a 16 x 16 square, and the gain and bias codes). The inverse
+gains' ring holds no logic of its own, and the bias sum of
+``amr_eq_factor`` runs beside the predicted sum, with its subtraction in
+the second stage of the measured sum. No figure of the timing table
+changes. Synthesized alone at the slow corner on commit dcb8c36, the three
+modules give the results of the next table.
+
+=================  ======  ========  ==========================================
+Module             Cells   Slack     Latest path
+=================  ======  ========  ==========================================
+``amr_eq_tone``    20,688  10 ps     share of the estimate error, 32 x 8 bits
+``amr_eq_factor``  7,982   2 ps      Newton step of the reciprocal of E_p
+``amr_eq_rotate``  52,409  12 ps     data-tone rotator stage
+=================  ======  ========  ==========================================
+
+The whole unit then gives 261,990 cells and misses 2,222 ps by 19 ps, on
+the share of the estimate error in a tone equalizer. The same synthesis of
+commit 8f49cf8, before these changes, gives 252,290 cells and misses by
+21 ps, on the residual-offset loop's integrator from a configuration
+input. The three modules have not been laid out again.
+
 
 7. Verification
 ===============
@@ -417,12 +472,13 @@ equalized data tone with the double-precision model with the timing loop
 off. A tone passes within 4e-3 plus 1 % of its magnitude plus the share
 of the store's rounding bound given with that test, and the EVM
 within 10 % plus 2e-4. It also checks the erase bits, the SNR weight, the
-slip for a window one sample late and one sample early, and the loop
-delta of every data symbol. The reference forms the weight of section
-2.1 with v(k) and the noise factor f of every data symbol, taken from the
-model's unrounded pilot error sums, and with H rounded to the store's LSB,
-because a tone faded to a few LSB changes its weight by tens of percent
-with that rounding. The reference weight includes the point's factor of
+inverse gain, the slip for a window one sample late and one sample early,
+and the loop delta of every data symbol. The reference forms the weight
+g^2 / sigma^2 of section 2.1 with v(k) and the noise factor f of every
+data symbol, taken from the model's unrounded pilot error sums less the
+pilots' biases, and with H rounded to the store's LSB, because a tone
+faded to a few LSB changes its weight by tens of percent with that
+rounding. The reference weight includes the point's factor of
 section 2.1, with a and Q taken exactly from v(k) and the expected tone,
 and the pilots' prediction with D limited to sigma_n^2. The weight must
 lie within 0.88 to 1.06 of it. Weights fail only on the seeds where the
@@ -431,17 +487,31 @@ unit smooths a CE symbol that the specification leaves unsmoothed
 excess of f at 23/8, so a noise factor that the unit measures a few
 percent high lowers the weight by about three times as much. With the
 pilot error sum of full precision, the 16 seeds of the test pass and the
-worst weight lies 10.1 % below the reference. With the earlier error sum,
+worst weight lies 10.2 % from the reference. With the earlier error sum,
 whose f came out up to 2.6 % above the reference's here, 11 of the 16
 seeds fail on weights 12 % to 17 % low.
 
+The inverse gain must lie within 2^-11 of the reference 1 / g plus
+1 - g times the relative error that the unit's own sigma_n^2 (2^-10) and
+its store (the store's bound plus half an LSB in each part) may give
+\|H\|^2. Tones whose store bound reaches \|H\| are not checked. On the
+16 seeds about 52,000 gains per seed are checked, and the worst lies
+3.0e-2 from the reference, on a tone faded to 1 / g of about 20.
+
 The ``eq_tone_share`` test drives one tone equalizer with 20,000 random
 tones (channel, sigma_n^2, D, smoothing, filter, index and pilot flag),
-and checks each weight against the exact value of section 2.1 (never
-above it, at least 0.985 of it below the top code) and each share code
-against the exact a in 1/64 steps rounded up. On seeds 1 to 3 the lowest
-weight lies 0.996 of the exact one, and about 2,400 pilots per seed have
-their D limited.
+a quarter of them on a channel faded to at most 1 to 1,024 LSB in each
+part. It checks each weight against the exact value of section 2.1 (never
+above it, at least 0.985 of it below the top code, and the least code for
+a weight below 2^-14), each share code against the exact a in 1/64 steps
+rounded up, each inverse gain against the exact value (2^-11 below to
+2^-15 above, and the all-ones code from 2^16 on) and each bias (never
+above the exact value, and at most 2^-12 of it plus one LSB below). On
+seeds 1 to 3 the lowest weight lies 0.996 of the exact one, 165 to 213
+weights lie below 2^-14, the inverse gains lie 0.99973 to 1.000006 of the
+exact ones with 114 to 134 at the all-ones code, the lowest bias of 4,096
+LSB or more lies 0.99963 of the exact one, and about 2,400 pilots per
+seed have their D limited.
 
 The soft-bit weight and the noise factor are compared with the model in
 the top-level tests, where every soft bit of a delivered symbol must lie

@@ -346,7 +346,7 @@ its number in a second register, which becomes a failing verdict in the
 next cycle without a verdict from ``amr_ctrl_header``. The verdict port is
 registered after these rules, one cycle after the header check's own
 verdict register, which keeps the comparison off the state machine's
-paths. The extra cycle stays inside the demapper's bound of 11 cycles
+paths. The extra cycle stays inside the demapper's bound of 10 cycles
 after the last header soft bit. Both failures reach the
 demapper, the state machine and the HDR_FAIL event like any other header
 failure.
