@@ -570,7 +570,6 @@ module amr_eq_tone
   // all-ones code.
   localparam logic signed [W_EXP_W-1:0] GAIN_OFFSET = W_EXP_W'(MANT_W - 2);
   localparam logic signed [W_EXP_W-1:0] GAIN_EXP_MAX = W_EXP_W'((1 << GAIN_EXP_W) - 1);
-  localparam logic [BIAS_W-1:0] BIAS_ONE = BIAS_W'(1 << BIAS_FRAC);
 
   always_ff @(posedge clk) begin
     low_re_s8        <= {1'b0, p_rr_s7[LOW_W-1:0]} + {1'b0, p_ii_s7[LOW_W-1:0]};
@@ -601,22 +600,18 @@ module amr_eq_tone
     end
   end
 
-  // (1 - g)^2 in 2^-26 units, rounded down and limited to one
+  // (1 - g)^2 in 2^-26 units, rounded down. Because sigma^2 never exceeds
+  // |H|^2 + sigma^2 and every cut rounds down, 1 - g stays below one, so
+  // the shift is at least 4 and the result fits its 27 bits.
   localparam logic signed [SHIFT_W+2:0] BIAS_SHIFT_MAX = (SHIFT_W + 3)'(2 * MANT_W);
 
   always_ff @(posedge clk) begin
-    logic signed [ SHIFT_W+2:0] shift;
-    logic        [2*MANT_W-1:0] term;
+    logic signed [SHIFT_W+2:0] shift;
     shift = -(bias_exp_s7 + $signed((SHIFT_W + 3)'(BIAS_FRAC)));
-    term  = bias_square_s7 >> shift;
-    if (shift < 0) begin
-      bias_s8 <= BIAS_ONE;
-    end else if (shift >= BIAS_SHIFT_MAX) begin
+    if (shift >= BIAS_SHIFT_MAX) begin
       bias_s8 <= '0;
-    end else if (term > (2 * MANT_W)'(BIAS_ONE)) begin
-      bias_s8 <= BIAS_ONE;
     end else begin
-      bias_s8 <= BIAS_W'(term);
+      bias_s8 <= BIAS_W'(bias_square_s7 >> shift);
     end
   end
 
