@@ -353,15 +353,13 @@ module amr_eq_tone
   logic        [NOISE_TOP_W+RECIP_W-1:0] bias_product_s5;
   logic signed [            SHIFT_W+1:0] bias_exp_s5;
 
-  // The reciprocals of v and of the denominator are lowered by two LSBs,
-  // more than their rounding error, so that the weight and the bias are
-  // never above the exact ones.
+  // The reciprocal of v is lowered by two LSBs, more than its rounding
+  // error, so that no weight is above the exact one.
   localparam logic [RECIP_W-1:0] RECIP_MARGIN = RECIP_W'(2);
 
   always_ff @(posedge clk) begin
     logic [SHIFT_W-1:0] msb;
     logic [ MANT_W-1:0] den_val_mant;
-    logic [RECIP_W-1:0] den_low;
     g_re_s5      <= $signed(h_r.re) * $signed({1'b0, den_mant});
     g_im_s5      <= -($signed(h_r.im) * $signed({1'b0, den_mant}));
     g_drop_s5    <= (den_shift + 6'd2) >> 1;
@@ -407,8 +405,7 @@ module amr_eq_tone
     );
 
     // 1 - g = sigma^2 / (|H|^2 + sigma^2) = product x 2^(exponent - 32)
-    den_low = den_mant - RECIP_MARGIN;
-    bias_product_s5 <= noise_top_dly_q[RECIP_LATENCY-1] * den_low;
+    bias_product_s5 <= noise_top_dly_q[RECIP_LATENCY-1] * den_mant;
     bias_exp_s5 <= $signed(
         (SHIFT_W + 2)'(noise_lead_dly_q[RECIP_LATENCY-1])
     ) - $signed(
@@ -453,7 +450,10 @@ module amr_eq_tone
   logic        [       MANT_W-1:0] bias_mant_s6;
   logic signed [      SHIFT_W+1:0] bias_exp_s6;
 
+  localparam logic [MANT_W-1:0] BIAS_MARGIN = MANT_W'(2);
+
   always_ff @(posedge clk) begin
+    logic [MANT_W-1:0] bias_top;
     g_re_s6 <= G_W'(g_re_s5 >>> g_drop_s5);
     g_im_s6 <= G_W'(g_im_s5 >>> g_drop_s5);
     g_neg_s6 <= G_W'(-(g_im_s5 >>> g_drop_s5));
@@ -469,14 +469,18 @@ module amr_eq_tone
     error_share_s6 <= error_share_code(error_product_s5, error_shift_s5);
     pilot_s6 <= pilot_s5;
 
-    // 1 - g = mantissa x 2^exponent
+    // 1 - g = mantissa x 2^exponent. The reciprocal may lie up to two LSBs
+    // above the exact one, which raises the upper 16 bits of the product by
+    // less than two, so two are taken off and the bias is never above the
+    // exact one.
     if (bias_product_s5[RATIO_W-2]) begin
-      bias_mant_s6 <= bias_product_s5[RATIO_W-2-:MANT_W];
-      bias_exp_s6  <= bias_exp_s5 - $signed((SHIFT_W + 2)'(MANT_W - 1));
+      bias_top = bias_product_s5[RATIO_W-2-:MANT_W];
+      bias_exp_s6 <= bias_exp_s5 - $signed((SHIFT_W + 2)'(MANT_W - 1));
     end else begin
-      bias_mant_s6 <= bias_product_s5[RATIO_W-3-:MANT_W];
-      bias_exp_s6  <= bias_exp_s5 - $signed((SHIFT_W + 2)'(MANT_W));
+      bias_top = bias_product_s5[RATIO_W-3-:MANT_W];
+      bias_exp_s6 <= bias_exp_s5 - $signed((SHIFT_W + 2)'(MANT_W));
     end
+    bias_mant_s6 <= (bias_top > BIAS_MARGIN) ? bias_top - BIAS_MARGIN : '0;
   end
 
   // ==========================================================================
