@@ -135,10 +135,10 @@ of 2^16 or more take the all-ones code, just below 2^16.
 For the noise factor, the tone equalizer also gives the squared bias
 (1 - g)^2 = (sigma_n^2 / (\|H\|^2 + sigma_n^2))^2 in 2^-26 units, at most 1.
 The upper 16 bits of sigma_n^2 are multiplied by the denominator's
-reciprocal mantissa, lowered by two LSBs, and the product, cut to 16
-bits, is squared and shifted to the output. Every cut rounds down, so the
-bias lies at most 2^-12 of itself plus one LSB below the exact value and
-never above it.
+reciprocal mantissa, and the product's upper 16 bits, less two for the
+reciprocal's own error, are squared and shifted to the output. Every cut
+rounds down, so the bias lies at most 2^-12 of itself plus one LSB below
+the exact value and never above it.
 
 The tone equalizer also gives the channel estimate's share a = e / v =
 1 - sigma_n^2 / v in 1/64 steps, rounded up, as a 7-bit code from 0 to
@@ -446,13 +446,14 @@ reciprocal, a 16 x 16 square, and the gain and bias codes). The inverse
 gains' ring holds no logic of its own, and the bias sum of
 ``amr_eq_factor`` runs beside the predicted sum, with its subtraction in
 the second stage of the measured sum. No figure of the timing table
-changes. Synthesized alone at the slow corner on commit dcb8c36, the three
-modules give the results of the next table.
+changes. Synthesized alone at the slow corner, ``amr_eq_tone`` on commit
+9a403ca and the other two on commit dcb8c36, the three modules give the
+results of the next table.
 
 =================  ======  ========  ==========================================
 Module             Cells   Slack     Latest path
 =================  ======  ========  ==========================================
-``amr_eq_tone``    20,688  10 ps     share of the estimate error, 32 x 8 bits
+``amr_eq_tone``    20,629  5 ps      share of the estimate error, 32 x 8 bits
 ``amr_eq_factor``  7,982   2 ps      Newton step of the reciprocal of E_p
 ``amr_eq_rotate``  52,409  12 ps     data-tone rotator stage
 =================  ======  ========  ==========================================
@@ -510,7 +511,7 @@ above the exact value, and at most 2^-12 of it plus one LSB below). On
 seeds 1 to 3 the lowest weight lies 0.996 of the exact one, 165 to 213
 weights lie below 2^-14, the inverse gains lie 0.99973 to 1.000006 of the
 exact ones with 114 to 134 at the all-ones code, the lowest bias of 4,096
-LSB or more lies 0.99963 of the exact one, and about 2,400 pilots per
+LSB or more lies 0.99959 of the exact one, and about 2,400 pilots per
 seed have their D limited.
 
 The soft-bit weight and the noise factor are compared with the model in
