@@ -345,11 +345,11 @@ g^2 / sigma^2 therefore lies from 0.86 to 1 times the exact value, with f
 as the design measured it. A tone further out may be lower still. A tone
 whose g^2 / sigma^2 lies below 2^-14 gives LLRs of 0.
 
-The design forms z from y with 1 / g at most 2^-11 of itself below the
-exact value and at most 2^-15 above it, for H and sigma_n^2 as it holds
-them. A tone whose 1 / g reaches 2^16 takes 1 / g just below 2^16, which
-leaves every non-zero axis of z at 8 or more. Each axis of z is limited to
-128 times the point scale of section 3.4, that is to 128 for BPSK and to
+The design scales y to z by a factor within 2^-11 of the exact 1 / g
+below it and 2^-15 above it, for H and sigma_n^2 as it holds them. A tone
+whose 1 / g reaches 2^16 takes 1 / g just below 2^16, which leaves every
+non-zero axis of z at 7.99 or more. Each axis of z is limited to 128 times
+the point scale of section 3.4, that is to 128 for BPSK and to
 128 / sqrt(2 (2^m - 1) / 3) otherwise. Both limits act only beyond the
 outer level of every constellation, where they can only lower \|L\|.
 
