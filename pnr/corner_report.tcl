@@ -30,7 +30,10 @@ foreach corner {WC BC} {
 }
 
 # Recovery and removal are the checks of the asynchronous path group. A
-# corner without such a path prints none, which fails the run.
+# corner without such a path prints none, which fails the run unless the
+# block has no register with an asynchronous pin.
+puts [format "reset pins %d" [llength [all_registers -async_pins]]]
+
 proc reset_slack {corner delay} {
   set paths [find_timing_paths -path_group asynchronous -corner $corner -path_delay $delay]
   if {[llength $paths] == 0} {
