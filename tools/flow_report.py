@@ -59,7 +59,10 @@ def main():
         figures[f"setup_{corner}_ps"] = float(setup)
         figures[f"hold_{corner}_ps"] = float(hold)
 
-    # Reset recovery and removal; a corner that has none leaves a gap
+    # Reset recovery and removal; a corner that has none leaves a gap, which
+    # only a block without asynchronous register pins may have
+    reset_pins = re.search(r"^reset pins (\d+)$", corners, re.M)
+    figures["reset_pins"] = int(reset_pins.group(1)) if reset_pins else None
     for corner, recovery, removal in re.findall(r"^corner (\w+) recovery (\S+) removal (\S+)$",
                                                 corners, re.M):
         figures[f"recovery_{corner}_ps"] = number(recovery)
@@ -84,7 +87,12 @@ def main():
     # reset recovery and removal timed at both corners, equivalence proved
     slacks = [value for key, value in figures.items() if key.startswith(("setup_", "hold_"))]
     resets = [value for key, value in figures.items() if key.startswith(("recovery_", "removal_"))]
-    resets_timed = len(resets) == 4 and None not in resets
+    if figures["reset_pins"] == 0:
+        resets_timed = len(resets) == 4 and all(value is None for value in resets)
+        resets = [0.0]
+    else:
+        resets_timed = (figures["reset_pins"] is not None and len(resets) == 4
+                        and None not in resets)
     figures["signed_off"] = (figures["routed"] and figures["drc"] == 0 and len(slacks) == 4
                              and min(slacks) >= 0 and resets_timed and min(resets) >= 0
                              and figures["eqcheck"] == "pass")
