@@ -220,10 +220,23 @@ empty log returns zero and pops nothing.
 5.4 Configuration
 -----------------
 
-The configuration fields are given in the next table, with the unit that
-uses each. A write goes to a staged copy, which reads return. The staged
-copy reaches the units at the next superframe boundary, or in the cycle
-after the write while the receiver is disabled or in SEARCH.
+The configuration fields are given in the next table. A write goes to a
+staged copy, which reads return. The staged copy becomes the active copy at
+the next superframe boundary, which is the creation of a sync slot or a
+detection that creates a superframe, or in the cycle after the write while
+the receiver is disabled or in SEARCH.
+
+FRAME, EQ_EVM, EQ_LOOP, EQ_TIMING and DMP are kept for each superframe.
+A superframe takes them from the active copy in the cycle in which its
+preamble pair slot is created, and every symbol of it is received with
+them, however late it passes the units behind the delay line (functional
+specification, section 7.2). In tracking, a write that reaches the staged
+copy before a sync slot is created therefore governs the superframe that
+follows that sync slot and every later one, and no symbol or packet of an
+earlier superframe. A superframe created from a detection while lock is
+held takes the values that were active before the detection. The other
+fields act on the active copy as it changes. TIMING_ENABLE also gates the
+frame controller's sync correction, which takes it from the active copy.
 
 ==============  =======  ================  ========  ===========================
 Register        Bits     Field             Reset     Meaning

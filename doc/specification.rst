@@ -829,7 +829,7 @@ The centre of the DC guard of section 5.9 is kept out of the smoothing in
 the same way as the DC gap. For the CE symbol the smoothing band B is the
 set of tones with \|k - k_0\| <= max(G - 2, 0), with k_0 formed as in
 section 5.9 from the eps_hat of the set that derotated the CE symbol, and G
-the value of ``DC_GUARD`` when the CE symbol reaches the channel estimator.
+the ``DC_GUARD`` of the CE symbol's own superframe (section 7.2).
 B is latched with the smoothing choice and holds for every midamble refresh
 until the next CE symbol.
 
@@ -904,11 +904,10 @@ stored CE symbol before it gave r <= 2 sigma_n^2, with both figures from
 that symbol. Smoothing then leaves an estimate error of 0.22 sigma_n^2 + d^2
 on the inner tones against sigma_n^2 without it, and the bound 2 sigma_n^2
 is where the two are about equal. After ``rst_n`` or a soft reset the first
-stored CE symbol is not smoothed. The choice, with ``SMOOTH_ENABLE``, is
-latched when the CE symbol reaches the channel estimator and holds for that
-symbol and every midamble refresh until the next CE symbol, so a write to
-``SMOOTH_ENABLE`` takes effect at the first CE symbol that arrives after
-the register's shadow is updated. With it clear no symbol is smoothed.
+stored CE symbol is not smoothed. The choice, with the ``SMOOTH_ENABLE`` of
+the CE symbol's own superframe (section 7.2), is latched when the CE symbol
+reaches the channel estimator and holds for that symbol and every midamble
+refresh until the next CE symbol. With it clear no symbol is smoothed.
 
 Fixed-point choice. The design compares R <= L without a division, where
 R is the sum of the squared residual parts over the 1,112 tones and
@@ -1255,8 +1254,8 @@ where eps_hat is the offset (whole and fractional part, in the 2^-12
 subcarrier units of the EST_EPS register) of the estimator set that
 derotated the symbol, which is the set that its ``coef_id`` names (section
 5.4). Before the first set is taken after reset, eps_hat is 0. A rejected
-estimate keeps the set and so the centre. With G the value of ``DC_GUARD``
-taken at the first beat of the superframe's header, every LLR of a data
+estimate keeps the set and so the centre. With G the superframe's own
+``DC_GUARD`` (section 7.2), every LLR of a data
 tone with \|k - k_0\| <= G leaves erased, in data symbols only. The guard
 erases at most 2G + 1 data tones, fewer where it covers k = 0, which is not
 a tone, or a pilot. Pilots and the header keep their tones, because the
@@ -1820,13 +1819,33 @@ before the move, so one slip moves the window once.
 7.2 Configuration copies
 ------------------------
 
-The configuration that shapes a superframe (N_data and the modulation mask)
-is copied into each slot descriptor when the input-side schedule creates
-it, together with the back-off. N_data of 0 acts as 1, and above 1,024 as
-1,024. The superframe-boundary pulse for the register shadow comes at the
-entry to the sync slot, or at a detection that creates a superframe.
-Register writes take effect at the next superframe boundary, or at once
-while the receiver is disabled or in SEARCH.
+The superframe-boundary pulse for the register shadow comes at the entry to
+the sync slot, or at a detection that creates a superframe. Register writes
+reach the active copy at the next superframe boundary, or at once while the
+receiver is disabled or in SEARCH.
+
+Every superframe keeps its own configuration. N_data, the modulation mask
+and the back-off are taken from the active copy in the cycle in which the
+schedule creates the superframe's preamble PAIR slot, and are copied into
+each of its slot descriptors. N_data of 0 acts as 1, and above 1,024 as
+1,024. In the same cycle the fields of the units behind the delay line
+(``EQ_EVM``, ``EQ_LOOP``, ``EQ_TIMING`` and ``DMP``) are taken into a copy
+kept for the superframe, which the channel estimator, the equalizer and the
+demapper select by the ``sf_seq`` of each symbol. Four copies are held,
+indexed by the low two bits of ``sf_seq``, which covers every superframe
+that still has symbols behind the delay line. A superframe created in
+tracking therefore runs under the values staged before the boundary at the
+sync slot that precedes it, and the symbols of the previous superframe that
+are still behind the delay line keep theirs. A superframe created from a
+detection while lock is held takes the values that were active before that
+detection's boundary, which then apply from the next superframe on.
+
+The input conditioning, the detector and the estimator use the active copy
+as it stands, and so do the frame controller's limits (``LIMITS`` and
+``WATCHDOG``) and its sync correction under ``timing_enable`` (section
+5.10). A new limit therefore applies to every header verdict, EVM result,
+missed sync and idle cycle judged after the boundary, whichever superframe
+it belongs to.
 
 7.3 Gain steps
 --------------

@@ -35,6 +35,12 @@ Module                 Content
 ``amr_ch_pkg``         Widths, side record and tone helpers
 =====================  ======================================================
 
+The unit takes the four configuration copies kept by superframe
+(``sf_cfg`` and ``sf_dmp``) and selects the one of the symbol at its input
+by the low bits of its ``sf_seq``. ``smooth_enable`` and ``DC_GUARD`` are
+therefore those of the CE symbol's superframe, and ``timing_enable`` that
+of the midamble pair's.
+
 2. Estimation path
 ==================
 
@@ -101,7 +107,8 @@ The smoothing band around the DC guard's centre (functional specification,
 section 5.7) is treated like the DC gap. Its bounds are latched at the
 first beat of a clean CE symbol from the centre of the CE's coefficient
 set, held in a table of four centres written at every armed set that is not
-a kept one, and from ``DC_GUARD`` less 2 (0 for a ``DC_GUARD`` below 3). The
+a kept one, and from the CE superframe's ``DC_GUARD`` less 2 (0 for a
+``DC_GUARD`` below 3). The
 two outer tones of each side of the guard therefore take the run-end
 filters, and the first data tones outside it the 5-tap filter. The smoother chooses each tone's filter from its index and
 the bounds one stage ahead of the window, so the choice adds no latency.
@@ -168,7 +175,7 @@ mantissa x 2^exponent in squared mantissa units of the CE symbol).
 The residual of the 5-tap filter is squared at full precision over the
 1,112 tones that take it, whatever the smoothing. Its sum R decides the
 choice for the next CE symbol, smoothed when 2 R <= 3,197 sigma^2, which is
-r <= 2 sigma^2 with r = R / (1,112 x 46 / 64). ``cfg.smooth_enable`` and
+r <= 2 sigma^2 with r = R / (1,112 x 46 / 64). ``smooth_enable`` and
 that choice are latched at the first beat of each unflagged CE symbol,
 and the latched value drives the smoother for the symbol and every pair
 until the next CE symbol. After reset the choice is clear.

@@ -48,7 +48,9 @@ search over points.
 -----------
 
 The output is round(L x llr_scale / 16) with L = (d1^2 - d0^2) / sigma^2
-in the unit-power constellation, rounded half away from zero and
+in the unit-power constellation, where llr_scale is the copy of the
+symbol's own superframe, selected by its ``sf_seq`` as the beat enters the
+first stage, rounded half away from zero and
 saturated to +-31. The SNR field holds 1 / sigma^2 as
 (16 + f) x 2^(e - 18), with the fraction f in bits 3 to 0 and the
 exponent e in bits 8 to 4, so it spans 2^-14 to 253,952 and already
@@ -137,8 +139,8 @@ controller arms a set that is not a kept one, and the symbol's
 ``coef_id`` selects its entry. This is the set that the corrector used on
 the symbol, so the guard moves only at the slot where the coefficients
 change, even while a later set is already armed. The half-width is taken
-from the register at the first beat of each header and holds for the
-superframe's data symbols. The guard flags are formed as a data beat
+from the header's own superframe copy at the first beat of each header and
+holds for the superframe's data symbols. The guard flags are formed as a data beat
 enters the 8-cycle wait and travel beside it.
 
 The tones at distance ``DC_GUARD`` + 1 from the centre take their soft
@@ -168,8 +170,9 @@ The ``dmp_llr`` test sends 14 superframes, each a header and one to three
 data symbols, through every modulation twice with ``llr_scale`` drawn
 from 1 to 255. Every superframe after the first arms a new coefficient
 set with an offset from -4.5 to +4.5 (often a halfway point or the range
-end) and draws ``DC_GUARD`` from 0 to 15, writes another value after the
-header, and arms the next set while its first data symbol is on its way,
+end), sets its own copy of ``llr_scale`` and of ``DC_GUARD`` (0 to 15)
+before the header, writes the next superframe's copy after the header, and
+arms the next set while its first data symbol is on its way,
 which the second data symbol then uses. Tones are drawn around the constellation points with
 noise, a few far outside it, with SNR fields over the exponents 4 to 31,
 random tone erasures, symbol erasures and descriptor erasures. One

@@ -51,6 +51,15 @@ Port                    Dir    Use
                                that gives up its superframe's channel
 ======================  =====  ================================================
 
+``sf_cfg`` carries the four copies of the equalizer configuration kept by
+superframe. The copy of a symbol's ``sf_seq`` is selected at its first beat
+and registered, and that register drives every use of the configuration
+until the next symbol starts. The decision, the loop updates and the data
+ramp of a symbol are formed within about 100 cycles of its first beat,
+long before the next symbol can start, so each symbol is decided with its
+own superframe's values. A pair report between two symbols uses those of
+the symbol before it, which belongs to the same superframe.
+
 2. Equalization
 ===============
 

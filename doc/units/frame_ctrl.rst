@@ -312,6 +312,10 @@ follows the slot start by two cycles. A sync report pulls it low in the
 next cycle and holds it low for 576 cycles. ``ctrl_regs_sf_boundary`` pulses when the
 schedule enters a sync slot and when a detection creates a superframe.
 ``ctrl_regs_apply_now`` is high while disabled or in SEARCH.
+``ctrl_regs_sf_created`` pulses one cycle after the schedule creates a new
+superframe, with its ``sf_seq`` in ``ctrl_regs_sf_created_seq``, so that
+the registers keep that superframe's copy of the back-end configuration.
+It is the same pulse that writes the header check's N_data copy.
 ``ctrl_cond_sync_start`` pulses two cycles after the schedule creates a
 sync slot, and never for a superframe created from a detection. The input
 conditioning clears its gain-step compensation there.

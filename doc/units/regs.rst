@@ -11,7 +11,8 @@ Register block
 =========
 
 ``amr_regs`` is the APB4 slave of the block. It holds the staged and the
-active configuration, the control register, the 32-bit event counters, the
+active configuration, the copies kept for each superframe, the control
+register, the 32-bit event counters, the
 error log and the interrupt registers, and it reads the controller's
 status. It runs on ``clk`` with the synchronized ``rst_n`` and is not
 cleared by the soft reset. The register map is section 5 of the interface
@@ -45,6 +46,16 @@ bit of ``regs_cfg`` comes straight from CTRL and is not staged, so that
 disabling takes effect at once. The soft reset bit is a level and holds
 until software clears it.
 
+The equalizer and demapper groups are also kept in four copies, one for
+each superframe that may still have symbols behind the delay line, and
+leave as ``regs_sf_eq`` and ``regs_sf_dmp``. ``ctrl_regs_sf_created``
+pulses one cycle after the schedule creates a superframe, with its
+``sf_seq`` in ``ctrl_regs_sf_created_seq``, and writes copy
+``sf_seq`` mod 4. The copy is taken from a register that holds the active
+groups one cycle late, so it holds the values of the creation cycle, the
+same that gave the superframe its N_data. The copies are reset to the
+reset configuration and are not touched by the soft reset.
+
 The reset values of the configuration are given with the register map.
 Those of the detector and the input conditioning are the values proposed in
 their unit notes. The others were chosen from the specification and are to
@@ -71,7 +82,8 @@ register map and against the C header, which it reads through a DPI-C file
 ``sw/amr_ofdm_rx_regs.h``. It covers reset values, reads and writes with
 random strobes, read-only and unmapped addresses with PSLVERR, shadowing at
 the boundary and at once with ``apply_now``, a boundary in the cycle of a
-write, status fields, counters with random events, a clear meeting an
+write, the copies by superframe with the creation report zero to three
+cycles after a boundary, status fields, counters with random events, a clear meeting an
 event, saturation, the log with overflow, interrupts with W1C meeting an
 event, and ``rst_n`` in the access phase followed by an access in the first
 cycle after it. The checker ``amr_regs_checker`` asserts the APB4 rules and

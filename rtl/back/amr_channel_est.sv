@@ -9,8 +9,8 @@ module amr_channel_est
 (
     input  logic                            clk,
     input  logic                            rst_n,
-    input  cfg_eq_t                         cfg,
-    input  logic        [   DC_GUARD_W-1:0] cfg_dc_guard,
+    input  cfg_eq_t     [      SF_CFGS-1:0] sf_cfg,
+    input  cfg_dmp_t    [      SF_CFGS-1:0] sf_dmp,
     input  logic                            fft_ch_valid,
     input  tone_beat_t                      fft_ch_beat,
     input  timing_t                         eq_timing,
@@ -57,6 +57,15 @@ module amr_channel_est
     beat    = fft_ch_beat.first ? '0 : beat_q + BEAT_W'(1);
     slot    = info.desc.slot_type;
     sym_bad = info.flagged || info.overflow || info.desc.erase;
+  end
+
+  // Configuration of the symbol's own superframe
+  cfg_eq_t                  cfg;
+  logic    [DC_GUARD_W-1:0] cfg_dc_guard;
+
+  always_comb begin
+    cfg          = sf_cfg[info.desc.sf_seq[SF_CFG_W-1:0]];
+    cfg_dc_guard = sf_dmp[info.desc.sf_seq[SF_CFG_W-1:0]].dc_guard;
   end
 
   // A lost store takes effect between two symbols, so that no symbol is
@@ -501,6 +510,6 @@ module amr_channel_est
   // The lanes run in step and only the valid of lane 0 is used. The
   // equalizer settings other than smoothing belong to the equalizer.
   logic unused_signals;
-  assign unused_signals = ^{cfg, back_valid, back_side.k, back_side.last, noise_publish};
+  assign unused_signals = ^{cfg, sf_dmp, back_valid, back_side.k, back_side.last, noise_publish};
 
 endmodule

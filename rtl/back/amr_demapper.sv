@@ -8,7 +8,7 @@ module amr_demapper
 (
     input  logic                           clk,
     input  logic                           rst_n,
-    input  cfg_dmp_t                       cfg,
+    input  cfg_dmp_t     [    SF_CFGS-1:0] sf_cfg,
     input  logic                           eq_dmp_valid,
     input  eq_beat_t                       eq_dmp_beat,
     input  logic                           ctrl_dmp_verdict_valid,
@@ -64,8 +64,8 @@ module amr_demapper
   // ==========================================================================
 
   // The set that derotated a symbol is found by its number, as in the
-  // channel estimator. The half-width is taken with the header, so that it
-  // holds for the whole superframe whatever the register shadow does.
+  // channel estimator. The half-width is taken with the header from its own
+  // superframe's copy and holds for that superframe's data symbols.
   centre_t                      centre_table_q[SET_IDS];
   logic    [    DC_GUARD_W-1:0] half_width_q;
   centre_t                      in_centre;
@@ -91,7 +91,7 @@ module amr_demapper
     if (!rst_n) begin
       half_width_q <= '0;
     end else if (eq_dmp_valid && in_header && eq_dmp_beat.first) begin
-      half_width_q <= cfg.dc_guard;
+      half_width_q <= sf_cfg[eq_dmp_beat.desc.sf_seq[SF_CFG_W-1:0]].dc_guard;
     end
   end
 
@@ -230,7 +230,7 @@ module amr_demapper
         .in_y         (beat.tone[tone]),
         .in_snr       (snr[tone]),
         .in_modulation(modulation),
-        .in_scale     (cfg.llr_scale),
+        .in_scale     (sf_cfg[beat.desc.sf_seq[SF_CFG_W-1:0]].llr_scale),
         .out_llr      (llr[tone])
     );
   end

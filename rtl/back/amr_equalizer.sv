@@ -6,23 +6,23 @@ module amr_equalizer
   import amr_pkg::*;
   import amr_ch_guard_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  cfg_eq_t                 cfg,
-    input  logic                    ch_eq_valid,
-    input  ch_beat_t                ch_eq_beat,
-    input  guard_band_t             ch_eq_guard,
-    input  logic                    ch_eq_status_valid,
-    input  ch_status_t              ch_eq_status,
-    input  logic                    ctrl_eq_loop_clear,
-    output logic                    eq_dmp_valid,
-    output eq_beat_t                eq_dmp_beat,
-    output logic                    eq_corr_delta_valid,
-    output logic        [NCO_W-1:0] eq_corr_delta,
-    output logic                    eq_ctrl_valid,
-    output eq_status_t              eq_ctrl_status,
-    output logic                    eq_ch_ce_lost,
-    output timing_t                 eq_timing
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  cfg_eq_t     [SF_CFGS-1:0] sf_cfg,
+    input  logic                      ch_eq_valid,
+    input  ch_beat_t                  ch_eq_beat,
+    input  guard_band_t               ch_eq_guard,
+    input  logic                      ch_eq_status_valid,
+    input  ch_status_t                ch_eq_status,
+    input  logic                      ctrl_eq_loop_clear,
+    output logic                      eq_dmp_valid,
+    output eq_beat_t                  eq_dmp_beat,
+    output logic                      eq_corr_delta_valid,
+    output logic        [  NCO_W-1:0] eq_corr_delta,
+    output logic                      eq_ctrl_valid,
+    output eq_status_t                eq_ctrl_status,
+    output logic                      eq_ch_ce_lost,
+    output timing_t                   eq_timing
 );
 
   // ==========================================================================
@@ -208,6 +208,22 @@ module amr_equalizer
 
   assign sym_start     = ch_eq_valid && tones.first;
   assign ch_slip_valid = ch_eq_status_valid && ch_eq_status.slip != '0;
+
+  // Each symbol runs under the configuration of its own superframe, taken
+  // at its first beat. Its decision and ramps are formed long before the
+  // next symbol starts.
+  cfg_eq_t cfg;
+  cfg_eq_t sym_cfg_q;
+
+  assign cfg = sym_start ? sf_cfg[tones.info.desc.sf_seq[SF_CFG_W-1:0]] : sym_cfg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_cfg_q <= '0;
+    end else if (sym_start) begin
+      sym_cfg_q <= cfg;
+    end
+  end
 
   amr_eq_track #(
       .RAMP_W   (RAMP_W),

@@ -440,6 +440,11 @@ package amr_pkg;
     cfg_dmp_t  dmp;
   } cfg_t;
 
+  // The units behind the delay line keep one copy of their groups per
+  // superframe in flight, selected by the low bits of sf_seq.
+  localparam int unsigned SF_CFG_W = 2;
+  localparam int unsigned SF_CFGS = 1 << SF_CFG_W;
+
   // ==========================================================================
   // Events, one cycle each, counted and logged by the registers
   // ==========================================================================

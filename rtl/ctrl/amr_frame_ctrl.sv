@@ -43,6 +43,8 @@ module amr_frame_ctrl
     output hdr_verdict_t                   ctrl_dmp_verdict,
     output logic                           ctrl_regs_sf_boundary,
     output logic                           ctrl_regs_apply_now,
+    output logic                           ctrl_regs_sf_created,
+    output logic         [   SF_SEQ_W-1:0] ctrl_regs_sf_created_seq,
     output ctrl_state_e                    ctrl_regs_state,
     output logic         [   SF_SEQ_W-1:0] ctrl_regs_sf_seq,
     output est_result_t                    ctrl_regs_est,
@@ -511,6 +513,8 @@ module amr_frame_ctrl
 
   assign ctrl_regs_sf_boundary = sched_sf_boundary;
   assign ctrl_regs_apply_now = !cfg.enable || state_q == ST_SEARCH;
+  assign ctrl_regs_sf_created = sched_hdr_copy_valid;
+  assign ctrl_regs_sf_created_seq = sched_hdr_copy_sf_seq;
   assign ctrl_regs_state = state_q;
   assign ctrl_regs_slip = sched_slip_taken;
   assign ctrl_regs_lock_lost = state_lock_lost_q;

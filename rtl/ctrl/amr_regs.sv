@@ -5,26 +5,30 @@
 module amr_regs
   import amr_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  logic           s_apb_psel,
-    input  logic           s_apb_penable,
-    input  logic           s_apb_pwrite,
-    input  logic    [11:0] s_apb_paddr,
-    input  logic    [31:0] s_apb_pwdata,
-    input  logic    [ 3:0] s_apb_pstrb,
-    input  logic    [ 2:0] s_apb_pprot,
-    output logic    [31:0] s_apb_prdata,
-    output logic           s_apb_pready,
-    output logic           s_apb_pslverr,
-    output cfg_t           regs_cfg,
-    output logic           regs_soft_rst,
-    input  logic           ctrl_regs_sf_boundary,
-    input  logic           ctrl_regs_apply_now,
-    input  status_t        ctrl_regs_status,
-    input  events_t        unit_regs_events,
-    input  logic           ctrl_regs_win_dropped,
-    output logic           regs_irq
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    s_apb_psel,
+    input  logic                    s_apb_penable,
+    input  logic                    s_apb_pwrite,
+    input  logic     [        11:0] s_apb_paddr,
+    input  logic     [        31:0] s_apb_pwdata,
+    input  logic     [         3:0] s_apb_pstrb,
+    input  logic     [         2:0] s_apb_pprot,
+    output logic     [        31:0] s_apb_prdata,
+    output logic                    s_apb_pready,
+    output logic                    s_apb_pslverr,
+    output cfg_t                    regs_cfg,
+    output cfg_eq_t  [ SF_CFGS-1:0] regs_sf_eq,
+    output cfg_dmp_t [ SF_CFGS-1:0] regs_sf_dmp,
+    output logic                    regs_soft_rst,
+    input  logic                    ctrl_regs_sf_boundary,
+    input  logic                    ctrl_regs_apply_now,
+    input  logic                    ctrl_regs_sf_created,
+    input  logic     [SF_SEQ_W-1:0] ctrl_regs_sf_created_seq,
+    input  status_t                 ctrl_regs_status,
+    input  events_t                 unit_regs_events,
+    input  logic                    ctrl_regs_win_dropped,
+    output logic                    regs_irq
 );
 
   // ==========================================================================
@@ -451,6 +455,43 @@ module amr_regs
     regs_cfg.ctrl.enable = enable_q;
   end
 
+  // ==========================================================================
+  // Copies by superframe
+  // ==========================================================================
+
+  // The schedule reports a superframe one cycle after creating it, so the
+  // copy is taken from the active value of the creation cycle, the one that
+  // gave the superframe its N_data.
+  localparam cfg_t CFG_RESET = cfg_reset();
+
+  cfg_eq_t  [SF_CFGS-1:0] sf_eq_q;
+  cfg_dmp_t [SF_CFGS-1:0] sf_dmp_q;
+  cfg_eq_t                created_eq_q;
+  cfg_dmp_t               created_dmp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      created_eq_q  <= CFG_RESET.eq;
+      created_dmp_q <= CFG_RESET.dmp;
+    end else begin
+      created_eq_q  <= active_q.eq;
+      created_dmp_q <= active_q.dmp;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_eq_q  <= {SF_CFGS{CFG_RESET.eq}};
+      sf_dmp_q <= {SF_CFGS{CFG_RESET.dmp}};
+    end else if (ctrl_regs_sf_created) begin
+      sf_eq_q[ctrl_regs_sf_created_seq[SF_CFG_W-1:0]]  <= created_eq_q;
+      sf_dmp_q[ctrl_regs_sf_created_seq[SF_CFG_W-1:0]] <= created_dmp_q;
+    end
+  end
+
+  assign regs_sf_eq = sf_eq_q;
+  assign regs_sf_dmp = sf_dmp_q;
+
   assign regs_soft_rst = soft_rst_q;
 
   // ==========================================================================
@@ -567,6 +608,7 @@ module amr_regs
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{s_apb_pprot, IRQ_LOG_OVERFLOW[0]};
+  assign unused_inputs = ^{s_apb_pprot, IRQ_LOG_OVERFLOW[0],
+                           ctrl_regs_sf_created_seq[SF_SEQ_W-1:SF_CFG_W]};
 
 endmodule

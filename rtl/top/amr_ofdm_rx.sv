@@ -67,6 +67,8 @@ module amr_ofdm_rx
   // ==========================================================================
 
   cfg_t                           regs_cfg;
+  cfg_eq_t      [    SF_CFGS-1:0] regs_sf_eq;
+  cfg_dmp_t     [    SF_CFGS-1:0] regs_sf_dmp;
   status_t                        ctrl_regs_status;
   events_t                        unit_regs_events;
 
@@ -149,6 +151,8 @@ module amr_ofdm_rx
   logic                           ctrl_cond_sync_start;
   logic                           ctrl_regs_sf_boundary;
   logic                           ctrl_regs_apply_now;
+  logic                           ctrl_regs_sf_created;
+  logic         [   SF_SEQ_W-1:0] ctrl_regs_sf_created_seq;
   ctrl_state_e                    ctrl_regs_state;
   logic         [   SF_SEQ_W-1:0] ctrl_regs_sf_seq;
   est_result_t                    ctrl_regs_est;
@@ -286,8 +290,8 @@ module amr_ofdm_rx
   amr_channel_est u_channel_est (
       .clk                    (clk),
       .rst_n                  (dp_rst_n),
-      .cfg                    (regs_cfg.eq),
-      .cfg_dc_guard           (regs_cfg.dmp.dc_guard),
+      .sf_cfg                 (regs_sf_eq),
+      .sf_dmp                 (regs_sf_dmp),
       .fft_ch_valid           (fft_ch_valid),
       .fft_ch_beat            (fft_ch_beat),
       .ch_eq_valid            (ch_eq_valid),
@@ -311,7 +315,7 @@ module amr_ofdm_rx
   amr_equalizer u_equalizer (
       .clk                (clk),
       .rst_n              (dp_rst_n),
-      .cfg                (regs_cfg.eq),
+      .sf_cfg             (regs_sf_eq),
       .ch_eq_valid        (ch_eq_valid),
       .ch_eq_beat         (ch_eq_beat),
       .ch_eq_guard        (ch_eq_guard),
@@ -331,7 +335,7 @@ module amr_ofdm_rx
   amr_demapper u_demapper (
       .clk                   (clk),
       .rst_n                 (dp_rst_n),
-      .cfg                   (regs_cfg.dmp),
+      .sf_cfg                (regs_sf_dmp),
       .eq_dmp_valid          (eq_dmp_valid),
       .eq_dmp_beat           (eq_dmp_beat),
       .ctrl_dmp_verdict_valid(ctrl_dmp_verdict_valid),
@@ -408,6 +412,8 @@ module amr_ofdm_rx
       .ctrl_dmp_verdict         (ctrl_dmp_verdict),
       .ctrl_regs_sf_boundary    (ctrl_regs_sf_boundary),
       .ctrl_regs_apply_now      (ctrl_regs_apply_now),
+      .ctrl_regs_sf_created     (ctrl_regs_sf_created),
+      .ctrl_regs_sf_created_seq (ctrl_regs_sf_created_seq),
       .ctrl_regs_state          (ctrl_regs_state),
       .ctrl_regs_sf_seq         (ctrl_regs_sf_seq),
       .ctrl_regs_est            (ctrl_regs_est),
@@ -468,27 +474,36 @@ module amr_ofdm_rx
     unit_regs_events.watchdog           = ctrl_regs_watchdog;
   end
 
+  // The units behind the delay line take these groups from the copies by
+  // superframe instead.
+  logic unused_cfg;
+  assign unused_cfg = ^{regs_cfg.eq, regs_cfg.dmp};
+
   amr_regs u_regs (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .s_apb_psel           (s_apb_psel),
-      .s_apb_penable        (s_apb_penable),
-      .s_apb_pwrite         (s_apb_pwrite),
-      .s_apb_paddr          (s_apb_paddr),
-      .s_apb_pwdata         (s_apb_pwdata),
-      .s_apb_pstrb          (s_apb_pstrb),
-      .s_apb_pprot          (s_apb_pprot),
-      .s_apb_prdata         (s_apb_prdata),
-      .s_apb_pready         (s_apb_pready),
-      .s_apb_pslverr        (s_apb_pslverr),
-      .regs_cfg             (regs_cfg),
-      .regs_soft_rst        (regs_soft_rst),
-      .ctrl_regs_sf_boundary(ctrl_regs_sf_boundary),
-      .ctrl_regs_apply_now  (ctrl_regs_apply_now),
-      .ctrl_regs_status     (ctrl_regs_status),
-      .unit_regs_events     (unit_regs_events),
-      .ctrl_regs_win_dropped(ctrl_regs_win_dropped),
-      .regs_irq             (irq)
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .s_apb_psel              (s_apb_psel),
+      .s_apb_penable           (s_apb_penable),
+      .s_apb_pwrite            (s_apb_pwrite),
+      .s_apb_paddr             (s_apb_paddr),
+      .s_apb_pwdata            (s_apb_pwdata),
+      .s_apb_pstrb             (s_apb_pstrb),
+      .s_apb_pprot             (s_apb_pprot),
+      .s_apb_prdata            (s_apb_prdata),
+      .s_apb_pready            (s_apb_pready),
+      .s_apb_pslverr           (s_apb_pslverr),
+      .regs_cfg                (regs_cfg),
+      .regs_sf_eq              (regs_sf_eq),
+      .regs_sf_dmp             (regs_sf_dmp),
+      .regs_soft_rst           (regs_soft_rst),
+      .ctrl_regs_sf_boundary   (ctrl_regs_sf_boundary),
+      .ctrl_regs_apply_now     (ctrl_regs_apply_now),
+      .ctrl_regs_sf_created    (ctrl_regs_sf_created),
+      .ctrl_regs_sf_created_seq(ctrl_regs_sf_created_seq),
+      .ctrl_regs_status        (ctrl_regs_status),
+      .unit_regs_events        (unit_regs_events),
+      .ctrl_regs_win_dropped   (ctrl_regs_win_dropped),
+      .regs_irq                (irq)
   );
 
 endmodule

@@ -128,8 +128,8 @@ module tb;
   amr_channel_est u_ch (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .cfg                    (cfg),
-      .cfg_dc_guard           (cfg_dc_guard),
+      .sf_cfg                 ({SF_CFGS{cfg}}),
+      .sf_dmp                 ({SF_CFGS{cfg_dmp_t'{dc_guard: cfg_dc_guard, llr_scale: 8'd0}}}),
       .fft_ch_valid           (fft_ch_valid),
       .fft_ch_beat            (fft_ch_beat),
       .ch_eq_valid            (ch_eq_valid),
@@ -155,7 +155,7 @@ module tb;
   amr_equalizer u_eq (
       .clk                (clk),
       .rst_n              (rst_n),
-      .cfg                (cfg),
+      .sf_cfg             ({SF_CFGS{cfg}}),
       .ch_eq_valid        (ch_eq_valid),
       .ch_eq_beat         (ch_eq_beat),
       .ch_eq_guard        (ch_eq_guard),

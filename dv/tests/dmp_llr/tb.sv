@@ -162,7 +162,7 @@ module tb;
 
   logic                           clk;
   logic                           rst_n;
-  cfg_dmp_t                       cfg;
+  cfg_dmp_t     [    SF_CFGS-1:0] sf_cfg;
   logic                           eq_dmp_valid;
   eq_beat_t                       eq_dmp_beat;
   logic                           ctrl_dmp_verdict_valid;
@@ -459,7 +459,7 @@ module tb;
     ctrl_dmp_set_valid     = 1'b0;
     ctrl_dmp_set_id        = '0;
     ctrl_dmp_eps_hat       = '0;
-    cfg                    = '0;
+    sf_cfg                 = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
@@ -470,8 +470,10 @@ module tb;
       automatic int   data_symbols = 1 + $urandom_range(0, 2);
       automatic int   guard = $urandom_range(0, 15);
       automatic int   set_id = (sf + 1) % 4;
-      cfg.llr_scale <= 8'(scales[$urandom_range(0, 5)]);
-      cfg.dc_guard  <= DC_GUARD_W'(guard);
+      automatic int   scale = scales[$urandom_range(0, 5)];
+      automatic int   copy = (sf + 3) % SF_CFGS;
+      sf_cfg[copy].llr_scale <= 8'(scale);
+      sf_cfg[copy].dc_guard  <= DC_GUARD_W'(guard);
       // The first superframe keeps the reset set
       if (sf != 0) arm_set(set_id, draw_eps());
       else set_id = 0;
@@ -480,12 +482,13 @@ module tb;
       sym = new();
       if (!sym.randomize() with {header == 1;}) $fatal(1, "randomize failed");
       sym.sf_seq = 8'(sf + 3);
-      build_expect(sym, cfg.llr_scale, guard, MOD_BPSK, 1'b1);
+      build_expect(sym, scale, guard, MOD_BPSK, 1'b1);
       send_symbol(sym);
 
-      // A register write after the header leaves the superframe's guard as
-      // it was
-      cfg.dc_guard <= DC_GUARD_W'($urandom_range(0, 15));
+      // The next superframe's copy is written while this one's data
+      // symbols arrive, and changes neither their scale nor their guard
+      sf_cfg[(copy+1)%SF_CFGS].llr_scale <= 8'(scales[$urandom_range(0, 5)]);
+      sf_cfg[(copy+1)%SF_CFGS].dc_guard  <= DC_GUARD_W'($urandom_range(0, 15));
 
       // Verdict up to 8 cycles after the last header soft bit, while the
       // first data symbol is already arriving
@@ -511,7 +514,7 @@ module tb;
         sym.sf_seq     = 8'(sf + 3);
         sym.data_index = 10'(n);
         sym.coef_id    = 2'(set_id);
-        build_expect(sym, cfg.llr_scale, guard, modulation, ok);
+        build_expect(sym, scale, guard, modulation, ok);
         // A midamble set armed while this symbol is on its way, which the
         // next symbol takes
         if (n == 0 && data_symbols > 1) begin

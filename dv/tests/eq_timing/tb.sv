@@ -103,7 +103,7 @@ module tb;
   amr_equalizer u_eq (
       .clk                (clk),
       .rst_n              (rst_n),
-      .cfg                (cfg),
+      .sf_cfg             ({SF_CFGS{cfg}}),
       .ch_eq_valid        (ch_eq_valid),
       .ch_eq_beat         (ch_eq_beat),
       .ch_eq_guard        (amr_ch_guard_pkg::GUARD_NONE),

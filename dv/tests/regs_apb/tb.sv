@@ -24,49 +24,57 @@ module tb;
   localparam int unsigned EV_WIN_DROPPED = 19;
   localparam int unsigned LOG_DEPTH = 16;
 
-  logic           clk = 1'b0;
-  logic           rst_n = 1'b0;
-  logic           psel = 1'b0;
-  logic           penable = 1'b0;
-  logic           pwrite = 1'b0;
-  logic    [11:0] paddr = '0;
-  logic    [31:0] pwdata = '0;
-  logic    [ 3:0] pstrb = '0;
-  logic    [31:0] prdata;
-  logic           pready;
-  logic           pslverr;
-  cfg_t           regs_cfg;
-  logic           soft_rst;
-  logic           sf_boundary = 1'b0;
-  logic           apply_now = 1'b0;
-  status_t        status = '0;
-  events_t        events = '0;
-  logic           win_dropped = 1'b0;
-  logic           irq;
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b0;
+  logic                   psel = 1'b0;
+  logic                   penable = 1'b0;
+  logic                   pwrite = 1'b0;
+  logic     [       11:0] paddr = '0;
+  logic     [       31:0] pwdata = '0;
+  logic     [        3:0] pstrb = '0;
+  logic     [       31:0] prdata;
+  logic                   pready;
+  logic                   pslverr;
+  cfg_t                   regs_cfg;
+  logic                   soft_rst;
+  logic                   sf_boundary = 1'b0;
+  logic                   apply_now = 1'b0;
+  logic                   sf_created = 1'b0;
+  logic     [        7:0] sf_created_seq = '0;
+  cfg_eq_t  [SF_CFGS-1:0] sf_eq;
+  cfg_dmp_t [SF_CFGS-1:0] sf_dmp;
+  status_t                status = '0;
+  events_t                events = '0;
+  logic                   win_dropped = 1'b0;
+  logic                   irq;
 
   always #1 clk = ~clk;
 
   amr_regs dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .s_apb_psel           (psel),
-      .s_apb_penable        (penable),
-      .s_apb_pwrite         (pwrite),
-      .s_apb_paddr          (paddr),
-      .s_apb_pwdata         (pwdata),
-      .s_apb_pstrb          (pstrb),
-      .s_apb_pprot          (3'b000),
-      .s_apb_prdata         (prdata),
-      .s_apb_pready         (pready),
-      .s_apb_pslverr        (pslverr),
-      .regs_cfg             (regs_cfg),
-      .regs_soft_rst        (soft_rst),
-      .ctrl_regs_sf_boundary(sf_boundary),
-      .ctrl_regs_apply_now  (apply_now),
-      .ctrl_regs_status     (status),
-      .unit_regs_events     (events),
-      .ctrl_regs_win_dropped(win_dropped),
-      .regs_irq             (irq)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .s_apb_psel              (psel),
+      .s_apb_penable           (penable),
+      .s_apb_pwrite            (pwrite),
+      .s_apb_paddr             (paddr),
+      .s_apb_pwdata            (pwdata),
+      .s_apb_pstrb             (pstrb),
+      .s_apb_pprot             (3'b000),
+      .s_apb_prdata            (prdata),
+      .s_apb_pready            (pready),
+      .s_apb_pslverr           (pslverr),
+      .regs_cfg                (regs_cfg),
+      .regs_sf_eq              (sf_eq),
+      .regs_sf_dmp             (sf_dmp),
+      .regs_soft_rst           (soft_rst),
+      .ctrl_regs_sf_boundary   (sf_boundary),
+      .ctrl_regs_apply_now     (apply_now),
+      .ctrl_regs_sf_created    (sf_created),
+      .ctrl_regs_sf_created_seq(sf_created_seq),
+      .ctrl_regs_status        (status),
+      .unit_regs_events        (events),
+      .ctrl_regs_win_dropped   (win_dropped),
+      .regs_irq                (irq)
   );
 
   // ==========================================================================
@@ -208,6 +216,7 @@ module tb;
   endclass
 
   regs_model model = new();
+  cfg_t copies_at_reset;
   int errors = 0;
   int checks = 0;
 
@@ -279,6 +288,22 @@ module tb;
       fail($sformatf("%s: configuration %p, expected %p", what, regs_cfg, expected));
   endtask
 
+  task automatic check_copies(cfg_t expected[SF_CFGS], string what);
+    for (int i = 0; i < SF_CFGS; i++) begin
+      checks++;
+      if (sf_eq[i] !== expected[i].eq || sf_dmp[i] !== expected[i].dmp)
+        fail($sformatf(
+             "%s: copy %0d holds %p %p, expected %p %p",
+             what,
+             i,
+             sf_eq[i],
+             sf_dmp[i],
+             expected[i].eq,
+             expected[i].dmp
+             ));
+    end
+  endtask
+
   // ==========================================================================
   // Tests
   // ==========================================================================
@@ -325,6 +350,50 @@ module tb;
     if (mask != 'hFF000000 || shift != 24) fail("header BACKOFF field");
     check_cfg(0, "after reset");
     if (soft_rst !== 1'b0 || irq !== 1'b0) fail("soft reset or irq set after reset");
+  endtask
+
+  // A creation report writes the copy of its sf_seq, and no other, with the
+  // groups active in the cycle before the report. The boundary of a
+  // superframe created from a detection comes with the report, and one
+  // cycle ahead of it is still too late for the copy.
+  task automatic superframe_copies();
+    cfg_t expected[SF_CFGS];
+    cfg_t older;
+    int   lead;
+    int   seq;
+    foreach (expected[i]) expected[i] = copies_at_reset;
+    check_copies(expected, "copies before any superframe");
+    for (int round = 0; round < 16; round++) begin
+      seq  = $urandom_range(0, 255);
+      lead = round % 4;
+      foreach (map[i]) begin
+        if (map[i].offset inside {'h090, 'h094, 'h098, 'h0A0}) begin
+          int data = $urandom;
+          write_reg(map[i].offset, data);
+          model.value[map[i].offset] = data & map[i].mask;
+        end
+      end
+      older = model.active_cfg(0);
+      @(negedge clk);
+      sf_boundary = 1'b1;
+      if (lead == 0) begin
+        sf_created     = 1'b1;
+        sf_created_seq = 8'(seq);
+      end
+      @(negedge clk);
+      sf_boundary = 1'b0;
+      sf_created  = 1'b0;
+      model.copy_staged();
+      if (lead != 0) begin
+        repeat (lead - 1) @(negedge clk);
+        sf_created     = 1'b1;
+        sf_created_seq = 8'(seq);
+        @(negedge clk);
+        sf_created = 1'b0;
+      end
+      expected[seq%SF_CFGS] = lead >= 2 ? model.active_cfg(0) : older;
+      check_copies(expected, $sformatf("report %0d cycles after the boundary", lead));
+    end
   endtask
 
   // Random writes with random strobes, shadowed until a boundary
@@ -386,6 +455,8 @@ module tb;
     sf_boundary = 1'b0;
     model.copy_staged();
     check_cfg(0, "next boundary");
+
+    superframe_copies();
 
     // Control register
     write_reg('h008, 3);
@@ -679,6 +750,7 @@ module tb;
 
   initial begin
     do_reset();
+    copies_at_reset = model.active_cfg(0);
     @(negedge clk);
     header_and_reset_values();
     read_write_and_shadow();
