@@ -146,15 +146,16 @@ equalized with the last stored channel estimate. Before the first CE
 symbol is stored after a reset, the header is erased and fails.
 
 The other erasure rules of section 5.8 (pilot EVM, too few valid pilots, a
-slip erasure of an earlier symbol and the fine residual) apply to the header
-as to a data symbol. A slip found in the header's own pilots does not erase
-it when its pilot EVM, taken again with the ramp moved by the slip, is at
-most the erasure threshold. Such a header is kept and its CRC decides
-(section 5.8). A header erased by these rules, or by the ``erase`` bit of
-its descriptor (section 7.1), reaches the frame controller as zero LLRs, so
-every bit decides 1 and the CRC fails. A header whose pilots show a slip or
-a fine residual beyond a quarter sample also gives up the channel of its
-superframe, whether it is kept or not (section 5.8).
+slip erasure of an earlier symbol, the fine residual and the slip test)
+apply to the header as to a data symbol. A slip found in the header's own
+pilots does not erase it when its pilot EVM, taken again with the ramp moved
+by the slip, is at most the erasure threshold. Such a header is kept and its
+CRC decides (section 5.8). A header erased by these rules, or by the
+``erase`` bit of its descriptor (section 7.1), reaches the frame controller
+as zero LLRs, so every bit decides 1 and the CRC fails. A header whose
+pilots show a slope beyond the slip bound or a fine residual beyond a
+quarter sample also gives up the channel of its superframe, whether it is
+kept or not (section 5.8).
 
 3.4 Constellations
 ------------------
@@ -1123,18 +1124,18 @@ confident than the figures of section 5.7 allow, at the cost of about
 0.3 dB of LLR magnitude on symbols that the figures describe well. An
 erased symbol and the header use f = 1.
 
-The loop delta is
--(e 2^-kp + I) in 2^-32 turns per sample, where e is the common phase error in
-2^-32 turns and the integrator I adds e 2^-ki per data symbol before the
-delta is formed. It holds on erased symbols, and a delta is sent once per
-data symbol, the held one for an erased symbol. The loop-clear pulse of the
-frame controller zeroes both I and the held delta. The default gains (kp 15,
-ki 20) give a proportional gain of about 0.07 per symbol, because a step
-change of f moves the phase by 2,304 f per slot and the loop sees its own
-result about five slots later. The slope is given in 2^-16 turns per 20
-tones, and a slope beyond ±320 reports a slip, +1 meaning the window is one
-sample late. Every pilot statistic of this section is taken after the
-predicted timing ramp of section 5.10 is removed.
+The loop delta is -(e 2^-kp + I) in 2^-32 turns per sample, where e is the
+common phase error in 2^-32 turns and the integrator I adds e 2^-ki per data
+symbol before the delta is formed. It holds on erased symbols, and a delta
+is sent once per data symbol, the held one for an erased symbol. The
+loop-clear pulse of the frame controller zeroes both I and the held delta.
+The default gains (kp 15, ki 20) give a proportional gain of about 0.07 per
+symbol, because a step change of f moves the phase by 2,304 f per slot and
+the loop sees its own result about five slots later. The slope is given in
+2^-16 turns per 20 tones, and a slope beyond ±320 reports a slip when it
+passes the slip test below, +1 meaning the window is one sample late. Every
+pilot statistic of this section is taken after the predicted timing ramp of
+section 5.10 is removed.
 
 The delta formed from a data symbol reaches the corrector 727 cycles after
 the delayed start of that symbol's slot (up to 24 cycles later for the
@@ -1152,30 +1153,49 @@ pair therefore update the integrator after its clear, with common phase
 errors measured under the old set, and their deltas are dropped when the set
 is taken.
 
-Slip erasure. A slip found in a data symbol's pilots erases that symbol,
-and every later header or data symbol with the same ``sf_seq`` and
-``epoch`` is erased by that rule alone, whatever its pilot EVM. A slip
-found in the header's own pilots does not erase the header by itself. Its
-common phase and its tones are taken with the ramp of the updated tau,
-which includes the whole-sample move, so that a header whose window lies
-mostly after the slip still decodes, and the CRC decides. Its pilot EVM,
-measured against the old ramp, is about 0.8, so the header is judged by its
-moved EVM instead, the pilot EVM taken with every pilot turned by a further
-exp(+j 2 pi k s1 / N) before the common phase is removed. With
-``timing_enable`` low the ramp does not move and the moved EVM is the
-plain one. A header whose moved EVM exceeds the erasure threshold is erased,
+Slip test. A coarse slope below -320 names a slip s1 = +1, and one above
++320 a slip s1 = -1. Let S be the sum of y_p P_p* over the valid pilots,
+whose angle is the common phase error, and S' the same sum with every pilot
+first turned by exp(+j 2 pi k s1 / N). The slope is a slip only when
+\|S'\| > \|S\|, which is when the pilot EVM under the ramp moved by the
+slip (the moved EVM) is lower than the plain pilot EVM. Both sums are taken
+after the predicted ramp is removed, whatever ``timing_enable``, and the
+test does not depend on the erasure threshold. Where \|S'\| and \|S\| differ
+by less than 2^-8 of \|S\| either outcome is allowed. A window that holds
+samples from both sides of a slip can show a slope beyond the bound of
+either sign, because the interference between the two timings dominates
+the slope of neighbouring pilots. The moved fit is then the worse one when
+the sign is wrong or when most of the window lies before the slip. A
+header or data symbol whose slope passes the bound and fails the test is
+erased, reports no slip, sets no slip erasure and holds both loops. It
+keeps an EVM of its own. The next symbol, whose window lies wholly after
+the slip, reports it, so one slip inside a window moves the window once
+and erases about as many symbols as a slip between windows.
+
+Slip erasure. A slip found in a data symbol's pilots erases that symbol, and
+every later header or data symbol with the same ``sf_seq`` and ``epoch`` is
+erased by that rule alone, whatever its pilot EVM. A slip found in the
+header's own pilots does not erase the header by itself. Its common phase
+and its tones are taken with the ramp of the updated tau, which includes the
+whole-sample move, so that a header whose window lies mostly after the slip
+still decodes, and the CRC decides. Its pilot EVM, measured against the old
+ramp, is about 0.8, so the header is judged by its moved EVM instead, the
+pilot EVM taken with every pilot turned by a further exp(+j 2 pi k s1 / N)
+before the common phase is removed. With ``timing_enable`` low the ramp does
+not move and the moved EVM is the plain one. A header whose slope passes the
+slip test but whose moved EVM exceeds the erasure threshold is erased,
 reports no slip and holds both loops. Otherwise the slip is reported and
 erases the later symbols of its epoch as for a data symbol. A slip that the
-channel estimator reports for a midamble pair erases every later header
-or data symbol with the pair's ``sf_seq`` and ``epoch`` in the same way.
-The frame controller advances the epoch when it moves the window, so the
-erasure ends at the move. A symbol erased by this rule reports no slip of
-its own and holds both loops. The rule is applied when the symbol's pilot
-results are decided, so a report must arrive before that point for the
-symbol to be covered.
+channel estimator reports for a midamble pair erases every later header or
+data symbol with the pair's ``sf_seq`` and ``epoch`` in the same way. The
+frame controller advances the epoch when it moves the window, so the erasure
+ends at the move. A symbol erased by this rule reports no slip of its own
+and holds both loops. The rule is applied when the symbol's pilot results
+are decided, so a report must arrive before that point for the symbol to be
+covered.
 
-A symbol whose window holds samples from both sides of a slip can show a
-coarse slope inside the slip bound. Such a symbol is recognized by its fine
+A symbol whose window holds samples from both sides of a slip can also show
+a coarse slope inside the slip bound. Such a symbol is recognized by its fine
 residual (section 5.10). When ``timing_enable`` is high, a symbol without a
 slip whose fine residual exceeds a quarter sample in magnitude is erased
 and holds both loops. It reports no slip and sets no slip erasure. Its
@@ -1208,22 +1228,23 @@ apart from one in the CE window. A slip 8 samples before the end of the CE
 window gives a header that lines up under the moved ramp, like one in the
 header's prefix.
 
-The channel is therefore given up when the header's pilots show a slip or
-a fine residual beyond a quarter sample (``timing_enable`` high for the
-latter), whether the header is kept or erased. Every later header or data
-symbol with the header's ``sf_seq`` is erased by this rule alone, whatever
-its ``epoch`` and pilot EVM. It reports no slip of its own, holds both
-loops and has no EVM of its own (section 8), so it neither counts toward
-the EVM-loss rule nor restarts it. The channel estimator also marks the
-stored estimate lost, as after a slip following a refreshed pair (section
-5.7), so the superframe's midamble pairs neither refresh it nor report a
-slip, and the erasure lasts until the next CE symbol is stored. A midamble
-half is aligned to the stored estimate by its common phase, and the stored
-estimate is the one that the slip corrupted, so no refresh is taken before
-the next CE. The header's own slip, when the header is kept, still moves the
-window at the next SYNC, HDR or DATA slot (section 7.1), so the next sync
-is predicted where the far end sends it. The data symbols of a kept header
-leave erased. Those of a failed header are dropped and counted (section 8).
+The channel is therefore given up when the header's pilots show a slope
+beyond ±320, whether or not it passes the slip test, or a fine residual
+beyond a quarter sample (``timing_enable`` high for the latter), whether the
+header is kept or erased. Every later header or data symbol with the
+header's ``sf_seq`` is erased by this rule alone, whatever its ``epoch`` and
+pilot EVM. It reports no slip of its own, holds both loops and has no EVM of
+its own (section 8), so it neither counts toward the EVM-loss rule nor
+restarts it. The channel estimator also marks the stored estimate lost, as
+after a slip following a refreshed pair (section 5.7), so the superframe's
+midamble pairs neither refresh it nor report a slip, and the erasure lasts
+until the next CE symbol is stored. A midamble half is aligned to the stored
+estimate by its common phase, and the stored estimate is the one that the
+slip corrupted, so no refresh is taken before the next CE. The header's own
+slip, when the header is kept, still moves the window at the next SYNC, HDR
+or DATA slot (section 7.1), so the next sync is predicted where the far end
+sends it. The data symbols of a kept header leave erased. Those of a failed
+header are dropped and counted (section 8).
 
 5.9 Demapper and output buffer
 ------------------------------
@@ -1255,13 +1276,13 @@ subcarrier units of the EST_EPS register) of the estimator set that
 derotated the symbol, which is the set that its ``coef_id`` names (section
 5.4). Before the first set is taken after reset, eps_hat is 0. A rejected
 estimate keeps the set and so the centre. With G the superframe's own
-``DC_GUARD`` (section 7.2), every LLR of a data
-tone with \|k - k_0\| <= G leaves erased, in data symbols only. The guard
-erases at most 2G + 1 data tones, fewer where it covers k = 0, which is not
-a tone, or a pilot. Pilots and the header keep their tones, because the
-pilots are not demapped and the header's CRC protects it. For example,
-eps_hat = +2.5 gives k_0 = -2, and eps_hat = -2.5 gives k_0 = 3. With G = 1
-these erase k = -3 to -1 and k = 2 to 4.
+``DC_GUARD`` (section 7.2), every LLR of a data tone with \|k - k_0\| <= G
+leaves erased, in data symbols only. The guard erases at most 2G + 1 data
+tones, fewer where it covers k = 0, which is not a tone, or a pilot. Pilots
+and the header keep their tones, because the pilots are not demapped and the
+header's CRC protects it. For example, eps_hat = +2.5 gives k_0 = -2, and
+eps_hat = -2.5 gives k_0 = 3. With G = 1 these erase k = -3 to -1 and k = 2
+to 4.
 
 A data tone with \|k - k_0\| = G + 1 is beside the guard. Its soft bits are
 formed with twice the sigma^2 of section 4.4, which is done by subtracting 1
@@ -1369,24 +1390,25 @@ slope of section 5.8). The fine residual is
 over the 28 positive pilot tones k whose mirror -k is also valid, where
 z_k is the pilot after the sign of its known value is removed. When B is
 not positive, e is 0. The residual e is limited to ±1 sample and rounded
-to 22 fractional bits. A coarse slope beyond ±320 (half a sample) is a
-slip of ±1 (section 5.8). The update is then
+to 22 fractional bits. A coarse slope beyond ±320 (half a sample) that
+passes the slip test of section 5.8 is a slip of ±1. The update is then
 
    slip of s1 = ±1:   tau = tau_p + s1,                r unchanged
    no slip:           tau = tau_p + e 2^-timing_kt,    r = r + e 2^-timing_kr
 
-with the shifts of register EQ_TIMING (1 and 4 after reset), and n = s.
-Both shifted terms are rounded down to the format of their sum, and tau
-and r saturate at their ranges. The loop holds (no update, n unchanged)
-on an erased symbol (descriptor erase, too few valid pilots, pilot EVM
-over the erasure threshold, a fine residual beyond a quarter sample, or the
-slip erasure of section 5.8). Drift moves the timing by at most 0.046
-samples a slot, and the loop follows it at ±20 ppm to within about 0.07
-samples, so the quarter-sample bound is not reached without a slip. A slip
-is applied even when the pilot EVM erases its symbol, because a
-one-sample slip alone lifts the EVM to about 0.8. A slip that the channel
-estimator reports for a midamble pair adds its ±1 to tau when the report
-arrives, leaves r and n as they are, and is published like an update.
+with the shifts of register EQ_TIMING (1 and 4 after reset), and n = s. Both
+shifted terms are rounded down to the format of their sum, and tau and r
+saturate at their ranges. The loop holds (no update, n unchanged) on an
+erased symbol (descriptor erase, too few valid pilots, pilot EVM over the
+erasure threshold, a fine residual beyond a quarter sample, a slope beyond
+±320 that fails the slip test, or the slip erasure of section 5.8). Drift
+moves the timing by at most 0.046 samples a slot, and the loop follows it at
+±20 ppm to within about 0.07 samples, so the quarter-sample bound is not
+reached without a slip. A slip is applied even when the pilot EVM erases its
+symbol, because a one-sample slip alone lifts the EVM to about 0.8. A slip
+that the channel estimator reports for a midamble pair adds its ±1 to tau
+when the report arrives, leaves r and n as they are, and is published like
+an update.
 
 A publication carries the updated r, the symbol's slot number and
 superframe, and as tau the measured timing tau_p + e (tau_p + s1 for a
@@ -1922,9 +1944,11 @@ Sync more than a prefix off            Lock dropped, acquisition from it.
 One-sample slip                        Window moved by one sample at the next
                                        SYNC, HDR or DATA slot, symbols
                                        between erased (section 7.1).
-Slip or quarter-sample residual in     Channel given up, the superframe's
-the header's pilots                    later symbols erased until the next
-                                       CE symbol (section 5.8).
+Slope past the slip bound that fails   The symbol is erased, the loops held
+the slip test                          and no slip reported (section 5.8).
+Slope past the slip bound or           Channel given up, the superframe's
+quarter-sample residual in the         later symbols erased until the next
+header's pilots                        CE symbol (section 5.8).
 Output buffer full                     The symbol dropped whole and counted.
 FFT window spacing broken              The window dropped whole, counted
                                        and logged, with the action of its

@@ -331,8 +331,8 @@ whose slope can stay inside the bound while the refreshed half holds part
 of the slip.
 
 The equalizer's ``eq_ch_ce_lost`` pulse marks the store lost in the same
-way. It comes at the decision of a header whose pilots show a slip or a
-quarter-sample residual, because the CE window may have held the slip. The
+way. It comes at the decision of a header whose pilots show a slope beyond
+the slip bound or a quarter-sample residual, because the CE window may have held the slip. The
 superframe's midamble pairs then find no valid CE, so they neither refresh
 a half nor report a slip.
 

@@ -278,12 +278,14 @@ evm_loss         EVM above ``cfg.evm_loss`` and not short
 epoch erase      a slip was recorded for the symbol's sf_seq and epoch
 lost erase       a header of the symbol's sf_seq gave up the channel
 slip             +1 when the slope is below -320, -1 above 320, else 0,
-                 never when short, epoch-erased or lost-erased, and 0 for a
-                 header whose moved EVM fails
+                 never when short, epoch-erased or lost-erased, and 0 when
+                 the moved fit is not the better one or, for a header,
+                 when its moved EVM fails
 jump             \|e\| above a quarter sample with ``timing_enable`` high,
                  not short, not epoch- or lost-erased and no slip, or a
-                 header whose slip was dropped for its moved EVM
-channel lost     a header with a slip or a jump, before either is dropped
+                 slope past the bound whose slip was dropped
+channel lost     a header with a slope past the bound or a jump, before
+                 either is dropped
 erase            channel-stream erase, short, evm_erase, epoch erase, lost
                  erase, a slip in a data symbol, or a jump
 phase removed    theta, the moved theta of a kept header with its own
@@ -308,6 +310,15 @@ gives its angle two cycles before the decision. The angle is used only for
 a header with its own slip while ``timing_enable`` is high. The header's
 data tones take the updated tau like any updated symbol.
 
+Every slope past the bound is tested against the moved fit. The plain
+error sum P + n - 2 \|S\| arrives with the moved magnitude, two cycles
+before the decision, and the pilot power less that sum gives 2 \|S\| in
+Q26, which is registered. In the next cycle it is compared with 2 \|S'\|,
+and the slip stands only when the moved sum is the larger. The comparison
+uses the same shift of the moved magnitude as the threshold test below and
+adds one register and one 44-bit comparison beside it. It does not depend
+on ``timing_enable`` or ``cfg.evm_erase``.
+
 The header is kept only when its moved EVM passes ``cfg.evm_erase``. The
 CORDIC magnitude of the chosen sum gives 2 \|S'\| in Q26 after the same
 shifts as the plain statistics, and ``amr_eq_pilot`` holds the pilot power
@@ -317,7 +328,8 @@ registered one cycle before the symbol's other results. With
 ``timing_enable`` low the plain EVM decides. The 10-bit turns leave the
 moved magnitude within about 2^-9 of the exact one.
 
-A header with a slip or a jump gives up the channel of its superframe. The
+A header with a slope past the bound or a jump gives up the channel of its
+superframe. The
 block records the header's sf_seq, erases every later symbol of it (lost
 erase) and pulses ``eq_ch_ce_lost``, so that the channel estimator marks
 its store lost. The record is cleared by the decision of a symbol of
@@ -330,9 +342,9 @@ of +1, which means that the far end's symbols now arrive one sample later,
 as the frame controller counts it.
 
 A window that straddles a slip can show a slope inside ±320 and a fine
-residual of a sample or more. The jump rule erases that symbol and keeps
-the loop where it was, so that the next symbol or the midamble pair sees
-the whole slip. The fine residual is registered when it arrives, nine
+residual of a sample or more, or a slope past ±320 of either sign. The
+jump rule and the moved-fit test erase that symbol and keep the loop where
+it was, so that the next symbol or the midamble pair sees the whole slip. The fine residual is registered when it arrives, nine
 cycles ahead of the symbol's other pilot results.
 
 The published tau is the measured timing tau_p + e, formed beside the
@@ -494,6 +506,11 @@ state in the specification's formats. The test runs:
   followed by the window move two symbols later with a new epoch;
 - a slip with the EVM erasure threshold at 0xFFFF, where only the epoch
   rule erases;
+- eight data symbols whose pilots carry a ramp of ±0.058 rad a pilot in
+  each half, which passes the slip bound with either sign while neither
+  the predicted nor the moved ramp fits, four with the EVM erasure
+  threshold at its default and four at 0xFFFF, each erased without a slip
+  and with the loop held, and each followed by a clean symbol;
 - a superframe whose first symbol to arrive is data symbol 70, so that the
   CE slot comes from a data symbol's index;
 - the loop switched off, with no state published.
@@ -508,15 +525,15 @@ seeds 1 and 2 are given in the next table.
 ======  =========  ==========  ============  ==================  ============
 Seed    Symbols    States      Worst tau     Worst data phase    Worst tone
 ======  =========  ==========  ============  ==================  ============
-1       476        451         6.1e-5        9.9e-3 rad          3.0e-4
-2       476        451         6.1e-5        1.1e-2 rad          2.9e-4
+1       493        460         6.1e-5        9.9e-3 rad          3.0e-4
+2       493        460         7.6e-5        1.1e-2 rad          3.2e-4
 ======  =========  ==========  ============  ==================  ============
 
 The checkers assert 266 beats per output symbol, no pilot on the output,
 erased tones on erased symbols, that every symbol decided after a slip
 record of its superframe and epoch leaves erased (a header with its own
 slip aside), that the moved phase is ready two cycles before each
-decision, that a slip is published
+decision and the plain error sum with it, that a slip is published
 with its status, no publication while the loop is off, one prediction at a
 time, that no data beat leaves the wait line before its symbol's results
 are written, tone steps of one to seven in the data ramp, and that every

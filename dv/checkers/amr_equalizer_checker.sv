@@ -19,6 +19,7 @@ module amr_equalizer_checker
     input timing_t    eq_timing,
     input logic       eq_ch_ce_lost,
     input logic       moved_valid,
+    input logic       evm_valid,
     input logic       stat_valid
 );
 
@@ -150,6 +151,11 @@ module amr_equalizer_checker
   a_moved_phase_ready :
   assert property (@(posedge clk) disable iff (!rst_n) moved_valid |-> ##2 stat_valid);
 
+  // The plain error sum comes with the moved magnitude, so the slip's fit is
+  // compared one cycle ahead of the decision
+  a_moved_fit_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) evm_valid |-> moved_valid);
+
   c_header_slip_kept :
   cover property (@(posedge clk) disable iff (!rst_n)
       eq_dmp_valid && eq_dmp_beat.first && eq_dmp_beat.desc.slot_type == SLOT_HDR &&
@@ -175,6 +181,11 @@ module amr_equalizer_checker
 
   c_slip :
   cover property (@(posedge clk) disable iff (!rst_n) eq_ctrl_valid && eq_ctrl_status.slip != '0);
+
+  c_straddle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      eq_ctrl_valid && eq_ctrl_status.slip == '0 && !eq_ctrl_status.evm_none &&
+      (eq_ctrl_status.slope > 16'sd320 || eq_ctrl_status.slope < -16'sd320));
 
 endmodule
 

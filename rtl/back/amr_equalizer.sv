@@ -370,6 +370,32 @@ module amr_equalizer
     end
   end
 
+  // Moved fit against the plain one. The moved EVM lies below the plain EVM
+  // exactly when 2 |S'| exceeds 2 |S|, which is the pilot power less the
+  // plain error sum. Both sums arrive with moved_valid, two cycles ahead of
+  // the decision.
+  logic signed [MOVED_W-1:0] plain_twice_q;
+  logic                      twice_valid_q;
+  logic                      moved_better_q;
+
+  always_ff @(posedge clk) begin
+    if (evm_valid) begin
+      plain_twice_q <= MOVED_W'(power_sum) - MOVED_W'(evm_sum);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twice_valid_q  <= 1'b0;
+      moved_better_q <= 1'b0;
+    end else begin
+      twice_valid_q <= evm_valid;
+      if (twice_valid_q) begin
+        moved_better_q <= moved_twice > plain_twice_q;
+      end
+    end
+  end
+
   // Symbol side, taken at its first pilot beat and held to the decision
   always_ff @(posedge clk) begin
     if (eq_valid && eq_side.beat == '0) begin
@@ -402,7 +428,7 @@ module amr_equalizer
   logic                       jump;
   logic                       moved_over;
   logic                       header_lost;
-  logic                       header_bad_slip;
+  logic                       straddle;
   logic                       ce_lost_q;
   logic        [SF_SEQ_W-1:0] ce_lost_sf_q;
   logic                       lost_erase;
@@ -433,17 +459,20 @@ module amr_equalizer
     if (!short && !epoch_erase && !lost_erase && slope_q > SLIP_LIMIT) slip_seen = -2'sd1;
     jump_seen = fine_jump_q && !short && !epoch_erase && !lost_erase && slip_seen == '0;
 
-    // A header with its own slip is kept when its pilots line up under the
-    // moved ramp, and erased without a slip otherwise. Either way, and on a
-    // quarter-sample residual, the channel of its superframe is given up,
-    // because the CE window may have held the slip.
+    // A window that straddles a slip can push the slope past the bound with
+    // either sign. The slope is taken as a slip only when the pilots fit the
+    // ramp moved by it better than the predicted one, and a header only when
+    // they also line up under it. Any other such symbol is erased like a
+    // jump. A header with a slope past the bound or a quarter-sample
+    // residual gives up the channel of its superframe, because the CE window
+    // may have held the slip.
     header = hold_side_q.desc.slot_type == SLOT_HDR;
     moved_over = cfg.timing_enable ? moved_over_q : evm_over;
     header_slip = header && slip_seen != '0;
-    header_bad_slip = header_slip && moved_over;
+    straddle = slip_seen != '0 && (!moved_better_q || (header && moved_over));
     header_lost = header && (slip_seen != '0 || jump_seen);
-    slip = header_bad_slip ? '0 : slip_seen;
-    jump = jump_seen || header_bad_slip;
+    slip = straddle ? '0 : slip_seen;
+    jump = jump_seen || straddle;
     evm_erase = header_slip ? moved_over : evm_over;
     erase = hold_side_q.desc.erase || short || evm_erase || epoch_erase || lost_erase ||
         (slip != '0 && !header) || jump;
@@ -455,7 +484,7 @@ module amr_equalizer
     result_cpe = cpe_q;
     if (short) begin
       result_cpe = '0;
-    end else if (header_slip && !header_bad_slip && cfg.timing_enable) begin
+    end else if (header_slip && !straddle && cfg.timing_enable) begin
       result_cpe = moved_cpe;
     end
   end

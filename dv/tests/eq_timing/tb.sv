@@ -208,6 +208,7 @@ module tb;
   } symbol_expect_t;
 
   timing_expect_t timing_queue[$];
+  int             straddles = 0;
   symbol_expect_t status_queue[$];
   symbol_expect_t output_queue[$];
 
@@ -236,6 +237,7 @@ module tb;
     cplx_r          z                       [56];
     bit             ok                      [56];
     cplx_r          s = '{0.0, 0.0};
+    cplx_r          s_moved = '{0.0, 0.0};
     cplx_r          slope_sum = '{0.0, 0.0};
     real            power = 0.0;
     real            a_sum = 0.0;
@@ -247,6 +249,7 @@ module tb;
     real            fine;
     longint         fine22;
     bit             epoch_erase;
+    bit             straddle;
     bit             update;
     longint         tau_used;
     longint         published;
@@ -307,8 +310,24 @@ module tb;
     e.slip = 0;
     if (!e.is_short && !epoch_erase && slope < -320.0) e.slip = 1;
     if (!e.is_short && !epoch_erase && slope > 320.0) e.slip = -1;
+
+    // A slope past the bound is a slip only when the pilots turned by the
+    // whole sample sum to more than they do as they are. Otherwise the
+    // symbol is erased as a straddling window and holds the loop.
+    straddle = 1'b0;
+    if (e.slip != 0) begin
+      for (int p = 0; p < 56; p++) begin
+        int k = k_of_active(order[p]);
+        if (ok[p]) s_moved = cadd(s_moved, cmul(z[p], cexpj(2.0 * PI * k * e.slip / N_FFT)));
+      end
+      straddle = cabs2(s_moved) <= cabs2(s);
+      if (straddle) begin
+        e.slip = 0;
+        straddles++;
+      end
+    end
     e.erase = desc.erase || e.is_short || (!e.is_short && evm * 65536.0 > cfg.evm_erase) ||
-        epoch_erase || e.slip != 0;
+        epoch_erase || e.slip != 0 || straddle;
     if (e.slip != 0) begin
       ref_slip_seen  = 1'b1;
       ref_slip_sf    = desc.sf_seq;
@@ -397,8 +416,11 @@ module tb;
 
   // One header or data symbol at slot_abs: pilots carry the far end's ramp
   // against the window, a common phase and noise. Data tones are noiseless.
+  // A straddle step adds a phase ramp of that many radians per pilot to
+  // each half of the pilots, which passes the slip bound while neither the
+  // predicted nor the moved ramp fits it.
   task automatic send_symbol(slot_type_e slot_type, int data_index, bit erase = 1'b0,
-                             int bad_pilots = 0, real extra_sigma = 0.0);
+                             int bad_pilots = 0, real extra_sigma = 0.0, real straddle_step = 0.0);
     slot_desc_t         desc = '0;
     cplx_r              y                                                [1120];
     logic signed [15:0] y_re                                             [1120];
@@ -439,6 +461,9 @@ module tb;
       v = cmul(x, cexpj(-2.0 * PI * k * (tau_true - (window - window_ce)) / N_FFT + phase));
       v = cscale(v, H_AMP);
       if (is_pilot(k)) begin
+        int p = 0;
+        while (order[p] != a) p++;
+        v = cmul(v, cexpj(straddle_step * (p % 28)));
         v.re += (pilot_sigma + extra_sigma) * H_AMP * gauss();
         v.im += (pilot_sigma + extra_sigma) * H_AMP * gauss();
       end
@@ -797,6 +822,24 @@ module tb;
     wait_idle();
     cfg.evm_erase = 16'h2000;
     $display("eq_timing: slips checked, %0d found", slips_seen);
+
+    // Straddling windows of both slope signs, with the EVM erasure at its
+    // default and at its maximum, erased without a slip and the loop held
+    start_superframe();
+    send_symbol(SLOT_HDR, 0);
+    for (int j = 0; j < 8; j++) begin
+      if (j == 4) begin
+        wait_idle();
+        cfg.evm_erase = 16'hFFFF;
+      end
+      send_symbol(SLOT_DATA, j, 1'b0, 0, 0.0, (j % 2 == 0) ? 0.058 : -0.058);
+      send_symbol(SLOT_DATA, j + 8);
+    end
+    sf_seq++;
+    wait_idle();
+    cfg.evm_erase = 16'h2000;
+    if (straddles != 8) fail($sformatf("%0d windows straddle, expected 8", straddles));
+    $display("eq_timing: straddling windows checked");
 
     // A superframe whose first symbol to arrive is data symbol 70, so the
     // CE slot is found from a data symbol's index
