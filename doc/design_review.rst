@@ -745,11 +745,13 @@ the specification) were worked through against the DC estimate of section
 =======================================
 
 The faults below were found by tests and traced by reading the design and
-the model, not by a review of the plan. Their fixes changed sections 4.4,
-5.2, 5.7, 5.8, 5.9, 6.3 and 6.5 of the specification. No review by
-reviewers outside that work was held for the changed sections. DC-3 and
-DC-4 above give the guard's reset value and smoothing as they were
-reviewed, and FT-5 gives them as they are now.
+the model, not by a review of the plan. Their fixes changed sections 3.3,
+4.4, 5.2, 5.7, 5.8, 5.9, 5.10, 6.3, 6.5, 7.2 and 8 of the specification
+and section 5.4 of the interface specification. No review by reviewers
+outside that work was held for the changed sections. DC-3 and DC-4 above
+give the guard's reset value and smoothing as they were reviewed, and FT-5
+gives them as they are now. DC-5 gives the guard's half-width as it was
+reviewed, and FT-8 gives it as it is now.
 
 .. list-table:: Findings by test
    :header-rows: 1
@@ -821,4 +823,33 @@ reviewed, and FT-5 gives them as they are now.
        is built from it.
      - ``top_dc_sweep``, ``top_dc_sweep_bpsk`` (coarse offset checked
        against the model)
+   * - FT-7
+     - A one-sample slip 1,724 samples into a QPSK data slot at 35 dB
+       leaves 564 samples of the window after it. The interference of the
+       two timings gave that window a coarse slope past the bound with the
+       wrong sign, so the window moved the wrong way and two more slips
+       followed, and 21 data symbols left erased instead of about seven.
+     - medium (symbols lost, timing thrown off)
+     - A slope past the bound is a slip only when the pilots turned by it
+       fit better than the plain ones. Otherwise the symbol is erased and
+       holds both loops without a slip, and the next symbol reports the
+       slip (sections 5.8 and 5.10).
+     - ``eq_timing`` (windows that pass the bound with a moved fit worse
+       than the plain one). The top-level case is not yet in the suite.
+   * - FT-8
+     - The channel estimator, the equalizer and the demapper read their
+       configuration from the active copy, which changes at the input-side
+       boundary while they still work on the previous superframe about
+       1,900 cycles behind. A write to ``LLR_SCALE`` split one 16-QAM
+       packet between two scales, and with N_data of 6 or less a write to
+       ``DC_GUARD`` reached the header of the superframe before its
+       boundary.
+     - medium (soft bits at the wrong scale)
+     - Each superframe takes ``EQ_EVM``, ``EQ_LOOP``, ``EQ_TIMING`` and
+       ``DMP`` with N_data when its preamble pair slot is created, into one
+       of four copies that the units select by ``sf_seq`` (section 7.2 of
+       the specification, section 5.4 of the interface specification).
+     - ``regs_apb`` (copies by superframe), ``dmp_llr`` (the next
+       superframe's copy written during a superframe). The top-level case
+       is not yet in the suite.
 

@@ -97,6 +97,16 @@ intact superframe after a fault.
        The test passed in the coverage build before the soft bits'
        variance weighted the noise factor's excess by 23/8, which enlarges
        any difference of the noise factor between design and model.
+   * - ``top_dc_sweep_bpsk``, seed 5
+     - The coarse slope of data symbol 11 of superframe 0 crosses the slip
+       bound at -323.5 from noise (10 dB, BPSK). The pilots turned by the
+       sample fit far worse than the plain ones, so the design erases that
+       symbol alone under the slip test of section 5.8 and moves nothing.
+       The reference model still decides a slip from the slope alone and
+       erases data symbols 11 to 15 of the epoch, so the scoreboard finds
+       symbols 12 to 15 erased in the model only. The run is not listed
+       as a known failure, because the model is to be brought to the slip
+       test.
    * - ``top_far_sync_stall`` in the coverage build
      - When a far-off sync cuts a superframe short, the last data slot of
        the old grid can send its tracker delta to the corrector after the
@@ -141,7 +151,8 @@ The items below miss a requirement or a rule of the release's sign-off.
    * - Review of the changed sections
      - The fixes of section 7 of the design review record changed the
        soft bits' variance, the coarse offset's statement, the smoothing
-       beside the DC guard and the estimator's checks. They were found and
+       beside the DC guard, the estimator's checks, the slip test and the
+       configuration kept by superframe. They were found and
        checked by tests, and no review by reviewers outside that work was
        held for the changed sections.
    * - Register flush branches
@@ -323,12 +334,19 @@ test.
        the bound and passes with the model's choice.
    * - False slips at low SNR
      - At 10 dB with BPSK the coarse pilot slope has an rms of about 86
-       units, so the bound of 320 is crossed about once in 200 symbols. A
-       false slip erases the rest of its epoch. On seed 5 of
-       ``top_dc_sweep_bpsk`` the slope of data symbol 11 of superframe 0 is
-       -323.5, and design and model take the slip together only while
-       their estimates agree within a few 10^-3 in beta. Section 5.8 gives
-       no band at the bound. Not measured below 10 dB.
+       units, so the bound of 320 is crossed about once in 200 symbols. Such
+       a crossing fails the slip test of section 5.8, because the pilots
+       turned by a whole sample fit worse than the plain ones, so the
+       symbol is erased alone and the window does not move. The margin of
+       the test against noise below 10 dB is not measured.
+   * - Slip test in the reference model
+     - The reference model decides a slip from the coarse slope alone. A
+       window that straddles a slip and shows a slope past the bound, or a
+       slope crossing from noise, then gives a slip in the model and none
+       in the design, and the symbols of the model's epoch after the
+       scoreboard's ten-slot guard differ (``top_dc_sweep_bpsk`` seed 5).
+       The top-level tests of a slip inside a window are not yet in the
+       suite.
    * - Branch check under multipath
      - The branch check of section 6.5 judges five-tone groups at the edge
        of the pair's populated half. A channel notch over the edge group
