@@ -211,7 +211,8 @@ module amr_equalizer
 
   // Each symbol runs under the configuration of its own superframe, taken
   // at its first beat. Its decision and ramps are formed long before the
-  // next symbol starts.
+  // next symbol starts. Only the tracker's rebase at that first beat needs
+  // the copy before it is registered, and the decisions read the register.
   cfg_eq_t cfg;
   cfg_eq_t sym_cfg_q;
 
@@ -356,7 +357,7 @@ module amr_equalizer
   logic                      moved_over_q;
 
   always_ff @(posedge clk) begin
-    moved_limit_q <= LIMIT_W'(power_count) * LIMIT_W'(cfg.evm_erase);
+    moved_limit_q <= LIMIT_W'(power_count) * LIMIT_W'(sym_cfg_q.evm_erase);
     moved_base_q  <= MOVED_W'(power_sum) - (MOVED_W'(moved_limit_q) << EVM_DROP);
   end
 
@@ -438,16 +439,16 @@ module amr_equalizer
     if (!rst_n) begin
       fine_jump_q <= 1'b0;
     end else if (fine_valid) begin
-      fine_jump_q <= cfg.timing_enable && (fine_e > JUMP_LIMIT || fine_e < -JUMP_LIMIT);
+      fine_jump_q <= sym_cfg_q.timing_enable && (fine_e > JUMP_LIMIT || fine_e < -JUMP_LIMIT);
     end
   end
 
   assign result_valid = stat_valid;
 
   always_comb begin
-    short = (count_q < cfg.min_pilots) || (count_q == '0);
-    evm_over = !short && (evm_q > cfg.evm_erase);
-    evm_loss = !short && (evm_q > cfg.evm_loss);
+    short = (count_q < sym_cfg_q.min_pilots) || (count_q == '0);
+    evm_over = !short && (evm_q > sym_cfg_q.evm_erase);
+    evm_loss = !short && (evm_q > sym_cfg_q.evm_loss);
     epoch_erase = slip_seen_q && hold_side_q.desc.sf_seq == slip_sf_q &&
         hold_side_q.desc.epoch == slip_epoch_q;
     lost_erase = ce_lost_q && hold_side_q.desc.sf_seq == ce_lost_sf_q;
@@ -467,7 +468,7 @@ module amr_equalizer
     // residual gives up the channel of its superframe, because the CE window
     // may have held the slip.
     header = hold_side_q.desc.slot_type == SLOT_HDR;
-    moved_over = cfg.timing_enable ? moved_over_q : evm_over;
+    moved_over = sym_cfg_q.timing_enable ? moved_over_q : evm_over;
     header_slip = header && slip_seen != '0;
     straddle = slip_seen != '0 && (!moved_better_q || (header && moved_over));
     header_lost = header && (slip_seen != '0 || jump_seen);
@@ -484,7 +485,7 @@ module amr_equalizer
     result_cpe = cpe_q;
     if (short) begin
       result_cpe = '0;
-    end else if (header_slip && !straddle && cfg.timing_enable) begin
+    end else if (header_slip && !straddle && sym_cfg_q.timing_enable) begin
       result_cpe = moved_cpe;
     end
   end
