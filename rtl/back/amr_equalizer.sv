@@ -6,23 +6,23 @@ module amr_equalizer
   import amr_pkg::*;
   import amr_ch_guard_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  cfg_eq_t                 cfg,
-    input  logic                    ch_eq_valid,
-    input  ch_beat_t                ch_eq_beat,
-    input  guard_band_t             ch_eq_guard,
-    input  logic                    ch_eq_status_valid,
-    input  ch_status_t              ch_eq_status,
-    input  logic                    ctrl_eq_loop_clear,
-    output logic                    eq_dmp_valid,
-    output eq_beat_t                eq_dmp_beat,
-    output logic                    eq_corr_delta_valid,
-    output logic        [NCO_W-1:0] eq_corr_delta,
-    output logic                    eq_ctrl_valid,
-    output eq_status_t              eq_ctrl_status,
-    output logic                    eq_ch_ce_lost,
-    output timing_t                 eq_timing
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  cfg_eq_t     [SF_CFGS-1:0] sf_cfg,
+    input  logic                      ch_eq_valid,
+    input  ch_beat_t                  ch_eq_beat,
+    input  guard_band_t               ch_eq_guard,
+    input  logic                      ch_eq_status_valid,
+    input  ch_status_t                ch_eq_status,
+    input  logic                      ctrl_eq_loop_clear,
+    output logic                      eq_dmp_valid,
+    output eq_beat_t                  eq_dmp_beat,
+    output logic                      eq_corr_delta_valid,
+    output logic        [  NCO_W-1:0] eq_corr_delta,
+    output logic                      eq_ctrl_valid,
+    output eq_status_t                eq_ctrl_status,
+    output logic                      eq_ch_ce_lost,
+    output timing_t                   eq_timing
 );
 
   // ==========================================================================
@@ -213,6 +213,23 @@ module amr_equalizer
   assign sym_start     = ch_eq_valid && tones.first;
   assign ch_slip_valid = ch_eq_status_valid && ch_eq_status.slip != '0;
 
+  // Each symbol runs under the configuration of its own superframe, taken
+  // at its first beat. Its decision and ramps are formed long before the
+  // next symbol starts. Only the tracker's rebase at that first beat needs
+  // the copy before it is registered, and the decisions read the register.
+  cfg_eq_t cfg;
+  cfg_eq_t sym_cfg_q;
+
+  assign cfg = sym_start ? sf_cfg[tones.info.desc.sf_seq[SF_CFG_W-1:0]] : sym_cfg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_cfg_q <= '0;
+    end else if (sym_start) begin
+      sym_cfg_q <= cfg;
+    end
+  end
+
   amr_eq_track #(
       .RAMP_W   (RAMP_W),
       .STEP_W   (STEP_W),
@@ -344,7 +361,7 @@ module amr_equalizer
   logic                      moved_over_q;
 
   always_ff @(posedge clk) begin
-    moved_limit_q <= LIMIT_W'(power_count) * LIMIT_W'(cfg.evm_erase);
+    moved_limit_q <= LIMIT_W'(power_count) * LIMIT_W'(sym_cfg_q.evm_erase);
     moved_base_q  <= MOVED_W'(power_sum) - (MOVED_W'(moved_limit_q) << EVM_DROP);
   end
 
@@ -355,6 +372,32 @@ module amr_equalizer
       moved_over_q <= 1'b0;
     end else if (moved_valid) begin
       moved_over_q <= moved_twice < moved_base_q;
+    end
+  end
+
+  // Moved fit against the plain one. The moved EVM lies below the plain EVM
+  // exactly when 2 |S'| exceeds 2 |S|, which is the pilot power less the
+  // plain error sum. Both sums arrive with moved_valid, two cycles ahead of
+  // the decision.
+  logic signed [MOVED_W-1:0] plain_twice_q;
+  logic                      twice_valid_q;
+  logic                      moved_better_q;
+
+  always_ff @(posedge clk) begin
+    if (evm_valid) begin
+      plain_twice_q <= MOVED_W'(power_sum) - MOVED_W'(evm_sum);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twice_valid_q  <= 1'b0;
+      moved_better_q <= 1'b0;
+    end else begin
+      twice_valid_q <= evm_valid;
+      if (twice_valid_q) begin
+        moved_better_q <= moved_twice > plain_twice_q;
+      end
     end
   end
 
@@ -390,7 +433,7 @@ module amr_equalizer
   logic                       jump;
   logic                       moved_over;
   logic                       header_lost;
-  logic                       header_bad_slip;
+  logic                       straddle;
   logic                       ce_lost_q;
   logic        [SF_SEQ_W-1:0] ce_lost_sf_q;
   logic                       lost_erase;
@@ -400,16 +443,16 @@ module amr_equalizer
     if (!rst_n) begin
       fine_jump_q <= 1'b0;
     end else if (fine_valid) begin
-      fine_jump_q <= cfg.timing_enable && (fine_e > JUMP_LIMIT || fine_e < -JUMP_LIMIT);
+      fine_jump_q <= sym_cfg_q.timing_enable && (fine_e > JUMP_LIMIT || fine_e < -JUMP_LIMIT);
     end
   end
 
   assign result_valid = stat_valid;
 
   always_comb begin
-    short = (count_q < cfg.min_pilots) || (count_q == '0);
-    evm_over = !short && (evm_q > cfg.evm_erase);
-    evm_loss = !short && (evm_q > cfg.evm_loss);
+    short = (count_q < sym_cfg_q.min_pilots) || (count_q == '0);
+    evm_over = !short && (evm_q > sym_cfg_q.evm_erase);
+    evm_loss = !short && (evm_q > sym_cfg_q.evm_loss);
     epoch_erase = slip_seen_q && hold_side_q.desc.sf_seq == slip_sf_q &&
         hold_side_q.desc.epoch == slip_epoch_q;
     lost_erase = ce_lost_q && hold_side_q.desc.sf_seq == ce_lost_sf_q;
@@ -421,17 +464,20 @@ module amr_equalizer
     if (!short && !epoch_erase && !lost_erase && slope_q > SLIP_LIMIT) slip_seen = -2'sd1;
     jump_seen = fine_jump_q && !short && !epoch_erase && !lost_erase && slip_seen == '0;
 
-    // A header with its own slip is kept when its pilots line up under the
-    // moved ramp, and erased without a slip otherwise. Either way, and on a
-    // quarter-sample residual, the channel of its superframe is given up,
-    // because the CE window may have held the slip.
+    // A window that straddles a slip can push the slope past the bound with
+    // either sign. The slope is taken as a slip only when the pilots fit the
+    // ramp moved by it better than the predicted one, and a header only when
+    // they also line up under it. Any other such symbol is erased like a
+    // jump. A header with a slope past the bound or a quarter-sample
+    // residual gives up the channel of its superframe, because the CE window
+    // may have held the slip.
     header = hold_side_q.desc.slot_type == SLOT_HDR;
-    moved_over = cfg.timing_enable ? moved_over_q : evm_over;
+    moved_over = sym_cfg_q.timing_enable ? moved_over_q : evm_over;
     header_slip = header && slip_seen != '0;
-    header_bad_slip = header_slip && moved_over;
+    straddle = slip_seen != '0 && (!moved_better_q || (header && moved_over));
     header_lost = header && (slip_seen != '0 || jump_seen);
-    slip = header_bad_slip ? '0 : slip_seen;
-    jump = jump_seen || header_bad_slip;
+    slip = straddle ? '0 : slip_seen;
+    jump = jump_seen || straddle;
     evm_erase = header_slip ? moved_over : evm_over;
     erase = hold_side_q.desc.erase || short || evm_erase || epoch_erase || lost_erase ||
         (slip != '0 && !header) || jump;
@@ -443,7 +489,7 @@ module amr_equalizer
     result_cpe = cpe_q;
     if (short) begin
       result_cpe = '0;
-    end else if (header_slip && !header_bad_slip && cfg.timing_enable) begin
+    end else if (header_slip && !straddle && sym_cfg_q.timing_enable) begin
       result_cpe = moved_cpe;
     end
   end
