@@ -55,6 +55,10 @@ class amr_model_rx_cfg;
   int  pair_report_latency = 900;
   int  create_offset       = 0;
 
+  // A header's verdict reaches the frame controller this many cycles after
+  // its delayed slot start, once its last data tone has been demapped
+  int  verdict_latency     = 1056;
+
   // Input sample at which the receiver is disabled, or -1. A set that is
   // ready only after it is never armed, because lock is lost by then.
   longint disable_at       = -1;
@@ -308,10 +312,12 @@ class amr_model_rx;
   int                   guard_width;
   int                   filter_of      [int];
 
-  // Data symbols in a row over the EVM-loss threshold, and the lock losses
-  // they caused. A loss waits for the next superframe's sync, which keeps
-  // the lock when it was reported before the verdict.
+  // Data symbols in a row over the EVM-loss threshold, failed headers in a
+  // row, and the lock losses they caused. A loss waits for the next
+  // superframe's sync, which keeps the lock when it was reported before the
+  // verdict.
   int                   evm_run;
+  int                   header_run;
   int                   lock_losses;
   bit                   loss_waits;
   longint               loss_cycle;
@@ -386,6 +392,7 @@ class amr_model_rx;
     guard_width = smoothing_band(cfg.dc_guard);
     filter_of.delete();
     evm_run = 0;
+    header_run = 0;
     lock_losses = 0;
     loss_waits = 0;
     loss_cycle = 0;
@@ -685,6 +692,7 @@ class amr_model_rx;
 
     locked = 1;
     evm_run = 0;
+    header_run = 0;
     grid = det;
     slot_next = 0;
     lock_sf = sf_index;
@@ -1832,6 +1840,7 @@ class amr_model_rx;
     res.choice_tied = choice_tied;
     place_symbol(sf.sym[3], sf_index);
     res.header_ok = decode_header(sf.sym[3], sf_index, res);
+    header_step(sf.sym[3], res);
 
     // Data symbols. A midamble set is taken at the next DATA slot, and a
     // loop delta at every other one. After a failed header they still
@@ -1885,17 +1894,35 @@ class amr_model_rx;
     return res;
   endfunction
 
-  // An EVM-loss verdict that arrives after the next sync was confirmed or
-  // re-timed it keeps the schedule, and the superframe is acquired on the
-  // slots already created for it, with the rate and the set kept. An
+  // A loss-of-lock verdict, of the EVM-loss or the header-failure rule,
+  // that arrives after the next sync was confirmed or re-timed it keeps the
+  // schedule, and the superframe is acquired on the slots already created
+  // for it, with the rate and the set kept and both counts restarted. An
   // earlier verdict returns to SEARCH, and that sync starts an acquisition.
   function void late_verdict(amr_model_superframe sf, longint report_beat);
     longint det = st.rx_pos(sf.sym[0].start) + first_path();
     longint predicted = grid + longint'(slot_next) * N_SLOT + wpos;
     longint miss = (det > predicted) ? det - predicted : predicted - det;
     loss_waits = 0;
-    if (locked && miss <= N_CP && loss_cycle > report_beat) late_losses++;
-    else locked = 0;
+    if (locked && miss <= N_CP && loss_cycle > report_beat) begin
+      late_losses++;
+      evm_run = 0;
+      header_run = 0;
+    end else locked = 0;
+  endfunction
+
+  // Header-failure count. A passing header restarts it, and the last of
+  // hdr_fail_max failed headers in a row loses the lock at its verdict.
+  function void header_step(amr_model_symbol s, amr_model_sf_result res);
+    if (res.header_ok) begin
+      header_run = 0;
+      return;
+    end
+    if (cfg.hdr_fail_max == 0 || ++header_run < cfg.hdr_fail_max) return;
+    res.lock_lost = 1;
+    loss_cycle = cycle_of(slot_start(s)) + DELAY_CYCLES + cfg.verdict_latency;
+    lock_losses++;
+    header_run = 0;
   endfunction
 
   // EVM-loss count over the data symbols of superframes whose header
