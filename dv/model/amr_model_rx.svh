@@ -63,6 +63,14 @@ class amr_model_rx_cfg;
   // ready only after it is never armed, because lock is lost by then.
   longint disable_at       = -1;
 
+  // Where the peak of a period moves between two paths of similar level,
+  // the detector's armed links keep a chain that the model breaks, and the
+  // model cannot form the coarse offset. A scenario on such a channel sets
+  // coarse_fallback. A superframe whose offset is not formed then takes the
+  // channel's own offset in the coarse format, so that later superframes
+  // keep a sound set, and is left out of the comparison.
+  bit     coarse_fallback  = 0;
+
   // Superframes whose CE symbol is the first stored after a reset of the
   // design, which the model itself does not see
   int     fresh_sf         [$];
@@ -82,6 +90,7 @@ endclass
 class amr_model_est;
   real   eps_c;
   bit    eps_c_tied;
+  bit    eps_c_missing;
   string eps_c_note;
   real   eps_f;
   real   eps_hat;
@@ -293,6 +302,7 @@ class amr_model_rx;
   // coarse offset lay within the arctangent's error of a rounding step
   real                  last_eps;
   bit                   coarse_tied;
+  bit                   coarse_missing;
   string                coarse_note;
 
   // Noise ratio of the set in force, and the figures of the stored CE
@@ -932,6 +942,8 @@ class amr_model_rx;
       u_im[i] = ($floor((st.adc_q[n] - d.im) * scale + 0.5) >= 0.0) ? 1 : -1;
     end
     value = amr_model_coarse::offset(u_re, u_im, first, sync_end, found, coarse_tied, coarse_note);
+    coarse_missing = !found;
+    if (!found && cfg.coarse_fallback) return coarse_format(st.channel.eps);
     if (!found)
       $error("model: coarse offset of the sync ending at %0d not formed, %s", sync_end, coarse_note);
     return real'(value) / 256.0;
@@ -1807,6 +1819,7 @@ class amr_model_rx;
                  res.lock_first ? 0.0 : rate_at(cycle_of(capture_start(sf.sym[1]))),
                  capture_start(sf.sym[1]));
     e.eps_c_tied = coarse_tied;
+    e.eps_c_missing = coarse_missing;
     e.eps_c_note = coarse_note;
     res.est.push_back(e);
     res.est_rejected = e.rejected;
@@ -1891,6 +1904,7 @@ class amr_model_rx;
     // design may deliver the few already in flight. The next sync then
     // decides whether the lock is given up.
     if (res.lock_lost) loss_waits = 1;
+    if (res.est[0].eps_c_missing) foreach (res.sym[j]) res.sym[j].dont_care = 1;
     return res;
   endfunction
 

@@ -245,6 +245,10 @@ class amr_tb_scenario;
     foreach (rx.result[i]) begin
       if (!rx.result[i].acquired || !rx.result[i].header_ok) expect_sf[i] = EXPECT_NONE;
       else if (rx.result[i].lock_lost && expect_sf[i] == EXPECT_ALL) expect_sf[i] = EXPECT_ANY;
+      // A coarse offset that the model could not form leaves the superframe
+      // free
+      if (rx.result[i].est.size() > 0 && rx.result[i].est[0].eps_c_missing)
+        expect_sf[i] = EXPECT_ANY;
       if (rx_alt != null && i < rx_alt.result.size() && expect_sf[i] == EXPECT_ALL &&
           (!rx_alt.result[i].acquired || !rx_alt.result[i].header_ok || rx_alt.result[i].lock_lost))
         expect_sf[i] = EXPECT_ANY;
