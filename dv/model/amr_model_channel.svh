@@ -237,6 +237,7 @@ endclass
 
 class amr_model_stream;
   amr_model_superframe sf      [ $];
+  amr_model_symbol     lone    [ $];
   longint              length;
   cplx_r               tx      [];
   int                  adc_i   [];
@@ -260,6 +261,17 @@ class amr_model_stream;
 
   function void add_gap(longint samples);
     length += samples;
+  endfunction
+
+  // A sync slot outside any superframe, as from a far end that sends one
+  // and restarts at once. The receiver model does not see it.
+  function void add_sync();
+    amr_model_symbol s = new(KIND_SYNC);
+    amr_model_seq::init();
+    amr_model_tx::set_sync(s);
+    s.start = length;
+    length += N_SLOT;
+    lone.push_back(s);
   endfunction
 
   function void add(amr_model_superframe s);
@@ -306,6 +318,11 @@ class amr_model_stream;
         amr_model_tx::synth(s, 0.0, x);
         foreach (x[m]) tx[s.start+m] = x[m];
       end
+    end
+    foreach (lone[i]) begin
+      cplx_r x[];
+      amr_model_tx::synth(lone[i], 0.0, x);
+      foreach (x[m]) tx[lone[i].start+m] = x[m];
     end
     channel.front_end(tx, analog);
     adc_i = new[length];
