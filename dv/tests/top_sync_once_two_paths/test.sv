@@ -1,0 +1,80 @@
+// ============================================================================
+// test.sv : one sync report per preamble over two equal paths
+// ============================================================================
+
+package amr_test_pkg;
+  import amr_pkg::*;
+  import amr_model_pkg::*;
+  import amr_tb_pkg::*;
+
+  `include "amr_tb_sync_count.svh"
+
+  localparam int PREAMBLES = 40;
+
+  class amr_test;
+    // Forty QPSK superframes of N_data 1 over two paths of nearly equal
+    // level, 69 to 71 samples apart, at 10 to 16 dB SNR. Every preamble
+    // must give exactly one report. The pilot-EVM rules and the
+    // header-failure rule are off, because at these SNRs they would decide
+    // the lock and not the detector. Delivery is left free, and what leaves
+    // is compared with the model wherever it forms the coarse offset.
+    static task run(amr_tb_env env);
+      amr_tb_scenario sc = new(env.seed);
+      int             delays             [$];
+      cplx_r          gains              [$];
+      real            level;
+      real            phase;
+      int             found;
+      int             repeated;
+      string          line;
+
+      if (!sc.imp.randomize() with {
+            snr_db == 30;
+            n_echo == 0;
+            irr_decidb >= 200;
+            pn_linewidth_hz <= 100;
+            dc_re inside {[-4 : 4]};
+            dc_im inside {[-4 : 4]};
+          })
+        $fatal(1, "impairment constraints failed");
+      sc.imp.apply(sc.channel);
+      sc.channel.snr_db = 10.0 + 6.0 * sc.rng.uniform();
+      sc.channel.eps = -3.4 + 6.8 * sc.rng.uniform();
+      level = 0.97 + 0.03 * sc.rng.uniform();
+      phase = 0.5 + 3.5 * sc.rng.uniform();
+      delays = '{0, sc.rng.range(69, 71)};
+      gains.push_back(c_scale(c_expj(phase), level));
+      gains.push_back(c_make(1.0, 0.0));
+      sc.channel.set_taps(delays, gains);
+      $display("test: %.1f dB SNR, offset %.3f, earlier path %.3f at %.2f rad, %0d samples apart",
+               sc.channel.snr_db, sc.channel.eps, level, phase, delays[1]);
+
+      sc.n_data = 1;
+      sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
+      sc.rx_cfg.evm_loss_count = 0;
+      sc.rx_cfg.hdr_fail_max = 0;
+      sc.rx_cfg.coarse_fallback = 1;
+      repeat (PREAMBLES) void'(sc.add_sf(MOD_QPSK, EXPECT_ANY));
+      sc.build();
+
+      amr_tb_timing_log::keep_packets = 1;
+      amr_tb_scenario_checks::start_without_holdover(env, sc, 0);
+      env.apb.write(SCN_REG_LIMITS, 32'h0000_0000);
+      env.exact_headers = 0;
+      fork
+        amr_tb_sync_count::watch(env);
+      join_none
+      env.play();
+      env.drain();
+
+      amr_tb_sync_count::tally(found, repeated, line);
+      $display("test: reports per preamble %s", line);
+      if (amr_tb_sync_count::preambles() != PREAMBLES)
+        env.sb.fail("SYNC_FOUND not read around every preamble");
+      for (int i = 0; i < amr_tb_sync_count::preambles(); i++)
+        if (amr_tb_sync_count::reports(i) != 1)
+          env.sb.fail($sformatf(
+                      "preamble %0d gives %0d sync reports", i, amr_tb_sync_count::reports(i)));
+    endtask
+  endclass
+endpackage
