@@ -120,7 +120,10 @@ Coarse offset              The sign correlations of section 5.2 of the
                            IIR's in search). Ms starts from zero 16 periods
                            before the sync. A value whose angle lies within
                            1/64 of a rounding step is marked, and either
-                           neighbour is then accepted.
+                           neighbour is then accepted. Where no chain forms
+                           at that end and ``coarse_fallback`` is set, the
+                           channel's own offset is taken and the
+                           superframe is left free.
 FFT windows                On the grid of the acquisition sync, 2,304
                            samples a slot, moved by the window position W
                            and less a back-off of 16 samples. The pair's
@@ -291,6 +294,13 @@ EVM loss                   Data symbols in a row with a pilot EVM above
                            prediction, the schedule and rate are kept and
                            that superframe is acquired on its own slots.
                            Otherwise its sync acquires from SEARCH.
+Header failures            hdr_fail_max (3) failed headers in a row lose
+                           the lock at the last one's verdict, taken 1,056
+                           cycles after its delayed slot start. A passing
+                           header, an acquisition and a late verdict
+                           restart the count. A verdict after the next
+                           sync's report keeps the schedule as for the EVM
+                           loss.
 est_rejected               Set on every data symbol of a superframe whose
                            preamble estimate was rejected, and on the data
                            symbols after a rejected midamble estimate
@@ -310,11 +320,14 @@ refresh, a swap at the window start and the preamble's coarse offset for
 every midamble. The smoother no longer shortens at the band edge, which
 had biased the estimate of the outermost data tones.
 
-Two settings of the model are not states of the design. ``fresh_sf``
+Three settings of the model are not states of the design. ``fresh_sf``
 names the superframes whose CE symbol is the first stored after a reset
 that the testbench applies, and ``smooth_first`` smooths the first CE
 symbol of a run as in steady state. Only the loop and timing cases of
-``model_self`` set the latter.
+``model_self`` set the latter. ``coarse_fallback`` is set by the tests
+whose channel has two paths of similar level, or a sync run longer than
+a chain, where the detector's armed links keep a chain that the model
+breaks (section 5.2 of the specification).
 
 The model uses the reset values of the configuration fields in the
 interface specification: im_beta_max 0.9375, image_max 0.5 and spread_max
@@ -1570,6 +1583,47 @@ cover point that no passing run reaches. Of dv/tests/known_fail.list the
 coverage build takes only the lines without seeds. ``make coverage`` fails
 on a listed run that passes, on a listed seed other than the one it runs,
 and on a listed cover point that is reached or that no checker holds.
+
+5.9 Recovery and detection cases
+--------------------------------
+
+The tests in the next table run recovery and detection cases at the
+block's ports. Each fails loudly when its stimulus does not reach its case,
+from the model's schedule or from the design's own slot and equalizer
+logs.
+
+==============================  ==========================================================
+Test                            Stimulus and checks
+==============================  ==========================================================
+top_header_fail_late            HDR_FAIL_MAX (3, 2 or 1) headers with a wrong CRC after a
+                                locked superframe, N_data 2 to 5 at 38 dB. The last
+                                verdict comes after the next sync's report, so that
+                                superframe is acquired on its own slots and delivered
+                                whole, with one LOCK_LOST and no ``lock_first``
+                                (section 8 of the specification)
+top_slip_report_in_sync_slot    A slip of +1 in superframe 1 whose first report arrives
+                                during superframe 2's sync slot, from a data symbol
+                                (N_data 8 to 30) or after a midamble pair with the slip
+                                in T2 (N_data 70). The report is not taken, superframe 2
+                                leaves whole and unerased, and the slot starts follow the
+                                model's schedule (section 5.8)
+top_sync_once_two_paths         40 preambles at 10 to 16 dB over two paths of 0.97 to
+                                1.0 relative level, 69 to 71 samples apart. Exactly one
+                                report per preamble (section 5.2)
+top_sync_tone_nulls             16 preambles at an offset of 1.3 over two equal paths 40
+                                samples apart, with two sync tones in nulls, at 13.6 to
+                                30 dB. At least 15 reported, none twice
+top_sync_after_lone_sync        A lone sync slot between superframes of N_data 2 to 11.
+                                It is not reported, and the next superframe is reported
+                                and delivered whole
+top_sync_after_soft_reset       A soft reset of 978 cycles that ends 1,277 cycles before
+                                a sync, at 40 dB with -7.4 codes of offset on I. Every
+                                sync reported and the next superframe delivered whole
+top_return_after_long_search    A far end that returns 40,000 to 56,000 cycles after the
+                                lock was lost through holdover or by CTRL.ENABLE. Every
+                                superframe after the gap acquired and delivered whole
+                                (section 7.1)
+==============================  ==========================================================
 
 6. Measured EVM
 ===============
