@@ -1288,6 +1288,25 @@ class amr_model_rx;
     return (1.0 + share * (power - 1.0) + (f - 1.0) * PEAK_POWER) * tone_variance(k);
   endfunction
 
+  // MMSE gain on the point sent, y = g s + n
+  function real mmse_gain(int k);
+    real g = c_abs2(h[k]);
+    return (g + sigma2 > 0.0) ? g / (g + sigma2) : 0.0;
+  endfunction
+
+  // The demapper measures y against the points scaled by the MMSE gain.
+  // The same metric is the distance of y / g from the unit points, weighted
+  // by g^2 / sigma^2. A tone without signal then carries no confidence.
+  function void soft_bits(int k, cplx_r y, int m, real variance, ref real llr[]);
+    real g = mmse_gain(k);
+    if (g <= 0.0) begin
+      llr = new[m];
+      foreach (llr[i]) llr[i] = 0.0;
+      return;
+    end
+    amr_model_seq::llr_tone(c_scale(y, 1.0 / g), m, variance / (g * g), llr);
+  endfunction
+
   // Midamble refresh of the populated half from T1 alone, with the pair's
   // timing ramp removed and smoothed when the CE symbol was, then rotated
   // onto the stored half. The noise figures stay. A pair in a slip interval, or
@@ -1506,10 +1525,9 @@ class amr_model_rx;
     res.ch_given_up = ch_lost;
     foreach (acc_bit[i]) acc_bit[i] = 0.0;
     for (int d = 0; d < N_DATA_TONE; d++) begin
-      int hbit = (d < 1024) ? (d % 64) : 0;
-      acc_bit[hbit] += quantize(4.0 * r.eq[d].re / var_eq[d]) * amr_model_seq::bpsk(
-          amr_model_seq::hdr_scr[d]
-      );
+      int  hbit = (d < 1024) ? (d % 64) : 0;
+      real l = 4.0 * mmse_gain(amr_model_seq::data_k[d]) * r.eq[d].re / var_eq[d];
+      acc_bit[hbit] += quantize(l) * amr_model_seq::bpsk(amr_model_seq::hdr_scr[d]);
     end
     foreach (acc_bit[i]) w[63-i] = (acc_bit[i] < 0.0);
 
@@ -1569,8 +1587,7 @@ class amr_model_rx;
       int k = amr_model_seq::data_k[d];
       int from_centre = (k < k0) ? k0 - k : k - k0;
       bit near_dc = from_centre <= cfg.dc_guard;
-      amr_model_seq::llr_tone(r.eq[d], m,
-                              (from_centre == cfg.dc_guard + 1) ? 2.0 * var_eq[d] : var_eq[d], l);
+      soft_bits(k, r.eq[d], m, (from_centre == cfg.dc_guard + 1) ? 2.0 * var_eq[d] : var_eq[d], l);
       foreach (l[i]) begin
         r.llr[m*d+i]        = near_dc ? 0.0 : l[i];
         r.llr_q[m*d+i]      = near_dc ? 0 : quantize(l[i]);
