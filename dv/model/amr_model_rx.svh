@@ -128,6 +128,10 @@ class amr_model_sym_result;
   real   noise_var[];
   real   dc_ratio[int];
   int    dc_centre;
+
+  // MMSE gain of each data tone and the variance behind its soft bits
+  real   gain[];
+  real   llr_var[];
 endclass
 
 // Where the input-side schedule put a symbol
@@ -1583,11 +1587,15 @@ class amr_model_rx;
     // tones just beside it take twice their variance.
     k0 = guard_centre();
     r.dc_centre = k0;
+    r.gain = new[N_DATA_TONE];
+    r.llr_var = new[N_DATA_TONE];
     foreach (r.eq[d]) begin
       int k = amr_model_seq::data_k[d];
       int from_centre = (k < k0) ? k0 - k : k - k0;
       bit near_dc = from_centre <= cfg.dc_guard;
-      soft_bits(k, r.eq[d], m, (from_centre == cfg.dc_guard + 1) ? 2.0 * var_eq[d] : var_eq[d], l);
+      r.gain[d] = mmse_gain(k);
+      r.llr_var[d] = (from_centre == cfg.dc_guard + 1) ? 2.0 * var_eq[d] : var_eq[d];
+      soft_bits(k, r.eq[d], m, r.llr_var[d], l);
       foreach (l[i]) begin
         r.llr[m*d+i]        = near_dc ? 0.0 : l[i];
         r.llr_q[m*d+i]      = near_dc ? 0 : quantize(l[i]);
