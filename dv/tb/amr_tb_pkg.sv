@@ -14,5 +14,6 @@ package amr_tb_pkg;
   `include "amr_tb_env.svh"
   `include "amr_tb_gain.svh"
   `include "amr_tb_dc.svh"
+  `include "amr_tb_fade.svh"
 
 endpackage
