@@ -178,6 +178,7 @@ class amr_model_sf_result;
   bit                  smoothed;
   bit                  choice_tied;
   bit                  lock_first;
+  bit                  unreported;
   bit                  lock_lost;
   int                  lost_index   = -1;
   amr_model_sym_result hdr;
@@ -1784,6 +1785,16 @@ class amr_model_rx;
     if (from_reset) begin
       dc_est = c_make(0.0, 0.0);
       dc_beat = reset_beat;
+    end
+
+    // A report less than 290 cycles after the conditioned stream restarts,
+    // whose DC window therefore begins before the restart, is not made. The
+    // superframe is not received, and the search goes on to the next sync.
+    if (from_reset && window_beat < reset_beat) begin
+      res.unreported = 1;
+      res.acquired = 0;
+      locked = 0;
+      return res;
     end
     last_report = report_beat;
 
