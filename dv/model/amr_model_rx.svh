@@ -73,6 +73,13 @@ class amr_model_rx_cfg;
   // before. Not a state of the design. A self-test sets it to watch a
   // single superframe as it runs in steady state.
   bit     smooth_first     = 0;
+
+  // A register write staged during superframe f - 1 reaches the units
+  // behind the delay line with superframe f, whose index keys the value
+  // that holds from there on
+  int     staged_llr_scale [int];
+  int     staged_dc_guard  [int];
+  real    staged_evm_erase [int];
 endclass
 
 class amr_model_est;
@@ -313,6 +320,12 @@ class amr_model_rx;
   int                   guard_width;
   int                   filter_of      [int];
 
+  // Fields of the equalizer and demapper in force, each taken at the
+  // boundary of the superframe being processed
+  int                   llr_scale;
+  int                   dc_guard;
+  real                  evm_erase;
+
   // Data symbols in a row over the EVM-loss threshold, and the lock losses
   // they caused. A loss waits for the next superframe's sync, which keeps
   // the lock when it was reported before the verdict.
@@ -387,8 +400,11 @@ class amr_model_rx;
     choice_tied = 0;
     resid = 0.0;
     distortion.delete();
+    llr_scale = cfg.llr_scale;
+    dc_guard = cfg.dc_guard;
+    evm_erase = cfg.evm_erase;
     guard_k0 = 0;
-    guard_width = smoothing_band(cfg.dc_guard);
+    guard_width = smoothing_band(dc_guard);
     filter_of.delete();
     evm_run = 0;
     lock_losses = 0;
@@ -1221,7 +1237,7 @@ class amr_model_rx;
     sigma2 = set_q * power / (1.0 + set_q);
     smoothed = cfg.smooth_enable && smooth_next;
     guard_k0 = guard_centre();
-    guard_width = smoothing_band(cfg.dc_guard);
+    guard_width = smoothing_band(dc_guard);
 
     // Residual and distortion, measured whether or not the symbol is
     // smoothed. The distortion is taken in groups of 16 tones of each half.
@@ -1426,7 +1442,7 @@ class amr_model_rx;
     erase_in |= pl.erase;
     slip_erased = (eq_slip_sf == sf_index && eq_slip_epoch == pl.epoch);
     r.pilots_valid = !(erase_in || slip_erased);
-    r.erased = erase_in || slip_erased || r.pilot_evm > cfg.evm_erase;
+    r.erased = erase_in || slip_erased || r.pilot_evm > evm_erase;
 
     // Coarse slope in 2^-16 turns per 20 tones, fine residual in samples
     r.slope = c_arg(neighbours) / (2.0 * PI) * 65536.0;
@@ -1461,7 +1477,7 @@ class amr_model_rx;
         pilot_phase(y, r.tau_p + r.slip - pl.win_offset, moved_z, moved_cpe, moved_evm);
       else moved_evm = r.pilot_evm;
       r.moved_evm = moved_evm;
-      if (moved_evm > cfg.evm_erase) begin
+      if (moved_evm > evm_erase) begin
         r.slip   = 0;
         r.erased = 1;
       end
@@ -1593,9 +1609,9 @@ class amr_model_rx;
     foreach (r.eq[d]) begin
       int k = amr_model_seq::data_k[d];
       int from_centre = (k < k0) ? k0 - k : k - k0;
-      bit near_dc = from_centre <= cfg.dc_guard;
+      bit near_dc = from_centre <= dc_guard;
       r.gain[d] = mmse_gain(k);
-      r.llr_var[d] = (from_centre == cfg.dc_guard + 1) ? 2.0 * var_eq[d] : var_eq[d];
+      r.llr_var[d] = (from_centre == dc_guard + 1) ? 2.0 * var_eq[d] : var_eq[d];
       soft_bits(k, r.eq[d], m, r.llr_var[d], l);
       foreach (l[i]) begin
         r.llr[m*d+i]        = near_dc ? 0.0 : l[i];
@@ -1622,7 +1638,7 @@ class amr_model_rx;
   endfunction
 
   function int quantize(real l);
-    real x = l * cfg.llr_scale / 16.0;
+    real x = l * llr_scale / 16.0;
     if (x > 31.0) return 31;
     if (x < -31.0) return -31;
     return round_int(x);
@@ -1771,6 +1787,12 @@ class amr_model_rx;
     bit                 from_reset;
     bit                 from_search;
     bit                 keep;
+
+    // A superframe's own boundary sets the fields that the units behind the
+    // delay line use for every symbol of it
+    if (cfg.staged_llr_scale.exists(sf_index)) llr_scale = cfg.staged_llr_scale[sf_index];
+    if (cfg.staged_dc_guard.exists(sf_index)) dc_guard = cfg.staged_dc_guard[sf_index];
+    if (cfg.staged_evm_erase.exists(sf_index)) evm_erase = cfg.staged_evm_erase[sf_index];
 
     // The report comes 295 beats after the first beat of its window. A
     // reset since the last report, or no lock, means the report ends a
