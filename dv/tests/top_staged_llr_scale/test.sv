@@ -1,0 +1,126 @@
+// ============================================================================
+// test.sv : LLR scale written during the data slots of a superframe
+// ============================================================================
+
+package amr_test_pkg;
+  import amr_pkg::*;
+  import amr_model_pkg::*;
+  import amr_tb_pkg::*;
+
+  localparam logic [11:0] REG_DMP = 12'h0A0;
+  localparam int DC_GUARD = 4;
+  localparam int N_DATA = 10;
+  localparam int SUPERFRAMES = 4;
+  localparam int SCALE_BEFORE = 32;
+  localparam int SCALE_AFTER = 8;
+
+  // Superframe in whose data slots the new scale is written
+  localparam int WRITTEN_IN = 1;
+
+  class amr_test;
+    // QPSK and 16-QAM superframes in turn at 16 dB SNR. DMP is written
+    // with the new scale at the converter while data symbol 1 to 8 of
+    // superframe 1 arrives, so superframe 2 is the first to take it.
+    static task run(amr_tb_env env);
+      amr_tb_scenario sc = new(env.seed);
+      int             seed = $get_initial_random_seed();
+      int             written_at = 1 + 3 * (seed - 1) % 8;
+
+      sc.n_data = N_DATA;
+      if (!sc.imp.randomize() with {
+            n_echo <= 1;
+            irr_decidb >= 200;
+            pn_linewidth_hz <= 100;
+          })
+        $fatal(1, "impairment constraints failed");
+
+      // The SNR lies below the drawn range
+      sc.imp.snr_db = 16;
+      sc.imp.apply(sc.channel);
+      for (int i = 0; i < SUPERFRAMES; i++) void'(sc.add_sf((i % 2) ? MOD_QAM16 : MOD_QPSK));
+      sc.rx_cfg.llr_scale = SCALE_BEFORE;
+      sc.rx_cfg.staged_llr_scale[WRITTEN_IN+1] = SCALE_AFTER;
+      sc.build();
+
+      amr_tb_timing_log::keep_packets = 1;
+      amr_tb_scenario_checks::start_without_holdover(env, sc);
+      env.apb.write(REG_DMP, (32'(DC_GUARD) << 8) | 32'(SCALE_BEFORE));
+      env.play_in_background();
+      env.clock.wait_until(
+          env.driver.cycle_of(sc.stream.sf[WRITTEN_IN].data_symbol(written_at).start) + 100);
+      env.apb.write(REG_DMP, (32'(DC_GUARD) << 8) | 32'(SCALE_AFTER));
+      $display("test: LLR_SCALE %0d written at cycle %0d, in the slot of data symbol %0d of superframe %0d",
+               SCALE_AFTER, env.clock.cycle, written_at, WRITTEN_IN);
+      if (env.clock.cycle >= env.driver.cycle_of(sc.stream.sf[WRITTEN_IN+1].start))
+        $fatal(1, "the write falls after the data slots of superframe %0d", WRITTEN_IN);
+      wait (!env.driver.playing);
+      env.drain();
+
+      scale_of_packets(env);
+    endtask
+
+    // Each half of every unerased packet is matched against the model's
+    // soft bits at both scales. Both halves must take the scale of the
+    // packet's own superframe. An LLR votes only where the two scales give
+    // values at least 3 apart, for the nearer of them, and a half without
+    // a vote, where every soft bit saturates at both scales, decides
+    // nothing.
+    static function void scale_of_packets(amr_tb_env env);
+      int first_seq = -1;
+      int judged = 0;
+      foreach (amr_tb_timing_log::packets[i]) begin
+        amr_tb_llr_packet    p = amr_tb_timing_log::packets[i];
+        amr_model_sf_result  res;
+        amr_model_sym_result r;
+        int                  sf;
+        int                  expected;
+        int                  seen  [2];
+        int                  votes [2][2];
+        if (first_seq < 0) first_seq = p.sf_seq;
+        if (p.sym_erased || p.truncated) continue;
+        sf = amr_tb_scenario_checks::sent_superframe(env, p, first_seq);
+        if (sf < 0) continue;
+        res = env.sb.result_of(sf);
+        if (!res.header_ok || p.data_index >= res.sym.size() || res.sym[p.data_index].erased)
+          continue;
+        r = res.sym[p.data_index];
+        expected = (sf > WRITTEN_IN) ? SCALE_AFTER : SCALE_BEFORE;
+        votes = '{'{0, 0}, '{0, 0}};
+        foreach (r.llr[j]) begin
+          int half = (j * 2 >= r.llr.size());
+          int old_value = quantize(r.llr[j], SCALE_BEFORE);
+          int new_value = quantize(r.llr[j], SCALE_AFTER);
+          int v = p.llr[j];
+          if (v == amr_tb_llr_packet::ERASED || r.llr_erased[j]) continue;
+          if (old_value - new_value < 3 && new_value - old_value < 3) continue;
+          votes[half][distance(v, old_value) > distance(v, new_value)]++;
+        end
+        for (int half = 0; half < 2; half++)
+          if (votes[half][0] == votes[half][1]) seen[half] = 0;
+          else seen[half] = (votes[half][1] > votes[half][0]) ? SCALE_AFTER : SCALE_BEFORE;
+        judged++;
+        $display("test: superframe %0d symbol %0d, first half at %0d (%0d:%0d), second half at %0d (%0d:%0d)",
+                 sf, p.data_index, seen[0], votes[0][0], votes[0][1], seen[1], votes[1][0],
+                 votes[1][1]);
+        if (seen[0] != 0 && seen[1] != 0 && seen[0] != seen[1])
+          env.sb.fail($sformatf("superframe %0d symbol %0d leaves at two LLR scales, %0d and %0d",
+                                sf, p.data_index, seen[0], seen[1]));
+        else if (seen[0] != 0 && seen[0] != expected || seen[1] != 0 && seen[1] != expected)
+          env.sb.fail($sformatf("superframe %0d symbol %0d leaves at LLR scale %0d, not %0d", sf,
+                                p.data_index, seen[0] ? seen[0] : seen[1], expected));
+      end
+      if (judged == 0) env.sb.fail("no packet was judged");
+    endfunction
+
+    static function int quantize(real l, int scale);
+      real x = l * scale / 16.0;
+      if (x > 31.0) return 31;
+      if (x < -31.0) return -31;
+      return round_int(x);
+    endfunction
+
+    static function int distance(int a, int b);
+      return (a > b) ? a - b : b - a;
+    endfunction
+  endclass
+endpackage
