@@ -28,6 +28,8 @@ class amr_model_channel;
   longint          level_from       = -1;
   longint          level_to         = -1;
   real             level_db         = 0.0;
+  real             eps_step         = 0.0;
+  longint          eps_step_at      = -1;
   longint unsigned seed             = 1;
 
   localparam real SAMPLE_RATE = 3.6e9;
@@ -89,6 +91,15 @@ class amr_model_channel;
     tap_gain  = gains;
     foreach (tap_gain[i]) p += c_abs2(tap_gain[i]);
     foreach (tap_gain[i]) tap_gain[i] = c_scale(tap_gain[i], 1.0 / $sqrt(p));
+  endfunction
+
+  // Carrier phase at sample n. The offset steps by eps_step from sample
+  // eps_step_at on, with the phase kept continuous.
+  function real offset_phase(longint n);
+    real phase = 2.0 * PI * eps * real'(n) / N_FFT;
+    if (eps_step_at >= 0 && n > eps_step_at)
+      phase += 2.0 * PI * eps_step * real'(n - eps_step_at) / N_FFT;
+    return phase;
   endfunction
 
   // ==========================================================================
@@ -210,7 +221,7 @@ class amr_model_channel;
       nv = noise_var(n);
       if (nv > 0.0) y = c_add(y, rng.cgauss(nv));
       if (pn_sigma > 0.0) pn += pn_sigma * rng.gauss();
-      z = c_mul(y, c_expj(2.0 * PI * eps * real'(n) / N_FFT + pn));
+      z = c_mul(y, c_expj(offset_phase(n) + pn));
 
       // IQ imbalance, DC and converter
       r = c_add(c_mul(a, z), c_mul(b, c_conj(z)));
