@@ -29,8 +29,8 @@ package amr_test_pkg;
       int             seed = $get_initial_random_seed();
       mod_e           mod = (seed % 2) ? MOD_BPSK : MOD_QPSK;
       bit             smooth = ((seed - 1) / 2) % 2 == 0;
-      int             delays[$];
-      cplx_r          gains[$];
+      int             delays                                 [$];
+      cplx_r          gains                                  [$];
       real            amplitude;
       real            angle;
       real            steepest = 0.0;
@@ -64,9 +64,9 @@ package amr_test_pkg;
       // The faded pilots spread the coarse slope. A slope near the slip
       // bound would let design and model erase different symbols.
       foreach (sc.rx.result[f])
-      foreach (sc.rx.result[f].sym[j])
-      if (r_abs(sc.rx.result[f].sym[j].slope) > steepest)
-        steepest = r_abs(sc.rx.result[f].sym[j].slope);
+        foreach (sc.rx.result[f].sym[j])
+          if (r_abs(sc.rx.result[f].sym[j].slope) > steepest)
+            steepest = r_abs(sc.rx.result[f].sym[j].slope);
       $display("test: steepest coarse pilot slope in the model %.0f", steepest);
       if (steepest > SLOPE_LIMIT)
         $fatal(1, "a coarse pilot slope of %.0f in the model lies near the slip bound", steepest);
@@ -74,9 +74,11 @@ package amr_test_pkg;
       // The faded tones must carry confident wrong signs under the former
       // metric, or the run tests nothing
       if (fades.former_metric(sc) == 0)
-        $fatal(1,
-               "the faded tones carry no wrong sign at |LLR| %0d or more under the former metric",
-               amr_tb_fade::CONFIDENT_LLR);
+        $fatal(
+            1,
+            "the faded tones carry no wrong sign at |LLR| %0d or more under the former metric",
+            amr_tb_fade::CONFIDENT_LLR
+        );
 
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc, 0);

@@ -37,12 +37,12 @@ package amr_test_pkg;
     // sync. The soft bits are taken at LLR_SCALE 2, so that the innermost
     // bits of 1024-QAM stay clear of saturation.
     static task run(amr_tb_env env);
-      amr_tb_scenario      sc = new(env.seed);
-      amr_model_superframe sf                 [$];
-      amr_model_sf_result  stepped;
-      real                 step;
-      int                  gap;
-      logic         [31:0] delta;
+      amr_tb_scenario             sc = new(env.seed);
+      amr_model_superframe        sf                 [$];
+      amr_model_sf_result         stepped;
+      real                        step;
+      int                         gap;
+      logic                [31:0] delta;
 
       sc.n_data = N_DATA;
       if (!sc.imp.randomize() with {
@@ -56,7 +56,7 @@ package amr_test_pkg;
       sc.imp.snr_db = 42;
       sc.imp.apply(sc.channel);
       step = (sc.rng.range(0, 1) ? 1.0 : -1.0) * sc.rng.range(8, 12) / 1000.0;
-      gap = sc.rng.range(440, 1370);
+      gap  = sc.rng.range(440, 1370);
       sf.push_back(sc.add_sf(MOD_QAM1024));
       sf.push_back(sc.add_sf(MOD_QAM1024, EXPECT_ANY, 0, CUT_AFTER));
       sc.add_gap(gap);
@@ -71,11 +71,13 @@ package amr_test_pkg;
       // The step must build up a large delta in the model, and the far-off
       // sync must be acquired, or the run tests nothing
       stepped = sc.rx.result[STEPPED];
-      if (stepped.sym.size() < CUT_AFTER ||
-          r_abs(stepped.sym[CUT_AFTER-1].loop_delta) < DELTA_MIN)
-        $fatal(1, "the model's loop delta at the cut is %.0f, below %.0f",
-               (stepped.sym.size() >= CUT_AFTER) ? stepped.sym[CUT_AFTER-1].loop_delta : 0.0,
-               DELTA_MIN);
+      if (stepped.sym.size() < CUT_AFTER || r_abs(stepped.sym[CUT_AFTER-1].loop_delta) < DELTA_MIN)
+        $fatal(
+            1,
+            "the model's loop delta at the cut is %.0f, below %.0f",
+            (stepped.sym.size() >= CUT_AFTER) ? stepped.sym[CUT_AFTER-1].loop_delta : 0.0,
+            DELTA_MIN
+        );
       if (!sc.rx.result[FAR].acquired || !sc.rx.result[FAR].header_ok)
         $fatal(1, "the model does not receive superframe %0d", FAR);
 
@@ -132,14 +134,15 @@ package amr_test_pkg;
         real seen_share, predicted_share;
         if (!seen.exists(j)) begin
           if (j < FIRST_JUDGED)
-            env.sb.fail($sformatf("data symbol %0d of superframe %0d not delivered unerased", j,
-                                  FAR));
+            env.sb.fail($sformatf("data symbol %0d of superframe %0d not delivered unerased", j, FAR
+                        ));
           continue;
         end
         seen_share = seen[j] * refs / seen_ref;
         predicted_share = predicted[j] * refs / predicted_ref;
-        $display("test: data symbol %0d of superframe %0d, innermost bits at %.2f of symbols %0d to %0d, model %.2f",
-                 j, FAR, seen_share, REFERENCE_FROM, N_DATA - 1, predicted_share);
+        $display(
+            "test: data symbol %0d of superframe %0d, innermost bits at %.2f of symbols %0d to %0d, model %.2f",
+            j, FAR, seen_share, REFERENCE_FROM, N_DATA - 1, predicted_share);
         if (j < FIRST_JUDGED && seen_share < predicted_share - WEIGHT_MARGIN)
           env.sb.fail($sformatf(
                       "data symbol %0d of superframe %0d carries its innermost bits at %.2f of the later symbols' weight, model %.2f",

@@ -24,11 +24,11 @@ package amr_test_pkg;
     // from its own noise. Odd seeds send 1024-QAM and even seeds 256-QAM.
     static task run(amr_tb_env env);
       amr_tb_scenario sc = new(env.seed);
-      amr_tb_fade     nulls = new(NULL_PERIOD);
-      int             seed = $get_initial_random_seed();
-      mod_e           mod = (seed % 2) ? MOD_QAM1024 : MOD_QAM256;
-      int             delays[$] = '{0, ECHO_DELAY, 2 * ECHO_DELAY};
-      cplx_r          gains[$];
+      amr_tb_fade nulls = new(NULL_PERIOD);
+      int seed = $get_initial_random_seed();
+      mod_e mod = (seed % 2) ? MOD_QAM1024 : MOD_QAM256;
+      int delays[$] = '{0, ECHO_DELAY, 2 * ECHO_DELAY};
+      cplx_r gains[$];
 
       sc.n_data = N_DATA;
       if (!sc.imp.randomize() with {
@@ -47,14 +47,16 @@ package amr_test_pkg;
       sc.rx_cfg.smooth_enable = 0;
       repeat (SUPERFRAMES) void'(sc.add_sf(mod));
       sc.build();
-      $display("test: %s at %0d dB, nulls every %0d tones", mod.name(), sc.imp.snr_db,
-               NULL_PERIOD);
+      $display("test: %s at %0d dB, nulls every %0d tones", mod.name(), sc.imp.snr_db, NULL_PERIOD);
 
       // The null tones must carry confident wrong signs under the former
       // metric, or the run tests nothing
       if (nulls.former_metric(sc) == 0)
-        $fatal(1, "the null tones carry no wrong sign at |LLR| %0d or more under the former metric",
-               amr_tb_fade::CONFIDENT_LLR);
+        $fatal(
+            1,
+            "the null tones carry no wrong sign at |LLR| %0d or more under the former metric",
+            amr_tb_fade::CONFIDENT_LLR
+        );
 
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_unsmoothed(env, sc);

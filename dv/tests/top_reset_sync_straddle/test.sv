@@ -30,7 +30,7 @@ package amr_test_pkg;
     // even seeds rst_n, set between two packets.
     static task run(amr_tb_env env);
       amr_tb_scenario      sc = new(env.seed);
-      amr_model_superframe sf                 [$];
+      amr_model_superframe sf                                [$];
       amr_model_rx         probe;
       int                  seed = $get_initial_random_seed();
       bit                  by_soft_reset = seed % 2;
@@ -48,7 +48,7 @@ package amr_test_pkg;
         $fatal(1, "impairment constraints failed");
       sc.imp.apply(sc.channel);
       sc.channel.eps = EPS;
-      sc.channel.dc = c_make(DC_I, 0.0);
+      sc.channel.dc  = c_make(DC_I, 0.0);
       for (int i = 0; i < SUPERFRAMES; i++)
         sf.push_back(sc.add_sf(MOD_QAM256, (i < STRADDLED) ? EXPECT_ANY : EXPECT_ALL));
       sc.expect_sf[1] = EXPECT_NONE;
@@ -61,9 +61,10 @@ package amr_test_pkg;
       sc.stream.reset_at.push_back(release_sample);
       sc.rx_cfg.fresh_sf = '{STRADDLED + 1};
       sc.build();
-      $display("test: %s released %0d cycles after the sync slot of superframe %0d began, %0d before its report",
-               by_soft_reset ? "soft reset" : "rst_n", release_sample / LANES - sf[STRADDLED].start / LANES,
-               STRADDLED, lead);
+      $display(
+          "test: %s released %0d cycles after the sync slot of superframe %0d began, %0d before its report",
+          by_soft_reset ? "soft reset" : "rst_n",
+          release_sample / LANES - sf[STRADDLED].start / LANES, STRADDLED, lead);
 
       // The model must drop the report and acquire the next superframe
       // from search, or the run tests nothing
@@ -92,9 +93,9 @@ package amr_test_pkg;
     // cycle release_cycle
     static task reset_across(amr_tb_env env, amr_model_superframe cut, longint release_cycle,
                              bit by_soft_reset);
-      amr_tb_packet open_packet;
-      logic [31:0]  data;
-      longint       limit;
+      amr_tb_packet        open_packet;
+      logic         [31:0] data;
+      longint              limit;
 
       env.clock.wait_until(env.driver.cycle_of(cut.sym[3].start));
       limit = env.clock.cycle + SLOT_CYCLES;
@@ -102,14 +103,16 @@ package amr_test_pkg;
         @(negedge env.vif.clk);
       open_packet = env.monitor.open;
       if ((open_packet == null) == by_soft_reset)
-        env.sb.fail($sformatf("no cycle of the header slot of superframe 1 with %s packet open",
-                              by_soft_reset ? "a" : "no"));
+        env.sb.fail($sformatf(
+                    "no cycle of the header slot of superframe 1 with %s packet open",
+                    by_soft_reset ? "a" : "no"
+                    ));
       $display("test: reset at cycle %0d, released at %0d", env.clock.cycle, release_cycle);
 
       if (by_soft_reset) begin
         env.apb.read(REG_CTRL, data);
         env.sb.truncate_from = env.clock.cycle;
-        env.sb.truncate_to = release_cycle + 2 * SYM_BEATS_MAX + 64;
+        env.sb.truncate_to   = release_cycle + 2 * SYM_BEATS_MAX + 64;
         env.apb.write(REG_CTRL, data | (32'd1 << CTRL_SOFT_RST));
         env.reset_cycles.push_back(env.clock.cycle);
         env.sb.note_reset(env.clock.cycle);

@@ -31,7 +31,7 @@ package amr_test_pkg;
     // which leaves 353 samples after it.
     static task run(amr_tb_env env);
       amr_tb_scenario      sc = new(env.seed);
-      amr_model_superframe sf                 [$];
+      amr_model_superframe sf                                [$];
       amr_tb_timing_check  tc;
       int                  seed = $get_initial_random_seed();
       int                  symbol = (seed % 2) ? 8 : 9;
@@ -49,8 +49,8 @@ package amr_test_pkg;
       sc.imp.apply(sc.channel);
       sc.channel.eps = (seed % 2) ? 2.352 : 1.485;
       for (int i = 0; i < SUPERFRAMES; i++) sf.push_back(sc.add_sf(MOD_QPSK));
-      sc.channel.slip_at = sf[SLIPPED].data_symbol(symbol).start + into;
-      sc.channel.slip_dir = 1;
+      sc.channel.slip_at   = sf[SLIPPED].data_symbol(symbol).start + into;
+      sc.channel.slip_dir  = 1;
 
       // The model decides the slip of the window that holds it by the rule
       // of the coarse slope, which gives it the wrong sign here. Its
@@ -63,14 +63,20 @@ package amr_test_pkg;
       // The window of the slipped symbol must hold samples from both sides
       // of the slip, or the run tests nothing
       window_end = sc.rx.win_start(sf[SLIPPED].data_symbol(symbol)) + N_FFT;
-      $display("test: slip of +1 %0d samples into the slot of data symbol %0d, %0d samples of its window after it",
-               into, symbol, window_end - sc.channel.slip_at);
+      $display(
+          "test: slip of +1 %0d samples into the slot of data symbol %0d, %0d samples of its window after it",
+          into, symbol, window_end - sc.channel.slip_at);
       if (window_end - sc.channel.slip_at < 256 || window_end - sc.channel.slip_at > N_FFT - 256)
         $fatal(1, "the window of data symbol %0d does not straddle the slip", symbol);
       model_slips(sc);
       if (sc.rx.result[SLIPPED].sym[symbol].slope < WRONG_SLOPE_MIN)
-        $fatal(1, "the window of data symbol %0d shows a coarse slope of %.0f, not beyond %.0f",
-               symbol, sc.rx.result[SLIPPED].sym[symbol].slope, WRONG_SLOPE_MIN);
+        $fatal(
+            1,
+            "the window of data symbol %0d shows a coarse slope of %.0f, not beyond %.0f",
+            symbol,
+            sc.rx.result[SLIPPED].sym[symbol].slope,
+            WRONG_SLOPE_MIN
+        );
 
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc);
@@ -85,8 +91,9 @@ package amr_test_pkg;
       $display("%s", tc.summary());
       foreach (tc.failures[i]) env.sb.fail(tc.failures[i]);
       if (tc.moves_up != 1 || tc.moves_down != 0)
-        env.sb.fail($sformatf("%0d window moves up and %0d down for one slip of +1", tc.moves_up,
-                              tc.moves_down));
+        env.sb.fail(
+            $sformatf(
+            "%0d window moves up and %0d down for one slip of +1", tc.moves_up, tc.moves_down));
       reported_slips(env);
       erased_run(env, symbol);
     endtask
@@ -97,8 +104,14 @@ package amr_test_pkg;
       foreach (sc.rx.result[SLIPPED].sym[j]) begin
         amr_model_sym_result r = sc.rx.result[SLIPPED].sym[j];
         if (r.slip != 0 || r.erased)
-          $display("test: model data symbol %0d, slope %.0f, fine %.3f, slip %0d, erased %0d", j,
-                   r.slope, r.fine, r.slip, r.erased);
+          $display(
+              "test: model data symbol %0d, slope %.0f, fine %.3f, slip %0d, erased %0d",
+              j,
+              r.slope,
+              r.fine,
+              r.slip,
+              r.erased
+          );
       end
     endfunction
 
@@ -112,8 +125,13 @@ package amr_test_pkg;
         $display("test: slip of %0d reported for %s %0d (sf_seq %0d) at cycle %0d, slope %0d",
                  e.slip, e.slot_type.name(), e.data_index, e.sf_seq, e.cycle, e.slope);
         if (e.slip != 1)
-          env.sb.fail($sformatf("slip of %0d reported for %s %0d (sf_seq %0d)", e.slip,
-                                e.slot_type.name(), e.data_index, e.sf_seq));
+          env.sb.fail($sformatf(
+                      "slip of %0d reported for %s %0d (sf_seq %0d)",
+                      e.slip,
+                      e.slot_type.name(),
+                      e.data_index,
+                      e.sf_seq
+                      ));
       end
       if (reports != 1) env.sb.fail($sformatf("%0d slips reported for one slip of +1", reports));
     endfunction

@@ -45,11 +45,12 @@ package amr_test_pkg;
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc);
       env.play_in_background();
-      env.clock.wait_until(
-          env.driver.cycle_of(sc.stream.sf[WRITTEN_IN].data_symbol(written_at).start) + 100);
+      env.clock.wait_until(env.driver.cycle_of(
+                           sc.stream.sf[WRITTEN_IN].data_symbol(written_at).start) + 100);
       env.apb.write(REG_DMP, (32'(GUARD_AFTER) << 8) | 32'(LLR_SCALE));
-      $display("test: DC_GUARD %0d written at cycle %0d, in the slot of data symbol %0d of superframe %0d",
-               GUARD_AFTER, env.clock.cycle, written_at, WRITTEN_IN);
+      $display(
+          "test: DC_GUARD %0d written at cycle %0d, in the slot of data symbol %0d of superframe %0d",
+          GUARD_AFTER, env.clock.cycle, written_at, WRITTEN_IN);
       if (env.clock.cycle >= env.driver.cycle_of(sc.stream.sf[WRITTEN_IN+1].start))
         $fatal(1, "the write falls after the data slots of superframe %0d", WRITTEN_IN);
       wait (!env.driver.playing);

@@ -51,18 +51,24 @@ package amr_test_pkg;
         int erased = 0;
         foreach (res.sym[j]) erased += res.sym[j].erased;
         if ((i > WRITTEN_IN) == res.header_ok || erased > 0)
-          $fatal(1, "model superframe %0d: header passed %0d, %0d data symbols erased", i,
-                 res.header_ok, erased);
+          $fatal(
+              1,
+              "model superframe %0d: header passed %0d, %0d data symbols erased",
+              i,
+              res.header_ok,
+              erased
+          );
       end
 
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc);
       env.play_in_background();
-      env.clock.wait_until(
-          env.driver.cycle_of(sc.stream.sf[WRITTEN_IN].data_symbol(written_at).start) + 100);
+      env.clock.wait_until(env.driver.cycle_of(
+                           sc.stream.sf[WRITTEN_IN].data_symbol(written_at).start) + 100);
       env.apb.write(SCN_REG_EQ_EVM, {EVM_LOSS, EVM_ERASE_AFTER});
-      $display("test: EVM_ERASE 0x%04h written at cycle %0d, in the slot of data symbol %0d of superframe %0d",
-               EVM_ERASE_AFTER, env.clock.cycle, written_at, WRITTEN_IN);
+      $display(
+          "test: EVM_ERASE 0x%04h written at cycle %0d, in the slot of data symbol %0d of superframe %0d",
+          EVM_ERASE_AFTER, env.clock.cycle, written_at, WRITTEN_IN);
       if (env.clock.cycle >= env.driver.cycle_of(sc.stream.sf[WRITTEN_IN+1].start))
         $fatal(1, "the write falls after the data slots of superframe %0d", WRITTEN_IN);
       wait (!env.driver.playing);
@@ -90,8 +96,10 @@ package amr_test_pkg;
       end
       $display("test: %0d data symbols of superframe %0d leave unerased", unerased, index);
       if (unerased != N_DATA)
-        env.sb.fail($sformatf("%0d of the %0d data symbols of superframe %0d leave unerased",
-                              unerased, N_DATA, index));
+        env.sb.fail(
+            $sformatf(
+            "%0d of the %0d data symbols of superframe %0d leave unerased", unerased, N_DATA, index
+            ));
     endfunction
   endclass
 endpackage

@@ -46,11 +46,12 @@ package amr_test_pkg;
       amr_tb_scenario_checks::start_without_holdover(env, sc);
       env.apb.write(REG_DMP, (32'(DC_GUARD) << 8) | 32'(SCALE_BEFORE));
       env.play_in_background();
-      env.clock.wait_until(
-          env.driver.cycle_of(sc.stream.sf[WRITTEN_IN].data_symbol(written_at).start) + 100);
+      env.clock.wait_until(env.driver.cycle_of(
+                           sc.stream.sf[WRITTEN_IN].data_symbol(written_at).start) + 100);
       env.apb.write(REG_DMP, (32'(DC_GUARD) << 8) | 32'(SCALE_AFTER));
-      $display("test: LLR_SCALE %0d written at cycle %0d, in the slot of data symbol %0d of superframe %0d",
-               SCALE_AFTER, env.clock.cycle, written_at, WRITTEN_IN);
+      $display(
+          "test: LLR_SCALE %0d written at cycle %0d, in the slot of data symbol %0d of superframe %0d",
+          SCALE_AFTER, env.clock.cycle, written_at, WRITTEN_IN);
       if (env.clock.cycle >= env.driver.cycle_of(sc.stream.sf[WRITTEN_IN+1].start))
         $fatal(1, "the write falls after the data slots of superframe %0d", WRITTEN_IN);
       wait (!env.driver.playing);
@@ -74,8 +75,8 @@ package amr_test_pkg;
         amr_model_sym_result r;
         int                  sf;
         int                  expected;
-        int                  seen  [2];
-        int                  votes [2][2];
+        int                  seen                              [2];
+        int                  votes                             [2] [2];
         if (first_seq < 0) first_seq = p.sf_seq;
         if (p.sym_erased || p.truncated) continue;
         sf = amr_tb_scenario_checks::sent_superframe(env, p, first_seq);
@@ -91,23 +92,36 @@ package amr_test_pkg;
           int old_value = quantize(r.llr[j], SCALE_BEFORE);
           int new_value = quantize(r.llr[j], SCALE_AFTER);
           int v = p.llr[j];
+          bit nearer_new;
           if (v == amr_tb_llr_packet::ERASED || r.llr_erased[j]) continue;
           if (old_value - new_value < 3 && new_value - old_value < 3) continue;
-          votes[half][distance(v, old_value) > distance(v, new_value)]++;
+          nearer_new = distance(v, new_value) < distance(v, old_value);
+          votes[half][nearer_new]++;
         end
-        for (int half = 0; half < 2; half++)
+        for (int half = 0; half < 2; half++) begin
           if (votes[half][0] == votes[half][1]) seen[half] = 0;
           else seen[half] = (votes[half][1] > votes[half][0]) ? SCALE_AFTER : SCALE_BEFORE;
+        end
         judged++;
-        $display("test: superframe %0d symbol %0d, first half at %0d (%0d:%0d), second half at %0d (%0d:%0d)",
-                 sf, p.data_index, seen[0], votes[0][0], votes[0][1], seen[1], votes[1][0],
-                 votes[1][1]);
+        $display(
+            "test: superframe %0d symbol %0d, first half at %0d (%0d:%0d), second half at %0d (%0d:%0d)",
+            sf, p.data_index, seen[0], votes[0][0], votes[0][1], seen[1], votes[1][0], votes[1][1]);
         if (seen[0] != 0 && seen[1] != 0 && seen[0] != seen[1])
-          env.sb.fail($sformatf("superframe %0d symbol %0d leaves at two LLR scales, %0d and %0d",
-                                sf, p.data_index, seen[0], seen[1]));
+          env.sb.fail($sformatf(
+                      "superframe %0d symbol %0d leaves at two LLR scales, %0d and %0d",
+                      sf,
+                      p.data_index,
+                      seen[0],
+                      seen[1]
+                      ));
         else if (seen[0] != 0 && seen[0] != expected || seen[1] != 0 && seen[1] != expected)
-          env.sb.fail($sformatf("superframe %0d symbol %0d leaves at LLR scale %0d, not %0d", sf,
-                                p.data_index, seen[0] ? seen[0] : seen[1], expected));
+          env.sb.fail($sformatf(
+                      "superframe %0d symbol %0d leaves at LLR scale %0d, not %0d",
+                      sf,
+                      p.data_index,
+                      seen[0] ? seen[0] : seen[1],
+                      expected
+                      ));
       end
       if (judged == 0) env.sb.fail("no packet was judged");
     endfunction
