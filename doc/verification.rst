@@ -85,6 +85,10 @@ unchanged.
 A slip repeats one sample of the resampled stream, so that every later
 sample arrives one sample late.
 
+The carrier offset can step by ``eps_step`` subcarrier from a given sample
+on. The phase stays continuous across the step, and the new offset holds
+for the rest of the stream.
+
 2.3 Receiver
 ------------
 
@@ -260,6 +264,12 @@ Noise after equalization   (1 + s(k) (Q - 1) + (f - 1) 23/8) v(k) \|H\|^2 /
                            alike. The figures' part is floored at 10^-200
                            so that a stream without noise (q = 0) gives
                            saturated LLRs and not a division by zero
+Soft bits                  Max-log LLRs of y against the points scaled by
+                           the MMSE gain g = \|H\|^2 / (\|H\|^2 +
+                           sigma_n^2), formed as the distance of y / g from
+                           the unit points times g^2 over the variance of
+                           the row above, for the header and data symbols
+                           alike. A tone with g of 0 gives LLRs of 0.
 Noise factor               f = max(1, E / E_p) from all 56 pilots of a data
                            symbol that is not erased, 1 for the header and
                            erased symbols. E_p takes each pilot's D limited
@@ -294,6 +304,19 @@ EVM loss                   Data symbols in a row with a pilot EVM above
 est_rejected               Set on every data symbol of a superframe whose
                            preamble estimate was rejected, and on the data
                            symbols after a rejected midamble estimate
+Reset                      A reset is given as the first converter sample
+                           after it (``reset_at``). A sync whose DC window
+                           begins before that sample, so that its report
+                           would come less than 290 cycles after the
+                           conditioned stream restarts, is not reported.
+                           Its superframe is not received, and the next
+                           sync acquires from SEARCH.
+Staged fields              LLR_SCALE, DC_GUARD and EVM_ERASE can take a new
+                           value from a named superframe on, for every
+                           symbol of it and of later superframes, as a
+                           write during the data slots of the superframe
+                           before does. EVM_LOSS, MIN_PILOTS and
+                           TIMING_ENABLE are not staged by the model.
 Reports near DC            Each data symbol keeps the noise variance of
                            every data tone after equalization, and the power
                            over sigma_n^2 that the DC left after removal
@@ -985,6 +1008,57 @@ top_recovery_retime       top_recovery with impairments drawn so that    Saturat
                           the DC removal saturates a sample of a data    in the
                           symbol of the re-timed superframe, which       conditioning
                           must leave erased.
+top_null_tones            Ten superframes of N_data 6, 256-QAM or        Soft bits
+                          1024-QAM at 26 to 30 dB, over paths 1, -1/2
+                          and -1/2 at 0, 64 and 128 samples, which null
+                          every 32nd tone, unsmoothed. No soft bit of a
+                          null tone against the bit sent at \|LLR\| 16
+                          or more, soft-bit calibration with the
+                          confident check. Stops when the former metric
+                          would give no such sign on the model's tones.
+top_faded_tones           Three superframes of N_data 16, BPSK or QPSK   Soft bits
+                          at 14 dB, a second path of 0.90 to 0.95 at 30
+                          to 60 samples, smoothing on or off. The same
+                          checks on the tones with an MMSE gain below
+                          1/2, no slip, pilot-EVM erasure and EVM loss
+                          off. Stops when a model slope lies within 40
+                          of the slip bound.
+top_reset_sync_straddle   A soft reset or rst_n set in the header slot   Resets
+                          of superframe 1 and ended 43 to 51 cycles
+                          into the sync slot of superframe 2 (40 dB,
+                          offset -0.391, 18.6 codes of DC on I). The
+                          sync of superframe 2 is not counted, no
+                          packet carries it, superframe 3 leaves whole,
+                          and no soft bit is confidently wrong.
+top_far_sync_old_delta    1024-QAM at 42 dB, LLR_SCALE 2, an offset      Loop delta
+                          step of 0.008 to 0.012 at data symbol 1 of
+                          superframe 1, cut after 50 of 56 data
+                          symbols, and a far-off sync 440 to 1,370
+                          samples later. The innermost bits of data
+                          symbols 0 to 2 of superframe 2, against those
+                          of its symbols 30 to 55, within 0.2 of the
+                          model's figure.
+top_slip_straddle         A slip of +1 1,724 samples into data symbol    Slip rule
+                          8 (offset 2.352) or 1,935 into data symbol 9
+                          (1.485) of a QPSK superframe, on seeds whose
+                          window across the slip shows a coarse slope
+                          beyond +340. One SLIP, one equalizer report
+                          of +1, one window move, five to nine erased
+                          data symbols in one run from the slipped one,
+                          no confident wrong soft bit. The model's
+                          erasures over 25 slots after the slip are
+                          not compared.
+top_staged_llr_scale      QPSK and 16-QAM at 16 dB, N_data 10,           Staging
+                          LLR_SCALE 32 and 8 written in the data slots
+                          of superframe 1. Each half of every packet
+                          matched against both scales, superframes 0
+                          and 1 at 32 and later ones at 8.
+top_staged_dc_guard       The same with DC_GUARD 6 written over 4. Each  Staging
+                          packet erases exactly the data tones within
+                          the guard of its own superframe.
+top_staged_evm_erase      The same with EVM_ERASE 0x0100 written.        Staging
+                          Superframe 1 leaves whole and unerased, and
+                          the two later headers fail.
 ========================  =============================================  ==========
 
 5.5 Review scenarios
@@ -1822,6 +1896,13 @@ assumed as stated by the testbench.
   which is listed as a known failure. Its soft bits pass the
   calibration check (38 wrong signs where 70.0 are predicted, none at
   \|LLR\| 16 or more).
+* The cycle in which the data path leaves a soft reset, against the APB
+  write that clears SOFT_RST, is not given. top_reset_sync_straddle takes
+  it as the rising edge that completes the write and keeps its releases
+  9 to 15 beats inside the bound of 290 cycles.
+* Section 5.8 of the specification gives no rule for a window that holds
+  a slip and shows a coarse slope beyond the bound against the slip's
+  sign. The model takes the slope's sign there, as for any symbol.
 * A read in the first cycle after rst_n is taken to be held off with
   PREADY low until the register block leaves reset, and then to return the
   register value.
