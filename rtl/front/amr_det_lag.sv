@@ -11,7 +11,8 @@ module amr_det_lag
     input  logic                 advance,
     input  cplx_t    [LANES-1:0] in_sample,
     input  cfg_det_t             cfg,
-    output logic                 lag_armed
+    output logic                 lag_armed,
+    output logic                 lag_ended
 );
 
   // ==========================================================================
@@ -35,6 +36,11 @@ module amr_det_lag
 
   // 2 |P| against a 16-bit threshold fraction
   localparam int unsigned THR_SHIFT = 17;
+
+  // A sync has ended when 2 |P| < 3/16 R, or 32 |P| < 3 R.
+  localparam int unsigned ENDED_SHIFT = 5;
+  localparam int unsigned ENDED_NUM = 3;
+  localparam int unsigned ENDED_W = MAG_W + ENDED_SHIFT;
 
   typedef struct packed {
     logic signed [S8_W-1:0] re;
@@ -282,5 +288,34 @@ module amr_det_lag
   end
 
   assign lag_armed = hold_q != '0;
+
+  // ==========================================================================
+  // Sync end
+  // ==========================================================================
+
+  // Once every path's sync has ended, the period in the correlation window
+  // has no periodic part, while a sync that runs on under the pair of an
+  // earlier path keeps 2 |P| near the plateau. The flag is fixed at 3/16 of
+  // the power, apart from the plateau threshold. It is registered after
+  // mag_q, so it belongs to the window that ends two beats before the one at
+  // the metric stage of amr_det_peak.
+  logic [POW_W-1:0] pow_hold_q;
+  logic             ended_q;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      pow_hold_q <= pow_sum_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q <= 1'b0;
+    end else if (advance) begin
+      ended_q <= {mag_q, ENDED_SHIFT'(0)} < ENDED_W'(pow_hold_q * ENDED_NUM);
+    end
+  end
+
+  assign lag_ended = ended_q;
 
 endmodule

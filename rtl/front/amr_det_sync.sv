@@ -10,6 +10,7 @@ module amr_det_sync
     input  logic                                  rst_n,
     input  logic                                  advance,
     input  logic                                  lag_armed,
+    input  logic                                  lag_ended,
     input  logic                                  peak_valid,
     input  det_peak_t                             peak,
     input  logic      [  LANES-1:0][METRIC_W-1:0] metric_lanes,
@@ -33,6 +34,7 @@ module amr_det_sync
   localparam int unsigned CHAIN_W = 4;
   localparam int unsigned SPACE_W = CYCLE_W + LANE_W;
   localparam int unsigned PROD_W = 2 * XC_W;
+  localparam int unsigned LAG_W = PROD_W + 1;
   localparam int unsigned CORDIC_W = 18;
   localparam int unsigned ANGLE_W = 16;
   localparam int unsigned SHIFT_W = 5;
@@ -54,9 +56,13 @@ module amr_det_sync
   localparam logic [SPACE_W-1:0] SPACE_MOVED = SPACE_W'(MOVED_PERIODS * SYNC_SEG_LEN + 2);
   localparam int unsigned PERIOD_SHIFT = $clog2(SYNC_SEG_LEN);
   localparam int unsigned STEP_W = $clog2(MOVED_PERIODS) + 1;
-  // A chain restarts once it counts 14 periods, which bounds the phase sums.
-  localparam logic [CHAIN_W-1:0] CHAIN_MAX = '1;
+  // A chain keeps its latest periods. The count stops at 14, and the phase
+  // sums hold the latest 13 peaks, so that a periodic run ahead of a sync
+  // (a lone sync slot, or decaying peaks of the slots before) neither
+  // restarts the chain inside the sync nor bends its offset.
+  localparam logic [CHAIN_W-1:0] CHAIN_MAX = CHAIN_W'(14);
   localparam logic [CHAIN_W-1:0] CHAIN_MIN = CHAIN_W'(5);
+  localparam int unsigned SUM_PEAKS = 13;
 
   // When no peak comes one period after the last chain peak, a fill takes
   // its place, so that the end test still runs there. Two paths of similar
@@ -76,8 +82,9 @@ module amr_det_sync
   // of the reported sync.
   localparam logic [HOLDOFF_W-1:0] HOLDOFF_BEATS = HOLDOFF_W'(640);
 
-  // Results of requests issued before a chain restart come back within this
-  // many cycles and are dropped. A new chain issues its first request later.
+  // Results of requests issued before a chain restarts, or before its sums
+  // lose their last lag-256 term, come back within this many cycles and are
+  // dropped. The next request of the chain is issued later.
   localparam logic [DISCARD_W-1:0] DISCARD_CYCLES = DISCARD_W'(40);
 
   // Eight subcarriers in COARSE_FRAC units, the alias step of the lag-256 phase
@@ -100,11 +107,13 @@ module amr_det_sync
   localparam logic [METRIC_W-1:0] PAIR_LOW = METRIC_W'(128);
 
   // The pair correlation must also lead the metric one period after the
-  // peak by a quarter of the level, or reach 7/4 of that metric. A peak one
-  // period before the strongest path's last one meets the pair of a path up
-  // to 256 samples ahead while the sync still runs, and fails both. The
-  // ratio test keeps a true end whose next metric is lifted by an echo 31
-  // to 40 samples behind or by phase noise.
+  // peak by a quarter of the level, or reach 7/4 of that metric, or the
+  // lag-256 correlation of that period must have fallen (lag_ended). A peak
+  // one period before the strongest path's last one meets the pair of a path
+  // up to 256 samples ahead while the sync still runs, and fails all three.
+  // The ratio test keeps a true end whose next metric is lifted by an echo 31
+  // to 40 samples behind or by phase noise, and the lag test one whose level
+  // is split between two paths of similar power.
   localparam int unsigned END_W = METRIC_W + 3;
   localparam int unsigned RATIO_NUM = 7;
 
@@ -131,6 +140,11 @@ module amr_det_sync
     logic signed [PROD_W-1:0] re;
     logic signed [PROD_W-1:0] im;
   } prod_t;
+
+  typedef struct packed {
+    logic signed [LAG_W-1:0] re;
+    logic signed [LAG_W-1:0] im;
+  } lag_t;
 
   typedef struct packed {
     logic signed [CORDIC_W-1:0] re;
@@ -184,6 +198,7 @@ module amr_det_sync
   logic [         1:0] fill_count_q;
   logic                centre_new_q;
   logic                fill_near;
+  logic [ CHAIN_W-1:0] chain_fill;
   logic [ SPACE_W-1:0] spacing_link;
   logic [ CHAIN_W-1:0] chain_base;
   logic                link;
@@ -203,7 +218,9 @@ module amr_det_sync
   assign chain_base = fill_near ? chain_q - 1'b1 : chain_q;
   assign level_near = {1'b0, peak.metric, 1'b0} >= {2'b00, level_q}
                     && {1'b0, peak.metric} <= {level_q, 1'b0};
-  assign link       = prev_valid_q && chain_base < CHAIN_MAX - 1'b1
+  // A peak that comes with a passing end test starts a new chain, because
+  // the report clears the one it would join.
+  assign link       = prev_valid_q && !end_pass
                     && (spacing_link >= SPACE_LOW && spacing_link <= SPACE_HIGH
                         || lag_armed && level_near && spacing_link <= SPACE_MOVED);
   assign exact = link && spacing_link == SPACE_EXACT && !prev_fill_q;
@@ -212,8 +229,9 @@ module amr_det_sync
                     + CHAIN_W'(spacing_link[PERIOD_SHIFT-1]);
   assign chain_sum = {1'b0, chain_base} + {1'b0, chain_step};
   assign chain_next = !link ? CHAIN_W'(1)
-                    : chain_sum > {1'b0, CHAIN_MAX - 1'b1} ? CHAIN_MAX - 1'b1
+                    : chain_sum > {1'b0, CHAIN_MAX} ? CHAIN_MAX
                     : chain_sum[CHAIN_W-1:0];
+  assign chain_fill = chain_q == CHAIN_MAX ? CHAIN_MAX : chain_q + 1'b1;
   assign level_next = link ? METRIC_W'(({1'b0, level_q} + {1'b0, peak.metric}) >> 1) : peak.metric;
 
   // Fill one period after the last chain entry, two beats after the centre
@@ -227,8 +245,8 @@ module amr_det_sync
   end
 
   assign fill_valid = centre_new_q && !peak_valid && !end_pass && prev_valid_q && lag_armed
-                    && chain_q >= FILL_CHAIN_MIN && chain_q < CHAIN_MAX - 1'b1
-                    && fill_count_q < 2'(FILL_MAX) && peak.index - prev_index_q == FILL_GAP;
+                    && chain_q >= FILL_CHAIN_MIN && fill_count_q < 2'(FILL_MAX)
+                    && peak.index - prev_index_q == FILL_GAP;
   assign fill_lane = prev_lane_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -252,7 +270,7 @@ module amr_det_sync
       prev_index_q <= prev_index_q + CYCLE_W'(PERIOD_BEATS);
       prev_fill_q  <= 1'b1;
       fill_count_q <= fill_count_q + 1'b1;
-      chain_q      <= chain_q + 1'b1;
+      chain_q      <= chain_fill;
     end else if (end_pass) begin
       prev_valid_q <= 1'b0;
       prev_fill_q  <= 1'b0;
@@ -274,9 +292,23 @@ module amr_det_sync
 
   // The lag-256 sum pairs each half with the same half one period earlier,
   // and the lag-128 sum pairs the tail with the head of the same period.
+  // Both run over the latest SUM_PEAKS peaks of the chain. The terms of each
+  // peak are kept and taken off again when the peak leaves, and the lag-256
+  // term of the oldest peak is already off, because it links to a peak that
+  // has gone.
+  logic                  lag_window;
+  logic  [SUM_PEAKS-3:0] hist_exact_q;
+  logic  [SUM_PEAKS-1:0] hist_valid_q;
+  lag_t  [SUM_PEAKS-2:0] hist_lag_q;
+  prod_t [SUM_PEAKS-1:0] hist_split_q;
+
+  // The sums hold a lag-256 term after this peak
+  assign lag_window = exact || |hist_exact_q;
+
   logic  acc_event_q;
   logic  acc_restart_q;
   logic  acc_exact_q;
+  logic  acc_request_q;
   prod_t prod_head_q;
   prod_t prod_tail_q;
   prod_t prod_split_q;
@@ -293,17 +325,19 @@ module amr_det_sync
     if (peak_valid) begin
       acc_restart_q <= !link;
       acc_exact_q   <= exact;
+      acc_request_q <= link && lag_window;
       prod_head_q   <= mul_conj(peak.head, prev_head_q);
       prod_tail_q   <= mul_conj(peak.tail, prev_tail_q);
       prod_split_q  <= mul_conj(peak.tail, peak.head);
     end
   end
 
-  logic sum_event_q;
-  logic sum_restart_q;
-  logic sum_exact_q;
-  acc_t lag_inc_q;
-  acc_t split_inc_q;
+  logic  sum_event_q;
+  logic  sum_restart_q;
+  logic  sum_exact_q;
+  logic  sum_request_q;
+  lag_t  lag_inc_q;
+  prod_t split_inc_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,47 +347,72 @@ module amr_det_sync
     end
   end
 
+  // Only a link of exactly one period has a lag-256 term.
   always_ff @(posedge clk) begin
     if (acc_event_q) begin
-      sum_restart_q  <= acc_restart_q;
-      sum_exact_q    <= acc_exact_q;
-      lag_inc_q.re   <= ACC_W'(prod_head_q.re) + ACC_W'(prod_tail_q.re);
-      lag_inc_q.im   <= ACC_W'(prod_head_q.im) + ACC_W'(prod_tail_q.im);
-      split_inc_q.re <= ACC_W'(prod_split_q.re);
-      split_inc_q.im <= ACC_W'(prod_split_q.im);
+      sum_restart_q <= acc_restart_q;
+      sum_exact_q   <= acc_exact_q;
+      sum_request_q <= acc_request_q;
+      lag_inc_q.re  <= acc_exact_q ? LAG_W'(prod_head_q.re) + LAG_W'(prod_tail_q.re) : '0;
+      lag_inc_q.im  <= acc_exact_q ? LAG_W'(prod_head_q.im) + LAG_W'(prod_tail_q.im) : '0;
+      split_inc_q   <= prod_split_q;
     end
   end
 
-  acc_t lag_sum_q;
-  acc_t split_sum_q;
-  logic pairs_q;
-  logic norm_event_q;
-
+  // Terms history
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pairs_q      <= 1'b0;
-      norm_event_q <= 1'b0;
-    end else begin
-      norm_event_q <= 1'b0;
-      if (sum_event_q) begin
-        pairs_q      <= !sum_restart_q && (pairs_q || sum_exact_q);
-        norm_event_q <= !sum_restart_q && (pairs_q || sum_exact_q);
+      hist_valid_q <= '0;
+      hist_exact_q <= '0;
+    end else if (sum_event_q) begin
+      if (sum_restart_q) begin
+        hist_valid_q <= SUM_PEAKS'(1);
+        hist_exact_q <= '0;
+      end else begin
+        hist_valid_q <= {hist_valid_q[SUM_PEAKS-2:0], 1'b1};
+        hist_exact_q <= {hist_exact_q[SUM_PEAKS-4:0], sum_exact_q};
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (sum_event_q) begin
+      hist_lag_q   <= {hist_lag_q[SUM_PEAKS-3:0], lag_inc_q};
+      hist_split_q <= {hist_split_q[SUM_PEAKS-2:0], split_inc_q};
+    end
+  end
+
+  // Terms leaving the sums
+  lag_t  lag_out;
+  prod_t split_out;
+
+  assign lag_out   = hist_valid_q[SUM_PEAKS-2] ? hist_lag_q[SUM_PEAKS-2] : '0;
+  assign split_out = hist_valid_q[SUM_PEAKS-1] ? hist_split_q[SUM_PEAKS-1] : '0;
+
+  // Sums
+  acc_t lag_sum_q;
+  acc_t split_sum_q;
+  logic norm_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_event_q <= 1'b0;
+    end else begin
+      norm_event_q <= sum_event_q && sum_request_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_event_q) begin
       if (sum_restart_q) begin
-        lag_sum_q   <= '0;
-        split_sum_q <= split_inc_q;
+        lag_sum_q      <= '0;
+        split_sum_q.re <= ACC_W'(split_inc_q.re);
+        split_sum_q.im <= ACC_W'(split_inc_q.im);
       end else begin
-        if (sum_exact_q) begin
-          lag_sum_q.re <= lag_sum_q.re + lag_inc_q.re;
-          lag_sum_q.im <= lag_sum_q.im + lag_inc_q.im;
-        end
-        split_sum_q.re <= split_sum_q.re + split_inc_q.re;
-        split_sum_q.im <= split_sum_q.im + split_inc_q.im;
+        lag_sum_q.re   <= lag_sum_q.re + ACC_W'(lag_inc_q.re) - ACC_W'(lag_out.re);
+        lag_sum_q.im   <= lag_sum_q.im + ACC_W'(lag_inc_q.im) - ACC_W'(lag_out.im);
+        split_sum_q.re <= split_sum_q.re + ACC_W'(split_inc_q.re) - ACC_W'(split_out.re);
+        split_sum_q.im <= split_sum_q.im + ACC_W'(split_inc_q.im) - ACC_W'(split_out.im);
       end
     end
   end
@@ -445,9 +504,9 @@ module amr_det_sync
   logic signed [   DIFF_W-1:0] eps_diff;
   logic signed [ COARSE_W-1:0] coarse_q;
   logic                        coarse_valid_q;
-  logic                        chain_restart;
+  logic                        coarse_expire;
 
-  assign chain_restart = peak_valid && !link;
+  assign coarse_expire = peak_valid && !(link && lag_window);
   assign lag_round     = (ANGLE_W + 1)'(lag_angle_q) + (ANGLE_W + 1)'(1 << (LAG_SHIFT - 1));
   assign split_round   = (ANGLE_W + 1)'(cordic_out_angle) + (ANGLE_W + 1)'(1 << (SPLIT_SHIFT - 1));
   assign eps_lag       = COARSE_W'(lag_round >>> LAG_SHIFT);
@@ -470,10 +529,10 @@ module amr_det_sync
     end else begin
       if (cordic_out_valid) second_q <= !second_q;
 
-      if (chain_restart) discard_q <= DISCARD_CYCLES;
+      if (coarse_expire) discard_q <= DISCARD_CYCLES;
       else if (discard_q != '0) discard_q <= discard_q - 1'b1;
 
-      if (chain_restart || end_pass) begin
+      if (coarse_expire || end_pass) begin
         coarse_valid_q <= 1'b0;
       end else if (cordic_out_valid && second_q && discard_q == '0) begin
         coarse_valid_q <= 1'b1;
@@ -519,7 +578,7 @@ module amr_det_sync
   assign next_ratio = END_W'(metric_next * RATIO_NUM);
   assign end_shape    = (pair_next >= PAIR_HIGH
                        || (pair_next >= PAIR_LOW && next_scaled < level_scaled))
-                      && (pair_lead >= next_lead || pair_lead >= next_ratio);
+                      && (pair_lead >= next_lead || pair_lead >= next_ratio || lag_ended);
   assign pair_shadow  = holdoff_q >= SHADOW1_LOW && holdoff_q <= SHADOW1_HIGH
                       || holdoff_q >= SHADOW2_LOW && holdoff_q <= SHADOW2_HIGH;
   assign end_pass     = check && lag_armed && end_shape && pend_q.chain >= CHAIN_MIN
@@ -558,7 +617,7 @@ module amr_det_sync
       pend_q.end_stamp <= prev_lane_q == LANE_W'(LANES - 1) ? fill_next_stamp : fill_stamp;
       pend_q.end_lane  <= prev_lane_q + 1'b1;
       pend_q.level     <= level_q;
-      pend_q.chain     <= chain_q + 1'b1;
+      pend_q.chain     <= chain_fill;
       pend_q.coarse_ok <= coarse_valid_q;
       pend_q.coarse    <= coarse_q;
     end else if (check) begin

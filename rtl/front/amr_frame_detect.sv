@@ -71,6 +71,7 @@ module amr_frame_detect
   // ==========================================================================
 
   logic lag_armed;
+  logic lag_ended;
 
   // Gain steps are held while the plateau test is armed, so that none lands
   // in the pair of the sync that may follow.
@@ -82,7 +83,8 @@ module amr_frame_detect
       .advance  (advance),
       .in_sample(beat_q.sample),
       .cfg      (cfg),
-      .lag_armed(lag_armed)
+      .lag_armed(lag_armed),
+      .lag_ended(lag_ended)
   );
 
   // ==========================================================================
@@ -158,6 +160,7 @@ module amr_frame_detect
       .rst_n          (rst_n),
       .advance        (advance),
       .lag_armed      (lag_armed),
+      .lag_ended      (lag_ended),
       .peak_valid     (peak_valid),
       .peak           (peak),
       .metric_lanes   (metric_lanes),
