@@ -100,7 +100,8 @@ module amr_det_sync
   // correlation 128 samples after the sync end has a median of 1.5e5 at
   // 10 dB SNR, against a noise mean of 3,744 and 6,055 where the sync goes
   // on. 2^16 (256 in metric units) passes alone, and half of that passes
-  // when the metric one period after the peak is below 7/16 of the level.
+  // when the metric one period after the peak is below 7/16 of the level or
+  // the lag-256 correlation of that period has fallen.
   localparam int unsigned END_NUM = 7;
   localparam int unsigned END_SHIFT = 4;
   localparam logic [METRIC_W-1:0] PAIR_HIGH = METRIC_W'(256);
@@ -577,7 +578,7 @@ module amr_det_sync
   assign next_lead = END_W'({metric_next, 2'b00}) + END_W'(pend_q.level);
   assign next_ratio = END_W'(metric_next * RATIO_NUM);
   assign end_shape    = (pair_next >= PAIR_HIGH
-                       || (pair_next >= PAIR_LOW && next_scaled < level_scaled))
+                       || (pair_next >= PAIR_LOW && (next_scaled < level_scaled || lag_ended)))
                       && (pair_lead >= next_lead || pair_lead >= next_ratio || lag_ended);
   assign pair_shadow  = holdoff_q >= SHADOW1_LOW && holdoff_q <= SHADOW1_HIGH
                       || holdoff_q >= SHADOW2_LOW && holdoff_q <= SHADOW2_HIGH;
