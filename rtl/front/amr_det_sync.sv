@@ -35,6 +35,7 @@ module amr_det_sync
   localparam int unsigned SPACE_W = CYCLE_W + LANE_W;
   localparam int unsigned PROD_W = 2 * XC_W;
   localparam int unsigned LAG_W = PROD_W + 1;
+  localparam int unsigned CHANGE_W = LAG_W + 1;
   localparam int unsigned CORDIC_W = 18;
   localparam int unsigned ANGLE_W = 16;
   localparam int unsigned SHIFT_W = 5;
@@ -146,6 +147,11 @@ module amr_det_sync
     logic signed [LAG_W-1:0] re;
     logic signed [LAG_W-1:0] im;
   } lag_t;
+
+  typedef struct packed {
+    logic signed [CHANGE_W-1:0] re;
+    logic signed [CHANGE_W-1:0] im;
+  } change_t;
 
   typedef struct packed {
     logic signed [CORDIC_W-1:0] re;
@@ -348,15 +354,35 @@ module amr_det_sync
     end
   end
 
-  // Only a link of exactly one period has a lag-256 term.
+  // Terms leaving the sums. The history does not change between a peak
+  // and its increment stage.
+  lag_t  lag_out;
+  prod_t split_out;
+
+  assign lag_out   = hist_valid_q[SUM_PEAKS-2] ? hist_lag_q[SUM_PEAKS-2] : '0;
+  assign split_out = hist_valid_q[SUM_PEAKS-1] ? hist_split_q[SUM_PEAKS-1] : '0;
+
+  // Only a link of exactly one period has a lag-256 term. The change of
+  // each sum is formed here with the term that leaves, so the sum itself
+  // takes a single add.
+  lag_t    lag_term;
+  change_t lag_change_q;
+  change_t split_change_q;
+
+  assign lag_term.re = acc_exact_q ? LAG_W'(prod_head_q.re) + LAG_W'(prod_tail_q.re) : '0;
+  assign lag_term.im = acc_exact_q ? LAG_W'(prod_head_q.im) + LAG_W'(prod_tail_q.im) : '0;
+
   always_ff @(posedge clk) begin
     if (acc_event_q) begin
-      sum_restart_q <= acc_restart_q;
-      sum_exact_q   <= acc_exact_q;
-      sum_request_q <= acc_request_q;
-      lag_inc_q.re  <= acc_exact_q ? LAG_W'(prod_head_q.re) + LAG_W'(prod_tail_q.re) : '0;
-      lag_inc_q.im  <= acc_exact_q ? LAG_W'(prod_head_q.im) + LAG_W'(prod_tail_q.im) : '0;
-      split_inc_q   <= prod_split_q;
+      sum_restart_q     <= acc_restart_q;
+      sum_exact_q       <= acc_exact_q;
+      sum_request_q     <= acc_request_q;
+      lag_inc_q         <= lag_term;
+      split_inc_q       <= prod_split_q;
+      lag_change_q.re   <= CHANGE_W'(lag_term.re) - CHANGE_W'(lag_out.re);
+      lag_change_q.im   <= CHANGE_W'(lag_term.im) - CHANGE_W'(lag_out.im);
+      split_change_q.re <= CHANGE_W'(prod_split_q.re) - CHANGE_W'(split_out.re);
+      split_change_q.im <= CHANGE_W'(prod_split_q.im) - CHANGE_W'(split_out.im);
     end
   end
 
@@ -383,13 +409,6 @@ module amr_det_sync
     end
   end
 
-  // Terms leaving the sums
-  lag_t  lag_out;
-  prod_t split_out;
-
-  assign lag_out   = hist_valid_q[SUM_PEAKS-2] ? hist_lag_q[SUM_PEAKS-2] : '0;
-  assign split_out = hist_valid_q[SUM_PEAKS-1] ? hist_split_q[SUM_PEAKS-1] : '0;
-
   // Sums
   acc_t lag_sum_q;
   acc_t split_sum_q;
@@ -410,10 +429,10 @@ module amr_det_sync
         split_sum_q.re <= ACC_W'(split_inc_q.re);
         split_sum_q.im <= ACC_W'(split_inc_q.im);
       end else begin
-        lag_sum_q.re   <= lag_sum_q.re + ACC_W'(lag_inc_q.re) - ACC_W'(lag_out.re);
-        lag_sum_q.im   <= lag_sum_q.im + ACC_W'(lag_inc_q.im) - ACC_W'(lag_out.im);
-        split_sum_q.re <= split_sum_q.re + ACC_W'(split_inc_q.re) - ACC_W'(split_out.re);
-        split_sum_q.im <= split_sum_q.im + ACC_W'(split_inc_q.im) - ACC_W'(split_out.im);
+        lag_sum_q.re   <= lag_sum_q.re + ACC_W'(lag_change_q.re);
+        lag_sum_q.im   <= lag_sum_q.im + ACC_W'(lag_change_q.im);
+        split_sum_q.re <= split_sum_q.re + ACC_W'(split_change_q.re);
+        split_sum_q.im <= split_sum_q.im + ACC_W'(split_change_q.im);
       end
     end
   end
