@@ -634,10 +634,10 @@ The value of a beat is the largest Ms of its eight samples, the lowest lane
 winning a tie. A beat is a peak when its value exceeds the value of each of
 the 20 beats before it and is not exceeded by any of the 20 beats after it.
 The peak sample p is the sample that gave the beat its value. A peak 254 to
-258 samples after the previous peak of a chain extends that chain when the
-chain holds fewer than 14 peaks, and any other peak starts a new chain. Over
-the peaks p_0, p_1, ... of a chain, p_0 being the one that started it, the
-lag-256 and lag-128 sums are
+258 samples after the previous peak of a chain extends that chain, and any
+other peak starts a new chain. A chain keeps its latest 14 peaks, so when a
+fifteenth joins, the oldest leaves it. Over the peaks p_0, p_1, ... that a
+chain keeps, p_0 being the oldest, the lag-256 and lag-128 sums are
 
    L = sum over k with p_k - p_(k-1) = 256 of
        head(p_k - 128) head*(p_(k-1) - 128) + tail(p_k) tail*(p_(k-1)),
@@ -645,11 +645,14 @@ lag-256 and lag-128 sums are
    S = sum over k of tail(p_k) head*(p_k - 128).
 
 A peak 255 or 257 samples after the previous one adds to S only. The report
-takes L and S over every peak of its chain except the last, the one whose
-end test passes, and it needs at least one term in L. On a sync whose every
-period peaks at its segment end, with E the strongest path's sync end, the
-chain holds p_k = E - 2,049 + 256 k for k = 0 to 8, so L sums the links
-k = 1 to 7 and S the peaks k = 0 to 7.
+takes L and S over every peak that its chain keeps except the last, the one
+whose end test passes, and it needs at least one term in L. On a sync whose
+every period peaks at its segment end, with E the strongest path's sync
+end, a chain that started in the sync holds p_k = E - 2,049 + 256 k for
+k = 0 to 8, so L sums the links k = 1 to 7 and S the peaks k = 0 to 7. A
+chain that ran into the sync from a periodic signal ahead of it, such as a
+lone sync slot sent just before, keeps the sync's nine peaks and the five
+peaks before them, and the sync is reported all the same.
 
 Before its angle is taken, each sum is scaled into 18 bits. With h the
 position of the highest set bit over both parts, where a negative part v
@@ -693,18 +696,23 @@ most 71 cycles after the beat that holds it. Reports are at least 32 cycles
 apart.
 The metric is the peak level of the cross-correlation chain (the squared
 sign correlation over 256), near 500 at 10 dB SNR and near 2,300 without
-noise. A sync is reported only when the
-known start of the pair's prefix follows it, and for 640 beats after a
-report a new chain must reach 3/8 of the reported level, because the pair's
-tones at multiples of 8 carry a weak copy of the sync segment.
+noise. A sync is reported only when the known start of the pair's prefix
+follows it and the sync has ended there, which the detector judges from the
+metric one period after the last peak and from the lag-256 correlation over
+that period (the frame detector's unit notes, section 4.4). The lag-256
+test keeps a sync over two paths of equal level, whose pair correlation can
+come as low as that metric. For 640 beats after a report a new chain must
+reach 3/8 of the reported level, because the pair's tones at multiples of 8
+carry a weak copy of the sync segment.
 
 One preamble gives one report. The pair repeats its prefix 2,048 and 4,096
 samples after the sync end (in T1 and T2), so its pair correlation peaks
 again there on every path, and the weak copy of the segment can form a
 chain that ends at either repeat. After a report, no sync is reported whose
 strongest path's peak lies 2,048 or 4,096 samples, plus or minus 256, after
-the reported peak. The report clears the chain, so the rest of the same
-sync cannot reach the five periods a report needs before it ends.
+the reported peak. The report clears the chain, and a peak found in the
+cycle of the report starts a new chain, so the rest of the same preamble
+cannot reach the five periods a report needs before its sync ends.
 
 The detector advances only on valid input beats. A cycle without a valid
 beat changes no state, and the report's stamp still names the beat that

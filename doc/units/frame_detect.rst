@@ -17,7 +17,8 @@ advances on every valid input beat. Four blocks are placed in a row:
 
 ``amr_det_lag``
    Lag-256 delay-and-correlate on samples rounded to 8 bits. It arms the
-   detector while the repeated segments make a plateau.
+   detector while the repeated segments make a plateau, and tells the end
+   test when the periodic part has ended.
 
 ``amr_det_xcorr``
    Correlation of the sign bits of the input with three references of 128
@@ -128,7 +129,8 @@ paths, and the spacing becomes 256 plus or minus the echo delay. With two
 such paths 96 to 160 samples apart, each lobe has the other path's next lobe
 among its 20 newer beats while the sum still rises, so up to three periods
 can pass without a peak. Such a spacing counts as the nearest whole number
-of periods, and the count stops at 14. Any other peak starts a new chain.
+of periods. The count stops at 14, and the chain goes on linking. Any other
+peak starts a new chain.
 The chain level is the mean of the chain level and the new
 peak's M (not Ms), starting from the first peak. For a peak exactly 256
 samples after the previous one the sums are extended as
@@ -137,15 +139,22 @@ samples after the previous one the sums are extended as
 
    S += tail(p) head*(p),
 
-and S alone is extended for any chained peak. eps_lag = 8 arg(L) / 2 pi is
+and S alone is extended for any chained peak. Both sums hold the latest 13
+peaks of the chain. The terms of every peak are kept, and each new peak
+takes off the S term of the peak 13 before it and the L term of the peak
+12 before it, whose link reaches back to a peak that has already left. A
+chain that runs into a sync from a lone sync slot, or from the decaying
+sums of the slots before it, therefore ends with the sync's own peaks, as
+does a chain that started in the sync. eps_lag = 8 arg(L) / 2 pi is
 exact modulo 8 subcarriers. eps_split = 16 arg(S) / 2 pi has the range of
 16 subcarriers but a bias of a few tenths, because the two halves weight the
 segment differently. eps_c is eps_lag moved by 8 subcarriers toward
 eps_split when they differ by more than 4, on the side that keeps it within
-the acquisition range. Every chained peak sends L and S, scaled to 18 bits,
-through the arctangent, and the report uses the result formed from the
-peaks before the last one, which is ready by the time the last peak is
-checked.
+the acquisition range. Every chained peak whose sums hold an L term sends
+L and S, scaled to 18 bits, through the arctangent, and the report uses the
+result formed from the peaks before the last one, which is ready by the
+time the last peak is checked. A chain whose sums hold no L term has no
+coarse offset, and the results still on their way are dropped.
 
 When the centre of the peak window passes two beats beyond one period after
 the last chain entry without a peak, a fill is placed exactly one period
@@ -173,9 +182,10 @@ when all of the following hold:
 * the chain counts at least 5 periods;
 * the coarse offset was formed in the same chain;
 * the pair-prefix correlation at p + 128 is at least 2^16, or at least 2^15
-  with M(p + 256) below 7/16 of the chain level;
+  with M(p + 256) below 7/16 of the chain level or the sync ended by the
+  lag test below;
 * that correlation exceeds M(p + 256) by a quarter of the chain level, or
-  reaches 7/4 of M(p + 256).
+  reaches 7/4 of M(p + 256), or the sync has ended by the lag test below.
 
 The last condition rejects the peak one period before the strongest path's
 last one when a path up to 256 samples ahead starts its pair there. The
@@ -188,10 +198,29 @@ the level, and the first form then fails. The pair correlation was at least
 peaks (``det_echo_behind``, ``det_first_path_rule``, ``top_drift_short2``
 and ``top_pn_calib``), so the ratio form passes them.
 
+The lag test takes the lag-256 correlation P and the power R of the plateau
+test (section 3) over the 32 beats that end two beats before the beat of
+p + 256. They hold the period after p moved 9 to 16 samples earlier. The sync
+has ended when 2 \|P\| < 3/16 R, a fixed fraction that does not follow the
+plateau threshold. Two paths of similar level split the chain level between
+them, while the pair leaves M(p + 256) where it is. At a true end the pair
+correlation can then fall to about M(p + 256), and M(p + 256) can stay above
+7/16 of the level, so without the lag test both the low floor and the last
+condition fail. No periodic part is left once the last path's sync has
+ended, and by a temporary monitor 2 \|P\| / R was at most 0.15 at those ends
+(``det_two_path_null``, ``det_stats_echo``). At the rejected peaks the
+strongest path's sync runs on under the earlier path's pair, and 2 \|P\| / R
+was at least 0.26 (``det_first_path_rule``, ``det_echo_behind``,
+``det_stats_echo``). An echo behind the reported path keeps P high after a
+true end, so the lag test cannot replace the two forms above.
+
 The pair that follows a sync starts with a known prefix. Its correlation
 has a median of 1.5 x 10^5 at 10 dB SNR, against 6,055 where the sync
 continues and a noise mean of 3,744. The sync end is then p + 1, in the next
-beat when p is in lane 7. A report clears the chain.
+beat when p is in lane 7. A report clears the chain, and a peak that
+arrives in the cycle of the report starts a new chain instead of joining
+the one reported. The rest of the same preamble then cannot reach five
+periods before its sync ends, and two reports are at least 32 cycles apart.
 
 For 640 beats after a report, which covers the pair, a chain must reach 3/8
 of the reported level to be reported, and no end test passes while 224 to
@@ -311,6 +340,8 @@ Period sum half delay    16 x 160 bits  ``amr_ram_1r1w`` (flops)
 Peak window              41 entries     Flops, about 2,900 bits after
                                         pruning of unused fields
 Candidate history        45 x 92 bits   Flops
+Phase term history       13 x 48 and    Flops
+                         12 x 50 bits
 Estimator stream delay   15 x 273 bits  Flops
 =======================  =============  ====================================
 
@@ -334,10 +365,17 @@ synthesized. Its widest steps are the two 18-bit and two 16-bit compares of
 each history slot, registered with the shift, and the priority choice over
 90 flags in the next cycle.
 
+Synthesis of ``amr_det_sync`` alone at the same corner gives 17,189 cells,
+of which 3,437 are registers, about 1,300 of them in the phase term
+history. Its latest path is the multiplier behind the peak input, and its
+layout meets both corners (section 5.1 of the amr_ofdm_rx implementation).
+The term that leaves each phase sum is taken off in the stage that forms
+the increment, so the sum itself keeps a single add.
+
 7. Verification
 ===============
 
-Three tests drive the detector directly with conditioned 16-bit samples
+The detector's own tests drive it directly with conditioned 16-bit samples
 built by a double-precision generator from the specification. The channel
 applies the offset, r = alpha z + beta z*, multipath, noise and 12-bit
 quantization. SNR is the power of a data symbol over the noise power. The
@@ -376,10 +414,27 @@ Test                      Conditions                                      Result
                           at 10 dB
 ``det_echo_behind``       Echoes 1 to 3 dB down 20 to 255 samples behind  160 draws on each of seeds 1 to
                           the strongest path at 30 dB SNR                 5, none reported ahead
-``det_stats_echo``        200 preambles at 10 dB SNR over one echo 1 to   Fails on seeds 2 and 6, 198 to
+``det_stats_echo``        200 preambles at 10 dB SNR over one echo 1 to   Fails on seeds 2 and 6, 199 or
                           255 samples ahead or behind, 0 to 15 dB below   200 of 200 on seeds 1 to 10
                           the main path, then 200 noise-only slots        (below), none in the noise-only
                                                                           slots
+``det_two_path``          40 preambles over two paths 60 to 79 samples    40 of 40 on each of seeds 1 to
+                          apart whose amplitudes differ by 3 % or less,   3, one report each
+                          10 to 16 dB SNR, random phases, offsets and
+                          image rejection. One report a preamble, on
+                          the earlier path within one sample or on
+                          either path exactly
+``det_two_path_null``     Four groups of 16 preambles over two equal      16 of 16 in every group on each
+                          paths 40 samples apart, offset 1.3: the         of seeds 1 to 3
+                          earlier path at 3/4 of a half turn, which puts
+                          sync tones 96 and 352 in nulls, at 13.6, 20
+                          and 30 dB SNR, and at a half turn (tones 256
+                          and 512) at 20 dB. At least 15 of 16 a group
+``det_sync_run``          A lone sync slot directly ahead of a sync at    28 of 28 on each of seeds 1 to
+                          15 to 40 dB SNR, then 24 runs of 1 to 14        3, all exact, no other report
+                          segments ahead of a sync, half of them with 1
+                          to 6 periods of data between, at 15 to 40 dB,
+                          echoes as in ``det_timing``
 ========================  ==============================================  ================================
 
 Each preamble starts at a random sample, so the sync end falls in every
@@ -413,34 +468,24 @@ seed, as do fewer than 198 preambles found.
 ====  =====  ==========================================================
 Seed  Found  Failures
 ====  =====  ==========================================================
-1     198    Passes, missed with an echo 6 ahead (-2.3 dB) and 226 behind
-             (-0.2 dB)
-2     199    Strongest path reported one sample late with a first path
-             98 ahead (-1.3 dB) and 199 ahead (-6.3 dB), missed with an
-             echo 65 ahead (-0.1 dB)
+1     200    Passes
+2     200    Strongest path reported one sample late with a first path
+             98 ahead (-1.3 dB) and 199 ahead (-6.3 dB)
 3     200    Passes
-4     198    Passes, missed with an echo 223 behind (-0.4 dB) and 158
-             ahead (-2.5 dB)
-5     199    Passes
-6     199    Coarse offset -4.219 for -4.49, missed with an echo 66 ahead
-             (-2.2 dB)
+4     199    Passes, missed with an echo 223 behind (-0.4 dB)
+5     200    Passes
+6     200    Coarse offset -4.219 for -4.49
 7     200    Passes
 8     200    Passes
 9     200    Passes
-10    198    Passes, missed with an echo 8 and 64 ahead (0.0 and -0.7 dB)
+10    200    Passes
 ====  =====  ==========================================================
 
-Most of the remaining misses have two paths within 2.5 dB. At the strongest
-path's true end c(p + 128) is 185 to 407, but the metric one period later
-is lifted to 136 to 305, so the pair correlation is only 1.0 to 1.74 times
-it and the end test fails. A peak one period before the strongest path's
-last, which the same test must reject, showed 1.12 to 1.60 in
-``det_first_path_rule``, so no ratio of the two separates them. With an
-echo 223 behind on seed 4 a real peak 34 samples after the echo's end takes
-the place of the fill. On seed 2 a first path 98 or 199 samples ahead moves
-the peak of the strongest path's sum by one sample, and its first-path
-correlation stays below the floor, so the strongest path is reported one
-sample late where section 5.2 asks for its exact end.
+With an echo 223 behind on seed 4 a real peak 34 samples after the echo's
+end takes the place of the fill. On seed 2 a first path 98 or 199 samples
+ahead moves the peak of the strongest path's sum by one sample, and its
+first-path correlation stays below the floor, so the strongest path is
+reported one sample late where section 5.2 asks for its exact end.
 
 The margins of the first-path rule were read from the correlations of
 ``det_first_path_rule`` seed 1 and ``det_stats`` seeds 1, 3, 4, 7, 11 and 13,
