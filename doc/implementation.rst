@@ -291,10 +291,10 @@ started on, and ``rtl/`` was clean in every run.
 Block                Cells   Area    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)  Commit
 ===================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 amr_input_cond       45,426  6,519   184       53       997       19       0    yes     pass         709       aeff932
-amr_det_lag          36,168  4,952   258       62       1,049     24       0    yes     pass         408       750f154
+amr_det_lag          35,968  4,960   245       63       1,039     24       0    yes     pass         85        24e7ab0
 amr_det_xcorr        60,889  7,434   713       66       1,298     25       0    yes     pass         2,463     7efdc54
 amr_det_peak         99,252  13,932  325       47       1,093     18       0    yes     pass         1,375     f698c68
-amr_det_sync         15,021  2,007   287       68       819       25       0    yes     pass         446       f698c68
+amr_det_sync         19,836  2,707   243       60       778       20       0    yes     pass         71        24e7ab0
 amr_delay_line       21,930  20,472  658       40       1,421     21       0    yes     pass         329       7efdc54
 amr_corr_matrix      22,245  2,991   163       48       979       19       0    yes     pass         398       0f8eb4b
 amr_corr_rotate      21,022  2,810   177       54       990       19       0    yes     pass         377       aa990c5
