@@ -98,16 +98,6 @@ holds on these runs.
        The test passed in the coverage build before the soft bits'
        variance weighted the noise factor's excess by 23/8, which enlarges
        any difference of the noise factor between design and model.
-   * - ``top_dc_sweep_bpsk``, seed 5
-     - The coarse slope of data symbol 11 of superframe 0 crosses the slip
-       bound at -323.5 from noise (10 dB, BPSK). The pilots turned by the
-       sample fit far worse than the plain ones, so the design erases that
-       symbol alone under the slip test of section 5.8 and moves nothing.
-       The reference model still decides a slip from the slope alone and
-       erases data symbols 11 to 15 of the epoch, so the scoreboard finds
-       symbols 12 to 15 erased in the model only. The run is not listed
-       as a known failure, because the model is to be brought to the slip
-       test.
    * - ``top_far_sync_stall`` in the coverage build
      - When a far-off sync cuts a superframe short, the last data slot of
        the old grid can send its tracker delta to the corrector after the
@@ -340,14 +330,6 @@ test.
        turned by a whole sample fit worse than the plain ones, so the
        symbol is erased alone and the window does not move. The margin of
        the test against noise below 10 dB is not measured.
-   * - Slip test in the reference model
-     - The reference model decides a slip from the coarse slope alone. A
-       window that straddles a slip and shows a slope past the bound, or a
-       slope crossing from noise, then gives a slip in the model and none
-       in the design, and the symbols of the model's epoch after the
-       scoreboard's ten-slot guard differ (``top_dc_sweep_bpsk`` seed 5).
-       The top-level tests of a slip inside a window are not yet in the
-       suite.
    * - Branch check under multipath
      - The branch check of section 6.5 judges five-tone groups at the edge
        of the pair's populated half. A channel notch over the edge group

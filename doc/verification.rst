@@ -152,20 +152,20 @@ Timing loop                Section 5.10 with its roundings and ranges. A
                            measured timing tau_p + e in place of tau. An
                            erased symbol holds the loop and takes the
                            predicted ramp.
-Slip                       Found by the model's own pilots (coarse slope
-                           beyond ±320) or by a midamble pair's slope
-                           against the stored half (beyond ±4,480), whose
-                           report reaches the equalizer and the frame
-                           controller 900 cycles after the pair's delayed
-                           slot start. tau moves by the slip at once. A
-                           pair of the slip's epoch does not refresh. The
-                           window and A move at the next SYNC, HDR or DATA
-                           slot of the same superframe, the epoch advances
-                           there, slots created while the move waits are
-                           erased, and so is every later symbol of the old
-                           epoch. The symbols from one slot before the
-                           channel's slip to ten slots after it are not
-                           compared.
+Slip                       Found by the model's own pilots (a coarse slope
+                           beyond ±320 that passes the slip test) or by a
+                           midamble pair's slope against the stored half
+                           (beyond ±4,480), whose report reaches the
+                           equalizer and the frame controller 900 cycles
+                           after the pair's delayed slot start. tau moves by
+                           the slip at once. A pair of the slip's epoch does
+                           not refresh. The window and A move at the next
+                           SYNC, HDR or DATA slot of the same superframe,
+                           the epoch advances there, slots created while the
+                           move waits are erased, and so is every later
+                           symbol of the old epoch. The symbols from one
+                           slot before the channel's slip to ten slots after
+                           it are not compared.
 Fixed point                Four passes from beta_0, each computing alpha_i
                            from beta_i, then beta_(i+1) = rho alpha_i*. The
                            final pair is (alpha_3, beta_4), whose ratio is
@@ -264,6 +264,19 @@ Noise factor               f = max(1, E / E_p) from all 56 pilots of a data
                            symbol that is not erased, 1 for the header and
                            erased symbols. E_p takes each pilot's D limited
                            to sigma_n^2
+Slip test                  \|S\| and \|S'\| of section 5.8 of the
+                           specification from all 56 pilots in double
+                           precision. A header or data symbol that fails is
+                           erased, reports no slip and holds both loops, and
+                           keeps its pilot EVM for the EVM-loss count. Where
+                           \|S'\| and \|S\| differ by less than 2^-8 of
+                           \|S\| either outcome is taken as correct. The
+                           model then runs a second time with every such
+                           test decided the other way. The scoreboard
+                           compares the superframe with the run that matches
+                           the first packet that one run erases alone, or
+                           that lies closer to one run's soft bits. A header
+                           that passes in one run only may pass or fail.
 Header across a slip       A header whose own pilots show a slip is judged
                            by its moved EVM, its pilots taken again with
                            the ramp of tau_p plus the slip. Above 0.125 it
@@ -271,12 +284,14 @@ Header across a slip       A header whose own pilots show a slip is judged
                            Otherwise its common phase and tones are taken
                            with the moved tau, and the slip erases the
                            later symbols of its epoch.
-Channel given up           A header with valid pilots that shows a slip, or
-                           a fine residual beyond a quarter sample, marks
-                           the stored channel lost until the next CE
-                           symbol, kept or not. Every later symbol of the
-                           superframe is then erased without valid pilots,
-                           and its pairs do not refresh.
+Channel given up           A header with valid pilots whose coarse slope
+                           lies beyond ±320, whether or not it passes the
+                           slip test, or whose fine residual lies beyond a
+                           quarter sample, marks the stored channel lost
+                           until the next CE symbol, kept or not. Every
+                           later symbol of the superframe is then erased
+                           without valid pilots, and its pairs do not
+                           refresh.
 EVM loss                   Data symbols in a row with a pilot EVM above
                            evm_loss (0.25) are counted over superframes whose
                            header passed, or over every superframe when
@@ -1705,13 +1720,11 @@ outside 2^-7.
 
 At 10 dB the model's coarse pilot slope has an rms of 86 units over the 200
 unslipped symbols of seed 5, with the predicted timing within 0.05 sample of
-the true one. On data symbol 11 of superframe 0 it reaches -323.5, beyond
-the slip bound of 320, and design and model both report a false slip there
-and erase the rest of the epoch. Before the estimator's transform took
-18-bit operands, the design's beta of that superframe lay 2.6 x 10^-3 from
-the model's in its imaginary part, and its pilots gave a slope of -319.5 and
-no slip. Section 5.8 of the specification gives no band at the bound, so
-this symbol depends on the estimate agreeing that closely.
+the true one. On data symbol 11 of superframe 0 it reaches -323.5 from
+noise, beyond the slip bound of 320. The pilots turned by the sample sum to
+0.615 of the plain sum, far outside the band of the slip test of section
+5.8 of the specification. Design and model both erase that symbol alone,
+report no slip and move no window.
 
 7. Gate-level runs
 ==================

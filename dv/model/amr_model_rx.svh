@@ -69,6 +69,11 @@ class amr_model_rx_cfg;
   real    choice_band      = 0.0;
   int     choice_flip      [$];
 
+  // Slip tests whose two sums lie within 2^-8 of each other, where the
+  // design may decide either way, and those that take the other outcome in
+  // a second run. Each is named by slip_key().
+  int     slip_flip        [$];
+
   // Smooth the first CE symbol as if one that allowed it had been stored
   // before. Not a state of the design. A self-test sets it to watch a
   // single superframe as it runs in steady state.
@@ -121,6 +126,12 @@ class amr_model_sym_result;
   int    slip;
   real   moved_evm;
   cplx_r eq[];
+
+  // Slip test of a slope past the bound: |S'| / |S|, whether it lies in the
+  // band where either outcome is allowed, and whether it failed
+  real   slip_fit;
+  bit    slip_tied;
+  bit    straddle;
 
   // Error variance of each data tone without the DC residual after
   // equalization, and the power of the residual on the tones near DC over
@@ -177,6 +188,7 @@ class amr_model_sf_result;
   real                 distortion;
   bit                  smoothed;
   bit                  choice_tied;
+  bit                  slip_tied;
   bit                  lock_first;
   bit                  lock_lost;
   int                  lost_index   = -1;
@@ -306,6 +318,9 @@ class amr_model_rx;
   real                  resid;
   real                  distortion     [int];
 
+  // Slip tests decided inside their band, by slip_key()
+  int                   slip_ties      [               $];
+
   // Smoothing band of the stored CE symbol, two tones inside the DC guard,
   // latched with its smoothing choice, and the filter that each tone took
   int                   guard_k0;
@@ -384,6 +399,7 @@ class amr_model_rx;
     smoothed = 0;
     last_ratio = -1.0;
     choice_tied = 0;
+    slip_ties.delete();
     resid = 0.0;
     distortion.delete();
     guard_k0 = 0;
@@ -1399,6 +1415,40 @@ class amr_model_rx;
     evm /= N_PILOT;
   endfunction
 
+  // Key of a header (data_index -1) or data symbol's slip test
+  static function int slip_key(int sf_index, int data_index);
+    return sf_index * 2048 + data_index + 1;
+  endfunction
+
+  // Slip test of the slip s1 that a slope past the bound names. The pilots
+  // z, with the predicted ramp and their known values removed, fit the
+  // ramp moved by s1 better when they sum to more turned by it. Within
+  // 2^-8 of |S| either outcome is allowed, so such a test is recorded and
+  // a second run takes the other outcome.
+  function bit slip_test(int sf_index, int data_index, ref cplx_r z[N_PILOT], input int s1,
+                         amr_model_sym_result r);
+    cplx_r plain = c_make(0.0, 0.0), moved = c_make(0.0, 0.0);
+    real plain_abs, moved_abs;
+    bit fits;
+    foreach (amr_model_seq::pilot_k[p]) begin
+      int k = amr_model_seq::pilot_k[p];
+      plain = c_add(plain, z[p]);
+      moved = c_add(moved, c_mul(z[p], c_expj(2.0 * PI * k * s1 / N_FFT)));
+    end
+    plain_abs = $sqrt(c_abs2(plain));
+    moved_abs = $sqrt(c_abs2(moved));
+    fits = moved_abs > plain_abs;
+    r.slip_fit = (plain_abs > 0.0) ? moved_abs / plain_abs : 0.0;
+    r.slip_tied = r_abs(moved_abs - plain_abs) < plain_abs / 256.0;
+    if (r.slip_tied) begin
+      slip_ties.push_back(slip_key(sf_index, data_index));
+      if (slip_key(sf_index, data_index) inside {cfg.slip_flip}) fits = !fits;
+      $display("model: superframe %0d symbol %0d slip test of %0d tied at |S'| / |S| = %.5f, %s",
+               sf_index, data_index, s1, r.slip_fit, fits ? "slip taken" : "no slip");
+    end
+    return fits;
+  endfunction
+
   // Equalized data tones and their error variance. The pilots, with the
   // predicted timing ramp removed, give the common phase error, the pilot
   // EVM and both slopes, and update the timing loop unless the symbol is
@@ -1411,6 +1461,7 @@ class amr_model_rx;
     cplx_r y[], z[N_PILOT];
     cplx_r neighbours = c_make(0.0, 0.0);
     real a_sum = 0.0, b_sum = 0.0, ramp_tau;
+    int bound;
     bit slip_erased;
     amr_model_place pl = place[s];
 
@@ -1427,10 +1478,11 @@ class amr_model_rx;
     r.pilots_valid = !(erase_in || slip_erased);
     r.erased = erase_in || slip_erased || r.pilot_evm > cfg.evm_erase;
 
-    // Coarse slope in 2^-16 turns per 20 tones, fine residual in samples
+    // Coarse slope in 2^-16 turns per 20 tones, fine residual in samples.
+    // A slope past the bound names the slip s1 that the slip test judges.
     r.slope = c_arg(neighbours) / (2.0 * PI) * 65536.0;
-    r.slip = (r.slope < -320.0) ? 1 : (r.slope > 320.0) ? -1 : 0;
-    if (erase_in || slip_erased) r.slip = 0;
+    bound = (r.slope < -320.0) ? 1 : (r.slope > 320.0) ? -1 : 0;
+    if (erase_in || slip_erased) bound = 0;
     for (int p = N_PILOT / 2; p < N_PILOT; p++) begin
       int    k = amr_model_seq::pilot_k[p];
       cplx_r pair = c_mul(z[p], c_conj(z[N_PILOT-1-p]));
@@ -1439,15 +1491,27 @@ class amr_model_rx;
     end
     r.fine = (b_sum > 0.0) ? -(N_FFT / (4.0 * PI)) * a_sum / b_sum : 0.0;
 
+    // Slip test
+    r.slip = bound;
+    if (bound != 0) begin
+      bit fits = slip_test(sf_index, s.data_index, z, bound, r);
+      if (!fits) begin
+        r.slip     = 0;
+        r.straddle = 1;
+        r.erased   = 1;
+      end
+    end
+
     // A residual beyond a quarter sample without a slip comes from a window
     // across a slip. The symbol is erased and the loop holds, so that the
     // next symbol or pair sees the whole slip.
     if (r.slip == 0 && cfg.timing_enable && (r.fine > 0.25 || r.fine < -0.25)) r.erased = 1;
 
-    // A slip or a quarter-sample residual in the header's pilots gives up
-    // the channel taken by its CE symbol, whether the header is kept or not
+    // A slope past the bound or a quarter-sample residual in the header's
+    // pilots gives up the channel taken by its CE symbol, whether the
+    // header is kept or not and whether or not the slope passed the test
     if (header && r.pilots_valid &&
-        (r.slip != 0 || cfg.timing_enable && (r.fine > 0.25 || r.fine < -0.25)))
+        (bound != 0 || cfg.timing_enable && (r.fine > 0.25 || r.fine < -0.25)))
       ch_lost = 1;
 
     // A header with a slip is judged by its pilot EVM under the moved ramp.
@@ -1857,6 +1921,7 @@ class amr_model_rx;
     res.choice_tied = choice_tied;
     place_symbol(sf.sym[3], sf_index);
     res.header_ok = decode_header(sf.sym[3], sf_index, res);
+    res.slip_tied = res.hdr.slip_tied;
 
     // Data symbols. A midamble set is taken at the next DATA slot, and a
     // loop delta at every other one. After a failed header they still
@@ -1887,6 +1952,7 @@ class amr_model_rx;
           retune(slot_start(s));
         end
         r = data_symbol(s, res, sf_index);
+        res.slip_tied |= r.slip_tied;
         if (res.header_ok) res.sym.push_back(r);
         if ((res.header_ok || cfg.hdr_fail_max == 0) && !res.lock_lost) evm_loss_step(s, r, res);
         if (lost_watch && r.slip != 0 && lost_watch_sf == sf_index &&

@@ -228,22 +228,29 @@ class amr_tb_scenario;
 
   // A superframe whose smoothing choice lies within the band of its bound
   // is also formed with the other choice, in a second run that flips every
-  // such choice
+  // such choice. A slip test decided within its band takes the other
+  // outcome in the same run. A header that passes in one run only may pass
+  // or fail.
   function void run_model();
     amr_model_rx_cfg alt_cfg;
     int              tied   [$];
+    bit              either;
     rx = new(stream, rx_cfg);
     rx.run();
     rx_alt = null;
     foreach (rx.result[i]) if (rx.result[i].choice_tied) tied.push_back(i);
-    if (tied.size() > 0) begin
+    if (tied.size() > 0 || rx.slip_ties.size() > 0) begin
       alt_cfg = new rx_cfg;
       alt_cfg.choice_flip = tied;
+      alt_cfg.slip_flip = rx.slip_ties;
       rx_alt = new(stream, alt_cfg);
       rx_alt.run();
     end
     foreach (rx.result[i]) begin
-      if (!rx.result[i].acquired || !rx.result[i].header_ok) expect_sf[i] = EXPECT_NONE;
+      either = rx_alt != null && i < rx_alt.result.size() && rx.result[i].slip_tied &&
+          expect_sf[i] != EXPECT_NONE && rx_alt.result[i].acquired && rx_alt.result[i].header_ok;
+      if (!rx.result[i].acquired || !rx.result[i].header_ok)
+        expect_sf[i] = either ? EXPECT_ANY : EXPECT_NONE;
       else if (rx.result[i].lock_lost && expect_sf[i] == EXPECT_ALL) expect_sf[i] = EXPECT_ANY;
       if (rx_alt != null && i < rx_alt.result.size() && expect_sf[i] == EXPECT_ALL &&
           (!rx_alt.result[i].acquired || !rx_alt.result[i].header_ok || rx_alt.result[i].lock_lost))
@@ -1296,8 +1303,8 @@ class amr_tb_scenario_checks;
     amr_model_sym_result h = res.hdr;
     if (h == null) return;
     $display(
-        "model header: slope %.0f, slip %0d, pilot EVM %.4f, moved EVM %.4f, fine %.3f, erased %0d, channel given up %0d",
-        h.slope, h.slip, h.pilot_evm, h.moved_evm, h.fine, h.erased, res.ch_given_up);
+        "model header: slope %.0f, slip %0d, slip test fit %.4f, pilot EVM %.4f, moved EVM %.4f, fine %.3f, erased %0d, channel given up %0d",
+        h.slope, h.slip, h.slip_fit, h.pilot_evm, h.moved_evm, h.fine, h.erased, res.ch_given_up);
   endfunction
 
   // The unerased soft bits of the slipped superframe must not contradict

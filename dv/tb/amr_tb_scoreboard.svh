@@ -182,6 +182,7 @@ class amr_tb_scoreboard;
         p.last_cycle
     );
     int sf;
+    amr_model_sf_result res;
     amr_model_sym_result r;
     bit cut = 0;
 
@@ -243,23 +244,35 @@ class amr_tb_scoreboard;
       return;
     end
     if (cut) return;
+
+    // A header whose slip test lay within its band may pass in one run of
+    // the model only. The design passed it, so the superframe follows the
+    // run in which it passes.
+    if (header_split(sf) && !other_choice.exists(sf)) begin
+      other_choice[sf] = sc.rx_alt.result[sf].header_ok;
+      $display(
+          "scoreboard: superframe %0d follows the model's %s slip test of the header, tied at its bound",
+          sf, other_choice[sf] ? "other" : "own");
+    end
+
     // A superframe whose header only the design passed has no symbols in
     // the model, and the test judges its soft bits against the bits sent
-    if (!sc.rx.result[sf].header_ok) return;
+    res = result_of(sf);
+    if (!res.header_ok) return;
     // Slots after a far-end restart carry the new preamble and must leave
     // erased if they leave at all
-    if (u.data_index >= sc.rx.result[sf].sym.size()) begin
+    if (u.data_index >= res.sym.size()) begin
       if (sc.stream.sf[sf].cut_after < 0 || !u.sym_erased)
         fail($sformatf("%s: data_index beyond the symbols sent, not erased", tag));
       return;
     end
-    r = sc.rx.result[sf].sym[u.data_index];
-    if (sc.rx_alt != null && sc.rx.result[sf].choice_tied) r = tied_symbol(p, sf, r);
+    r = res.sym[u.data_index];
+    if (sc.rx_alt != null && (sc.rx.result[sf].choice_tied || sc.rx.result[sf].slip_tied))
+      r = tied_symbol(p, sf, r);
     if (r.dont_care) return;
 
     // Flags
-    if (u.modulation != sc.rx.result[sf].modulation)
-      fail($sformatf("%s: modulation %0d", tag, u.modulation));
+    if (u.modulation != res.modulation) fail($sformatf("%s: modulation %0d", tag, u.modulation));
     if (u.est_rejected != r.est_rejected)
       fail($sformatf("%s: est_rejected %0d, model %0d", tag, u.est_rejected, r.est_rejected));
     if (u.sym_erased != r.erased) begin
@@ -271,20 +284,46 @@ class amr_tb_scoreboard;
   endfunction
 
   // The first packet of a superframe with a tied smoothing choice that both
-  // runs of the model compare decides which run the superframe follows
+  // runs of the model compare decides which run the superframe follows. A
+  // slip test decided within its band leaves the symbols before it alike in
+  // both runs, so there the first packet that the runs erase differently,
+  // or that lies nearer one run's soft bits, decides.
   function amr_model_sym_result tied_symbol(amr_tb_packet p, int sf, amr_model_sym_result r);
     amr_model_sf_result  other = sc.rx_alt.result[sf];
     amr_model_sym_result q;
     int                  index = p.info(0).data_index;
+    int                  near_own;
+    int                  near_other;
+    bit                  slip_tied = sc.rx.result[sf].slip_tied;
     if (other_choice.exists(sf))
       return (other_choice[sf] && index < other.sym.size()) ? other.sym[index] : r;
     if (!other.header_ok || index >= other.sym.size()) return r;
     q = other.sym[index];
-    if (p.info(0).sym_erased || r.erased || q.erased || r.dont_care || q.dont_care) return r;
-    other_choice[sf] = distance(p, q) < distance(p, r);
-    $display("scoreboard: superframe %0d follows the model's %s smoothing choice, tied at its bound",
-             sf, other_choice[sf] ? "other" : "own");
+    if (r.dont_care || q.dont_care) return r;
+    if (slip_tied && r.erased != q.erased) begin
+      other_choice[sf] = (p.info(0).sym_erased == q.erased);
+      $display(
+          "scoreboard: superframe %0d follows the model's %s slip test, tied at its bound, from symbol %0d",
+          sf, other_choice[sf] ? "other" : "own", index);
+      return other_choice[sf] ? q : r;
+    end
+    if (p.info(0).sym_erased || r.erased || q.erased) return r;
+    near_own   = distance(p, r);
+    near_other = distance(p, q);
+    if (slip_tied && near_own == near_other) return r;
+    other_choice[sf] = near_other < near_own;
+    $display("scoreboard: superframe %0d follows the model's %s %s, tied at its bound", sf,
+             other_choice[sf] ? "other" : "own",
+             sc.rx.result[sf].choice_tied ? "smoothing choice" : "slip test");
     return other_choice[sf] ? q : r;
+  endfunction
+
+  // A superframe whose header passes in one run of the model only, because
+  // of a slip test within its band
+  function bit header_split(int sf);
+    if (sc.rx_alt == null || sf >= sc.rx_alt.result.size() || !sc.rx.result[sf].slip_tied) return 0;
+    return sc.rx.result[sf].acquired && sc.rx_alt.result[sf].acquired &&
+        sc.rx.result[sf].header_ok != sc.rx_alt.result[sf].header_ok;
   endfunction
 
   // LLRs of a packet outside the tolerance of a model symbol
@@ -361,9 +400,14 @@ class amr_tb_scoreboard;
     return n;
   endfunction
 
+  // A split header that no packet has decided counts as the design took it
   function int headers_passed();
     int n = 0;
-    foreach (sc.rx.result[i]) n += sc.rx.result[i].acquired && sc.rx.result[i].header_ok;
+    foreach (sc.rx.result[i]) begin
+      amr_model_sf_result res = result_of(i);
+      if (header_split(i) && !other_choice.exists(i)) n += delivered.exists(i);
+      else n += res.acquired && res.header_ok;
+    end
     return n;
   endfunction
 
