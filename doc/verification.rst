@@ -260,10 +260,13 @@ Noise after equalization   (1 + s(k) (Q - 1) + (f - 1) 23/8) v(k) \|H\|^2 /
                            alike. The figures' part is floored at 10^-200
                            so that a stream without noise (q = 0) gives
                            saturated LLRs and not a division by zero
-Noise factor               f = max(1, E / E_p) from all 56 pilots of a data
-                           symbol that is not erased, 1 for the header and
-                           erased symbols. E_p takes each pilot's D limited
-                           to sigma_n^2
+Noise factor               f = max(1, (E - B) / E_p) from all 56 pilots of a
+                           data symbol that is not erased, 1 for the header
+                           and erased symbols. E is the pilots' error sum
+                           after the common phase is removed, B the sum of
+                           their biases (1 - g_p)^2 with g_p = \|H_p\|^2 /
+                           (\|H_p\|^2 + sigma_n^2), and E_p takes each
+                           pilot's D limited to sigma_n^2.
 Slip test                  \|S\| and \|S'\| of section 5.8 of the
                            specification from all 56 pilots in double
                            precision. A header or data symbol that fails is

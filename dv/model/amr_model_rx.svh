@@ -133,6 +133,12 @@ class amr_model_sym_result;
   bit    slip_tied;
   bit    straddle;
 
+  // Pilot error sum, the pilots' MMSE bias sum and the predicted sum that
+  // form the noise factor
+  real   pilot_error;
+  real   pilot_bias;
+  real   pilot_predicted;
+
   // Error variance of each data tone without the DC residual after
   // equalization, and the power of the residual on the tones near DC over
   // the noise variance sigma_n^2
@@ -1549,14 +1555,21 @@ class amr_model_rx;
     ramp_tau = (r.erased ? r.tau_p : tau) - pl.win_offset;
     if (!cfg.timing_enable) ramp_tau = 0.0;
 
-    // Noise factor against the EVM that the CE figures predict
-    r.pilot_evm_pred = 0.0;
-    foreach (amr_model_seq::pilot_k[p])
-    r.pilot_evm_pred += tone_variance(amr_model_seq::pilot_k[p], 1.0, 1);
-    r.pilot_evm_pred /= N_PILOT;
+    // Noise factor. The pilot error sum less the bias (1 - g)^2 that the
+    // MMSE filter leaves on each pilot, against the sum that the CE figures
+    // predict.
+    r.pilot_error = r.pilot_evm * N_PILOT;
+    r.pilot_bias = 0.0;
+    r.pilot_predicted = 0.0;
+    foreach (amr_model_seq::pilot_k[p]) begin
+      int k = amr_model_seq::pilot_k[p];
+      r.pilot_bias += (1.0 - mmse_gain(k)) ** 2;
+      r.pilot_predicted += tone_variance(k, 1.0, 1);
+    end
+    r.pilot_evm_pred = r.pilot_predicted / N_PILOT;
     r.noise_factor = 1.0;
-    if (!header && !r.erased && r.pilot_evm > r.pilot_evm_pred)
-      r.noise_factor = r.pilot_evm / r.pilot_evm_pred;
+    if (!header && !r.erased && r.pilot_error - r.pilot_bias > r.pilot_predicted)
+      r.noise_factor = (r.pilot_error - r.pilot_bias) / r.pilot_predicted;
 
     // Data tones
     r.eq   = new[N_DATA_TONE];
