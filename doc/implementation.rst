@@ -98,8 +98,9 @@ removes it before clock tree synthesis (``pnr/reset_timing.tcl``, named by
 ``PRE_CTS_TCL`` in ``pnr/config.mk``). The timing repair of clock tree
 synthesis and global routing, and the corner report, then time recovery
 and removal at both corners. The corner report gives the worst recovery
-and removal slack at each corner beside setup and hold, and a run whose
-report has no recovery or removal path at a corner fails. The top level
+and removal slack at each corner beside setup and hold, with the number
+of asynchronous register pins. A run whose report has no recovery or
+removal path at a corner fails, unless the block has no such pin. The top level
 is synthesized only, so its ``rst_n`` input, which reaches only the two
 synchronizers, is never timed.
 
@@ -310,107 +311,153 @@ started on, and ``rtl/`` was clean in every run.
 ===================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 Block                Cells   Area    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)  Commit
 ===================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
-amr_input_cond       45,426  6,519   184       53       997       19       0    yes     pass         709       aeff932
-amr_det_lag          35,968  4,960   245       63       1,039     24       0    yes     pass         85        24e7ab0
-amr_det_xcorr        60,889  7,434   713       66       1,298     25       0    yes     pass         2,463     7efdc54
-amr_det_peak         99,252  13,932  325       47       1,093     18       0    yes     pass         1,375     f698c68
-amr_det_sync         19,836  2,707   243       60       778       20       0    yes     pass         71        24e7ab0
-amr_delay_line       21,930  20,472  658       40       1,421     21       0    yes     pass         329       7efdc54
-amr_corr_matrix      22,245  2,991   163       48       979       19       0    yes     pass         398       0f8eb4b
-amr_corr_rotate      21,022  2,810   177       54       990       19       0    yes     pass         377       aa990c5
-amr_corr_nco         12,397  1,242   192       60       984       31       0    yes     pass         342       8cd2662
-amr_symbol_align     2,253   294     1,360     23       1,556     29       0    yes     pass         112       7efdc54
-amr_est_capture      17,447  2,107   286       45       1,266     23       0    yes     pass         352       750f154
-amr_est_bins         19,895  6,590   306       61       1,052     18       0    yes     pass         246       02ec94f
-amr_est_edge         1,938   249     259       56       1,025     25       0    yes     pass         118       4e94f53
-amr_est_ratio_lane   26,654  3,576   183       59       990       20       0    yes     pass         150       feddb9f
-amr_est_noise        18,679  2,318   205       62       1,026     24       0    yes     pass         174       4af4067
-amr_est_passes       2,121   231     81        63       915       25       0    yes     pass         49        12cfe2c
-amr_est_coef         3,803   415     272       58       1,015     33       0    yes     pass         49        12cfe2c
-amr_est_offset       1,057   121     367       56       1,239     25       0    yes     pass         62        12cfe2c
-amr_est_checks       1,410   158     173       63       864       30       0    yes     pass         75        e1191aa
-amr_fft_butterfly    4,879   1,892   680       49       1,229     16       0    yes     pass         122       7efdc54
-amr_fft_bf2          5,074   1,723   401       46       1,072     22       0    yes     pass         139       7efdc54
-amr_fft_bf3          5,221   1,267   512       43       1,148     21       0    yes     pass         141       50e3449
-amr_fft_bf4          6,507   1,476   304       44       1,021     24       0    yes     pass         144       50e3449
-amr_fft_bf5          11,250  1,453   648       32       1,212     18       0    yes     pass         129       4f45bf3
-amr_fft_bf6          8,082   1,017   436       37       1,109     19       0    yes     pass         78        50e3449
-amr_fft_bf7          4,998   632     622       48       1,194     24       0    yes     pass         131       50e3449
-amr_fft_bf8          4,986   598     446       47       1,103     30       0    yes     pass         129       50e3449
-amr_fft_rotate       20,555  2,800   244       48       1,234     19       0    yes     pass         218       e93c0a6
-amr_fft_rot2         20,201  2,774   262       50       1,245     21       0    yes     pass         203       83b17a2
-amr_fft_rot3         18,850  2,538   304       35       1,258     20       0    yes     pass         209       83b17a2
-amr_fft_rot4         25,703  3,224   224       54       1,231     20       0    yes     pass         262       83b17a2
-amr_fft_dft8         10,062  1,384   489       41       1,182     19       0    yes     pass         125       83b17a2
-amr_fft_rot1_est     21,826  3,016   204       48       1,208     23       0    yes     pass         339       ec6dda8
-amr_fft_rot2_est     22,377  3,054   236       40       1,227     22       0    yes     pass         235       e93c0a6
-amr_fft_rot3_est     20,677  2,783   268       41       1,242     20       0    yes     pass         234       e93c0a6
-amr_fft_rot4_est     27,369  3,459   223       57       1,227     22       0    yes     pass         291       ec6dda8
-amr_fft_dft8_est     10,179  1,406   413       44       1,169     18       0    yes     pass         166       e93c0a6
-amr_fft_obuf         54,950  18,039  392       55       1,218     21       0    yes     pass         272       315b5ee
-amr_ch_noise         13,705  1,796   141       56       1,013     18       0    yes     pass         585       01c7128
-amr_ch_distortion    19,298  2,717   292       57       1,033     21       0    yes     pass         291       2b73627
-amr_ch_refresh       3,046   2,411   982       34       1,358     28       0    yes     pass         64        2b73627
-amr_ch_align         20,558  2,835   176       50       982       19       0    yes     pass         309       5f5ff2b
-amr_ch_lookup        7,181   1,889   887       33       1,219     19       0    yes     pass         68        2b73627
-amr_ch_store         24,380  5,904   784       52       1,263     33       0    yes     pass         554       80b72ad
-amr_ch_smooth        14,356  2,022   287       50       1,046     20       0    yes     pass         485       01c7128
-amr_cordic_rot_ch    11,771  1,657   321       66       1,256     24       0    yes     pass         369       01c7128
-amr_cordic_rot_back  11,909  1,683   290       64       1,247     24       0    yes     pass         326       01c7128
-amr_eq_tone          22,531  2,951   186       49       1,208     18       0    yes     pass         451       43cf6f5
-amr_eq_factor        8,032   977     195       54       1,044     21       0    yes     pass         383       01c7128
-amr_eq_slip_cpe      16,958  2,367   248       54       1,029     20       0    yes     pass         987       01c7128
-amr_eq_track         5,989   782     112       51       955       20       0    yes     pass         115       7dacb3a
-amr_eq_fine          23,627  3,229   202       38       1,232     19       0    yes     pass         399       0f8eb4b
-amr_eq_evm_sum       11,210  1,489   161       64       1,187     24       0    yes     pass         170       800285f
-amr_cordic_rot_eq    8,450   1,192   464       64       1,340     22       0    yes     pass         459       01c7128
-amr_cordic_vec       7,735   1,085   264       63       1,245     23       0    yes     pass         228       670f599
-amr_eq_ramp_pilot    1,458   182     493       37       1,349     33       0    yes     pass         84        315b5ee
-amr_eq_ramp_rotate   2,366   294     337       35       1,278     33       0    yes     pass         105       4f45bf3
-amr_eq_rotate        66,750  10,385  212       44       1,227     19       0    yes     pass         831       43cf6f5
-amr_ch_delay_eq      2,575   1,571   1,364     23       1,430     20       0    yes     pass         85        43cf6f5
-amr_dmp_llr          19,148  2,529   206       52       1,212     18       0    yes     pass         474       4aa615f
-amr_dmp_pack         10,130  1,250   745       40       1,257     27       0    yes     pass         190       2b73627
-amr_out_buffer       29,413  20,298  1,098     59       1,450     8        0    yes     pass         530       670f599
-amr_frame_ctrl       16,054  2,202   176       34       1,050     18       0    yes     pass         148       900bd06
-amr_regs             8,951   1,237   341       61       1,076     28       0    yes     pass         110       65d3c2e
+amr_input_cond       45,167  6,502   141       53       981       18       0    yes     pass         122       a07c872
+amr_det_lag          36,287  4,980   221       57       1,027     24       0    yes     pass         85        a07c872
+amr_det_xcorr        60,889  7,434   713       66       1,298     25       0    yes     pass         607       a07c872
+amr_det_peak         99,270  13,933  325       46       1,092     18       0    yes     pass         205       a07c872
+amr_det_sync         19,895  2,713   250       62       780       22       0    yes     pass         61        a07c872
+amr_delay_line       24,282  20,554  689       65       1,406     15       0    yes     pass         60        a07c872
+amr_corr_matrix      22,245  2,991   163       48       979       19       0    yes     pass         70        a07c872
+amr_corr_rotate      21,022  2,810   177       54       990       19       0    yes     pass         73        a07c872
+amr_corr_nco         12,399  1,242   192       60       984       31       0    yes     pass         55        a07c872
+amr_symbol_align     2,241   292     1,396     22       1,575     34       0    yes     pass         33        a07c872
+amr_est_capture      17,444  2,107   286       45       1,266     23       0    yes     pass         68        a07c872
+amr_est_bins         18,560  6,539   310       54       1,059     20       0    yes     pass         60        a07c872
+amr_est_edge         1,939   249     260       56       1,025     25       0    yes     pass         34        a07c872
+amr_est_ratio_lane   26,677  3,583   162       60       987       20       0    yes     pass         90        a07c872
+amr_est_noise        18,809  2,331   152       57       1,026     20       0    yes     pass         63        a07c872
+amr_est_passes       2,121   231     81        63       915       25       0    yes     pass         30        a07c872
+amr_est_coef         3,803   415     272       58       1,015     33       0    yes     pass         36        a07c872
+amr_est_offset       1,054   121     367       55       1,239     27       0    yes     pass         35        a07c872
+amr_est_checks       1,410   158     173       63       864       30       0    yes     pass         31        a07c872
+amr_fft_butterfly    4,881   1,892   680       48       1,228     17       0    yes     pass         31        a07c872
+amr_fft_bf2          5,079   1,723   399       46       1,071     22       0    yes     pass         38        a07c872
+amr_fft_bf3          5,217   1,266   511       43       1,147     20       0    yes     pass         35        a07c872
+amr_fft_bf4          6,507   1,476   302       43       1,018     22       0    yes     pass         36        a07c872
+amr_fft_bf5          11,250  1,453   648       32       1,212     18       0    yes     pass         41        a07c872
+amr_fft_bf6          8,072   1,017   426       36       1,104     19       0    yes     pass         34        a07c872
+amr_fft_bf7          4,998   632     629       40       1,198     21       0    yes     pass         33        a07c872
+amr_fft_bf8          4,985   599     438       42       1,099     28       0    yes     pass         35        a07c872
+amr_fft_rotate       20,561  2,801   248       48       1,234     18       0    yes     pass         73        a07c872
+amr_fft_rot2         20,202  2,774   261       47       1,249     21       0    yes     pass         78        a07c872
+amr_fft_rot3         18,859  2,539   304       35       1,262     20       0    yes     pass         73        a07c872
+amr_fft_rot4         25,784  3,228   232       56       1,230     20       0    yes     pass         90        a07c872
+amr_fft_dft8         10,017  1,383   489       43       1,181     18       0    yes     pass         48        a07c872
+amr_fft_rot1_est     21,812  3,016   206       50       1,209     23       0    yes     pass         89        a07c872
+amr_fft_rot2_est     22,257  3,050   250       39       1,238     25       0    yes     pass         78        a07c872
+amr_fft_rot3_est     20,676  2,781   259       44       1,242     20       0    yes     pass         65        a07c872
+amr_fft_rot4_est     27,303  3,452   226       41       1,228     20       0    yes     pass         82        a07c872
+amr_fft_dft8_est     10,169  1,406   453       40       1,196     17       0    yes     pass         52        a07c872
+amr_fft_obuf         54,670  18,070  343       57       1,210     21       0    yes     pass         130       a07c872
+amr_ch_noise         13,592  1,794   168       54       994       20       0    yes     pass         68        a07c872
+amr_ch_distortion    19,298  2,717   292       57       1,033     21       0    yes     pass         61        a07c872
+amr_ch_refresh       3,749   2,442   708       25       1,234     27       0    yes     pass         32        a07c872
+amr_ch_align         20,723  2,844   182       51       986       20       0    yes     pass         76        a07c872
+amr_ch_lookup        7,184   1,889   862       33       1,217     19       0    yes     pass         39        a07c872
+amr_ch_store         24,379  5,904   785       50       1,266     31       0    yes     pass         94        a07c872
+amr_ch_smooth        14,361  2,022   287       50       1,046     20       0    yes     pass         50        a07c872
+amr_cordic_rot_ch    11,648  1,652   286       65       1,246     24       0    yes     pass         49        a07c872
+amr_cordic_rot_back  11,928  1,685   295       65       1,247     24       0    yes     pass         51        a07c872
+amr_eq_tone          25,039  3,278   155       43       1,210     19       0    yes     pass         85        a07c872
+amr_eq_factor        9,150   1,128   186       49       1,009     21       0    yes     pass         53        a07c872
+amr_eq_slip_cpe      16,984  2,370   246       57       1,026     21       0    yes     pass         134       a07c872
+amr_eq_track         6,068   795     120       53       957       21       0    yes     pass         37        a07c872
+amr_eq_fine          23,632  3,229   203       39       1,233     19       0    yes     pass         84        a07c872
+amr_eq_evm_sum       11,200  1,489   160       64       1,187     24       0    yes     pass         49        a07c872
+amr_cordic_rot_eq    8,359   1,188   488       61       1,347     23       0    yes     pass         44        a07c872
+amr_cordic_vec       7,730   1,085   252       59       1,240     23       0    yes     pass         49        a07c872
+amr_eq_ramp_pilot    1,460   182     493       37       1,349     33       0    yes     pass         30        a07c872
+amr_eq_ramp_rotate   2,368   294     338       35       1,278     33       0    yes     pass         30        a07c872
+amr_eq_rotate        68,562  10,844  240       44       1,238     18       0    yes     pass         165       a07c872
+amr_ch_delay_eq      2,586   1,571   1,364     30       1,430     20       0    yes     pass         31        a07c872
+amr_dmp_llr          20,539  2,711   207       51       1,213     19       0    yes     pass         83        a07c872
+amr_dmp_pack         10,127  1,250   749       41       1,259     27       0    yes     pass         50        a07c872
+amr_out_buffer       29,243  20,275  992       60       1,137     12       0    yes     pass         94        a07c872
+amr_frame_ctrl       17,059  2,281   302       46       1,050     23       0    yes     pass         52        a07c872
+amr_regs             10,425  1,449   403       56       1,111     21       0    yes     pass         44        a07c872
 ===================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 
 Every run in the table ended with all nets routed, no violation from the
 router, no negative slack at either corner, and the routed netlist proved
-equal to its RTL. The final RTL is that of commit 65d3c2e. Every row whose
-RTL changed since commit c0135f5 was laid out again on a commit whose RTL
-of that row is the final one. Those are the estimator's noise ratio
-(``amr_est_noise``), bin store (``amr_est_bins``), checks
-(``amr_est_checks``) and new edge test (``amr_est_edge``), the FFT rotators
-and DFT8, the new error sum of the pilots (``amr_eq_evm_sum``), the tone
-equalizer (``amr_eq_tone``), the rotation stage (``amr_eq_rotate``, now laid
-out whole), its wait line (``amr_ch_delay_eq``), the frame controller and
-the registers. The frame controller and the registers read the estimator's
-result type, which gained the branch bit. The frame controller's run on
-900bd06 has its final RTL, because the later change to the package only
-added a constant that it does not read.
+equal to its RTL. Every block and part of section 4 has a row, and every
+row was laid out on the final RTL, with the constraints of section 2 that
+time the reset release.
 
-The FFT rotator and DFT8 gained a multiplier operand width whose default
-of 16 bits leaves the data path's logic as it was. The data path's rows
-(``amr_fft_rotate``, ``amr_fft_rot2`` to ``amr_fft_rot4``,
-``amr_fft_dft8``) were laid out again on that RTL and gave the same cells,
-area and slack as before. The estimator's parts at 18 bits
-(``amr_fft_rot1_est`` to ``amr_fft_rot4_est``, ``amr_fft_dft8_est``) came
-to 102,428 cells, 7.4 % more than the 95,371 of the data path's, with at
-least 204 ps of setup slack at the slow corner.
+The next table gives the recovery and removal slack of the asynchronous
+reset pins in the same runs, in picoseconds, for the blocks that have such
+pins. The other blocks (``amr_det_xcorr``, ``amr_corr_matrix``,
+``amr_corr_rotate``, ``amr_est_passes``, ``amr_est_coef``,
+``amr_est_checks`` and ``amr_dmp_llr``) hold only data registers without a
+reset, and their corner reports list no recovery or removal path.
 
-The changes in the own logic of ``amr_eq_pilot`` (the error sum's wiring
-and the slope's input scale), ``amr_equalizer``, ``amr_channel_est`` (the
-width of the smoothing band, from a function that only it calls in
-``amr_ch_guard_pkg``), ``amr_iq_estimator`` and ``amr_fft_core`` are timed
-in the synthesis of the whole design only, as the logic that joins the
-parts always is. The other rows keep the figures of their earlier commits,
-whose RTL of the row is unchanged.
+===================  ==========  ===========  ==========  ===========  ==========
+Block                Reset pins  Recovery WC  Removal WC  Recovery BC  Removal BC
+===================  ==========  ===========  ==========  ===========  ==========
+amr_input_cond       976         1,347        152         1,559        108
+amr_det_lag          360         1,706        59          1,729        59
+amr_det_peak         296         1,071        84          1,431        70
+amr_det_sync         522         1,564        97          1,664        84
+amr_delay_line       438         1,297        128         1,524        91
+amr_corr_nco         60          1,600        76          1,677        78
+amr_symbol_align     488         1,701        75          1,721        82
+amr_est_capture      134         1,696        54          1,730        61
+amr_est_bins         224         1,632        121         1,701        89
+amr_est_edge         178         1,646        59          1,690        79
+amr_est_ratio_lane   2,486       1,414        66          1,596        66
+amr_est_noise        250         1,583        94          1,673        81
+amr_est_offset       2           1,745        67          1,736        81
+amr_fft_butterfly    34          1,706        73          1,731        74
+amr_fft_bf2          32          1,716        71          1,736        74
+amr_fft_bf3          30          1,713        72          1,735        72
+amr_fft_bf4          28          1,718        68          1,737        72
+amr_fft_bf5          20          1,749        39          1,753        54
+amr_fft_bf6          20          1,735        54          1,745        64
+amr_fft_bf7          20          1,726        66          1,734        78
+amr_fft_bf8          20          1,729        66          1,736        76
+amr_fft_rotate       24          1,712        66          1,735        69
+amr_fft_rot2         20          1,726        62          1,739        73
+amr_fft_rot3         16          1,727        60          1,744        62
+amr_fft_rot4         24          1,716        71          1,737        71
+amr_fft_dft8         14          1,737        56          1,746        60
+amr_fft_rot1_est     24          1,718        64          1,744        64
+amr_fft_rot2_est     20          1,743        44          1,750        59
+amr_fft_rot3_est     16          1,742        46          1,751        58
+amr_fft_rot4_est     24          1,727        58          1,743        67
+amr_fft_dft8_est     14          1,731        60          1,743        62
+amr_fft_obuf         310         1,372        109         1,588        80
+amr_ch_noise         422         1,567        94          1,658        82
+amr_ch_distortion    4,836       1,421        85          1,594        76
+amr_ch_refresh       396         1,582        93          1,671        91
+amr_ch_align         930         1,528        69          1,638        78
+amr_ch_lookup        132         1,673        82          1,711        79
+amr_ch_store         12          1,682        102         1,720        85
+amr_ch_smooth        10          1,723        75          1,732        77
+amr_cordic_rot_ch    50          1,629        71          1,693        69
+amr_cordic_rot_back  50          1,667        105         1,712        86
+amr_eq_tone          44          1,597        86          1,677        80
+amr_eq_factor        212         1,630        64          1,686        72
+amr_eq_slip_cpe      422         1,556        97          1,666        89
+amr_eq_track         618         1,594        86          1,678        81
+amr_eq_fine          250         1,621        57          1,692        67
+amr_eq_evm_sum       42          1,699        79          1,728        76
+amr_cordic_rot_eq    42          1,711        71          1,734        70
+amr_cordic_vec       42          1,650        61          1,702        68
+amr_eq_ramp_pilot    58          1,652        43          1,700        71
+amr_eq_ramp_rotate   64          1,639        65          1,693        81
+amr_eq_rotate        1,412       822          199         1,303        127
+amr_ch_delay_eq      134         1,561        77          1,652        89
+amr_dmp_pack         66          1,646        53          1,704        65
+amr_out_buffer       208         1,443        76          1,615        67
+amr_frame_ctrl       4,572       1,331        58          1,546        66
+amr_regs             3,852       1,328        72          1,540        70
+===================  ==========  ===========  ==========  ===========  ==========
 
-Every block and part of section 4 has a row. The runs shared the machine
-with other jobs, so their times vary by several times with its load. Most
-of the time of ``amr_det_xcorr`` went to its equivalence check.
+The logic that joins the parts of ``amr_eq_pilot``, ``amr_equalizer``,
+``amr_channel_est``, ``amr_iq_estimator``, ``amr_fft_core`` and
+``amr_frame_detect`` is timed in the synthesis of the whole design only
+(section 5.2). The runs shared the machine with other jobs, so their times
+vary with its load. Most of the time of ``amr_det_xcorr`` went to its
+equivalence check.
 
 5.2 Full design
 ---------------
@@ -452,12 +499,8 @@ The following limits hold for the figures above:
   them out. The top-level nets from the synchronizers to the release
   registers are not timed, and those from the release registers to the
   blocks are covered only by the input budget of each block run.
-- The runs of section 5.1 were made before the release registers, with a
-  constraint file that left every reset untimed. They give no recovery or
-  removal slack.
 - The logic that joins the parts of a block is timed in synthesis only.
-- Each block was laid out from the RTL of the commit in its row. Where
-  that RTL differs from the final RTL, section 5.1 says so.
+- Each block was laid out from the RTL of the commit in its row.
 - A shared module laid out at the parameters of one user stands for the
   instances named in section 4 only.
 - The gate-level runs of the verification plan (section 7) use the
