@@ -371,6 +371,28 @@ test.
        elsewhere, and the logic added since in the estimator's post stage,
        the channel estimator and the equalizer), and hold between blocks,
        are timed only in the whole-design synthesis.
+   * - Late tracker delta after a new set
+     - The corrector drops every tracker delta for 576 cycles after it takes
+       a new estimator set (section 5.4). A delta of the old grid's last
+       data slot falls within that window because the path from a data
+       slot to its delta has a fixed length. That rests on reasoning and on
+       ``top_far_sync_old_delta``, and no assertion checks it.
+   * - Chain restart after a soft reset
+     - The restart of the detector's chain at its limit, which lost about
+       one sync in 30 soft resets released at random times, is mended in
+       section 5.2 and tested at unit level (``det_sync_run``).
+       ``top_sync_after_soft_reset`` passes on the design before the mend as
+       well, so the case was not reproduced at the top level.
+   * - Staged DC guard
+     - ``top_staged_dc_guard`` passes on the design before the guard was
+       carried with its superframe as well, so the case of a write that
+       governs a superframe before its boundary is covered at the top level
+       for the soft-bit scale and the erasure bound only.
+   * - Reset release at the top level
+     - The nets from the two reset synchronizers to the release registers
+       are not timed, and those from the release registers to the blocks
+       are timed against each block's input budget only (implementation
+       notes, section 6).
    * - Whole-design timing margin
      - The whole design meets 450 MHz by 15 ps in the synthesis estimate of
        the layout (``make synth``). Synthesis trades spare time for area, so
