@@ -835,7 +835,7 @@ reviewed, and FT-8 gives it as it is now.
        holds both loops without a slip, and the next symbol reports the
        slip (sections 5.8 and 5.10).
      - ``eq_timing`` (windows that pass the bound with a moved fit worse
-       than the plain one). The top-level case is not yet in the suite.
+       than the plain one), ``top_slip_straddle``.
    * - FT-8
      - The channel estimator, the equalizer and the demapper read their
        configuration from the active copy, which changes at the input-side
@@ -850,6 +850,110 @@ reviewed, and FT-8 gives it as it is now.
        of four copies that the units select by ``sf_seq`` (section 7.2 of
        the specification, section 5.4 of the interface specification).
      - ``regs_apb`` (copies by superframe), ``dmp_llr`` (the next
-       superframe's copy written during a superframe). The top-level case
-       is not yet in the suite.
+       superframe's copy written during a superframe),
+       ``top_staged_llr_scale``, ``top_staged_evm_erase``,
+       ``top_staged_dc_guard`` (which passes on the design before the fix
+       as well).
+
+8. Findings at the ports
+========================
+
+The faults below were found by driving the block's ports against the
+specification and traced in the design. FT-7 and FT-8 above were found the
+same way. Each fix changed the specification sections named in its row,
+and no review by reviewers outside that work was held for them. Each test
+named below fails on the design before its fix, except where the row says
+otherwise.
+
+.. list-table:: Findings at the ports
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PT-1
+     - With ``HDR_FAIL_MAX`` of 1 to 3 and N_data of 2 to 5, the verdict of
+       the last failed header arrives 190 to 1,050 cycles after the next
+       superframe's sync slot has ended. Lock was lost at the verdict and
+       the slots already created for that superframe were abandoned, so
+       the next intact superframe was lost.
+     - high (intact superframe lost)
+     - A header-failure verdict that belongs to a superframe older than the
+       one being created enters ACQUIRE on that superframe, as a late
+       EVM-loss verdict does (sections 7.1 and 8).
+     - ``top_header_fail_late``, ``ctrl_recovery``
+   * - PT-2
+     - A slip report of superframe f that arrives while the SYNC slot of
+       f + 1 is being created was taken, because that slot still carried
+       the number of f. The window moved at the HDR slot of f + 1 while its
+       CE window had not, and every data symbol of f + 1 left erased.
+     - high (intact superframe erased)
+     - The SYNC slot is the first slot of the next superframe, so from
+       its creation a report of the superframe before is dropped and not
+       counted (section 5.8).
+     - ``top_slip_report_in_sync_slot``
+   * - PT-3
+     - The soft bits measured the MMSE output y = g s + n against the unit
+       points. On a tone in a channel null the inner bits favoured the
+       inner levels at \|LLR\| 17 to 31, and 9 to 70 soft bits per run were
+       wrong at \|LLR\| 16 or more. Faded tones at 10 to 14 dB left sign
+       bits wrong at up to 29.
+     - high (confident wrong soft bits)
+     - The demapper measures y / g against the unit points with the weight
+       g^2 over the noise variance, and the noise factor takes the pilots'
+       bias (1 - g)^2 off their error sum (sections 4.4 and 5.8).
+     - ``top_null_tones``, ``top_faded_tones``
+   * - PT-4
+     - Over two paths of equal level the frame detector gave two reports
+       for one preamble 9 cycles apart, missed syncs whose tones fell in
+       exact nulls, and, after a lone sync slot followed at once by a whole
+       superframe, restarted its chain at its limit so that the real sync
+       was not reported. The same restart lost about one sync in 30 soft
+       resets released at random times.
+     - high (superframe lost or re-timed)
+     - The chain keeps its latest periods at its limit, the sync end is
+       judged with the lag-256 correlation, reports are at least 32 cycles
+       apart, and a report clears the chain (section 5.2).
+     - ``det_two_path``, ``det_two_path_null``, ``det_sync_run``,
+       ``top_sync_once_two_paths``, ``top_sync_tone_nulls``,
+       ``top_sync_after_lone_sync``, ``top_sync_after_soft_reset`` (which
+       passes on the design before the fix as well)
+   * - PT-5
+     - A sync reported less than 290 valid beats after a reset found the DC
+       window not yet full, so the fit loaded nothing, while the report
+       still started an acquisition. The data tones 5 to 12 from DC of that
+       superframe left wrong at \|LLR\| up to 28.
+     - high (confident wrong soft bits)
+     - The detector reports no sync until the DC window is full after a
+       reset (sections 5.1 and 5.2).
+     - ``det_reset_window``, ``top_reset_sync_straddle``
+   * - PT-6
+     - A far end that returned 2^15 to 2^16 cycles after lock was lost was
+       never framed. The schedule issued a marker only when its 16-bit
+       stamp was later than the last one, which was kept across the stop,
+       so every new marker looked older and was discarded.
+     - high (link down for up to 73 us more)
+     - The schedule's order state is cleared when it stops (section 7.1).
+     - ``top_return_after_long_search``, ``ctrl_recovery``
+   * - PT-7
+     - After a far-off sync, a tracker delta formed under the old estimator
+       set reached the corrector after the new set was taken and ran the
+       first data symbols of the next superframe. Their innermost soft bits
+       fell to 0.23 to 0.44 of the later symbols' weight.
+     - medium (soft bits under-confident)
+     - The corrector drops every delta for 576 cycles after it takes a new
+       set (section 5.4).
+     - ``top_far_sync_old_delta``
+   * - PT-8
+     - Both synchronized resets were released into the blocks with no
+       recovery or removal check on any layout, because every block run
+       made its reset input a false path.
+     - medium (release timing unchecked)
+     - Each block takes its reset from a release register of its own at
+       the top level, and each block run times recovery and removal from
+       that input at both corners (implementation notes, section 2).
+     - ``make pnr`` of every block (implementation notes, section 5.1)
 
