@@ -492,8 +492,8 @@ any of them.
 
 Synthesis warns that registers whose asynchronous reset comes from a
 release register of the same clock may race with it. This is the
-intended reset release of every block, and its recovery and removal are
-subject to the limits of section 6. Synthesis also found 7,016 register
+intended reset release of every block, whose recovery and removal are
+timed in the block runs of section 5.1. Synthesis also found 7,016 register
 bits constant and replaced them by their values, bits without a reset
 included.
 

@@ -67,20 +67,25 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
   shows a slip in its own pilots is kept only when its EVM under the moved
   timing passes, and it gives up the channel taken across the slip, so the
   superframe's data leave erased until the next CE symbol.
-- An EVM-loss verdict that arrives after the next superframe's sync was
-  confirmed enters acquisition on that superframe instead of search, so the
-  next intact superframe is kept.
+- An EVM-loss or header-failure verdict that arrives after the next
+  superframe's sync was confirmed enters acquisition on that superframe
+  instead of search, so the next intact superframe is kept.
 - Exact symbol accounting: every framed data symbol is delivered or
   counted as dropped, abandoned slots and FFT drops included. Every window
   that the FFT output buffer drops is counted and logged, and a dropped CE
   or header window fails its superframe's header.
-- Max-log LLRs for BPSK to 1024-QAM, 48 per beat, erasure bit per LLR in
-  TUSER, erasure of the data tones within a programmable distance of the
-  tone where the DC residual lands, which follows the carrier offset (at
-  most 9 of the 1,064 data tones after reset), four-symbol output buffer
-  that drops whole symbols.
-- APB4 registers with shadowed configuration, counters, an error log and
-  interrupts, and a C register header (`sw/amr_ofdm_rx_regs.h`).
+- Max-log LLRs for BPSK to 1024-QAM, measured against the points scaled
+  by the MMSE gain so that a faded tone leaves with little weight, 48 per
+  beat, erasure bit per LLR in TUSER, erasure of the data tones within a
+  programmable distance of the tone where the DC residual lands, which
+  follows the carrier offset (at most 9 of the 1,064 data tones after
+  reset), four-symbol output buffer that drops whole symbols.
+- APB4 registers with configuration shadowed to superframe boundaries and
+  carried with each superframe to the units behind the delay line,
+  counters, an error log and interrupts, and a C register header
+  (`sw/amr_ofdm_rx_regs.h`).
+- Each block takes its reset from a release register of its own, so that
+  recovery and removal are timed on every block's layout.
 
 ## Layout
 
@@ -111,15 +116,11 @@ in `tools/`.
 This commit is not a release. The DC estimate's error is set by noise at
 every carrier offset, a slip in the CE window no longer loses the next
 superframe, and no run of `make test` leaves a soft bit wrong at |LLR| 16
-or more. The coverage build's own draw of `top_drift` still leaves two
-such signs in 1.1 x 10^7, which holds release 1.0. Tests that still fail,
-the limits of operation and the known weaknesses are listed in
-`doc/known_issues.rst`. One of them is a defect against the
-specification: after a superframe cut short by a far-off sync, a tracker
-delta of the old estimate can still reach the corrector and run the first
-data symbols of the next superframe, whose soft bits then lose confidence.
-The final RTL was synthesized, every block changed since the last layout
-was laid out again, and the netlist was run at gate level. The
+or more. The coverage build's own draw of `top_drift` still leaves such
+signs, which holds release 1.0. Tests that still fail, the limits of
+operation and the known weaknesses are listed in `doc/known_issues.rst`.
+Every block was laid out on the final RTL with its reset release timed,
+and the whole design was synthesized and run at gate level. The
 requirements' later work (frequency-dependent IQ correction and the rest)
 is not built.
 
