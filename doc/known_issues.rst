@@ -77,11 +77,6 @@ holds on these runs.
      - The same scenario at -20 ppm with one echo at 46 samples, on the
        coverage build's draw. One CE window lies 1.29 samples from the true
        arrival.
-   * - ``det_stats_echo`` in the coverage build
-     - On the coverage build's draw 197 of 200 preambles are found. The
-       three misses have an echo 138 to 209 samples ahead within 0.8 dB of
-       the main path, a report on the strongest path would have caught each
-       of them, and none was caused by the first-path search (DR-29).
    * - ``top_drift`` in the coverage build
      - Two wrong signs at \|LLR\| 16 or more (section 1).
    * - ``est_acquire`` in the coverage build
@@ -98,24 +93,14 @@ holds on these runs.
        The test passed in the coverage build before the soft bits'
        variance weighted the noise factor's excess by 23/8, which enlarges
        any difference of the noise factor between design and model.
-   * - ``top_far_sync_stall`` in the coverage build
-     - When a far-off sync cuts a superframe short, the last data slot of
-       the old grid can send its tracker delta to the corrector after the
-       new estimator set has been taken. The corrector drops only a delta
-       that is already pending at the take, so it applies this late delta,
-       formed under the old estimate, to the first data symbols of the next
-       superframe, where section 5.4 requires it to be dropped. On the
-       coverage build's draw a delta of -15,456 (2^-32 turns per sample,
-       0.0074 subcarrier) runs data symbols 0 to 2 of superframe 2. The
-       pilot error sum of data symbol 0 rises to 1.82 times the model's, so
-       its noise factor reads 2.46 against 1.34 and its soft bits fall to
-       about 0.38 of the model's (up to 32 LLR magnitudes out of
-       tolerance). The soft bits lose confidence and none is wrong at
-       \|LLR\| 16 or more. By estimate the late delta accounts for about
-       0.010 of the 0.026 excess in that pilot error sum, and the rest is
-       not traced. The loop recovers within about 25 data symbols. The
-       same draw fails one LLR magnitude in the project simulator, and the
-       test passes on its own seeds in ``make test``.
+   * - ``top_faded_tones`` and ``top_slip_straddle`` in the coverage
+       build
+     - Each scenario needs a draw with a given pilot slope: a faded channel
+       whose coarse slope stays clear of the slip bound, and a slip placed
+       so that the straddled window's slope passes it. The tests check this
+       on the model and stop when the draw misses, instead of drawing
+       again, and the coverage build's own draws miss. Both pass on their
+       seeds in ``make test``.
 
 3. Requirements and sign-off items not met
 ==========================================
