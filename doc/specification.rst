@@ -1532,6 +1532,8 @@ superframe's CE slot.
 The CE positions and values of A of the four latest superframes are held. A
 report is dropped when its superframe's entry is no longer held, when lock
 is not held, or when it is for a slot created before the latest slip move. A
+slip move counts only in the slot numbering it was made in, so a move made
+before the latest acquisition from SEARCH never drops a report. A
 report that arrives while a slip waits is held until the move and then
 judged by the same rule. A slip moves W and A together, so A - W is kept
 (section 7.1).

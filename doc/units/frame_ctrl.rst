@@ -137,7 +137,9 @@ third adds them into D and takes r rounded to 16 fractional bits as the new
 advance. A slot created during the second or third step changes W or c,
 so the second step is repeated. A report waits in the third step while a
 slip waits and is then dropped if its slot number lies before the slip's
-move, which is tracked for 63 slots after each move.
+move, which is tracked for 63 slots after each move. The record is
+cleared when the schedule stops and at an acquisition from SEARCH, because
+the slot count restarts there.
 
 The CE entries (W taken at the pair, D taken at the CE slot) of four
 superframes are held, indexed by the low bits of sf_seq with the whole

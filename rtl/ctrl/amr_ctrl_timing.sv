@@ -400,7 +400,11 @@ module amr_ctrl_timing
         slip_pending_q <= 1'b0;
       end
 
-      if (create && slip_move_c) begin
+      // The move is forgotten when the schedule stops or the slot count
+      // restarts, because its slot number means nothing in a new count.
+      if (stop || (create && create_acquire)) begin
+        slip_recent_q <= '0;
+      end else if (create && slip_move_c) begin
         slip_slot_q   <= slot_num_next_c;
         slip_recent_q <= '1;
       end else if (create && slip_recent_q != '0) begin
