@@ -377,80 +377,90 @@ The tests are listed in the next table. Every test runs with
 the checker ``amr_frame_ctrl_checker`` bound in, from a random two-state
 start, on seeds 1 to 3.
 
-====================  =========================================================
-Test                  Checks
-====================  =========================================================
-``ctrl_sched``        Four superframes with N_data 1, 64, 65 and 130 in random
-                      order and a random back-off. Every marker (stamp, phase,
-                      descriptor) and every capture (cycle, half, coarse,
-                      acquisition mark on the first only) is
-                      compared with the slot map, as are the front-end controls
-                      (gain steps blocked in sync slots and just after a sync
-                      report) and the boundary count.
-``ctrl_timing``       A far end drifting by -0.046 and +0.046 sample a slot,
-                      with an ideal equalizer stand-in that reports its timing
-                      against each superframe's CE symbol 1,700 cycles after
-                      each HDR and DATA marker. 40 short superframes (N_data 1
-                      and 2) and two with midambles (N_data 130) each way, one
-                      rate whose third move falls due on a midamble's PAIR2,
-                      and a slip of +1 under drift that the stand-in reports
-                      with the first symbol after it, together with a timing
-                      report that holds the step. Every marker stays within one
-                      sample of the far end's timing since the first CE, never
-                      moves on PAIR, PAIR2 or CE, moves only towards the far
-                      end and never back (the slip's own move aside), and
-                      carries the right slot_num, win_offset, epoch, erase,
-                      lock_first and prefix_short (a lane wrap is required). No
-                      sync is re-timed, no lock is lost, and the slip gives
-                      exactly one move up.
-``ctrl_header``       60 headers with random fields, amplitude, noise and up to
-                      30 % erasures, bit errors and field mismatches. Verdict
-                      and latency against a model with its own table CRC.
-``ctrl_recovery``     Rejected first estimate, holdover to LOST, a sync up to
-                      one prefix off, a far-off sync, EVM loss inside the next
-                      sync slot (SEARCH), a late EVM loss after the next sync
-                      was confirmed (ACQUIRE on that superframe, no LOST or
-                      SEARCH, all its DATA slots framed), watchdog, reset
-                      in mid-traffic with a sync in the first cycle after it,
-                      header failures completed before the next sync was
-                      confirmed (SEARCH) and after it (ACQUIRE on that
-                      superframe as for the late EVM loss), a rejected
-                      estimate while tracking, a sync reported while the
-                      state passes through LOST, the two-sample tolerance,
-                      slips inside and outside a pair, a slip reported by an
-                      older superframe, a slip of the old superframe reported
-                      in the cycle that creates the next SYNC slot and later
-                      inside that slot, which must move nothing, a disable
-                      beside a DATA slot whose marker waits, which must count
-                      one drop, slips from both reporters across epochs, a
-                      far end that returns 40,000 to 56,000 cycles after lock
-                      was given up by holdover or by a disable, whose
-                      superframes must be framed as laid out, and FFT window
-                      drops: a CE and a header window dropped in
-                      different superframes, whose headers must fail (the
-                      header one within three cycles of the drop) while every
-                      other header passes and the lock holds, and a midamble
-                      T1 and T2 drop that must count one skipped refresh and
-                      four dropped windows. The drop scenario fails on the
-                      controller without the drop rules. EVM results are
-                      sent as data symbols of a superframe whose header
-                      passed, and around a failed header, whose results
-                      must neither count nor restart the count. A result
-                      sent before its own header's verdict must take
-                      effect only after it. With N_data of 3 that verdict
-                      comes after the next sync, so the run ends late.
-``ctrl_account``      ``amr_ctrl_account`` alone with stand-ins: random framed
-                      symbols that arrive, are lost by one of four reporters
-                      or are in flight at random soft resets, with random
-                      output-buffer drops. The drop count, STATUS sf_seq and
-                      the packet sf_seq are checked exactly.
-``ctrl_late_result``  A midamble's estimator result at N_data 65 that arrives
-                      570 cycles after T2, and 2, 1 and 0 cycles before, and 1,
-                      2, 363 and 511 cycles after the next capture start. The
-                      earlier ones are applied, the later ones counted only,
-                      and the next preamble's result is always applied with
-                      lock held.
-====================  =========================================================
+=====================  =========================================================
+Test                   Checks
+=====================  =========================================================
+``ctrl_sched``         Four superframes with N_data 1, 64, 65 and 130 in random
+                       order and a random back-off. Every marker (stamp, phase,
+                       descriptor) and every capture (cycle, half, coarse,
+                       acquisition mark on the first only) is
+                       compared with the slot map, as are the front-end controls
+                       (gain steps blocked in sync slots and just after a sync
+                       report) and the boundary count.
+``ctrl_timing``        A far end drifting by -0.046 and +0.046 sample a slot,
+                       with an ideal equalizer stand-in that reports its timing
+                       against each superframe's CE symbol 1,700 cycles after
+                       each HDR and DATA marker. 40 short superframes (N_data 1
+                       and 2) and two with midambles (N_data 130) each way, one
+                       rate whose third move falls due on a midamble's PAIR2,
+                       and a slip of +1 under drift that the stand-in reports
+                       with the first symbol after it, together with a timing
+                       report that holds the step. Every marker stays within one
+                       sample of the far end's timing since the first CE, never
+                       moves on PAIR, PAIR2 or CE, moves only towards the far
+                       end and never back (the slip's own move aside), and
+                       carries the right slot_num, win_offset, epoch, erase,
+                       lock_first and prefix_short (a lane wrap is required). No
+                       sync is re-timed, no lock is lost, and the slip gives
+                       exactly one move up.
+``ctrl_header``        60 headers with random fields, amplitude, noise and up to
+                       30 % erasures, bit errors and field mismatches. Verdict
+                       and latency against a model with its own table CRC.
+``ctrl_recovery``      Rejected first estimate, holdover to LOST, a sync up to
+                       one prefix off, a far-off sync, EVM loss inside the next
+                       sync slot (SEARCH), a late EVM loss after the next sync
+                       was confirmed (ACQUIRE on that superframe, no LOST or
+                       SEARCH, all its DATA slots framed), watchdog, reset
+                       in mid-traffic with a sync in the first cycle after it,
+                       header failures completed before the next sync was
+                       confirmed (SEARCH) and after it (ACQUIRE on that
+                       superframe as for the late EVM loss), a rejected
+                       estimate while tracking, a sync reported while the
+                       state passes through LOST, the two-sample tolerance,
+                       slips inside and outside a pair, a slip reported by an
+                       older superframe, a slip of the old superframe reported
+                       in the cycle that creates the next SYNC slot and later
+                       inside that slot, which must move nothing, a disable
+                       beside a DATA slot whose marker waits, which must count
+                       one drop, slips from both reporters across epochs, a
+                       far end that returns 40,000 to 56,000 cycles after lock
+                       was given up by holdover or by a disable, whose
+                       superframes must be framed as laid out, and FFT window
+                       drops: a CE and a header window dropped in
+                       different superframes, whose headers must fail (the
+                       header one within three cycles of the drop) while every
+                       other header passes and the lock holds, and a midamble
+                       T1 and T2 drop that must count one skipped refresh and
+                       four dropped windows. The drop scenario fails on the
+                       controller without the drop rules. EVM results are
+                       sent as data symbols of a superframe whose header
+                       passed, and around a failed header, whose results
+                       must neither count nor restart the count. A result
+                       sent before its own header's verdict must take
+                       effect only after it. With N_data of 3 that verdict
+                       comes after the next sync, so the run ends late.
+``ctrl_account``       ``amr_ctrl_account`` alone with stand-ins: random framed
+                       symbols that arrive, are lost by one of four reporters
+                       or are in flight at random soft resets, with random
+                       output-buffer drops. The drop count, STATUS sf_seq and
+                       the packet sf_seq are checked exactly.
+``ctrl_late_result``   A midamble's estimator result at N_data 65 that arrives
+                       570 cycles after T2, and 2, 1 and 0 cycles before, and 1,
+                       2, 363 and 511 cycles after the next capture start. The
+                       earlier ones are applied, the later ones counted only,
+                       and the next preamble's result is always applied with
+                       lock held.
+``ctrl_slip_restart``  A slip of +1 in superframe 1, then loss of lock by a
+                       missing sync and by a disable, and a new lock a few
+                       thousand cycles later. The timing report of the new
+                       superframe's HDR slot (slot 3, below the slot of the
+                       slip move) carries a tau of 0.7 to 1.3 sample and a
+                       rate of 0, and must move the last DATA window up by
+                       one sample. Every marker of the new superframe is
+                       compared in full, slot_num and lock_first included.
+                       The test fails on a controller that keeps the slip's
+                       slot number across the new lock.
+=====================  =========================================================
 
 The proofs in ``formal/`` are run by ``formal/run.sh``, which fails unless
 every one passes. They are listed in the next table.
