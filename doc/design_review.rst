@@ -884,7 +884,8 @@ otherwise.
      - A header-failure verdict that belongs to a superframe older than the
        one being created enters ACQUIRE on that superframe, as a late
        EVM-loss verdict does (sections 7.1 and 8).
-     - ``top_header_fail_late``, ``ctrl_recovery``
+     - ``top_header_fail_late``, ``ctrl_recovery``, ``make formal``
+       (``ctrl_return``)
    * - PT-2
      - A slip report of superframe f that arrives while the SYNC slot of
        f + 1 is being created was taken, because that slot still carried
@@ -894,7 +895,7 @@ otherwise.
      - The SYNC slot is the first slot of the next superframe, so from
        its creation a report of the superframe before is dropped and not
        counted (section 5.8).
-     - ``top_slip_report_in_sync_slot``
+     - ``top_slip_report_in_sync_slot``, ``ctrl_recovery``
    * - PT-3
      - The soft bits measured the MMSE output y = g s + n against the unit
        points. On a tone in a channel null the inner bits favoured the
@@ -905,7 +906,8 @@ otherwise.
      - The demapper measures y / g against the unit points with the weight
        g^2 over the noise variance, and the noise factor takes the pilots'
        bias (1 - g)^2 off their error sum (sections 4.4 and 5.8).
-     - ``top_null_tones``, ``top_faded_tones``
+     - ``top_null_tones``, ``top_faded_tones``, ``dmp_llr``,
+       ``eq_tone_share``
    * - PT-4
      - Over two paths of equal level the frame detector gave two reports
        for one preamble 9 cycles apart, missed syncs whose tones fell in
@@ -956,4 +958,15 @@ otherwise.
        the top level, and each block run times recovery and removal from
        that input at both corners (implementation notes, section 2).
      - ``make pnr`` of every block (implementation notes, section 5.1)
-
+   * - PT-9
+     - The frame controller dropped a timing report of a slot created
+       before the latest slip move, and kept the record of that move
+       across a loss of lock, while an acquisition restarts the slot count
+       at 0. After a new lock within 63 slots of a slip move, the reports
+       of the new lock were dropped as stale, so its windows went without
+       correction for up to 63 slots.
+     - medium (windows drift after a re-acquisition)
+     - A slip move counts only in the slot numbering it was made in, so
+       the record is cleared when the schedule stops and at an acquisition
+       (section 5.10).
+     - ``ctrl_slip_restart``

@@ -373,7 +373,7 @@ amr_ch_delay_eq      2,586   1,571   1,364     30       1,430     20       0    
 amr_dmp_llr          20,539  2,711   207       51       1,213     19       0    yes     pass         83        a07c872
 amr_dmp_pack         10,127  1,250   749       41       1,259     27       0    yes     pass         50        a07c872
 amr_out_buffer       29,243  20,275  992       60       1,137     12       0    yes     pass         94        a07c872
-amr_frame_ctrl       17,059  2,281   302       46       1,050     23       0    yes     pass         52        a07c872
+amr_frame_ctrl       17,079  2,284   275       42       1,050     25       0    yes     pass         64        bbb9086
 amr_regs             10,425  1,449   403       56       1,111     21       0    yes     pass         44        a07c872
 ===================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 
@@ -448,7 +448,7 @@ amr_eq_rotate        1,412       822          199         1,303        127
 amr_ch_delay_eq      134         1,561        77          1,652        89
 amr_dmp_pack         66          1,646        53          1,704        65
 amr_out_buffer       208         1,443        76          1,615        67
-amr_frame_ctrl       4,572       1,331        58          1,546        66
+amr_frame_ctrl       4,572       1,404        67          1,578        70
 amr_regs             3,852       1,328        72          1,540        70
 ===================  ==========  ===========  ==========  ===========  ==========
 
