@@ -463,32 +463,28 @@ equivalence check.
 ---------------
 
 The next table gives the figures of ``make synth`` for ``amr_ofdm_rx`` on
-commit a07c872, whose RTL is the final one, with four threads on a machine
-shared with simulation and layout runs. Slack is the synthesis estimate of
-the layout, with wires, port buffers and a clock tree included.
+commit bbb9086, whose RTL is the final one, with four threads on a machine
+shared with simulation runs. Slack is the synthesis estimate of the
+layout, with wires, port buffers and a clock tree included.
 
 =================================  ================
 Figure                             Value
 =================================  ================
-Cells, macros included             1,260,444
-Registers                          229,563
-Area                               251,900 um2
-Worst setup slack, slow corner     13 ps
-CPU time                           511 s
-Wall time                          206 s
-Peak memory                        8,168 MiB
+Cells, macros included             1,265,457
+Registers                          229,562
+Area                               252,523 um2
+Worst setup slack, slow corner     41 ps
+CPU time                           457 s
+Peak memory                        7,951 MiB
 =================================  ================
 
-The latest path runs inside the distortion unit of the channel estimator
-(``u_channel_est.u_distortion``), from a register of the looked-up mean
-(``look_mean_q``) to the distortion result register (``distortion``). The
-next, 4 ps behind it, lies between stages 13 and 14 of the angle register
-(``z_q``) in the second derotator of the channel estimator's front end
-(``u_channel_est.u_front.g_derot[1].u_rot``). The third, with 22 ps of
-slack, runs from an operand register to a product register of the 18-bit
-multiply in the second lane rotator of the estimator's transform
-(``u_iq_estimator.u_fft_core.u_rot2``). No timing exception was added for
-any of them.
+The latest path runs inside the first lane rotator of the estimator's
+transform (``u_iq_estimator.u_fft_core.u_rot1``), from an operand register
+to a product register of its 18-bit multiply. No timing exception was
+added for it. The same RTL without the frame controller's last change
+(a07c872) gave 13 ps, on a path in the channel estimator's distortion
+unit. Synthesis trades spare time for area, so the figure moves between
+runs by some tens of picoseconds.
 
 Synthesis warns that registers whose asynchronous reset comes from a
 release register of the same clock may race with it. This is the

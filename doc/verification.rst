@@ -1891,11 +1891,11 @@ the netlist. The equalizer monitor is left out, so a gate-level run prints
 no EVM figure.
 
 The results of the runs are given in the next table. The netlists of
-7fdafab, c443509, 9945e56, 4625bdc and a07c872 have 1,051,656, 1,050,443,
-1,073,919, 1,078,064 and 1,260,444 cells. The runs on 7c3db01 use the
-netlist of 4625bdc with the testbench of that later commit. The runs on
-a07c872 use the netlist of that commit, whose RTL is the final one, with
-the release register of every block. A build takes about 40 s and 2.6 GB, and the netlist
+7fdafab, c443509, 9945e56, 4625bdc, a07c872 and bbb9086 have 1,051,656,
+1,050,443, 1,073,919, 1,078,064, 1,260,444 and 1,265,457 cells. The runs on
+7c3db01 use the netlist of 4625bdc with the testbench of that later commit.
+The runs on bbb9086 use the netlist of that commit, whose RTL is the final
+one, with the release register of every block. A build takes about 40 s and 2.6 GB, and the netlist
 then runs at about 50 cycles a second, so a test of 100,000 cycles would
 take about half an hour. Wall time includes the build and varied with the
 load of the machine.
@@ -1927,6 +1927,9 @@ gate-xstart                     01c7128   pass    4,005   152 s
 gate-sim, top_smoke, seed 1     a07c872   pass    11,497  84 s
 gate-sim, top_smoke, seed 2     a07c872   pass    11,497  93 s
 gate-xstart                     a07c872   pass    4,005   55 s
+gate-sim, top_smoke, seed 1     bbb9086   pass    11,497  57 s
+gate-sim, top_smoke, seed 2     bbb9086   pass    11,497  70 s
+gate-xstart                     bbb9086   pass    4,005   30 s
 ==============================  ========  ======  ======  =========
 
 The rows from 7c3db01 on were run with the top-level testbench of the RTL
