@@ -1500,9 +1500,9 @@ Intact superframe      The first superframe after the last change that no
 The tests are listed in the next table. Each also runs the scoreboard
 against the model and the counter checks of section 3.4.
 
-================  ==================================================  ===========
+================  ==================================================  =============
 Test              Stimulus and checks                                 Covers
-================  ==================================================  ===========
+================  ==================================================  =============
 top_gain_fade     Four 16-QAM superframes of N_data 24 at 35 dB SNR,  Gain steps
                   the level falling by 10 dB at a drawn sample of     in lock
                   data symbol 12 of the second. Steps are enabled
@@ -1553,7 +1553,7 @@ bound             drawn in the same way. Exactly two steps up, both   in lock,
                   and 2, which is held in lock, so the compensation
                   exponent reaches -2 while the DC estimate is
                   frozen. Seeds 1, 2 and 3.
-================  ==================================================  ===========
+================  ==================================================  =============
 
 Both tests bind the checker of the input conditioning
 (``amr_input_cond_checker``) in addition to the checkers of the other
