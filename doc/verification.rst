@@ -1526,8 +1526,8 @@ top_gain_search   Six 16-QAM superframes of N_data 8 after a lead-in  Gain steps
                   the EVM of that superframe. Seeds 2, 11, 19, 34,
                   51 and 96, chosen from a run of seeds 1 to 160
                   against an earlier design to hold a clean case,
-                  steps inside the DC window, steps in the pair of an
-                  acquisition and a step after the DC window.
+                  steps inside the DC window, steps in the pair of
+                  an acquisition and a step after the DC window.
 top_gain_search_  The scenario of top_gain_search with the DC offset  Gain steps
 quiet             drawn from -2 to +2 codes per rail, so the lead-in  in SEARCH,
                   leaves the detector unarmed and steps are raised    DC kept
