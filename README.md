@@ -127,8 +127,9 @@ is not built.
 ## Measured results
 
 Each figure names the make target that measured it, the test inside it and
-the commit it ran on. The RTL of this commit is that of 65d3c2e, and every
-commit named here from 65d3c2e on has the same RTL.
+the commit it ran on. The RTL of this commit is that of bbb9086. A figure
+from an earlier commit belongs to a unit whose RTL has not changed since,
+or is marked with the change that followed it.
 
 | Figure | Target | Result |
 |---|---|---|
@@ -137,24 +138,24 @@ commit named here from 65d3c2e on has the same RTL.
 | Residual image, 6 to 24.4 dB input image rejection, 40 dB SNR (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on cc8a162 | 58.6 dB worst with the window, 38.4 dB without |
 | Residual image at +20 and -20 ppm sample-clock offset (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on cc8a162 | 41.1 dB worst |
 | MSE of beta-hat against the model's (limit 1 dB) | `make test` (`est_targets`, seeds 1 to 5) on cc8a162 | within -0.14 to +0.36 dB |
-| Noise ratio q of the pair against the model's exact q at 40 dB (check 2^-7) | `make test` (`top_dc_sweep`, seeds 1 to 10, 120 pairs) on 30bb84b | -0.37 % to +0.65 %; rounding floor of the estimator's transform 1.7e-8 to 1.5e-7 (`est_q_floor`) |
-| Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`, seeds 1 to 20) on cc8a162 | 200 of 200 on every seed, all exact, none |
-| The same with one echo anywhere within the prefix | `make test` (`det_stats_echo`, seeds 1 to 10) on cc8a162 | 198 to 200 of 200 on every seed, none in the noise slots; seeds 2 and 6 fail the test's timing and coarse-offset checks (see the known issues) |
-| Coarse offset against a model built from section 5.2 alone | `make test` (`top_dc_sweep`, `top_dc_sweep_bpsk`, seeds 1 to 10) on 30bb84b | equal on 239 of 240 preambles, the other within the stated rounding band |
+| Noise ratio q of the pair against the model's exact q at 40 dB (check 2^-7) | `make test` (`top_dc_sweep`, seeds 1 to 10, 120 pairs) on 30bb84b, checks passing again on a07c872 after the soft-bit and detector changes | -0.37 % to +0.65 %; rounding floor of the estimator's transform 1.7e-8 to 1.5e-7 (`est_q_floor`) |
+| Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`, seeds 1 to 20) on a07c872 | 200 of 200 on every seed, all exact, none |
+| The same with one echo anywhere within the prefix | `make test` (`det_stats_echo`, seeds 1 to 10) on a07c872 | 199 to 200 of 200 on every seed, none in the noise slots; seeds 2 and 6 fail the test's timing and coarse-offset checks (see the known issues) |
+| Coarse offset against a model built from section 5.2 alone | `make test` (`top_dc_sweep`, `top_dc_sweep_bpsk`, seeds 1 to 10) on 30bb84b, checks passing again on a07c872 after the soft-bit and detector changes | equal on 239 of 240 preambles, the other within the stated rounding band |
 | Coarse offset a whole branch off, 10 and 35 dB SNR, 6 dB image rejection | `make test` (`est_checks`, seeds 1 to 10; `top_branch_off`, seeds 1 to 4) on cc8a162 | 160 of 160 rejected, none of 720 correct estimates rejected; rejected at the top level with the superframe flagged |
 | FFT quantization noise at -12 dBFS RMS | `make test` (`fft_core`; `fft_core_fine` for the estimator's 18-bit operands) on cc8a162 | 70.46 dB below the signal; 80.2 dB at 18 bits |
 | NCO error power | `make test` (`corr_basic`) on cc8a162 | -67.09 dB |
-| Equalized 1024-QAM EVM at 32 dB SNR against the model (limit 0.5 dB), image, offset, multipath, phase noise and DC on | `make test` (`top_evm`, seeds 1 to 3) on cc8a162 | design -32.50 to -29.85 dB per offset, within 0.01 dB of the model |
-| Same over one superframe of 1,024 symbols at +20 ppm, the first after a reset and so unsmoothed | `make test` (`top_drift`) on cc8a162 | design -28.54 dB, model -28.55 dB; first ten symbols after each midamble 0.01 dB apart |
-| DC sweep at 40 dB SNR, 1024-QAM, 30 carrier offsets from -4.49 to +4.49 | `make test` (`top_dc_sweep`, seeds 1 to 10) on 30bb84b | EVM of the tones within 8 of the guard's centre at most 0.82 dB above the band's (limit 1 dB), residual DC at most 0.26 sigma_n^2 beside the guard and 0.18 further out, no wrong soft-bit sign |
-| The same at 10 dB SNR, BPSK | `make test` (`top_dc_sweep_bpsk`, seeds 1 to 10) on 30bb84b | residual DC at most 0.31 sigma_n^2 beside the guard and 0.21 further out, no wrong soft-bit sign |
-| Next superframe after a slip anywhere in the CE window | `make test-long` (`top_slip_in_ce_sweep`, seeds 1 to 66) on 4ee027e | delivered complete on all 66 seeds, no sign wrong at \|LLR\| 16 or more |
-| Next superframe after an EVM-loss verdict on the last data symbols | `make test` (`top_evm_loss_late`, seeds 1 to 6) on cc8a162 | delivered complete on every seed |
-| Soft-bit calibration, wrong signs against twice the count the magnitudes predict plus 20 | `make test` (every test that prints it, 596 superframes) on cc8a162 | every superframe within the limit, at most 0.83 times the prediction where more than 20 wrong signs are predicted, no sign wrong at \|LLR\| 16 or more |
+| Equalized 1024-QAM EVM at 32 dB SNR against the model (limit 0.5 dB), image, offset, multipath, phase noise and DC on | `make test` (`top_evm`, seeds 1 to 3) on a07c872 | design -32.50 to -29.85 dB per offset, within 0.01 dB of the model |
+| Same over one superframe of 1,024 symbols at +20 ppm, the first after a reset and so unsmoothed | `make test` (`top_drift`) on a07c872 | design -28.54 dB, model -28.55 dB; first ten symbols after each midamble 0.01 dB apart |
+| DC sweep at 40 dB SNR, 1024-QAM, 30 carrier offsets from -4.49 to +4.49 | `make test` (`top_dc_sweep`, seeds 1 to 10) on 30bb84b, checks passing again on a07c872 after the soft-bit and detector changes | EVM of the tones within 8 of the guard's centre at most 0.82 dB above the band's (limit 1 dB), residual DC at most 0.26 sigma_n^2 beside the guard and 0.18 further out, no wrong soft-bit sign |
+| The same at 10 dB SNR, BPSK | `make test` (`top_dc_sweep_bpsk`, seeds 1 to 10) on 30bb84b, checks passing again on a07c872 after the soft-bit and detector changes | residual DC at most 0.31 sigma_n^2 beside the guard and 0.21 further out, no wrong soft-bit sign |
+| Next superframe after a slip anywhere in the CE window | `make test-long` (`top_slip_in_ce_sweep`, seeds 1 to 66) on 4ee027e, not run since; its 16 seeds in `make test` pass on a07c872 | delivered complete on all 66 seeds, no sign wrong at \|LLR\| 16 or more |
+| Next superframe after an EVM-loss verdict on the last data symbols | `make test` (`top_evm_loss_late`, seeds 1 to 6) on a07c872 | delivered complete on every seed |
+| Soft-bit calibration, wrong signs against twice the count the magnitudes predict plus 20 | `make test` (every test that prints it, 805 superframes) on a07c872 | every superframe within the limit, at most 1.25 times the prediction where more than 20 wrong signs are predicted, no sign wrong at \|LLR\| 16 or more |
 | Header peak-to-average (DR-11), limit 1 dB over the data's 99.9th percentile | `make test` (`model_papr`) on cc8a162 | worst header 11.53 dB against 11.60 dB for data |
-| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on 05131cf | 98.9 % of lines, 98.9 % of branches over 98 runs; one cover point and six runs of the coverage build's own draws listed in `doc/known_issues.rst` |
-| One-line RTL faults of the mutant table | `make mutants` on 05131cf | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
-| Whole design at the slow corner, 450 MHz | `make synth` on 65d3c2e | 1,235,721 cells, 247,203 um2, +15 ps estimated setup slack |
-| Layout of every block or its parts, slow and fast corners | `make pnr UNIT=<module>`, 64 runs, 22 of them on the blocks and parts changed by this RTL, on the commits of `doc/implementation.rst` | all routed, no router violation, no negative setup or hold slack, each routed netlist proved equal to its RTL (smallest setup slack 81 ps, smallest hold slack 8 ps) |
-| Synthesized whole-design netlist in a top-level test | `make gate-sim` with the netlist of 65d3c2e (`top_smoke`, seeds 1 and 2) | pass, 11,495 cycles each |
-| Synthesized netlist started from unknown values | `make gate-xstart` with the netlist of 65d3c2e | pass: TVALID and PREADY low during reset, every control output known in the 4,000 cycles after it |
+| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on e5a94af | 99.0 % of lines, 98.8 % of branches; one cover point and the runs of the coverage build's own draws listed in `doc/known_issues.rst` |
+| One-line RTL faults of the mutant table | `make mutants` on e5a94af | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
+| Whole design at the slow corner, 450 MHz | `make synth` on bbb9086 | 1,265,457 cells, 252,523 um2, +41 ps estimated setup slack |
+| Layout of every block or its parts, slow and fast corners, reset release timed | `make pnr UNIT=<module>`, 64 runs, 63 on a07c872 and the frame controller on bbb9086 | all routed, no router violation, no negative setup, hold, recovery or removal slack, each routed netlist proved equal to its RTL (smallest setup slack 81 ps, hold 12 ps, recovery 822 ps, removal 39 ps) |
+| Synthesized whole-design netlist in a top-level test | `make gate-sim` with the netlist of bbb9086 (`top_smoke`, seeds 1 and 2) | pass, 11,497 cycles each |
+| Synthesized netlist started from unknown values | `make gate-xstart` with the netlist of bbb9086 | pass: TVALID and PREADY low during reset, every control output known in the 4,000 cycles after it |
