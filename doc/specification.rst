@@ -382,8 +382,12 @@ settle time after each acknowledged step.
 Outside SEARCH a change of the converter's offset is removed at the next
 sync report. A step of about the sync's level can hide that sync. Until
 the search IIR has settled, about 2^dc_shift beats after a reset, a
-preamble can be missed when the converter's offset is of the order of the
-sync's level.
+preamble can be missed, or reported early in its sync and acquired on a
+wrong timing, when the converter's offset is of the order of the sync's
+level. An offset that dominates the input forms a chain of weak peaks 256
+samples apart, whose end test (section 5.2) can pass when the sync begins.
+The preamble's own sync end then falls in the repeat window of that report,
+so its superframe is lost and the next one is acquired as usual.
 
 Every acknowledged step is compensated inside the conditioning, so that
 nothing after it sees the step. The radio changes the converter input by

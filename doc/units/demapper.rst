@@ -214,5 +214,6 @@ Synthesis of the unit alone at the slow corner on commit dcb8c36 gives
 layout estimate, on the weighting multiply. ``amr_dmp_llr`` alone gives
 18,279 cells and 21 ps on the same multiply. Its second stage holds the
 16 x 13 product of the root and the inverse gain, and the fourth the shift,
-limit and rounding of the position. Neither has been laid out again. The
+limit and rounding of the position. The layout of ``amr_dmp_llr``, and of
+the unit as its parts, is given in the implementation notes, section 5.1. The
 DC guard's distance test ahead of the data wait keeps 171 ps.

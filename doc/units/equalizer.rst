@@ -483,7 +483,8 @@ The whole unit then gives 261,990 cells and misses 2,222 ps by 19 ps, on
 the share of the estimate error in a tone equalizer. The same synthesis of
 commit 8f49cf8, before these changes, gives 252,290 cells and misses by
 21 ps, on the residual-offset loop's integrator from a configuration
-input. The three modules have not been laid out again.
+input. The layout of the three modules is given in the implementation
+notes, section 5.1.
 
 
 7. Verification
