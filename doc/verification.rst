@@ -517,7 +517,22 @@ reset, the sf_seq values must differ by the same amount as the superframes
 they were assigned to. In tests with faults or resets they need only rise,
 because the design may schedule superframes of its own, for example in
 holdover. A packet that started before a reset belongs to the count before
-it. After the power-on reset the first superframe must carry sf_seq 0.
+it.
+
+Every superframe that the schedule creates takes the next count, whether
+its header passes or not (sections 4.2, 8 and 9 of the specification). The
+first packet after the power-on reset therefore carries an sf_seq of 0 only
+when no superframe was created before its own, and it must lie between two
+bounds. The lower bound is the number of DATA slots framed before the first
+sample of its superframe's header is driven, divided by N_data and rounded
+up, because a superframe frames at most N_data of them. The slots are
+counted by the monitor on the framing strobe that the counter check uses.
+The upper bound is the number of superframes and lone sync slots sent
+before its superframe, because the schedule creates a superframe only where
+a sync slot was sent, unless the detector reports a false sync, a
+superframe is predicted where none was sent, or a sync is re-timed. A test
+in which one of these can happen before its first packet turns the rule off
+and states why.
 
 A packet of a superframe that the far end cut short, whose data_index lies
 beyond the symbols sent, carries the new preamble and must be erased.

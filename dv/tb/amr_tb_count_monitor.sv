@@ -10,6 +10,14 @@ module amr_tb_count_monitor
     input logic framed
 );
 
+  // Posedges since time 0, as the testbench clock counts them
+  longint cycle = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n === 1'b1 && framed === 1'b1) amr_tb_count_probe::framed_cycle.push_back(cycle);
+  end
+
   // Counted from the last rst_n, like the event counters
   always @(posedge clk or negedge rst_n) begin
     if (rst_n !== 1'b1) amr_tb_count_probe::framed = 0;

@@ -67,6 +67,7 @@ class amr_tb_env;
   task start(amr_tb_scenario sc);
     this.sc = sc;
     sb = new(sc);
+    sb.driver = driver;
     evm = new(sc, sb);
     if (sc.rx != null) sc.report();
     watchdog_cycles = sc.cycles() + 40000 + settle_cycles();
@@ -205,6 +206,7 @@ class amr_tb_env;
 
   // N_data of the scenario, every modulation allowed, back-off of 16
   task configure();
+    if (sc.n_data > sb.n_data_max) sb.n_data_max = sc.n_data;
     apb.write(
         REG_FRAME,
         32'(sc.n_data) | (32'h3F << FRAME_MOD_MASK) | (32'(sc.rx_cfg.backoff) << FRAME_BACKOFF));

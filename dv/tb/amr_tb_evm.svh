@@ -26,11 +26,6 @@ class amr_tb_eq_probe;
   static amr_tb_eq_symbol symbols[$];
 endclass
 
-// DATA slots created by the frame controller's schedule since rst_n
-class amr_tb_count_probe;
-  static longint framed;
-endclass
-
 // ============================================================================
 // EVM over groups of superframes
 // ============================================================================

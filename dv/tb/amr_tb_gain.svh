@@ -528,7 +528,6 @@ class amr_tb_gain_scenarios;
     env.close_gain_loop();
     env.gain_steps = 1;
     env.allow_cut_superframe();
-    env.sb.first_seq_zero = 0;
     amr_tb_timing_log::keep_packets = 1;
     env.power_on_reset();
     env.configure();

@@ -363,6 +363,19 @@ class amr_tb_timing_log;
   static amr_tb_llr_packet  packets     [$];
 endclass
 
+// DATA slots created by the frame controller's schedule since rst_n, and
+// the cycle of each since time 0, which no reset clears
+class amr_tb_count_probe;
+  static longint framed;
+  static longint framed_cycle[$];
+
+  static function int framed_before(longint cycle);
+    int n = 0;
+    foreach (framed_cycle[k]) n += framed_cycle[k] < cycle;
+    return n;
+  endfunction
+endclass
+
 // Registers that the scenario tests set beyond the common configuration
 localparam logic [11:0] SCN_REG_LIMITS = 12'h084;
 localparam logic [11:0] SCN_REG_EQ_EVM = 12'h090;
@@ -1632,7 +1645,6 @@ class amr_tb_scenario_checks;
     // after its header slot, so it frames fewer than N_data data slots.
     amr_tb_timing_log::keep_packets = 1;
     start_without_holdover(env, sc);
-    env.sb.first_seq_zero = 0;
     env.exact_headers = 0;
     foreach (sc.rx.result[i]) begin
       amr_model_sf_result r = sc.rx.result[i];

@@ -4,13 +4,15 @@
 
 class amr_tb_scoreboard;
   amr_tb_scenario sc;
+  amr_tb_driver   driver;
 
   // Checks
   int             margin                   = 8;
   int             tol_abs                  = 4;
   int             tol_div                  = 4;
   bit             hard_check               = 0;
-  bit             first_seq_zero           = 1;
+  bit             first_seq_check          = 1;
+  int             n_data_max;
   longint         truncate_from            = -1;
   longint         truncate_to              = -1;
 
@@ -222,8 +224,8 @@ class amr_tb_scoreboard;
              i,
              seq_of_sf[i]
              ));
-      if (power_on_epoch && seq_to_sf.size() == 0 && first_seq_zero && u.sf_seq != 0)
-        fail($sformatf("%s: first superframe after reset has sf_seq %0d", tag, u.sf_seq));
+      if (power_on_epoch && seq_to_sf.size() == 0 && first_seq_check)
+        check_first_seq(u.sf_seq, sf, tag);
       seq_to_sf[u.sf_seq] = sf;
       seq_of_sf[sf] = u.sf_seq;
     end
@@ -281,6 +283,39 @@ class amr_tb_scoreboard;
     end
     if (r.erased) return;
     check_llrs(p, r, tag, hard_check || sc.hard[sf]);
+  endfunction
+
+  // Every superframe that the schedule creates takes the next count, whether
+  // its header passes or not. Each frames at most N_data data slots, so the
+  // slots framed before the first packet's header need at least that many
+  // superframes ahead of it. Short of a false sync, a prediction where
+  // nothing was sent or a re-timed sync, a superframe is created only on a
+  // sync slot sent, which bounds the count from above.
+  function void check_first_seq(int sf_seq, int sf, string tag);
+    amr_model_superframe sent = sc.stream.sf[sf];
+    longint              header = -1;
+    int                  n_data;
+    int                  framed;
+    int                  low;
+    int                  high = sf;
+
+    n_data = (n_data_max < 1) ? 1 : (n_data_max > N_DATA_MAX) ? N_DATA_MAX : n_data_max;
+    foreach (sent.sym[i]) if (sent.sym[i].kind == KIND_HDR) header = sent.sym[i].start;
+    if (header < 0) $fatal(1, "superframe %0d has no header symbol", sf);
+    framed = amr_tb_count_probe::framed_before(driver.cycle_of(sc.stream.rx_pos(header)));
+    low = (framed + n_data - 1) / n_data;
+    foreach (sc.stream.lone[k]) high += sc.stream.lone[k].start < sent.start;
+
+    $display("scoreboard: first sf_seq %0d, bounds %0d to %0d, %0d data slots framed before it",
+             sf_seq, low, high, framed);
+    if (((sf_seq - low) & 8'hFF) > high - low)
+      fail($sformatf(
+           "%s: first sf_seq after the power-on reset is %0d, not %0d to %0d",
+           tag,
+           sf_seq,
+           low,
+           high
+           ));
   endfunction
 
   // The first packet of a superframe with a tied smoothing choice that both
