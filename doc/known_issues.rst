@@ -68,14 +68,6 @@ holds on these runs.
        31) with the same signs. The set and noise ratio in force for that
        superframe are not traced, so whether design or model is wrong is
        not settled.
-   * - ``top_sync_once_two_paths``, seed 10
-     - One report per preamble holds on every seed. On seed 10 the header
-       of superframe 0 fails over the two near-equal paths, so the first
-       packet carries ``sf_seq`` 1, which the scoreboard's rule for the
-       first superframe after a reset does not allow. By sections 4.2, 8
-       and 9 of the specification a superframe whose header fails is still
-       numbered, so the design is right and the rule is stricter than the
-       specification. The model fails the same header.
    * - ``det_first_path_rule``
      - The first-path band of section 5.2 is missed near the strongest path.
        A first path 6 dB down at 15 dB SNR, 8 to 64 samples ahead, gives a
