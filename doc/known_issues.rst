@@ -51,11 +51,17 @@ holds on these runs.
    * - ``det_stats_echo``, seeds 2 and 6
      - At 10 dB SNR over one echo within the prefix, 198 to 200 of 200
        preambles are found on seeds 1 to 10 with no report in the noise
-       slots, which meets the requirement. Seed 2 fails the test's timing
-       check, because a first path 98 or 199 samples ahead, below the
-       first-path floor, moves the strongest path's end one sample late
-       twice. Seed 6 fails on a coarse offset of -4.219 for -4.49. It lies
-       on the right branch, and the estimator's offset is -4.49 exactly.
+       slots, which meets the requirement. Seed 2 reports the strongest
+       path's end one sample late twice, against section 5.2's exact sample
+       for an arrival on a sample. Once the report is a fill, which takes the
+       lane of the last real peak, and that peak had landed one sample late
+       in two earlier periods. Once a first path 199 samples ahead and 9 dB
+       stronger in its pair than the sync moved the last period's peak. Seed
+       6 gives a coarse offset of -4.219 for -4.49 (budget 0.25) over an
+       echo 100 samples ahead at -0.42 dB. The peak of a period moves
+       between two paths that close in level, such links are not 256
+       samples long, and the lag-256 sum keeps 2 terms instead of about 7
+       (weakness "Coarse offset over two near-equal paths").
    * - ``top_faded_tones``, seed 24
      - The model's coarse offset still restarts the chain at its limit,
        while section 5.2 now keeps the latest periods. Over two paths
@@ -285,6 +291,28 @@ test.
      - The factor is taken from 40 to 56 pilots and spreads by 13 to 16 %,
        so with a real excess noise about 6 % of symbols are more than 1 dB
        over-confident (DR-41).
+   * - Coarse offset over two near-equal paths
+     - Section 5.2 forms the lag-256 sum only from links exactly 256
+       samples long. Over two paths within 1 dB of each other the peak of a
+       period moves between the paths and the sum can keep one term. Over
+       ``det_stats_echo`` seeds 1 to 40 (outside ``make test``, which runs
+       seeds 1 to 10), 7 of 564 reports with the echo within 1 dB lay beyond
+       the 0.25 budget and 2 beyond 0.375, the largest at 0.557, against
+       0.233 at most over 7,422 reports with the echo 1 dB or more down. An
+       error beyond 0.375 fails the estimator's offset check, so the
+       superframe is flagged and the previous set is kept. Taking each
+       chained peak's lag-256 term against the same sample one period
+       earlier would keep about 7 terms, at the cost of a one-period store
+       of head and tail in the detector.
+   * - Detection over an echo within 3.2 dB
+     - Over ``det_stats_echo`` seeds 1 to 40, 14 of 8,000 preambles were
+       missed at 10 dB SNR, every one with the echo within 3.2 dB of the
+       strongest path, and seed 12 finds 197 of 200. The requirement's 198
+       of 200 is measured over one path (``det_stats``), and over such an
+       echo a run of 200 falls below 198 about once in 200 runs. Seed 38
+       reports a path 255 samples ahead one sample late, 256 samples after
+       the earlier path's end, which the test counts as a false report and
+       a miss.
    * - First-path margins
      - Over the 4,000 preambles of ``det_stats`` the largest false lobe in
        the first-path search was 200 against the floor of 256, and the
