@@ -53,6 +53,11 @@ module tb;
     return abs_real(mean_bin * s.c.rate() / 2304.0);
   endfunction
 
+  // The case's own draw, to repeat it in a directed test
+  function automatic string draw(est_stimulus s);
+    return $sformatf("case seed %0d, coarse error %.3f", s.c.seed, s.c.coarse_error());
+  endfunction
+
   // Residual image against the target, and the offset against the true one
   task automatic run_checked(est_stimulus s);
     est_observed o;
@@ -63,7 +68,17 @@ module tb;
 
     env.run_pair(s, o);
     if (o.rejected()) begin
-      env.sb.fail($sformatf("%s: estimate rejected", s.c.describe()));
+      env.sb.fail($sformatf(
+                  "%s: estimate rejected by%s (model%s), %s",
+                  s.c.describe(),
+                  env.sb.reject_text(
+                      o.result.reject
+                  ),
+                  s.expected.reason,
+                  draw(
+                      s
+                  )
+                  ));
       return;
     end
 
@@ -79,14 +94,27 @@ module tb;
         s.c.describe(), image_db, o.eps_hat(), s.c.eps(), s.expected.eps_hat, limit);
 
     if (image_db < TARGET_IMAGE_DB) begin
-      env.sb.fail(
-          $sformatf(
-          "%s: residual image %.1f dB, target %.1f dB", s.c.describe(), image_db, TARGET_IMAGE_DB));
+      env.sb.fail($sformatf(
+                  "%s: residual image %.1f dB, target %.1f dB, %s",
+                  s.c.describe(),
+                  image_db,
+                  TARGET_IMAGE_DB,
+                  draw(
+                      s
+                  )
+                  ));
     end
     if (error > limit) begin
-      env.sb.fail(
-          $sformatf(
-          "%s: eps_hat %.4f for %.4f, limit %.4f", s.c.describe(), o.eps_hat(), s.c.eps(), limit));
+      env.sb.fail($sformatf(
+                  "%s: eps_hat %.4f for %.4f, limit %.4f, %s",
+                  s.c.describe(),
+                  o.eps_hat(),
+                  s.c.eps(),
+                  limit,
+                  draw(
+                      s
+                  )
+                  ));
     end
   endtask
 
