@@ -383,7 +383,15 @@ est_acquire       Four pairs at a time: the acquisition and a tracked pair of a
                   that the first lock published. Both halves, whole offsets 0,
                   +4 and -4. Residual image against the target, eps_hat against
                   the true offset within 0.0025 while tracking, and within the
-                  step bias b r / 2,304 plus 0.0025 at an acquisition
+                  step bias b r / 2,304 plus 0.0025 at an acquisition. A
+                  failing pair prints the checks that rejected it and its own
+                  seed and coarse error, from which a directed test repeats it
+est_branch_notch  The tracked pair of est_acquire's first lock at -4.300 on the
+                  lower half as the coverage build drew it, and its
+                  acquisition pair on the same channel. Three paths put a
+                  -25 dB notch on tones -557 and -558. The reject bits of
+                  both pairs must equal the model's, which rejects both by
+                  the branch check alone
 est_checks        Each of the im_beta, image, spread and offset checks alone,
                   and weak_tones on a channel of 16 equal paths 10 samples
                   apart, rejected at weak_shift 0 and accepted at weak_shift 1.
