@@ -217,14 +217,15 @@ Smoothing choice           The residual r (mean \|H_LS - H_5tap\|^2 over the
                            first CE symbol of a run, and of a superframe
                            that a test names as the first after a reset
                            (``fresh_sf``), is not smoothed. Where r /
-                           2 sigma_n^2 lies within a band around 1
-                           (``choice_band``), either choice is taken as
-                           correct. The model then runs a second time with
-                           every such choice taken the other way, and the
-                           scoreboard compares each such superframe with
-                           the run that its first compared packet lies
-                           closer to. The band is 0 unless a test sets it
-                           (section 8).
+                           2 sigma_n^2 lies within a band around 1,
+                           either choice is taken as correct. The model
+                           then runs a second time with every such choice
+                           taken the other way, and the scoreboard
+                           compares each such superframe with the run
+                           that its first packet nearer one run's soft
+                           bits lies closer to. The band is given in
+                           section 8, and a test can widen it
+                           (``choice_band``).
 Estimate error             e(k) = sigma_n^2 without smoothing and on a tone
                            that keeps its LS value, and c(k) sigma_n^2 + D
                            with it, c by the tone's filter, with D from
@@ -1106,6 +1107,10 @@ top_sync_step_p2              The far end steps by +2 samples at a sync. Confirm
 top_sync_step_m2              The same at -2                                                DR-19
 top_sync_step_p3              A step of +3 re-times its superframe                          DR-19
 top_sync_step_m3              The same at -3                                                DR-19
+top_sync_step_m3_draw         top_sync_step_m3 on the stimulus seed and impairments that    DR-19
+                              the coverage build drew (offset -3.672, no echo, 293 Hz
+                              phase noise), whose smoothing choice of superframe 6 lies
+                              within its band (section 8)
 top_sync_step_prefix          A step of one prefix re-times its superframe                  DR-19
 top_sync_step_far             A step beyond one prefix drops lock and acquires              DR-19
 top_sync_step_untimed         A step of two with the timing loop off moves nothing          DR-19
@@ -1977,16 +1982,26 @@ assumed as stated by the testbench.
   noise term of the MMSE output, sigma^2 \|H\|^2 / (\|H\|^2 + sigma^2)^2.
 * The smoothing choice of a CE symbol is decided by the model in double
   precision. Section 5.7 of the specification gives a band around the
-  bound within which the design may decide either way, in terms of
-  sigma_n in LSB of the CE symbol's tones. The model does not form the
-  design's tone format, so it applies no band by default. On
-  ``top_slip_stale_pair_draw`` the model's r / 2 sigma_n^2 of superframe
-  2 is 1 - 1.1e-3, and the design does not smooth superframe 3 where the
-  model does. With a band of 2e-3 set by hand the run passes and
-  superframe 3 follows the unsmoothed run. No band is set in the test,
-  which is listed as a known failure. Its soft bits pass the
-  calibration check (38 wrong signs where 70.0 are predicted, none at
-  \|LLR\| 16 or more).
+  bound within which the design may decide either way, b_low below and
+  b_high above, in terms of sigma_n in LSB of the CE symbol's tones,
+  and adds 4.9e-4 to both against a model that keeps q exact. The model
+  takes its own sigma_n^2 for sigma_n. The design's q is not the model's,
+  however. Section 6.3 gives it to 8 significant bits, and the testbench
+  holds it within 2^-7 of the model's q, which moves the design's
+  sigma_n^2 by as much. The model therefore widens both sides of the band
+  by 2^-7, which makes it about 0.85 % wide on either side at 36 dB SNR.
+  On the coverage build's draw of ``top_sync_step_m3``
+  (``top_sync_step_m3_draw``) the model's r / 2 sigma_n^2 of superframe
+  5 is 1 + 1.9e-4 and the design's sigma_n^2 lies 0.33 % above the
+  model's, so the design smooths the CE symbol of superframe 6 and the
+  model did not. Data symbol 2 of that superframe has a noise factor of
+  2.69 in the design and 4.02 in the model, which left 138 LLR
+  magnitudes below the model's. The smoothed run of the model gives
+  2.68.
+* A packet whose soft bits lie as near to both runs of a tied smoothing
+  choice decides nothing, because the saturated soft bits of a dense
+  constellation can hide the choice for several symbols. The first packet
+  that lies nearer one run decides the superframe.
 * The cycle in which the data path leaves a soft reset, against the APB
   write that clears SOFT_RST, is not given. top_reset_sync_straddle takes
   it as the rising edge that completes the write and keeps its releases

@@ -1474,16 +1474,22 @@ class amr_tb_scenario_checks;
   // samples is confirmed and reaches the windows only through the sync
   // correction, and not at all with timing off. A step of up to one prefix
   // re-times its superframe, and a larger one drops the lock and acquires.
-  static task sync_step(amr_tb_env env, int step, int superframes = 12, bit timing_off = 0);
-    amr_tb_scenario      sc = new(env.seed);
+  // A caller that repeats another simulator's draw passes its scenario, with
+  // the impairments drawn at 36 dB.
+  static task sync_step(amr_tb_env env, int step, int superframes = 12, bit timing_off = 0,
+                        amr_tb_scenario drawn = null);
+    amr_tb_scenario      sc = drawn;
     amr_tb_timing_check  tc;
     amr_model_superframe sf                                         [$];
     int                  retimes_expected = (step > 2 || step < -2);
     int                  losses = (step > N_CP || step < -N_CP);
     int                  net;
 
+    if (sc == null) sc = new(env.seed);
     sc.n_data = 8;
-    sc.draw_impairments(36);
+    if (drawn == null) sc.draw_impairments(36);
+    else if (sc.imp.snr_db != 36) $fatal(1, "the drawn impairments are not at 36 dB");
+    else sc.imp.apply(sc.channel);
     for (int i = 0; i < superframes; i++) sf.push_back(sc.add_sf(MOD_QAM64));
 
     // The channel's slip shifts every later sample by the step. It falls in

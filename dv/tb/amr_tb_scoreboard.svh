@@ -283,11 +283,12 @@ class amr_tb_scoreboard;
     check_llrs(p, r, tag, hard_check || sc.hard[sf]);
   endfunction
 
-  // The first packet of a superframe with a tied smoothing choice that both
-  // runs of the model compare decides which run the superframe follows. A
-  // slip test decided within its band leaves the symbols before it alike in
-  // both runs, so there the first packet that the runs erase differently,
-  // or that lies nearer one run's soft bits, decides.
+  // A superframe with a tied smoothing choice or slip test follows the run
+  // of the model that its first deciding packet lies nearer to. A packet
+  // decides when the runs erase it differently in a slip tie, or when it
+  // lies nearer one run's soft bits. A packet as near to both decides
+  // nothing, because saturated soft bits of a dense constellation can hide
+  // the choice for several symbols.
   function amr_model_sym_result tied_symbol(amr_tb_packet p, int sf, amr_model_sym_result r);
     amr_model_sf_result  other = sc.rx_alt.result[sf];
     amr_model_sym_result q;
@@ -310,7 +311,7 @@ class amr_tb_scoreboard;
     if (p.info(0).sym_erased || r.erased || q.erased) return r;
     near_own   = distance(p, r);
     near_other = distance(p, q);
-    if (slip_tied && near_own == near_other) return r;
+    if (near_own == near_other) return r;
     other_choice[sf] = near_other < near_own;
     $display("scoreboard: superframe %0d follows the model's %s %s, tied at its bound", sf,
              other_choice[sf] ? "other" : "own",
