@@ -1012,8 +1012,8 @@ tones:
 
 Outside this band the design decides as the exact comparison does. The
 band takes q as the channel estimator receives it. Against a model that
-keeps q exact, the rounding of q's 11-bit mantissa moves sigma_n^2 by up to
-4.9e-4 either way, which adds 4.9e-4 to both b_low and b_high. The
+keeps q exact, the design's q may lie up to 2^-7 of q apart (section 6.3),
+which moves sigma_n^2 as much and adds 2^-7 to both b_low and b_high. The
 design's sigma_n^2 in LSB^2 of the CE symbol's tones is the ``noise_var``
 figure that it carries with every tone, the mantissa in bits 10 to 0 times
 2 to the exponent in bits 15 to 11.

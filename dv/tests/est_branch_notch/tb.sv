@@ -19,7 +19,7 @@ module tb;
 
   `include "amr_est_tb_harness.svh"
 
-est_env env;
+  est_env env;
 
   function automatic est_stimulus make_case(bit acquire);
     est_case     c = new();
