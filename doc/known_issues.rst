@@ -99,18 +99,25 @@ holds on these runs.
      - Two wrong signs at \|LLR\| 16 or more (section 1).
    * - ``est_acquire`` in the coverage build
      - On the coverage build's draw the estimate of the first lock at
-       eps = -4.300, -20 ppm, three taps, 10.3 dB image rejection and
-       40 dB SNR is rejected, so the first lock fails. The test does not
-       print which check failed. The branch check of section 6.5, which
-       runs beyond \|eps_c\| = 3.5 and is new, is the likely cause and is
-       not confirmed (weakness "Branch check under multipath"). The test
-       passed in the coverage build before the branch check was added.
-   * - ``top_sync_step_m3`` in the coverage build
-     - On the coverage build's draw data symbol 2 of superframe 6 leaves
-       137 LLR magnitudes below the model's (14 against 25). Not traced.
-       The test passed in the coverage build before the soft bits'
-       variance weighted the noise factor's excess by 23/8, which enlarges
-       any difference of the noise factor between design and model.
+       eps = -4.300, -20 ppm, three paths, 10.3 dB image rejection and
+       40 dB SNR is rejected by the branch check of section 6.5, in design
+       and model alike, and the first lock fails. The paths put a -25 dB
+       notch on tones -557 and -558, inside the inner group, which lies
+       21.6 dB below the mean bin and 11.2 dB below the deeper group. The
+       estimate itself is right (-4.2999). ``est_branch_notch`` holds the
+       draw and passes, because the model rejects it too (weakness "Branch
+       check under multipath").
+   * - ``top_sync_step_m3_draw``, and ``top_sync_step_m3`` in the coverage
+       build
+     - The coverage build's draw, repeated in ``make test`` by the draw
+       test. The model's r / 2 sigma_n^2 of superframe 5 lies 1.9e-4 above
+       the smoothing bound and the design's sigma_n^2 0.33 % above the
+       model's, so the design smooths the CE symbol of superframe 6 and the
+       model does not. Data symbol 2 then leaves 138 LLR magnitudes below
+       the model's (noise factor 2.69 against 4.02, 2.68 in the model's
+       smoothed run). Section 5.7 allows either choice within its band,
+       and the model applies no band unless a test sets one (weakness
+       "Smoothing choice at its bound").
    * - ``top_faded_tones`` and ``top_slip_straddle`` in the coverage
        build
      - Each scenario needs a draw with a given pilot slope: a faded channel
@@ -347,7 +354,11 @@ test.
        double precision, so a test whose ratio falls within the band
        accepts either outcome only where it sets ``choice_band``, and none
        does at this commit. ``top_slip_stale_pair_draw`` lies 1.1e-3 below
-       the bound and passes with the model's choice.
+       the bound and passes with the model's choice, and
+       ``top_sync_step_m3_draw`` lies 1.9e-4 above it and fails. The band
+       holds 2^-7 of the design's q against the model's, about 0.85 % on
+       either side at 36 dB SNR, so a model that applied it by default
+       would accept either choice on more draws.
    * - False slips at low SNR
      - At 10 dB with BPSK the coarse pilot slope has an rms of about 86
        units, so the bound of 320 is crossed about once in 200 symbols. Such
@@ -357,15 +368,21 @@ test.
        the test against noise below 10 dB is not measured.
    * - Branch check under multipath
      - The branch check of section 6.5 judges five-tone groups at the edge
-       of the pair's populated half. A channel notch over the edge group
-       can reject a correct estimate (inner group below -5.5 dB and below a
-       quarter of the deeper group) or hide a branch error (true edge group
-       below -5.5 dB). ``est_checks`` seeds 1 to 10 reject 160 of 160
-       branch errors at 10 and 35 dB and none of 720 correct estimates at
-       10 dB SNR and 6 dB image rejection over one path. The rate under
-       multipath is not measured. A superframe taken on the wrong branch
-       reads its pilots 8 tones away, so by reasoning its pilot EVM
-       exceeds ``EVM_ERASE`` and its header fails its CRC.
+       of the pair's populated half, and its figures cover one path. A
+       notch over the inner group rejects a correct estimate, and a notch
+       over the outer group hides a branch error. Over 20,000 pairs of the
+       model alone on ``est_acquire``'s channel (main path 1, other paths
+       0.5 CN(0,1) at 1 to 40 samples, 25 and 40 dB SNR, ±20 ppm, both
+       halves), it rejected 0 of 2,285 correct estimates over one path,
+       0.6 % over two, 2.0 % over three and 2.2 % over four, and missed 0,
+       4.8 %, 8.4 % and 9.3 % of branch errors. The rates do not change
+       between 25 and 40 dB, so the channel sets them. No single ratio of
+       the inner group to the deeper one removes both, and over a static
+       channel with such a notch every preamble at that offset is rejected,
+       so the receiver does not lock (``est_branch_notch``). A superframe
+       taken on the wrong branch reads its pilots 8 tones away, so by
+       reasoning its pilot EVM exceeds ``EVM_ERASE`` and its header fails
+       its CRC.
    * - Window drops at the top level
      - Only the windows of a pair timed from a new sync can be dropped by
        the FFT output buffer at the top level (``top_retime_drop``). The

@@ -223,9 +223,8 @@ Smoothing choice           The residual r (mean \|H_LS - H_5tap\|^2 over the
                            taken the other way, and the scoreboard
                            compares each such superframe with the run
                            that its first packet nearer one run's soft
-                           bits lies closer to. The band is given in
-                           section 8, and a test can widen it
-                           (``choice_band``).
+                           bits lies closer to. The band is 0 unless a
+                           test sets it (``choice_band``, section 8).
 Estimate error             e(k) = sigma_n^2 without smoothing and on a tone
                            that keeps its LS value, and c(k) sigma_n^2 + D
                            with it, c by the tone's filter, with D from
@@ -1999,20 +1998,17 @@ assumed as stated by the testbench.
   precision. Section 5.7 of the specification gives a band around the
   bound within which the design may decide either way, b_low below and
   b_high above, in terms of sigma_n in LSB of the CE symbol's tones,
-  and adds 4.9e-4 to both against a model that keeps q exact. The model
-  takes its own sigma_n^2 for sigma_n. The design's q is not the model's,
-  however. Section 6.3 gives it to 8 significant bits, and the testbench
-  holds it within 2^-7 of the model's q, which moves the design's
-  sigma_n^2 by as much. The model therefore widens both sides of the band
-  by 2^-7, which makes it about 0.85 % wide on either side at 36 dB SNR.
-  On the coverage build's draw of ``top_sync_step_m3``
+  and 2^-7 to both against a model that keeps q exact, because the
+  testbench holds the design's q within 2^-7 of the model's. The model
+  does not form the design's tone format, so it applies no band by
+  default. On the coverage build's draw of ``top_sync_step_m3``
   (``top_sync_step_m3_draw``) the model's r / 2 sigma_n^2 of superframe
   5 is 1 + 1.9e-4 and the design's sigma_n^2 lies 0.33 % above the
   model's, so the design smooths the CE symbol of superframe 6 and the
-  model did not. Data symbol 2 of that superframe has a noise factor of
-  2.69 in the design and 4.02 in the model, which left 138 LLR
+  model does not. Data symbol 2 of that superframe has a noise factor of
+  2.69 in the design and 4.02 in the model, which leaves 138 LLR
   magnitudes below the model's. The smoothed run of the model gives
-  2.68.
+  2.68. No band is set in the test, which is listed as a known failure.
 * A packet whose soft bits lie as near to both runs of a tied smoothing
   choice decides nothing, because the saturated soft bits of a dense
   constellation can hide the choice for several symbols. The first packet

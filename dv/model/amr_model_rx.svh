@@ -76,9 +76,8 @@ class amr_model_rx_cfg;
   int     fresh_sf         [$];
 
   // Relative band around the smoothing bound r = 2 sigma_n^2 within which
-  // the design may choose either way, on top of the band that the model
-  // forms itself, and the superframes whose CE symbol takes the other
-  // choice in a second run
+  // the design may choose either way, and the superframes whose CE symbol
+  // takes the other choice in a second run
   real    choice_band      = 0.0;
   int     choice_flip      [$];
 
@@ -343,8 +342,6 @@ class amr_model_rx;
   bit                   smooth_next;
   bit                   smoothed;
   real                  last_ratio;
-  real                  last_band_low;
-  real                  last_band_high;
   bit                   choice_tied;
   real                  resid;
   real                  distortion     [int];
@@ -437,8 +434,6 @@ class amr_model_rx;
     smooth_next = cfg.smooth_first;
     smoothed = 0;
     last_ratio = -1.0;
-    last_band_low = 0.0;
-    last_band_high = 0.0;
     choice_tied = 0;
     slip_ties.delete();
     resid = 0.0;
@@ -1277,8 +1272,7 @@ class amr_model_rx;
     choice_tied = 0;
     if (sf_index inside {cfg.fresh_sf}) smooth_next = 0;
     else if (cfg.smooth_enable && last_ratio >= 0.0 &&
-             (last_ratio >= 1.0 - last_band_low && last_ratio <= 1.0 + last_band_high ||
-              r_abs(last_ratio - 1.0) <= cfg.choice_band)) begin
+             r_abs(last_ratio - 1.0) <= cfg.choice_band) begin
       choice_tied = 1;
       if (sf_index inside {cfg.choice_flip}) smooth_next = !smooth_next;
     end
@@ -1316,19 +1310,6 @@ class amr_model_rx;
     resid = resid / (2 * (K_MAX - 4)) / (46.0 / 64.0);
     smooth_next = (resid <= 2.0 * sigma2);
     last_ratio = (sigma2 > 0.0) ? resid / (2.0 * sigma2) : -1.0;
-    choice_limits(sigma2, last_band_low, last_band_high);
-  endfunction
-
-  // Band of r / 2 sigma_n^2 around 1 in which the design may choose either
-  // way against this model. The design's arithmetic gives b_low and b_high,
-  // and the rounding of q's mantissa adds 4.9e-4 to both. The design's q
-  // itself may lie 2^-7 of q from the model's, which moves its sigma_n^2
-  // by as much and dominates the band.
-  static function void choice_limits(real sigma2, output real low, output real high);
-    real sigma = (sigma2 > 0.0) ? $sqrt(sigma2) : 1.0;
-    real q_part = 4.9e-4 + $pow(2.0, -7);
-    high = 0.064 / sigma + q_part;
-    low  = 2.3e-4 + 0.15 / ((sigma2 > 0.0) ? sigma2 : 1.0) + 0.064 / sigma + q_part;
   endfunction
 
   // Error variance of the stored estimate of tone k. The noise factor's
