@@ -136,9 +136,30 @@ Lock                       A sync within 2 samples of its prediction (grid
                            plus W) keeps the grid. One further off moves
                            the grid so that the window lands on it, sets A
                            to W and keeps the rate. After a superframe
-                           that was not acquired the lock starts again
-                           from SEARCH (lock_first), with A, W and the
-                           rate cleared.
+                           that was not acquired, and after a loss of lock
+                           in holdover or at a disable, the lock starts
+                           again from SEARCH (lock_first), with A, W and
+                           the rate cleared.
+Holdover                   A prediction whose confirmation window closes
+                           (104 cycles after the predicted pair start)
+                           before the next sync is reported carries a
+                           superframe of the active N_DATA forward on the
+                           predicted slots. After HOLDOVER_MAX of them the
+                           next such prediction loses the lock where its
+                           window closes, and the DC IIR runs again from
+                           there. The carried pair is estimated with the
+                           last accepted offset, as a midamble is. Its CE
+                           symbol is stored with the noise ratio of the
+                           set in force and sets the next smoothing
+                           choice. Its header and data symbols meet the
+                           header-failure and EVM-loss rules as those of
+                           any superframe do.
+                           A slot whose marker (96 cycles after its
+                           nominal start) would come after a sync report,
+                           a disable or a loss of lock is not received. A
+                           sync reported while a superframe is carried is
+                           judged as in lock, and a disable in lock loses
+                           the lock at once.
 Slot creation              A slot is created in the cycle of its nominal
                            start at the input. The timing states that took
                            effect before it (four cycles after their
@@ -369,6 +390,15 @@ symbol of a run as in steady state. Only the loop and timing cases of
 whose channel has two paths of similar level, or a sync run longer than
 a chain, where the detector's armed links keep a chain that the model
 breaks (section 5.2 of the specification).
+
+The testbench gives the model the N_DATA of the configuration, its
+HOLDOVER_MAX and every change of CTRL.ENABLE during the stream
+(``n_data``, ``holdover_max``, ``disabled_from`` and ``disabled_to``).
+Once the model has met a prediction that no sync confirms, a LIMITS write
+with another HOLDOVER_MAX than the model ran with stops the run, because
+design and model would then carry different superframes forward. Each run
+prints the number of superframes that the model carried and its losses of
+lock at an unconfirmed prediction and at a disable.
 
 The model uses the reset values of the configuration fields in the
 interface specification: im_beta_max 0.9375, image_max 0.5 and spread_max
@@ -1960,6 +1990,12 @@ assumed as stated by the testbench.
   symbol fields that must hold over a packet.
 * A rejected midamble estimate is taken to set est_rejected on the data
   symbols that follow it in the superframe.
+* The pair of a superframe carried forward in holdover is taken to be
+  captured with the last accepted total offset, as a midamble is, because
+  no sync report gives it a coarse offset. On noise alone its estimate is
+  rejected whichever offset is used.
+* A CE symbol whose slot marker was issued before a disable is taken to
+  be stored, and it sets the smoothing choice of the next CE symbol.
 * The smoother is taken to run on each half of the band separately, with
   k = ±1 and ±560 as the edge tones and k = ±2 and ±559 next to them. This
   is the only reading that leaves 1,112 tones for the 5-tap residual.

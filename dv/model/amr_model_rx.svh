@@ -63,6 +63,14 @@ class amr_model_rx_cfg;
   // ready only after it is never armed, because lock is lost by then.
   longint disable_at       = -1;
 
+  // Frame controller settings that act between superframes: N_DATA of the
+  // active copy, HOLDOVER_MAX, and the samples at which CTRL.ENABLE goes
+  // low and high again during the stream
+  int     n_data           = 64;
+  int     holdover_max     = 2;
+  longint disabled_from    [$];
+  longint disabled_to      [$];
+
   // Where the peak of a period moves between two paths of similar level,
   // the detector's armed links keep a chain that the model breaks, and the
   // model cannot form the coarse offset. A scenario on such a channel sets
@@ -221,6 +229,7 @@ class amr_model_sf_result;
   int                  lost_index   = -1;
   amr_model_sym_result hdr;
   bit                  ch_given_up;
+  bit                  ce_stored;
   int                  ce_w;
   cplx_r               dc;
   longint              dc_first;
@@ -237,6 +246,16 @@ class amr_model_rx;
   localparam int DELAY_CYCLES = 1152;
   localparam int CAPTURE_LEAD = 480;
   localparam real TURN_UNITS = 4294967296.0;
+
+  // Frame controller timing: the confirmation window closes this many
+  // cycles after the predicted pair start, and a slot's marker is issued
+  // this many cycles after its nominal start
+  localparam int CONFIRM_CYCLES = 104;
+  localparam int MARKER_CYCLES = 96;
+
+  // Superframes carried forward in holdover take indices from here, so
+  // that they follow every superframe of the stream in the schedule's order
+  localparam int HELD_INDEX = 1 << 16;
 
   // Tones on each side of DC whose residual is reported
   localparam int DC_REPORT_TONES = 16;
@@ -372,6 +391,16 @@ class amr_model_rx;
   longint               loss_cycle;
   int                   late_losses;
 
+  // Superframes carried forward in holdover, with the index of the stream
+  // superframe that follows each, the losses of lock at an unconfirmed
+  // prediction after holdover_max of them, and the cycle at which the
+  // latest such loss or a disable entered SEARCH
+  amr_model_sf_result   held           [               $];
+  int                   held_before    [               $];
+  int                   holdover_losses;
+  int                   disable_losses;
+  longint               search_from;
+
   function new(amr_model_stream st, amr_model_rx_cfg cfg = null);
     this.st  = st;
     this.cfg = cfg;
@@ -450,6 +479,11 @@ class amr_model_rx;
     loss_waits = 0;
     loss_cycle = 0;
     late_losses = 0;
+    held.delete();
+    held_before.delete();
+    holdover_losses = 0;
+    disable_losses = 0;
+    search_from = -1;
   endfunction
 
   // ==========================================================================
@@ -1875,7 +1909,6 @@ class amr_model_rx;
   function amr_model_sf_result run_superframe(amr_model_superframe sf, int sf_index);
     amr_model_sf_result res = new();
     amr_model_est       e;
-    amr_model_est       pending;
     real                eps_c;
     int                 first_slot;
     longint             window_beat;
@@ -1898,9 +1931,18 @@ class amr_model_rx;
     window_beat = cycle_of(res.dc_first);
     report_beat = window_beat + 295;
     from_reset = reset_in(last_report, report_beat, reset_beat);
+    hold_until(sf_index, report_beat, from_reset ? reset_beat : -1);
     if (loss_waits) late_verdict(sf, report_beat);
     from_search = !locked || from_reset;
-    if (from_search) search_until(report_beat, from_reset ? reset_beat : last_report + 1, from_reset);
+
+    // The IIR holds outside SEARCH, so after a loss of lock that the model
+    // places it runs again from the entry to SEARCH
+    if (from_search && !from_reset && search_from > iir_beat) iir_beat = search_from;
+    if (from_search)
+      search_until(report_beat,
+                   from_reset ? reset_beat : (search_from >= 0) ? search_from : last_report + 1,
+                   from_reset);
+    search_from = -1;
     if (from_reset) begin
       dc_est = c_make(0.0, 0.0);
       dc_beat = reset_beat;
@@ -1991,20 +2033,42 @@ class amr_model_rx;
     header_step(sf.sym[3], res);
     res.slip_tied = res.hdr.slip_tied;
 
-    // Data symbols. A midamble set is taken at the next DATA slot, and a
-    // loop delta at every other one. After a failed header they still
-    // pass through both loops but give no soft bits.
-    pending = null;
+    receive_data(sf, res, sf_index);
+
+    // A far end that stopped early leaves slots that the schedule still
+    // creates
+    while (slot_next < first_slot + int'(sf.slots())) begin
+      int extra;
+      void'(create_slot(1, sf_index, extra));
+    end
+
+    // The symbols after an EVM loss are still formed above, because the
+    // design may deliver the few already in flight. The next sync then
+    // decides whether the lock is given up.
+    if (res.lock_lost) loss_waits = 1;
+    if (res.est[0].eps_c_missing) foreach (res.sym[j]) res.sym[j].dont_care = 1;
+    return res;
+  endfunction
+
+  // Data symbols. A midamble set is taken at the next DATA slot, and a
+  // loop delta at every other one. After a failed header they still pass
+  // through both loops but give no soft bits. With stop given, no slot
+  // whose marker would be issued from that cycle on is received.
+  function void receive_data(amr_model_superframe sf, amr_model_sf_result res, int sf_index,
+                             longint stop = -1);
+    amr_model_est pending = null;
+    amr_model_est e;
     for (int i = 4; i < sf.sym.size(); i++) begin
       amr_model_symbol     s = sf.sym[i];
       amr_model_sym_result r;
+      if (stop >= 0 && !issued_before(stop)) break;
       place_symbol(s, sf_index);
       if (s.kind == KIND_PAIR) begin
         e = estimate(s, last_eps, rate_at(cycle_of(capture_start(s))), capture_start(s));
         res.est.push_back(e);
         if (!flagged_in(win_start(s), 2 * N_FFT) && !res.ce_flagged) refresh(s, sf_index);
         pending = null;
-        if (!armed(s)) continue;
+        if (!armed(s) || stop >= 0 && arm_cycle(s) >= stop) continue;
         if (e.rejected) res.est_rejected = 1;
         else begin
           pending = e;
@@ -2027,22 +2091,144 @@ class amr_model_rx;
             lost_watch_epoch == place[s].epoch)
           ch_lost = 1;
         lost_watch = 0;
+        if (stop >= 0 && res.lock_lost && loss_cycle < stop) stop = loss_cycle;
       end
     end
+  endfunction
 
-    // A far end that stopped early leaves slots that the schedule still
-    // creates
-    while (slot_next < first_slot + int'(sf.slots())) begin
-      int extra;
-      void'(create_slot(1, sf_index, extra));
+  // ==========================================================================
+  // Holdover
+  // ==========================================================================
+
+  // Whether the marker of the next slot is issued before cycle stop
+  function bit issued_before(longint stop);
+    return cycle_of(grid + longint'(slot_next) * N_SLOT + wpos) + MARKER_CYCLES < stop;
+  endfunction
+
+  // LOST, and SEARCH within 16 cycles, where the DC IIR runs again
+  function void lose_lock(longint at);
+    locked = 0;
+    search_from = at;
+  endfunction
+
+  // Predictions that no sync confirms before the report at report_beat.
+  // Each one whose confirmation window closes carries a superframe forward
+  // on the predicted slots, up to holdover_max of them, and the next one
+  // loses the lock. A reset, a disable or a pending loss-of-lock verdict
+  // ends the walk at its cycle. A sync reported while a superframe is
+  // carried ends that superframe and is then judged as any sync in lock.
+  function void hold_until(int next_index, longint report_beat, longint reset_beat);
+    longint stop = report_beat;
+    longint off = -1;
+    int     carried = 0;
+
+    if (cfg.disabled_to.size() != cfg.disabled_from.size())
+      $fatal(1, "model: %0d disables and %0d enables given", cfg.disabled_from.size(),
+             cfg.disabled_to.size());
+    foreach (cfg.disabled_from[i]) begin
+      longint from = cycle_of(cfg.disabled_from[i]);
+      longint to = cycle_of(cfg.disabled_to[i]);
+      if (report_beat >= from && report_beat < to)
+        $fatal(1, "model: the sync of superframe %0d is reported while the receiver is disabled",
+               next_index);
+      if (from > last_report && from < report_beat && (off < 0 || from < off)) off = from;
+    end
+    if (off >= 0 && off < stop) stop = off;
+    if (reset_beat >= 0 && reset_beat < stop) stop = reset_beat;
+    if (loss_waits && loss_cycle < stop) stop = loss_cycle;
+
+    while (locked) begin
+      longint predicted = grid + longint'(slot_next) * N_SLOT + wpos;
+      longint closes = cycle_of(predicted + N_SLOT) + CONFIRM_CYCLES;
+      if (stop <= closes) break;
+      if (carried == cfg.holdover_max) begin
+        lose_lock(closes);
+        holdover_losses++;
+        break;
+      end
+      carried++;
+      hold_superframe(next_index, stop);
     end
 
-    // The symbols after an EVM loss are still formed above, because the
-    // design may deliver the few already in flight. The next sync then
-    // decides whether the lock is given up.
-    if (res.lock_lost) loss_waits = 1;
-    if (res.est[0].eps_c_missing) foreach (res.sym[j]) res.sym[j].dont_care = 1;
-    return res;
+    if (locked && off >= 0 && off == stop) begin
+      lose_lock(off);
+      disable_losses++;
+    end
+  endfunction
+
+  // A superframe carried forward on the predicted slots, with N_DATA of the
+  // active copy. No sync is reported, so the DC estimate and the coarse
+  // offset stay as they are, and the pair is captured with the last
+  // accepted offset, as a midamble is. The CE symbol is stored with the
+  // noise ratio of the set in force when the pair's estimate is rejected,
+  // and its residual sets the next smoothing choice. A slot whose marker
+  // is not issued by cycle stop is never received.
+  function void hold_superframe(int next_index, longint stop);
+    amr_model_superframe hf = new();
+    amr_model_sf_result  res = new();
+    amr_model_symbol     pair;
+    amr_model_symbol     ce;
+    amr_model_symbol     hdr;
+    amr_model_est        e;
+    int                  index = HELD_INDEX + held.size();
+    longint              position = 0;
+
+    hf.n_data = (cfg.n_data < 1) ? 1 : (cfg.n_data > 1024) ? 1024 : cfg.n_data;
+    amr_model_tx::build(hf);
+    foreach (hf.sym[i]) begin
+      hf.sym[i].start = position;
+      position += longint'(hf.sym[i].n_slots) * N_SLOT;
+    end
+    pair = hf.sym[1];
+    ce   = hf.sym[2];
+    hdr  = hf.sym[3];
+    held.push_back(res);
+    held_before.push_back(next_index);
+    res.n_data = hf.n_data;
+
+    // Sync and pair
+    if (!issued_before(stop)) return;
+    place_symbol(hf.sym[0], index);
+    zero_beat.push_back(cycle_of(grid + longint'(place[hf.sym[0]].slot) * N_SLOT) + 7);
+    comp_stale = 1;
+    if (!issued_before(stop)) return;
+    place_symbol(pair, index);
+    e = estimate(pair, last_eps, rate_at(cycle_of(capture_start(pair))), capture_start(pair));
+    res.est.push_back(e);
+    res.est_rejected = e.rejected;
+
+    // CE symbol
+    if (!issued_before(stop)) return;
+    place_symbol(ce, index);
+    res.ce_w = place[ce].w;
+    if (!e.rejected && armed(pair) && arm_cycle(pair) < stop) begin
+      loop_clear(arm_cycle(pair));
+      swap(slot_start(ce), e);
+      last_eps = coarse_format(e.eps_hat);
+    end
+    res.ce_flagged = flagged_in(win_start(ce), N_FFT);
+    ch_lost = 0;
+    lost_watch = 0;
+    if (!res.ce_flagged || h.size() == 0) begin
+      channel_from_ce(ce, index);
+      res.ce_stored = 1;
+    end
+    timing_rebase(place[ce].slot, 0);
+    res.sigma2 = sigma2;
+    res.noise_ratio = set_q;
+    res.resid = resid;
+    res.smoothed = smoothed;
+    res.choice_tied = choice_tied;
+
+    // Header, whose failure counts towards hdr_fail_max
+    if (!issued_before(stop)) return;
+    place_symbol(hdr, index);
+    res.header_ok = decode_header(hdr, index, res);
+    header_step(hdr, res);
+    if (res.lock_lost && loss_cycle < stop) stop = loss_cycle;
+
+    receive_data(hf, res, index, stop);
+    if (res.lock_lost) lose_lock(loss_cycle);
   endfunction
 
   // A loss-of-lock verdict, of the EVM-loss or the header-failure rule,

@@ -213,6 +213,21 @@ class amr_tb_env;
     if (write_gain_levels) apb.write(REG_COND_LEVEL, gain_levels);
   endtask
 
+  // LIMITS as the design takes it. Where a prediction went unconfirmed,
+  // the model must have run with the same HOLDOVER_MAX, or it has carried
+  // another number of superframes forward than the design.
+  task write_limits(logic [31:0] value);
+    holdover_max = int'(value[3:0]);
+    check_holdover();
+    apb.write(SCN_REG_LIMITS, value);
+  endtask
+
+  function void check_holdover();
+    if (sc.rx == null || sc.unconfirmed() == 0 || sc.rx_cfg.holdover_max == holdover_max) return;
+    $fatal(1, "HOLDOVER_MAX is %0d in the design and %0d in the model, which met %0d unconfirmed predictions",
+           holdover_max, sc.rx_cfg.holdover_max, sc.unconfirmed());
+  endfunction
+
   // A superframe cut part way by a reset or a far-end restart passes its
   // header but frames fewer data slots than it promises, and the design may
   // number superframes of its own, so drops, framed counts per header and
@@ -373,6 +388,7 @@ class amr_tb_env;
       record_radio();
       sc.run_model();
       sc.report();
+      check_holdover();
     end
   endtask
 

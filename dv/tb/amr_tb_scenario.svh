@@ -235,6 +235,7 @@ class amr_tb_scenario;
     amr_model_rx_cfg alt_cfg;
     int              tied   [$];
     bit              either;
+    rx_cfg.n_data = n_data;
     rx = new(stream, rx_cfg);
     rx.run();
     rx_alt = null;
@@ -299,6 +300,30 @@ class amr_tb_scenario;
                db10(r.sigma2), db10(r.noise_ratio), db10(r.resid), r.smoothed,
                r.choice_tied ? ", choice within the band" : "");
     end
+    report_holdover();
+  endfunction
+
+  // Superframes that the model carries forward in holdover, and its losses
+  // of lock that no superframe of the stream causes
+  function void report_holdover();
+    $display("scenario: HOLDOVER_MAX %0d in the model, %0d superframes carried in holdover, %0d losses of lock at an unconfirmed prediction, %0d at a disable",
+             rx_cfg.holdover_max, rx.held.size(), rx.holdover_losses, rx.disable_losses);
+    foreach (rx.held[i]) begin
+      amr_model_sf_result r = rx.held[i];
+      $display("  held superframe %0d before superframe %0d: estimate %s, CE stored %0d, header %0d, residual over 2 sigma_n^2 %.1f dB",
+               i, rx.held_before[i],
+               (r.est.size() == 0) ? "not captured" : r.est[0].rejected ? "rejected" : "passed",
+               r.ce_stored, r.header_ok,
+               (r.ce_stored && r.sigma2 > 0.0) ? db10(r.resid / (2.0 * r.sigma2)) : 0.0);
+    end
+  endfunction
+
+  // Predictions that no sync confirmed, in either run of the model
+  function int unconfirmed();
+    int count = 0;
+    if (rx != null) count += rx.held.size() + rx.holdover_losses;
+    if (rx_alt != null) count += rx_alt.held.size() + rx_alt.holdover_losses;
+    return count;
   endfunction
 endclass
 
@@ -702,15 +727,14 @@ class amr_tb_scenario_checks;
   // can fire.
   static task start_without_holdover(amr_tb_env env, amr_tb_scenario sc, bit evm_checks = 1);
     env.start(sc);
-    env.holdover_max = 0;
     env.power_on_reset();
     env.configure();
-    if (evm_checks) env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+    if (evm_checks) env.write_limits(32'h0000_1030);
     else begin
       if (sc.rx_cfg.evm_loss_count != 0)
         $fatal(1, "the model runs the EVM-loss rule that this run turns off");
       env.apb.write(SCN_REG_EQ_EVM, 32'hFFFF_FFFF);
-      env.apb.write(SCN_REG_LIMITS, 32'h0000_0030);
+      env.write_limits(32'h0000_0030);
     end
   endtask
 
@@ -1249,10 +1273,9 @@ class amr_tb_scenario_checks;
     void'(env.evm.add_group("slipped superframe", 1, 1));
     amr_tb_timing_log::keep_packets = 1;
     env.exact_drops = 0;
-    env.holdover_max = 0;
     env.power_on_reset();
     env.configure();
-    env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+    env.write_limits(32'h0000_1030);
     play_counting_losses(env, 0);
     env.drain();
     void'(llr_calibration(env, .confident_check(confident_check)));

@@ -52,7 +52,7 @@ package amr_test_pkg;
 
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc);
-      env.apb.write(SCN_REG_LIMITS, 32'h0000_1000 | (32'(fail_max) << 4));
+      env.write_limits(32'h0000_1000 | (32'(fail_max) << 4));
       fork
         watch_lock_lost(env, sf[next-1].sym[3].start, sf[next].sym[4].start);
       join_none

@@ -141,7 +141,7 @@ package amr_test_pkg;
       if (data !== ID_VALUE)
         env.sb.fail($sformatf("ID reads 0x%08h in the first cycle after rst_n", data));
       env.configure();
-      env.apb.write(SCN_REG_LIMITS, 32'h0000_1030);
+      env.write_limits(32'h0000_1030);
     endtask
 
     // No packet may carry the data of the superframe whose sync was not

@@ -27,6 +27,7 @@ package amr_test_pkg;
       int                  seed = $get_initial_random_seed();
       bit                  by_disable = seed >= 4;
       int                  gap;
+      longint              stop;
 
       sc.n_data = 4;
       sc.draw_impairments(36);
@@ -35,12 +36,23 @@ package amr_test_pkg;
       sf[1] = sc.add_sf(MOD_QAM64);
       sc.add_gap(longint'(gap) * LANES);
       for (int i = 2; i < 6; i++) sf[i] = sc.add_sf(MOD_QAM64);
+      stop = sf[1].start + sf[1].samples();
+      if (by_disable) begin
+        sc.rx_cfg.disabled_from.push_back(stop + longint'(DISABLE_AFTER) * LANES);
+        sc.rx_cfg.disabled_to.push_back(stop + longint'(DISABLE_AFTER + DISABLED_CYCLES) * LANES);
+      end
       sc.build();
       $display("test: far end returns %0d cycles after the end of superframe 1, lock %s", gap,
                by_disable ? "given up by CTRL.ENABLE" : "lost through holdover");
       for (int i = 2; i < 6; i++)
         if (sc.expect_sf[i] != EXPECT_ALL)
           $fatal(1, "model does not deliver superframe %0d whole", i);
+
+      // The model must lose the lock in the gap as the design is meant to
+      if (by_disable ? sc.rx.disable_losses != 1 :
+          sc.rx.holdover_losses != 1 || sc.rx.held.size() != sc.rx_cfg.holdover_max)
+        $fatal(1, "model carries %0d superframes in holdover and loses lock %0d times at an unconfirmed prediction, %0d at a disable",
+               sc.rx.held.size(), sc.rx.holdover_losses, sc.rx.disable_losses);
 
       // The schedule carries superframes forward in holdover, which take
       // superframe numbers and frame data slots of their own
@@ -50,7 +62,7 @@ package amr_test_pkg;
       env.power_on_reset();
       env.configure();
       env.play_in_background();
-      if (by_disable) disable_in_gap(env, sf[1]);
+      if (by_disable) disable_in_gap(env, sc);
       searching(env, sf[2]);
       wait (!env.driver.playing);
       env.drain();
@@ -59,12 +71,12 @@ package amr_test_pkg;
       void'(amr_tb_scenario_checks::llr_calibration(env));
     endtask
 
-    // CTRL.ENABLE low and high again, both inside the gap
-    static task disable_in_gap(amr_tb_env env, amr_model_superframe last);
-      longint stop = env.driver.cycle_of(last.start + last.samples());
-      env.clock.wait_until(stop + DISABLE_AFTER);
+    // CTRL.ENABLE low and high again, both inside the gap, where the model
+    // takes them
+    static task disable_in_gap(amr_tb_env env, amr_tb_scenario sc);
+      env.clock.wait_until(env.driver.cycle_of(sc.rx_cfg.disabled_from[0]));
       env.apb.write(REG_CTRL, 32'd0);
-      env.clock.wait_until(stop + DISABLE_AFTER + DISABLED_CYCLES);
+      env.clock.wait_until(env.driver.cycle_of(sc.rx_cfg.disabled_to[0]));
       env.apb.write(REG_CTRL, 32'd1 << CTRL_ENABLE);
     endtask
 

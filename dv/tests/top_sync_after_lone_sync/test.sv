@@ -26,6 +26,7 @@ package amr_test_pkg;
       sc.stream.add_sync();
       for (int i = 1; i < 4; i++) sf[i] = sc.add_sf(MOD_QAM64);
       sc.rx_cfg.coarse_fallback = 1;
+      sc.rx_cfg.holdover_max = 0;
       sc.build();
       $display("test: N_data %0d, lone sync slot at sample %0d", sc.n_data,
                sc.stream.lone[0].start);

@@ -59,7 +59,7 @@ package amr_test_pkg;
 
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc, 0);
-      env.apb.write(SCN_REG_LIMITS, 32'h0000_0000);
+      env.write_limits(32'h0000_0000);
       env.exact_headers = 0;
       fork
         amr_tb_sync_count::watch(env);
