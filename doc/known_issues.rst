@@ -62,12 +62,6 @@ holds on these runs.
        (0.92 at 41 samples, 14 dB) it forms no coarse offset for superframe
        0 and expects no header there, where the design passes one. The
        soft bits of the faded tones and every other check pass.
-   * - ``top_return_after_long_search``, seed 3, and in the coverage build
-     - After a long search with ``HOLDOVER_MAX`` 2, the data symbols of the
-       first superframe leave LLR magnitudes below the model's (17 against
-       31) with the same signs. The set and noise ratio in force for that
-       superframe are not traced, so whether design or model is wrong is
-       not settled.
    * - ``top_sync_once_two_paths``, seed 10
      - One report per preamble holds on every seed. On seed 10 the header
        of superframe 0 fails over the two near-equal paths, so the first
