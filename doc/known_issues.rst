@@ -68,12 +68,6 @@ holds on these runs.
        (0.92 at 41 samples, 14 dB) it forms no coarse offset for superframe
        0 and expects no header there, where the design passes one. The
        soft bits of the faded tones and every other check pass.
-   * - ``top_return_after_long_search``, seed 3, and in the coverage build
-     - After a long search with ``HOLDOVER_MAX`` 2, the data symbols of the
-       first superframe leave LLR magnitudes below the model's (17 against
-       31) with the same signs. The set and noise ratio in force for that
-       superframe are not traced, so whether design or model is wrong is
-       not settled.
    * - ``det_first_path_rule``
      - The first-path band of section 5.2 is missed near the strongest path.
        A first path 6 dB down at 15 dB SNR, 8 to 64 samples ahead, gives a
