@@ -1071,9 +1071,11 @@ top_far_sync_old_delta    1024-QAM at 42 dB, LLR_SCALE 2, an offset      Loop de
                           model's figure.
 top_slip_straddle         A slip of +1 1,724 samples into data symbol    Slip rule
                           8 (offset 2.352) or 1,935 into data symbol 9
-                          (1.485) of a QPSK superframe, on seeds whose
+                          (1.485) of a QPSK superframe, on a draw whose
                           window across the slip shows a coarse slope
-                          beyond +340. One SLIP, one equalizer report
+                          beyond +340 in the model. Up to 200 draws are
+                          tried, and the seeds of ``make test`` pass on
+                          their first. One SLIP, one equalizer report
                           of +1, one window move, five to nine erased
                           data symbols in one run from the slipped one,
                           no confident wrong soft bit. The model's

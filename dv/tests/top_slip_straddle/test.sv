@@ -14,14 +14,18 @@ package amr_test_pkg;
   // Least coarse pilot slope, against the slip's sign, that the window
   // holding the slip must show in the model, 20 units beyond the bound.
   // The discontinuity spreads the data tones over the pilots, so the slope
-  // of that window depends on the data and lies beyond the bound on few
-  // seeds, which the seeds file lists.
+  // of that window depends on the data. About one draw in 30 passes it
+  // with the slip of the odd seeds, and far fewer with that of the even
+  // ones. The seeds file lists seeds whose first draw passes it.
   localparam real WRONG_SLOPE_MIN = 340.0;
 
   // Data symbols that a single slip may erase, from the one whose window
   // holds it to the window move
   localparam int ERASED_MIN = 5;
   localparam int ERASED_MAX = 9;
+
+  // Draws tried before the test gives up
+  localparam int DRAWS_MAX = 200;
 
   class amr_test;
     // QPSK at 35 dB SNR. Odd seeds take an offset of 2.352 and put a slip
@@ -30,53 +34,35 @@ package amr_test_pkg;
     // take 1.485 and put it 1,935 samples into the slot of data symbol 9,
     // which leaves 353 samples after it.
     static task run(amr_tb_env env);
-      amr_tb_scenario      sc = new(env.seed);
+      amr_tb_scenario      sc;
       amr_model_superframe sf                                [$];
       amr_tb_timing_check  tc;
       int                  seed = $get_initial_random_seed();
       int                  symbol = (seed % 2) ? 8 : 9;
       int                  into = (seed % 2) ? 1724 : 1935;
-      longint              window_end;
+      int                  draw = 0;
 
-      sc.n_data = N_DATA;
-      if (!sc.imp.randomize() with {
-            snr_db == 35;
-            n_echo <= 1;
-            irr_decidb >= 150;
-            pn_linewidth_hz <= 100;
-          })
-        $fatal(1, "impairment constraints failed");
-      sc.imp.apply(sc.channel);
-      sc.channel.eps = (seed % 2) ? 2.352 : 1.485;
-      for (int i = 0; i < SUPERFRAMES; i++) sf.push_back(sc.add_sf(MOD_QPSK));
-      sc.channel.slip_at   = sf[SLIPPED].data_symbol(symbol).start + into;
-      sc.channel.slip_dir  = 1;
-
-      // The model decides the slip of the window that holds it by the rule
-      // of the coarse slope, which gives it the wrong sign here. Its
-      // erasures over the next 25 slots are therefore left out of the
-      // comparison, and the soft bits there are judged against the bits
-      // sent.
-      sc.rx_cfg.slip_guard = 25;
-      sc.build();
-
-      // The window of the slipped symbol must hold samples from both sides
-      // of the slip, or the run tests nothing
-      window_end = sc.rx.win_start(sf[SLIPPED].data_symbol(symbol)) + N_FFT;
-      $display(
-          "test: slip of +1 %0d samples into the slot of data symbol %0d, %0d samples of its window after it",
-          into, symbol, window_end - sc.channel.slip_at);
-      if (window_end - sc.channel.slip_at < 256 || window_end - sc.channel.slip_at > N_FFT - 256)
-        $fatal(1, "the window of data symbol %0d does not straddle the slip", symbol);
+      // A draw whose straddled window stays inside the slope bound is
+      // replaced by the next, so that the draw of any simulator reaches the
+      // checks. Draw k takes the stimulus seed plus k, so draw 0 is the one
+      // that the seed has always given.
+      sc = slipped_stream(env.seed, seed, symbol, into, sf);
+      while (sc.rx.result[SLIPPED].sym[symbol].slope < WRONG_SLOPE_MIN) begin
+        $display("test: draw %0d shows a coarse slope of %.0f in the window of data symbol %0d",
+                 draw, sc.rx.result[SLIPPED].sym[symbol].slope, symbol);
+        if (++draw == DRAWS_MAX)
+          $fatal(
+              1,
+              "none of %0d draws shows a coarse slope beyond %.0f in the window of data symbol %0d",
+              DRAWS_MAX,
+              WRONG_SLOPE_MIN,
+              symbol
+          );
+        sc = slipped_stream(env.seed + longint'(draw), seed, symbol, into, sf);
+      end
+      $display("test: draw %0d, stimulus seed %0d, shows a coarse slope of %.0f", draw,
+               env.seed + longint'(draw), sc.rx.result[SLIPPED].sym[symbol].slope);
       model_slips(sc);
-      if (sc.rx.result[SLIPPED].sym[symbol].slope < WRONG_SLOPE_MIN)
-        $fatal(
-            1,
-            "the window of data symbol %0d shows a coarse slope of %.0f, not beyond %.0f",
-            symbol,
-            sc.rx.result[SLIPPED].sym[symbol].slope,
-            WRONG_SLOPE_MIN
-        );
 
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc);
@@ -97,6 +83,48 @@ package amr_test_pkg;
       reported_slips(env);
       erased_run(env, symbol);
     endtask
+
+    // Three superframes of one draw with the slip in place, run on the
+    // model
+    static function amr_tb_scenario slipped_stream(longint unsigned stimulus_seed, int seed,
+                                                   int symbol, int into,
+                                                   ref amr_model_superframe sf[$]);
+      amr_tb_scenario sc = new(stimulus_seed);
+      longint         window_end;
+
+      sc.n_data = N_DATA;
+      if (!sc.imp.randomize() with {
+            snr_db == 35;
+            n_echo <= 1;
+            irr_decidb >= 150;
+            pn_linewidth_hz <= 100;
+          })
+        $fatal(1, "impairment constraints failed");
+      sc.imp.apply(sc.channel);
+      sc.channel.eps = (seed % 2) ? 2.352 : 1.485;
+      sf.delete();
+      for (int i = 0; i < SUPERFRAMES; i++) sf.push_back(sc.add_sf(MOD_QPSK));
+      sc.channel.slip_at   = sf[SLIPPED].data_symbol(symbol).start + into;
+      sc.channel.slip_dir  = 1;
+
+      // The model decides the slip of the window that holds it by the rule
+      // of the coarse slope, which gives it the wrong sign here. Its
+      // erasures over the next 25 slots are therefore left out of the
+      // comparison, and the soft bits there are judged against the bits
+      // sent.
+      sc.rx_cfg.slip_guard = 25;
+      sc.build();
+
+      // The window of the slipped symbol must hold samples from both sides
+      // of the slip, or the run tests nothing
+      window_end = sc.rx.win_start(sf[SLIPPED].data_symbol(symbol)) + N_FFT;
+      $display(
+          "test: slip of +1 %0d samples into the slot of data symbol %0d, %0d samples of its window after it",
+          into, symbol, window_end - sc.channel.slip_at);
+      if (window_end - sc.channel.slip_at < 256 || window_end - sc.channel.slip_at > N_FFT - 256)
+        $fatal(1, "the window of data symbol %0d does not straddle the slip", symbol);
+      return sc;
+    endfunction
 
     // The model's slip reports, printed because the rule for a window that
     // straddles a slip decides them
