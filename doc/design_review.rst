@@ -969,4 +969,4 @@ otherwise.
      - A slip move counts only in the slot numbering it was made in, so
        the record is cleared when the schedule stops and at an acquisition
        (section 5.10).
-     - ``ctrl_slip_restart``
+     - ``ctrl_slip_restart``, ``top_slip_then_reacquire``

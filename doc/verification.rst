@@ -567,7 +567,10 @@ Counters                 At the end, SYM_DELIVERED equals the whole
                          passes. SYM_DROPPED is at least the truncated
                          packets, the symbols of superframes with a
                          corrupted header and the symbols missing where
-                         drops are allowed.
+                         drops are allowed. A corrupted header that gives
+                         up the lock before the next sync leaves the rest
+                         of its superframe unframed and adds nothing to
+                         that bound.
 =======================  ===================================================
 
 The calibration limit was four times the prediction until the soft bits
@@ -1730,7 +1733,25 @@ top_return_after_long_search    A far end that returns 40,000 to 56,000 cycles a
                                 lock was lost through holdover or by CTRL.ENABLE. Every
                                 superframe after the gap acquired and delivered whole
                                 (section 7.1)
+top_slip_then_reacquire         64-QAM superframes of N_data 48 at +20 or -20 ppm. A slip
+                                of +1 or -1 moves the window at slot 49 of the first lock,
+                                and the next header, sent with a wrong CRC under
+                                HDR_FAIL_MAX 1, gives up the lock 14 slots later. After a
+                                pause of up to 4,000 cycles the next superframe is
+                                acquired from SEARCH, with ``slot_num`` 0 and
+                                ``lock_first`` on its pair. Every header and data window
+                                of the new lock lies within 1.25 samples of where its CE
+                                window and the drift put it, and superframes 2 and 3
+                                leave whole (section 5.10)
 ==============================  ==========================================================
+
+Before the record of the latest slip move was cleared at an acquisition,
+``top_slip_then_reacquire`` failed on seeds 1 to 8. The windows of
+superframe 2 did not move until its data symbol 45, where the model moves
+them at data symbols 14 and 34, and they drifted to 2.12 samples from
+where the CE window put them and up to 2.67 samples from the true arrival.
+The back-off kept every window inside the prefix, so superframes 2 and 3
+still left whole and matched the model.
 
 6. Measured EVM
 ===============

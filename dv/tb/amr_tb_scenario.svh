@@ -375,6 +375,14 @@ localparam int SCN_EVENT_CH_REFRESH_SKIPPED = 10;
 // Window moves against the true arrival times
 // ============================================================================
 
+// Distance of one judged slot start from the true arrival
+typedef struct {
+  int         sf;
+  slot_type_e slot_type;
+  int         data_index;
+  real        error;
+} amr_tb_window_error;
+
 // Input-side slot starts are checked against the rules of sample-clock
 // timing. A move is a slot start one sample off the previous one's grid.
 class amr_tb_timing_check;
@@ -393,6 +401,9 @@ class amr_tb_timing_check;
   int             eq_slips;
   real            max_error;
   int             marks_judged;
+
+  // Every slot start judged, in order
+  amr_tb_window_error judged[$];
 
   // Limit on the distance between a window and the true arrival, in samples
   real            error_limit           = 1.25;
@@ -547,6 +558,7 @@ class amr_tb_timing_check;
         e = truth - p - anchor;
         if (r_abs(e) > max_error) max_error = r_abs(e);
         marks_judged++;
+        judged.push_back('{sf, m.slot_type, m.data_index, e});
         if (r_abs(e) > error_limit)
           fail($sformatf(
                "%s %0d (sf_seq %0d): window %.2f samples from the true arrival",

@@ -415,16 +415,27 @@ class amr_tb_scoreboard;
     return whole_packets;
   endfunction
 
+  // A failed header whose verdict gives up the lock before the next sync
+  // leaves the superframe's later data slots unframed, so their number is
+  // not known here. The next superframe is then acquired from SEARCH.
+  function bit framed_whole(int sf_index);
+    amr_model_sf_result res = sc.rx.result[sf_index];
+    if (!res.lock_lost) return 1;
+    return sf_index + 1 < sc.rx.result.size() && !sc.rx.result[sf_index+1].lock_first;
+  endfunction
+
   // Symbols that must have been counted as dropped: truncated packets, every
-  // symbol of a superframe whose header fails, and symbols missing from a
-  // superframe where drops are allowed. A model that runs after the stream
-  // has no results during it, which only the corrupt headers need.
+  // symbol of a superframe whose header fails and that is framed whole, and
+  // symbols missing from a superframe where drops are allowed. A model that
+  // runs after the stream has no results during it, which only the corrupt
+  // headers need.
   function int expected_drops();
     int n = truncated_count;
     foreach (sc.stream.sf[i]) begin
       if (sc.stream.sf[i].corrupt_header) begin
         if (sc.rx == null) $fatal(1, "drops of a corrupt header needed before the model has run");
-        if (sc.rx.result[i].acquired && !sc.rx.result[i].header_ok) n += sc.stream.sf[i].n_data;
+        if (sc.rx.result[i].acquired && !sc.rx.result[i].header_ok && framed_whole(i))
+          n += sc.stream.sf[i].n_data;
       end
       if (sc.may_drop[i])
         for (int d = 0; d < sc.stream.sf[i].n_data; d++)
@@ -445,7 +456,8 @@ class amr_tb_scoreboard;
     int n = 0;
     foreach (truncated_cycle[k]) n += truncated_cycle[k] < cycle;
     foreach (sc.stream.sf[i]) begin
-      if (sc.stream.sf[i].corrupt_header && sc.rx.result[i].acquired && !sc.rx.result[i].header_ok)
+      if (sc.stream.sf[i].corrupt_header && sc.rx.result[i].acquired &&
+          !sc.rx.result[i].header_ok && framed_whole(i))
         n += sc.stream.sf[i].n_data;
       if (sc.may_drop[i])
         for (int d = 0; d < sc.stream.sf[i].n_data; d++)
