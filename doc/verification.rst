@@ -631,6 +631,13 @@ bits. The check bounds over-confident soft bits
 only. Pessimistic soft bits, which predict more wrong signs than occur, are
 reported and not judged.
 
+With ``+LLR_DETAIL`` the check also prints, for each \|L\| from 1 to 31,
+the soft bits, wrong signs and predicted count of the design and of the
+model over the same bits, and the count that the design's magnitudes
+predict at \|L\| of 16 or more. Every wrong sign at \|L\| of 16 or more,
+in the design or the model, is printed with the model's equalized point,
+the point sent, the MMSE gain, the variance and the noise factor.
+
 4. Port checks
 ==============
 

@@ -876,7 +876,91 @@ class amr_tb_scenario_checks;
                     CONFIDENT_LLR
                     ));
     end
+    if ($test$plusargs("LLR_DETAIL")) llr_detail(env);
     return worst;
+  endfunction
+
+  // Calibration by magnitude, design beside model, for diagnosis. Every
+  // soft bit whose sign contradicts the bit sent at |L| of CONFIDENT_LLR or
+  // more, in the design or in the model, is listed with the model's tone.
+  static function void llr_detail(amr_tb_env env);
+    int  design_bits [32];
+    int  design_wrong[32];
+    real design_odds [32];
+    int  model_bits  [32];
+    int  model_wrong [32];
+    real model_odds  [32];
+    real confident_odds = 0.0;
+    int  first_seq = -1;
+
+    foreach (design_bits[i]) begin
+      design_bits[i]  = 0;
+      design_wrong[i] = 0;
+      design_odds[i]  = 0.0;
+      model_bits[i]   = 0;
+      model_wrong[i]  = 0;
+      model_odds[i]   = 0.0;
+    end
+
+    foreach (amr_tb_timing_log::packets[i]) begin
+      amr_tb_llr_packet    p = amr_tb_timing_log::packets[i];
+      amr_model_symbol     sym;
+      amr_model_sym_result r;
+      int                  sf, m;
+      if (first_seq < 0) first_seq = p.sf_seq;
+      if (p.sym_erased || p.truncated) continue;
+      sf = sent_superframe(env, p, first_seq);
+      if (sf < 0 || sf >= env.sc.rx.result.size()) continue;
+      if (p.data_index >= env.sb.result_of(sf).sym.size()) continue;
+      sym = env.sc.stream.sf[sf].data_symbol(p.data_index);
+      r   = env.sb.result_of(sf).sym[p.data_index];
+      if (sym == null || r.llr.size() == 0) continue;
+      m = amr_model_seq::bits_of(r.modulation);
+
+      foreach (sym.bits[j]) begin
+        int  v, design_level, model_level;
+        real l;
+        bit  design_against, model_against;
+        if (j >= p.llr.size() || j >= r.llr.size()) break;
+        v = p.llr[j];
+        l = r.llr[j];
+        if (v == amr_tb_llr_packet::ERASED || r.llr_erased[j]) continue;
+        design_level   = (v < 0) ? -v : v;
+        model_level    = (r_abs(l) > 31.0) ? 31 : round_int(r_abs(l));
+        design_against = sym.bits[j] == 0 && v < 0 || sym.bits[j] == 1 && v > 0;
+        model_against  = sym.bits[j] == 0 && l < 0.0 || sym.bits[j] == 1 && l > 0.0;
+
+        if (v != 0) begin
+          design_bits[design_level]++;
+          design_wrong[design_level] += design_against;
+          design_odds[design_level] += wrong_sign_odds(v);
+          if (design_level >= CONFIDENT_LLR) confident_odds += wrong_sign_odds(v);
+        end
+        model_bits[model_level]++;
+        model_wrong[model_level] += model_against;
+        model_odds[model_level] += wrong_sign_odds(l);
+
+        if (design_against && design_level >= CONFIDENT_LLR ||
+            model_against && r_abs(l) >= CONFIDENT_LLR) begin
+          int    d = j / m;
+          real   g = r.gain[d];
+          cplx_r z = c_scale(r.eq[d], 1.0 / g);
+          cplx_r s = amr_model_seq::map_point(sym.bits, m * d, m);
+          $display(
+              "LLR detail: superframe %0d symbol %0d tone %0d bit %0d sent %0d: design %0d, model %0d (%.2f), y / g (%.4f, %.4f) for (%.4f, %.4f), gain %.5f, variance %.3e, noise factor %.3f",
+              sf, p.data_index, amr_model_seq::data_k[d], j % m, sym.bits[j], v, r.llr_q[j], l,
+              z.re, z.im, s.re, s.im, g, r.llr_var[d], r.noise_factor);
+        end
+      end
+    end
+
+    for (int level = 1; level < 32; level++)
+      $display(
+          "LLR detail, |L| %2d: design %0d soft bits, %0d wrong, %.3f predicted; model %0d, %0d wrong, %.3f predicted",
+          level, design_bits[level], design_wrong[level], design_odds[level], model_bits[level],
+          model_wrong[level], model_odds[level]);
+    $display("LLR detail: %.4f wrong signs predicted at |L| >= %0d by the design's magnitudes",
+             confident_odds, CONFIDENT_LLR);
   endfunction
 
   // Superframe of a packet's sf_seq, counted from the first packet seen or
