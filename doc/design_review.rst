@@ -970,3 +970,167 @@ otherwise.
        the record is cleared when the schedule stops and at an acquisition
        (section 5.10).
      - ``ctrl_slip_restart``, ``top_slip_then_reacquire``
+
+9. Frequency-dependent IQ correction
+====================================
+
+This section reviews the planned frequency-dependent IQ correction, the
+first step after release 1.0, before any of its design work. No part of it
+is built, so the tests named in the last column do not exist yet and each
+is to be written with the feature.
+
+The frequency-dependent IQ correction was read against the framing, the
+acquisition timing, the estimator equations, the error handling and the
+targets of the architecture. Each case was computed with a double-precision
+NumPy model kept outside the repository. The model sends a training pair in
+the time domain through the carrier offset, the mixer, both rail filters and
+noise, forms the group means, the refill and the seven-tap fit as written, and
+measures the image per group of 16 tones from the fitted taps and the true
+rail responses. No RTL, testbench or other project document was read, and no
+test was run. The faults found are listed in the next table.
+
+.. list-table:: Review of the frequency-dependent IQ correction
+   :header-rows: 1
+   :widths: 6 36 8 32 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - FD-1
+     - First set after acquisition, or any set from a transmitter with the
+       release's framing and N_data up to 64, at 40 dB SNR, f = 0.45, 6 dB
+       image rejection, 0.1-sample skew and 10 % cutoff mismatch. With q(0)
+       extrapolated linearly from the two groups nearest DC, 18 % of sets miss
+       35 dB in some group (worst -27.9 dB) with the Hamming window and 62 %
+       (worst -8.1 dB) without it. Flat impairments alone miss in 21 % with the
+       window (worst -27.4 dB), so the reset value of the enable bit breaks the
+       release target. At 10 dB SNR the bounds of FD-5 reject 19 to 47 % of
+       first sets, which abandons the acquisition.
+     - High
+     - The constant phase of q is taken from a least-squares fit of arg q over
+       all 34 measured groups on the basis 1, f and f^3 (a constant 3 x 34
+       matrix after one CORDIC pass). The Hamming window is required while the
+       enable bit is high. The model then gives a worst group of -37.7 dB at 40
+       dB SNR and no reject in 800 first sets at 10 dB.
+     - fdiq_refill_first_preamble (both framings, either half first, 40 and 10
+       dB SNR, f from 0.05 to 0.45 plus up to 4)
+   * - FD-2
+     - Flat impairments only (psi 15 degrees, eta 15 %), 40 dB SNR, enable bit
+       high. On a refilled set the imaginary part of m is the extrapolated Im
+       W(0), so the MSE of m, and of the beta-hat formed from it, lies 12 to 21
+       dB above the release's noise-limited -69.9 dB, and 6.4 dB above it with
+       the fix of FD-1. The band-average image is -46.8 dB, and -64.1 dB with
+       both halves measured, because the fit passes 0.28 of one group's noise
+       where the release averages 539 tones.
+     - Medium
+     - The claim that the release's image and beta-hat figures hold within 1 dB
+       is replaced by figures of this step taken from the model, one pair for a
+       refilled set and one for two measured halves. The release's figures
+       apply with the enable bit low.
+     - fdiq_flat_figures
+   * - FD-3
+     - Alternating preambles, N_data up to 64. A gain step in track moves the
+       I/Q gain ratio from 0.5 to 0.8 dB (psi 1 degree, 0.1-sample skew, 10 %
+       cutoff mismatch). The next set joins the new half to the kept half, and
+       its worst group is -34.4 dB (-29.9 dB for a 0.5 dB change) until the
+       other half is measured a superframe later. A refilled half would give
+       -56 dB. A half whose own pairs keep failing, or one kept while the
+       enable bit was low, ages without limit.
+     - Medium
+     - The kept half is marked filled, so that the next accepted pair refills
+       it, at every granted gain step, at the rising edge of the enable bit, at
+       every acquisition, and once it is older than a programmed number of
+       superframes (2 after reset).
+     - fdiq_kept_half_gain_step
+   * - FD-4
+     - The slot map puts the next capture 288 + 288 + 48 = 624 cycles after t0,
+       not 636, which leaves 54 cycles after the release's 570. With N_data =
+       129 and midamble 1 rejected, midamble 2 must refill the other half. The
+       refill puts q(0) (a divide, a square root and a reciprocal) and 34
+       complex divides at one reciprocal per cycle ahead of m, about 60 cycles
+       at six stages a unit. The image-ratio check needs W_fit at 68 centres
+       (476 complex multiply-adds), which the budget leaves out.
+     - Medium
+     - The deadline becomes the requirement's 1,000 cycles. The next pair
+       writes its first group near t0 + 1,200 (its T2 bins), so nothing of the
+       old set is overwritten before then. The specification gives a cycle
+       budget per step (group means, fill, q(0), refill, fit, m, passes,
+       checks) with the multipliers that each step uses.
+     - fdiq_set_ready_midamble_refill
+   * - FD-5
+     - 10 dB SNR, f = 0.45, both halves measured. The spread statistic
+       ``||g||^2 - w^H F^H F w`` has a median of 0.41 to 0.87, where the
+       release's per-tone spread is 0.10 to 0.16 (p99 0.21), so a bound kept
+       from the release rejects almost every pair. At 6 dB, 0.1-sample skew and
+       10 % cutoff mismatch the largest ``|W_fit|^2`` is -3.8 dB at 40 dB SNR,
+       above the -6 dB of the worst required input. None of the three checks
+       has a bound.
+     - Medium
+     - The spread is scaled to per-tone units as 16/61 of the statistic and
+       bounded at 0.5. The largest ``|W_fit|^2`` is bounded at -2 dB and the
+       in-band variance at 0.04. With the fix of FD-1 every first set of the
+       model at 10 dB SNR passes these (600 sets, maxima 0.46, -2.6 dB and
+       0.031).
+     - fdiq_check_bounds_10db
+   * - FD-6
+     - Two-ray channel inside the prefix, second ray 2 samples late at 0.95
+       amplitude, weak-tone threshold 10 dB below the mean of T1. Tones 443 to
+       560 are weak, so groups 27 to 33 of the half (bins 444 to 550) are
+       empty. Group 33 has no outer neighbour and groups 28 to 32 have only
+       empty ones, so the mean of the neighbours is undefined.
+     - Medium
+     - A group with fewer than half of its tones used keeps the stored value
+       when its half was measured before. Otherwise it takes the linear
+       interpolation between the nearest used groups, or the nearest used group
+       at an end, in one pass each way over the 34 flops. A half with fewer
+       than 17 used groups rejects the set.
+     - fdiq_notch_group_fill
+   * - FD-7
+     - The bin set 12 to 550 holds 539 bins, which is 33 groups of 16 and one
+       of 11, not "about 34". P, the mirror of the refill and the per-group
+       target depend on the exact map. The target's groups of 16 tones include
+       tones 1 to 11 and 551 to 560 (up to absolute 564.45 with the offset),
+       which no group contains.
+     - Low
+     - Group j (0 to 32) covers ``|b|`` = 12 + 16j to 27 + 16j and group 33
+       covers 540 to 550, each centred at its mean bin. The target is measured
+       over tones K = 16i + 1 to 16i + 16 (i = 0 to 34) on both sides at
+       absolute frequency K + eps.
+     - fdiq_group_map
+   * - FD-8
+     - A window move or a slip shifts the read offset of the delay line by one
+       sample at a slot start. Taps ``w_-1`` to ``w_-3`` make the last three
+       outputs of the window before it read samples across that step, so the
+       transient is not confined to the prefix. At 6 dB, 0.1-sample skew and 10
+       % cutoff mismatch ``|w_-1|`` is 0.059 and the error is -54 dB of the
+       symbol energy.
+     - Low
+     - None to the datapath. The specification states the transient and bounds
+       it at -50 dB of the symbol energy.
+     - fdiq_window_move_transient
+   * - FD-9
+     - The place where the enable bit acts is not given. If the corrector
+       zeroes v from the shadowed register, a write of 0 in track takes effect
+       at the input-side superframe boundary, while the corrector is four slots
+       behind. The last four slots of the old superframe then lose their taps,
+       which at 0.1-sample skew leaves a -21 dB image at tone 560 on data
+       symbols that are not flagged.
+     - Low
+     - The estimator applies the bit when it forms a set (v = 0 and beta_0 the
+       mean of rho_b), and the set carries it. The corrector never reads the
+       register.
+     - fdiq_enable_toggle_in_track
+   * - FD-10
+     - No format is given for group means or taps. At 10 dB SNR, 6 dB,
+       0.1-sample skew and 10 % cutoff mismatch, tap components reach 1.02,
+       refilled group means 2.14 (0.81 with the fix of FD-1), and ``|W_fit|``
+       reaches 2.8 out of band, where the filter raises the noise by up to 10
+       dB.
+     - Low
+     - Group means and taps are 16-bit signed with a range of plus or minus 2
+       and saturate. The filter sum has two integer bits more than the
+       release's matrix path, and a saturation in the corrector is counted and
+       flagged like an input saturation.
+     - fdiq_tap_range_10db
