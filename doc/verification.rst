@@ -777,134 +777,134 @@ model_llr_calib   Wrong soft-bit signs against the count that the LLR
 The top-level tests are listed in the next table. Every test runs with
 assertions on and from a random start state.
 
-================  ========================================  ==================
-Test              Stimulus and checks                       Covers
-================  ========================================  ==================
-top_smoke         Two 64-QAM superframes, N_data 4, mild    Chain end to end
-                  impairments, TREADY low for 40 cycles
-                  inside the first packet. All symbols
-                  delivered once, in order, hard decisions
-                  equal to the sent bits.
-top_e2e           Three superframes, N_data 65, 10 dB       Requirements'
-                  image, offset 2.3, three echoes, phase    targets, DR-2,
-                  noise, random TREADY (92 %). 64-QAM at    DR-4, DR-9, DR-10,
-                  30 dB with hard decisions, then 1024-QAM  DR-11
-                  at 40 dB against the model's confident
-                  signs and magnitudes. Seeds 1, 2 and 3.
-top_reset         Six superframes, N_data 10, gain steps    Reset rules, DR-8,
-                  enabled. rst_n alone during the data of   gain-step windows
-                  the second, between packets once the
-                  first has left whole, the soft reset
-                  alone while a packet of the fourth is
-                  half sent once the third has left whole,
-                  each followed by an APB access in the
-                  first cycle after it. The open packet
-                  must finish truncated and erased. The
-                  next intact superframe is delivered
-                  complete.
-top_recovery      Twelve superframes at 6 dB image: a       DR-5, DR-12,
-                  saturated T1 (rejected estimate, kept     SR-3, SR-5,
-                  coefficients), a corrupted header, a      recovery rules
-                  saturated CE symbol (data erased), a
-                  timing change of 100 samples, a far end
-                  restarting after three data symbols, a
-                  slip mid-superframe. The superframe
-                  after each fault is delivered complete.
-                  Seeds 1, 2 and 3.
-top_stall         Four superframes, N_data 66. TREADY low   Output buffer,
-                  for seven slots across the first          SR-1, DR-6
-                  midamble, drops allowed there only. A
-                  saturated midamble in the third, which
-                  must not refresh the channel. Seeds 1,
-                  2 and 3.
-top_drift         1024-QAM over one superframe of 1,024     SR-2, DR-13,
-                  data symbols at +20 ppm, 32 dB SNR,       DR-16
-                  with image, offset, multipath, phase      calibration
-                  noise and DC. See section 5.4.
-top_slip_late     A slip in the last data symbol of a       SR-4
-                  superframe. The next two superframes are
-                  delivered complete and correct.
-top_evm           Six 1024-QAM superframes at 32 dB SNR,    Requirements'
-                  N_data 32, image rejection 6 to 15 dB,    EVM target, DC
-                  two or three echoes, 50 to 500 Hz phase   estimate with a
-                  noise, DC of 15 to 40 codes per rail.     carrier offset
-                  Superframes 0 and 1 at a drawn offset of
-                  1 to 4 whole plus 0.05 to 0.45
-                  subcarrier, 2 to 5 at 0.57, 1.71, 2.86
-                  and 4.0 subcarriers with a drawn sign.
-                  EVM of each part within 0.5 dB of the
-                  model, soft-bit calibration (section
-                  3.6). Seeds 1, 2 and 3.
-top_dc_sweep      1024-QAM at 40 dB SNR, DC of 15 to 40     DC estimate and
-                  codes per rail, no echo or phase noise.   guard over the
-                  Thirty offsets: every multiple of 4/7     offset range,
-                  subcarrier from -4 to +4, ±0.30, ±0.33,   noise ratio
-                  ±0.5, ±0.75, ±1, ±2, ±3 and ±4.49. Seed
-                  1 takes the three lowest, seed 2 the
-                  next three and so on, four superframes
-                  of N_data 16 at each. The residual on
-                  the tones around -eps is printed
-                  (section 6.1). The EVM within 8 of the
-                  guard's centre, outside the guard, lies
-                  within 1 dB of the band's, the EVM of
-                  each offset within 0.5 dB of the
-                  model's, the noise ratio of each
-                  preamble estimate within 2^-7 of the
-                  model's, its coarse offset equal to the
-                  model's unless the model marks it as
-                  within 1/64 of a rounding step, and no
-                  sign is wrong at \|LLR\| 16 or more.
-                  Seeds 1 to 10.
-top_dc_sweep_     The same sweep at 10 dB SNR in BPSK,      DC guard at low
-bpsk              with the pilot-EVM erasure off in design  SNR
-                  and model, because the pilot EVM lies
-                  near its threshold there. Noise ratio
-                  and coarse offset as above, soft-bit
-                  calibration with no wrong sign at
-                  \|LLR\| 16 or more (section 3.6).
-                  Seeds 1 to 10.
-top_hdr_clip      One superframe, N_data 64, the gain set   DR-11
-                  so that the largest data sample just
-                  reaches full scale on the rails and in
-                  magnitude after the corrector. No sample
-                  saturates, no window is flagged, and the
-                  header passes. Seeds 1 and 2.
-top_hdr_clip_adc  The same with the gain set on the         Corrector
-                  converter rails alone. Samples that       saturation
-                  saturate in the corrector flag and erase
-                  their symbols in design and model alike.
-                  Seeds 1 and 2.
-top_mid_result    N_data 65. Data symbols 0 to 63 take the  Midamble set
-                  preamble's coefficient set and symbol 64  timing
-                  the last midamble's. Seeds 1 and 2.
-top_pn_calib      Six superframes of N_data 64, 1024-QAM    Noise factor,
-                  and 256-QAM in turn, at 40 dB SNR with    soft-bit
-                  450 Hz phase noise, image rejection 6 to  calibration
-                  24.4 dB, an offset of 0.05 to 0.45
-                  subcarrier plus whole ones, two or three
-                  echoes, DC of 15 to 40 codes per rail,
-                  and the reset configuration. No symbol
-                  erased, EVM of each superframe within
-                  0.5 dB of the model, soft-bit
-                  calibration (section 3.6). Seeds 1, 2
-                  and 3.
-top_branch_off    Four 64-QAM superframes of N_data 12 at   Branch check
-                  35 dB SNR. The sync tones of the first    (section 6.5 of
-                  and the third are moved by 8 bins, and    the
-                  the true offset lies 3.55 to 4.45         specification)
-                  subcarriers from zero on the side where
-                  the move keeps the sync's apparent
-                  offset inside ±4.5, so the detector's
-                  coarse offset lies a whole branch off
-                  the pair's. Both estimates rejected in
-                  the model, the first acquisition
-                  delivers nothing, and the third
-                  superframe leaves whole on the kept set
-                  with ``est_rejected`` set on exactly its
-                  12 symbols. EST_REJECTED 2, or 3 with
-                  the capture at the sync predicted after
-                  the last superframe. Seeds 1 to 4.
-================  ========================================  ==================
+========================  ========================================  ==================
+Test                      Stimulus and checks                       Covers
+========================  ========================================  ==================
+top_smoke                 Two 64-QAM superframes, N_data 4, mild    Chain end to end
+                          impairments, TREADY low for 40 cycles
+                          inside the first packet. All symbols
+                          delivered once, in order, hard decisions
+                          equal to the sent bits.
+top_e2e                   Three superframes, N_data 65, 10 dB       Requirements'
+                          image, offset 2.3, three echoes, phase    targets, DR-2,
+                          noise, random TREADY (92 %). 64-QAM at    DR-4, DR-9, DR-10,
+                          30 dB with hard decisions, then 1024-QAM  DR-11
+                          at 40 dB against the model's confident
+                          signs and magnitudes. Seeds 1, 2 and 3.
+top_reset                 Six superframes, N_data 10, gain steps    Reset rules, DR-8,
+                          enabled. rst_n alone during the data of   gain-step windows
+                          the second, between packets once the
+                          first has left whole, the soft reset
+                          alone while a packet of the fourth is
+                          half sent once the third has left whole,
+                          each followed by an APB access in the
+                          first cycle after it. The open packet
+                          must finish truncated and erased. The
+                          next intact superframe is delivered
+                          complete.
+top_recovery              Twelve superframes at 6 dB image: a       DR-5, DR-12,
+                          saturated T1 (rejected estimate, kept     SR-3, SR-5,
+                          coefficients), a corrupted header, a      recovery rules
+                          saturated CE symbol (data erased), a
+                          timing change of 100 samples, a far end
+                          restarting after three data symbols, a
+                          slip mid-superframe. The superframe
+                          after each fault is delivered complete.
+                          Seeds 1, 2 and 3.
+top_stall                 Four superframes, N_data 66. TREADY low   Output buffer,
+                          for seven slots across the first          SR-1, DR-6
+                          midamble, drops allowed there only. A
+                          saturated midamble in the third, which
+                          must not refresh the channel. Seeds 1,
+                          2 and 3.
+top_drift                 1024-QAM over one superframe of 1,024     SR-2, DR-13,
+                          data symbols at +20 ppm, 32 dB SNR,       DR-16
+                          with image, offset, multipath, phase      calibration
+                          noise and DC. See section 5.4.
+top_slip_late             A slip in the last data symbol of a       SR-4
+                          superframe. The next two superframes are
+                          delivered complete and correct.
+top_evm                   Six 1024-QAM superframes at 32 dB SNR,    Requirements'
+                          N_data 32, image rejection 6 to 15 dB,    EVM target, DC
+                          two or three echoes, 50 to 500 Hz phase   estimate with a
+                          noise, DC of 15 to 40 codes per rail.     carrier offset
+                          Superframes 0 and 1 at a drawn offset of
+                          1 to 4 whole plus 0.05 to 0.45
+                          subcarrier, 2 to 5 at 0.57, 1.71, 2.86
+                          and 4.0 subcarriers with a drawn sign.
+                          EVM of each part within 0.5 dB of the
+                          model, soft-bit calibration (section
+                          3.6). Seeds 1, 2 and 3.
+top_dc_sweep              1024-QAM at 40 dB SNR, DC of 15 to 40     DC estimate and
+                          codes per rail, no echo or phase noise.   guard over the
+                          Thirty offsets: every multiple of 4/7     offset range,
+                          subcarrier from -4 to +4, ±0.30, ±0.33,   noise ratio
+                          ±0.5, ±0.75, ±1, ±2, ±3 and ±4.49. Seed
+                          1 takes the three lowest, seed 2 the
+                          next three and so on, four superframes
+                          of N_data 16 at each. The residual on
+                          the tones around -eps is printed
+                          (section 6.1). The EVM within 8 of the
+                          guard's centre, outside the guard, lies
+                          within 1 dB of the band's, the EVM of
+                          each offset within 0.5 dB of the
+                          model's, the noise ratio of each
+                          preamble estimate within 2^-7 of the
+                          model's, its coarse offset equal to the
+                          model's unless the model marks it as
+                          within 1/64 of a rounding step, and no
+                          sign is wrong at \|LLR\| 16 or more.
+                          Seeds 1 to 10.
+top_dc_sweep_bpsk         The same sweep at 10 dB SNR in BPSK,      DC guard at low
+                          with the pilot-EVM erasure off in design  SNR
+                          and model, because the pilot EVM lies
+                          near its threshold there. Noise ratio
+                          and coarse offset as above, soft-bit
+                          calibration with no wrong sign at
+                          \|LLR\| 16 or more (section 3.6).
+                          Seeds 1 to 10.
+top_hdr_clip              One superframe, N_data 64, the gain set   DR-11
+                          so that the largest data sample just
+                          reaches full scale on the rails and in
+                          magnitude after the corrector. No sample
+                          saturates, no window is flagged, and the
+                          header passes. Seeds 1 and 2.
+top_hdr_clip_adc          The same with the gain set on the         Corrector
+                          converter rails alone. Samples that       saturation
+                          saturate in the corrector flag and erase
+                          their symbols in design and model alike.
+                          Seeds 1 and 2.
+top_mid_result            N_data 65. Data symbols 0 to 63 take the  Midamble set
+                          preamble's coefficient set and symbol 64  timing
+                          the last midamble's. Seeds 1 and 2.
+top_pn_calib              Six superframes of N_data 64, 1024-QAM    Noise factor,
+                          and 256-QAM in turn, at 40 dB SNR with    soft-bit
+                          450 Hz phase noise, image rejection 6 to  calibration
+                          24.4 dB, an offset of 0.05 to 0.45
+                          subcarrier plus whole ones, two or three
+                          echoes, DC of 15 to 40 codes per rail,
+                          and the reset configuration. No symbol
+                          erased, EVM of each superframe within
+                          0.5 dB of the model, soft-bit
+                          calibration (section 3.6). Seeds 1, 2
+                          and 3.
+top_branch_off            Four 64-QAM superframes of N_data 12 at   Branch check
+                          35 dB SNR. The sync tones of the first    (section 6.5 of
+                          and the third are moved by 8 bins, and    the
+                          the true offset lies 3.55 to 4.45         specification)
+                          subcarriers from zero on the side where
+                          the move keeps the sync's apparent
+                          offset inside ±4.5, so the detector's
+                          coarse offset lies a whole branch off
+                          the pair's. Both estimates rejected in
+                          the model, the first acquisition
+                          delivers nothing, and the third
+                          superframe leaves whole on the kept set
+                          with ``est_rejected`` set on exactly its
+                          12 symbols. EST_REJECTED 2, or 3 with
+                          the capture at the sync predicted after
+                          the last superframe. Seeds 1 to 4.
+========================  ========================================  ==================
 
 The FFT output banking (SR-6), the estimator deadline (DR-1), the pilot
 flop arrays (DR-3) and the channel-store faults (DR-7) are not visible at
@@ -1561,60 +1561,60 @@ Intact superframe      The first superframe after the last change that no
 The tests are listed in the next table. Each also runs the scoreboard
 against the model and the counter checks of section 3.4.
 
-================  ==================================================  =============
-Test              Stimulus and checks                                 Covers
-================  ==================================================  =============
-top_gain_fade     Four 16-QAM superframes of N_data 24 at 35 dB SNR,  Gain steps
-                  the level falling by 10 dB at a drawn sample of     in lock
-                  data symbol 12 of the second. Steps are enabled
-                  during the first and taken from the second on, so
-                  every step is taken in lock. Two steps up inside
-                  the superframes, LLR calibration of every
-                  superframe. Seeds 1, 2 and 3.
-top_gain_rise     The same with a rise of 10 dB, which saturates the  Gain steps,
-                  converters before the step. One step down inside    saturation
-                  the superframes, and a saturated sample between
-                  the rise and the step. Seeds 1, 2 and 3.
-top_gain_search   Six 16-QAM superframes of N_data 8 after a lead-in  Gain steps
-                  of 4 to 6 slots drawn by seed, steps on from        in SEARCH,
-                  reset, the level falling by 10 dB at a drawn        DR-33
-                  sample from two slots before the first sync to the
-                  end of its pair. The noise of the lead-in and the
-                  weak sync raise the gain while the receiver
-                  searches. Reports each step that lands in the DC
-                  window of an acquisition from SEARCH, with the DC
-                  estimate against the offset at the converter and
-                  the EVM of that superframe. Seeds 2, 11, 19, 34,
-                  51 and 96, chosen from a run of seeds 1 to 160
-                  against an earlier design to hold a clean case,
-                  steps inside the DC window, steps in the pair of
-                  an acquisition and a step after the DC window.
-top_gain_search_  The scenario of top_gain_search with the DC offset  Gain steps
-quiet             drawn from -2 to +2 codes per rail, so the lead-in  in SEARCH,
-                  leaves the detector unarmed and steps are raised    DC kept
-                  while the receiver searches. Seeds 1, 2, 12, 29,    from the
-                  37 and 39, chosen from a run of seeds 1 to 40 to    IIR
-                  hold a clean case, a step in the DC window of a
-                  rejected acquisition and steps in the DC window
-                  early and late.
-top_gain_search_  The scenario of top_gain_search_quiet with a        Gain steps
-kept              lead-in of 11,800 to 11,960 samples and the fall    in SEARCH,
-                  of level two slots to one slot before the first     c_report_kept
-                  sync. The lead-in raises a step at cycle 272 and
-                  the next one 38 to 88 cycles into the first sync
-                  slot, before the detector arms, so the step lands
-                  in the DC window of a report in SEARCH on every
-                  draw. Fails when no step lands there. Impairments
-                  come from the stimulus seed, so ``+ENV_SEED``
-                  repeats a run in either simulator. Seeds 1, 2 and
-                  3.
-top_gain_comp_    The scenario of top_gain_fade with the impairments  Gain steps
-bound             drawn in the same way. Exactly two steps up, both   in lock,
-                  landing between the sync slots of superframes 1     c_comp_bound
-                  and 2, which is held in lock, so the compensation
-                  exponent reaches -2 while the DC estimate is
-                  frozen. Seeds 1, 2 and 3.
-================  ==================================================  =============
+========================  ==================================================  =============
+Test                      Stimulus and checks                                 Covers
+========================  ==================================================  =============
+top_gain_fade             Four 16-QAM superframes of N_data 24 at 35 dB SNR,  Gain steps
+                          the level falling by 10 dB at a drawn sample of     in lock
+                          data symbol 12 of the second. Steps are enabled
+                          during the first and taken from the second on, so
+                          every step is taken in lock. Two steps up inside
+                          the superframes, LLR calibration of every
+                          superframe. Seeds 1, 2 and 3.
+top_gain_rise             The same with a rise of 10 dB, which saturates the  Gain steps,
+                          converters before the step. One step down inside    saturation
+                          the superframes, and a saturated sample between
+                          the rise and the step. Seeds 1, 2 and 3.
+top_gain_search           Six 16-QAM superframes of N_data 8 after a lead-in  Gain steps
+                          of 4 to 6 slots drawn by seed, steps on from        in SEARCH,
+                          reset, the level falling by 10 dB at a drawn        DR-33
+                          sample from two slots before the first sync to the
+                          end of its pair. The noise of the lead-in and the
+                          weak sync raise the gain while the receiver
+                          searches. Reports each step that lands in the DC
+                          window of an acquisition from SEARCH, with the DC
+                          estimate against the offset at the converter and
+                          the EVM of that superframe. Seeds 2, 11, 19, 34,
+                          51 and 96, chosen from a run of seeds 1 to 160
+                          against an earlier design to hold a clean case,
+                          steps inside the DC window, steps in the pair of
+                          an acquisition and a step after the DC window.
+top_gain_search_quiet     The scenario of top_gain_search with the DC offset  Gain steps
+                          drawn from -2 to +2 codes per rail, so the lead-in  in SEARCH,
+                          leaves the detector unarmed and steps are raised    DC kept
+                          while the receiver searches. Seeds 1, 2, 12, 29,    from the
+                          37 and 39, chosen from a run of seeds 1 to 40 to    IIR
+                          hold a clean case, a step in the DC window of a
+                          rejected acquisition and steps in the DC window
+                          early and late.
+top_gain_search_kept      The scenario of top_gain_search_quiet with a        Gain steps
+                          lead-in of 11,800 to 11,960 samples and the fall    in SEARCH,
+                          of level two slots to one slot before the first     c_report_kept
+                          sync. The lead-in raises a step at cycle 272 and
+                          the next one 38 to 88 cycles into the first sync
+                          slot, before the detector arms, so the step lands
+                          in the DC window of a report in SEARCH on every
+                          draw. Fails when no step lands there. Impairments
+                          come from the stimulus seed, so ``+ENV_SEED``
+                          repeats a run in either simulator. Seeds 1, 2 and
+                          3.
+top_gain_comp_bound       The scenario of top_gain_fade with the impairments  Gain steps
+                          drawn in the same way. Exactly two steps up, both   in lock,
+                          landing between the sync slots of superframes 1     c_comp_bound
+                          and 2, which is held in lock, so the compensation
+                          exponent reaches -2 while the DC estimate is
+                          frozen. Seeds 1, 2 and 3.
+========================  ==================================================  =============
 
 Both tests bind the checker of the input conditioning
 (``amr_input_cond_checker``) in addition to the checkers of the other
@@ -1627,31 +1627,31 @@ through a register, and the edges before it see the random start state.
 The results with the design and model that compensate the steps are given
 in the next table. Every listed seed passes, with no scoreboard error.
 
-================  =====  ========================================================
-Test              Seeds  Result
-================  =====  ========================================================
-top_gain_fade     1-3    4 steps up, 2 in DATA slots of superframe 1 in lock and
-                         2 after the last superframe. The 12 data symbols after
-                         the fade leave erased on both sides. Superframe 2
-                         whole.
-top_gain_rise     1-3    1 step down in a DATA slot of superframe 1 in lock and
-                         2 up after the last superframe. The 12 data symbols
-                         after the rise leave erased on both sides.
-                         Superframe 2 whole.
-top_gain_search   all 6  3 or 4 steps up, two in DATA slots of superframe 0 and
-                         the rest after the last superframe. Every data symbol
-                         after a step leaves with no sign against the bits
-                         sent, as the model predicts. No request rises while
-                         the receiver searches before superframe 0, so no step
-                         lands in a sync slot or in the pair of an acquisition
-                         from SEARCH on these seeds.
-top_reset_gain    1      20 steps, superframes 0, 2, 4 and 5 whole
-top_gain_comp_    1-3    4 steps up, 2 landing in DATA slots 12 to 18 of
-bound                    superframe 1 in lock and 2 after the last superframe.
-                         11 or 12 of the 12 data symbols after the fade leave
-                         erased. Superframe 2 whole. Design and model agree
-                         within 0.01 dB on the EVM over all superframes.
-================  =====  ========================================================
+========================  =====  ========================================================
+Test                      Seeds  Result
+========================  =====  ========================================================
+top_gain_fade             1-3    4 steps up, 2 in DATA slots of superframe 1 in lock and
+                                 2 after the last superframe. The 12 data symbols after
+                                 the fade leave erased on both sides. Superframe 2
+                                 whole.
+top_gain_rise             1-3    1 step down in a DATA slot of superframe 1 in lock and
+                                 2 up after the last superframe. The 12 data symbols
+                                 after the rise leave erased on both sides.
+                                 Superframe 2 whole.
+top_gain_search           all 6  3 or 4 steps up, two in DATA slots of superframe 0 and
+                                 the rest after the last superframe. Every data symbol
+                                 after a step leaves with no sign against the bits
+                                 sent, as the model predicts. No request rises while
+                                 the receiver searches before superframe 0, so no step
+                                 lands in a sync slot or in the pair of an acquisition
+                                 from SEARCH on these seeds.
+top_reset_gain            1      20 steps, superframes 0, 2, 4 and 5 whole
+top_gain_comp_bound       1-3    4 steps up, 2 landing in DATA slots 12 to 18 of
+                                 superframe 1 in lock and 2 after the last superframe.
+                                 11 or 12 of the 12 data symbols after the fade leave
+                                 erased. Superframe 2 whole. Design and model agree
+                                 within 0.01 dB on the EVM over all superframes.
+========================  =====  ========================================================
 
 The results of ``top_gain_search_kept`` are given in the next table. On
 every seed a step lands in the DC window of superframe 0, which is acquired
