@@ -663,26 +663,72 @@ agrees with it to within 3 after about 40 periods.
 The value of a beat is the largest Ms of its eight samples, the lowest lane
 winning a tie. A beat is a peak when its value exceeds the value of each of
 the 20 beats before it and is not exceeded by any of the 20 beats after it.
-The peak sample p is the sample that gave the beat its value. A peak 254 to
-258 samples after the previous peak of a chain extends that chain, and any
-other peak starts a new chain. A chain keeps its latest 14 peaks, so when a
-fifteenth joins, the oldest leaves it. Over the peaks p_0, p_1, ... that a
-chain keeps, p_0 being the oldest, the lag-256 and lag-128 sums are
+The peak sample p is the sample that gave the beat its value. A peak is
+decided when the 20th beat after its own arrives, and two peaks lie at least
+161 samples apart.
 
-   L = sum over k with p_k - p_(k-1) = 256 of
-       head(p_k - 128) head*(p_(k-1) - 128) + tail(p_k) tail*(p_(k-1)),
+The detector keeps one chain, whose entries are peaks and fills. With q the
+last entry of the chain and d = p - q, a new peak p extends the chain when
+either of the following holds:
 
-   S = sum over k of tail(p_k) head*(p_k - 128).
+* d is 254 to 258;
+* the detector is armed when p is decided, d is at most 1,026, and M(p) is
+  at least half the chain level and at most twice it.
 
-A peak 255 or 257 samples after the previous one adds to S only. The report
-takes L and S over every peak that its chain keeps except the last, the one
-whose end test passes, and it needs at least one term in L. On a sync whose
-every period peaks at its segment end, with E the strongest path's sync
-end, a chain that started in the sync holds p_k = E - 2,049 + 256 k for
-k = 0 to 8, so L sums the links k = 1 to 7 and S the peaks k = 0 to 7. A
-chain that ran into the sync from a periodic signal ahead of it, such as a
-lone sync slot sent just before, keeps the sync's nine peaks and the five
-peaks before them, and the sync is reported all the same.
+Any other peak starts a new chain with itself as the only entry. The second
+rule keeps the chain where the peak of a period moves between two paths of
+similar level, which spaces two peaks 256 samples plus or minus the paths'
+distance apart, and where up to three periods give no peak. The chain level
+is M of the chain's first peak, and each peak that extends the chain sets it
+to floor((level + M(p)) / 2). The chain counts periods. A link adds
+floor((d + 128) / 256) and a fill adds one, and the count stops at 14 while
+the chain goes on linking.
+
+A fill is placed at q + 256, in the lane of q, when the 34 beats after the
+beat of q hold no peak, the chain counts two periods or more and the
+detector is armed when the 34th of those beats is decided. A fill leaves the
+chain level unchanged, and at most two fills follow each other. A peak less
+than 21 beats after the beat of a fill takes its place: the fill leaves the
+chain, and the peak is linked from the entry before it by the rules above.
+Over two paths of similar level 96 to 160 samples apart the earlier path's
+pair masks the later path's last segment, so that period gives no peak, and
+the fill puts the chain's end test at the later path's end.
+
+The detector is armed once its plateau test has passed on ``plateau_min``
+consecutive beats, and it stays armed until 48 beats after the test last
+passed. The test passes on a beat when 2 \|P\| >= ``threshold`` R / 2^16.
+Over the conditioned samples x(n), P is the sum of x(n) x*(n - 256) over
+the 32 beats up to and including that beat, and R the sum of \|x(n)\|^2
+over the 64 beats up to it. \|P\| is taken as the larger rail magnitude
+plus 3/8 of the smaller. The test works on the samples rounded to 8 bits,
+so a beat whose ratio
+2 \|P\| / R differs from ``threshold`` / 2^16 by less than a sixteenth of
+that value may pass or fail. A decision may take the armed state of any
+beat up to four beats before or after the beat in which it is made.
+
+Every peak of the chain adds a lag-128 term to S. A peak whose previous
+entry is a peak exactly 256 samples earlier also adds a lag-256 term to L,
+so a peak 255 or 257 samples after the previous one, and the peak after a
+fill, add to S only. With p_(k-1) the previous entry of peak p_k, the terms
+are
+
+   L_k = head(p_k - 128) head*(p_(k-1) - 128) + tail(p_k) tail*(p_(k-1)),
+
+   S_k = tail(p_k) head*(p_k - 128).
+
+The sums hold the terms of the latest 13 peaks of the chain, fills not
+counted, and a lag-256 term only while both peaks of its link are among
+them. The report's offset is taken from the sums as they stood just before
+the last entry, the one whose end test passes, joined the chain. These are
+the sums over the latest 13 peaks before that entry. The offset is formed only
+when they hold at least one lag-256 term, and a chain without one gives no
+report. On a sync whose every period peaks at its segment end, with E the
+strongest path's sync end, a chain that started in the sync holds p_k = E -
+2,049 + 256 k for k = 0 to 8, so L sums the links k = 1 to 7 and S the peaks
+k = 0 to 7. A chain that ran into the sync from a periodic signal ahead of
+it, such as a lone sync slot sent just before, sums the sync's first eight
+peaks and the five peaks before them, and the sync is reported all the
+same.
 
 Before its angle is taken, each sum is scaled into 18 bits. With h the
 position of the highest set bit over both parts, where a negative part v
@@ -710,14 +756,7 @@ unless 2,048 phi_L + 33/64 or 4,096 phi_S + 17/32 lies within 1/64 of an
 integer, which covers the error of the arctangent for every scaled sum of
 magnitude 2^10 or more. A model of the steps gave the reported value for
 all 12 reports of ``top_dc_sweep`` seed 1 and all 200 of ``det_stats``
-seed 1. The chain has two further links, taken only while the detector is
-armed: a peak up to four periods late whose M lies within a factor of two
-of the chain level, and a fill in place of a missing period (the frame
-detector's unit notes, section 4.3). A fill or a link other than 256
-samples adds no term to L. They arise where the peak moves between two
-paths of similar level, and a model without them differed on 13 of the 199
-reports of ``det_stats_echo`` seed 6, every one with an echo within 3 dB
-of the main path.
+seed 1.
 
 The report comes 39 cycles after the beat that holds the strongest path's
 sync end was at the detector's input (38 cycles when that end is in lane 0).
@@ -1949,19 +1988,17 @@ that follows it. A request raised at the end of a DATA slot lands in the
 first beats of the next slot, which for a sync slot the DC measurement
 leaves out as long as the radio acknowledges within 30 cycles.
 
-In every state a request is also held while the frame detector is armed,
-which is while its plateau test passes and for 48 beats after it last
-passed (the frame detector's unit notes, section 4.1). The condition at the
-ports of the input conditioning is exact: ``cond_radio_gain_req`` rises
-only at a clock edge at which ``ctrl_cond_gain_allow`` and
-``gain_step_enable`` are high and ``det_cond_armed`` is low. A report needs
-the detector armed, so every request raised before the report of an
-acquisition was raised before the detector armed on that sync. The step
-therefore cannot land in the pair of an acquisition when the radio
-acknowledges within 30 cycles and the detector armed at least 30 cycles
-before the first sample of the pair's prefix. The detector arms only after
-``plateau_min`` beats of plateau inside the sync slot, and a sync that arms
-it later than that is not covered.
+In every state a request is also held while the frame detector is armed
+(section 5.2). The condition at the ports of the input conditioning is
+exact: ``cond_radio_gain_req`` rises only at a clock edge at which
+``ctrl_cond_gain_allow`` and ``gain_step_enable`` are high and
+``det_cond_armed`` is low. A report needs the detector armed, so every
+request raised before the report of an acquisition was raised before the
+detector armed on that sync. The step therefore cannot land in the pair of
+an acquisition when the radio acknowledges within 30 cycles and the detector
+armed at least 30 cycles before the first sample of the pair's prefix. The
+detector arms only after ``plateau_min`` beats of plateau inside the sync
+slot, and a sync that arms it later than that is not covered.
 
 Every step that lands is compensated by the input conditioning (section
 5.1), so the rules above decide only where the gain at the converter
