@@ -56,12 +56,6 @@ holds on these runs.
        first-path floor, moves the strongest path's end one sample late
        twice. Seed 6 fails on a coarse offset of -4.219 for -4.49. It lies
        on the right branch, and the estimator's offset is -4.49 exactly.
-   * - ``top_faded_tones``, seed 24
-     - The model's coarse offset still restarts the chain at its limit,
-       while section 5.2 now keeps the latest periods. Over two paths
-       (0.92 at 41 samples, 14 dB) it forms no coarse offset for superframe
-       0 and expects no header there, where the design passes one. The
-       soft bits of the faded tones and every other check pass.
    * - ``top_return_after_long_search``, seed 3, and in the coverage build
      - After a long search with ``HOLDOVER_MAX`` 2, the data symbols of the
        first superframe leave LLR magnitudes below the model's (17 against

@@ -117,17 +117,24 @@ DC offset                  Estimate of section 5.1 of the specification from
 Gain steps                 The exponent and the scaled DC estimate of section
                            5.1 of the specification, from the steps,
                            requests and resets that the testbench played
-Coarse offset              The sign correlations of section 5.2 of the
-                           specification over the strongest path's chain,
-                           from the signs of the conditioned stream with the
-                           DC estimate held while the sync passes (the
-                           IIR's in search). Ms starts from zero 16 periods
-                           before the sync. A value whose angle lies within
-                           1/64 of a rounding step is marked, and either
-                           neighbour is then accepted. Where no chain forms
-                           at that end and ``coarse_fallback`` is set, the
-                           channel's own offset is taken and the
-                           superframe is left free.
+Coarse offset              The chain and sign correlations of section 5.2
+                           of the specification, from the conditioned
+                           stream with the DC estimate held while the sync
+                           passes (the IIR's in search). Ms starts from
+                           zero 16 periods before the sync. The plateau
+                           test is taken in double precision, and the chain
+                           is formed twice, with the detector armed on
+                           every beat where the slack of section 5.2 allows
+                           it and on those where it requires it. The
+                           report's entry is the one at the strongest tap's
+                           sync end, or failing that at another path's end
+                           in order of power. A value is marked when the
+                           two chains give different values or its angle
+                           lies within 1/64 of a rounding step, and a
+                           marked value is not compared with the design's.
+                           Where no entry lies at any path's end and
+                           ``coarse_fallback`` is set, the channel's own
+                           offset is taken and the superframe is left free.
 FFT windows                On the grid of the acquisition sync, 2,304
                            samples a slot, moved by the window position W
                            and less a back-off of 16 samples. The pair's
@@ -365,10 +372,13 @@ Three settings of the model are not states of the design. ``fresh_sf``
 names the superframes whose CE symbol is the first stored after a reset
 that the testbench applies, and ``smooth_first`` smooths the first CE
 symbol of a run as in steady state. Only the loop and timing cases of
-``model_self`` set the latter. ``coarse_fallback`` is set by the tests
-whose channel has two paths of similar level, or a sync run longer than
-a chain, where the detector's armed links keep a chain that the model
-breaks (section 5.2 of the specification).
+``model_self`` set the latter. ``coarse_fallback`` is set by
+``top_sync_once_two_paths``, ``top_sync_tone_nulls`` and
+``top_sync_after_lone_sync``, whose channels have two paths of similar
+level or a sync run longer than the chain's sums. With the armed links and
+fills of section 5.2 of the specification the model formed the coarse
+offset of every sync of those tests on their seeds, so the setting changes
+none of their outcomes.
 
 The model uses the reset values of the configuration fields in the
 interface specification: im_beta_max 0.9375, image_max 0.5 and spread_max

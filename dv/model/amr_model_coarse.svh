@@ -7,7 +7,25 @@ class amr_model_coarse;
   localparam int HALF = 128;
   localparam int LANES = 8;
   localparam int PEAK_SPAN = 20;
-  localparam int CHAIN_MAX = 14;
+  localparam int SUM_PEAKS = 13;
+  localparam int PERIOD_MAX = 14;
+  localparam int ARMED_REACH = 1026;
+  localparam int FILL_WAIT = 34;
+  localparam int FILL_RUN = 2;
+  localparam int REPLACE_SPAN = 21;
+  localparam int LAG_BEATS = 32;
+  localparam int POWER_BEATS = 64;
+  localparam int ARM_HOLD = 48;
+  localparam int ARM_SLACK = 4;
+
+  typedef struct {
+    longint pos;
+    longint beat;
+    bit     fill;
+    int     chain;
+    int     periods;
+    bit     lag_term;
+  } entry_t;
 
   // ==========================================================================
   // Reference levels
@@ -84,47 +102,180 @@ class amr_model_coarse;
   endfunction
 
   // ==========================================================================
+  // Armed state
+  // ==========================================================================
+
+  // Plateau test of every beat on the conditioned samples x, in double
+  // precision. A beat whose ratio lies within 1/16 of the threshold may go
+  // either way, so it passes in may_pass only. Beats before both windows
+  // are full never pass.
+  static function void plateau(ref int x_re[], ref int x_im[], input int threshold,
+                               output bit sure_pass[], output bit may_pass[]);
+    longint beats = x_re.size() / LANES;
+    real    lag_re [], lag_im[], power[];
+    real    fraction = real'(threshold) / 65536.0;
+
+    lag_re    = new[beats];
+    lag_im    = new[beats];
+    power     = new[beats];
+    sure_pass = new[beats];
+    may_pass  = new[beats];
+
+    // Per-beat lag products and power
+    foreach (power[c]) begin
+      lag_re[c] = 0.0;
+      lag_im[c] = 0.0;
+      power[c]  = 0.0;
+      for (int l = 0; l < LANES; l++) begin
+        longint n = LANES * c + l;
+        power[c] += real'(x_re[n]) ** 2 + real'(x_im[n]) ** 2;
+        if (n < SEGMENT) continue;
+        lag_re[c] += real'(x_re[n]) * x_re[n-SEGMENT] + real'(x_im[n]) * x_im[n-SEGMENT];
+        lag_im[c] += real'(x_im[n]) * x_re[n-SEGMENT] - real'(x_re[n]) * x_im[n-SEGMENT];
+      end
+    end
+
+    // Window sums and the test
+    foreach (power[c]) begin
+      real p_re = 0.0, p_im = 0.0, r = 0.0, mag, larger, smaller;
+      sure_pass[c] = 0;
+      may_pass[c]  = 0;
+      if (c < POWER_BEATS - 1) continue;
+      for (int d = 0; d < LAG_BEATS; d++) begin
+        p_re += lag_re[c-d];
+        p_im += lag_im[c-d];
+      end
+      for (int d = 0; d < POWER_BEATS; d++) r += power[c-d];
+      larger  = (r_abs(p_re) > r_abs(p_im)) ? r_abs(p_re) : r_abs(p_im);
+      smaller = (r_abs(p_re) > r_abs(p_im)) ? r_abs(p_im) : r_abs(p_re);
+      mag     = larger + 3.0 / 8.0 * smaller;
+      sure_pass[c] = 2.0 * mag >= fraction * r * 17.0 / 16.0;
+      may_pass[c]  = 2.0 * mag >= fraction * r * 15.0 / 16.0;
+    end
+  endfunction
+
+  // Armed state of every beat from its plateau passes
+  static function void arm_run(ref bit pass[], input int plateau_min, output bit armed[]);
+    int run = 0, since = ARM_HOLD + 1;
+    bit state = 0;
+    armed = new[pass.size()];
+    foreach (pass[c]) begin
+      run   = pass[c] ? run + 1 : 0;
+      since = pass[c] ? 0 : since + 1;
+      state = run >= plateau_min || (state && since <= ARM_HOLD);
+      armed[c] = state;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Chain
+  // ==========================================================================
+
+  // Chain entries of the peaks in beat order, with fills. A decision that
+  // needs the detector armed reads may_arm at the beat in which it is made.
+  static function void walk(ref longint value[], ref int lane_of[], ref longint metric[],
+                            ref bit may_arm[], output entry_t entries[$]);
+    longint beats = value.size();
+    int     chains = 0, fills = 0;
+    longint chain_level = 0;
+    entries.delete();
+
+    for (longint c = PEAK_SPAN; c + PEAK_SPAN < beats; c++) begin
+      bit peak = 1;
+      for (int d = 1; d <= PEAK_SPAN; d++)
+      if (value[c-d] >= value[c] || value[c+d] > value[c]) peak = 0;
+
+      // A peak shortly after a fill takes its place
+      if (peak && fills > 0 && c - entries[$].beat < REPLACE_SPAN) begin
+        void'(entries.pop_back());
+        fills--;
+      end
+
+      if (peak) begin
+        longint p = LANES * c + lane_of[c];
+        longint span = entries.size() > 0 ? p - entries[$].pos : -1;
+        bit plain = span >= SEGMENT - 2 && span <= SEGMENT + 2;
+        bit armed = span > 0 && span <= ARMED_REACH && may_arm[c+PEAK_SPAN] &&
+            2 * metric[p] >= chain_level && metric[p] <= 2 * chain_level;
+        entry_t e;
+        e.pos  = p;
+        e.beat = c;
+        e.fill = 0;
+        if (entries.size() > 0 && (plain || armed)) begin
+          e.chain     = entries[$].chain;
+          e.lag_term  = span == SEGMENT && !entries[$].fill;
+          e.periods   = entries[$].periods + int'((span + HALF) / SEGMENT);
+          chain_level = (chain_level + metric[p]) / 2;
+          if (e.periods > PERIOD_MAX) e.periods = PERIOD_MAX;
+        end else begin
+          e.chain     = chains++;
+          e.lag_term  = 0;
+          e.periods   = 0;
+          chain_level = metric[p];
+        end
+        fills = 0;
+        entries.push_back(e);
+        continue;
+      end
+
+      // A fill one period after the last entry
+      if (entries.size() > 0 && c == entries[$].beat + FILL_WAIT && entries[$].periods >= 2 &&
+          fills < FILL_RUN && may_arm[c+PEAK_SPAN]) begin
+        entry_t e = entries[$];
+        e.pos      += SEGMENT;
+        e.beat     += SEGMENT / LANES;
+        e.fill     = 1;
+        e.lag_term = 0;
+        if (e.periods < PERIOD_MAX) e.periods++;
+        fills++;
+        entries.push_back(e);
+      end
+    end
+  endfunction
+
+  // ==========================================================================
   // Offset
   // ==========================================================================
 
-  // Coarse offset in units of 1/256 subcarrier from the signs u of the
-  // detector's input, index 0 being stream sample base (a multiple of 8).
-  // The report's chain is the one whose peak lies nearest the strongest
-  // path's sync end E less one, within two samples. Ms starts from zero at
-  // the first sample, so the signs must begin some 16 periods before the
-  // sync for Ms to settle near its running value. Returns 0 and sets found
-  // low when no chain ends there.
-  static function int offset(ref byte u_re[], ref byte u_im[], input longint base,
-                             input longint sync_end, output bit found, output bit tied,
+  // Coarse offset in units of 1/256 subcarrier from the signs u and the
+  // conditioned samples x of the detector's input, index 0 being stream
+  // sample base (a multiple of 8). The report's chain entry is the one
+  // nearest a sync end E less one, within two samples, for the first E of
+  // ends that has one. Ms starts from zero at the first sample, so the
+  // signs must begin some 16 periods before the sync for Ms to settle near
+  // its running value. Returns 0 and sets found low when no offset is
+  // formed there.
+  static function int offset(ref byte u_re[], ref byte u_im[], ref int x_re[], ref int x_im[],
+                             input longint base, ref longint ends[$], input int threshold,
+                             input int plateau_min, output bit found, output bit tied,
                              output string note);
     longint n_samples = u_re.size();
     longint tail_re[], tail_im[], head_re[], head_im[];
     longint ms        [];
+    longint metric    [];
     longint value     [];
     int     lane_of   [];
-    longint peaks     [$ ];
-    int     chain_of  [$ ];
-    int     chain_size[int];
-    longint s_re = 0, s_im = 0, l_re = 0, l_im = 0;
-    int terms = 0, chain = -1, end_peak = -1, chains = 0;
+    bit     sure_pass [], may_pass[], sure_armed[], may_armed[], wide[], narrow[];
     longint beats = n_samples / LANES;
-    int e_l, e_s, eps;
-    real x_l, x_s;
-    real nearest = 3.0;
+    int     eps_wide, eps_narrow;
+    bit     found_wide, found_narrow, tied_wide, tied_narrow;
+    string  note_wide, note_narrow;
 
     init();
     found = 0;
-    tied = 0;
-    note = "";
+    tied  = 0;
+    note  = "";
 
-    // Half correlations and the period sum Ms
+    // Half correlations, M and the period sum Ms
     tail_re = new[n_samples];
     tail_im = new[n_samples];
     head_re = new[n_samples];
     head_im = new[n_samples];
-    ms = new[n_samples];
+    ms      = new[n_samples];
+    metric  = new[n_samples];
     foreach (ms[m]) begin
-      ms[m] = 0;
+      ms[m]      = 0;
+      metric[m]  = 0;
       tail_re[m] = 0;
       tail_im[m] = 0;
       head_re[m] = 0;
@@ -133,10 +284,10 @@ class amr_model_coarse;
       half_corr(u_re, u_im, m, 0, head_re[m], head_im[m]);
       half_corr(u_re, u_im, m, 1, tail_re[m], tail_im[m]);
       if (m >= SEGMENT - 1) begin
-        longint mag = head_re[m-HALF] ** 2 + head_im[m-HALF] ** 2 +
-                      tail_re[m] ** 2 + tail_im[m] ** 2;
         longint held = (m >= SEGMENT) ? ms[m-SEGMENT] : 0;
-        ms[m] = mag / 256 + held - held / 4;
+        metric[m] = (head_re[m-HALF] ** 2 + head_im[m-HALF] ** 2 +
+                     tail_re[m] ** 2 + tail_im[m] ** 2) / 256;
+        ms[m] = metric[m] + held - held / 4;
       end
     end
 
@@ -153,54 +304,86 @@ class amr_model_coarse;
       end
     end
 
-    // Peaks and chains
-    for (longint c = PEAK_SPAN; c + PEAK_SPAN < beats; c++) begin
-      bit     peak = 1;
-      longint p;
-      int     joined = -1;
-      for (int d = 1; d <= PEAK_SPAN; d++)
-      if (value[c-d] >= value[c] || value[c+d] > value[c]) peak = 0;
-      if (!peak) continue;
-      p = LANES * c + lane_of[c];
-      foreach (peaks[i]) begin
-        bit link = p - peaks[i] >= SEGMENT - 2 && p - peaks[i] <= SEGMENT + 2;
-        if (link && chain_size[chain_of[i]] < CHAIN_MAX && last_of_chain(chain_of, i))
-          joined = chain_of[i];
-      end
-      if (joined < 0) joined = chains++;
-      peaks.push_back(p);
-      chain_of.push_back(joined);
-      chain_size[joined] = chain_size.exists(joined) ? chain_size[joined] + 1 : 1;
-      if (r_abs(real'(p + base - sync_end + 1)) < nearest) begin
-        nearest  = r_abs(real'(p + base - sync_end + 1));
-        end_peak = peaks.size() - 1;
-        chain    = joined;
+    // Armed state, read wide and narrow within its slack
+    plateau(x_re, x_im, threshold, sure_pass, may_pass);
+    arm_run(sure_pass, plateau_min, sure_armed);
+    arm_run(may_pass, plateau_min, may_armed);
+    wide   = new[beats];
+    narrow = new[beats];
+    foreach (wide[c]) begin
+      wide[c]   = 0;
+      narrow[c] = 1;
+      for (longint d = c - ARM_SLACK; d <= c + ARM_SLACK; d++) begin
+        if (d >= 0 && d < beats && may_armed[d]) wide[c] = 1;
+        if (d < 0 || d >= beats || !sure_armed[d]) narrow[c] = 0;
       end
     end
-    if (chain < 0) begin
-      note = $sformatf("no chain peak at the sync end %0d", sync_end - 1);
+
+    // Where the two readings give different offsets, the value is marked
+    eps_wide = chain_offset(value, lane_of, metric, wide, head_re, head_im, tail_re, tail_im,
+                            base, ends, found_wide, tied_wide, note_wide);
+    eps_narrow = chain_offset(value, lane_of, metric, narrow, head_re, head_im, tail_re, tail_im,
+                              base, ends, found_narrow, tied_narrow, note_narrow);
+    found = found_wide || found_narrow;
+    tied  = found_wide ? tied_wide : tied_narrow;
+    note  = found_wide ? note_wide : note_narrow;
+    if (found && (found_wide != found_narrow || eps_wide != eps_narrow)) begin
+      tied = 1;
+      note = {note, ", the armed state's slack gives ",
+              found_wide ? $sformatf("%0d/256", eps_wide) : "none", " or ",
+              found_narrow ? $sformatf("%0d/256", eps_narrow) : "none"};
+    end
+    return found_wide ? eps_wide : eps_narrow;
+  endfunction
+
+  // Offset of the chain entry at the sync end, under one reading of the
+  // armed state
+  static function int chain_offset(ref longint value[], ref int lane_of[], ref longint metric[],
+                                   ref bit may_arm[], ref longint head_re[], ref longint head_im[],
+                                   ref longint tail_re[], ref longint tail_im[],
+                                   input longint base, ref longint ends[$], output bit found,
+                                   output bit tied, output string note);
+    entry_t entries[$];
+    int     end_entry = -1, peaks = 0, terms = 0;
+    longint s_re = 0, s_im = 0, l_re = 0, l_im = 0;
+    real    nearest = 3.0;
+    int     e_l, e_s, eps;
+    real    x_l, x_s;
+
+    found = 0;
+    tied  = 0;
+    note  = "";
+    walk(value, lane_of, metric, may_arm, entries);
+
+    foreach (ends[j]) begin
+      foreach (entries[i])
+      if (r_abs(real'(entries[i].pos + base - ends[j] + 1)) < nearest) begin
+        nearest   = r_abs(real'(entries[i].pos + base - ends[j] + 1));
+        end_entry = i;
+      end
+      if (end_entry >= 0) break;
+    end
+    if (end_entry < 0) begin
+      note = $sformatf("no chain entry at the sync end %0d", ends[0] - 1);
       return 0;
     end
 
-    // Lag-256 and lag-128 sums over the chain's peaks before the end peak
-    for (int i = 0; i < end_peak; i++) begin
-      longint p = peaks[i];
-      longint prior = -1;
-      if (chain_of[i] != chain) continue;
-      for (int j = i - 1; j >= 0; j--)
-      if (chain_of[j] == chain) begin
-        prior = peaks[j];
-        break;
-      end
-      if (prior >= 0 && p - prior == SEGMENT) begin
-        l_re += head_re[p-HALF] * head_re[prior-HALF] + head_im[p-HALF] * head_im[prior-HALF];
-        l_re += tail_re[p] * tail_re[prior] + tail_im[p] * tail_im[prior];
-        l_im += head_im[p-HALF] * head_re[prior-HALF] - head_re[p-HALF] * head_im[prior-HALF];
-        l_im += tail_im[p] * tail_re[prior] - tail_re[p] * tail_im[prior];
-        terms++;
-      end
+    // Lag-256 and lag-128 sums over the latest 13 peaks before the end
+    // entry. A peak's lag-256 term needs the peak before it among them.
+    for (int i = end_entry - 1; i >= 0 && peaks < SUM_PEAKS; i--) begin
+      longint p = entries[i].pos;
+      longint prior = p - SEGMENT;
+      if (entries[i].chain != entries[end_entry].chain) break;
+      if (entries[i].fill) continue;
+      peaks++;
       s_re += tail_re[p] * head_re[p-HALF] + tail_im[p] * head_im[p-HALF];
       s_im += tail_im[p] * head_re[p-HALF] - tail_re[p] * head_im[p-HALF];
+      if (!entries[i].lag_term || peaks == SUM_PEAKS) continue;
+      l_re += head_re[p-HALF] * head_re[prior-HALF] + head_im[p-HALF] * head_im[prior-HALF];
+      l_re += tail_re[p] * tail_re[prior] + tail_im[p] * tail_im[prior];
+      l_im += head_im[p-HALF] * head_re[prior-HALF] - head_re[p-HALF] * head_im[prior-HALF];
+      l_im += tail_im[p] * tail_re[prior] - tail_re[p] * tail_im[prior];
+      terms++;
     end
     if (terms == 0) begin
       note = "no lag-256 term in the report's chain";
@@ -226,11 +409,5 @@ class amr_model_coarse;
   static function bit near_step(real x);
     real frac = x - $floor(x);
     return frac < 1.0 / 64.0 || frac > 63.0 / 64.0;
-  endfunction
-
-  // A peak already followed by a later peak of its chain ends no link
-  static function bit last_of_chain(ref int chain_of[$], input int i);
-    for (int j = i + 1; j < chain_of.size(); j++) if (chain_of[j] == chain_of[i]) return 0;
-    return 1;
   endfunction
 endclass

@@ -27,6 +27,8 @@ class amr_model_rx_cfg;
   int  loop_ki             = 20;
   int  digital_gain        = 256;
   int  dc_shift            = 12;
+  int  det_threshold       = 'h2666;
+  int  det_plateau_min     = 48;
 
   // Offset error added to every estimate, so that a self-test can watch
   // the residual-offset loop remove it
@@ -63,12 +65,11 @@ class amr_model_rx_cfg;
   // ready only after it is never armed, because lock is lost by then.
   longint disable_at       = -1;
 
-  // Where the peak of a period moves between two paths of similar level,
-  // the detector's armed links keep a chain that the model breaks, and the
-  // model cannot form the coarse offset. A scenario on such a channel sets
-  // coarse_fallback. A superframe whose offset is not formed then takes the
-  // channel's own offset in the coarse format, so that later superframes
-  // keep a sound set, and is left out of the comparison.
+  // Where the model finds no chain entry at any path's sync end, it cannot
+  // form the coarse offset. A scenario on a channel of paths of similar
+  // level sets coarse_fallback, and a superframe whose offset is not formed
+  // then takes the channel's own offset in the coarse format, so that later
+  // superframes keep a sound set, and is left out of the comparison.
   bit     coarse_fallback  = 0;
 
   // Superframes whose CE symbol is the first stored after a reset of the
@@ -960,31 +961,55 @@ class amr_model_rx;
   // Coarse offset from the sync slot
   // ==========================================================================
 
-  // The detector's coarse offset of section 5.2, from the signs of the
-  // conditioned stream from 16 periods before the sync to past its end.
-  // The signs take the DC estimate that the conditioning holds while the
-  // sync passes, the IIR's in search and the last one loaded otherwise.
+  // The detector's coarse offset of section 5.2, from the conditioned
+  // stream from 16 periods before the sync to past its end. The samples
+  // take the DC estimate that the conditioning holds while the sync
+  // passes, the IIR's in search and the last one loaded otherwise.
   function real coarse(amr_model_superframe sf, bit from_search);
-    longint sync_end = st.rx_pos(sf.sym[0].start) + strongest_path() + N_SLOT;
+    longint start = st.rx_pos(sf.sym[0].start) + N_SLOT;
+    longint sync_end = start + strongest_path();
     longint first = sync_end - N_SLOT - 16 * 256;
-    longint last = sync_end + 256;
+    longint last = sync_end + 2 * 256;
+    longint ends[$];
+    real    power[$];
     byte    u_re[], u_im[];
+    int     x_re[], x_im[];
     bit     found;
     int     value;
+
+    // Over paths of similar level the sync's Ms can peak highest on a path
+    // other than the strongest tap, and the chain then ends there. The
+    // other paths' ends are tried in order of power.
+    ends.push_back(sync_end);
+    power.push_back(-1.0);
+    foreach (st.channel.tap_delay[t]) begin
+      longint e = start + st.channel.tap_delay[t];
+      real    p = c_abs2(st.channel.tap_gain[t]);
+      int     at = ends.size();
+      if (e == sync_end || e < sync_end - 255 || e > sync_end + 255) continue;
+      for (int j = ends.size() - 1; j > 0; j--) if (power[j] < p) at = j;
+      ends.insert(at, e);
+      power.insert(at, p);
+    end
 
     if (first < 0) first = 0;
     first -= first % LANES;
     if (last > st.length) last = st.length;
     u_re = new[last - first];
     u_im = new[last - first];
+    x_re = new[last - first];
+    x_im = new[last - first];
     foreach (u_re[i]) begin
       longint n = first + i;
       cplx_r  d = from_search ? iir_applied(beat_index(n)) : dc_at(n);
       real    scale = 16.0 * cfg.digital_gain / 256.0 * $pow(2.0, comp_at(n));
-      u_re[i] = ($floor((st.adc_i[n] - d.re) * scale + 0.5) >= 0.0) ? 1 : -1;
-      u_im[i] = ($floor((st.adc_q[n] - d.im) * scale + 0.5) >= 0.0) ? 1 : -1;
+      x_re[i] = int'($floor((st.adc_i[n] - d.re) * scale + 0.5));
+      x_im[i] = int'($floor((st.adc_q[n] - d.im) * scale + 0.5));
+      u_re[i] = (x_re[i] >= 0) ? 1 : -1;
+      u_im[i] = (x_im[i] >= 0) ? 1 : -1;
     end
-    value = amr_model_coarse::offset(u_re, u_im, first, sync_end, found, coarse_tied, coarse_note);
+    value = amr_model_coarse::offset(u_re, u_im, x_re, x_im, first, ends, cfg.det_threshold,
+                                     cfg.det_plateau_min, found, coarse_tied, coarse_note);
     coarse_missing = !found;
     if (!found && cfg.coarse_fallback) return coarse_format(st.channel.eps);
     if (!found)
