@@ -107,14 +107,12 @@ holds on these runs.
        The test passed in the coverage build before the soft bits'
        variance weighted the noise factor's excess by 23/8, which enlarges
        any difference of the noise factor between design and model.
-   * - ``top_faded_tones`` and ``top_slip_straddle`` in the coverage
-       build
-     - Each scenario needs a draw with a given pilot slope: a faded channel
-       whose coarse slope stays clear of the slip bound, and a slip placed
-       so that the straddled window's slope passes it. The tests check this
-       on the model and stop when the draw misses, instead of drawing
-       again, and the coverage build's own draws miss. Both pass on their
-       seeds in ``make test``.
+   * - ``top_slip_straddle`` in the coverage build
+     - The scenario needs a slip placed so that the straddled window's
+       pilot slope passes the slip bound. The test checks this on the model
+       and stops when the draw misses, instead of drawing again, and the
+       coverage build's own draw misses. It passes on its seeds in
+       ``make test``.
 
 3. Requirements and sign-off items not met
 ==========================================

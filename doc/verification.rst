@@ -1062,8 +1062,10 @@ top_faded_tones           Three superframes of N_data 16, BPSK or QPSK   Soft bi
                           to 60 samples, smoothing on or off. The same
                           checks on the tones with an MMSE gain below
                           1/2, no slip, pilot-EVM erasure and EVM loss
-                          off. Stops when a model slope lies within 40
-                          of the slip bound.
+                          off. A channel is drawn again, up to 16
+                          times, while a model slope lies within 40 of
+                          the slip bound or the former metric gives no
+                          wrong sign on the faded tones.
 top_reset_sync_straddle   A soft reset or rst_n set in the header slot   Resets
                           of superframe 1 and ended 43 to 51 cycles
                           into the sync slot of superframe 2 (40 dB,

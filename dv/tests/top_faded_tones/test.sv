@@ -10,6 +10,7 @@ package amr_test_pkg;
   localparam int SUPERFRAMES = 3;
   localparam int N_DATA = 16;
   localparam int SNR_DB = 14;
+  localparam int DRAWS = 16;
 
   // Largest coarse pilot slope that the run admits, 40 units inside the
   // slip bound of 320, so that design and model cannot take a false slip
@@ -24,16 +25,39 @@ package amr_test_pkg;
     // in design and model, because the faded pilots lift the EVM near both
     // thresholds.
     static task run(amr_tb_env env);
-      amr_tb_scenario sc = new(env.seed);
+      amr_tb_scenario sc;
       amr_tb_fade     fades = new(0);
       int             seed = $get_initial_random_seed();
       mod_e           mod = (seed % 2) ? MOD_BPSK : MOD_QPSK;
       bit             smooth = ((seed - 1) / 2) % 2 == 0;
-      int             delays                                 [$];
-      cplx_r          gains                                  [$];
+      int             draw;
+
+      // A draw that the scenario rules out is replaced by the next, so that
+      // a simulator whose constraint solver draws otherwise still reaches
+      // the checks
+      for (draw = 0; draw < DRAWS; draw++) begin
+        sc = draw_scenario(env.seed + draw, mod, smooth);
+        if (fits(sc, fades)) break;
+      end
+      if (draw == DRAWS) $fatal(1, "none of %0d draws fits the scenario", DRAWS);
+
+      amr_tb_timing_log::keep_packets = 1;
+      amr_tb_scenario_checks::start_without_holdover(env, sc, 0);
+      if (!smooth) env.apb.write(SCN_REG_EQ_LOOP, amr_tb_scenario_checks::EQ_LOOP_UNSMOOTHED);
+      env.play();
+      env.drain();
+
+      amr_tb_scenario_checks::expect_count(env, EVENT_SLIP, "SLIP", 0, 0);
+      void'(amr_tb_scenario_checks::llr_calibration(env, .confident_check(1)));
+      fades.check_design(env);
+    endtask
+
+    static function amr_tb_scenario draw_scenario(longint unsigned seed, mod_e mod, bit smooth);
+      amr_tb_scenario sc = new(seed);
+      int             delays[$];
+      cplx_r          gains [$];
       real            amplitude;
       real            angle;
-      real            steepest = 0.0;
 
       sc.n_data = N_DATA;
       if (!sc.imp.randomize() with {
@@ -60,35 +84,31 @@ package amr_test_pkg;
       sc.build();
       $display("test: %s at %0d dB, second path %.2f at %0d samples, smoothing %s", mod.name(),
                SNR_DB, amplitude, delays[1], smooth ? "on" : "off");
+      return sc;
+    endfunction
 
-      // The faded pilots spread the coarse slope. A slope near the slip
-      // bound would let design and model erase different symbols.
+    // The faded pilots spread the coarse slope, and a slope near the slip
+    // bound would let design and model erase different symbols. The faded
+    // tones must also carry confident wrong signs under the former metric,
+    // or the run tests nothing.
+    static function bit fits(amr_tb_scenario sc, amr_tb_fade fades);
+      real steepest = 0.0;
       foreach (sc.rx.result[f])
         foreach (sc.rx.result[f].sym[j])
           if (r_abs(sc.rx.result[f].sym[j].slope) > steepest)
             steepest = r_abs(sc.rx.result[f].sym[j].slope);
       $display("test: steepest coarse pilot slope in the model %.0f", steepest);
-      if (steepest > SLOPE_LIMIT)
-        $fatal(1, "a coarse pilot slope of %.0f in the model lies near the slip bound", steepest);
-
-      // The faded tones must carry confident wrong signs under the former
-      // metric, or the run tests nothing
-      if (fades.former_metric(sc) == 0)
-        $fatal(
-            1,
-            "the faded tones carry no wrong sign at |LLR| %0d or more under the former metric",
-            amr_tb_fade::CONFIDENT_LLR
-        );
-
-      amr_tb_timing_log::keep_packets = 1;
-      amr_tb_scenario_checks::start_without_holdover(env, sc, 0);
-      if (!smooth) env.apb.write(SCN_REG_EQ_LOOP, amr_tb_scenario_checks::EQ_LOOP_UNSMOOTHED);
-      env.play();
-      env.drain();
-
-      amr_tb_scenario_checks::expect_count(env, EVENT_SLIP, "SLIP", 0, 0);
-      void'(amr_tb_scenario_checks::llr_calibration(env, .confident_check(1)));
-      fades.check_design(env);
-    endtask
+      if (steepest > SLOPE_LIMIT) begin
+        $display("test: a coarse pilot slope of %.0f in the model exceeds %.0f, drawing again",
+                 steepest, SLOPE_LIMIT);
+        return 0;
+      end
+      if (fades.former_metric(sc) == 0) begin
+        $display("test: the faded tones carry no wrong sign at |LLR| %0d or more under the former metric, drawing again",
+                 amr_tb_fade::CONFIDENT_LLR);
+        return 0;
+      end
+      return 1;
+    endfunction
   endclass
 endpackage
