@@ -62,12 +62,6 @@ holds on these runs.
        between two paths that close in level, such links are not 256
        samples long, and the lag-256 sum keeps 2 terms instead of about 7
        (weakness "Coarse offset over two near-equal paths").
-   * - ``top_faded_tones``, seed 24
-     - The model's coarse offset still restarts the chain at its limit,
-       while section 5.2 now keeps the latest periods. Over two paths
-       (0.92 at 41 samples, 14 dB) it forms no coarse offset for superframe
-       0 and expects no header there, where the design passes one. The
-       soft bits of the faded tones and every other check pass.
    * - ``det_first_path_rule``
      - The first-path band of section 5.2 is missed near the strongest path.
        A first path 6 dB down at 15 dB SNR, 8 to 64 samples ahead, gives a
@@ -112,11 +106,6 @@ holds on these runs.
        smoothed run). Section 5.7 allows either choice within its band,
        and the model applies no band unless a test sets one (weakness
        "Smoothing choice at its bound").
-   * - ``top_faded_tones`` in the coverage build
-     - The scenario needs a faded channel whose coarse pilot slope stays
-       clear of the slip bound. The test checks this on the model and stops
-       when the draw misses, instead of drawing again, and the coverage
-       build's own draw misses. It passes on its seeds in ``make test``.
 
 3. Requirements and sign-off items not met
 ==========================================
