@@ -73,3 +73,55 @@ amr_frame_ctrl dut (
     .ctrl_regs_win_dropped (vif.ev_win_dropped),
     .ctrl_regs_refresh_skipped(vif.ev_refresh_skipped)
 );
+
+// ============================================================================
+// Reset and configuration
+// ============================================================================
+
+// Every input that the tests drive, idle
+task automatic idle_inputs();
+  vif.det_valid  = 1'b0;
+  vif.det_sync   = '0;
+  vif.est_valid  = 1'b0;
+  vif.est_result = '0;
+  vif.hdr_valid  = 1'b0;
+  vif.hdr        = '0;
+  vif.eq_valid   = 1'b0;
+  vif.eq_status  = '0;
+  vif.eq_timing  = '0;
+  vif.ch_valid   = 1'b0;
+  vif.ch_status  = '0;
+endtask
+
+// Enabled configuration over every modulation, header-failure limit 3
+task automatic set_cfg(int n_data, int backoff, int holdover_max, int evm_loss_count,
+                       int watchdog);
+  vif.cfg.enable         = 1'b1;
+  vif.cfg.n_data         = N_DATA_W'(n_data);
+  vif.cfg.mod_mask       = 6'h3F;
+  vif.cfg.backoff        = 8'(backoff);
+  vif.cfg.holdover_max   = 4'(holdover_max);
+  vif.cfg.hdr_fail_max   = 4'd3;
+  vif.cfg.evm_loss_count = 8'(evm_loss_count);
+  vif.cfg.watchdog       = 24'(watchdog);
+endtask
+
+// Holds reset for three cycles with the configuration set and the result
+// inputs idle, and returns one cycle after its release
+task automatic reset_with_cfg(int n_data, int backoff, int holdover_max, int evm_loss_count,
+                              int watchdog);
+  vif.rst_n = 1'b0;
+  vif.cfg   = '0;
+  set_cfg(n_data, backoff, holdover_max, evm_loss_count, watchdog);
+  vif.eq_valid  = 1'b0;
+  vif.eq_status = '0;
+  vif.eq_timing = '0;
+  vif.ch_valid  = 1'b0;
+  vif.ch_status = '0;
+  vif.det_valid = 1'b0;
+  vif.est_valid = 1'b0;
+  vif.hdr_valid = 1'b0;
+  repeat (3) @(negedge clk);
+  vif.rst_n = 1'b1;
+  @(negedge clk);
+endtask

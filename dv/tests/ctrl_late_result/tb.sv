@@ -82,19 +82,9 @@ module tb;
 
     // Every input idle from the start
     env            = new(vif);
-    vif.rst_n      = 1'b0;
-    vif.cfg        = '0;
-    vif.det_valid  = 1'b0;
-    vif.det_sync   = '0;
-    vif.est_valid  = 1'b0;
-    vif.est_result = '0;
-    vif.hdr_valid  = 1'b0;
-    vif.hdr        = '0;
-    vif.eq_valid   = 1'b0;
-    vif.eq_status  = '0;
-    vif.eq_timing  = '0;
-    vif.ch_valid   = 1'b0;
-    vif.ch_status  = '0;
+    vif.rst_n = 1'b0;
+    vif.cfg   = '0;
+    idle_inputs();
     env.est_latency_min = EST_LATENCY;
     env.est_latency_max = EST_LATENCY;
 
@@ -145,14 +135,7 @@ module tb;
     $display("design latency %0d cycles leaves %0d cycles, the specification's %0d leaves %0d",
              EST_LATENCY, gap - EST_LATENCY, SPEC_LATENCY, gap - SPEC_LATENCY);
 
-    vif.cfg.enable         = 1'b1;
-    vif.cfg.n_data         = N_DATA_W'(N_DATA);
-    vif.cfg.mod_mask       = 6'h3F;
-    vif.cfg.backoff        = 8'(BACKOFF);
-    vif.cfg.holdover_max   = 4'd2;
-    vif.cfg.hdr_fail_max   = 4'd3;
-    vif.cfg.evm_loss_count = 8'd16;
-    vif.cfg.watchdog       = 24'd500_000;
+    set_cfg(N_DATA, BACKOFF, 2, 16, 500_000);
     repeat (4) @(negedge clk);
     vif.rst_n = 1'b1;
     @(negedge clk);

@@ -43,19 +43,9 @@ module tb;
     // Every input is idle from the start, so a simulator that starts the
     // testbench from random values sees no stray report after the reset.
     env            = new(vif);
-    vif.rst_n      = 1'b0;
-    vif.cfg        = '0;
-    vif.det_valid  = 1'b0;
-    vif.det_sync   = '0;
-    vif.est_valid  = 1'b0;
-    vif.est_result = '0;
-    vif.hdr_valid  = 1'b0;
-    vif.hdr        = '0;
-    vif.eq_valid   = 1'b0;
-    vif.eq_status  = '0;
-    vif.eq_timing  = '0;
-    vif.ch_valid   = 1'b0;
-    vif.ch_status  = '0;
+    vif.rst_n = 1'b0;
+    vif.cfg   = '0;
+    idle_inputs();
     n_list.shuffle();
     backoff = $urandom_range(0, 100);
 
@@ -121,14 +111,7 @@ module tb;
     control_checks.push_back('{first_report + 3, 1'b1, 1'b0});
     control_checks.sort() with (item.cycle);
 
-    vif.cfg.enable         = 1'b1;
-    vif.cfg.n_data         = N_DATA_W'(sf_n[0]);
-    vif.cfg.mod_mask       = 6'h3F;
-    vif.cfg.backoff        = 8'(backoff);
-    vif.cfg.holdover_max   = 4'd2;
-    vif.cfg.hdr_fail_max   = 4'd3;
-    vif.cfg.evm_loss_count = 8'd16;
-    vif.cfg.watchdog       = 24'd500_000;
+    set_cfg(sf_n[0], backoff, 2, 16, 500_000);
 
     repeat (4) @(negedge clk);
     vif.rst_n = 1'b1;

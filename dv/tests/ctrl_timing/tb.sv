@@ -187,27 +187,7 @@ ctrl_env env;
       foreach (n_list[i]) n_seq.push_back(n_list[i]);
     end
 
-    vif.rst_n = 1'b0;
-    vif.cfg = '0;
-    vif.cfg.enable = 1'b1;
-    vif.cfg.n_data = N_DATA_W'(n_seq[0]);
-    vif.cfg.mod_mask = 6'h3F;
-    vif.cfg.backoff = 8'(backoff);
-    vif.cfg.holdover_max = 4'd2;
-    vif.cfg.hdr_fail_max = 4'd3;
-    vif.cfg.evm_loss_count = 8'd16;
-    vif.cfg.watchdog = 24'd500_000;
-    vif.eq_valid = 1'b0;
-    vif.eq_status = '0;
-    vif.eq_timing = '0;
-    vif.ch_valid = 1'b0;
-    vif.ch_status = '0;
-    vif.det_valid = 1'b0;
-    vif.est_valid = 1'b0;
-    vif.hdr_valid = 1'b0;
-    repeat (3) @(negedge clk);
-    vif.rst_n = 1'b1;
-    @(negedge clk);
+    reset_with_cfg(n_seq[0], backoff, 2, 16, 500_000);
     env = new(vif);
     now = vif.cycle;
     report_q.delete();
