@@ -19,3 +19,35 @@ amr_frame_detect u_dut (
     .det_ctrl_valid(vif.det_valid),
     .det_ctrl_sync (vif.det_sync)
 );
+
+// ============================================================================
+// Set-up and run
+// ============================================================================
+
+// Default threshold and plateau, with the interface idle and out of reset
+task automatic idle_start();
+  cfg.threshold   = 16'h2666;
+  cfg.plateau_min = 8'd48;
+  vif.rst_n       = 1'b1;
+  vif.valid       = 1'b0;
+  vif.beat        = '0;
+  vif.cycle       = '0;
+endtask
+
+// Stimulus, verbose scoreboard and scene, created in this order because
+// each takes its random seed from the calling thread
+function automatic void new_bench(int latency, output det_stimulus stim,
+                                  output det_scoreboard board, output det_scene scene);
+  stim          = new();
+  board         = new(latency);
+  board.verbose = 1'b1;
+  scene         = new();
+endfunction
+
+// Holds reset for four cycles, then plays the stimulus to its end
+task automatic run_from_reset(det_env env, det_scoreboard board);
+  #0.1 vif.rst_n = 1'b0;
+  repeat (4) @(posedge clk);
+  env.run();
+  board.finish();
+endtask

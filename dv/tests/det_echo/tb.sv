@@ -36,19 +36,11 @@ module tb;
     det_env        env;
     det_scene      scene;
 
-    cfg.threshold   = 16'h2666;
-    cfg.plateau_min = 8'd48;
-    vif.rst_n       = 1'b1;
-    vif.valid       = 1'b0;
-    vif.beat        = '0;
-    vif.cycle       = '0;
+    idle_start();
 
-    stim            = new();
     // The report keeps the strongest path's latency, 30 beats after the
     // first path's end here, and at most 71 cycles for any lead
-    board           = new(71);
-    board.verbose   = 1'b1;
-    scene           = new();
+    new_bench(71, stim, board, scene);
 
     // Two paths at 15 dB SNR and 10.3 dB image rejection. The expected sync
     // end is that of the first path.
@@ -70,10 +62,7 @@ module tb;
     stim.pad();
 
     env = new(vif, stim, board);
-    #0.1 vif.rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    env.run();
-    board.finish();
+    run_from_reset(env, board);
 
     // A first path ahead of the strongest is reported within one sample of
     // its arrival, because the strongest path's correlation tilts its lobe

@@ -137,17 +137,8 @@ module tb;
     bit            on_strongest;
     path_case_t    pc;
 
-    cfg.threshold   = 16'h2666;
-    cfg.plateau_min = 8'd48;
-    vif.rst_n       = 1'b1;
-    vif.valid       = 1'b0;
-    vif.beat        = '0;
-    vif.cycle       = '0;
-
-    stim            = new();
-    board           = new(71);
-    board.verbose   = 1'b1;
-    scene           = new();
+    idle_start();
+    new_bench(71, stim, board, scene);
     scene.set_image(10.3, 0.5);
 
 `ifdef DET_ECHO_BEHIND
@@ -188,10 +179,7 @@ module tb;
     stim.pad();
 
     env = new(vif, stim, board);
-    #0.1 vif.rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    env.run();
-    board.finish();
+    run_from_reset(env, board);
 
     // Each report matched to its preamble within one segment
     foreach (board.expect_end[i]) reported.push_back(-1);

@@ -77,27 +77,19 @@ module tb;
     longint        end_beat;
     int            distance;
 
-    cfg.threshold   = 16'h2666;
-    cfg.plateau_min = 8'd48;
-    vif.rst_n       = 1'b1;
-    vif.valid       = 1'b0;
-    vif.beat        = '0;
-    vif.cycle       = '0;
-    missed          = 0;
-    false_alarm     = 0;
-    inexact         = 0;
-    early_reports   = 0;
-    late_reports    = 0;
-    withheld        = 0;
+    idle_start();
+    missed        = 0;
+    false_alarm   = 0;
+    inexact       = 0;
+    early_reports = 0;
+    late_reports  = 0;
+    withheld      = 0;
 
     #0.1 vif.rst_n = 1'b0;
     repeat (4) @(posedge clk);
 
     for (int r = 0; r < ROUNDS; r++) begin
-      stim           = new();
-      board          = new(48);
-      board.verbose  = 1'b1;
-      scene          = new();
+      new_bench(48, stim, board, scene);
       scene.snr_db   = 25.0;
       scene.level_db = rand_range(-15.0, -9.0);
       scene.set_image(rand_range(6.0, 24.4), rand_unit());

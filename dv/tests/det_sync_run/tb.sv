@@ -75,17 +75,8 @@ module tb;
     det_env        env;
     det_scene      scene;
 
-    cfg.threshold   = 16'h2666;
-    cfg.plateau_min = 8'd48;
-    vif.rst_n       = 1'b1;
-    vif.valid       = 1'b0;
-    vif.beat        = '0;
-    vif.cycle       = '0;
-
-    stim            = new();
-    board           = new(71);
-    board.verbose   = 1'b1;
-    scene           = new();
+    idle_start();
+    new_bench(71, stim, board, scene);
 
     foreach (lone_snr[i]) begin
       run_segments.push_back(9);
@@ -113,10 +104,7 @@ module tb;
     stim.pad();
 
     env = new(vif, stim, board);
-    #0.1 vif.rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    env.run();
-    board.finish();
+    run_from_reset(env, board);
 
     $display("found %0d of %0d, exact %0d, false or second reports %0d, coarse over budget %0d",
              board.found, run_segments.size(), board.exact, board.false_alarm, board.coarse_over);

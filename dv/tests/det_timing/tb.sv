@@ -42,17 +42,8 @@ module tb;
     det_env        loud_env;
     det_scene      loud_scene;
 
-    cfg.threshold   = 16'h2666;
-    cfg.plateau_min = 8'd48;
-    vif.rst_n       = 1'b1;
-    vif.valid       = 1'b0;
-    vif.beat        = '0;
-    vif.cycle       = '0;
-
-    stim            = new();
-    board           = new(48);
-    board.verbose   = 1'b1;
-    scene           = new();
+    idle_start();
+    new_bench(48, stim, board, scene);
 
     // Each preamble follows one data slot and runs into its pair and the
     // next slots. Image rejection 6 dB, split between gain and phase.
@@ -124,10 +115,7 @@ module tb;
     env.gap_len = 3;
 
     // Reset at the start, released with the first beat
-    #0.1 vif.rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    env.run();
-    board.finish();
+    run_from_reset(env, board);
 
     $display("found %0d, exact %0d, missed %0d, false %0d, late %0d", board.found, board.exact,
              board.missed, board.false_alarm, board.late);

@@ -70,17 +70,8 @@ module tb;
     int            misplaced;
     int            short_groups;
 
-    cfg.threshold   = 16'h2666;
-    cfg.plateau_min = 8'd48;
-    vif.rst_n       = 1'b1;
-    vif.valid       = 1'b0;
-    vif.beat        = '0;
-    vif.cycle       = '0;
-
-    stim            = new();
-    board           = new(71);
-    board.verbose   = 1'b1;
-    scene           = new();
+    idle_start();
+    new_bench(71, stim, board, scene);
 
     for (int g = 0; g < GROUPS; g++) begin
       for (int i = 0; i < PER_GROUP; i++) begin
@@ -119,10 +110,7 @@ module tb;
     stim.pad();
 
     env = new(vif, stim, board);
-    #0.1 vif.rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    env.run();
-    board.finish();
+    run_from_reset(env, board);
 
     // Every report against the two paths
     misplaced = 0;
