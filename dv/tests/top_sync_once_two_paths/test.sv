@@ -28,16 +28,7 @@ package amr_test_pkg;
       int             repeated;
       string          line;
 
-      if (!sc.imp.randomize() with {
-            snr_db == 30;
-            n_echo == 0;
-            irr_decidb >= 200;
-            pn_linewidth_hz <= 100;
-            dc_re inside {[-4 : 4]};
-            dc_im inside {[-4 : 4]};
-          })
-        $fatal(1, "impairment constraints failed");
-      sc.imp.apply(sc.channel);
+      amr_tb_sync_count::quiet_impairments(sc);
       sc.channel.snr_db = 10.0 + 6.0 * sc.rng.uniform();
       sc.channel.eps = -3.4 + 6.8 * sc.rng.uniform();
       level = 0.97 + 0.03 * sc.rng.uniform();
@@ -49,23 +40,9 @@ package amr_test_pkg;
       $display("test: %.1f dB SNR, offset %.3f, earlier path %.3f at %.2f rad, %0d samples apart",
                sc.channel.snr_db, sc.channel.eps, level, phase, delays[1]);
 
-      sc.n_data = 1;
-      sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
-      sc.rx_cfg.evm_loss_count = 0;
-      sc.rx_cfg.hdr_fail_max = 0;
-      sc.rx_cfg.coarse_fallback = 1;
-      repeat (PREAMBLES) void'(sc.add_sf(MOD_QPSK, EXPECT_ANY));
-      sc.build();
+      amr_tb_sync_count::preamble_stream(sc, PREAMBLES);
 
-      amr_tb_timing_log::keep_packets = 1;
-      amr_tb_scenario_checks::start_without_holdover(env, sc, 0);
-      env.apb.write(SCN_REG_LIMITS, 32'h0000_0000);
-      env.exact_headers = 0;
-      fork
-        amr_tb_sync_count::watch(env);
-      join_none
-      env.play();
-      env.drain();
+      amr_tb_sync_count::play_counted(env, sc);
 
       amr_tb_sync_count::tally(found, repeated, line);
       $display("test: reports per preamble %s", line);

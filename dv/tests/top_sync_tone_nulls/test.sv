@@ -32,16 +32,7 @@ package amr_test_pkg;
       int             repeated;
       string          line;
 
-      if (!sc.imp.randomize() with {
-            snr_db == 30;
-            n_echo == 0;
-            irr_decidb >= 200;
-            pn_linewidth_hz <= 100;
-            dc_re inside {[-4 : 4]};
-            dc_im inside {[-4 : 4]};
-          })
-        $fatal(1, "impairment constraints failed");
-      sc.imp.apply(sc.channel);
+      amr_tb_sync_count::quiet_impairments(sc);
       sc.channel.snr_db = (seed == 5) ? 30.0 : (seed == 6) ? 13.6 : 20.0;
       sc.channel.eps = OFFSET;
       gains.push_back(c_expj(phase));
@@ -49,26 +40,11 @@ package amr_test_pkg;
       sc.channel.set_taps(delays, gains);
       $display("test: %.1f dB SNR, earlier path at %.2f rad", sc.channel.snr_db, phase);
 
-      sc.n_data = 1;
-      sc.rx_cfg.evm_erase = 65535.0 / 65536.0;
-      sc.rx_cfg.evm_loss_count = 0;
-      sc.rx_cfg.hdr_fail_max = 0;
-      sc.rx_cfg.coarse_fallback = 1;
-      repeat (PREAMBLES) void'(sc.add_sf(MOD_QPSK, EXPECT_ANY));
-      sc.build();
+      amr_tb_sync_count::preamble_stream(sc, PREAMBLES);
 
       // A missed preamble loses the lock, and the next one is acquired
       // under a new superframe number
-      amr_tb_timing_log::keep_packets = 1;
-      amr_tb_scenario_checks::start_without_holdover(env, sc, 0);
-      env.apb.write(SCN_REG_LIMITS, 32'h0000_0000);
-      env.exact_headers = 0;
-      env.sb.seq_strict = 0;
-      fork
-        amr_tb_sync_count::watch(env);
-      join_none
-      env.play();
-      env.drain();
+      amr_tb_sync_count::play_counted(env, sc, 1);
 
       amr_tb_sync_count::tally(found, repeated, line);
       $display("test: reports per preamble %s, %0d of %0d found", line, found, PREAMBLES);
