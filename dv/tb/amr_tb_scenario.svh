@@ -1793,4 +1793,57 @@ class amr_tb_scenario_checks;
     env.drain();
     framed_count(env);
   endtask
+
+  // QPSK and 16-QAM superframes in turn at 16 dB SNR, which lies below the
+  // drawn range
+  static function void staged_stream(amr_tb_scenario sc, int n_data, int superframes);
+    sc.n_data = n_data;
+    if (!sc.imp.randomize() with {
+          n_echo <= 1;
+          irr_decidb >= 200;
+          pn_linewidth_hz <= 100;
+        })
+      $fatal(1, "impairment constraints failed");
+
+    sc.imp.snr_db = 16;
+    sc.imp.apply(sc.channel);
+    for (int i = 0; i < superframes; i++) void'(sc.add_sf((i % 2) ? MOD_QAM16 : MOD_QPSK));
+  endfunction
+
+  // Plays the stream and writes a staged register while data symbol 1 to 8
+  // of superframe written_in arrives, the symbol chosen by the seed
+  static task play_with_staged_write(amr_tb_env env, int written_in, logic [11:0] addr,
+                                     logic [31:0] data, string written);
+    int seed = $get_initial_random_seed();
+    int written_at = 1 + 3 * (seed - 1) % 8;
+
+    env.play_in_background();
+    env.clock.wait_until(env.driver.cycle_of(
+                         env.sc.stream.sf[written_in].data_symbol(written_at).start) + 100);
+    env.apb.write(addr, data);
+    $display("test: %s written at cycle %0d, in the slot of data symbol %0d of superframe %0d",
+             written, env.clock.cycle, written_at, written_in);
+    if (env.clock.cycle >= env.driver.cycle_of(env.sc.stream.sf[written_in+1].start))
+      $fatal(1, "the write falls after the data slots of superframe %0d", written_in);
+    wait (!env.driver.playing);
+    env.drain();
+  endtask
+
+  // Superframe and model symbol of a kept packet that is unerased and whose
+  // symbol the model delivers unerased after a passed header. Returns 0 for
+  // any other packet. The first call sets first_seq.
+  static function bit judged_symbol(amr_tb_env env, amr_tb_llr_packet p, ref int first_seq,
+                                    output int sf, output amr_model_sym_result r);
+    amr_model_sf_result res;
+
+    if (first_seq < 0) first_seq = p.sf_seq;
+    if (p.sym_erased || p.truncated) return 0;
+    sf = sent_superframe(env, p, first_seq);
+    if (sf < 0) return 0;
+    res = env.sb.result_of(sf);
+    if (!res.header_ok || p.data_index >= res.sym.size() || res.sym[p.data_index].erased)
+      return 0;
+    r = res.sym[p.data_index];
+    return 1;
+  endfunction
 endclass

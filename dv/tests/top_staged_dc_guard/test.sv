@@ -24,37 +24,16 @@ package amr_test_pkg;
     // for the smoothing band of its CE symbol.
     static task run(amr_tb_env env);
       amr_tb_scenario sc = new(env.seed);
-      int             seed = $get_initial_random_seed();
-      int             written_at = 1 + 3 * (seed - 1) % 8;
 
-      sc.n_data = N_DATA;
-      if (!sc.imp.randomize() with {
-            n_echo <= 1;
-            irr_decidb >= 200;
-            pn_linewidth_hz <= 100;
-          })
-        $fatal(1, "impairment constraints failed");
-
-      // The SNR lies below the drawn range
-      sc.imp.snr_db = 16;
-      sc.imp.apply(sc.channel);
-      for (int i = 0; i < SUPERFRAMES; i++) void'(sc.add_sf((i % 2) ? MOD_QAM16 : MOD_QPSK));
+      amr_tb_scenario_checks::staged_stream(sc, N_DATA, SUPERFRAMES);
       sc.rx_cfg.staged_dc_guard[WRITTEN_IN+1] = GUARD_AFTER;
       sc.build();
 
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc);
-      env.play_in_background();
-      env.clock.wait_until(env.driver.cycle_of(
-                           sc.stream.sf[WRITTEN_IN].data_symbol(written_at).start) + 100);
-      env.apb.write(REG_DMP, (32'(GUARD_AFTER) << 8) | 32'(LLR_SCALE));
-      $display(
-          "test: DC_GUARD %0d written at cycle %0d, in the slot of data symbol %0d of superframe %0d",
-          GUARD_AFTER, env.clock.cycle, written_at, WRITTEN_IN);
-      if (env.clock.cycle >= env.driver.cycle_of(sc.stream.sf[WRITTEN_IN+1].start))
-        $fatal(1, "the write falls after the data slots of superframe %0d", WRITTEN_IN);
-      wait (!env.driver.playing);
-      env.drain();
+      amr_tb_scenario_checks::play_with_staged_write(
+          env, WRITTEN_IN, REG_DMP, (32'(GUARD_AFTER) << 8) | 32'(LLR_SCALE),
+          $sformatf("DC_GUARD %0d", GUARD_AFTER));
 
       guard_of_packets(env);
     endtask
@@ -67,7 +46,6 @@ package amr_test_pkg;
       int judged = 0;
       foreach (amr_tb_timing_log::packets[i]) begin
         amr_tb_llr_packet    p = amr_tb_timing_log::packets[i];
-        amr_model_sf_result  res;
         amr_model_sym_result r;
         int                  sf;
         int                  m;
@@ -75,14 +53,7 @@ package amr_test_pkg;
         int                  widest = -1;
         int                  missed = 0;
         int                  extra = 0;
-        if (first_seq < 0) first_seq = p.sf_seq;
-        if (p.sym_erased || p.truncated) continue;
-        sf = amr_tb_scenario_checks::sent_superframe(env, p, first_seq);
-        if (sf < 0) continue;
-        res = env.sb.result_of(sf);
-        if (!res.header_ok || p.data_index >= res.sym.size() || res.sym[p.data_index].erased)
-          continue;
-        r = res.sym[p.data_index];
+        if (!amr_tb_scenario_checks::judged_symbol(env, p, first_seq, sf, r)) continue;
         m = amr_model_seq::bits_of(r.modulation);
         expected = (sf > WRITTEN_IN) ? GUARD_AFTER : GUARD_BEFORE;
         foreach (amr_model_seq::data_k[d]) begin

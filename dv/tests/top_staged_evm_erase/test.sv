@@ -26,21 +26,8 @@ package amr_test_pkg;
     // and their data are dropped.
     static task run(amr_tb_env env);
       amr_tb_scenario sc = new(env.seed);
-      int             seed = $get_initial_random_seed();
-      int             written_at = 1 + 3 * (seed - 1) % 8;
 
-      sc.n_data = N_DATA;
-      if (!sc.imp.randomize() with {
-            n_echo <= 1;
-            irr_decidb >= 200;
-            pn_linewidth_hz <= 100;
-          })
-        $fatal(1, "impairment constraints failed");
-
-      // The SNR lies below the drawn range
-      sc.imp.snr_db = 16;
-      sc.imp.apply(sc.channel);
-      for (int i = 0; i < SUPERFRAMES; i++) void'(sc.add_sf((i % 2) ? MOD_QAM16 : MOD_QPSK));
+      amr_tb_scenario_checks::staged_stream(sc, N_DATA, SUPERFRAMES);
       sc.rx_cfg.staged_evm_erase[WRITTEN_IN+1] = EVM_ERASE_AFTER / 65536.0;
       sc.build();
 
@@ -62,17 +49,9 @@ package amr_test_pkg;
 
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc);
-      env.play_in_background();
-      env.clock.wait_until(env.driver.cycle_of(
-                           sc.stream.sf[WRITTEN_IN].data_symbol(written_at).start) + 100);
-      env.apb.write(SCN_REG_EQ_EVM, {EVM_LOSS, EVM_ERASE_AFTER});
-      $display(
-          "test: EVM_ERASE 0x%04h written at cycle %0d, in the slot of data symbol %0d of superframe %0d",
-          EVM_ERASE_AFTER, env.clock.cycle, written_at, WRITTEN_IN);
-      if (env.clock.cycle >= env.driver.cycle_of(sc.stream.sf[WRITTEN_IN+1].start))
-        $fatal(1, "the write falls after the data slots of superframe %0d", WRITTEN_IN);
-      wait (!env.driver.playing);
-      env.drain();
+      amr_tb_scenario_checks::play_with_staged_write(
+          env, WRITTEN_IN, SCN_REG_EQ_EVM, {EVM_LOSS, EVM_ERASE_AFTER},
+          $sformatf("EVM_ERASE 0x%04h", EVM_ERASE_AFTER));
 
       amr_tb_scenario_checks::expect_count(env, EVENT_HDR_OK, "HDR_OK", WRITTEN_IN + 1,
                                            WRITTEN_IN + 1);

@@ -23,21 +23,8 @@ package amr_test_pkg;
     // superframe 1 arrives, so superframe 2 is the first to take it.
     static task run(amr_tb_env env);
       amr_tb_scenario sc = new(env.seed);
-      int             seed = $get_initial_random_seed();
-      int             written_at = 1 + 3 * (seed - 1) % 8;
 
-      sc.n_data = N_DATA;
-      if (!sc.imp.randomize() with {
-            n_echo <= 1;
-            irr_decidb >= 200;
-            pn_linewidth_hz <= 100;
-          })
-        $fatal(1, "impairment constraints failed");
-
-      // The SNR lies below the drawn range
-      sc.imp.snr_db = 16;
-      sc.imp.apply(sc.channel);
-      for (int i = 0; i < SUPERFRAMES; i++) void'(sc.add_sf((i % 2) ? MOD_QAM16 : MOD_QPSK));
+      amr_tb_scenario_checks::staged_stream(sc, N_DATA, SUPERFRAMES);
       sc.rx_cfg.llr_scale = SCALE_BEFORE;
       sc.rx_cfg.staged_llr_scale[WRITTEN_IN+1] = SCALE_AFTER;
       sc.build();
@@ -45,17 +32,9 @@ package amr_test_pkg;
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc);
       env.apb.write(REG_DMP, (32'(DC_GUARD) << 8) | 32'(SCALE_BEFORE));
-      env.play_in_background();
-      env.clock.wait_until(env.driver.cycle_of(
-                           sc.stream.sf[WRITTEN_IN].data_symbol(written_at).start) + 100);
-      env.apb.write(REG_DMP, (32'(DC_GUARD) << 8) | 32'(SCALE_AFTER));
-      $display(
-          "test: LLR_SCALE %0d written at cycle %0d, in the slot of data symbol %0d of superframe %0d",
-          SCALE_AFTER, env.clock.cycle, written_at, WRITTEN_IN);
-      if (env.clock.cycle >= env.driver.cycle_of(sc.stream.sf[WRITTEN_IN+1].start))
-        $fatal(1, "the write falls after the data slots of superframe %0d", WRITTEN_IN);
-      wait (!env.driver.playing);
-      env.drain();
+      amr_tb_scenario_checks::play_with_staged_write(
+          env, WRITTEN_IN, REG_DMP, (32'(DC_GUARD) << 8) | 32'(SCALE_AFTER),
+          $sformatf("LLR_SCALE %0d", SCALE_AFTER));
 
       scale_of_packets(env);
     endtask
@@ -71,20 +50,12 @@ package amr_test_pkg;
       int judged = 0;
       foreach (amr_tb_timing_log::packets[i]) begin
         amr_tb_llr_packet    p = amr_tb_timing_log::packets[i];
-        amr_model_sf_result  res;
         amr_model_sym_result r;
         int                  sf;
         int                  expected;
         int                  seen                              [2];
         int                  votes                             [2] [2];
-        if (first_seq < 0) first_seq = p.sf_seq;
-        if (p.sym_erased || p.truncated) continue;
-        sf = amr_tb_scenario_checks::sent_superframe(env, p, first_seq);
-        if (sf < 0) continue;
-        res = env.sb.result_of(sf);
-        if (!res.header_ok || p.data_index >= res.sym.size() || res.sym[p.data_index].erased)
-          continue;
-        r = res.sym[p.data_index];
+        if (!amr_tb_scenario_checks::judged_symbol(env, p, first_seq, sf, r)) continue;
         expected = (sf > WRITTEN_IN) ? SCALE_AFTER : SCALE_BEFORE;
         votes = '{'{0, 0}, '{0, 0}};
         foreach (r.llr[j]) begin
