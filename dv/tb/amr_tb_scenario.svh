@@ -1846,4 +1846,67 @@ class amr_tb_scenario_checks;
     r = res.sym[p.data_index];
     return 1;
   endfunction
+
+  // One superframe of n_data symbols at a drawn modulation, with offset and
+  // image but no noise, echo or DC, so that the converter input is known
+  // exactly
+  static function amr_model_superframe noise_free_superframe(amr_tb_scenario sc, int n_data);
+    sc.n_data = n_data;
+    sc.imp.eps_milli = int'(sc.rng.range(0, 3000)) - 1500;
+    sc.imp.psi_percent = int'(sc.rng.range(0, 180)) - 90;
+    sc.imp.irr_decidb = 250;
+    sc.imp.n_echo = 0;
+    sc.imp.dc_re = 0;
+    sc.imp.dc_im = 0;
+    sc.imp.snr_db = 300;
+    sc.imp.pn_linewidth_hz = 0;
+    sc.imp.apply(sc.channel);
+    return sc.add_sf(sc.rng.range(0, 5));
+  endfunction
+
+  // Largest value of a symbol's slots at unit gain: each rail at the
+  // converter and, with corrected set, the magnitude after the corrector,
+  // because its NCO turns every sample to any phase
+  static function real symbol_peak(amr_model_channel ch, amr_model_symbol s, bit corrected);
+    cplx_r x[];
+    cplx_r a = ch.alpha(), b = ch.beta();
+    real   peak = 0.0;
+    amr_model_tx::synth(s, 0.0, x);
+    foreach (x[m]) begin
+      longint n = s.start + m;
+      cplx_r  z = c_mul(x[m], c_expj(2.0 * PI * ch.eps * real'(n) / N_FFT));
+      cplx_r  r = c_add(c_mul(a, z), c_mul(b, c_conj(z)));
+      if (r_abs(r.re) > peak) peak = r_abs(r.re);
+      if (r_abs(r.im) > peak) peak = r_abs(r.im);
+      if (corrected && $sqrt(c_abs2(z)) > peak) peak = $sqrt(c_abs2(z));
+    end
+    return peak;
+  endfunction
+
+  // Converter back-off that puts the largest data value at edge_code
+  static function void data_peak_at(amr_tb_scenario sc, real data_peak, real edge_code);
+    real gain = edge_code / data_peak;
+    sc.channel.backoff_db = 20.0 * $log10(
+        (amr_model_channel::ADC_MAX + 1.0) / (gain * $sqrt(N_ACTIVE / 2.0))
+    );
+  endfunction
+
+  static task play_hard_checked(amr_tb_env env, amr_tb_scenario sc);
+    env.start(sc);
+    env.sb.hard_check = 1;
+    env.power_on_reset();
+    env.configure();
+    env.play();
+    env.drain();
+  endtask
+
+  static task one_header_passed(amr_tb_env env);
+    logic [31:0] hdr_ok;
+    logic [31:0] hdr_fail;
+    env.apb.read(count_addr(EVENT_HDR_OK), hdr_ok);
+    env.apb.read(count_addr(EVENT_HDR_FAIL), hdr_fail);
+    if (hdr_ok != 1 || hdr_fail != 0)
+      env.sb.fail($sformatf("%0d headers passed and %0d failed, expected 1 and 0", hdr_ok,
+                            hdr_fail));
+  endtask
 endclass
