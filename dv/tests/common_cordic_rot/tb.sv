@@ -3,6 +3,7 @@
 // ============================================================================
 
 module tb;
+  import amr_arith_tb_pkg::*;
 
   localparam int unsigned IN_W = 18;
   localparam int unsigned ANG_W = 16;
@@ -89,11 +90,8 @@ module tb;
     longint angle;
   } rot_t;
 
-  class scoreboard;
-    rot_t        pending [$];
-    int unsigned checked;
-    int unsigned errors;
-    real         worst;
+  class scoreboard extends amr_arith_board #(rot_t);
+    real worst;
 
     function void check(logic signed [IN_W:0] got_x, logic signed [IN_W:0] got_y);
       rot_t p;
@@ -102,13 +100,7 @@ module tb;
       real  want_y;
       real  error_x;
       real  error_y;
-      if (pending.size() == 0) begin
-        $error("result with no input pending");
-        errors++;
-        return;
-      end
-      p = pending.pop_front();
-      checked++;
+      if (!take(p)) return;
       if ($isunknown({got_x, got_y})) begin
         $error("(%0d, %0d) by %0d: unknown result", p.x, p.y, p.angle);
         errors++;
@@ -204,13 +196,10 @@ module tb;
     end
 
     repeat (30) @(negedge clk);
-    if (board.pending.size() != 0) begin
-      $error("%0d results missing", board.pending.size());
-      board.errors++;
-    end
+    board.missing();
     $display("checked %0d results, worst error %f LSB (limit %f)", board.checked, board.worst,
              LIMIT);
-    if (board.errors == 0 && board.checked > RANDOM_OPS / 2) begin
+    if (board.passed(RANDOM_OPS / 2)) begin
       $display("TEST PASSED");
     end else begin
       $error("%0d errors", board.errors);

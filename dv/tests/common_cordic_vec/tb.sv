@@ -3,6 +3,7 @@
 // ============================================================================
 
 module tb;
+  import amr_arith_tb_pkg::*;
 
   localparam int unsigned IN_W = 18;
   localparam int unsigned ANG_W = 16;
@@ -87,13 +88,10 @@ module tb;
     longint y;
   } point_t;
 
-  class scoreboard;
-    point_t      pending       [$];
-    int unsigned checked;
-    int unsigned errors;
-    real         worst_mag;
-    real         worst_angle;
-    real         worst_product;
+  class scoreboard extends amr_arith_board #(point_t);
+    real worst_mag;
+    real worst_angle;
+    real worst_product;
 
     function void check(logic [IN_W:0] mag, logic signed [ANG_W-1:0] angle);
       point_t p;
@@ -102,13 +100,7 @@ module tb;
       real    mag_error;
       real    angle_error;
       real    angle_limit;
-      if (pending.size() == 0) begin
-        $error("result with no input pending");
-        errors++;
-        return;
-      end
-      p = pending.pop_front();
-      checked++;
+      if (!take(p)) return;
       if ($isunknown({mag, angle})) begin
         $error("(%0d, %0d): unknown result", p.x, p.y);
         errors++;
@@ -213,15 +205,12 @@ module tb;
     end
 
     repeat (30) @(negedge clk);
-    if (board.pending.size() != 0) begin
-      $error("%0d results missing", board.pending.size());
-      board.errors++;
-    end
+    board.missing();
     $display("checked %0d results, worst magnitude error %f LSB", board.checked, board.worst_mag);
     $display(
         "worst angle error %f LSB above |v| = 512, worst excess over one LSB times |v| %f (limit %f)",
         board.worst_angle, board.worst_product, ANGLE_NOISE);
-    if (board.errors == 0 && board.checked > RANDOM_OPS / 2) begin
+    if (board.passed(RANDOM_OPS / 2)) begin
       $display("TEST PASSED");
     end else begin
       $error("%0d errors", board.errors);

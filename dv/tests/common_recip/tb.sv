@@ -3,6 +3,7 @@
 // ============================================================================
 
 module tb;
+  import amr_arith_tb_pkg::*;
 
   localparam int unsigned IN_W = 32;
   localparam int unsigned OUT_W = 18;
@@ -77,11 +78,8 @@ module tb;
     endfunction
   endclass
 
-  class scoreboard;
-    longint unsigned pending [$];
-    int unsigned     checked;
-    int unsigned     errors;
-    real             worst;
+  class scoreboard extends amr_arith_board #(longint unsigned);
+    real worst;
 
     function void check(logic [OUT_W-1:0] mant, logic [5:0] shift);
       longint unsigned x;
@@ -89,13 +87,7 @@ module tb;
       real             got;
       real             want;
       real             error;
-      if (pending.size() == 0) begin
-        $error("result with no input pending");
-        errors++;
-        return;
-      end
-      x = pending.pop_front();
-      checked++;
+      if (!take(x)) return;
       if ($isunknown({mant, shift})) begin
         $error("1/%0d: unknown result", x);
         errors++;
@@ -191,13 +183,10 @@ module tb;
     end
 
     repeat (12) @(negedge clk);
-    if (board.pending.size() != 0) begin
-      $error("%0d results missing", board.pending.size());
-      board.errors++;
-    end
+    board.missing();
     $display("checked %0d results, worst relative error %g (limit %g)", board.checked, board.worst,
              TOLERANCE);
-    if (board.errors == 0 && board.checked > RANDOM_OPS / 2) begin
+    if (board.passed(RANDOM_OPS / 2)) begin
       $display("TEST PASSED");
     end else begin
       $error("%0d errors", board.errors);

@@ -3,6 +3,7 @@
 // ============================================================================
 
 module tb;
+  import amr_arith_tb_pkg::*;
 
   localparam int unsigned IN_W = 32;
   localparam int unsigned ROOT_W = (IN_W + 1) / 2;
@@ -87,28 +88,18 @@ module tb;
     endfunction
   endclass
 
-  class scoreboard;
-    longint unsigned pending [$];
-    int unsigned     checked;
-    int unsigned     errors;
-
+  class scoreboard extends amr_arith_board #(longint unsigned);
     function void expect_root(longint unsigned x);
       pending.push_back(x);
     endfunction
 
     function void check(logic [ROOT_W-1:0] root);
       longint unsigned x;
-      if (pending.size() == 0) begin
-        $error("result %0d with no input pending", root);
-        errors++;
-        return;
-      end
-      x = pending.pop_front();
+      if (!take(x, $sformatf("result %0d with no input pending", root))) return;
       if ($isunknown(root) || root != ROOT_W'(sqrt_model::expected(x))) begin
         $error("sqrt(%0d): got %0d, expected %0d", x, root, sqrt_model::expected(x));
         errors++;
       end
-      checked++;
     endfunction
 
     function void flush();
@@ -184,11 +175,8 @@ module tb;
     end
 
     repeat (ROOT_W + 4) @(negedge clk);
-    if (board.pending.size() != 0) begin
-      $error("%0d results missing", board.pending.size());
-      board.errors++;
-    end
-    if (board.errors == 0 && board.checked > RANDOM_OPS / 2) begin
+    board.missing();
+    if (board.passed(RANDOM_OPS / 2)) begin
       $display("checked %0d results", board.checked);
       $display("TEST PASSED");
     end else begin

@@ -3,6 +3,7 @@
 // ============================================================================
 
 module tb;
+  import amr_arith_tb_pkg::*;
 
   localparam int unsigned S_W = 24;
   localparam int unsigned POWER_W = 40;
@@ -158,10 +159,7 @@ module tb;
   // Scoreboard
   // ==========================================================================
 
-  class scoreboard;
-    sums_t       pending           [$];
-    int unsigned checked;
-    int unsigned errors;
+  class scoreboard extends amr_arith_board #(sums_t);
     int unsigned at_40db;
     real         worst_above;
     real         worst_below;
@@ -171,13 +169,7 @@ module tb;
       sums_t s;
       real   want;
       real   error;
-      if (pending.size() == 0) begin
-        $error("error sum with no sums pending");
-        errors++;
-        return;
-      end
-      s = pending.pop_front();
-      checked++;
+      if (!take(s, "error sum with no sums pending")) return;
       if ($isunknown(sum)) begin
         $error("unknown error sum for S (%0d, %0d)", s.s_re, s.s_im);
         errors++;
@@ -276,15 +268,12 @@ module tb;
     end
 
     repeat (LATENCY + 5) @(negedge clk);
-    if (board.pending.size() != 0) begin
-      $error("%0d error sums missing", board.pending.size());
-      board.errors++;
-    end
+    board.missing("error sums");
     $display("checked %0d sums, worst %f above and %f below the exact sum, in 2^-26 units",
              board.checked, board.worst_above, board.worst_below);
     $display("%0d sets of 56 pilots at 40 dB, worst relative error %e", board.at_40db,
              board.worst_digits_40db);
-    if (board.errors == 0 && board.checked > RANDOM_OPS / 2 && board.at_40db > 50) begin
+    if (board.passed(RANDOM_OPS / 2) && board.at_40db > 50) begin
       $display("TEST PASSED");
     end else begin
       $error("%0d errors", board.errors);
