@@ -41,4 +41,5 @@ dv/checkers/amr_channel_est_checker.sv
 dv/checkers/amr_equalizer_checker.sv
 dv/checkers/amr_eq_factor_checker.sv
 dv/checkers/amr_eq_evm_sum_checker.sv
+dv/tests/eq_common/amr_eq_tb_pkg.sv
 dv/tests/ch_eq/tb.sv

@@ -24,4 +24,5 @@ rtl/back/amr_equalizer.sv
 dv/checkers/amr_equalizer_checker.sv
 dv/checkers/amr_eq_factor_checker.sv
 dv/checkers/amr_eq_evm_sum_checker.sv
+dv/tests/eq_common/amr_eq_tb_pkg.sv
 dv/tests/eq_timing/tb.sv
