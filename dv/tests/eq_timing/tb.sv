@@ -207,7 +207,7 @@ module tb;
     for (int p = 0; p < 56; p++) begin
       int a = order[p];
       int k = k_of_active(a);
-      z[p]  = cmul(cscale(y[a], PILOT_SIGN[p] ? -1.0 : 1.0), cexpj(2.0 * PI * k * ramp / N_FFT));
+      z[p]  = cmul(cscale(y[a], pilot_value(p)), cexpj(2.0 * PI * k * ramp / N_FFT));
       ok[p] = !h_bad[a] && !desc.erase;
       if (ok[p]) begin
         s = cadd(s, z[p]);
@@ -377,7 +377,7 @@ module tb;
       if (is_pilot(k)) begin
         int p = 0;
         while (order[p] != a) p++;
-        x = '{PILOT_SIGN[p] ? -1.0 : 1.0, 0.0};
+        x = '{pilot_value(p), 0.0};
       end else begin
         x = '{($urandom_range(0, 1) ? level : -level), ($urandom_range(0, 1) ? level : -level)};
       end
