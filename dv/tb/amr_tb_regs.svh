@@ -15,6 +15,7 @@ localparam logic [11:0] REG_COND_LEVEL        = 12'h044;
 localparam logic [11:0] REG_FRAME             = 12'h080;
 localparam int          FRAME_MOD_MASK        = 16;
 localparam int          FRAME_BACKOFF         = 24;
+localparam logic [11:0] REG_DMP               = 12'h0A0;
 localparam logic [11:0] REG_EST_EPS           = 12'h0C0;
 localparam logic [11:0] REG_EST_BETA_RE       = 12'h0C4;
 localparam logic [11:0] REG_EST_BETA_IM       = 12'h0C8;

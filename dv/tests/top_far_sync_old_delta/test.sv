@@ -7,7 +7,6 @@ package amr_test_pkg;
   import amr_model_pkg::*;
   import amr_tb_pkg::*;
 
-  localparam logic [11:0] REG_DMP = 12'h0A0;
   localparam logic [11:0] REG_LOOP_DELTA = 12'h0E8;
   localparam int LLR_SCALE = 2;
   localparam int DC_GUARD = 4;

@@ -7,7 +7,6 @@ package amr_test_pkg;
   import amr_model_pkg::*;
   import amr_tb_pkg::*;
 
-  localparam logic [11:0] REG_DMP = 12'h0A0;
   localparam int LLR_SCALE = 16;
   localparam int N_DATA = 10;
   localparam int SUPERFRAMES = 4;
@@ -31,9 +30,9 @@ package amr_test_pkg;
 
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc);
-      amr_tb_scenario_checks::play_with_staged_write(
-          env, WRITTEN_IN, REG_DMP, (32'(GUARD_AFTER) << 8) | 32'(LLR_SCALE),
-          $sformatf("DC_GUARD %0d", GUARD_AFTER));
+      amr_tb_scenario_checks::play_with_staged_write(env, WRITTEN_IN, REG_DMP,
+                                                     (32'(GUARD_AFTER) << 8) | 32'(LLR_SCALE),
+                                                     $sformatf("DC_GUARD %0d", GUARD_AFTER));
 
       guard_of_packets(env);
     endtask

@@ -14,6 +14,7 @@ package amr_test_pkg;
   // pilot EVM of about 0.03 at 16 dB SNR
   localparam logic [15:0] EVM_LOSS = 16'h4000;
   localparam logic [15:0] EVM_ERASE_AFTER = 16'h0100;
+  localparam logic [31:0] EQ_EVM_AFTER = {EVM_LOSS, EVM_ERASE_AFTER};
 
   // Superframe in whose data slots the new threshold is written
   localparam int WRITTEN_IN = 1;
@@ -49,9 +50,9 @@ package amr_test_pkg;
 
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc);
-      amr_tb_scenario_checks::play_with_staged_write(
-          env, WRITTEN_IN, SCN_REG_EQ_EVM, {EVM_LOSS, EVM_ERASE_AFTER},
-          $sformatf("EVM_ERASE 0x%04h", EVM_ERASE_AFTER));
+      amr_tb_scenario_checks::play_with_staged_write(env, WRITTEN_IN, SCN_REG_EQ_EVM, EQ_EVM_AFTER,
+                                                     $sformatf("EVM_ERASE 0x%04h", EVM_ERASE_AFTER
+                                                     ));
 
       amr_tb_scenario_checks::expect_count(env, EVENT_HDR_OK, "HDR_OK", WRITTEN_IN + 1,
                                            WRITTEN_IN + 1);

@@ -7,7 +7,6 @@ package amr_test_pkg;
   import amr_model_pkg::*;
   import amr_tb_pkg::*;
 
-  localparam logic [11:0] REG_DMP = 12'h0A0;
   localparam int DC_GUARD = 4;
   localparam int N_DATA = 10;
   localparam int SUPERFRAMES = 4;
@@ -32,9 +31,9 @@ package amr_test_pkg;
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc);
       env.apb.write(REG_DMP, (32'(DC_GUARD) << 8) | 32'(SCALE_BEFORE));
-      amr_tb_scenario_checks::play_with_staged_write(
-          env, WRITTEN_IN, REG_DMP, (32'(DC_GUARD) << 8) | 32'(SCALE_AFTER),
-          $sformatf("LLR_SCALE %0d", SCALE_AFTER));
+      amr_tb_scenario_checks::play_with_staged_write(env, WRITTEN_IN, REG_DMP,
+                                                     (32'(DC_GUARD) << 8) | 32'(SCALE_AFTER),
+                                                     $sformatf("LLR_SCALE %0d", SCALE_AFTER));
 
       scale_of_packets(env);
     endtask
