@@ -9,7 +9,7 @@ package amr_arith_tb_pkg;
   class amr_arith_board #(
       type T = longint unsigned
   );
-    T            pending[$];
+    T            pending [$];
     int unsigned checked;
     int unsigned errors;
 

@@ -42,7 +42,7 @@ module tb;
 
     // Every input is idle from the start, so a simulator that starts the
     // testbench from random values sees no stray report after the reset.
-    env            = new(vif);
+    env       = new(vif);
     vif.rst_n = 1'b0;
     vif.cfg   = '0;
     idle_inputs();

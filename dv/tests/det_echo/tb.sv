@@ -44,7 +44,7 @@ module tb;
 
     // Two paths at 15 dB SNR and 10.3 dB image rejection. The expected sync
     // end is that of the first path.
-    scene.snr_db    = 15.0;
+    scene.snr_db = 15.0;
     scene.set_image(10.3, 0.5);
     scene.tap_delay.delete();
     scene.tap_gain.delete();
