@@ -51,3 +51,11 @@ task automatic run_from_reset(det_env env, det_scoreboard board);
   env.run();
   board.finish();
 endtask
+
+// Every preamble found once and on time, with its coarse offset in budget.
+// With near_enough set, a sync end one sample off also counts.
+function automatic bit clean_run(det_scoreboard board, bit near_enough = 0);
+  int placed = near_enough ? board.near : board.exact;
+  return board.missed == 0 && board.false_alarm == 0 && board.late == 0 &&
+      placed == board.found && board.coarse_over == 0;
+endfunction

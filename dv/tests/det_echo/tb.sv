@@ -68,8 +68,7 @@ module tb;
     // its arrival, because the strongest path's correlation tilts its lobe
     $display("found %0d, within one sample %0d, exact %0d, missed %0d, false %0d, late %0d",
              board.found, board.near, board.exact, board.missed, board.false_alarm, board.late);
-    if (board.missed == 0 && board.false_alarm == 0 && board.late == 0 &&
-        board.near == board.found && board.coarse_over == 0) begin
+    if (clean_run(board, 1)) begin
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED: the reported sync end does not follow the first path");

@@ -108,8 +108,7 @@ module tb;
 
     $display("found %0d of %0d, exact %0d, false or second reports %0d, coarse over budget %0d",
              board.found, run_segments.size(), board.exact, board.false_alarm, board.coarse_over);
-    if (board.missed == 0 && board.false_alarm == 0 && board.late == 0 &&
-        board.exact == board.found && board.coarse_over == 0) begin
+    if (clean_run(board)) begin
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED");

@@ -148,10 +148,7 @@ module tb;
              loud_board.found, loud_board.exact, loud_board.missed, loud_board.false_alarm,
              loud_board.late);
 
-    if (board.missed == 0 && board.false_alarm == 0 && board.late == 0 &&
-        board.exact == board.found && board.coarse_over == 0 &&
-        loud_board.missed == 0 && loud_board.false_alarm == 0 && loud_board.late == 0 &&
-        loud_board.exact == loud_board.found && loud_board.coarse_over == 0) begin
+    if (clean_run(board) && clean_run(loud_board)) begin
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED");
