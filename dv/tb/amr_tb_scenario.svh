@@ -1883,9 +1883,13 @@ class amr_tb_scenario_checks;
     return peak;
   endfunction
 
-  // Converter back-off that puts the largest data value at edge_code
-  static function void data_peak_at(amr_tb_scenario sc, real data_peak, real edge_code);
-    real gain = edge_code / data_peak;
+  // The largest data sample lands on code 2,046, one below the code that
+  // marks a sample saturated
+  localparam real EDGE_CODE = 2046.4;
+
+  // Converter back-off that puts the largest data value at EDGE_CODE
+  static function void data_peak_at(amr_tb_scenario sc, real data_peak);
+    real gain = EDGE_CODE / data_peak;
     sc.channel.backoff_db = 20.0 * $log10(
         (amr_model_channel::ADC_MAX + 1.0) / (gain * $sqrt(N_ACTIVE / 2.0))
     );

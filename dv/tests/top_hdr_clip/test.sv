@@ -8,11 +8,6 @@ package amr_test_pkg;
   import amr_tb_pkg::*;
 
   class amr_test;
-
-    // The largest data sample lands on code 2,046, one below the code that
-    // marks a sample saturated.
-    localparam real EDGE_CODE = 2046.4;
-
     static function int largest_code(amr_model_stream st, longint first, longint count);
       int code = 0;
       for (longint n = first; n < first + count; n++) begin
@@ -49,7 +44,7 @@ package amr_test_pkg;
           default: if (peak > other_peak) other_peak = peak;
         endcase
       end
-      amr_tb_scenario_checks::data_peak_at(sc, data_peak, EDGE_CODE);
+      amr_tb_scenario_checks::data_peak_at(sc, data_peak);
       sc.build();
       $display("modulation %0d: data back-off %.2f dB per rail", sf.modulation,
                sc.channel.backoff_db);

@@ -8,11 +8,6 @@ package amr_test_pkg;
   import amr_tb_pkg::*;
 
   class amr_test;
-
-    // The largest data sample lands on code 2,046, one below the code that
-    // marks a sample saturated.
-    localparam real EDGE_CODE = 2046.4;
-
     static task run(amr_tb_env env);
       amr_tb_scenario      sc = new(env.seed);
       amr_model_superframe sf;
@@ -27,7 +22,7 @@ package amr_test_pkg;
         if (sf.sym[i].kind == KIND_DATA && peak > data_peak) data_peak = peak;
         if (sf.sym[i].kind == KIND_HDR) header_peak = peak;
       end
-      amr_tb_scenario_checks::data_peak_at(sc, data_peak, EDGE_CODE);
+      amr_tb_scenario_checks::data_peak_at(sc, data_peak);
       sc.build();
       $display("modulation %0d: data back-off %.2f dB per rail, header peak %.2f dB below",
                sf.modulation, sc.channel.backoff_db, 20.0 * $log10(data_peak / header_peak));
