@@ -1918,4 +1918,124 @@ class amr_tb_scenario_checks;
     env.drain();
     framed_count(env);
   endtask
+
+  // QPSK and 16-QAM superframes in turn at 16 dB SNR, which lies below the
+  // drawn range
+  static function void staged_stream(amr_tb_scenario sc, int n_data, int superframes);
+    sc.n_data = n_data;
+    if (!sc.imp.randomize() with {
+          n_echo <= 1;
+          irr_decidb >= 200;
+          pn_linewidth_hz <= 100;
+        })
+      $fatal(1, "impairment constraints failed");
+
+    sc.imp.snr_db = 16;
+    sc.imp.apply(sc.channel);
+    for (int i = 0; i < superframes; i++) void'(sc.add_sf((i % 2) ? MOD_QAM16 : MOD_QPSK));
+  endfunction
+
+  // Plays the stream and writes a staged register while data symbol 1 to 8
+  // of superframe written_in arrives, the symbol chosen by the seed
+  static task play_with_staged_write(amr_tb_env env, int written_in, logic [11:0] addr,
+                                     logic [31:0] data, string written);
+    int seed = $get_initial_random_seed();
+    int written_at = 1 + 3 * (seed - 1) % 8;
+
+    env.play_in_background();
+    env.clock.wait_until(env.driver.cycle_of(
+                         env.sc.stream.sf[written_in].data_symbol(written_at).start) + 100);
+    env.apb.write(addr, data);
+    $display("test: %s written at cycle %0d, in the slot of data symbol %0d of superframe %0d",
+             written, env.clock.cycle, written_at, written_in);
+    if (env.clock.cycle >= env.driver.cycle_of(env.sc.stream.sf[written_in+1].start))
+      $fatal(1, "the write falls after the data slots of superframe %0d", written_in);
+    wait (!env.driver.playing);
+    env.drain();
+  endtask
+
+  // Superframe and model symbol of a kept packet that is unerased and whose
+  // symbol the model delivers unerased after a passed header. Returns 0 for
+  // any other packet. The first call sets first_seq.
+  static function bit judged_symbol(amr_tb_env env, amr_tb_llr_packet p, ref int first_seq,
+                                    output int sf, output amr_model_sym_result r);
+    amr_model_sf_result res;
+
+    if (first_seq < 0) first_seq = p.sf_seq;
+    if (p.sym_erased || p.truncated) return 0;
+    sf = sent_superframe(env, p, first_seq);
+    if (sf < 0) return 0;
+    res = env.sb.result_of(sf);
+    if (!res.header_ok || p.data_index >= res.sym.size() || res.sym[p.data_index].erased)
+      return 0;
+    r = res.sym[p.data_index];
+    return 1;
+  endfunction
+
+  // One superframe of n_data symbols at a drawn modulation, with offset and
+  // image but no noise, echo or DC, so that the converter input is known
+  // exactly
+  static function amr_model_superframe noise_free_superframe(amr_tb_scenario sc, int n_data);
+    sc.n_data = n_data;
+    sc.imp.eps_milli = int'(sc.rng.range(0, 3000)) - 1500;
+    sc.imp.psi_percent = int'(sc.rng.range(0, 180)) - 90;
+    sc.imp.irr_decidb = 250;
+    sc.imp.n_echo = 0;
+    sc.imp.dc_re = 0;
+    sc.imp.dc_im = 0;
+    sc.imp.snr_db = 300;
+    sc.imp.pn_linewidth_hz = 0;
+    sc.imp.apply(sc.channel);
+    return sc.add_sf(sc.rng.range(0, 5));
+  endfunction
+
+  // Largest value of a symbol's slots at unit gain: each rail at the
+  // converter and, with corrected set, the magnitude after the corrector,
+  // because its NCO turns every sample to any phase
+  static function real symbol_peak(amr_model_channel ch, amr_model_symbol s, bit corrected);
+    cplx_r x[];
+    cplx_r a = ch.alpha(), b = ch.beta();
+    real   peak = 0.0;
+    amr_model_tx::synth(s, 0.0, x);
+    foreach (x[m]) begin
+      longint n = s.start + m;
+      cplx_r  z = c_mul(x[m], c_expj(2.0 * PI * ch.eps * real'(n) / N_FFT));
+      cplx_r  r = c_add(c_mul(a, z), c_mul(b, c_conj(z)));
+      if (r_abs(r.re) > peak) peak = r_abs(r.re);
+      if (r_abs(r.im) > peak) peak = r_abs(r.im);
+      if (corrected && $sqrt(c_abs2(z)) > peak) peak = $sqrt(c_abs2(z));
+    end
+    return peak;
+  endfunction
+
+  // The largest data sample lands on code 2,046, one below the code that
+  // marks a sample saturated
+  localparam real EDGE_CODE = 2046.4;
+
+  // Converter back-off that puts the largest data value at EDGE_CODE
+  static function void data_peak_at(amr_tb_scenario sc, real data_peak);
+    real gain = EDGE_CODE / data_peak;
+    sc.channel.backoff_db = 20.0 * $log10(
+        (amr_model_channel::ADC_MAX + 1.0) / (gain * $sqrt(N_ACTIVE / 2.0))
+    );
+  endfunction
+
+  static task play_hard_checked(amr_tb_env env, amr_tb_scenario sc);
+    env.start(sc);
+    env.sb.hard_check = 1;
+    env.power_on_reset();
+    env.configure();
+    env.play();
+    env.drain();
+  endtask
+
+  static task one_header_passed(amr_tb_env env);
+    logic [31:0] hdr_ok;
+    logic [31:0] hdr_fail;
+    env.apb.read(count_addr(EVENT_HDR_OK), hdr_ok);
+    env.apb.read(count_addr(EVENT_HDR_FAIL), hdr_fail);
+    if (hdr_ok != 1 || hdr_fail != 0)
+      env.sb.fail($sformatf("%0d headers passed and %0d failed, expected 1 and 0", hdr_ok,
+                            hdr_fail));
+  endtask
 endclass

@@ -36,23 +36,15 @@ module tb;
     det_env        env;
     det_scene      scene;
 
-    cfg.threshold   = 16'h2666;
-    cfg.plateau_min = 8'd48;
-    vif.rst_n       = 1'b1;
-    vif.valid       = 1'b0;
-    vif.beat        = '0;
-    vif.cycle       = '0;
+    idle_start();
 
-    stim            = new();
     // The report keeps the strongest path's latency, 30 beats after the
     // first path's end here, and at most 71 cycles for any lead
-    board           = new(71);
-    board.verbose   = 1'b1;
-    scene           = new();
+    new_bench(71, stim, board, scene);
 
     // Two paths at 15 dB SNR and 10.3 dB image rejection. The expected sync
     // end is that of the first path.
-    scene.snr_db    = 15.0;
+    scene.snr_db = 15.0;
     scene.set_image(10.3, 0.5);
     scene.tap_delay.delete();
     scene.tap_gain.delete();
@@ -70,17 +62,13 @@ module tb;
     stim.pad();
 
     env = new(vif, stim, board);
-    #0.1 vif.rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    env.run();
-    board.finish();
+    run_from_reset(env, board);
 
     // A first path ahead of the strongest is reported within one sample of
     // its arrival, because the strongest path's correlation tilts its lobe
     $display("found %0d, within one sample %0d, exact %0d, missed %0d, false %0d, late %0d",
              board.found, board.near, board.exact, board.missed, board.false_alarm, board.late);
-    if (board.missed == 0 && board.false_alarm == 0 && board.late == 0 &&
-        board.near == board.found && board.coarse_over == 0) begin
+    if (clean_run(board, 1)) begin
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED: the reported sync end does not follow the first path");

@@ -63,7 +63,7 @@ package amr_test_pkg;
 
       amr_tb_timing_log::keep_packets = 1;
       amr_tb_scenario_checks::start_without_holdover(env, sc);
-      env.apb.write(SCN_REG_LIMITS, LIMITS_ONE_FAILURE);
+      env.write_limits(LIMITS_ONE_FAILURE);
       amr_tb_scenario_checks::play_counting_losses(env, 0);
       env.drain();
 
