@@ -294,7 +294,8 @@ against the points of the unit-power constellation scaled by that gain,
    L = (min \|y - g s\|^2 over points with the bit set
    - min \|y - g s\|^2 over points with the bit clear) / sigma^2,
 
-   sigma^2 = (1 + a(k) (Q - 1) + (f - 1) P) v(k) \|H\|^2 / (\|H\|^2 + sigma_n^2)^2.
+   sigma^2 = ((1 + a(k) (Q - 1) + (f - 1) P) v(k) + (1 + Q) c(k) \|H\|^2)
+             x \|H\|^2 / (\|H\|^2 + sigma_n^2)^2.
 
 Here H is the stored channel estimate of the tone, sigma_n^2 the noise
 variance of section 5.7, v(k) = sigma_n^2 + e(k) the noise variance plus
@@ -305,14 +306,18 @@ other terms are:
 - a(k) = e(k) / v(k), the channel estimate's share of v(k);
 - Q = max(1, \|y\|^2), the power of the equalized tone y, at least 1;
 - P = 23/8, a constant just above the peak-to-mean power of 1024-QAM
-  (2.82).
+  (2.82);
+- c(k) = (2 pi k r / 2,304)^2 / 12, the share of a tone's power that the
+  sample-clock offset spreads into its neighbours, with r the timing
+  loop's rate after the symbol's own update (section 5.10).
 
 With z = y / g, the same LLR is
 
    L = (min \|z - s\|^2 over points with the bit set
    - min \|z - s\|^2 over points with the bit clear) x g^2 / sigma^2,
 
-   g^2 / sigma^2 = \|H\|^2 / ((1 + a(k) (Q - 1) + (f - 1) P) v(k)).
+   g^2 / sigma^2 = \|H\|^2 / ((1 + a(k) (Q - 1) + (f - 1) P) v(k)
+                   + (1 + Q) c(k) \|H\|^2).
 
 A tone with \|H\| = 0 has g = 0, and its LLRs are 0. The header's LLRs
 take the same metric.
@@ -333,6 +338,20 @@ phase noise, and up to 30 % after an unsmoothed CE symbol, where e(k) =
 sigma_n^2 and the corner points really do carry 1.9 times the variance
 of the figures. Under 450 Hz of phase noise at 40 dB the mean \|LLR\| of a
 superframe falls to 0.71 to 0.98 of the same superframe without the two terms.
+
+A sample-clock offset turns tone k by 2 pi k r / 2,304 over one symbol, so
+every tone leaks c(k) of its power into its neighbours. The training
+symbols carry the same leakage in both halves of the pair, so sigma_n^2
+does not see it, and the CE symbol and every refresh freeze it into the
+stored estimate as an error along the point's own radius. The term
+(1 + Q) c(k) \|H\|^2 takes the fresh leakage once and the frozen one at the
+tone's power. At 20 ppm c(k) is 1.0e-4 at k = 280 and 4.1e-4 at k = 560,
+above the noise of a strong tone at 32 dB SNR. Without the term, strong
+tones near the band edge in symbols with f near 1 carried 1.7 times the
+variance that their soft bits assumed, and one superframe of 1,024
+1024-QAM symbols at 20 ppm and 32 dB left 5 wrong signs at \|L\| of 16 or
+more where 0.02 were predicted. The term costs about 5 % of the mean
+\|LLR\| at 20 ppm and nothing at 0 ppm.
 
 A data tone just beside the DC guard takes twice this sigma^2 (section
 5.9). A positive LLR favours bit 0. The output is round(L x llr_scale /
