@@ -95,7 +95,8 @@ module amr_eq_weight_checker
     end
   end
 
-  // A beat leaving the wait line reaches the scaled field nine cycles later
+  // A beat leaving the wait line reaches the output field LATENCY cycles
+  // later
   a_weight_not_raised :
   assert property (@(posedge clk) disable iff (!rst_n) wait_valid |-> ##LATENCY bounded);
 
@@ -103,10 +104,12 @@ endmodule
 
 bind amr_eq_factor amr_eq_factor_checker u_checker (.*);
 
-bind amr_eq_rotate amr_eq_weight_checker u_weight_checker (
+bind amr_eq_rotate amr_eq_weight_checker #(
+    .LATENCY(23)
+) u_weight_checker (
     .clk       (clk),
     .rst_n     (rst_n),
     .wait_valid(wait_valid),
     .weight_q  (weight_q),
-    .field     (scaled_q[0])
+    .field     (snr_c23)
 );

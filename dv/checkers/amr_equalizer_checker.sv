@@ -223,7 +223,11 @@ module amr_eq_rotate_checker
     input logic                                      wait_valid,
     input logic                                      wait_first,
     input logic                                      wait_parity,
-    input logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] wait_k
+    input logic [TONES_PER_BEAT-1:0][TONE_IDX_W-1:0] wait_k,
+    input logic                                      leak_valid,
+    input logic                                      leak_parity,
+    input logic                                      leak_read,
+    input logic                                      leak_read_parity
 );
 
   // The first data beat of a symbol leaves the wait line only after its
@@ -242,6 +246,23 @@ module amr_eq_rotate_checker
   a_result_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       wait_valid && wait_first |-> written_q[wait_parity]);
+
+  // The first data tone of a symbol reads the leakage constant only after
+  // its own symbol's constant was written.
+  logic [1:0] leak_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leak_written_q <= '0;
+    end else begin
+      if (leak_valid) leak_written_q[leak_parity] <= 1'b1;
+      if (leak_read) leak_written_q[leak_read_parity] <= 1'b0;
+    end
+  end
+
+  a_leak_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leak_read |-> leak_written_q[leak_read_parity]);
 
   // The ramp adds one to seven steps per tone
   logic signed [TONE_IDX_W-1:0] k_last_q;
@@ -332,14 +353,18 @@ bind amr_equalizer amr_equalizer_checker u_checker (.*);
 bind amr_eq_track amr_eq_track_checker u_checker (.*);
 
 bind amr_eq_rotate amr_eq_rotate_checker u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .apply_valid (apply_valid),
-    .apply_parity(apply_parity),
-    .wait_valid  (wait_valid),
-    .wait_first  (wait_out.first),
-    .wait_parity (wait_out.parity),
-    .wait_k      (wait_out.k)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .apply_valid     (apply_valid),
+    .apply_parity    (apply_parity),
+    .wait_valid      (wait_valid),
+    .wait_first      (wait_out.first),
+    .wait_parity     (wait_out.parity),
+    .wait_k          (wait_out.k),
+    .leak_valid      (leak_valid_q[LEAK_STAGES-1]),
+    .leak_parity     (leak_parity_q),
+    .leak_read       (out_valid_q[7] && out_side_q[7].first),
+    .leak_read_parity(out_side_q[7].parity)
 );
 
 bind amr_eq_fine amr_eq_fine_checker u_checker (.*);

@@ -30,6 +30,7 @@ module amr_eq_rotate
     input  logic signed [         ANG_W-1:0]                    apply_cpe,
     input  logic        [        RAMP_W-1:0]                    apply_base,
     input  logic        [   (1<<STEP_W)-1:1][       RAMP_W-1:0] apply_step,
+    input  logic signed [        RATE_W-1:0]                    apply_rate,
     input  logic                                                factor_valid,
     input  logic                                                factor_set,
     input  eq_factor_t                                          factor,
@@ -175,6 +176,7 @@ module amr_eq_rotate
     logic                                      first;
     logic                                      last;
     logic                                      erase;
+    logic                                      parity;
     slot_desc_t                                desc;
   } out_side_t;
 
@@ -184,13 +186,14 @@ module amr_eq_rotate
   logic signed [TONES_PER_BEAT-1:0][         ANG_W-1:0] rot_angle_q;
   logic                                                 rot_in_valid_q;
 
-  assign out_side_in.k     = wait_out.k;
-  assign out_side_in.pilot = wait_out.pilot;
-  assign out_side_in.h_bad = wait_out.h_bad;
-  assign out_side_in.first = wait_out.first;
-  assign out_side_in.last  = wait_out.last;
-  assign out_side_in.erase = wait_result.erase;
-  assign out_side_in.desc  = wait_out.desc;
+  assign out_side_in.k      = wait_out.k;
+  assign out_side_in.pilot  = wait_out.pilot;
+  assign out_side_in.h_bad  = wait_out.h_bad;
+  assign out_side_in.first  = wait_out.first;
+  assign out_side_in.last   = wait_out.last;
+  assign out_side_in.erase  = wait_result.erase;
+  assign out_side_in.parity = wait_out.parity;
+  assign out_side_in.desc   = wait_out.desc;
 
   always_ff @(posedge clk) begin
     y_dly_q      <= {y_dly_q[PRE_DELAY-2:0], wait_out.y};
@@ -275,11 +278,12 @@ module amr_eq_rotate
   // ==========================================================================
 
   // The tone weight times 1 / f keeps eight fraction bits until the point's
-  // variance has been applied, and is cut once to the four of the output
-  // field. Every cut rounds the weight down. A weight below the field's
-  // range is sent as its least value. The all-ones weight stands for a
-  // zero noise variance, whose soft bits saturate whatever f is, so it is
-  // passed on unscaled.
+  // variance and the clock offset leakage have been applied, and is cut
+  // once to the four of the output field. Every cut rounds the weight down.
+  // A weight below the field's range is sent as its least value. The
+  // all-ones weight stands for a zero noise variance, whose soft bits
+  // saturate whatever f is, so it is passed on without f. The leakage
+  // takes it as the top of the field, which bounds it by 1 / ((1 + Q) c).
   localparam int unsigned SCALE_PROD_W = 2 * FACTOR_MANT_W;
   localparam int unsigned SNR_MANT_W = SNR_W - WEIGHT_EXP_W;
   localparam int unsigned WIDE_MANT_W = 8;
@@ -340,7 +344,6 @@ module amr_eq_rotate
   localparam int unsigned PEAK_NUM = 23;
   localparam int unsigned PEAK_SHIFT = 3;
   localparam int unsigned WEIGHT_STAGES = 7;
-  localparam int unsigned SCALED_STAGES = SIDE_DELAY - 1 - WEIGHT_STAGES;
 
   // 1 / (1 + m / 64) in 2^-10, rounded down
   function automatic logic [INVS-1:0][INV_W-1:0] inverse_table();
@@ -361,50 +364,62 @@ module amr_eq_rotate
     return MAG_W'((absolute + (TONE_W + 1)'((1 << MAG_DROP) - 1)) >> MAG_DROP);
   endfunction
 
-  // Weight divided by (1 + m / 64) x 2^e and cut to the output field
-  function automatic logic [SNR_W-1:0] apply_g(
+  // Weight divided by (1 + m / 64) x 2^e, eight fraction bits kept
+  function automatic wide_weight_t divide_g(
       input wide_weight_t wide, input logic [INV_W-1:0] inverse, input logic [G_LEAD_W-1:0] g_exp);
-    logic        [     APPLY_W-1:0] product;
-    logic signed [WEIGHT_EXP_W+4:0] exponent;
-    logic        [  SNR_MANT_W-1:0] mantissa;
+    logic         [     APPLY_W-1:0] product;
+    logic signed  [WEIGHT_EXP_W+4:0] exponent;
+    wide_weight_t                    point;
     product  = {1'b1, wide.mantissa} * inverse;
     exponent = (WEIGHT_EXP_W + 5)'(wide.exponent) - (WEIGHT_EXP_W + 5)'(g_exp);
     if (product[APPLY_W-2]) begin
-      mantissa = product[APPLY_W-3-:SNR_MANT_W];
+      point.mantissa = product[APPLY_W-3-:WIDE_MANT_W];
     end else begin
-      mantissa = product[APPLY_W-4-:SNR_MANT_W];
+      point.mantissa = product[APPLY_W-4-:WIDE_MANT_W];
       exponent = exponent - (WEIGHT_EXP_W + 5)'(1);
     end
-    if (wide.top) return '1;
-    if (wide.least || exponent < 0) return '0;
-    return {WEIGHT_EXP_W'(exponent), mantissa};
+    point.top      = wide.top;
+    point.least    = wide.least || exponent < 0;
+    point.exponent = WEIGHT_EXP_W'(exponent);
+    if (wide.top) begin
+      point.exponent = '1;
+      point.mantissa = '1;
+    end
+    return point;
   endfunction
 
-  eq_weight_t   [TONES_PER_BEAT-1:0]                                weight_q;
-  eq_factor_t                                                       weight_factor_q;
-  wide_weight_t [ WEIGHT_STAGES-1:0][TONES_PER_BEAT-1:0]            wide_q;
-  logic         [TONES_PER_BEAT-1:0][         MAG_W-1:0]            mag_re_q;
-  logic         [TONES_PER_BEAT-1:0][         MAG_W-1:0]            mag_im_q;
-  logic         [TONES_PER_BEAT-1:0][ ERROR_SHARE_W-1:0]            share_c1;
-  logic         [TONES_PER_BEAT-1:0][ ERROR_SHARE_W-1:0]            share_c2;
-  logic         [TONES_PER_BEAT-1:0][ ERROR_SHARE_W-1:0]            share_c3;
-  logic         [TONES_PER_BEAT-1:0][       POWER_W-1:0]            power_c2;
-  logic         [TONES_PER_BEAT-1:0][      EXCESS_W-1:0]            excess_c3;
-  logic         [TONES_PER_BEAT-1:0][        TERM_W-1:0]            term_c4;
-  logic         [TONES_PER_BEAT-1:0][           A_W-1:0]            a_c5;
-  logic         [TONES_PER_BEAT-1:0][           G_W-1:0]            ua_c6;
-  logic         [TONES_PER_BEAT-1:0][           G_W-1:0]            g_c7;
-  logic         [TONES_PER_BEAT-1:0][         INV_W-1:0]            inverse_c8;
-  logic         [TONES_PER_BEAT-1:0][      G_LEAD_W-1:0]            g_exp_c8;
-  logic         [        UNIT_W-1:0]                                unit_c2;
-  logic         [        UNIT_W-1:0]                                unit_c3;
-  logic         [        UNIT_W-1:0]                                unit_c4;
-  logic         [        UNIT_W-1:0]                                unit_c5;
-  logic         [        PEAK_W-1:0]                                peak_c3;
-  logic         [        PEAK_W-1:0]                                peak_c4;
-  logic         [        PEAK_W-1:0]                                peak_c5;
-  logic         [        PEAK_W-1:0]                                peak_c6;
-  logic         [ SCALED_STAGES-1:0][TONES_PER_BEAT-1:0][SNR_W-1:0] scaled_q;
+  // Point weight cut to the output field
+  function automatic logic [SNR_W-1:0] snr_code(input wide_weight_t point);
+    if (point.top) return '1;
+    if (point.least) return '0;
+    return {point.exponent, point.mantissa[WIDE_MANT_W-1-:SNR_MANT_W]};
+  endfunction
+
+  eq_weight_t   [TONES_PER_BEAT-1:0]                     weight_q;
+  eq_factor_t                                            weight_factor_q;
+  wide_weight_t [ WEIGHT_STAGES-1:0][TONES_PER_BEAT-1:0] wide_q;
+  logic         [TONES_PER_BEAT-1:0][         MAG_W-1:0] mag_re_q;
+  logic         [TONES_PER_BEAT-1:0][         MAG_W-1:0] mag_im_q;
+  logic         [TONES_PER_BEAT-1:0][ ERROR_SHARE_W-1:0] share_c1;
+  logic         [TONES_PER_BEAT-1:0][ ERROR_SHARE_W-1:0] share_c2;
+  logic         [TONES_PER_BEAT-1:0][ ERROR_SHARE_W-1:0] share_c3;
+  logic         [TONES_PER_BEAT-1:0][       POWER_W-1:0] power_c2;
+  logic         [TONES_PER_BEAT-1:0][      EXCESS_W-1:0] excess_c3;
+  logic         [TONES_PER_BEAT-1:0][        TERM_W-1:0] term_c4;
+  logic         [TONES_PER_BEAT-1:0][           A_W-1:0] a_c5;
+  logic         [TONES_PER_BEAT-1:0][           G_W-1:0] ua_c6;
+  logic         [TONES_PER_BEAT-1:0][           G_W-1:0] g_c7;
+  logic         [TONES_PER_BEAT-1:0][         INV_W-1:0] inverse_c8;
+  logic         [TONES_PER_BEAT-1:0][      G_LEAD_W-1:0] g_exp_c8;
+  logic         [        UNIT_W-1:0]                     unit_c2;
+  logic         [        UNIT_W-1:0]                     unit_c3;
+  logic         [        UNIT_W-1:0]                     unit_c4;
+  logic         [        UNIT_W-1:0]                     unit_c5;
+  logic         [        PEAK_W-1:0]                     peak_c3;
+  logic         [        PEAK_W-1:0]                     peak_c4;
+  logic         [        PEAK_W-1:0]                     peak_c5;
+  logic         [        PEAK_W-1:0]                     peak_c6;
+  wide_weight_t [TONES_PER_BEAT-1:0]                     point_c9;
 
   // Tone weight times 1 / f
   always_ff @(posedge clk) begin
@@ -476,12 +491,306 @@ module amr_eq_rotate
     end
   end
 
-  // Weight over G, then the wait for the rotators
+  // Weight over G
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
-      scaled_q[0][l] <= apply_g(wide_q[WEIGHT_STAGES-1][l], inverse_c8[l], g_exp_c8[l]);
+      point_c9[l] <= divide_g(wide_q[WEIGHT_STAGES-1][l], inverse_c8[l], g_exp_c8[l]);
     end
-    scaled_q[SCALED_STAGES-1:1] <= scaled_q[SCALED_STAGES-2:0];
+  end
+
+  // ==========================================================================
+  // Clock offset leakage
+  // ==========================================================================
+
+  // The point weight S becomes S / (1 + (1 + Q) c(k) S), where
+  // c(k) = k^2 r^2 K and K = (2 pi / 2,304)^2 / 12. Every product is
+  // rounded up, so that the divisor is never below the exact one.
+  localparam int unsigned NORM_W = 36;
+  localparam int unsigned LEAD_W = $clog2(NORM_W);
+  localparam int unsigned MAG_RATE_W = RATE_W - 1;
+  localparam int unsigned KR_MANT_W = 16;
+  localparam int unsigned KR_SHIFT_W = 8;
+  localparam int unsigned K_MANT = 42_589;
+  localparam int unsigned K_SHIFT = 36;
+  localparam int unsigned KR_BIAS = 2 * RATE_FRAC + K_SHIFT + 4 * (KR_MANT_W - 1);
+  localparam int unsigned SQUARE_W = 2 * (KR_MANT_W + 1);
+  localparam int unsigned KP_W = KR_MANT_W + 1 + KR_MANT_W;
+  localparam int unsigned K_ABS_W = TONE_IDX_W - 1;
+  localparam int unsigned K_SQ_W = 2 * K_ABS_W - 1;
+  localparam int unsigned C_PROD_W = K_SQ_W + KR_MANT_W + 1;
+  localparam int unsigned C_MANT_W = 12;
+  localparam int unsigned S_MANT_W = WIDE_MANT_W + 1;
+  localparam int unsigned CS_W = C_MANT_W + 1 + S_MANT_W;
+  localparam int unsigned Q1_DROP = 12;
+  localparam int unsigned Q1_FRAC = 2 * (TONE_W - 3 - MAG_DROP) - Q1_DROP;
+  localparam int unsigned Q1_W = POWER_W - Q1_DROP;
+  localparam int unsigned XS_W = CS_W + Q1_W;
+  localparam int unsigned D_FRAC = 16;
+  localparam int unsigned D_GUARD = 2;
+  localparam int unsigned D_W = XS_W + D_GUARD;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned WEIGHT_BIAS = 14;
+  localparam int unsigned SHIFT_BIAS = C_MANT_W - 1 + WEIGHT_BIAS + WIDE_MANT_W + Q1_FRAC - D_FRAC +
+      D_GUARD;
+  localparam int unsigned RECIP_W = 18;
+  localparam int unsigned RECIP_LOWER = 2;
+  localparam int unsigned P_W = S_MANT_W + RECIP_W;
+  localparam int unsigned QUOTIENT_BIAS = P_W - 2 - (WIDE_MANT_W + RECIP_W - 1 - D_FRAC);
+  localparam int unsigned LEAK_STAGES = 5;
+  localparam int unsigned Q1_STAGES = 8;
+  localparam int unsigned POINT_STAGES = 13;
+
+  typedef struct packed {
+    logic [LEAD_W-1:0] lead;
+    logic [NORM_W-1:0] bits;
+  } norm_t;
+
+  typedef struct packed {
+    logic                  zero;
+    logic [KR_SHIFT_W-1:0] shift;
+    logic [KR_MANT_W:0]    mantissa;
+  } leak_t;
+
+  // Leading one, and the value shifted up to it
+  function automatic norm_t normalize(input logic [NORM_W-1:0] value);
+    norm_t result;
+    result.lead = '0;
+    for (int unsigned i = 0; i < NORM_W; i++) begin
+      if (value[i]) result.lead = LEAD_W'(i);
+    end
+    result.bits = value << (LEAD_W'(NORM_W - 1) - result.lead);
+    return result;
+  endfunction
+
+  // Top KR_MANT_W bits rounded up, from 2^15 to 2^16
+  function automatic logic [KR_MANT_W:0] round_up(input logic [NORM_W-1:0] bits);
+    return (KR_MANT_W + 1)'(bits[NORM_W-1-:KR_MANT_W]) +
+        (KR_MANT_W + 1)'(bits[NORM_W-KR_MANT_W-1:0] != '0);
+  endfunction
+
+  // ==========================================================================
+  // Per-symbol constant r^2 K
+  // ==========================================================================
+
+  // The constant of a symbol is written into the set of its parity six
+  // cycles after its results, well before its first data tone reads it in
+  // cycle 8 after the wait line.
+  localparam leak_t LEAK_NONE = '{zero: 1'b1, shift: '0, mantissa: '0};
+
+  logic  [LEAK_STAGES-1:0] leak_valid_q;
+  logic                    leak_parity_q;
+  logic                    rate_zero_q;
+  norm_t                   rate_norm_q;
+  logic  [    KR_MANT_W:0] rate_mant_q;
+  logic  [     LEAD_W-1:0] rate_lead_q;
+  logic  [   SQUARE_W-1:0] square_q;
+  logic  [ KR_SHIFT_W-1:0] square_lead_q;
+  logic  [    KR_MANT_W:0] square_mant_q;
+  logic  [       KP_W-1:0] kp_q;
+  logic  [ KR_SHIFT_W-1:0] kp_exp_q;
+  leak_t [            1:0] leak_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leak_valid_q <= '0;
+    end else begin
+      leak_valid_q <= {leak_valid_q[LEAK_STAGES-2:0], apply_valid};
+    end
+  end
+
+  // |r| and its leading one
+  always_ff @(posedge clk) begin
+    if (apply_valid) begin
+      logic [MAG_RATE_W-1:0] rate_magnitude;
+      rate_magnitude = apply_rate[RATE_W-1] ? MAG_RATE_W'(-apply_rate) : MAG_RATE_W'(apply_rate);
+      leak_parity_q <= apply_parity;
+      rate_zero_q   <= rate_magnitude == '0;
+      rate_norm_q   <= normalize(NORM_W'(rate_magnitude));
+    end
+  end
+
+  // Mantissa of |r| rounded up, r^2, r^2 rounded up, times K
+  always_ff @(posedge clk) begin
+    if (leak_valid_q[0]) begin
+      rate_mant_q <= round_up(rate_norm_q.bits);
+      rate_lead_q <= rate_norm_q.lead;
+    end
+    if (leak_valid_q[1]) begin
+      square_q      <= rate_mant_q * rate_mant_q;
+      square_lead_q <= KR_SHIFT_W'(2) * KR_SHIFT_W'(rate_lead_q);
+    end
+    if (leak_valid_q[2]) begin
+      norm_t square_norm;
+      square_norm = normalize(NORM_W'(square_q));
+      square_mant_q <= round_up(square_norm.bits);
+      kp_exp_q      <= square_lead_q + KR_SHIFT_W'(square_norm.lead);
+    end
+    if (leak_valid_q[3]) begin
+      kp_q <= square_mant_q * KR_MANT_W'(K_MANT);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leak_q <= {LEAK_NONE, LEAK_NONE};
+    end else if (leak_valid_q[4]) begin
+      norm_t kp_norm;
+      kp_norm = normalize(NORM_W'(kp_q));
+      leak_q[leak_parity_q].zero     <= rate_zero_q;
+      leak_q[leak_parity_q].mantissa <= round_up(kp_norm.bits);
+      leak_q[leak_parity_q].shift    <= KR_SHIFT_W'(KR_BIAS) - kp_exp_q - KR_SHIFT_W'(kp_norm.lead);
+    end
+  end
+
+  // ==========================================================================
+  // Leakage of each tone
+  // ==========================================================================
+
+  // c(k) <= c_mant x 2^(lead - 11 - shift), and with S = s_mant x
+  // 2^(exponent - 22) and 1 + Q <= q1 x 2^-6 the divisor's excess in
+  // 2^-16 units is at most xs x 2^(lead + exponent - shift - 23).
+  logic         [TONES_PER_BEAT-1:0][          Q1_W-1:0]           q1_c3;
+  logic         [     Q1_STAGES-1:0][TONES_PER_BEAT-1:0][Q1_W-1:0] q1_q;
+  logic         [TONES_PER_BEAT-1:0][        K_SQ_W-1:0]           k_square_c8;
+  logic         [TONES_PER_BEAT-1:0][      C_PROD_W-1:0]           c_prod_c9;
+  logic         [    KR_SHIFT_W-1:0]                               c_shift_c9;
+  logic         [TONES_PER_BEAT-1:0]                               flat_c9;
+  logic         [TONES_PER_BEAT-1:0][      C_MANT_W-1:0]           c_mant_c10;
+  logic         [TONES_PER_BEAT-1:0]                               c_sticky_c10;
+  logic         [TONES_PER_BEAT-1:0][    KR_SHIFT_W-1:0]           part_c10;
+  logic         [TONES_PER_BEAT-1:0][          CS_W-1:0]           cs_c11;
+  logic         [TONES_PER_BEAT-1:0][    KR_SHIFT_W-1:0]           part_c11;
+  logic         [TONES_PER_BEAT-1:0][          XS_W-1:0]           xs_c12;
+  logic         [TONES_PER_BEAT-1:0][       SHIFT_W-1:0]           shift_c12;
+  logic         [TONES_PER_BEAT-1:0][           D_W-1:0]           excess_c13;
+  logic         [TONES_PER_BEAT-1:0]                               excess_sticky_c13;
+  logic         [TONES_PER_BEAT-1:0][           D_W-1:0]           divisor_c14;
+  logic         [  POINT_STAGES-1:0][TONES_PER_BEAT-1:0]           flat_q;
+  wide_weight_t [  POINT_STAGES-1:0][TONES_PER_BEAT-1:0]           point_q;
+
+  // 1 + Q in 2^-6 units, rounded up
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      logic [POWER_W-1:0] q;
+      q = (power_c2[l] > POWER_W'(POWER_ONE)) ? power_c2[l] : POWER_W'(POWER_ONE);
+      q = q + POWER_W'(POWER_ONE);
+      q1_c3[l] <= Q1_W'((q + POWER_W'((1 << Q1_DROP) - 1)) >> Q1_DROP);
+    end
+    q1_q <= {q1_q[Q1_STAGES-2:0], q1_c3};
+  end
+
+  // k^2, then k^2 r^2 K and its leading one
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      logic [K_ABS_W-1:0] k_abs;
+      k_abs = out_side_q[6].k[l][TONE_IDX_W-1] ? K_ABS_W'(-$signed(out_side_q[6].k[l])) :
+          K_ABS_W'(out_side_q[6].k[l]);
+      k_square_c8[l] <= k_abs * k_abs;
+      c_prod_c9[l] <= k_square_c8[l] * leak_q[out_side_q[7].parity].mantissa;
+      flat_c9[l] <= leak_q[out_side_q[7].parity].zero || k_square_c8[l] == '0;
+    end
+    c_shift_c9 <= leak_q[out_side_q[7].parity].shift;
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      norm_t c_norm;
+      c_norm = normalize(NORM_W'(c_prod_c9[l]));
+      c_mant_c10[l] <= c_norm.bits[NORM_W-1-:C_MANT_W];
+      c_sticky_c10[l] <= c_norm.bits[NORM_W-C_MANT_W-1:0] != '0;
+      part_c10[l] <= c_shift_c9 + KR_SHIFT_W'(SHIFT_BIAS) - KR_SHIFT_W'(c_norm.lead);
+    end
+  end
+
+  // Point weights and the bypass beside the leakage
+  always_ff @(posedge clk) begin
+    flat_q  <= {flat_q[POINT_STAGES-2:0], flat_c9};
+    point_q <= {point_q[POINT_STAGES-2:0], point_c9};
+  end
+
+  // c S, then (1 + Q) c S, then its excess over one in 2^-16 units
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      logic [    C_MANT_W:0] c_up;
+      logic [KR_SHIFT_W-1:0] shift;
+      logic [       D_W-1:0] wide;
+      c_up = (C_MANT_W + 1)'(c_mant_c10[l]) + (C_MANT_W + 1)'(c_sticky_c10[l]);
+      cs_c11[l]   <= CS_W'(c_up) * CS_W'({1'b1, point_q[0][l].mantissa});
+      part_c11[l] <= part_c10[l];
+      xs_c12[l]   <= cs_c11[l] * q1_q[Q1_STAGES-1][l];
+      shift = part_c11[l] - KR_SHIFT_W'(point_q[1][l].exponent);
+      shift_c12[l] <= (shift > KR_SHIFT_W'((1 << SHIFT_W) - 1)) ? '1 : SHIFT_W'(shift);
+      wide = {xs_c12[l], D_GUARD'(0)};
+      excess_c13[l] <= wide >> shift_c12[l];
+      excess_sticky_c13[l] <= (wide & ((D_W'(1) << shift_c12[l]) - D_W'(1))) != '0;
+      divisor_c14[l] <= (D_W'(1) << D_FRAC) + excess_c13[l] + D_W'(excess_sticky_c13[l]);
+    end
+  end
+
+  // ==========================================================================
+  // Divisor reciprocal and the output field
+  // ==========================================================================
+
+  logic [TONES_PER_BEAT-1:0]              recip_unused_valid;
+  logic [TONES_PER_BEAT-1:0][RECIP_W-1:0] recip_mant;
+  logic [TONES_PER_BEAT-1:0][        5:0] recip_shift;
+  logic [TONES_PER_BEAT-1:0][    P_W-1:0] quotient_c22;
+  logic [TONES_PER_BEAT-1:0][        5:0] d_lead_c22;
+  logic [TONES_PER_BEAT-1:0][  SNR_W-1:0] snr_c23;
+  logic [TONES_PER_BEAT-1:0][  SNR_W-1:0] snr_c24;
+
+  for (genvar l = 0; l < TONES_PER_BEAT; l++) begin : g_leak_recip
+    amr_recip #(
+        .IN_W (D_W),
+        .OUT_W(RECIP_W)
+    ) u_recip (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (out_valid_q[13]),
+        .in_x     (divisor_c14[l]),
+        .out_valid(recip_unused_valid[l]),
+        .out_mant (recip_mant[l]),
+        .out_shift(recip_shift[l])
+    );
+  end
+
+  // The reciprocal is lowered by two LSBs, more than its rounding error, so
+  // that no weight exceeds the exact one. The quotient S x 2^16 / D then
+  // has its leading one at bit 23 to 25.
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      logic [RECIP_W-1:0] lowered;
+      lowered = recip_mant[l] - RECIP_W'(RECIP_LOWER);
+      quotient_c22[l] <= P_W'({1'b1, point_q[11][l].mantissa}) * P_W'(lowered);
+      d_lead_c22[l]   <= recip_shift[l];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < TONES_PER_BEAT; l++) begin
+      wide_weight_t                  point;
+      logic         [       P_W-1:0] quotient;
+      logic signed  [   SHIFT_W+1:0] exponent;
+      logic         [SNR_MANT_W-1:0] mantissa;
+      point = point_q[12][l];
+      quotient = quotient_c22[l];
+      exponent = (SHIFT_W + 2)'(point.exponent) - (SHIFT_W + 2)'(d_lead_c22[l]) +
+          (SHIFT_W + 2)'(QUOTIENT_BIAS);
+      if (quotient[P_W-2]) begin
+        mantissa = quotient[P_W-3-:SNR_MANT_W];
+      end else if (quotient[P_W-3]) begin
+        mantissa = quotient[P_W-4-:SNR_MANT_W];
+        exponent = exponent - (SHIFT_W + 2)'(1);
+      end else begin
+        mantissa = quotient[P_W-5-:SNR_MANT_W];
+        exponent = exponent - (SHIFT_W + 2)'(2);
+      end
+      if (flat_q[12][l]) begin
+        snr_c23[l] <= snr_code(point);
+      end else if (point.least || exponent < 0) begin
+        snr_c23[l] <= '0;
+      end else begin
+        snr_c23[l] <= {WEIGHT_EXP_W'(exponent), mantissa};
+      end
+    end
+    snr_c24 <= snr_c23;
   end
 
   // ==========================================================================
@@ -505,7 +814,7 @@ module amr_eq_rotate
       eq_dmp_beat.tone[l].re <= clip_tone(rot_re[l]);
       eq_dmp_beat.tone[l].im <= clip_tone(rot_im[l]);
     end
-    eq_dmp_beat.snr          <= scaled_q[SCALED_STAGES-1];
+    eq_dmp_beat.snr          <= snr_c24;
     eq_dmp_beat.inverse_gain <= gain_bits;
     eq_dmp_beat.erase        <= out_side.h_bad | {TONES_PER_BEAT{out_side.erase}};
     eq_dmp_beat.pilot        <= out_side.pilot;
@@ -517,6 +826,6 @@ module amr_eq_rotate
   end
 
   logic unused_signals;
-  assign unused_signals = ^{rot_unused_valid, gain_unused_valid};
+  assign unused_signals = ^{rot_unused_valid, gain_unused_valid, recip_unused_valid, out_side.parity};
 
 endmodule

@@ -36,6 +36,7 @@ module amr_eq_track
     output logic signed [      ANG_W-1:0]             apply_cpe,
     output logic        [     RAMP_W-1:0]             apply_base,
     output logic        [(1<<STEP_W)-1:1][RAMP_W-1:0] apply_step,
+    output logic signed [     RATE_W-1:0]             apply_rate,
     output logic                                      eq_corr_delta_valid,
     output logic        [      NCO_W-1:0]             eq_corr_delta,
     output timing_t                                   eq_timing
@@ -368,10 +369,12 @@ module amr_eq_track
   always_ff @(posedge clk) begin
     logic signed [TAU_W-1:0] tau_used;
 
-    // u1: step per tone from the updated or predicted tau
+    // u1: step per tone from the updated or predicted tau, and the rate
+    // after the symbol's own update
     if (apply_valid_q[0]) begin
       tau_used = apply_side_q.held ? tau_pred_q : tau_q;
-      data_x_q <= cfg.timing_enable ? ramp_of(tau_used, pred_win_q) : '0;
+      data_x_q   <= cfg.timing_enable ? ramp_of(tau_used, pred_win_q) : '0;
+      apply_rate <= rate_q;
     end
     // u2: start angle in two halves
     if (apply_valid_q[1]) begin

@@ -206,6 +206,7 @@ module amr_equalizer
   logic signed [      ANG_W-1:0]             apply_cpe;
   logic        [     RAMP_W-1:0]             apply_base;
   logic        [(1<<STEP_W)-1:1][RAMP_W-1:0] apply_step;
+  logic signed [     RATE_W-1:0]             apply_rate;
   logic                                      ch_slip_valid;
   logic                                      erase;
   hold_t                                     hold_side_q;
@@ -262,6 +263,7 @@ module amr_equalizer
       .apply_cpe          (apply_cpe),
       .apply_base         (apply_base),
       .apply_step         (apply_step),
+      .apply_rate         (apply_rate),
       .eq_corr_delta_valid(eq_corr_delta_valid),
       .eq_corr_delta      (eq_corr_delta),
       .eq_timing          (eq_timing)
@@ -611,6 +613,7 @@ module amr_equalizer
       .apply_cpe     (apply_cpe),
       .apply_base    (apply_base),
       .apply_step    (apply_step),
+      .apply_rate    (apply_rate),
       .factor_valid  (factor_valid),
       .factor_set    (factor_parity),
       .factor        (factor),
