@@ -82,6 +82,15 @@ module tb;
   localparam real H_AMP = 8192.0;
   localparam real GAIN = 67108864.0 / (67108864.0 + 65536.0);
 
+  // Channel stream of every tone: |H|^2 = 2^26, sigma_n^2 = 2^16, no
+  // smoothing, so v = 2 sigma_n^2 and the estimate's share is one half. A
+  // pilot's predicted error is v |H|^2 / (|H|^2 + sigma_n^2)^2 and its
+  // MMSE bias (sigma_n^2 / (|H|^2 + sigma_n^2))^2.
+  localparam real TONE_WEIGHT = 512.0;
+  localparam real ESTIMATE_SHARE = 0.5;
+  localparam real PILOT_PREDICTED = 2.0 * 65536.0 * 67108864.0 / (67108864.0 + 65536.0) ** 2;
+  localparam real PILOT_BIAS = (65536.0 / (67108864.0 + 65536.0)) ** 2;
+
   logic                   clk;
   logic                   rst_n;
   cfg_eq_t                cfg;
@@ -205,12 +214,14 @@ module tb;
     bit         is_short;
     cplx_r      y[DATA_TONES];
     cplx_r      x[DATA_TONES];
+    real        weight[DATA_TONES];
+    real        divisor[DATA_TONES];
   } symbol_expect_t;
 
-  timing_expect_t timing_queue[$];
+  timing_expect_t timing_queue  [$];
   int             straddles = 0;
-  symbol_expect_t status_queue[$];
-  symbol_expect_t output_queue[$];
+  symbol_expect_t status_queue  [$];
+  symbol_expect_t output_queue  [$];
 
   function automatic void ref_ch_slip(int slip, slot_desc_t desc);
     timing_expect_t t;
@@ -253,6 +264,7 @@ module tb;
     bit             update;
     longint         tau_used;
     longint         published;
+    real            factor;
 
     // CE event at the first symbol of a superframe
     if (int'(desc.sf_seq) != ref_sf) begin
@@ -362,12 +374,30 @@ module tb;
       if (cfg.timing_enable) timing_queue.push_back(t);
     end
 
-    // Data tones
+    // Noise factor of a data symbol from its pilot error less the pilots'
+    // bias, against the pilots' predicted error
+    factor = 1.0;
+    if (desc.slot_type == SLOT_DATA && !e.erase && n > 0) begin
+      factor = (power - 2.0 * $sqrt(cabs2(s)) + n - n * PILOT_BIAS) / (n * PILOT_PREDICTED);
+      if (factor < 1.0) factor = 1.0;
+    end
+
+    // Data tones, and their soft-bit weight with the leakage of the rate
+    // after this symbol's update
     ramp = cfg.timing_enable ? real'(tau_used) / 65536.0 - $signed(desc.win_offset) : 0.0;
     for (int j = 0; j < DATA_TONES; j++) begin
-      int a = order[56+j];
-      int k = k_of_active(a);
+      int  a = order[56+j];
+      int  k = k_of_active(a);
+      real q;
+      real point;
+      real leak;
       e.y[j] = cmul(y[a], cexpj(2.0 * PI * k * ramp / N_FFT - theta));
+      q = cabs2(e.y[j]);
+      if (q < 1.0) q = 1.0;
+      point = TONE_WEIGHT / (1.0 + ESTIMATE_SHARE * (q - 1.0) + (factor - 1.0) * 2.875);
+      leak = (2.0 * PI * k * (real'(ref_rate) / 4194304.0) / 2304.0) ** 2 / 12.0;
+      e.divisor[j] = 1.0 + (1.0 + q) * leak * point;
+      e.weight[j] = point / e.divisor[j];
     end
     e.desc = desc;
     status_queue.push_back(e);
@@ -607,6 +637,33 @@ module tb;
     end
   end
 
+  // SNR field, (16 + m) x 2^(e - 18), against the reference weight. The
+  // design rounds sigma^2 up only, and the cuts lower the weight by at
+  // most 14 % for a tone of unit power.
+  real lowest_weight = 2.0;
+  real highest_weight = 0.0;
+  real leak_largest = 0.0;
+  int  weights_checked = 0;
+
+  function automatic void check_weight(symbol_expect_t e, int j, logic [SNR_W-1:0] field);
+    real seen = (16.0 + field[3:0]) * (2.0 ** ($signed({1'b0, field[8:4]}) - 18));
+    real ratio = seen / e.weight[j];
+    if (ratio < lowest_weight) lowest_weight = ratio;
+    if (ratio > highest_weight) highest_weight = ratio;
+    if (e.divisor[j] > leak_largest) leak_largest = e.divisor[j];
+    weights_checked++;
+    if (ratio < 0.86 || ratio > 1.0) begin
+      fail($sformatf(
+           "sf %0d slot %0d tone %0d: weight %f, expected %f",
+           e.desc.sf_seq,
+           e.desc.slot_num,
+           j,
+           seen,
+           e.weight[j]
+           ));
+    end
+  endfunction
+
   // Data tones against the reference, and the residual phase against what
   // was sent once the loop has settled
   int  out_beat = 0;
@@ -642,6 +699,7 @@ module tb;
             seen = '{eq_dmp_beat.tone[l].re / 8192.0, eq_dmp_beat.tone[l].im / 8192.0};
             automatic real diff = $sqrt(cabs2('{seen.re - e.y[j].re, seen.im - e.y[j].im}));
             if (diff > worst_tone) worst_tone = diff;
+            check_weight(e, j, eq_dmp_beat.snr[l]);
             if (measure_residual) begin
               automatic cplx_r r = cmul(seen, cconj(e.x[j]));
               automatic real   phase = $atan2(r.im, r.re);
@@ -860,6 +918,10 @@ module tb;
     $display("eq_timing: worst tau difference %.2e samples, rate %.2e samples a slot", worst_tau,
              worst_rate);
     $display("eq_timing: worst tone error %.2e", worst_tone);
+    $display(
+        "eq_timing: %0d weights checked, %.4f to %.4f of the reference, largest leakage divisor %.3f",
+        weights_checked, lowest_weight, highest_weight, leak_largest);
+    if (weights_checked == 0) fail("no weight checked");
     $display("eq_timing: residual phase of settled data tones %.2e rad RMS, %.2e rad worst",
              $sqrt(residual_power / (residual_count + 1.0e-30)), worst_residual);
     if (residual_count == 0) fail("no residual phase measured");
