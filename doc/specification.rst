@@ -360,10 +360,13 @@ never sent.
 
 The design may round sigma^2 up, never down. It rounds a(k) up to a
 multiple of 1/64, raises Q by at most 2^-6, and cuts g^2 / sigma^2 to the
-four fraction bits of the SNR field. For a tone with \|y\|^2 up to P its
-g^2 / sigma^2 therefore lies from 0.86 to 1 times the exact value, with f
-as the design measured it. A tone further out may be lower still. A tone
-whose g^2 / sigma^2 lies below 2^-14 gives LLRs of 0.
+four fraction bits of the SNR field. It rounds c(k) up within 2^-10 of
+itself and 1 + Q up by at most a further 2^-6 in the leakage term, which
+lowers g^2 / sigma^2 by at most 1.3 % more. For a tone with \|y\|^2 up to P
+its g^2 / sigma^2 therefore lies from 0.86 to 1 times the exact value at
+r = 0 and from 0.84 to 1 otherwise, with f as the design measured it. A
+tone further out may be lower still. A tone whose g^2 / sigma^2 lies below
+2^-14 gives LLRs of 0.
 
 The design scales y to z by a factor within 2^-11 of the exact 1 / g
 below it and 2^-15 above it, for H and sigma_n^2 as it holds them. A tone

@@ -15,8 +15,8 @@ the predicted timing ramp from the 56 pilots, measures the common phase
 error, pilot EVM, coarse slope and fine timing residual from them, updates
 the timing and residual-offset loops, and rotates the data tones by the
 updated ramp and the common phase. Each data tone carries the weight of
-its soft bits, scaled by its symbol's noise factor, and its inverse MMSE
-gain. Only the data tones are passed on.
+its soft bits, scaled by its symbol's noise factor and divided by the
+sample-clock offset's leakage, and its inverse MMSE gain. Only the data tones are passed on.
 Pilots come first, so the data tones wait in a fixed delay until their
 symbol's results are known. The unit is split into the modules of the next
 table.
@@ -34,7 +34,8 @@ Module                 Content
 ``amr_eq_fine``        Fine timing residual from mirror pilot pairs
 ``amr_eq_slip_cpe``    Pilot phase with the ramp moved by one sample
 ``amr_eq_track``       Timing loop, ramp set-up, residual offset loop
-``amr_eq_rotate``      Wait line, gain ring, result sets, data-tone rotation
+``amr_eq_rotate``      Wait line, gain ring, result sets, data-tone rotation,
+                       point factor and leakage of the soft-bit weight
 ``amr_eq_ramp``        Per-tone ramp angles, four tones a beat
 ``amr_ch_delay``       Wait line memory (shared with the channel estimator)
 =====================  ======================================================
@@ -183,12 +184,13 @@ Cycle   Step after the wait line
 7       G = u A + (1 - u) 23/8
 8       Leading one of G, six fraction bits rounded up, 1 / G from a
         64-entry table rounded down
-9       Weight times 1 / G, cut to the ``snr`` field
+9       Weight times 1 / G, eight fraction bits kept
 ======  ==============================================================
 
-G is at least 1, so the division never raises a weight. These cycles lie
-inside the rotators' latency, and the output timing of section 6 is
-unchanged. The field spans 2^-14 to 253,952, and a weight below the range
+G is at least 1, so the division never raises a weight. The weight is
+then divided by the leakage of section 2.3 and cut to the ``snr`` field.
+These cycles lie inside the rotators' latency, and the output timing of
+section 6 is unchanged. The field spans 2^-14 to 253,952, and a weight below the range
 is sent as 2^-14, where every soft bit rounds to zero. The all-ones code
 of a zero v is passed on without the factor, so that those soft bits
 saturate as the specification requires for a zero noise variance.
@@ -233,6 +235,62 @@ f = 1. The factor is written into the symbol's result set three cycles
 after the decision. E_p is ready about 16 cycles after the last pilot
 leaves the tone equalizers, and the EVM numerator arrives two cycles
 before the decision, so the factor applies to the symbol that measured it.
+
+2.3 Sample-clock leakage
+------------------------
+
+The weight S = g^2 / sigma^2 of section 2.1 becomes S / (1 + (1 + Q) c(k) S)
+with c(k) = k^2 r^2 K and K = (2 pi / 2,304)^2 / 12, as in the functional
+specification's section 4.4. The tracker registers the rate r one cycle
+after the decision, when it holds the symbol's own update, and passes it
+to ``amr_eq_rotate`` with the result set (``apply_rate``). A held symbol
+keeps the rate it had, and the loop switched off gives r = 0.
+
+The rotator forms r^2 K once per symbol, as a 16-bit mantissa rounded up
+and a shift, and writes it into a set of the symbol's parity beside the
+results. The steps are given in the next table, counted from the cycle in
+which the results are written.
+
+=======  ===================================================================
+Cycle    Step
+=======  ===================================================================
+1        \|r\| and its leading one
+2        Mantissa of \|r\| rounded up to 16 bits
+3        Square, 17 x 17 bits
+4        Square rounded up to 16 bits
+5        Times K = 42,589 x 2^-36 (rounded up), 17 x 16 bits
+6        Product rounded up to 16 bits, written with its shift
+=======  ===================================================================
+
+The set is written five cycles before the first data tone of the symbol
+reads it, eight cycles after that tone leaves the wait line. Every data
+tone then takes the steps of the next table, after the point weight of
+section 2.1, and all of them lie inside the rotators' latency.
+
+=======  ===================================================================
+Cycle    Step after the wait line
+=======  ===================================================================
+3        1 + Q in 2^-6 units (rounded up), from the same \|y\|^2 as G
+8        k^2
+9        k^2 times the symbol's mantissa, 19 x 17 bits
+10       Leading one, c(k) rounded up to 12 bits
+11       c(k) S on the weight's 9-bit mantissa
+12       (1 + Q) c(k) S, 22 x 13 bits, and its shift
+13       Shift to 2^-16 units, with the bits shifted out as a sticky bit
+14       Divisor D = 1 + (1 + Q) c(k) S, rounded up, 37 bits
+15-21    1 / D (``amr_recip``, 18-bit mantissa)
+22       Weight times 1 / D lowered by two LSB
+23       Leading one and cut to the ``snr`` field
+24       Output register
+=======  ===================================================================
+
+Every step rounds the divisor up. c(k) lies at most 2^-10 above the exact
+value, and 1 + Q at most 2^-6 above its own rounded Q. With the weight's
+cut to eight fraction bits before the division, these lower the weight by
+at most 1.3 % beyond the figures of section 2.1. A symbol with r = 0 or a
+tone with k = 0 skips the division, so its field equals the point weight's
+cut exactly. The all-ones weight of a zero v enters the division as the
+top of the field, which lowers it to just below 1 / ((1 + Q) c(k)).
 
 3. Timing ramps
 ===============
@@ -419,8 +477,9 @@ Data tone at the output                    103
 
 The output has a 14-cycle gap at the start of every symbol, where the
 pilots were. The soft-bit weight takes the stages of the tone equalizer
-that the former SNR sum took, and the noise factor is applied beside the
-rotators, so neither changes a figure of the table. The delta timing of
+that the former SNR sum took, and the noise factor, the point's factor and
+the leakage are applied beside the rotators, so none of them changes a
+figure of the table. The delta timing of
 727 cycles and the slip report timing of the functional specification
 are unchanged. Every pipeline stage holds at most one 16 x 19 multiply, one
 add of up to 40 bits, a three-operand add of 26 bits (the timing state), or
@@ -512,7 +571,11 @@ percent high lowers the weight by about three times as much. With the
 pilot error sum of full precision, the 16 seeds of the test pass and the
 worst weight lies 10.2 % from the reference. With the earlier error sum,
 whose f came out up to 2.6 % above the reference's here, 11 of the 16
-seeds fail on weights 12 % to 17 % low.
+seeds fail on weights 12 % to 17 % low. The reference takes no leakage
+term, because the equalizer's timing loop is off in this test or sees
+pilots without drift, so r stays near zero. With the leakage term in the
+design the worst weight of the 16 seeds still lies 10.2 % from the
+reference.
 
 The inverse gain must lie within 2^-11 of the reference 1 / g plus
 1 - g times the relative error that the unit's own sigma_n^2 (2^-10) and
@@ -590,16 +653,23 @@ state in the specification's formats. The test runs:
 Every published state (measured tau, r, slot and superframe) must match
 the reference within 1e-3 samples for tau and 1e-4 samples a slot for r, every
 data tone within 4e-3 plus 1.2 % of its magnitude, and every erase bit and
-slip exactly. In the superframe that keeps the rate, every data tone's
+slip exactly. The SNR field of every data tone of a kept symbol must lie
+from 0.86 to 1 times the reference weight S / (1 + (1 + Q) c(k) S) of
+section 2.3, with S = 512 / G from the channel stream (\|H\|^2 / v = 512,
+a = 1/2), Q from the expected tone, f from the reference's pilot error
+less the pilots' bias, and r the reference's rate after the symbol's
+update. At ±0.046 samples a slot the divisor reaches 1.48 at the band
+edge, so the design before the leakage term fails this check with fields
+up to 1.43 times the reference. In the superframe that keeps the rate, every data tone's
 phase against what was sent must stay within 0.03 rad. The results on
 seeds 1 and 2 are given in the next table.
 
-======  =========  ==========  ============  ==================  ============
-Seed    Symbols    States      Worst tau     Worst data phase    Worst tone
-======  =========  ==========  ============  ==================  ============
-1       493        460         6.1e-5        9.9e-3 rad          3.0e-4
-2       493        460         7.6e-5        1.1e-2 rad          3.2e-4
-======  =========  ==========  ============  ==================  ============
+======  =========  ==========  ============  ==================  ============  ===============
+Seed    Symbols    States      Worst tau     Worst data phase    Worst tone    SNR fields
+======  =========  ==========  ============  ==================  ============  ===============
+1       493        460         6.1e-5        9.9e-3 rad          3.0e-4        0.916 to 0.999
+2       493        460         7.6e-5        1.1e-2 rad          3.2e-4        0.919 to 0.999
+======  =========  ==========  ============  ==================  ============  ===============
 
 The checkers assert 266 beats per output symbol, no pilot on the output,
 erased tones on erased symbols, that every symbol decided after a slip
@@ -608,12 +678,14 @@ slip aside), that the moved phase is ready two cycles before each
 decision and the plain error sum with it, that a slip is published
 with its status, no publication while the loop is off, one prediction at a
 time, that no data beat leaves the wait line before its symbol's results
-are written, tone steps of one to seven in the data ramp, and that every
+are written, that no data tone reads the leakage constant before its
+symbol's constant is written, tone steps of one to seven in the data ramp, and that every
 positive pilot meets its own mirror. The noise factor checker asserts that
 the inverse of E_p is known before the EVM numerator arrives and that
 numerator two cycles before the decision, that a factor follows every
 decision by three cycles with a mantissa from 128 to 256, that it is 1 for
-the header and erased symbols, and that it never raises a tone's weight.
+the header and erased symbols, and that the noise factor, the point's
+factor and the leakage never raise a tone's weight.
 Further checkers assert that the error sum is ready before the phase, and
 that pilot sums enter ``amr_eq_evm_sum`` at least 21 cycles apart and
 leave it 21 cycles later.
