@@ -275,7 +275,11 @@ cells with 10 ps of slack at the slow corner, against 44,142 cells
 before, and the difference is added to its row. Because the point's
 variance lies in its own logic, ``amr_eq_rotate`` was also laid out whole
 on that commit, above the 40,000 cells at which its parts stand for it,
-and its row in section 5.1 covers that logic.
+and its row in section 5.1 covers that logic. The sample-clock leakage of
+the soft-bit weight, with its four reciprocals, raised the module to
+75,459 cells with 6 ps of slack in the same synthesis on commit 1ba68b5,
+and that difference is added to its row too. Its row in section 5.1 is
+the layout of that commit.
 
 ==================  ===================================  ==============
 Module              Logic in no part                     Cells
@@ -290,8 +294,8 @@ amr_channel_est     Own logic                            3,200
 amr_ch_front        Own logic                            7,700
 amr_equalizer       Own logic                            None of size
 amr_eq_pilot        Own logic                            19,000
-amr_eq_rotate       Own logic (result sets, point        19,300
-                    variance)
+amr_eq_rotate       Own logic (result sets, point        42,600
+                    variance, leakage)
 amr_demapper        Own logic                            5,000
 ==================  ===================================  ==============
 
@@ -368,7 +372,7 @@ amr_cordic_rot_eq    8,359   1,188   488       61       1,347     23       0    
 amr_cordic_vec       7,730   1,085   252       59       1,240     23       0    yes     pass         49        a07c872
 amr_eq_ramp_pilot    1,460   182     493       37       1,349     33       0    yes     pass         30        a07c872
 amr_eq_ramp_rotate   2,368   294     338       35       1,278     33       0    yes     pass         30        a07c872
-amr_eq_rotate        68,562  10,844  240       44       1,238     18       0    yes     pass         165       a07c872
+amr_eq_rotate        97,454  14,439  147       47       1,132     18       0    yes     pass         171       1ba68b5
 amr_ch_delay_eq      2,586   1,571   1,364     30       1,430     20       0    yes     pass         31        a07c872
 amr_dmp_llr          20,539  2,711   207       51       1,213     19       0    yes     pass         83        a07c872
 amr_dmp_pack         10,127  1,250   749       41       1,259     27       0    yes     pass         50        a07c872
@@ -444,7 +448,7 @@ amr_cordic_rot_eq    42          1,711        71          1,734        70
 amr_cordic_vec       42          1,650        61          1,702        68
 amr_eq_ramp_pilot    58          1,652        43          1,700        71
 amr_eq_ramp_rotate   64          1,639        65          1,693        81
-amr_eq_rotate        1,412       822          199         1,303        127
+amr_eq_rotate        1,574       832          177         1,320        103
 amr_ch_delay_eq      134         1,561        77          1,652        89
 amr_dmp_pack         66          1,646        53          1,704        65
 amr_out_buffer       208         1,443        76          1,615        67

@@ -481,7 +481,8 @@ that the former SNR sum took, and the noise factor, the point's factor and
 the leakage are applied beside the rotators, so none of them changes a
 figure of the table. The delta timing of
 727 cycles and the slip report timing of the functional specification
-are unchanged. Every pipeline stage holds at most one 16 x 19 multiply, one
+are unchanged. Every pipeline stage holds at most one 17 x 19 multiply
+(the leakage's k^2 product, 16 x 19 elsewhere), one
 add of up to 40 bits, a three-operand add of 26 bits (the timing state), or
 a constant product of three terms. The 35-bit sums of the complex product
 are split at bit 18 with a registered carry, and the residual-offset loop
@@ -543,7 +544,10 @@ the share of the estimate error in a tone equalizer. The same synthesis of
 commit 8f49cf8, before these changes, gives 252,290 cells and misses by
 21 ps, on the residual-offset loop's integrator from a configuration
 input. The layout of the three modules is given in the implementation
-notes, section 5.1.
+notes, section 5.1. With the leakage term, ``amr_eq_rotate`` alone
+synthesizes to 75,459 cells with 6 ps of slack at the slow corner, and its
+layout meets both corners with 147 ps of setup slack at the slow one. The
+whole unit has not been synthesized again since.
 
 
 7. Verification
