@@ -280,14 +280,18 @@ Loop clear                 A passing estimate is armed 575 cycles after the
                            estimate clears nothing.
 Pilot EVM                  Mean of \|y_p - P_p\|^2 after the common phase
                            is removed. A data symbol above 0.125 is erased.
-Noise after equalization   (1 + s(k) (Q - 1) + (f - 1) 23/8) v(k) \|H\|^2 /
-                           (\|H\|^2 + sigma_n^2)^2 per tone, with s(k) =
-                           e(k) / v(k) and Q = max(1, \|y\|^2) of the
-                           equalized tone after its rotation and
-                           saturation, for the header and data symbols
-                           alike. The figures' part is floored at 10^-200
-                           so that a stream without noise (q = 0) gives
-                           saturated LLRs and not a division by zero
+Noise after equalization   ((1 + s(k) (Q - 1) + (f - 1) 23/8) v(k) +
+                           (1 + Q) c(k) \|H\|^2) \|H\|^2 / (\|H\|^2 +
+                           sigma_n^2)^2 per tone, with s(k) = e(k) / v(k),
+                           Q = max(1, \|y\|^2) of the equalized tone after
+                           its rotation and saturation, and c(k) = (2 pi k
+                           r / 2,304)^2 / 12, where r is the timing loop's
+                           rate after the symbol's update (held on an
+                           erased symbol, 0 with ``timing_enable`` low).
+                           The same rule holds for the header and data
+                           symbols. The figures' part is floored at
+                           10^-200 so that a stream without noise (q = 0)
+                           gives saturated LLRs and not a division by zero
 Soft bits                  Max-log LLRs of y against the points scaled by
                            the MMSE gain g = \|H\|^2 / (\|H\|^2 +
                            sigma_n^2), formed as the distance of y / g from
@@ -458,6 +462,13 @@ The interference from the scaled tone spacing limits it, and leaves
 1024-QAM with a few bit errors at the band edges even without noise. With the rate term the
 midamble estimates at +20 ppm lie within 0.0001 subcarrier of the true
 offset.
+
+The sample-clock term of the soft-bit variance was measured by
+``model_llr_calib`` (seed 1). In its 1024-QAM case at 32 dB with every
+impairment and +20 ppm, the mean \|L\| of the nonzero soft bits is 16.10,
+against 16.92 without the term (4.9 % lower), and the wrong signs with
+\|L\| of 10 or more fall from 4 to 0. The cases without a sample-clock
+offset keep their mean \|L\| to three decimals.
 
 The spread at 10 dB SNR (0.051) lies well below the reset value of
 spread_max (0.25).
@@ -768,7 +779,8 @@ model_llr_calib   Wrong soft-bit signs against the count that the LLR
                   image, three echoes, 450 Hz, DC, +20 ppm), and 64-QAM and
                   256-QAM at 35 dB on a first path 6 dB down 240 samples
                   ahead, whose CE symbols must not be smoothed. Reports an
-                  offset of -4.167 without a limit
+                  offset of -4.167 without a limit, and the mean \|L\| of
+                  the nonzero soft bits of every case
 ================  ============================================================
 
 5.2 Top-level tests

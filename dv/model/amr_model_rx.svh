@@ -1371,18 +1371,32 @@ class amr_model_rx;
   endfunction
 
   // Variance behind the soft bits of a tone equalized to y, with noise
-  // factor f. The estimate's error is the same in every symbol and scales
-  // with the point sent, so its share of v(k) is taken at the tone's own
-  // power, floored at 1. The noise factor is found on unit-power pilots, so
-  // its excess is taken at the peak power of 1024-QAM.
+  // factor f and timing rate r. The estimate's error is the same in every
+  // symbol and scales with the point sent, so its share of v(k) is taken at
+  // the tone's own power, floored at 1. The noise factor is found on
+  // unit-power pilots, so its excess is taken at the peak power of 1024-QAM.
   localparam real PEAK_POWER = 23.0 / 8.0;
 
-  function real llr_variance(int k, cplx_r y, real f);
+  function real llr_variance(int k, cplx_r y, real f, real r);
     real e = estimate_error(k);
     real share = (sigma2 + e > 0.0) ? e / (sigma2 + e) : 0.0;
     real power = c_abs2(y);
+    real g = c_abs2(h[k]);
+    real leak = 0.0;
     if (power < 1.0) power = 1.0;
-    return (1.0 + share * (power - 1.0) + (f - 1.0) * PEAK_POWER) * tone_variance(k);
+
+    // Sample-clock leakage, taken once as fresh leakage and once at the
+    // tone's power for the part frozen into H
+    if (g + sigma2 > 0.0)
+      leak = (1.0 + power) * clock_leakage(k, r) * g * g / ((g + sigma2) ** 2);
+
+    return (1.0 + share * (power - 1.0) + (f - 1.0) * PEAK_POWER) * tone_variance(k) + leak;
+  endfunction
+
+  // Share of a tone's power spread into its neighbours by the rate r
+  function real clock_leakage(int k, real r);
+    real turn = 2.0 * PI * k * r / N_SLOT;
+    return turn * turn / 12.0;
   endfunction
 
   // MMSE gain on the point sent, y = g s + n
@@ -1622,7 +1636,7 @@ class amr_model_rx;
       timing_update(s, sf_index, r.tau_p, r.fine, 0);
     end
     r.tau = tau;
-    r.rate = rate;
+    r.rate = cfg.timing_enable ? rate : 0.0;
     ramp_tau = (r.erased ? r.tau_p : tau) - pl.win_offset;
     if (!cfg.timing_enable) ramp_tau = 0.0;
 
@@ -1649,7 +1663,7 @@ class amr_model_rx;
       int k = amr_model_seq::data_k[d];
       r.eq[d]   = clip_tone(c_mul(mmse(y[bin_of(k)], h[k]),
                                   c_expj(2.0 * PI * k * ramp_tau / N_FFT - r.cpe)));
-      var_eq[d] = llr_variance(k, r.eq[d], r.noise_factor);
+      var_eq[d] = llr_variance(k, r.eq[d], r.noise_factor, r.rate);
     end
   endfunction
 

@@ -40,6 +40,8 @@ module tb;
     int    wrong;
     real   predicted;
     int    confident;
+    real   magnitude_sum;
+    int    magnitude_count;
     int    wrong_dc;
     real   predicted_dc;
     real   share_sum     [2];
@@ -63,6 +65,10 @@ module tb;
 
     function real ratio();
       return (wrong + 1.0) / (predicted + 1.0);
+    endfunction
+
+    function real mean_magnitude();
+      return (magnitude_count > 0) ? magnitude_sum / magnitude_count : 0.0;
     endfunction
 
     function real share(bit smoothed);
@@ -100,8 +106,8 @@ module tb;
 
     function void report();
       $display(
-          "%s: %0d symbols, %0d signs against the bits sent, %.1f predicted, ratio %.2f, %0d wrong with |LLR| >= 10",
-          name, symbols, wrong, predicted, ratio(), confident);
+          "%s: %0d symbols, %0d signs against the bits sent, %.1f predicted, ratio %.2f, %0d wrong with |LLR| >= 10, mean |LLR| %.3f",
+          name, symbols, wrong, predicted, ratio(), confident, mean_magnitude());
       foreach (sf_wrong[i])
         $display(
             "%s: superframe %0d %s, residual %.3f and distortion %.3f of the noise variance, %0d wrong signs, %.1f predicted, limit %.1f%s",
@@ -156,11 +162,11 @@ module tb;
         gain[d] = c_add(gain[d], c_mul(r.eq[d], c_conj(s)));
         power[d] += c_abs2(s);
         noise += c_abs2(c_sub(r.eq[d], s)) /
-            rx.llr_variance(amr_model_seq::data_k[d], r.eq[d], r.noise_factor);
+            rx.llr_variance(amr_model_seq::data_k[d], r.eq[d], r.noise_factor, r.rate);
         weight += rx.tone_variance(amr_model_seq::data_k[d]) /
-            rx.llr_variance(amr_model_seq::data_k[d], r.eq[d], r.noise_factor);
+            rx.llr_variance(amr_model_seq::data_k[d], r.eq[d], r.noise_factor, r.rate);
         weight_f += rx.tone_variance(amr_model_seq::data_k[d], r.noise_factor) /
-            rx.llr_variance(amr_model_seq::data_k[d], r.eq[d], r.noise_factor);
+            rx.llr_variance(amr_model_seq::data_k[d], r.eq[d], r.noise_factor, r.rate);
       end
       foreach (r.llr_q[i]) begin
         int q = r.llr_q[i];
@@ -168,6 +174,8 @@ module tb;
         int k = amr_model_seq::data_k[i/m];
         bit near_dc = k >= -8 && k <= 8;
         if (q == 0) continue;
+        f.magnitude_sum += magnitude;
+        f.magnitude_count++;
         f.predicted += wrong_sign_odds(magnitude);
         if (near_dc) f.predicted_dc += wrong_sign_odds(magnitude);
         if (r.bits[i] == 0 && q < 0 || r.bits[i] == 1 && q > 0) begin
