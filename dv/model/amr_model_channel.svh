@@ -32,6 +32,14 @@ class amr_model_channel;
   longint          eps_step_at      = -1;
   longint unsigned seed             = 1;
 
+  // Rail filters behind the mixer, off while all four are zero. A delay is
+  // in samples and a cutoff in Hz, where a cutoff of zero leaves its rail
+  // without a low-pass.
+  real             rail_delay_i     = 0.0;
+  real             rail_delay_q     = 0.0;
+  real             rail_cutoff_i    = 0.0;
+  real             rail_cutoff_q    = 0.0;
+
   localparam real SAMPLE_RATE = 3.6e9;
   localparam int ADC_MAX = 2047;
 
@@ -173,6 +181,80 @@ class amr_model_channel;
   endfunction
 
   // ==========================================================================
+  // Rail filters
+  // ==========================================================================
+
+  localparam int LOWPASS_STEPS = 512;
+
+  function bit rails_on();
+    return rail_delay_i != 0.0 || rail_delay_q != 0.0 || rail_cutoff_i != 0.0 ||
+        rail_cutoff_q != 0.0;
+  endfunction
+
+  static function real windowed_sinc(real d);
+    if (d == 0.0) return 1.0;
+    return $sin(PI * d) / (PI * d) * window_at(d);
+  endfunction
+
+  // Weights w(j) of the rail over the last sample interval, the integral
+  // over 0 <= u <= 1 of a exp(-a u) sinc(j - u), by Simpson's rule
+  static function void lowpass_weights(real a, ref real weight[]);
+    real h = 1.0 / LOWPASS_STEPS;
+    weight = new[INTERP_TAPS];
+    if (window_table.size() == 0) build_window();
+    foreach (weight[i]) begin
+      int  j = i + 1 - INTERP_HALF;
+      real sum = 0.0;
+      for (int s = 0; s <= LOWPASS_STEPS; s++) begin
+        real u = s * h;
+        real f = a * $exp(-a * u) * windowed_sinc(j - u);
+        sum += ((s == 0 || s == LOWPASS_STEPS) ? 1.0 : (s % 2 != 0) ? 4.0 : 2.0) * f;
+      end
+      weight[i] = sum * h / 3.0;
+    end
+  endfunction
+
+  // Low-pass 1 / (1 + j f / fc) as y(n) = p y(n-1) + sum of w(j) x(n-j),
+  // with a = 2 pi fc / fs and p = exp(-a). This is exact at the sample
+  // instants for a band-limited rail, not an approximation of the pole.
+  static function void lowpass(ref real x[], input real cutoff);
+    real weight[];
+    real a = 2.0 * PI * cutoff / SAMPLE_RATE;
+    real p = $exp(-a);
+    real y[] = new[x.size()];
+    real state = 0.0;
+    lowpass_weights(a, weight);
+    foreach (y[n]) begin
+      real v = 0.0;
+      foreach (weight[i]) begin
+        longint m = n - (i + 1 - INTERP_HALF);
+        if (m >= 0 && m < x.size()) v += weight[i] * x[m];
+      end
+      state = p * state + v;
+      y[n]  = state;
+    end
+    x = y;
+  endfunction
+
+  // Real I and Q rails behind the mixer
+  function void rail_filters(ref cplx_r r[]);
+    real rail_i[] = new[r.size()];
+    real rail_q[] = new[r.size()];
+
+    // Skew
+    foreach (r[n]) begin
+      rail_i[n] = interpolate(r, n - rail_delay_i).re;
+      rail_q[n] = interpolate(r, n - rail_delay_q).im;
+    end
+
+    // Low-pass
+    if (rail_cutoff_i != 0.0) lowpass(rail_i, rail_cutoff_i);
+    if (rail_cutoff_q != 0.0) lowpass(rail_q, rail_cutoff_q);
+
+    foreach (r[n]) r[n] = c_make(rail_i[n], rail_q[n]);
+  endfunction
+
+  // ==========================================================================
   // Stream through the channel
   // ==========================================================================
 
@@ -202,7 +284,7 @@ class amr_model_channel;
 
     analog = new[total];
     for (longint n = 0; n < total; n++) begin
-      cplx_r y = c_make(0.0, 0.0), z, r;
+      cplx_r y = c_make(0.0, 0.0), z;
       longint src = n;
 
       // Slip of the sample clock
@@ -223,9 +305,15 @@ class amr_model_channel;
       if (pn_sigma > 0.0) pn += pn_sigma * rng.gauss();
       z = c_mul(y, c_expj(offset_phase(n) + pn));
 
-      // IQ imbalance, DC and converter
-      r = c_add(c_mul(a, z), c_mul(b, c_conj(z)));
-      r = c_add(r, dc);
+      // IQ imbalance
+      analog[n] = c_add(c_mul(a, z), c_mul(b, c_conj(z)));
+    end
+
+    if (rails_on()) rail_filters(analog);
+
+    // DC and converter
+    for (longint n = 0; n < total; n++) begin
+      cplx_r r = c_add(analog[n], dc);
       if (burst_start >= 0 && n >= burst_start && n < burst_start + burst_len)
         r = c_scale(r, burst_gain);
       analog[n] = r;
