@@ -44,9 +44,10 @@ Class                    Function
                          midambles with alternating halves, cut superframes
 ``amr_model_channel``    Multipath within the prefix, gain to the converter
                          back-off, change of level, AWGN, carrier offset,
-                         Wiener phase noise, IQ imbalance, DC offset,
-                         saturation bursts, one sample slip, sample-clock
-                         offset, 12-bit converter with overrange
+                         Wiener phase noise, IQ imbalance, rail skew and
+                         low-pass, DC offset, saturation bursts, one sample
+                         slip, sample-clock offset, 12-bit converter with
+                         overrange
 ``amr_model_stream``     Superframes and gaps rendered to one converter
                          stream
 ``amr_model_rx``         Receiver of sections 4 to 6 and expected soft bits
@@ -59,14 +60,14 @@ The channel applies, per converter sample n, in this order: the far-end
 sample clock, multipath taps, the converter gain, an optional change of
 level over a range of samples, AWGN, the carrier offset and phase noise
 (z = y exp(j (2 pi eps n / N + phi(n)))), the IQ imbalance r = alpha z +
-beta z* of section 6.1 of the specification, the DC offset, an optional
-gain burst and the converter. The SNR is the mean power of a data symbol
-over the noise power per sample, both before the IQ imbalance. The back-off
-is the RMS of one rail of a data symbol below converter full scale and is
-16 dB unless a test sets it. A sample is marked saturated when the
-converter value lies outside -2,048 to 2,047. The converter input is kept
-with the stream, so that a gain step of the radio can be converted again
-while the stream is played (section 5.7).
+beta z* of section 6.1 of the specification, the optional rail filters, the
+DC offset, an optional gain burst and the converter. The SNR is the mean
+power of a data symbol over the noise power per sample, both before the IQ
+imbalance. The back-off is the RMS of one rail of a data symbol below
+converter full scale and is 16 dB unless a test sets it. A sample is marked
+saturated when the converter value lies outside -2,048 to 2,047. The
+converter input is kept with the stream, so that a gain step of the radio
+can be converted again while the stream is played (section 5.7).
 
 A sample-clock offset delta (``ppm`` x 10^-6) resamples the transmitted
 waveform, so that local sample n takes the far-end waveform at
@@ -84,6 +85,30 @@ unchanged.
 
 A slip repeats one sample of the resampled stream, so that every later
 sample arrives one sample late.
+
+The rail filters stand for the separate filter and converter of each rail
+behind the mixer. They act on the real rails I and Q of r, each with its
+own delay in samples (``rail_delay_i``, ``rail_delay_q``) followed by its
+own first-order low-pass with a cutoff in Hz (``rail_cutoff_i``,
+``rail_cutoff_q``). A cutoff of 0 leaves the rail without a low-pass, and
+the filters are off while all four settings are 0, which is their default.
+The delay uses the interpolator of the sample-clock offset. The low-pass
+1 / (1 + j f / f_c) is discretized exactly for a band-limited rail. With
+a = 2 pi f_c / f_s and p = exp(-a) the output is
+
+   y(n) = p y(n - 1) + sum over j of w_j x(n - j),
+
+   w_j = integral over 0 <= u <= 1 of a exp(-a u) sinc(j - u) du,
+
+which is the analog section's output at the sample instants, because w_j
+applies its impulse response over the last sample interval to the
+band-limited input. The weights use the interpolator's windowed sinc and
+Simpson's rule on 512 steps. With H_p and H_m half the sum and half the
+difference of the two rail responses, the rails give r = g1 * z + g2 * z*
+with G1 = alpha H_p + beta* H_m and G2 = beta H_p + alpha* H_m. The error
+of the channel's G1 and G2 against this closed form, measured by
+``model_rail_image``, is at least 159.8 dB below \|G1\|. The DC offset is
+added behind the filters, which pass DC with unit gain.
 
 The carrier offset can step by ``eps_step`` subcarrier from a given sample
 on. The phase stays continuous across the step, and the new offset holds
@@ -472,6 +497,36 @@ offset.
 The spread at 10 dB SNR (0.051) lies well below the reset value of
 spread_max (0.25).
 
+The residual image with the rail filters of 2.2 was measured by ``make test
+TESTS=model_rail_image``. Each case receives one superframe at 40 dB SNR,
+an offset of 1.3 subcarriers and a single path, and the model's preamble
+estimate is applied by the corrector matrix of section 5.4 of the
+specification to noise-free probes of unit tones on each half of the band,
+without offset. The residual image of tone k is its power over the power it
+leaves on -k, summed over groups of 16 tones. The skew is 0.1 sample, split
+as +0.05 and -0.05 between I and Q, and the cutoffs are 1.5 GHz (I) and
+1.35 GHz (Q). The flat imbalance is 6 dB image rejection at psi 20 degrees,
+or psi 15 degrees with eta 15 % (10.3 dB). The next table gives the worst
+group and the band mean of each case.
+
+================================  =========================  =========
+Case                              Worst group (centre tone)  Band mean
+================================  =========================  =========
+Flat, 6 dB                        69.9 dB (every group)      69.9 dB
+Flat, 10.3 dB                     73.7 dB (every group)      73.7 dB
+Skew 0.1 sample                   17.9 dB (-552.5)           23.6 dB
+Cutoffs 10 % apart                27.7 dB (-552.5)           32.8 dB
+Skew and cutoffs, flat 6 dB       18.5 dB (-552.5)           25.3 dB
+Skew and cutoffs, flat 10.3 dB    19.6 dB (-552.5)           26.4 dB
+================================  =========================  =========
+
+Uncorrected, the skew alone leaves 21.3 dB at the band edge and the cutoffs
+alone 30.5 dB. The image of both is odd in frequency to first order, and
+the preamble pair populates only the upper half, so beta-hat takes the mean
+of the upper half's image. The correction then cancels the rail image near
+tone 280 and adds to it on the lower half, where every rail case has its
+worst group at the band edge.
+
 3. Testbench
 ============
 
@@ -747,6 +802,16 @@ model_channel     Resampler error floor against the exactly delayed signal
                   1,000 ppm (limit -80 dB), and the arrival of a late
                   symbol at ±20 ppm found by correlation where the stream's
                   received position puts it
+model_rail_image  Rail filters of the channel against the closed form of 2.2
+                  for a skew of 0.1 sample, cutoffs 10 % apart and both with
+                  flat imbalance. On every active tone the image ratio
+                  \|G2(-k)\|^2 / \|G1(k)\|^2 must lie within 0.01 dB, and
+                  the error of G1 and G2 at least 80 dB below \|G1\|.
+                  Residual image after the model's estimate per group of 16
+                  tones in the six cases of 2.4, printed as a table. The
+                  flat cases must reach 35 dB in the band mean, no estimate
+                  rejected, and every group must lie within 0.01 dB of
+                  ``residual_image_db``. The rail cases carry no limit
 model_self        Ideal channel recovers every bit for all six modulations.
                   Residual image at least 35 dB in the 18 cases of 2.4, no
                   estimate rejected, offset within 0.01 subcarrier. An
