@@ -365,7 +365,7 @@ amr_cordic_rot_back  11,928  1,685   295       65       1,247     24       0    
 amr_eq_tone          25,039  3,278   155       43       1,210     19       0    yes     pass         85        a07c872
 amr_eq_factor        9,150   1,128   186       49       1,009     21       0    yes     pass         53        a07c872
 amr_eq_slip_cpe      16,984  2,370   246       57       1,026     21       0    yes     pass         134       a07c872
-amr_eq_track         6,068   795     120       53       957       21       0    yes     pass         37        a07c872
+amr_eq_track         6,176   806     111       55       952       21       0    yes     pass         707       1e67829
 amr_eq_fine          23,632  3,229   203       39       1,233     19       0    yes     pass         84        a07c872
 amr_eq_evm_sum       11,200  1,489   160       64       1,187     24       0    yes     pass         49        a07c872
 amr_cordic_rot_eq    8,359   1,188   488       61       1,347     23       0    yes     pass         44        a07c872
@@ -441,7 +441,7 @@ amr_cordic_rot_back  50          1,667        105         1,712        86
 amr_eq_tone          44          1,597        86          1,677        80
 amr_eq_factor        212         1,630        64          1,686        72
 amr_eq_slip_cpe      422         1,556        97          1,666        89
-amr_eq_track         618         1,594        86          1,678        81
+amr_eq_track         618         1,601        86          1,682        79
 amr_eq_fine          250         1,621        57          1,692        67
 amr_eq_evm_sum       42          1,699        79          1,728        76
 amr_cordic_rot_eq    42          1,711        71          1,734        70
