@@ -88,6 +88,7 @@ UNIT_LISTS.amr_eq_fine        := rtl/back.f
 UNIT_LISTS.amr_eq_evm_sum     := rtl/back.f
 UNIT_LISTS.amr_eq_track       := rtl/back.f
 UNIT_LISTS.amr_eq_rotate      := rtl/back.f
+UNIT_LISTS.amr_eq_leakage     := rtl/back.f
 UNIT_LISTS.amr_eq_ramp        := rtl/back.f
 UNIT_LISTS.amr_eq_tone        := rtl/back.f
 UNIT_LISTS.amr_eq_factor      := rtl/back.f

@@ -361,8 +361,8 @@ bind amr_eq_rotate amr_eq_rotate_checker u_checker (
     .wait_first      (wait_out.first),
     .wait_parity     (wait_out.parity),
     .wait_k          (wait_out.k),
-    .leak_valid      (leak_valid_q[LEAK_STAGES-1]),
-    .leak_parity     (leak_parity_q),
+    .leak_valid      (u_leakage.leak_valid_q[u_leakage.LEAK_STAGES-1]),
+    .leak_parity     (u_leakage.leak_parity_q),
     .leak_read       (out_valid_q[7] && out_side_q[7].first),
     .leak_read_parity(out_side_q[7].parity)
 );

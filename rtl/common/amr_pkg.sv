@@ -355,6 +355,18 @@ package amr_pkg;
 
   typedef logic [BIAS_W-1:0] eq_bias_t;
 
+  // Data-tone weight between the rotator's scaling steps, with eight
+  // fraction bits and flags for the all-ones weight and a weight below the
+  // SNR field
+  localparam int unsigned WIDE_MANT_W = 8;
+
+  typedef struct packed {
+    logic                    top;
+    logic                    least;
+    logic [WEIGHT_EXP_W-1:0] exponent;
+    logic [WIDE_MANT_W-1:0]  mantissa;
+  } eq_wide_weight_t;
+
   typedef struct packed {
     cplx_t [TONES_PER_BEAT-1:0]                tone;
     logic [TONES_PER_BEAT-1:0][SNR_W-1:0]      snr;

@@ -19,6 +19,7 @@ rtl/back/amr_eq_pilot.sv
 rtl/back/amr_eq_slip_cpe.sv
 rtl/back/amr_eq_track.sv
 rtl/back/amr_eq_factor.sv
+rtl/back/amr_eq_leakage.sv
 rtl/back/amr_eq_rotate.sv
 rtl/back/amr_equalizer.sv
 dv/checkers/amr_equalizer_checker.sv
