@@ -207,7 +207,8 @@ The estimator post stage (``amr_est_post``) contains ``amr_est_noise``,
 so it is now laid out as these parts. Laid out whole on commit feddb9f it
 routed with no violation and positive slack at both corners (132 ps and
 53 ps at the slow corner), but the equivalence check of its routed netlist
-ended undecided, with 1,299 registers left without a partner. ``amr_ch_lookup`` contains its own ``amr_ch_delay``. The
+ended undecided, with 1,299 registers left without a partner. ``amr_ch_lookup`` contains its own ``amr_ch_delay``.
+``amr_eq_rotate`` contains ``amr_eq_leakage``, which is laid out with it. The
 frame controller contains ``amr_ctrl_header``, ``amr_ctrl_state``,
 ``amr_ctrl_sched`` (with ``amr_ctrl_timing``) and ``amr_ctrl_account``.
 
@@ -278,8 +279,10 @@ on that commit, above the 40,000 cells at which its parts stand for it,
 and its row in section 5.1 covers that logic. The sample-clock leakage of
 the soft-bit weight, with its four reciprocals, raised the module to
 75,459 cells with 6 ps of slack in the same synthesis on commit 1ba68b5,
-and that difference is added to its row too. Its row in section 5.1 is
-the layout of that commit.
+and that difference is added to its row too. The leakage then moved into
+``amr_eq_leakage`` with no change at the module's ports, and the same
+synthesis of commit 5d54ea4 again gave 75,459 cells and 6 ps. The row of
+``amr_eq_rotate`` in section 5.1 is the layout of that commit.
 
 ==================  ===================================  ==============
 Module              Logic in no part                     Cells
@@ -295,7 +298,7 @@ amr_ch_front        Own logic                            7,700
 amr_equalizer       Own logic                            None of size
 amr_eq_pilot        Own logic                            19,000
 amr_eq_rotate       Own logic (result sets, point        42,600
-                    variance, leakage)
+                    variance) and ``amr_eq_leakage``
 amr_demapper        Own logic                            5,000
 ==================  ===================================  ==============
 
@@ -372,7 +375,7 @@ amr_cordic_rot_eq    8,359   1,188   488       61       1,347     23       0    
 amr_cordic_vec       7,730   1,085   252       59       1,240     23       0    yes     pass         49        a07c872
 amr_eq_ramp_pilot    1,460   182     493       37       1,349     33       0    yes     pass         30        a07c872
 amr_eq_ramp_rotate   2,368   294     338       35       1,278     33       0    yes     pass         30        a07c872
-amr_eq_rotate        97,454  14,439  147       47       1,132     18       0    yes     pass         171       1ba68b5
+amr_eq_rotate        93,650  14,172  149       34       1,187     15       0    yes     pass         843       5d54ea4
 amr_ch_delay_eq      2,586   1,571   1,364     30       1,430     20       0    yes     pass         31        a07c872
 amr_dmp_llr          20,539  2,711   207       51       1,213     19       0    yes     pass         83        a07c872
 amr_dmp_pack         10,127  1,250   749       41       1,259     27       0    yes     pass         50        a07c872
@@ -448,7 +451,7 @@ amr_cordic_rot_eq    42          1,711        71          1,734        70
 amr_cordic_vec       42          1,650        61          1,702        68
 amr_eq_ramp_pilot    58          1,652        43          1,700        71
 amr_eq_ramp_rotate   64          1,639        65          1,693        81
-amr_eq_rotate        1,574       832          177         1,320        103
+amr_eq_rotate        1,574       1,225        116         1,510        84
 amr_ch_delay_eq      134         1,561        77          1,652        89
 amr_dmp_pack         66          1,646        53          1,704        65
 amr_out_buffer       208         1,443        76          1,615        67

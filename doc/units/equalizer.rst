@@ -35,7 +35,9 @@ Module                 Content
 ``amr_eq_slip_cpe``    Pilot phase with the ramp moved by one sample
 ``amr_eq_track``       Timing loop, ramp set-up, residual offset loop
 ``amr_eq_rotate``      Wait line, gain ring, result sets, data-tone rotation,
-                       point factor and leakage of the soft-bit weight
+                       point factor of the soft-bit weight
+``amr_eq_leakage``     Sample-clock leakage of the soft-bit weight, cut to the
+                       ``snr`` field
 ``amr_eq_ramp``        Per-tone ramp angles, four tones a beat
 ``amr_ch_delay``       Wait line memory (shared with the channel estimator)
 =====================  ======================================================
@@ -246,7 +248,10 @@ after the decision, when it holds the symbol's own update, and passes it
 to ``amr_eq_rotate`` with the result set (``apply_rate``). A held symbol
 keeps the rate it had, and the loop switched off gives r = 0.
 
-The rotator forms r^2 K once per symbol, as a 16-bit mantissa rounded up
+The leakage is formed in ``amr_eq_leakage``, which the rotator contains.
+It takes the rate with the result set, and the tone's index, \|y\|^2 and
+point weight from the rotator's pipeline at the cycles of the tables
+below. It forms r^2 K once per symbol, as a 16-bit mantissa rounded up
 and a shift, and writes it into a set of the symbol's parity beside the
 results. The steps are given in the next table, counted from the cycle in
 which the results are written.
@@ -545,9 +550,10 @@ commit 8f49cf8, before these changes, gives 252,290 cells and misses by
 21 ps, on the residual-offset loop's integrator from a configuration
 input. The layout of the three modules is given in the implementation
 notes, section 5.1. With the leakage term, ``amr_eq_rotate`` alone
-synthesizes to 75,459 cells with 6 ps of slack at the slow corner, and its
-layout meets both corners with 147 ps of setup slack at the slow one. The
-whole unit has not been synthesized again since.
+synthesizes to 75,459 cells with 6 ps of slack at the slow corner, with the
+leakage inside or in ``amr_eq_leakage``. Its layout with ``amr_eq_leakage``
+meets both corners with 149 ps of setup slack at the slow one. The whole
+unit has not been synthesized again since.
 
 
 7. Verification
