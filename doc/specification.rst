@@ -1510,7 +1510,7 @@ of the sum of z_i z_(i-1)* over neighbouring pilots, 20 tones apart (the
 slope of section 5.8). The fine residual is
 
    e = -(N / (4 pi)) A / B,
-   A = sum over k of k Im(z_k z_-k*),  B = sum over k of k^2 Re(z_k z_-k*),
+   A = sum over k of k Im(z_k z\_-k*),  B = sum over k of k^2 Re(z_k z\_-k*),
 
 over the 28 positive pilot tones k whose mirror -k is also valid, where
 z_k is the pilot after the sign of its known value is removed. When B is

@@ -162,7 +162,7 @@ are also armed inside every pair (the swap-timing case of a midamble,
 PAIR, PAIR2 and then DATA) and in the cycle of a slot start. The model
 applies the swap rules itself, computes the correction in exact integers
 and the rotation in double precision with the ideal phase. Every sample
-must lie within |y| pi / 4,096 x 1.1 + 2 LSB of the model, and the error
+must lie within \|y\| pi / 4,096 x 1.1 + 2 LSB of the model, and the error
 power of the whole run must be at least 60 dB below the signal power. Beats before the first swap must be bit-exact.
 A rail's ``sat`` flag is checked wherever the rotation at the phase that
 addresses the table (the lane phase rounded to 12 bits) leaves the rail

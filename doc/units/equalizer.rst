@@ -68,7 +68,7 @@ the symbol before it, which belongs to the same superframe.
 2. Equalization
 ===============
 
-Each tone is equalized as y = Y H* / (|H|^2 + sigma^2) x 2^(e_sym - e_CE)
+Each tone is equalized as y = Y H* / (\|H\|^2 + sigma^2) x 2^(e_sym - e_CE)
 with Y, H and sigma^2 in mantissa units and the exponent difference taken
 from the channel stream. The denominator goes to ``amr_recip``, conj(H) is
 multiplied by the reciprocal's mantissa and cut to 18 bits, and the
@@ -323,7 +323,7 @@ taken off.
 
 Pilot p is valid when its channel word is good and the symbol is not
 erased on the channel stream. With z_p the pilot after sign and ramp
-removal, the unit forms S = sum z_p, P = sum |z_p|^2, the count n and the
+removal, the unit forms S = sum z_p, P = sum \|z_p\|^2, the count n and the
 slope sum sum z_p z_(p-1)* over neighbouring valid pilots (20 tones apart,
 also across DC). Two ``amr_cordic_vec`` instances give the phase error
 theta = arg S and the slope, both in 2^-16 turns. Each takes its sum
@@ -333,15 +333,15 @@ of the exact one (0.5 of it from the output rounding), inside the 1 unit
 of the specification.
 
 The EVM is taken after the phase error is removed. Because theta is the
-angle of S, the sum over the valid pilots of |z_p e^(-j theta) - 1|^2
-equals P - 2 |S| + n, so no second pass over the pilots is needed. At
+angle of S, the sum over the valid pilots of \|z_p e^(-j theta) - 1\|^2
+equals P - 2 \|S\| + n, so no second pass over the pilots is needed. At
 40 dB SNR the two terms agree to about one part in 30,000, and the
 magnitude of the phase vectoring, with its 16 input bits, would leave
-about one significant bit. ``amr_eq_evm_sum`` therefore takes |S| from
+about one significant bit. ``amr_eq_evm_sum`` therefore takes \|S\| from
 the full sums. It folds S into the first quadrant, scales both rails by
 1 / K of its 16 steps (a 31-bit constant one LSB low, in three 11-bit
 slices) and runs a vectoring on 40-bit rails with 14 guard bits, whose x
-then ends as 2 |S| in 2^-26 units. The error sum P + n - 2 |S| is raised
+then ends as 2 \|S\| in 2^-26 units. The error sum P + n - 2 \|S\| is raised
 by 32 LSB, the bound of the truncations, so that it never falls below the
 exact sum, and it lies at most 128 LSB (2^-19) above it. It is ready 21
 cycles after the symbol's sums, one cycle before the phase. The EVM is
@@ -350,7 +350,7 @@ that sum times 2^16 / n, from a table, saturated to 0xFFFF.
 ``amr_eq_fine`` keeps the seven negative pilot beats in flops. Positive
 beat 7 + j meets beat 6 - j with the lanes reversed, so each positive
 pilot k is paired with -k in the cycle it arrives. The pair product
-z_k z_-k* is cut to 16 bits with unit magnitude at 2^14, then k Im and
+z_k z\_-k* is cut to 16 bits with unit magnitude at 2^14, then k Im and
 k (k Re / 2^10) are summed into A and B. The reciprocal of B (``amr_recip``)
 and A aligned to B's leading one give A / B with 16 fractional bits, which
 a constant product turns into e = -(A / B) / 2 pi, because
