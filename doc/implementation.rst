@@ -470,33 +470,31 @@ equivalence check.
 ---------------
 
 The next table gives the figures of ``make synth`` for ``amr_ofdm_rx`` on
-commit bbb9086, whose RTL is the final one, with four threads on a machine
-shared with simulation runs. Slack is the synthesis estimate of the
-layout, with wires, port buffers and a clock tree included.
+commit 11f2aa3, whose RTL is the final one, on a machine shared with
+simulation runs. Slack is the synthesis estimate of the layout, with wires,
+port buffers and a clock tree included.
 
 =================================  ================
 Figure                             Value
 =================================  ================
-Cells, macros included             1,265,457
-Registers                          229,562
-Area                               252,523 um2
-Worst setup slack, slow corner     41 ps
-CPU time                           457 s
-Peak memory                        7,951 MiB
+Cells, macros included             1,286,578
+Registers                          232,621
+Area                               255,579 um2
+Worst setup slack, slow corner     47 ps
+CPU time                           836 s
+Peak memory                        9,417 MB
 =================================  ================
 
-The latest path runs inside the first lane rotator of the estimator's
-transform (``u_iq_estimator.u_fft_core.u_rot1``), from an operand register
-to a product register of its 18-bit multiply. No timing exception was
-added for it. The same RTL without the frame controller's last change
-(a07c872) gave 13 ps, on a path in the channel estimator's distortion
-unit. Synthesis trades spare time for area, so the figure moves between
+The latest path runs inside the demapper's soft-bit lane
+(``u_demapper.g_tone[3].u_llr``), from the weight's mantissa register to a
+product register of its weighting multiply. No timing exception was added
+for it. Synthesis trades spare time for area, so the figure moves between
 runs by some tens of picoseconds.
 
 Synthesis warns that registers whose asynchronous reset comes from a
 release register of the same clock may race with it. This is the
 intended reset release of every block, whose recovery and removal are
-timed in the block runs of section 5.1. Synthesis also found 7,016 register
+timed in the block runs of section 5.1. Synthesis also found 7,055 register
 bits constant and replaced them by their values, bits without a reset
 included.
 
