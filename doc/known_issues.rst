@@ -10,26 +10,11 @@ Known issues
 1. Findings that hold a release
 ===============================
 
-Release 1.0 is not declared. The soft bits that left confidently wrong
-after a slip early in the CE window and under phase noise now take their
-variance at the equalized point's power, with the noise factor's excess
-weighted by 23/8 and the pilots' prediction taken with the smoother's
-distortion limited to sigma_n^2 (sections 4.4 and 5.8). The slip,
-phase-noise and drift tests that print the soft-bit calibration now also
-fail any wrong sign at \|LLR\| 16 or more, and in ``make test`` none is
-left. Before, seeds 6 and 5 of ``top_slip_in_ce_sweep`` left 153 and 84
-such signs, seed 3 of ``top_pn_calib`` 7 and 13, ``top_drift`` 10,
-``top_slip_in_ce_edge`` 2 and 3 and ``top_slip_in_header`` 1. The soft
-bits lose some confidence for it (section 4, "Soft-bit weight").
-
-The coverage build's own draw of ``top_drift`` still leaves 2 wrong signs
-at \|LLR\| 16 or more among the 1.1 x 10^7 soft bits of one superframe of
-1,024 1024-QAM symbols (32 dB SNR, 175 Hz of phase noise, two echoes,
-10.3 dB image rejection, ``make coverage`` on 05131cf). The same draw in
-the project simulator (``make sim-one TEST=top_drift
-SIM_ARGS=+ENV_SEED=17315545913994921040`` on 807bad2, 164 Hz and -2.528
-subcarrier as the simulator draws them) leaves 5 such signs. The cause is
-not traced, and this finding holds the release.
+No finding holds release 1.0. The soft bits' variance carries the leakage
+of the sample-clock offset (specification, section 4.4), and the coverage
+build's draw of ``top_drift``, which left confidently wrong soft bits
+without it, passes. None of the failures, limits and weaknesses below
+passes corrupted data unflagged or stops the block.
 
 2. Failing tests and missed targets
 ===================================
@@ -83,8 +68,15 @@ holds on these runs.
      - The same scenario at -20 ppm with one echo at 46 samples, on the
        coverage build's draw. One CE window lies 1.29 samples from the true
        arrival.
-   * - ``top_drift`` in the coverage build
-     - Two wrong signs at \|LLR\| 16 or more (section 1).
+   * - ``top_drift_m20`` in the coverage build
+     - The coverage build's draw (eps = -3.283, two echoes, 175 Hz of phase
+       noise, 10.3 dB image rejection, 32 dB SNR, -20 ppm) flags one FFT
+       window and erases its symbol, where the model erases none, and the
+       design rejects one estimate (check 0x08) that the model accepts. The
+       same draw fails in the simulator on efcb7e6 as well, so it is not
+       caused by the last change of the soft bits' variance. Every symbol
+       is delivered, and design and model EVM agree within 0.01 dB. The
+       flagged window, its cause and the rejected estimate are not traced.
    * - ``est_acquire`` in the coverage build
      - On the coverage build's draw the estimate of the first lock at
        eps = -4.300, -20 ppm, three paths, 10.3 dB image rejection and
