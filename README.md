@@ -152,10 +152,10 @@ or is marked with the change that followed it.
 | The same at 10 dB SNR, BPSK | `make test` (`top_dc_sweep_bpsk`, seeds 1 to 10) on 30bb84b, checks passing again on a07c872 after the soft-bit and detector changes | residual DC at most 0.31 sigma_n^2 beside the guard and 0.21 further out, no wrong soft-bit sign |
 | Next superframe after a slip anywhere in the CE window | `make test-long` (`top_slip_in_ce_sweep`, seeds 1 to 66) on 4ee027e, not run since; its 16 seeds in `make test` pass on a07c872 | delivered complete on all 66 seeds, no sign wrong at \|LLR\| 16 or more |
 | Next superframe after an EVM-loss verdict on the last data symbols | `make test` (`top_evm_loss_late`, seeds 1 to 6) on a07c872 | delivered complete on every seed |
-| Soft-bit calibration, wrong signs against twice the count the magnitudes predict plus 20 | `make test` (every test that prints it, 805 superframes) on a07c872 | every superframe within the limit, at most 1.25 times the prediction where more than 20 wrong signs are predicted, no sign wrong at \|LLR\| 16 or more |
+| Soft-bit calibration, wrong signs against twice the count the magnitudes predict plus 20 | `make test` (every test that prints it, 817 superframes) on bdb907b | every superframe within the limit, at most 1.24 times the prediction where more than 20 wrong signs are predicted, no sign wrong at \|LLR\| 16 or more |
 | Header peak-to-average (DR-11), limit 1 dB over the data's 99.9th percentile | `make test` (`model_papr`) on cc8a162 | worst header 11.53 dB against 11.60 dB for data |
 | Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on e5a94af | 99.0 % of lines, 98.8 % of branches; one cover point and the runs of the coverage build's own draws listed in `doc/known_issues.rst` |
-| One-line RTL faults of the mutant table | `make mutants` on e5a94af | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
+| One-line RTL faults of the mutant table | `make mutants` on bdb907b | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
 | Whole design at the slow corner, 450 MHz | `make synth` on 11f2aa3 | 1,286,578 cells, 255,579 um2, +47 ps estimated setup slack |
 | Layout of every block or its parts, slow and fast corners, reset release timed | `make pnr UNIT=<module>`, 64 runs, 61 on a07c872, the frame controller on bbb9086, the timing loop on 1e67829 and the rotator on 5d54ea4 | all routed, no router violation, no negative setup, hold, recovery or removal slack, each routed netlist proved equal to its RTL (smallest setup slack 81 ps, hold 12 ps, recovery 822 ps, removal 39 ps) |
 | Synthesized whole-design netlist in a top-level test | `make gate-sim` with the netlist of 11f2aa3 (`top_smoke`, seeds 1 and 2) | pass, 11,497 cycles each |
