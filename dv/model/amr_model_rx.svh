@@ -2212,7 +2212,7 @@ class amr_model_rx;
     int                  index = HELD_INDEX + held.size();
     longint              position = 0;
 
-    hf.n_data = (cfg.n_data < 1) ? 1 : (cfg.n_data > 1024) ? 1024 : cfg.n_data;
+    hf.n_data = amr_model_seq::framed_n_data(cfg.n_data);
     amr_model_tx::build(hf);
     foreach (hf.sym[i]) begin
       hf.sym[i].start = position;

@@ -195,4 +195,10 @@ class amr_model_seq;
     info[26:0]  = '0;
     return {info, crc16(info)};
   endfunction
+
+  // Data slots a superframe frames for an N_DATA value, 0 taken as 1 and
+  // a value above 1,024 as 1,024
+  static function int framed_n_data(int n_data);
+    return (n_data < 1) ? 1 : (n_data > 1024) ? 1024 : n_data;
+  endfunction
 endclass

@@ -299,7 +299,7 @@ class amr_tb_scoreboard;
     int                  low;
     int                  high = sf;
 
-    n_data = (n_data_max < 1) ? 1 : (n_data_max > N_DATA_MAX) ? N_DATA_MAX : n_data_max;
+    n_data = amr_model_seq::framed_n_data(n_data_max);
     foreach (sent.sym[i]) if (sent.sym[i].kind == KIND_HDR) header = sent.sym[i].start;
     if (header < 0) $fatal(1, "superframe %0d has no header symbol", sf);
     framed = amr_tb_count_probe::framed_before(driver.cycle_of(sc.stream.rx_pos(header)));
@@ -451,13 +451,20 @@ class amr_tb_scoreboard;
     return whole_packets;
   endfunction
 
-  // A failed header whose verdict gives up the lock before the next sync
-  // leaves the superframe's later data slots unframed, so their number is
-  // not known here. The next superframe is then acquired from SEARCH.
-  function bit framed_whole(int sf_index);
-    amr_model_sf_result res = sc.rx.result[sf_index];
-    if (!res.lock_lost) return 1;
-    return sf_index + 1 < sc.rx.result.size() && !sc.rx.result[sf_index+1].lock_first;
+  // Data slots of a superframe whose corrupt header fails, all of which
+  // must be counted as dropped. A failed header whose verdict gives up the
+  // lock before the next sync leaves the later data slots unframed, so
+  // their number is not known here, and the next superframe is then
+  // acquired from SEARCH.
+  function int header_drops(int sf_index);
+    amr_model_sf_result res;
+    if (!sc.stream.sf[sf_index].corrupt_header) return 0;
+    res = sc.rx.result[sf_index];
+    if (!res.acquired || res.header_ok) return 0;
+    if (res.lock_lost && (sf_index + 1 >= sc.rx.result.size() ||
+                          sc.rx.result[sf_index+1].lock_first))
+      return 0;
+    return sc.stream.sf[sf_index].n_data;
   endfunction
 
   // Symbols that must have been counted as dropped: truncated packets, every
@@ -468,11 +475,9 @@ class amr_tb_scoreboard;
   function int expected_drops();
     int n = truncated_count;
     foreach (sc.stream.sf[i]) begin
-      if (sc.stream.sf[i].corrupt_header) begin
-        if (sc.rx == null) $fatal(1, "drops of a corrupt header needed before the model has run");
-        if (sc.rx.result[i].acquired && !sc.rx.result[i].header_ok && framed_whole(i))
-          n += sc.stream.sf[i].n_data;
-      end
+      if (sc.stream.sf[i].corrupt_header && sc.rx == null)
+        $fatal(1, "drops of a corrupt header needed before the model has run");
+      n += header_drops(i);
       if (sc.may_drop[i])
         for (int d = 0; d < sc.stream.sf[i].n_data; d++)
         if (!delivered.exists(i) || !delivered[i].exists(d)) n++;
@@ -492,9 +497,7 @@ class amr_tb_scoreboard;
     int n = 0;
     foreach (truncated_cycle[k]) n += truncated_cycle[k] < cycle;
     foreach (sc.stream.sf[i]) begin
-      if (sc.stream.sf[i].corrupt_header && sc.rx.result[i].acquired &&
-          !sc.rx.result[i].header_ok && framed_whole(i))
-        n += sc.stream.sf[i].n_data;
+      n += header_drops(i);
       if (sc.may_drop[i])
         for (int d = 0; d < sc.stream.sf[i].n_data; d++)
         if (!delivered_cycle.exists(i) || !delivered_cycle[i].exists(d) || delivered_cycle[i][d] >= cycle)
