@@ -469,7 +469,8 @@ module amr_det_peak
   entry_t [WINDOW-1:0] window_q;
 
   // The level and lane of the latest peak are held for its end test. Peaks
-  // are more than 20 beats apart, so the next one cannot replace them first.
+  // are more than PEAK_SIDE beats apart, so the next one cannot replace
+  // them first.
   logic   [PSUM_W-1:0] centre_psum_q;
   logic   [PSUM_W-1:0] held_psum_q;
   logic   [LANE_W-1:0] held_lane_q;
@@ -600,11 +601,24 @@ module amr_det_peak
   // Peak window
   // ==========================================================================
 
-  // Entry 0 is the newest beat. The centre is a peak when it exceeds every
-  // older entry and is not exceeded by a newer one, which makes it the only
-  // peak within 160 samples on either side.
+  // Entry 0 is the newest beat. The centre is a peak when it exceeds the
+  // PEAK_SIDE older entries, is not exceeded by the PEAK_AHEAD newer ones
+  // next to it, and no peak was decided in the PEAK_SIDE beats before it.
+  // The newer ones beyond may reach the sum that the centre would have one
+  // period later with the same metric. Those hold the next period's lobe of
+  // a second path, which is summed over one more period while the sum
+  // rises through a sync, so without the allowance neither of two paths of
+  // similar level gives a peak until the sum has settled. The dead time
+  // keeps peaks more than 160 samples apart where both lobes qualify.
+  localparam int unsigned GAP_W = $clog2(PEAK_SIDE + 2);
+  localparam logic [GAP_W-1:0] GAP_OPEN = GAP_W'(PEAK_SIDE + 1);
+
   logic older_below;
   logic newer_not_above;
+  logic [PSUM_W:0] centre_limit_q;
+  logic gap_open;
+  logic peak_now;
+  logic [GAP_W-1:0] gap_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -616,6 +630,9 @@ module amr_det_peak
       window_q[0].tail <= tail_s3_q[best_lane];
       window_q[0].metric <= metric_s3_q[best_lane];
       window_q[WINDOW-1:1] <= window_q[WINDOW-2:0];
+      centre_limit_q <= (PSUM_W + 1)'(window_q[PEAK_SIDE-1].metric)
+                      + (PSUM_W + 1)'(window_q[PEAK_SIDE-1].psum)
+                      - (PSUM_W + 1)'(window_q[PEAK_SIDE-1].psum >> 2);
     end
   end
 
@@ -623,8 +640,26 @@ module amr_det_peak
     older_below     = 1'b1;
     newer_not_above = 1'b1;
     for (int unsigned k = 0; k < PEAK_SIDE; k++) begin
-      if (window_q[k].psum > window_q[PEAK_SIDE].psum) newer_not_above = 1'b0;
+      if (k < PEAK_SIDE - PEAK_AHEAD) begin
+        if ((PSUM_W + 1)'(window_q[k].psum) > centre_limit_q) newer_not_above = 1'b0;
+      end else if (window_q[k].psum > window_q[PEAK_SIDE].psum) begin
+        newer_not_above = 1'b0;
+      end
       if (window_q[PEAK_SIDE+1+k].psum >= window_q[PEAK_SIDE].psum) older_below = 1'b0;
+    end
+  end
+
+  // Beats from the centre of the last peak to the present centre, held at
+  // PEAK_SIDE + 1 once the dead time has passed
+  assign gap_open = gap_q == GAP_OPEN;
+  assign peak_now = primed && older_below && newer_not_above && gap_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q <= GAP_OPEN;
+    end else if (advance) begin
+      if (peak_now) gap_q <= GAP_W'(1);
+      else if (!gap_open) gap_q <= gap_q + 1'b1;
     end
   end
 
@@ -642,7 +677,7 @@ module amr_det_peak
     if (!rst_n) begin
       peak_valid <= 1'b0;
     end else begin
-      peak_valid <= advance && primed && older_below && newer_not_above;
+      peak_valid <= advance && peak_now;
     end
   end
 
