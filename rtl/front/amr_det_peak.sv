@@ -605,20 +605,27 @@ module amr_det_peak
   // PEAK_SIDE older entries, is not exceeded by the PEAK_AHEAD newer ones
   // next to it, and no peak was decided in the PEAK_SIDE beats before it.
   // The newer ones beyond may reach the sum that the centre would have one
-  // period later with the same metric. Those hold the next period's lobe of
-  // a second path, which is summed over one more period while the sum
-  // rises through a sync, so without the allowance neither of two paths of
-  // similar level gives a peak until the sum has settled. The dead time
-  // keeps peaks more than 160 samples apart where both lobes qualify.
-  localparam int unsigned GAP_W = $clog2(PEAK_SIDE + 2);
-  localparam logic [GAP_W-1:0] GAP_OPEN = GAP_W'(PEAK_SIDE + 1);
+  // period later with the same metric. They hold the next period's lobe of
+  // a second path, summed over one more period while the sum rises through
+  // a sync, so without the allowance neither of two paths of similar level
+  // would give a peak until the sum had settled. The dead time keeps peaks
+  // more than 160 samples apart where both lobes qualify, and a centre one
+  // period after the last peak compares at 9/8 of its value, which keeps
+  // the chain on one of two such paths.
+  localparam int unsigned GAP_W = $clog2(PERIOD_BEATS + 2);
+  localparam logic [GAP_W-1:0] GAP_HELD = GAP_W'(PERIOD_BEATS + 1);
+  localparam logic [GAP_W-1:0] GAP_DEAD = GAP_W'(PEAK_SIDE);
+  localparam logic [GAP_W-1:0] GAP_BEFORE_PERIOD = GAP_W'(PERIOD_BEATS - 1);
 
-  logic older_below;
-  logic newer_not_above;
-  logic [PSUM_W:0] centre_limit_q;
-  logic gap_open;
-  logic peak_now;
-  logic [GAP_W-1:0] gap_q;
+  logic                older_below;
+  logic                newer_not_above;
+  logic [  PSUM_W+1:0] centre_sum;
+  logic [  PSUM_W+1:0] centre_grown;
+  logic [  PSUM_W+1:0] centre_held;
+  logic [  PSUM_W+1:0] centre_ref_q;
+  logic [  PSUM_W+1:0] centre_limit_q;
+  logic                peak_now;
+  logic [   GAP_W-1:0] gap_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -630,9 +637,26 @@ module amr_det_peak
       window_q[0].tail <= tail_s3_q[best_lane];
       window_q[0].metric <= metric_s3_q[best_lane];
       window_q[WINDOW-1:1] <= window_q[WINDOW-2:0];
-      centre_limit_q <= (PSUM_W + 1)'(window_q[PEAK_SIDE-1].metric)
-                      + (PSUM_W + 1)'(window_q[PEAK_SIDE-1].psum)
-                      - (PSUM_W + 1)'(window_q[PEAK_SIDE-1].psum >> 2);
+    end
+  end
+
+  // Comparison values of the next centre, registered with the shift. A
+  // centre that is a peak puts the next one in the dead time, so the gap
+  // before the shift decides the held value.
+  assign centre_sum = (PSUM_W + 2)'(window_q[PEAK_SIDE-1].psum);
+  assign centre_grown = (PSUM_W + 2)'(window_q[PEAK_SIDE-1].metric) + centre_sum
+                      - (centre_sum >> 2);
+  assign centre_held = centre_sum + (centre_sum >> 3);
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      if (gap_q == GAP_BEFORE_PERIOD) begin
+        centre_ref_q   <= centre_held;
+        centre_limit_q <= centre_grown > centre_held ? centre_grown : centre_held;
+      end else begin
+        centre_ref_q   <= centre_sum;
+        centre_limit_q <= centre_grown;
+      end
     end
   end
 
@@ -641,25 +665,24 @@ module amr_det_peak
     newer_not_above = 1'b1;
     for (int unsigned k = 0; k < PEAK_SIDE; k++) begin
       if (k < PEAK_SIDE - PEAK_AHEAD) begin
-        if ((PSUM_W + 1)'(window_q[k].psum) > centre_limit_q) newer_not_above = 1'b0;
-      end else if (window_q[k].psum > window_q[PEAK_SIDE].psum) begin
+        if ((PSUM_W + 2)'(window_q[k].psum) > centre_limit_q) newer_not_above = 1'b0;
+      end else if ((PSUM_W + 2)'(window_q[k].psum) > centre_ref_q) begin
         newer_not_above = 1'b0;
       end
-      if (window_q[PEAK_SIDE+1+k].psum >= window_q[PEAK_SIDE].psum) older_below = 1'b0;
+      if ((PSUM_W + 2)'(window_q[PEAK_SIDE+1+k].psum) >= centre_ref_q) older_below = 1'b0;
     end
   end
 
   // Beats from the centre of the last peak to the present centre, held at
-  // PEAK_SIDE + 1 once the dead time has passed
-  assign gap_open = gap_q == GAP_OPEN;
-  assign peak_now = primed && older_below && newer_not_above && gap_open;
+  // one above a period once that has passed
+  assign peak_now = primed && older_below && newer_not_above && gap_q > GAP_DEAD;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_q <= GAP_OPEN;
+      gap_q <= GAP_HELD;
     end else if (advance) begin
       if (peak_now) gap_q <= GAP_W'(1);
-      else if (!gap_open) gap_q <= gap_q + 1'b1;
+      else if (gap_q != GAP_HELD) gap_q <= gap_q + 1'b1;
     end
   end
 
