@@ -47,6 +47,25 @@ holds on these runs.
        between two paths that close in level, such links are not 256
        samples long, and the lag-256 sum keeps 2 terms instead of about 7
        (weakness "Coarse offset over two near-equal paths").
+   * - ``det_stats_two_path``, seeds 1 to 5, and
+       ``det_stats_two_path_sweep``
+     - Over two paths 8 to 255 samples apart, with half of the draws
+       within 2 % in amplitude and 96 to 160 apart and data before each
+       preamble, the detector falls short of the requirement in a few
+       near-equal draws. On seeds 1 to 20 it found 3,995 of 4,000
+       preambles at 35 dB SNR and 3,964 of 4,000 at 10 dB, where 5 seeds
+       found fewer than 198 of 200. Near-equal draws gave 4 misses at
+       35 dB and 31 of 2,005 at 10 dB, against 5 of 1,995 for the others.
+       Half of all misses had a carrier offset of 4.49 subcarriers in
+       magnitude. 38 coarse offsets at 10 dB lay 0.25 to 0.58 subcarrier
+       off, 37 of them near-equal. A first path 78 samples ahead at 0.31
+       of the later path's power was reported on the later path at 35 dB
+       (seed 8). At 10 dB a sync 255 samples ahead of a path 1.9 dB weaker
+       was missed, and a report came 2,047 samples after its end (seed 6).
+       The sweep found 287 of 288 at 35 dB and 197 of 200 near-equal draws
+       at 10 dB, with 7 coarse offsets over budget. Seeds 6 to 20 were run
+       by hand outside ``make test``, and the sweep runs in
+       ``make test-long``.
    * - ``det_first_path_rule``
      - The first-path band of section 5.2 is missed near the strongest path.
        A first path 6 dB down at 15 dB SNR, 8 to 64 samples ahead, gives a

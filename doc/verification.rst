@@ -1398,36 +1398,51 @@ the scoreboard assigned and the one counted from the first packet.
 ----------------------------
 
 The frame detector's own tests are described with its microarchitecture.
-The two tests below drive the detector alone in the same way and measure
+The tests below drive the detector alone in the same way and measure
 the first-path findings of the review on drawn channels. Each preamble is
 placed at a random sample, so the sync end falls in every lane.
 
-===================  ===========================================================  ======
-Test                 Stimulus and checks                                          Covers
-===================  ===========================================================  ======
-det_stats_echo       The 200 preambles and 200 noise-only slots of det_stats at   DR-29
-                     10 dB SNR, each preamble over two paths. The echo lies 1 to
-                     255 samples from the main path (uniform), ahead of it or
-                     behind with equal chance, at a power drawn uniformly in dB
-                     from 15 dB below the main path up to equal, each path at
-                     a random phase. At least 198 preambles found and no false
-                     report. The strongest path's end is exact. An echo 8 to
-                     255 samples ahead may be taken as the first path, and its
-                     end then lies within one sample. Paths less than 8
-                     samples apart are accepted within one sample of either.
-                     An echo behind with 1/4 of the main path's power or more
-                     may be the strongest path by its metric, so the main path
-                     is then accepted within one sample and the echo exactly.
-                     No report lies one segment ahead of either path. Coarse
-                     offset within 0.25 subcarrier, report at most 71 cycles
-                     after the beat that holds the reported end. Seeds 1 to
-                     10.
-det_echo_behind      40 channels a seed, each at the four offsets of              DR-28
-                     det_first_path, with one echo 1 to 3 dB below the
-                     strongest path and 20 to 200 samples behind it (both
-                     uniform), 30 dB SNR, 10.3 dB image rejection. The
-                     strongest path's end is reported exactly. Seeds 1 to 5.
-===================  ===========================================================  ======
+========================  ===========================================================  ======
+Test                      Stimulus and checks                                          Covers
+========================  ===========================================================  ======
+det_stats_echo            The 200 preambles and 200 noise-only slots of det_stats at   DR-29
+                          10 dB SNR, each preamble over two paths. The echo lies 1 to
+                          255 samples from the main path (uniform), ahead of it or
+                          behind with equal chance, at a power drawn uniformly in dB
+                          from 15 dB below the main path up to equal, each path at
+                          a random phase. At least 198 preambles found and no false
+                          report. The strongest path's end is exact. An echo 8 to
+                          255 samples ahead may be taken as the first path, and its
+                          end then lies within one sample. Paths less than 8
+                          samples apart are accepted within one sample of either.
+                          An echo behind with 1/4 of the main path's power or more
+                          may be the strongest path by its metric, so the main path
+                          is then accepted within one sample and the echo exactly.
+                          No report lies one segment ahead of either path. Coarse
+                          offset within 0.25 subcarrier, report at most 71 cycles
+                          after the beat that holds the reported end. Seeds 1 to
+                          10.
+det_echo_behind           40 channels a seed, each at the four offsets of              DR-28
+                          det_first_path, with one echo 1 to 3 dB below the
+                          strongest path and 20 to 200 samples behind it (both
+                          uniform), 30 dB SNR, 10.3 dB image rejection. The
+                          strongest path's end is reported exactly. Seeds 1 to 5.
+det_stats_two_path        200 preambles at 35 dB SNR and 200 at 10 dB over two paths,  DR-29
+                          two data slots before each, then 200 noise-only slots. Half
+                          of the draws are within 2 % in amplitude and 96 to 160
+                          samples apart, and the others 8 to 255 apart with either
+                          path weaker by 0 to 15 dB (uniform in dB). Phases, offsets
+                          and image rejection are drawn as in det_stats. At 35 dB
+                          every preamble is reported once on the path that the
+                          first-path rule names, and at 10 dB at least 198 are. The
+                          coarse offset lies within 0.25 subcarrier in both groups,
+                          and nothing is reported in the noise. Seeds 1 to 5.
+det_stats_two_path_sweep  The checks of det_stats_two_path on paths 40, 96, 112, 131,  DR-29
+                          160 and 200 samples apart at amplitude ratios 0.8, 0.9,
+                          0.95, 0.98, 1.0 and 1.02 (earlier over later), eight
+                          preambles a point at 35 dB, then 200 near-equal draws 96 to
+                          160 apart at 10 dB. Run by make test-long only.
+========================  ===========================================================  ======
 
 ``det_stats_echo`` also prints a record of every missed preamble. It gives
 the echo, whether a report on the strongest path would have counted as
@@ -1441,6 +1456,16 @@ misses, those that would have counted on the strongest path and those laid
 on the search. On seeds 1 to 10 the 19 misses would all have counted on
 the strongest path, the detector reported none of them elsewhere, and none
 was laid on the search.
+
+``det_stats_two_path`` orders the two paths with the metric factor of 4 of
+``det_stats_echo``, so the earlier path is accepted within one sample
+whenever the later path has 1/4 of its power or more. At 35 dB the later
+path's exact end is accepted only where the earlier path has less than 1/4
+of the later path's power, or less power and lies 64 samples or less ahead,
+because section 5.2 lets the later path's pair mask such a first path's
+correlation below the floor. At 10 dB it is accepted wherever the later path
+may be the strongest. A preamble counts as found only when it has exactly
+one report and that report lies on an accepted path.
 
 Every detector test judges the reported end by the first-path rule of
 section 5.2 of the specification. All paths arrive exactly on a sample, so
