@@ -356,6 +356,7 @@ package amr_det_tb_pkg;
     bit     expect_must   [$];
     bit     expect_seen   [$];
     longint seen_end      [$];
+    real    seen_coarse   [$];
     longint reported_end  [$];
     int     found;
     int     exact;
@@ -381,6 +382,7 @@ package amr_det_tb_pkg;
       expect_must.push_back(must);
       expect_seen.push_back(0);
       seen_end.push_back(-1);
+      seen_coarse.push_back(0.0);
     endfunction
 
     // A report is matched to the expected sync end within one segment
@@ -406,6 +408,7 @@ package amr_det_tb_pkg;
       end
       expect_seen[hit] = 1;
       seen_end[hit] = sample_end;
+      seen_coarse[hit] = coarse;
       found++;
       if (verbose) begin
         $display("  sync end %0d (lane %0d): offset %0d, coarse %.3f for %.3f, latency %0d",

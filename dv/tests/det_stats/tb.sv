@@ -48,6 +48,8 @@ module tb;
   int  echo_delay     [$];
   bit  echo_ahead     [$];
   real echo_db        [$];
+  real echo_turns     [$];
+  real level_db       [$];
 
   function automatic void one_echo(det_scene scene);
     int  delay = $urandom_range(255, 1);
@@ -55,13 +57,15 @@ module tb;
     real power_db = rand_range(-15.0, 0.0);
     real power = $pow(10.0, power_db / 10.0);
     int  main_at = ahead ? delay : 0;
+    real main_phase = rand_unit();
+    real echo_phase = rand_unit();
 
     scene.tap_delay.delete();
     scene.tap_gain.delete();
     scene.tap_delay.push_back(main_at);
-    scene.tap_gain.push_back(c_scale(c_expj(rand_unit()), $sqrt(1.0 / (1.0 + power))));
+    scene.tap_gain.push_back(c_scale(c_expj(main_phase), $sqrt(1.0 / (1.0 + power))));
     scene.tap_delay.push_back(ahead ? 0 : delay);
-    scene.tap_gain.push_back(c_scale(c_expj(rand_unit()), $sqrt(power / (1.0 + power))));
+    scene.tap_gain.push_back(c_scale(c_expj(echo_phase), $sqrt(power / (1.0 + power))));
 
     // Reports are matched within a segment of the earlier path when it has
     // an eighth of the main path's power, else of the main path
@@ -70,11 +74,25 @@ module tb;
     echo_delay.push_back(delay);
     echo_ahead.push_back(ahead);
     echo_db.push_back(power_db);
+    echo_turns.push_back(echo_phase - main_phase - $floor(echo_phase - main_phase));
   endfunction
 
   function automatic string echo_text(int i);
     return $sformatf("echo %0d samples %s at %.1f dB", echo_delay[i],
                      echo_ahead[i] ? "ahead" : "behind", echo_db[i]);
+  endfunction
+
+  // Whole draw of a preamble, with its report
+  function automatic string draw_text(det_scoreboard board, int i);
+    longint earlier_end = board.expect_end[i] - rule_delay[i];
+    string  seen_text = "no report";
+    if (board.seen_end[i] >= 0) begin
+      seen_text = $sformatf("reported %0d from the earlier path, coarse %.3f",
+                            board.seen_end[i] - earlier_end, board.seen_coarse[i]);
+    end
+    return $sformatf("%s, echo phase %.3f turn, eps %.3f, level %.1f dB, sync end %0d lane %0d, %s",
+                     echo_text(i), echo_turns[i], board.expect_eps[i], level_db[i], earlier_end,
+                     earlier_end % LANES, seen_text);
   endfunction
 `else
   localparam int MAX_LATENCY = 48;
@@ -97,6 +115,8 @@ module tb;
     int            failures;
 `ifdef DET_STATS_ECHO
     int            misplaced;
+    int            misplaced_before;
+    bit            coarse_off;
     int            first_taken;
     int            one_off;
     int            on_strongest;
@@ -142,6 +162,7 @@ module tb;
       scene.set_image(rand_range(6.0, 24.4), rand_unit());
 `ifdef DET_STATS_ECHO
       one_echo(scene);
+      level_db.push_back(scene.level_db);
       stim.add_preamble(scene, 1, 2 * SLOT, $urandom_range(255));
       board.expect_sync(stim.sync_end[$] + rule_delay[i], scene.eps, 1'b1);
 `else
@@ -182,6 +203,7 @@ module tb;
       echo_end = earlier_end + (echo_ahead[i] ? 0 : echo_delay[i]);
       either_strongest = !echo_ahead[i] && echo_db[i] >= -6.02;
       seen = board.seen_end[i];
+      misplaced_before = misplaced;
       if (seen < 0) begin
         $display("  missed with an %s", echo_text(i));
       end else if (seen == strongest_end - SEG || seen == echo_end - SEG) begin
@@ -212,6 +234,12 @@ module tb;
         misplaced++;
         $display("  end %0d samples from the earlier path reported with an %s",
                  seen - earlier_end, echo_text(i));
+      end
+
+      // Draw of every preamble missed, misplaced or over the coarse budget
+      coarse_off = seen >= 0 && abs_real(board.seen_coarse[i] - board.expect_eps[i]) > 0.25;
+      if (seen < 0 || misplaced != misplaced_before || coarse_off) begin
+        $display("  draw %0d: %s", i, draw_text(board, i));
       end
     end
 
