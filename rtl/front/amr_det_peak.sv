@@ -610,7 +610,7 @@ module amr_det_peak
   // a sync, so without the allowance neither of two paths of similar level
   // would give a peak until the sum had settled. The dead time keeps peaks
   // more than 160 samples apart where both lobes qualify, and a centre one
-  // period after the last peak compares at 9/8 of its value, which keeps
+  // period after the last peak compares at 19/16 of its value, which keeps
   // the chain on one of two such paths.
   localparam int unsigned GAP_W = $clog2(PERIOD_BEATS + 2);
   localparam logic [GAP_W-1:0] GAP_HELD = GAP_W'(PERIOD_BEATS + 1);
@@ -646,7 +646,7 @@ module amr_det_peak
   assign centre_sum = (PSUM_W + 2)'(window_q[PEAK_SIDE-1].psum);
   assign centre_grown = (PSUM_W + 2)'(window_q[PEAK_SIDE-1].metric) + centre_sum
                       - (centre_sum >> 2);
-  assign centre_held = centre_sum + (centre_sum >> 3);
+  assign centre_held = centre_sum + (centre_sum >> 3) + (centre_sum >> 4);
 
   always_ff @(posedge clk) begin
     if (advance) begin
