@@ -7,6 +7,7 @@ class amr_model_coarse;
   localparam int HALF = 128;
   localparam int LANES = 8;
   localparam int PEAK_SPAN = 20;
+  localparam int CLOSE_SPAN = 15;
   localparam int SUM_PEAKS = 13;
   localparam int PERIOD_MAX = 14;
   localparam int ARMED_REACH = 1026;
@@ -178,12 +179,20 @@ class amr_model_coarse;
     longint beats = value.size();
     int     chains = 0, fills = 0;
     longint chain_level = 0;
+    longint last_peak = -PEAK_SPAN - 1;
     entries.delete();
 
     for (longint c = PEAK_SPAN; c + PEAK_SPAN < beats; c++) begin
-      bit peak = 1;
-      for (int d = 1; d <= PEAK_SPAN; d++)
-      if (value[c-d] >= value[c] || value[c+d] > value[c]) peak = 0;
+      longint p = LANES * c + lane_of[c];
+      longint next_sum = metric[p] + value[c] - value[c] / 4;
+      bit     peak = c - last_peak > PEAK_SPAN;
+
+      // Peak window and dead time
+      for (int d = 1; d <= PEAK_SPAN; d++) begin
+        if (value[c-d] >= value[c]) peak = 0;
+        if (value[c+d] > (d <= CLOSE_SPAN ? value[c] : next_sum)) peak = 0;
+      end
+      if (peak) last_peak = c;
 
       // A peak shortly after a fill takes its place
       if (peak && fills > 0 && c - entries[$].beat < REPLACE_SPAN) begin
@@ -192,7 +201,6 @@ class amr_model_coarse;
       end
 
       if (peak) begin
-        longint p = LANES * c + lane_of[c];
         longint span = entries.size() > 0 ? p - entries[$].pos : -1;
         bit plain = span >= SEGMENT - 2 && span <= SEGMENT + 2;
         bit armed = span > 0 && span <= ARMED_REACH && may_arm[c+PEAK_SPAN] &&
