@@ -184,13 +184,16 @@ class amr_model_coarse;
 
     for (longint c = PEAK_SPAN; c + PEAK_SPAN < beats; c++) begin
       longint p = LANES * c + lane_of[c];
+      bit     held = c - last_peak == SEGMENT / LANES;
+      longint level = held ? value[c] + value[c] / 8 + value[c] / 16 : value[c];
       longint next_sum = metric[p] + value[c] - value[c] / 4;
+      longint far_bound = (held && level > next_sum) ? level : next_sum;
       bit     peak = c - last_peak > PEAK_SPAN;
 
-      // Peak window and dead time
+      // Peak window, hold one period on and dead time
       for (int d = 1; d <= PEAK_SPAN; d++) begin
-        if (value[c-d] >= value[c]) peak = 0;
-        if (value[c+d] > (d <= CLOSE_SPAN ? value[c] : next_sum)) peak = 0;
+        if (value[c-d] >= level) peak = 0;
+        if (value[c+d] > (d <= CLOSE_SPAN ? level : far_bound)) peak = 0;
       end
       if (peak) last_peak = c;
 
