@@ -117,6 +117,18 @@ holds on these runs.
        smoothed run). Section 5.7 allows either choice within its band,
        and the model applies no band unless a test sets one (weakness
        "Smoothing choice at its bound").
+   * - ``top_sync_equal_paths`` seed 6 and
+       ``top_sync_equal_paths_states`` seed 15
+     - Every sync is reported once, in the state expected, and every slot
+       lies where the model places it. Over two paths of equal level one
+       pilot of the failing superframe lies in a deep fade (MMSE bias sum
+       0.66 on seed 6 and 0.56 on seed 15). The design's pilot EVM of data
+       symbol 0 there is 15 % (seed 6) and 8 % (seed 15) below the model's,
+       so the model's noise factor of that symbol is 1.27 where the
+       design's stays near 1. Data symbol 0 then leaves 32 LLR
+       magnitudes (seed 6) and one (seed 15) above the model's tolerance.
+       The equalizer and its model have not yet been compared at a pilot
+       in such a fade.
 
 3. Requirements and sign-off items not met
 ==========================================

@@ -1890,6 +1890,20 @@ top_slip_report_in_sync_slot    A slip of +1 in superframe 1 whose first report 
 top_sync_once_two_paths         40 preambles at 10 to 16 dB over two paths of 0.97 to
                                 1.0 relative level, 69 to 71 samples apart. Exactly one
                                 report per preamble (section 5.2)
+top_sync_equal_paths            Superframes of N_data 6 back to back at 35 dB after 400
+                                cycles of noise, over two paths 96 to 160 samples apart
+                                within 2 % in amplitude, with HOLDOVER_MAX 1. Seed 1 sends
+                                four over 0.3148 - 0.9365j and 1.0 at 131 samples with an
+                                offset of -0.8186, later seeds eight over a drawn channel.
+                                One report per preamble, each found in TRACK after the
+                                first, LOCK_LOST 0, every superframe delivered whole and
+                                each coarse offset within 0.25 subcarrier (section 5.2)
+top_sync_equal_paths_states     Eight such superframes with one superframe of noise after
+                                the third and two superframes and four slots of noise
+                                after the fifth. STATUS.STATE where each sync ends shows
+                                syncs found in TRACK, HOLDOVER and SEARCH, and one report
+                                per preamble, one LOCK_LOST and every superframe delivered
+                                whole (section 7.1)
 top_sync_tone_nulls             16 preambles at an offset of 1.3 over two equal paths 40
                                 samples apart, with two sync tones in nulls, at 13.6 to
                                 30 dB. At least 15 reported, none twice
@@ -1922,6 +1936,21 @@ them at data symbols 14 and 34, and they drifted to 2.12 samples from
 where the CE window put them and up to 2.67 samples from the true arrival.
 The back-off kept every window inside the prefix, so superframes 2 and 3
 still left whole and matched the model.
+
+Under the peak rule without dead time, where a beat was a peak only when
+none of the 20 beats after it exceeded it, ``top_sync_equal_paths`` and
+``top_sync_equal_paths_states`` failed on every seed run. Seed 1 of the
+first reported only the sync of superframe 0 (SYNC_FOUND 1 of 4), entered
+HOLDOVER after superframe 1 and lost the lock, so superframes 2 and 3 were
+not delivered. Seeds 2 to 16 reported 1 to 7 of their 8 syncs, and
+``top_sync_equal_paths_states`` reported 4 to 7 of 8 on seeds 1 to 4 and
+15. With the dead time and the allowance on the 16th to 20th beats after a
+peak, every sync of both tests is reported once, on seeds 1 to 40 and 1 to
+24. The model's chain follows the same rule. Over two paths of equal level
+its coarse offset equals the detector's on 470 of 508 reports and differs
+by up to 8/256 subcarrier on the others, so these tests hold the
+detector's value to the budget of 0.25 subcarrier and show the model's
+beside it.
 
 6. Measured EVM
 ===============
