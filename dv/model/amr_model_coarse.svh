@@ -192,8 +192,9 @@ class amr_model_coarse;
 
       // Peak window, hold one period on and dead time
       for (int d = 1; d <= PEAK_SPAN; d++) begin
-        if (value[c-d] >= level) peak = 0;
-        if (value[c+d] > (d <= CLOSE_SPAN ? level : far_bound)) peak = 0;
+        longint near = (d == 1) ? value[c] : level;
+        if (value[c-d] >= near) peak = 0;
+        if (value[c+d] > (d <= CLOSE_SPAN ? near : far_bound)) peak = 0;
       end
       if (peak) last_peak = c;
 

@@ -660,16 +660,25 @@ module amr_det_peak
     end
   end
 
+  // The two beats next to the centre are compared with its own value, so
+  // that the hold does not carry a sample of the last peak across a beat
+  // boundary.
   always_comb begin
     older_below     = 1'b1;
     newer_not_above = 1'b1;
     for (int unsigned k = 0; k < PEAK_SIDE; k++) begin
       if (k < PEAK_SIDE - PEAK_AHEAD) begin
         if ((PSUM_W + 2)'(window_q[k].psum) > centre_limit_q) newer_not_above = 1'b0;
+      end else if (k == PEAK_SIDE - 1) begin
+        if (window_q[k].psum > window_q[PEAK_SIDE].psum) newer_not_above = 1'b0;
       end else if ((PSUM_W + 2)'(window_q[k].psum) > centre_ref_q) begin
         newer_not_above = 1'b0;
       end
-      if ((PSUM_W + 2)'(window_q[PEAK_SIDE+1+k].psum) >= centre_ref_q) older_below = 1'b0;
+      if (k == 0) begin
+        if (window_q[PEAK_SIDE+1].psum >= window_q[PEAK_SIDE].psum) older_below = 1'b0;
+      end else if ((PSUM_W + 2)'(window_q[PEAK_SIDE+1+k].psum) >= centre_ref_q) begin
+        older_below = 1'b0;
+      end
     end
   end
 
