@@ -687,11 +687,36 @@ Ms starts from zero at reset. Because of the floor, a sum started later
 agrees with it to within 3 after about 40 periods.
 
 The value of a beat is the largest Ms of its eight samples, the lowest lane
-winning a tie. A beat is a peak when its value exceeds the value of each of
-the 20 beats before it and is not exceeded by any of the 20 beats after it.
-The peak sample p is the sample that gave the beat its value. A peak is
-decided when the 20th beat after its own arrives, and two peaks lie at least
-161 samples apart.
+winning a tie. The peak sample p of a beat is the sample that gave the beat
+its value. With v the value of a beat, a beat is a peak when all of the
+following hold:
+
+* v exceeds the value of each of the 20 beats before it;
+* no value of the 15 beats after it exceeds v;
+* no value of the 16th to 20th beats after it exceeds
+  M(p) + v - floor(v / 4), the sum that p would reach one period later
+  with the same M;
+* no peak lies among the 20 beats before it.
+
+A beat 32 beats after the last peak is held to
+v + floor(v / 8) + floor(v / 16) in place of v in the first two conditions,
+except against the beats just before and just after it, and to the larger
+of the two bounds in the third. A peak is decided when the 20th beat after
+its own arrives, and two peaks lie at least 161 samples apart.
+
+The third condition lets a peak form while Ms still rises. Over two paths
+96 to 160 samples apart the lobes of the two paths alternate 12 to 20 beats
+apart, and a lobe of the later path is followed by the earlier path's lobe
+of the next period, which has been summed over one period more. The two
+gaps of a period add up to 32 beats, so one lobe of each period is compared
+only with lobes of its own age or with the next period's under the growth
+allowance, which is 1.75 in the first period of a sync and 1 once the sum
+has settled. Where both lobes of a period qualify, the fourth condition
+keeps the earlier. The hold keeps the chain on one of two paths whose
+levels differ by less than about 19/16, so that its links are of exactly
+one period and add lag-256 terms. The neighbouring beats are left out of
+it, so that a lobe at a beat boundary is not held on the side that the last
+peak took.
 
 The detector keeps one chain, whose entries are peaks and fills. With q the
 last entry of the chain and d = p - q, a new peak p extends the chain when
@@ -716,9 +741,10 @@ detector is armed when the 34th of those beats is decided. A fill leaves the
 chain level unchanged, and at most two fills follow each other. A peak less
 than 21 beats after the beat of a fill takes its place: the fill leaves the
 chain, and the peak is linked from the entry before it by the rules above.
-Over two paths of similar level 96 to 160 samples apart the earlier path's
-pair masks the later path's last segment, so that period gives no peak, and
-the fill puts the chain's end test at the later path's end.
+Over two paths of similar level 96 to 160 samples apart the chain can run
+on either path. On the later one, the earlier path's pair masks the later
+path's last segment, so that period gives no peak, and the fill puts the
+chain's end test at the later path's end.
 
 The detector is armed once its plateau test has passed on ``plateau_min``
 consecutive beats, and it stays armed until 48 beats after the test last

@@ -111,13 +111,41 @@ holds the gain-step requests of the input conditioning.
 ---------
 
 Each beat gives the largest Ms of its eight lanes, the lower lane winning a
-tie. A beat is a peak when its value exceeds the 20 older beats and is not
-exceeded by the 20 newer ones, so two peaks are always more than 160
-samples apart and every sample between two sync peaks has one of them
-within reach. The sum over periods steadies the peak position, which would
-otherwise move by a sample in about 7 % of periods at 10 dB. Against a
-plain sum over three periods, the recursive sum gives the last peak of the
-sync about 3 dB more margin and needs one delay instead of two.
+tie. A beat is a peak when its value exceeds the 20 older beats, is not
+exceeded by the 15 newer beats next to it, and the 16th to 20th newer beats
+stay at or below the sum that its own sample would reach one period later
+with the same M, M + Ms - floor(Ms / 4). No peak is taken within 20 beats
+after another, so two peaks are always more than 160 samples apart, and
+every sample between two sync peaks has one of them within reach. A beat 32
+beats after the last peak is compared at
+Ms + floor(Ms / 8) + floor(Ms / 16), except with the two beats next to
+it. The sum over
+periods steadies the peak position, which would otherwise move by a sample
+in about 7 % of periods at 10 dB. Against a plain sum over three periods,
+the recursive sum gives the last peak of the sync about 3 dB more margin
+and needs one delay instead of two.
+
+The allowance on the far newer beats matters while the sum rises through
+the first periods of a sync. Over two paths 96 to 160 samples apart the
+lobes of the two paths alternate 12 to 20 beats apart, and a lobe of the
+later path is followed by the earlier path's lobe of the next period, which
+has been summed over one period more. Compared plainly over 20 newer beats,
+neither lobe would be a peak until the sum had settled, six to eight periods
+into the nine-period sync. The allowance is the lobe's own growth over one
+period, 1.75 at the first period and 1 once the sum has settled, so a
+settled sum compares as a plain one and a noise peak ahead of the sync is
+not taken in place of a much larger first sync lobe.
+
+Over two such paths of similar level the peak of a period can go to either
+path by noise, and a peak on the later path puts the earlier path's next
+lobe in the dead time. The hold of about 19/16 one period after a peak
+keeps the chain on one path, so that its links are of exactly one period
+and add lag-256 terms to the coarse offset. The two beats next to the
+centre are compared with its plain sum, because a lobe at a beat boundary
+can give the last peak the sample on the wrong side, which the hold would
+otherwise keep. The comparison values of the next
+centre, its sum, the grown sum and the held sum, are registered one beat
+ahead, together with whether it lies one period after the last peak.
 
 4.3 Chain and coarse offset
 ---------------------------
@@ -126,10 +154,8 @@ A peak 254 to 258 samples after the previous one extends the chain. While
 the detector is armed, a peak up to 1,026 samples after the previous one
 also extends it when its M lies within a factor of two of the chain level.
 With an echo of similar level the peak of a period can move between the two
-paths, and the spacing becomes 256 plus or minus the echo delay. With two
-such paths 96 to 160 samples apart, each lobe has the other path's next lobe
-among its 20 newer beats while the sum still rises, so up to three periods
-can pass without a peak. Such a spacing counts as the nearest whole number
+paths, and the spacing becomes 256 plus or minus the echo delay, or a
+period can pass without a peak. Such a spacing counts as the nearest whole number
 of periods. The count stops at 14, and the chain goes on linking. Any other
 peak starts a new chain.
 The chain level is the mean of the chain level and the new
@@ -163,11 +189,13 @@ after that entry, in its lane, and counts one period. A fill is an entry of
 the chain with the level unchanged and no phase products, so the next peak
 does not extend L, and its end test
 and first-path search run as for a peak. With two paths of similar level 96
-to 160 samples apart, the first path's pair masks the later path's last
-segment, whose peak then does not form, and the earlier path's last lobe
-lies within the window of the later path's previous one, so neither end
-gives a peak. The fill puts the end test at the later path's end, where the
-first-path search finds the earlier path. A fill needs an armed chain of two
+to 160 samples apart and the chain on the later path, the first path's pair
+masks the later path's last segment, whose peak then does not form, and the
+earlier path's last lobe lies within the window of the later path's
+previous one, so neither end gives a peak. The fill puts the end test at
+the later path's end, where the first-path search finds the earlier path.
+With the chain on the earlier path, its last lobe is a peak and its own end
+test passes. A fill needs an armed chain of two
 periods or more, and at most two follow each other. A real peak less than
 21 beats after a fill replaces it and links from the entry before it. The
 fill is decided two beats after its position leaves the centre, while the
