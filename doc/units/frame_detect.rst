@@ -118,10 +118,10 @@ with the same M, M + Ms - floor(Ms / 4). No peak is taken within 20 beats
 after another, so two peaks are always more than 160 samples apart, and
 every sample between two sync peaks has one of them within reach. A beat 32
 beats after the last peak is compared at
-Ms + floor(Ms / 8) + floor(Ms / 16), except with the two beats next to
-it. The sum over
-periods steadies the peak position, which would otherwise move by a sample
-in about 7 % of periods at 10 dB. Against a plain sum over three periods,
+Ms + floor(Ms / 8) + floor(Ms / 16), except with the two beats next to it,
+and the far newer beats then stay at or below the larger of that and the
+grown sum. The sum over periods steadies the peak position, which would
+otherwise move by a sample in about 7 % of periods at 10 dB. Against a plain sum over three periods,
 the recursive sum gives the last peak of the sync about 3 dB more margin
 and needs one delay instead of two.
 
@@ -143,9 +143,9 @@ keeps the chain on one path, so that its links are of exactly one period
 and add lag-256 terms to the coarse offset. The two beats next to the
 centre are compared with its plain sum, because a lobe at a beat boundary
 can give the last peak the sample on the wrong side, which the hold would
-otherwise keep. The comparison values of the next
-centre, its sum, the grown sum and the held sum, are registered one beat
-ahead, together with whether it lies one period after the last peak.
+otherwise keep. The next centre's reference value (its sum or its held
+sum) and the bound for its far newer beats (its grown sum, or the larger of
+that and its held sum) are registered one beat ahead.
 
 4.3 Chain and coarse offset
 ---------------------------

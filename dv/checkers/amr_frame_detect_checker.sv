@@ -50,7 +50,7 @@ module amr_frame_detect_checker
   // Peaks and arming
   // ==========================================================================
 
-  // The peak window makes two peaks at least one side of the window apart.
+  // The dead time keeps two peaks more than one side of the window apart.
   a_peak_gap :
   assert property (@(posedge clk) disable iff (!rst_n) peak_valid |=> !peak_valid [* PEAK_SIDE])
   else $error("amr_frame_detect: peaks closer than %0d beats", PEAK_SIDE + 1);

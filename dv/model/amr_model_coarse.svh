@@ -185,14 +185,14 @@ class amr_model_coarse;
     for (longint c = PEAK_SPAN; c + PEAK_SPAN < beats; c++) begin
       longint p = LANES * c + lane_of[c];
       bit     held = c - last_peak == SEGMENT / LANES;
-      longint level = held ? value[c] + value[c] / 8 + value[c] / 16 : value[c];
+      longint held_value = held ? value[c] + value[c] / 8 + value[c] / 16 : value[c];
       longint next_sum = metric[p] + value[c] - value[c] / 4;
-      longint far_bound = (held && level > next_sum) ? level : next_sum;
+      longint far_bound = (held && held_value > next_sum) ? held_value : next_sum;
       bit     peak = c - last_peak > PEAK_SPAN;
 
       // Peak window, hold one period on and dead time
       for (int d = 1; d <= PEAK_SPAN; d++) begin
-        longint near = (d == 1) ? value[c] : level;
+        longint near = (d == 1) ? value[c] : held_value;
         if (value[c-d] >= near) peak = 0;
         if (value[c+d] > (d <= CLOSE_SPAN ? near : far_bound)) peak = 0;
       end

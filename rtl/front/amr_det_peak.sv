@@ -601,31 +601,27 @@ module amr_det_peak
   // Peak window
   // ==========================================================================
 
-  // Entry 0 is the newest beat. The centre is a peak when it exceeds the
-  // PEAK_SIDE older entries, is not exceeded by the PEAK_AHEAD newer ones
-  // next to it, and no peak was decided in the PEAK_SIDE beats before it.
-  // The newer ones beyond may reach the sum that the centre would have one
-  // period later with the same metric. They hold the next period's lobe of
-  // a second path, summed over one more period while the sum rises through
-  // a sync, so without the allowance neither of two paths of similar level
-  // would give a peak until the sum had settled. The dead time keeps peaks
-  // more than 160 samples apart where both lobes qualify, and a centre one
-  // period after the last peak compares at 19/16 of its value, which keeps
-  // the chain on one of two such paths.
+  // Entry 0 is the newest beat. The newer beats beyond the near ones may
+  // reach the centre's sum grown by one period, because while the sum rises
+  // through a sync they hold a second path's lobe of the next period. A
+  // centre one period after the last peak is held at 19/16 of its sum
+  // against all but its neighbours, which keeps the chain on one of two
+  // paths of similar level.
   localparam int unsigned GAP_W = $clog2(PERIOD_BEATS + 2);
-  localparam logic [GAP_W-1:0] GAP_HELD = GAP_W'(PERIOD_BEATS + 1);
+  localparam logic [GAP_W-1:0] GAP_MAX = GAP_W'(PERIOD_BEATS + 1);
   localparam logic [GAP_W-1:0] GAP_DEAD = GAP_W'(PEAK_SIDE);
   localparam logic [GAP_W-1:0] GAP_BEFORE_PERIOD = GAP_W'(PERIOD_BEATS - 1);
+  localparam int unsigned FAR_NEWER = PEAK_SIDE - PEAK_NEAR;
 
-  logic                older_below;
-  logic                newer_not_above;
-  logic [  PSUM_W+1:0] centre_sum;
-  logic [  PSUM_W+1:0] centre_grown;
-  logic [  PSUM_W+1:0] centre_held;
-  logic [  PSUM_W+1:0] centre_ref_q;
-  logic [  PSUM_W+1:0] centre_limit_q;
-  logic                peak_now;
-  logic [   GAP_W-1:0] gap_q;
+  logic              older_below;
+  logic              newer_not_above;
+  logic [PSUM_W+1:0] centre_sum;
+  logic [PSUM_W+1:0] centre_grown;
+  logic [PSUM_W+1:0] centre_held;
+  logic [PSUM_W+1:0] centre_ref_q;
+  logic [PSUM_W+1:0] centre_limit_q;
+  logic              peak_now;
+  logic [ GAP_W-1:0] gap_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -642,7 +638,7 @@ module amr_det_peak
 
   // Comparison values of the next centre, registered with the shift. A
   // centre that is a peak puts the next one in the dead time, so the gap
-  // before the shift decides the held value.
+  // before the shift can choose the held value.
   assign centre_sum = (PSUM_W + 2)'(window_q[PEAK_SIDE-1].psum);
   assign centre_grown = (PSUM_W + 2)'(window_q[PEAK_SIDE-1].metric) + centre_sum
                       - (centre_sum >> 2);
@@ -660,38 +656,31 @@ module amr_det_peak
     end
   end
 
-  // The two beats next to the centre are compared with its own value, so
-  // that the hold does not carry a sample of the last peak across a beat
-  // boundary.
+  // Window comparisons
   always_comb begin
-    older_below     = 1'b1;
-    newer_not_above = 1'b1;
-    for (int unsigned k = 0; k < PEAK_SIDE; k++) begin
-      if (k < PEAK_SIDE - PEAK_AHEAD) begin
-        if ((PSUM_W + 2)'(window_q[k].psum) > centre_limit_q) newer_not_above = 1'b0;
-      end else if (k == PEAK_SIDE - 1) begin
-        if (window_q[k].psum > window_q[PEAK_SIDE].psum) newer_not_above = 1'b0;
-      end else if ((PSUM_W + 2)'(window_q[k].psum) > centre_ref_q) begin
-        newer_not_above = 1'b0;
-      end
-      if (k == 0) begin
-        if (window_q[PEAK_SIDE+1].psum >= window_q[PEAK_SIDE].psum) older_below = 1'b0;
-      end else if ((PSUM_W + 2)'(window_q[PEAK_SIDE+1+k].psum) >= centre_ref_q) begin
-        older_below = 1'b0;
-      end
+    older_below = window_q[PEAK_SIDE+1].psum < window_q[PEAK_SIDE].psum;
+    for (int unsigned k = 1; k < PEAK_SIDE; k++) begin
+      if ((PSUM_W + 2)'(window_q[PEAK_SIDE+1+k].psum) >= centre_ref_q) older_below = 1'b0;
+    end
+
+    newer_not_above = window_q[PEAK_SIDE-1].psum <= window_q[PEAK_SIDE].psum;
+    for (int unsigned k = FAR_NEWER; k < PEAK_SIDE - 1; k++) begin
+      if ((PSUM_W + 2)'(window_q[k].psum) > centre_ref_q) newer_not_above = 1'b0;
+    end
+    for (int unsigned k = 0; k < FAR_NEWER; k++) begin
+      if ((PSUM_W + 2)'(window_q[k].psum) > centre_limit_q) newer_not_above = 1'b0;
     end
   end
 
-  // Beats from the centre of the last peak to the present centre, held at
-  // one above a period once that has passed
   assign peak_now = primed && older_below && newer_not_above && gap_q > GAP_DEAD;
 
+  // Beats from the last peak to the centre, held once a period has passed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_q <= GAP_HELD;
+      gap_q <= GAP_MAX;
     end else if (advance) begin
       if (peak_now) gap_q <= GAP_W'(1);
-      else if (gap_q != GAP_HELD) gap_q <= gap_q + 1'b1;
+      else if (gap_q != GAP_MAX) gap_q <= gap_q + 1'b1;
     end
   end
 

@@ -17,7 +17,7 @@ package amr_det_pkg;
   localparam int unsigned PERIOD_BEATS = SYNC_SEG_LEN / LANES;
   localparam int unsigned HALF_BEATS = PERIOD_BEATS / 2;
   localparam int unsigned PEAK_SIDE = 20;
-  localparam int unsigned PEAK_AHEAD = 15;
+  localparam int unsigned PEAK_NEAR = 15;
   localparam int unsigned FILL_LATE = 2;
   localparam int unsigned ACC_W = 32;
 

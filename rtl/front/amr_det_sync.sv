@@ -47,8 +47,7 @@ module amr_det_sync
   localparam logic [SPACE_W-1:0] SPACE_HIGH = SPACE_W'(SYNC_SEG_LEN + 2);
 
   // While the plateau holds, the peak of a period can move to an echo of
-  // similar level anywhere in the prefix, and with two such paths 96 to 160
-  // samples apart the rising sum can leave up to three periods without a
+  // similar level anywhere in the prefix, or a period can pass without a
   // peak. Any spacing up to four periods then links when the new peak lies
   // within a factor of two of the chain level, and counts as the nearest
   // whole number of periods, so that the chain length follows the time the
@@ -66,8 +65,8 @@ module amr_det_sync
   localparam int unsigned SUM_PEAKS = 13;
 
   // When no peak comes one period after the last chain peak, a fill takes
-  // its place, so that the end test still runs there. Two paths of similar
-  // level 96 to 160 samples apart can hide the last period of either, when
+  // its place, so that the end test still runs there. Over two paths of
+  // similar level 96 to 160 samples apart with the chain on the later one,
   // the first path's pair masks the later path's last segment. A fill needs
   // an armed chain of two, and at most two follow each other. A real peak
   // less than a window side after a fill replaces it.
