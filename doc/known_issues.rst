@@ -33,39 +33,13 @@ holds on these runs.
 
    * - Test
      - Reason
-   * - ``det_stats_echo``, seeds 2 and 6
-     - At 10 dB SNR over one echo within the prefix, 198 to 200 of 200
-       preambles are found on seeds 1 to 10 with no report in the noise
-       slots, which meets the requirement. Seed 2 reports the strongest
-       path's end one sample late twice, against section 5.2's exact sample
-       for an arrival on a sample. Once the report is a fill, which takes the
-       lane of the last real peak, and that peak had landed one sample late
-       in two earlier periods. Once a first path 199 samples ahead and 9 dB
-       stronger in its pair than the sync moved the last period's peak. Seed
-       6 gives a coarse offset of -4.219 for -4.49 (budget 0.25) over an
-       echo 100 samples ahead at -0.42 dB. The peak of a period moves
-       between two paths that close in level, such links are not 256
-       samples long, and the lag-256 sum keeps 2 terms instead of about 7
-       (weakness "Coarse offset over two near-equal paths").
-   * - ``det_stats_two_path``, seeds 1 to 5, and
-       ``det_stats_two_path_sweep``
-     - Over two paths 8 to 255 samples apart, with half of the draws
-       within 2 % in amplitude and 96 to 160 apart and data before each
-       preamble, the detector falls short of the requirement in a few
-       near-equal draws. On seeds 1 to 20 it found 3,995 of 4,000
-       preambles at 35 dB SNR and 3,964 of 4,000 at 10 dB, where 5 seeds
-       found fewer than 198 of 200. Near-equal draws gave 4 misses at
-       35 dB and 31 of 2,005 at 10 dB, against 5 of 1,995 for the others.
-       Half of all misses had a carrier offset of 4.49 subcarriers in
-       magnitude. 38 coarse offsets at 10 dB lay 0.25 to 0.58 subcarrier
-       off, 37 of them near-equal. A first path 78 samples ahead at 0.31
-       of the later path's power was reported on the later path at 35 dB
-       (seed 8). At 10 dB a sync 255 samples ahead of a path 1.9 dB weaker
-       was missed, and a report came 2,047 samples after its end (seed 6).
-       The sweep found 287 of 288 at 35 dB and 197 of 200 near-equal draws
-       at 10 dB, with 7 coarse offsets over budget. Seeds 6 to 20 were run
-       by hand outside ``make test``, and the sweep runs in
-       ``make test-long``.
+   * - ``det_stats_echo``, seed 2
+     - At 10 dB SNR over one echo within the prefix, 200 of 200 preambles
+       are found on seeds 1 to 10 with no report in the noise slots, which
+       meets the requirement. Seed 2 reports the strongest path's end one
+       sample late once, against section 5.2's exact sample for an arrival
+       on a sample. A first path 199 samples ahead and 6.3 dB down, 9 dB
+       stronger in its pair than in the sync, moves the last period's peak.
    * - ``det_first_path_rule``
      - The first-path band of section 5.2 is missed near the strongest path.
        A first path 6 dB down at 15 dB SNR, 8 to 64 samples ahead, gives a
@@ -117,18 +91,15 @@ holds on these runs.
        smoothed run). Section 5.7 allows either choice within its band,
        and the model applies no band unless a test sets one (weakness
        "Smoothing choice at its bound").
-   * - ``top_sync_equal_paths`` seed 6 and
-       ``top_sync_equal_paths_states`` seed 15
-     - Every sync is reported once, in the state expected, and every slot
-       lies where the model places it. Over two paths of equal level one
-       pilot of the failing superframe lies in a deep fade (MMSE bias sum
-       0.66 on seed 6 and 0.56 on seed 15). The design's pilot EVM of data
-       symbol 0 there is 15 % (seed 6) and 8 % (seed 15) below the model's,
-       so the model's noise factor of that symbol is 1.27 where the
-       design's stays near 1. Data symbol 0 then leaves 32 LLR
-       magnitudes (seed 6) and one (seed 15) above the model's tolerance.
-       The equalizer and its model have not yet been compared at a pilot
-       in such a fade.
+   * - ``top_sync_equal_paths`` seed 6
+     - Every sync is reported once and every slot lies where the model
+       places it. Over two paths of equal level one pilot of superframe 4
+       lies in a deep fade (MMSE bias sum 0.66). The design's pilot EVM of
+       data symbol 0 there is 15 % below the model's, so the model's noise
+       factor of that symbol is 1.27 where the design's stays near 1, and
+       32 LLR magnitudes of the symbol lie above the model's tolerance. The
+       equalizer and its model have not yet been compared at a pilot in
+       such a fade.
 
 3. Requirements and sign-off items not met
 ==========================================
@@ -303,26 +274,61 @@ test.
        over-confident (DR-41).
    * - Coarse offset over two near-equal paths
      - Section 5.2 forms the lag-256 sum only from links exactly 256
-       samples long. Over two paths within 1 dB of each other the peak of a
-       period moves between the paths and the sum can keep one term. Over
-       ``det_stats_echo`` seeds 1 to 40 (outside ``make test``, which runs
-       seeds 1 to 10), 7 of 564 reports with the echo within 1 dB lay beyond
-       the 0.25 budget and 2 beyond 0.375, the largest at 0.557, against
-       0.233 at most over 7,422 reports with the echo 1 dB or more down. An
-       error beyond 0.375 fails the estimator's offset check, so the
-       superframe is flagged and the previous set is kept. Taking each
-       chained peak's lag-256 term against the same sample one period
-       earlier would keep about 7 terms, at the cost of a one-period store
-       of head and tail in the detector.
+       samples long. Over two paths of similar level the hold of the peak
+       rule keeps the chain on one path, but noise still moves a period's
+       peak to the other path now and then. Over ``det_stats_echo`` seeds 1
+       to 40 (outside ``make test``, which runs seeds 1 to 10), one of 8,000
+       reports lay beyond the 0.25 budget, at 0.273 over an echo 11 samples
+       behind at -0.4 dB (seed 33), against 7 beyond it, up to 0.557, before
+       the hold. Over ``det_stats_two_path`` seeds 1 to 20 one report at
+       10 dB lay at 0.252 over paths 10 samples apart (seed 15). A
+       floating-point model of the peak stage, run outside the project over
+       400 draws of two paths within 1 dB and 240 to 255 samples apart,
+       whose lobes lie 1 to 16 samples apart from one period to the next,
+       gave 5 or 6 over budget with holds of 1/16 to 3/16 and with the
+       former rule alike. An error beyond
+       0.375 fails the estimator's offset check, so the superframe is
+       flagged and the previous set is kept.
    * - Detection over an echo within 3.2 dB
-     - Over ``det_stats_echo`` seeds 1 to 40, 14 of 8,000 preambles were
+     - Over ``det_stats_echo`` seeds 1 to 40, 9 of 8,000 preambles were
        missed at 10 dB SNR, every one with the echo within 3.2 dB of the
-       strongest path, and seed 12 finds 197 of 200. The requirement's 198
-       of 200 is measured over one path (``det_stats``), and over such an
-       echo a run of 200 falls below 198 about once in 200 runs. Seed 38
-       reports a path 255 samples ahead one sample late, 256 samples after
-       the earlier path's end, which the test counts as a false report and
-       a miss.
+       strongest path: six with the paths 250 to 255 samples apart, two 1
+       sample apart (a notch in the band), and one each 193 and 199 apart.
+       Seed 12 finds 198 of 200. The requirement's 198 of 200 is measured
+       over one path (``det_stats``). Seed 38 reports a path 255 samples
+       ahead one sample late, 256 samples after the earlier path's end,
+       which the test counts as a false report and a miss. Seven echoes
+       253 to 255 samples behind are reported one sample early (seeds 12,
+       21, 26, 33, 36 and 39).
+   * - Detection over two paths
+     - ``det_stats_two_path`` seeds 6 to 20, outside ``make test``, fail
+       on three seeds. Seed 6 misses a sync 255 samples ahead of a path
+       1.9 dB weaker at 10 dB and then reports 2,047 samples after its end,
+       where the pair repeats its prefix; the repeat windows of section 5.2
+       only follow a report. Seed 8 reports a first path 78 samples ahead
+       at 0.31 of the later path's power on the later path at 35 dB, which
+       the former rule did too. Seed 15 gives the coarse offset above. The
+       35 dB groups found 2,999 of 3,000 and the 10 dB groups 2,984 of
+       3,000 over those seeds.
+   * - Second report in the pair
+     - ``det_stats_echo`` seed 20 (outside ``make test``) reports the sync
+       of an echo 247 samples ahead at -0.1 dB correctly and then once more,
+       2,895 samples after the first path's end, inside the training pair.
+       The former rule gave no such report on that draw. The chain that
+       passed the end test there has not been traced.
+   * - Fill replacement in samples
+     - Section 5.2 lets a peak less than 21 beats after a fill's beat take
+       its place, while the chain measures the spacing in samples
+       (less than 168). A peak exactly 21 beats after the fill in a lower
+       lane (161 to 167 samples) therefore replaces it in the design and
+       not in the model. No test has met the case.
+   * - Coarse offset in the model over near-equal paths
+     - Over two paths of similar level the design's and the model's
+       coarse offsets differ by up to 6/256 subcarrier on about one
+       superframe in ten, because a sign that differs between the design's
+       and the model's conditioned samples can tip a peak decision whose
+       margin is a few units. The tests over such channels hold the design
+       to the budget of section 5.2 and print the difference.
    * - First-path margins
      - Over the 4,000 preambles of ``det_stats`` the largest false lobe in
        the first-path search was 200 against the floor of 256, and the

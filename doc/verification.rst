@@ -1937,20 +1937,19 @@ where the CE window put them and up to 2.67 samples from the true arrival.
 The back-off kept every window inside the prefix, so superframes 2 and 3
 still left whole and matched the model.
 
-Under the peak rule without dead time, where a beat was a peak only when
-none of the 20 beats after it exceeded it, ``top_sync_equal_paths`` and
+Under the former peak rule, where a beat was a peak only when none of the
+20 beats after it exceeded it, ``top_sync_equal_paths`` and
 ``top_sync_equal_paths_states`` failed on every seed run. Seed 1 of the
 first reported only the sync of superframe 0 (SYNC_FOUND 1 of 4), entered
 HOLDOVER after superframe 1 and lost the lock, so superframes 2 and 3 were
 not delivered. Seeds 2 to 16 reported 1 to 7 of their 8 syncs, and
 ``top_sync_equal_paths_states`` reported 4 to 7 of 8 on seeds 1 to 4 and
-15. With the dead time and the allowance on the 16th to 20th beats after a
-peak, every sync of both tests is reported once, on seeds 1 to 40 and 1 to
-24. The model's chain follows the same rule. Over two paths of equal level
-its coarse offset equals the detector's on 470 of 508 reports and differs
-by up to 8/256 subcarrier on the others, so these tests hold the
-detector's value to the budget of 0.25 subcarrier and show the model's
-beside it.
+15. With the rule of section 5.2 every sync of both tests is reported once,
+on seeds 1 to 40 and 1 to 30. The model's chain follows the same rule. Over
+two paths of equal level its coarse offset equals the detector's on 443 of
+472 reports of seeds 7 to 40 and 5 to 30 and differs by up to 3/256
+subcarrier on the others, so these tests hold the detector's value to the
+budget of 0.25 subcarrier and show the model's beside it.
 
 6. Measured EVM
 ===============

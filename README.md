@@ -21,8 +21,9 @@ bits on a 288-bit AXI4-Stream. A chip carries four independent instances.
 
 ## Features
 
-- Superframe sync from a lag-256 plateau and a cross-correlation chain, with
-  timing on the first path of the channel, taken from the pair-prefix
+- Superframe sync from a lag-256 plateau and a cross-correlation chain whose
+  peak search gives one peak a period over two paths of similar level while
+  the period sum still rises, with timing on the first path of the channel, taken from the pair-prefix
   correlation only well above its own measured floor and told from an echo
   behind by its rise over the previous period (misses near the strongest
   path are listed in the known issues), one report per preamble, and a
@@ -140,9 +141,12 @@ or is marked with the change that followed it.
 | Residual image at +20 and -20 ppm sample-clock offset (target 35 dB) | `make test` (`est_targets`, seeds 1 to 5) on cc8a162 | 41.1 dB worst |
 | MSE of beta-hat against the model's (limit 1 dB) | `make test` (`est_targets`, seeds 1 to 5) on cc8a162 | within -0.14 to +0.36 dB |
 | Noise ratio q of the pair against the model's exact q at 40 dB (check 2^-7) | `make test` (`top_dc_sweep`, seeds 1 to 10, 120 pairs) on 30bb84b, checks passing again on a07c872 after the soft-bit and detector changes | -0.37 % to +0.65 %; rounding floor of the estimator's transform 1.7e-8 to 1.5e-7 (`est_q_floor`) |
-| Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`, seeds 1 to 20) on a07c872 | 200 of 200 on every seed, all exact, none |
-| The same with one echo anywhere within the prefix | `make test` (`det_stats_echo`, seeds 1 to 10) on a07c872 | 199 to 200 of 200 on every seed, none in the noise slots; seeds 2 and 6 fail the test's timing and coarse-offset checks (see the known issues) |
-| Coarse offset against a model built from section 5.2 alone | `make test` (`top_dc_sweep`, `top_dc_sweep_bpsk`, seeds 1 to 10) on 30bb84b, checks passing again on a07c872 after the soft-bit and detector changes | equal on 239 of 240 preambles, the other within the stated rounding band |
+| Preambles found at 10 dB SNR (target 198 of 200), false reports in 200 noise slots | `make test` (`det_stats`, seeds 1 to 20) on 58bb4f4 | 200 of 200 on every seed, all exact, none |
+| The same with one echo anywhere within the prefix | `make test` (`det_stats_echo`, seeds 1 to 10) on 58bb4f4 | 200 of 200 on every seed, none in the noise slots, coarse offsets within 0.25 subcarrier; seed 2 reports one end a sample late (see the known issues) |
+| The same over two paths 8 to 255 samples apart, half of them within 2 % in amplitude and 96 to 160 apart, data before each preamble (target every preamble at 35 dB, 198 of 200 at 10 dB) | `make test` (`det_stats_two_path`, seeds 1 to 5) on 58bb4f4 | 1,000 of 1,000 at 35 dB, each on the path that the first-path rule names; 198 to 200 of 200 at 10 dB; none in the noise slots; coarse offsets within 0.25 subcarrier |
+| Two paths 40 to 200 samples apart at amplitude ratios 0.8 to 1.02, 35 dB, and 200 near-equal draws 96 to 160 apart at 10 dB | `make test-long` (`det_stats_two_path_sweep`) on c35451a, whose peak search is that of 58bb4f4 written otherwise | 288 of 288 at 35 dB; 198 of 200 at 10 dB, coarse offsets within 0.25 subcarrier |
+| Superframes back to back over two paths of equal level 96 to 160 samples apart, 35 dB, syncs found in SEARCH, TRACK and HOLDOVER | `make test` (`top_sync_equal_paths`, seeds 1 to 6; `top_sync_equal_paths_states`, seeds 1 to 4 and 15) on c35451a | every sync reported once and in the state expected, every superframe delivered; seed 6 fails a soft-bit comparison outside the detector (see the known issues) |
+| Coarse offset against a model built from section 5.2 alone | `make test` (`top_dc_sweep`, `top_dc_sweep_bpsk`, seeds 1 to 10) on 30bb84b, checks passing again on c35451a after the change of the detector's peak rule | equal on 239 of 240 preambles, the other within the stated rounding band |
 | Coarse offset a whole branch off, 10 and 35 dB SNR, 6 dB image rejection | `make test` (`est_checks`, seeds 1 to 10; `top_branch_off`, seeds 1 to 4) on cc8a162 | 160 of 160 rejected, none of 720 correct estimates rejected; rejected at the top level with the superframe flagged |
 | FFT quantization noise at -12 dBFS RMS | `make test` (`fft_core`; `fft_core_fine` for the estimator's 18-bit operands) on cc8a162 | 70.46 dB below the signal; 80.2 dB at 18 bits |
 | NCO error power | `make test` (`corr_basic`) on cc8a162 | -67.09 dB |
