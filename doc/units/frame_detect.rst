@@ -147,6 +147,14 @@ otherwise keep. The next centre's reference value (its sum or its held
 sum) and the bound for its far newer beats (its grown sum, or the larger of
 that and its held sum) are registered one beat ahead.
 
+Over two paths 96 to 160 samples apart within 2 % in amplitude, with data
+before each preamble, the detector reported every preamble once at 35 dB
+SNR and 198 to 200 of 200 at 10 dB on ``det_stats_two_path`` seeds 1 to 5,
+and superframes sent back to back over such a channel keep their lock and
+are all delivered (``top_sync_equal_paths``). The sweep of
+``det_stats_two_path_sweep`` found all 288 preambles at 35 dB with the paths
+40 to 200 samples apart at amplitude ratios 0.8 to 1.02.
+
 4.3 Chain and coarse offset
 ---------------------------
 
