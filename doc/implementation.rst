@@ -321,8 +321,8 @@ Block                Cells   Area    Setup WC  Hold WC  Setup BC  Hold BC  DRC  
 amr_input_cond       45,167  6,502   141       53       981       18       0    yes     pass         122       a07c872
 amr_det_lag          36,287  4,980   221       57       1,027     24       0    yes     pass         85        a07c872
 amr_det_xcorr        60,889  7,434   713       66       1,298     25       0    yes     pass         607       a07c872
-amr_det_peak         99,064  13,953  315       57       1,074     19       0    yes     pass         180       591f0af
-amr_det_sync         19,895  2,713   250       62       780       22       0    yes     pass         61        a07c872
+amr_det_peak         101,024 14,082  300       56       1,075     19       0    yes     pass         347       58bb4f4
+amr_det_sync         19,895  2,713   250       62       780       22       0    yes     pass         227       58bb4f4
 amr_delay_line       24,282  20,554  689       65       1,406     15       0    yes     pass         60        a07c872
 amr_corr_matrix      22,245  2,991   163       48       979       19       0    yes     pass         70        a07c872
 amr_corr_rotate      21,022  2,810   177       54       990       19       0    yes     pass         73        a07c872
@@ -388,11 +388,10 @@ Every run in the table ended with all nets routed, no violation from the
 router, no negative slack at either corner, and the routed netlist proved
 equal to its RTL. Every block and part of section 4 has a row, and every
 row was laid out on the final RTL, with the constraints of section 2 that
-time the reset release. The peak search (``amr_det_peak``) was laid out
-again on 591f0af for its new peak rule. The only other change in the
-detector since a07c872 is one constant added to its package
-(``amr_det_pkg``), which only the peak search reads, so the row of
-``amr_det_sync`` on a07c872 stands.
+time the reset release. The peak search (``amr_det_peak``) and the chain
+(``amr_det_sync``) were laid out again on 58bb4f4, the first for its new
+peak rule and the second because comments in it changed. The chain's
+figures equal those of its run on a07c872.
 
 The next table gives the recovery and removal slack of the asynchronous
 reset pins in the same runs, in picoseconds, for the blocks that have such
@@ -406,7 +405,7 @@ Block                Reset pins  Recovery WC  Removal WC  Recovery BC  Removal B
 ===================  ==========  ===========  ==========  ===========  ==========
 amr_input_cond       976         1,347        152         1,559        108
 amr_det_lag          360         1,706        59          1,729        59
-amr_det_peak         308         1,235        182         1,499        118
+amr_det_peak         308         1,258        111         1,513        73
 amr_det_sync         522         1,564        97          1,664        84
 amr_delay_line       438         1,297        128         1,524        91
 amr_corr_nco         60          1,600        76          1,677        78
@@ -474,30 +473,31 @@ equivalence check.
 ---------------
 
 The next table gives the figures of ``make synth`` for ``amr_ofdm_rx`` on
-commit 591f0af, whose RTL is the final one, on a machine shared with other
+commit 58bb4f4, whose RTL is the final one, on a machine shared with other
 jobs. Slack is the synthesis estimate of the layout, with wires, port
 buffers and a clock tree included.
 
 =================================  ================
 Figure                             Value
 =================================  ================
-Cells, macros included             1,284,254
+Cells, macros included             1,286,752
 Registers                          232,663
-Area                               255,202 um2
-Worst setup slack, slow corner     1 ps
-CPU time                           531 s
-Peak memory                        8,855 MB
+Area                               255,573 um2
+Worst setup slack, slow corner     31 ps
+CPU time                           451 s
+Peak memory                        8,864 MB
 =================================  ================
 
-The latest path runs inside the channel estimator's alignment stage
-(``u_channel_est.u_align``), from its first-beat register
-(``beat_first_q``) to bit 33 of its phase register (``phase_im_q``), with
-1.5 ps to spare in the path report. The next one lies in the same stage with 17 ps, and the
-demapper's soft-bit lane follows with 23 ps. The channel estimator has not
-changed since the run on 11f2aa3, whose latest path lay in the soft-bit
-lane with 47 ps. No timing exception was added for these paths. Synthesis
-trades spare time for area, so the figure moves between runs by some tens
-of picoseconds.
+The latest path runs inside the equalizer's rotator, from a register of
+its side data (``out_side_q``) to a product register of the leakage term
+(``u_rotate.u_leakage``), with 31 ps to spare. The next one lies on the
+same product with 53 ps, and the channel estimator's back rotation follows
+with 62 ps. The equalizer has not changed since the run on 11f2aa3, whose
+latest path lay in the demapper's soft-bit lane with 47 ps, and a run on
+591f0af, whose RTL differs from this one in the peak search alone, gave
+1 ps on the channel estimator's alignment stage. No timing exception was
+added for these paths. Synthesis trades spare time for area, so the
+figure moves between runs by some tens of picoseconds.
 
 Synthesis warns that registers whose asynchronous reset comes from a
 release register of the same clock may race with it. This is the

@@ -445,11 +445,10 @@ test.
        are timed against each block's input budget only (implementation
        notes, section 6).
    * - Whole-design timing margin
-     - The whole design meets 450 MHz by 1 ps in the synthesis estimate of
-       the layout (``make synth`` on 591f0af), on a path inside the channel
-       estimator's alignment stage. Synthesis trades spare time for area, so
-       the figure is small by construction, and a change in an unrelated
-       block can move it by tens of picoseconds. The new peak rule of the
-       frame detector took it from 47 ps on 11f2aa3 to 1 ps on a path that
-       did not change, so a further change could take it below zero. The
-       design has not been laid out in one piece.
+     - The whole design meets 450 MHz by 31 ps in the synthesis estimate of
+       the layout (``make synth`` on 58bb4f4), on a path inside the
+       equalizer's rotator. Synthesis trades spare time for area, so the
+       figure is small by construction and moves between runs by tens of
+       picoseconds: a run on 591f0af, whose RTL differs in the peak search
+       alone, gave 1 ps on a path of the channel estimator, which did not
+       change. The design has not been laid out in one piece.

@@ -2112,12 +2112,13 @@ the netlist. The equalizer monitor is left out, so a gate-level run prints
 no EVM figure.
 
 The results of the runs are given in the next table. The netlists of
-7fdafab, c443509, 9945e56, 4625bdc, a07c872, bbb9086 and 591f0af have
-1,051,656, 1,050,443, 1,073,919, 1,078,064, 1,260,444, 1,265,457 and
-1,284,254 cells. The runs on 7c3db01 use the netlist of 4625bdc with the
+7fdafab, c443509, 9945e56, 4625bdc, a07c872, bbb9086, 591f0af and 58bb4f4
+have 1,051,656, 1,050,443, 1,073,919, 1,078,064, 1,260,444, 1,265,457,
+1,284,254 and 1,286,752 cells. The runs on 7c3db01 use the netlist of 4625bdc with the
 testbench of that later commit. The runs on bbb9086 use the netlist of that
-commit, with the release register of every block. The runs on 591f0af use
-the netlist of that commit, whose RTL is the final one. A build takes about
+commit, with the release register of every block. The runs on 591f0af and
+58bb4f4 use the netlist of each commit, and the RTL of 58bb4f4 is the final
+one. A build takes about
 40 s and 2.6 GB, and the netlist then runs at about 50 cycles a second, so
 a test of 100,000 cycles would take about half an hour. Wall time includes
 the build and varied with the load of the machine.
@@ -2155,6 +2156,9 @@ gate-xstart                     bbb9086   pass    4,005   30 s
 gate-sim, top_smoke, seed 1     591f0af   pass    11,497  81 s
 gate-sim, top_smoke, seed 2     591f0af   pass    11,497  86 s
 gate-xstart                     591f0af   pass    4,005   37 s
+gate-sim, top_smoke, seed 1     58bb4f4   pass    11,497  140 s
+gate-sim, top_smoke, seed 2     58bb4f4   pass    11,497  95 s
+gate-xstart                     58bb4f4   pass    4,005   56 s
 ==============================  ========  ======  ======  =========
 
 The rows from 7c3db01 on were run with the top-level testbench of the RTL
