@@ -70,42 +70,40 @@ each file to build/coverage/uncovered.txt.
 2. Results
 ==========
 
-The figures in the next table were measured by ``make coverage`` in the
-clean-clone CI run of commit 05131cf, whose RTL is the final one, on eight
-cores, over the 98 runs that passed.
+The figures in the next table were measured by ``make coverage`` on commit
+7961c0c, whose RTL is the final one, on eight cores shared with a synthesis
+and a layout run, over the 126 runs that passed.
 
 ==============  ===============  ========  ===============  ========
 Unit            Lines            %         Branches         %
 ==============  ===============  ========  ===============  ========
 input_cond      124 / 124        100.0     45 / 45          100.0
-frame_detect    267 / 267        100.0     209 / 209        100.0
+frame_detect    287 / 287        100.0     239 / 239        100.0
 delay_line      30 / 30          100.0     40 / 40          100.0
 iq_estimator    719 / 725        99.2      306 / 318        96.2
-corrector       98 / 98          100.0     55 / 56          98.2
+corrector       100 / 100        100.0     57 / 58          98.3
 symbol_align    49 / 49          100.0     24 / 24          100.0
 fft             347 / 347        100.0     119 / 119        100.0
-channel_est     409 / 415        98.6      257 / 258        99.6
-equalizer       576 / 605        95.2      347 / 350        99.1
-demapper        232 / 232        100.0     98 / 98          100.0
+channel_est     412 / 418        98.6      257 / 258        99.6
+equalizer       722 / 749        96.4      403 / 406        99.3
+demapper        250 / 250        100.0     101 / 102        99.0
 out_buffer      86 / 86          100.0     51 / 52          98.1
-frame_ctrl      457 / 459        99.6      224 / 229        97.8
-regs            254 / 254        100.0     44 / 44          100.0
+frame_ctrl      465 / 465        100.0     226 / 231        97.8
+regs            259 / 259        100.0     48 / 48          100.0
 top             27 / 27          100.0     0 / 0            100.0
-common          120 / 120        100.0     114 / 114        100.0
+common          121 / 121        100.0     116 / 116        100.0
 other           67 / 67          100.0     64 / 64          100.0
-Total           3,862 / 3,905    98.9      1,997 / 2,020    98.9
+Total           4,065 / 4,104    99.0      2,096 / 2,120    98.9
 ==============  ===============  ========  ===============  ========
 
 Both figures clear the 90 % target. The row "other" holds the input
 conditioning's DC fit (``amr_cond_dc_fit``), whose name matches no unit
-pattern of the script. Eight test folders fail under Verilator, and their
-data is left out of the figures. det_first_path_rule and
-top_drift_short2_draw fail in the project simulator too and are listed in
-dv/tests/known_fail.list. det_stats_echo, est_acquire, top_drift,
-top_drift_short2, top_far_sync_stall and top_sync_step_m3 fail on the
-stimulus that the coverage build draws, and are listed with their reasons
-in dv/tests/known_fail_coverage.list. est_acquire, top_drift and
-top_sync_step_m3 passed in the coverage build before this RTL. One cover
+pattern of the script. Six test folders fail under Verilator, and their
+data is left out of the figures. det_first_path_rule, top_drift_short2_draw
+and top_sync_step_m3_draw fail in the project simulator too and are listed
+in dv/tests/known_fail.list. est_acquire, top_drift_short2 and
+top_sync_step_m3 fail on the stimulus that the coverage build draws, and
+are listed with their reasons in dv/tests/known_fail_coverage.list. One cover
 point, ``c_fit_dropped``, is not reached by a passing run and is listed
 there too.
 
