@@ -315,74 +315,74 @@ cells with tap cells, without fill and macros. Area, in square
 micrometres, covers cells and macros. The commit is the one that the run
 started on, and ``rtl/`` was clean in every run.
 
-===================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
-Block                Cells   Area    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)  Commit
-===================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
-amr_input_cond       45,167  6,502   141       53       981       18       0    yes     pass         122       a07c872
-amr_det_lag          36,287  4,980   221       57       1,027     24       0    yes     pass         85        a07c872
-amr_det_xcorr        60,889  7,434   713       66       1,298     25       0    yes     pass         607       a07c872
-amr_det_peak         101,024 14,082  300       56       1,075     19       0    yes     pass         347       58bb4f4
-amr_det_sync         19,895  2,713   250       62       780       22       0    yes     pass         227       58bb4f4
-amr_delay_line       24,282  20,554  689       65       1,406     15       0    yes     pass         60        a07c872
-amr_corr_matrix      22,245  2,991   163       48       979       19       0    yes     pass         70        a07c872
-amr_corr_rotate      21,022  2,810   177       54       990       19       0    yes     pass         73        a07c872
-amr_corr_nco         12,399  1,242   192       60       984       31       0    yes     pass         55        a07c872
-amr_symbol_align     2,241   292     1,396     22       1,575     34       0    yes     pass         33        a07c872
-amr_est_capture      17,444  2,107   286       45       1,266     23       0    yes     pass         68        a07c872
-amr_est_bins         18,560  6,539   310       54       1,059     20       0    yes     pass         60        a07c872
-amr_est_edge         1,939   249     260       56       1,025     25       0    yes     pass         34        a07c872
-amr_est_ratio_lane   26,677  3,583   162       60       987       20       0    yes     pass         90        a07c872
-amr_est_noise        18,809  2,331   152       57       1,026     20       0    yes     pass         63        a07c872
-amr_est_passes       2,121   231     81        63       915       25       0    yes     pass         30        a07c872
-amr_est_coef         3,803   415     272       58       1,015     33       0    yes     pass         36        a07c872
-amr_est_offset       1,054   121     367       55       1,239     27       0    yes     pass         35        a07c872
-amr_est_checks       1,410   158     173       63       864       30       0    yes     pass         31        a07c872
-amr_fft_butterfly    4,881   1,892   680       48       1,228     17       0    yes     pass         31        a07c872
-amr_fft_bf2          5,079   1,723   399       46       1,071     22       0    yes     pass         38        a07c872
-amr_fft_bf3          5,217   1,266   511       43       1,147     20       0    yes     pass         35        a07c872
-amr_fft_bf4          6,507   1,476   302       43       1,018     22       0    yes     pass         36        a07c872
-amr_fft_bf5          11,250  1,453   648       32       1,212     18       0    yes     pass         41        a07c872
-amr_fft_bf6          8,072   1,017   426       36       1,104     19       0    yes     pass         34        a07c872
-amr_fft_bf7          4,998   632     629       40       1,198     21       0    yes     pass         33        a07c872
-amr_fft_bf8          4,985   599     438       42       1,099     28       0    yes     pass         35        a07c872
-amr_fft_rotate       20,561  2,801   248       48       1,234     18       0    yes     pass         73        a07c872
-amr_fft_rot2         20,202  2,774   261       47       1,249     21       0    yes     pass         78        a07c872
-amr_fft_rot3         18,859  2,539   304       35       1,262     20       0    yes     pass         73        a07c872
-amr_fft_rot4         25,784  3,228   232       56       1,230     20       0    yes     pass         90        a07c872
-amr_fft_dft8         10,017  1,383   489       43       1,181     18       0    yes     pass         48        a07c872
-amr_fft_rot1_est     21,812  3,016   206       50       1,209     23       0    yes     pass         89        a07c872
-amr_fft_rot2_est     22,257  3,050   250       39       1,238     25       0    yes     pass         78        a07c872
-amr_fft_rot3_est     20,676  2,781   259       44       1,242     20       0    yes     pass         65        a07c872
-amr_fft_rot4_est     27,303  3,452   226       41       1,228     20       0    yes     pass         82        a07c872
-amr_fft_dft8_est     10,169  1,406   453       40       1,196     17       0    yes     pass         52        a07c872
-amr_fft_obuf         54,670  18,070  343       57       1,210     21       0    yes     pass         130       a07c872
-amr_ch_noise         13,592  1,794   168       54       994       20       0    yes     pass         68        a07c872
-amr_ch_distortion    19,298  2,717   292       57       1,033     21       0    yes     pass         61        a07c872
-amr_ch_refresh       3,749   2,442   708       25       1,234     27       0    yes     pass         32        a07c872
-amr_ch_align         20,723  2,844   182       51       986       20       0    yes     pass         76        a07c872
-amr_ch_lookup        7,184   1,889   862       33       1,217     19       0    yes     pass         39        a07c872
-amr_ch_store         24,379  5,904   785       50       1,266     31       0    yes     pass         94        a07c872
-amr_ch_smooth        14,361  2,022   287       50       1,046     20       0    yes     pass         50        a07c872
-amr_cordic_rot_ch    11,648  1,652   286       65       1,246     24       0    yes     pass         49        a07c872
-amr_cordic_rot_back  11,928  1,685   295       65       1,247     24       0    yes     pass         51        a07c872
-amr_eq_tone          25,039  3,278   155       43       1,210     19       0    yes     pass         85        a07c872
-amr_eq_factor        9,150   1,128   186       49       1,009     21       0    yes     pass         53        a07c872
-amr_eq_slip_cpe      16,984  2,370   246       57       1,026     21       0    yes     pass         134       a07c872
-amr_eq_track         6,176   806     111       55       952       21       0    yes     pass         707       1e67829
-amr_eq_fine          23,632  3,229   203       39       1,233     19       0    yes     pass         84        a07c872
-amr_eq_evm_sum       11,200  1,489   160       64       1,187     24       0    yes     pass         49        a07c872
-amr_cordic_rot_eq    8,359   1,188   488       61       1,347     23       0    yes     pass         44        a07c872
-amr_cordic_vec       7,730   1,085   252       59       1,240     23       0    yes     pass         49        a07c872
-amr_eq_ramp_pilot    1,460   182     493       37       1,349     33       0    yes     pass         30        a07c872
-amr_eq_ramp_rotate   2,368   294     338       35       1,278     33       0    yes     pass         30        a07c872
-amr_eq_rotate        93,650  14,172  149       34       1,187     15       0    yes     pass         843       5d54ea4
-amr_ch_delay_eq      2,586   1,571   1,364     30       1,430     20       0    yes     pass         31        a07c872
-amr_dmp_llr          20,539  2,711   207       51       1,213     19       0    yes     pass         83        a07c872
-amr_dmp_pack         10,127  1,250   749       41       1,259     27       0    yes     pass         50        a07c872
-amr_out_buffer       29,243  20,275  992       60       1,137     12       0    yes     pass         94        a07c872
-amr_frame_ctrl       17,079  2,284   275       42       1,050     25       0    yes     pass         64        bbb9086
-amr_regs             10,425  1,449   403       56       1,111     21       0    yes     pass         44        a07c872
-===================  ======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
+===================  =======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
+Block                Cells    Area    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)  Commit
+===================  =======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
+amr_input_cond       45,167   6,502   141       53       981       18       0    yes     pass         122       a07c872
+amr_det_lag          36,287   4,980   221       57       1,027     24       0    yes     pass         85        a07c872
+amr_det_xcorr        60,889   7,434   713       66       1,298     25       0    yes     pass         607       a07c872
+amr_det_peak         101,024  14,082  300       56       1,075     19       0    yes     pass         347       58bb4f4
+amr_det_sync         19,895   2,713   250       62       780       22       0    yes     pass         227       58bb4f4
+amr_delay_line       24,282   20,554  689       65       1,406     15       0    yes     pass         60        a07c872
+amr_corr_matrix      22,245   2,991   163       48       979       19       0    yes     pass         70        a07c872
+amr_corr_rotate      21,022   2,810   177       54       990       19       0    yes     pass         73        a07c872
+amr_corr_nco         12,399   1,242   192       60       984       31       0    yes     pass         55        a07c872
+amr_symbol_align     2,241    292     1,396     22       1,575     34       0    yes     pass         33        a07c872
+amr_est_capture      17,444   2,107   286       45       1,266     23       0    yes     pass         68        a07c872
+amr_est_bins         18,560   6,539   310       54       1,059     20       0    yes     pass         60        a07c872
+amr_est_edge         1,939    249     260       56       1,025     25       0    yes     pass         34        a07c872
+amr_est_ratio_lane   26,677   3,583   162       60       987       20       0    yes     pass         90        a07c872
+amr_est_noise        18,809   2,331   152       57       1,026     20       0    yes     pass         63        a07c872
+amr_est_passes       2,121    231     81        63       915       25       0    yes     pass         30        a07c872
+amr_est_coef         3,803    415     272       58       1,015     33       0    yes     pass         36        a07c872
+amr_est_offset       1,054    121     367       55       1,239     27       0    yes     pass         35        a07c872
+amr_est_checks       1,410    158     173       63       864       30       0    yes     pass         31        a07c872
+amr_fft_butterfly    4,881    1,892   680       48       1,228     17       0    yes     pass         31        a07c872
+amr_fft_bf2          5,079    1,723   399       46       1,071     22       0    yes     pass         38        a07c872
+amr_fft_bf3          5,217    1,266   511       43       1,147     20       0    yes     pass         35        a07c872
+amr_fft_bf4          6,507    1,476   302       43       1,018     22       0    yes     pass         36        a07c872
+amr_fft_bf5          11,250   1,453   648       32       1,212     18       0    yes     pass         41        a07c872
+amr_fft_bf6          8,072    1,017   426       36       1,104     19       0    yes     pass         34        a07c872
+amr_fft_bf7          4,998    632     629       40       1,198     21       0    yes     pass         33        a07c872
+amr_fft_bf8          4,985    599     438       42       1,099     28       0    yes     pass         35        a07c872
+amr_fft_rotate       20,561   2,801   248       48       1,234     18       0    yes     pass         73        a07c872
+amr_fft_rot2         20,202   2,774   261       47       1,249     21       0    yes     pass         78        a07c872
+amr_fft_rot3         18,859   2,539   304       35       1,262     20       0    yes     pass         73        a07c872
+amr_fft_rot4         25,784   3,228   232       56       1,230     20       0    yes     pass         90        a07c872
+amr_fft_dft8         10,017   1,383   489       43       1,181     18       0    yes     pass         48        a07c872
+amr_fft_rot1_est     21,812   3,016   206       50       1,209     23       0    yes     pass         89        a07c872
+amr_fft_rot2_est     22,257   3,050   250       39       1,238     25       0    yes     pass         78        a07c872
+amr_fft_rot3_est     20,676   2,781   259       44       1,242     20       0    yes     pass         65        a07c872
+amr_fft_rot4_est     27,303   3,452   226       41       1,228     20       0    yes     pass         82        a07c872
+amr_fft_dft8_est     10,169   1,406   453       40       1,196     17       0    yes     pass         52        a07c872
+amr_fft_obuf         54,670   18,070  343       57       1,210     21       0    yes     pass         130       a07c872
+amr_ch_noise         13,592   1,794   168       54       994       20       0    yes     pass         68        a07c872
+amr_ch_distortion    19,298   2,717   292       57       1,033     21       0    yes     pass         61        a07c872
+amr_ch_refresh       3,749    2,442   708       25       1,234     27       0    yes     pass         32        a07c872
+amr_ch_align         20,723   2,844   182       51       986       20       0    yes     pass         76        a07c872
+amr_ch_lookup        7,184    1,889   862       33       1,217     19       0    yes     pass         39        a07c872
+amr_ch_store         24,379   5,904   785       50       1,266     31       0    yes     pass         94        a07c872
+amr_ch_smooth        14,361   2,022   287       50       1,046     20       0    yes     pass         50        a07c872
+amr_cordic_rot_ch    11,648   1,652   286       65       1,246     24       0    yes     pass         49        a07c872
+amr_cordic_rot_back  11,928   1,685   295       65       1,247     24       0    yes     pass         51        a07c872
+amr_eq_tone          25,039   3,278   155       43       1,210     19       0    yes     pass         85        a07c872
+amr_eq_factor        9,150    1,128   186       49       1,009     21       0    yes     pass         53        a07c872
+amr_eq_slip_cpe      16,984   2,370   246       57       1,026     21       0    yes     pass         134       a07c872
+amr_eq_track         6,176    806     111       55       952       21       0    yes     pass         707       1e67829
+amr_eq_fine          23,632   3,229   203       39       1,233     19       0    yes     pass         84        a07c872
+amr_eq_evm_sum       11,200   1,489   160       64       1,187     24       0    yes     pass         49        a07c872
+amr_cordic_rot_eq    8,359    1,188   488       61       1,347     23       0    yes     pass         44        a07c872
+amr_cordic_vec       7,730    1,085   252       59       1,240     23       0    yes     pass         49        a07c872
+amr_eq_ramp_pilot    1,460    182     493       37       1,349     33       0    yes     pass         30        a07c872
+amr_eq_ramp_rotate   2,368    294     338       35       1,278     33       0    yes     pass         30        a07c872
+amr_eq_rotate        93,650   14,172  149       34       1,187     15       0    yes     pass         843       5d54ea4
+amr_ch_delay_eq      2,586    1,571   1,364     30       1,430     20       0    yes     pass         31        a07c872
+amr_dmp_llr          20,539   2,711   207       51       1,213     19       0    yes     pass         83        a07c872
+amr_dmp_pack         10,127   1,250   749       41       1,259     27       0    yes     pass         50        a07c872
+amr_out_buffer       29,243   20,275  992       60       1,137     12       0    yes     pass         94        a07c872
+amr_frame_ctrl       17,079   2,284   275       42       1,050     25       0    yes     pass         64        bbb9086
+amr_regs             10,425   1,449   403       56       1,111     21       0    yes     pass         44        a07c872
+===================  =======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 
 Every run in the table ended with all nets routed, no violation from the
 router, no negative slack at either corner, and the routed netlist proved

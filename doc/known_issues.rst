@@ -322,13 +322,6 @@ test.
        (less than 168). A peak exactly 21 beats after the fill in a lower
        lane (161 to 167 samples) therefore replaces it in the design and
        not in the model. No test has met the case.
-   * - Peak decisions against the model
-     - No test compares the detector's peaks with the model's chain walk
-       beat for beat. The edges of the peak rule (the 15th and 16th newer
-       beat, the strict and non-strict comparisons, the hold exactly one
-       period on and its neighbours, the end of the dead time) are checked
-       only through the statistics of the detector tests and the two
-       mutants of the rule.
    * - Coarse offset in the model over near-equal paths
      - Over two paths of similar level the design's and the model's
        coarse offsets differ by up to 6/256 subcarrier on about one

@@ -1442,6 +1442,15 @@ det_stats_two_path_sweep  The checks of det_stats_two_path on paths 40, 96, 112,
                           0.95, 0.98, 1.0 and 1.02 (earlier over later), eight
                           preambles a point at 35 dB, then 200 near-equal draws 96 to
                           160 apart at 10 dB. Run by make test-long only.
+det_peak_rule             24 preambles, a third over two paths within 2 % in           DR-29
+                          amplitude 96 to 160 samples apart, a third over two paths 8
+                          to 255 apart at any level and a third over one path, at 10
+                          or 35 dB, with data ahead, and the input valid low for
+                          seven cycles halfway. Every peak of the peak search after
+                          the first 1,600 beats must be a peak of the model's rule of
+                          section 5.2 on the same signs, at the same sample, and no
+                          other. Peaks that the hold one period on and the growth
+                          allowance let through must both occur. Seeds 1 to 3.
 ========================  ===========================================================  ======
 
 ``det_stats_echo`` also prints a record of every missed preamble. It gives

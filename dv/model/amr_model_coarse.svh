@@ -172,6 +172,90 @@ class amr_model_coarse;
   // Chain
   // ==========================================================================
 
+  // Peak test of beat c, with last_peak the beat of the latest peak
+  static function bit is_peak(ref longint value[], ref int lane_of[], ref longint metric[],
+                              input longint c, input longint last_peak);
+    longint p = LANES * c + lane_of[c];
+    bit     held = c - last_peak == SEGMENT / LANES;
+    longint held_value = held ? value[c] + value[c] / 8 + value[c] / 16 : value[c];
+    longint next_sum = metric[p] + value[c] - value[c] / 4;
+    longint far_bound = (held && held_value > next_sum) ? held_value : next_sum;
+    bit     peak = c - last_peak > PEAK_SPAN;
+
+    // Peak window, hold one period on and dead time
+    for (int d = 1; d <= PEAK_SPAN; d++) begin
+      longint near = (d == 1) ? value[c] : held_value;
+      if (value[c-d] >= near) peak = 0;
+      if (value[c+d] > (d <= CLOSE_SPAN ? near : far_bound)) peak = 0;
+    end
+    return peak;
+  endfunction
+
+  // Beat values of the signs u from the first sample on, with the lane and
+  // metric of each beat's sample, and the half correlations
+  static function void beat_values(ref byte u_re[], ref byte u_im[], output longint value[],
+                                   output int lane_of[], output longint metric[],
+                                   output longint head_re[], output longint head_im[],
+                                   output longint tail_re[], output longint tail_im[]);
+    longint n_samples = u_re.size();
+    longint beats = n_samples / LANES;
+    longint ms[];
+
+    init();
+    tail_re = new[n_samples];
+    tail_im = new[n_samples];
+    head_re = new[n_samples];
+    head_im = new[n_samples];
+    ms      = new[n_samples];
+    metric  = new[n_samples];
+    foreach (ms[m]) begin
+      ms[m]      = 0;
+      metric[m]  = 0;
+      tail_re[m] = 0;
+      tail_im[m] = 0;
+      head_re[m] = 0;
+      head_im[m] = 0;
+      if (m < HALF - 1) continue;
+      half_corr(u_re, u_im, m, 0, head_re[m], head_im[m]);
+      half_corr(u_re, u_im, m, 1, tail_re[m], tail_im[m]);
+      if (m >= SEGMENT - 1) begin
+        longint held = (m >= SEGMENT) ? ms[m-SEGMENT] : 0;
+        metric[m] = (head_re[m-HALF] ** 2 + head_im[m-HALF] ** 2 +
+                     tail_re[m] ** 2 + tail_im[m] ** 2) / 256;
+        ms[m] = metric[m] + held - held / 4;
+      end
+    end
+
+    // Lowest lane wins a tie
+    value   = new[beats];
+    lane_of = new[beats];
+    foreach (value[c]) begin
+      value[c]   = ms[LANES*c];
+      lane_of[c] = 0;
+      for (int l = 1; l < LANES; l++)
+      if (ms[LANES*c+l] > value[c]) begin
+        value[c]   = ms[LANES*c+l];
+        lane_of[c] = l;
+      end
+    end
+  endfunction
+
+  // Samples of every peak of the signs u, from the first beat whose window
+  // is full to the last one
+  static function void peak_positions(ref byte u_re[], ref byte u_im[], output longint pos[$]);
+    longint value[], metric[], head_re[], head_im[], tail_re[], tail_im[];
+    int     lane_of[];
+    longint last_peak = -PEAK_SPAN - 1;
+
+    beat_values(u_re, u_im, value, lane_of, metric, head_re, head_im, tail_re, tail_im);
+    pos.delete();
+    for (longint c = PEAK_SPAN; c + PEAK_SPAN < value.size(); c++)
+    if (is_peak(value, lane_of, metric, c, last_peak)) begin
+      last_peak = c;
+      pos.push_back(LANES * c + lane_of[c]);
+    end
+  endfunction
+
   // Chain entries of the peaks in beat order, with fills. A decision that
   // needs the detector armed reads may_arm at the beat in which it is made.
   static function void walk(ref longint value[], ref int lane_of[], ref longint metric[],
@@ -184,18 +268,8 @@ class amr_model_coarse;
 
     for (longint c = PEAK_SPAN; c + PEAK_SPAN < beats; c++) begin
       longint p = LANES * c + lane_of[c];
-      bit     held = c - last_peak == SEGMENT / LANES;
-      longint held_value = held ? value[c] + value[c] / 8 + value[c] / 16 : value[c];
-      longint next_sum = metric[p] + value[c] - value[c] / 4;
-      longint far_bound = (held && held_value > next_sum) ? held_value : next_sum;
-      bit     peak = c - last_peak > PEAK_SPAN;
+      bit     peak = is_peak(value, lane_of, metric, c, last_peak);
 
-      // Peak window, hold one period on and dead time
-      for (int d = 1; d <= PEAK_SPAN; d++) begin
-        longint near = (d == 1) ? value[c] : held_value;
-        if (value[c-d] >= near) peak = 0;
-        if (value[c+d] > (d <= CLOSE_SPAN ? near : far_bound)) peak = 0;
-      end
       if (peak) last_peak = c;
 
       // A peak shortly after a fill takes its place
@@ -263,7 +337,6 @@ class amr_model_coarse;
                              output string note);
     longint n_samples = u_re.size();
     longint tail_re[], tail_im[], head_re[], head_im[];
-    longint ms        [];
     longint metric    [];
     longint value     [];
     int     lane_of   [];
@@ -278,43 +351,7 @@ class amr_model_coarse;
     tied  = 0;
     note  = "";
 
-    // Half correlations, M and the period sum Ms
-    tail_re = new[n_samples];
-    tail_im = new[n_samples];
-    head_re = new[n_samples];
-    head_im = new[n_samples];
-    ms      = new[n_samples];
-    metric  = new[n_samples];
-    foreach (ms[m]) begin
-      ms[m]      = 0;
-      metric[m]  = 0;
-      tail_re[m] = 0;
-      tail_im[m] = 0;
-      head_re[m] = 0;
-      head_im[m] = 0;
-      if (m < HALF - 1) continue;
-      half_corr(u_re, u_im, m, 0, head_re[m], head_im[m]);
-      half_corr(u_re, u_im, m, 1, tail_re[m], tail_im[m]);
-      if (m >= SEGMENT - 1) begin
-        longint held = (m >= SEGMENT) ? ms[m-SEGMENT] : 0;
-        metric[m] = (head_re[m-HALF] ** 2 + head_im[m-HALF] ** 2 +
-                     tail_re[m] ** 2 + tail_im[m] ** 2) / 256;
-        ms[m] = metric[m] + held - held / 4;
-      end
-    end
-
-    // Beat values, lowest lane winning a tie
-    value   = new[beats];
-    lane_of = new[beats];
-    foreach (value[c]) begin
-      value[c]   = ms[LANES*c];
-      lane_of[c] = 0;
-      for (int l = 1; l < LANES; l++)
-      if (ms[LANES*c+l] > value[c]) begin
-        value[c]   = ms[LANES*c+l];
-        lane_of[c] = l;
-      end
-    end
+    beat_values(u_re, u_im, value, lane_of, metric, head_re, head_im, tail_re, tail_im);
 
     // Armed state, read wide and narrow within its slack
     plateau(x_re, x_im, threshold, sure_pass, may_pass);
