@@ -159,7 +159,7 @@ or is marked with the change that followed it.
 | Soft-bit calibration, wrong signs against twice the count the magnitudes predict plus 20 | `make test` (every test that prints it, 817 superframes) on bdb907b | every superframe within the limit, at most 1.24 times the prediction where more than 20 wrong signs are predicted, no sign wrong at \|LLR\| 16 or more |
 | Header peak-to-average (DR-11), limit 1 dB over the data's 99.9th percentile | `make test` (`model_papr`) on cc8a162 | worst header 11.53 dB against 11.60 dB for data |
 | Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on 7961c0c | 99.0 % of lines, 98.9 % of branches; one cover point and the runs of the coverage build's own draws listed in `doc/known_issues.rst` |
-| One-line RTL faults of the mutant table | `make mutants` on bdb907b | 27 of 30 killed, 1 proved equivalent, 2 waived with reasons |
+| One-line RTL faults of the mutant table | `make mutants` on 853c902 | 29 of 32 killed, 1 proved equivalent, 2 waived with reasons |
 | Whole design at the slow corner, 450 MHz | `make synth` on 58bb4f4 | 1,286,752 cells, 255,573 um2, +31 ps estimated setup slack |
 | Layout of every block or its parts, slow and fast corners, reset release timed | `make pnr UNIT=<module>`, 64 runs, 59 on a07c872, the frame controller on bbb9086, the timing loop on 1e67829, the rotator on 5d54ea4, and the peak search and the chain on 58bb4f4 | all routed, no router violation, no negative setup, hold, recovery or removal slack, each routed netlist proved equal to its RTL (smallest setup slack 81 ps, hold 12 ps, recovery 1,225 ps, removal 39 ps) |
 | Synthesized whole-design netlist in a top-level test | `make gate-sim` with the netlist of 58bb4f4 (`top_smoke`, seeds 1 and 2) | pass, 11,497 cycles each |
