@@ -118,11 +118,12 @@ The items below miss a requirement or a rule of the release's sign-off.
        reached by no test. It is listed in
        ``dv/tests/known_fail_coverage.list``.
    * - Time of a CI run
-     - The requirements aim at half an hour for the whole CI run. A
-       clean-clone run of ``.ci/run`` on 807bad2 took 35 min 30 s on eight
-       cores with nothing else running, and one on 05131cf 36 min 30 s.
-       The coverage build's one Verilator build of the top-level testbench
-       takes about 1,180 s of it.
+     - The requirements aim at half an hour for the whole CI run.
+       Clean-clone runs of ``.ci/run`` on eight cores took 35 min 30 s on
+       807bad2 and 36 min 30 s on 05131cf, and 20 min 46 s on 065056b. The
+       time follows the load and speed of the machine, and the coverage
+       build's Verilator builds of the top-level testbench take 600 to
+       1,180 s of it.
    * - Review of the changed sections
      - The fixes of section 7 of the design review record changed the
        soft bits' variance, the coarse offset's statement, the smoothing
