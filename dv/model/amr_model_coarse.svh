@@ -240,14 +240,12 @@ class amr_model_coarse;
     end
   endfunction
 
-  // Samples of every peak of the signs u, from the first beat whose window
-  // is full to the last one
-  static function void peak_positions(ref byte u_re[], ref byte u_im[], output longint pos[$]);
-    longint value[], metric[], head_re[], head_im[], tail_re[], tail_im[];
-    int     lane_of[];
+  // Samples of every peak of the beat values, from the first beat whose
+  // window is full to the last one
+  static function void peak_positions(ref longint value[], ref int lane_of[], ref longint metric[],
+                                      output longint pos[$]);
     longint last_peak = -PEAK_SPAN - 1;
 
-    beat_values(u_re, u_im, value, lane_of, metric, head_re, head_im, tail_re, tail_im);
     pos.delete();
     for (longint c = PEAK_SPAN; c + PEAK_SPAN < value.size(); c++)
     if (is_peak(value, lane_of, metric, c, last_peak)) begin

@@ -126,14 +126,16 @@ module tb;
       u_re[n] = (stim.code_i[n] >= 0) ? 1 : -1;
       u_im[n] = (stim.code_q[n] >= 0) ? 1 : -1;
     end
-    amr_model_pkg::amr_model_coarse::peak_positions(u_re, u_im, model_pos);
+    amr_model_pkg::amr_model_coarse::beat_values(u_re, u_im, value, lane_of, metric, head_re,
+                                                 head_im, tail_re, tail_im);
+    amr_model_pkg::amr_model_coarse::peak_positions(value, lane_of, metric, model_pos);
     beats = u_re.size() / LANES;
 
     // Decision delay that lines the design's peaks up with the model's
+    foreach (model_pos[i]) in_model[model_pos[i]] = 1;
     for (int delay = 0; delay <= 4 * SPAN; delay++) begin
       int hits;
       hits = 0;
-      foreach (model_pos[i]) in_model[model_pos[i]] = 1;
       foreach (decided_at[i])
       if (in_model.exists(LANES * (decided_at[i] - delay) + decided_lane[i])) hits++;
       if (hits > best_hits) begin
@@ -161,8 +163,6 @@ module tb;
     end
 
     // Peaks that only the hold or the growth allowance lets through
-    amr_model_pkg::amr_model_coarse::beat_values(u_re, u_im, value, lane_of, metric, head_re, head_im, tail_re,
-                                  tail_im);
     foreach (model_pos[i]) begin
       longint c;
       bit     plain;
