@@ -103,8 +103,27 @@ include tools/synth.mk
 synth:
 	@$(SYNTH_CMD)
 
+# A plain make pnr lays out every run of syn/flow.mk, PNR_PARALLEL at a
+# time, then the whole design alone, runs the synthesized whole design at
+# gate level and writes one table. UNIT=<run> lays out that run alone.
+PNR_PARALLEL ?= 3
+PNR_THREADS  ?= $(JOBS)
+
+ifneq ($(filter command line environment,$(origin UNIT)),)
 pnr:
 	@$(PNR_CMD)
+else
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -O -j$(PNR_PARALLEL) $(PNR_UNITS:%=pnr-run-%) || status=1; \
+	$(MAKE) --no-print-directory $(PNR_WHOLE:%=pnr-run-%) || status=1; \
+	$(MAKE) --no-print-directory -k gate-sim gate-xstart GATE_NETLIST=$(PNR_WHOLE_NETLIST) || status=1; \
+	$(PNR_TABLE_CMD) || status=1; \
+	exit $$status
+endif
+
+pnr-run-%:
+	@$(MAKE) --no-print-directory pnr UNIT=$* JOBS=$(PNR_THREADS)
 
 equiv:
 	@$(EQUIV_CMD)

@@ -176,6 +176,31 @@ UNIT_PARAMETERS.amr_fft_rot4_est   := IN_W=21 SHIFT=1 GUARD=1 TABLE=3 MUL_W=18
 UNIT_MODULE.amr_fft_dft8_est       := amr_fft_dft8
 UNIT_PARAMETERS.amr_fft_dft8_est   := MUL_W=18
 
+# ============================================================================
+# Release layout
+# ============================================================================
+
+# The runs of a plain make pnr, largest first so that the long runs start
+# early, and the whole design, which runs alone after them.
+PNR_UNITS := amr_det_peak amr_eq_rotate amr_det_xcorr amr_fft_obuf \
+             amr_input_cond amr_det_lag amr_out_buffer amr_fft_rot4_est \
+             amr_est_ratio_lane amr_fft_rot4 amr_eq_tone amr_ch_store \
+             amr_delay_line amr_eq_fine amr_fft_rot2_est amr_corr_matrix \
+             amr_fft_rot1_est amr_corr_rotate amr_ch_align amr_fft_rot3_est \
+             amr_fft_rotate amr_dmp_llr amr_fft_rot2 amr_det_sync \
+             amr_ch_distortion amr_fft_rot3 amr_est_noise amr_est_bins \
+             amr_est_capture amr_frame_ctrl amr_eq_slip_cpe amr_ch_smooth \
+             amr_ch_noise amr_corr_nco amr_cordic_rot_back amr_cordic_rot_ch \
+             amr_fft_bf5 amr_eq_evm_sum amr_regs amr_fft_dft8_est \
+             amr_dmp_pack amr_fft_dft8 amr_eq_factor amr_cordic_rot_eq \
+             amr_fft_bf6 amr_cordic_vec amr_ch_lookup amr_fft_bf4 \
+             amr_eq_track amr_fft_bf3 amr_fft_bf2 amr_fft_bf7 amr_fft_bf8 \
+             amr_fft_butterfly amr_est_coef amr_ch_refresh amr_ch_delay_eq \
+             amr_eq_ramp_rotate amr_symbol_align amr_est_passes amr_est_edge \
+             amr_eq_ramp_pilot amr_est_checks amr_est_offset
+
+PNR_WHOLE := amr_ofdm_rx
+
 unit_module = $(or $(UNIT_MODULE.$(1)),$(1))
 
 unit_lists = rtl/common.f $(or $(UNIT_LISTS.$(1)),$(ALL_LISTS))
