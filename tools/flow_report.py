@@ -102,5 +102,64 @@ def main():
     return 0 if figures["signed_off"] else 1
 
 
+# ============================================================================
+# Release table
+# ============================================================================
+
+COLUMNS = [("Unit", "unit"), ("Cells", "layout_cells"), ("Setup WC", "setup_WC_ps"),
+           ("Hold WC", "hold_WC_ps"), ("Setup BC", "setup_BC_ps"), ("Hold BC", "hold_BC_ps"),
+           ("Rec WC", "recovery_WC_ps"), ("Rem WC", "removal_WC_ps"),
+           ("Rec BC", "recovery_BC_ps"), ("Rem BC", "removal_BC_ps"), ("DRC", "drc"),
+           ("Routed", "routed"), ("Equivalence", "eqcheck"), ("Time (s)", "run_time_s"),
+           ("Commit", "commit"), ("Signed off", "signed_off")]
+
+
+def cell(value):
+    if value is None:
+        return "-"
+    if isinstance(value, float):
+        return f"{value:.1f}"
+    return str(value)
+
+
+def table(pnr_dir, units):
+    """One row for each run of the release; every run must sign off on one clean commit."""
+    rows = []
+    faults = []
+    signed = 0
+    for unit in units:
+        summary = metrics(pnr_dir / unit / "summary.json")
+        if not summary:
+            faults.append(f"{unit}: no summary, the run did not finish")
+            summary = {"unit": unit, "signed_off": False}
+        elif not summary.get("signed_off"):
+            faults.append(f"{unit}: not signed off")
+        else:
+            signed += 1
+        summary["commit"] = str(summary.get("commit", "unknown"))[:7]
+        if summary.get("rtl_clean") is False:
+            faults.append(f"{unit}: rtl/ had uncommitted changes")
+        rows.append([cell(summary.get(key)) for _, key in COLUMNS])
+
+    if not units:
+        faults.append("no runs named")
+
+    commits = {row[-2] for row in rows if row[-2] not in ("-", "unknown")}
+    if len(commits) > 1:
+        faults.append("runs started on different commits: " + " ".join(sorted(commits)))
+
+    widths = [max([len(title)] + [len(row[i]) for row in rows]) for i, (title, _) in enumerate(COLUMNS)]
+    lines = ["  ".join(title.ljust(width) for (title, _), width in zip(COLUMNS, widths))]
+    lines += ["  ".join(value.ljust(width) for value, width in zip(row, widths)) for row in rows]
+    lines.append(f"{signed} of {len(units)} runs signed off")
+    lines += faults
+    text = "\n".join(lines) + "\n"
+    (pnr_dir / "summary.txt").write_text(text)
+    print(text, end="")
+    return 1 if faults else 0
+
+
 if __name__ == "__main__":
+    if len(sys.argv) > 2 and sys.argv[1] == "--table":
+        sys.exit(table(Path(sys.argv[2]), sys.argv[3:]))
     sys.exit(main())

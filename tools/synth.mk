@@ -76,6 +76,14 @@ PNR_CMD        = rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR) && \
                  $(PYTHON) tools/flow_report.py $(PNR_DIR) $(UNIT) && exit $$status
 
 # ============================================================================
+# Release table
+# ============================================================================
+
+# The whole design's netlist of its layout run feeds the gate-level runs.
+PNR_WHOLE_NETLIST = $(BUILD)/pnr/$(PNR_WHOLE)/syn/$(PNR_WHOLE).v
+PNR_TABLE_CMD     = $(PYTHON) tools/flow_report.py --table $(BUILD)/pnr $(PNR_UNITS) $(PNR_WHOLE)
+
+# ============================================================================
 # Equivalence
 # ============================================================================
 
@@ -85,6 +93,11 @@ PNR_CMD        = rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR) && \
 # the reference.
 EQ_DIR         = $(PNR_DIR)/eq
 EQ_BUDGET     ?= 3600
+
+# The whole design clears its blocks through the reset synchronizers and
+# release registers, so it is compared from a reset of its rst_n input.
+EQ_RESET.amr_ofdm_rx := rst_n
+EQ_RESET_CYCLES      := 4
 
 define EQCHECK_JOB
 input_paths:
@@ -97,6 +110,8 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
+$(if $(EQ_RESET.$(UNIT)),reset: {$(EQ_RESET.$(UNIT)): 0})
+$(if $(EQ_RESET.$(UNIT)),reset_cycles: $(EQ_RESET_CYCLES))
 hints: ['in/stages']
 budget_wall_s: $(EQ_BUDGET)
 threads: $(JOBS)
