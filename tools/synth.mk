@@ -34,7 +34,10 @@ synth_run      = mkdir -p $(1) && \
                  grep -h '\[FLOW-040\]' $(1)/synth.log | sed 's/^Note: \[FLOW-040\] /$(UNIT): /'; \
                  exit $$status
 
-SYNTH_CMD      = $(call synth_run,$(SYNTH_DIR))
+# make synth also fails when the estimate misses the clock or is missing.
+SYNTH_CMD      = ( $(call synth_run,$(SYNTH_DIR)) ) && \
+                 grep -q '\[FLOW-040\] .* is met with' $(SYNTH_DIR)/synth.log || \
+                 { echo "$(UNIT): synthesis failed or its estimate misses the clock"; exit 1; }
 
 # ============================================================================
 # Layout
