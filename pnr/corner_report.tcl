@@ -24,10 +24,27 @@ set_propagated_clock [all_clocks]
 # Report
 # ============================================================================
 
-foreach corner {WC BC} {
-  puts [format "corner %s setup %.1f hold %.1f" $corner \
-          [worst_slack -corner $corner -max] [worst_slack -corner $corner -min]]
+# A corner without a timed path gives no slack, which fails the run. The
+# timer would otherwise report an unbounded positive slack for it.
+proc corner_slack {corner delay} {
+  if {[llength [find_timing_paths -corner $corner -path_delay $delay]] == 0} {
+    return none
+  }
+  return [format %.1f [worst_slack -corner $corner -$delay]]
 }
+
+foreach corner {WC BC} {
+  puts [format "corner %s setup %s hold %s" $corner \
+          [corner_slack $corner max] [corner_slack $corner min]]
+}
+
+# A port without both a minimum and a maximum delay, an unclocked register
+# or an unconstrained endpoint leaves paths untimed, so each counts.
+sta::redirect_string_begin
+check_setup -verbose
+set setup_text [sta::redirect_string_end]
+puts -nonewline $setup_text
+puts "constraint warnings [regexp -all -line {^Warning} $setup_text]"
 
 # Recovery and removal are the checks of the asynchronous path group. A
 # corner without such a path prints none, which fails the run unless the
@@ -74,3 +91,13 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts "open nets $open_nets"
+
+# The count above misses a net whose wire leaves one of its pins unjoined.
+puts "routed [design_is_routed -verbose]"
+
+# Design rules of the final database, fill included
+drt::check_drc -output_file $::env(LAYOUT_DRC_REPORT)
+set handle [open $::env(LAYOUT_DRC_REPORT) r]
+set drc_text [read $handle]
+close $handle
+puts "final drc [regexp -all -line {^violation type:} $drc_text]"
