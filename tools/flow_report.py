@@ -4,6 +4,7 @@
 # ============================================================================
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -25,9 +26,15 @@ def metrics(path):
 
 def number(text):
     try:
-        return float(text)
+        value = float(text)
     except ValueError:
         return None
+    return value if math.isfinite(value) else None
+
+
+# A slack printed as -0.0 is a miss rounded to zero, so the sign decides.
+def negative(value):
+    return value < 0 or math.copysign(1.0, value) < 0
 
 
 def main():
@@ -53,11 +60,14 @@ def main():
     figures["layout_area_um2"] = final.get("finish__design__instance__area")
     figures["die_area_um2"] = final.get("finish__design__die__area")
     figures["drc"] = route.get("detailedroute__route__drc_errors")
+    figures["drc_uncounted"] = route.get("detailedroute__route__drc_errors_not_counted")
 
     corners = read(run_dir / "corner_report.log")
     for corner, setup, hold in re.findall(r"^corner (\w+) setup (\S+) hold (\S+)$", corners, re.M):
-        figures[f"setup_{corner}_ps"] = float(setup)
-        figures[f"hold_{corner}_ps"] = float(hold)
+        figures[f"setup_{corner}_ps"] = number(setup)
+        figures[f"hold_{corner}_ps"] = number(hold)
+    warnings = re.search(r"^constraint warnings (\d+)$", corners, re.M)
+    figures["constraint_warnings"] = int(warnings.group(1)) if warnings else None
 
     # Reset recovery and removal; a corner that has none leaves a gap, which
     # only a block without asynchronous register pins may have
@@ -68,23 +78,29 @@ def main():
         figures[f"recovery_{corner}_ps"] = number(recovery)
         figures[f"removal_{corner}_ps"] = number(removal)
     open_nets = re.search(r"^open nets (\d+)$", corners, re.M)
-    figures["routed"] = bool(open_nets) and int(open_nets.group(1)) == 0
+    joined = re.search(r"^routed (\d+)$", corners, re.M)
+    figures["routed"] = (bool(open_nets) and int(open_nets.group(1)) == 0
+                         and bool(joined) and joined.group(1) == "1")
+    final_drc = re.search(r"^final drc (\d+)$", corners, re.M)
+    figures["final_drc"] = int(final_drc.group(1)) if final_drc else None
 
     # Equivalence: only exit 0 passes
     exit_code = read(run_dir / "eq" / "exit_code").strip()
     figures["eqcheck"] = {"0": "pass", "": "not run"}.get(exit_code, f"fail (exit {exit_code})")
 
-    # RTL of the run
+    # Sources of the run
     figures["commit"] = read(run_dir / "commit").strip() or "unknown"
-    status = run_dir / "rtl_status"
-    figures["rtl_clean"] = status.exists() and read(status).strip() == ""
+    status = run_dir / "source_status"
+    figures["sources_clean"] = status.exists() and read(status).strip() == ""
 
     times = read(run_dir / "times").split()
     if len(times) >= 2:
         figures["run_time_s"] = int(times[-1]) - int(times[0])
 
-    # Sign-off: all nets routed, no router violation, no negative slack,
-    # reset recovery and removal timed at both corners, equivalence proved
+    # Sign-off: all nets routed, no router or final rule violation, every
+    # port and endpoint constrained, no negative slack, reset recovery and
+    # removal timed at both corners, equivalence proved. A missing figure is
+    # None, which fails.
     slacks = [value for key, value in figures.items() if key.startswith(("setup_", "hold_"))]
     resets = [value for key, value in figures.items() if key.startswith(("recovery_", "removal_"))]
     if figures["reset_pins"] == 0:
@@ -93,8 +109,12 @@ def main():
     else:
         resets_timed = (figures["reset_pins"] is not None and len(resets) == 4
                         and None not in resets)
-    figures["signed_off"] = (figures["routed"] and figures["drc"] == 0 and len(slacks) == 4
-                             and min(slacks) >= 0 and resets_timed and min(resets) >= 0
+    figures["signed_off"] = (figures["routed"] and figures["drc"] == 0
+                             and figures["drc_uncounted"] == 0 and figures["final_drc"] == 0
+                             and figures["constraint_warnings"] == 0
+                             and len(slacks) == 4 and None not in slacks
+                             and not any(negative(value) for value in slacks)
+                             and resets_timed and not any(negative(value) for value in resets)
                              and figures["eqcheck"] == "pass")
 
     (run_dir / "summary.json").write_text(json.dumps(figures, indent=1) + "\n")
@@ -132,13 +152,16 @@ def table(pnr_dir, units):
         if not summary:
             faults.append(f"{unit}: no summary, the run did not finish")
             summary = {"unit": unit, "signed_off": False}
-        elif not summary.get("signed_off"):
-            faults.append(f"{unit}: not signed off")
         else:
-            signed += 1
+            if not summary.get("signed_off"):
+                faults.append(f"{unit}: not signed off")
+            else:
+                signed += 1
+            if summary.get("commit", "unknown") == "unknown":
+                faults.append(f"{unit}: commit not recorded")
+            if summary.get("sources_clean") is not True:
+                faults.append(f"{unit}: sources had uncommitted changes or were not checked")
         summary["commit"] = str(summary.get("commit", "unknown"))[:7]
-        if summary.get("rtl_clean") is False:
-            faults.append(f"{unit}: rtl/ had uncommitted changes")
         rows.append([cell(summary.get(key)) for _, key in COLUMNS])
 
     if not units:

@@ -54,22 +54,25 @@ LAYOUT_CMD     = $(MAKE) -C $(FLOW_HOME) \
                    NUM_CORES=$(JOBS) \
                    > $(PNR_DIR)/layout.log 2>&1
 
-# Slack, reset recovery and removal at both corners, and open nets, on the
-# routed database
+# Slack, reset recovery and removal at both corners, constraint checks,
+# open nets and design rules, on the routed database
 CORNER_CMD     = WC_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" \
                  BC_LIBS="$(FAST_CELL_LIBS) $(MACRO_LIBS)" \
                  LAYOUT_ODB=$(PNR_RESULTS)/6_final.odb \
                  LAYOUT_SDC=$(PNR_RESULTS)/6_final.sdc \
                  LAYOUT_SPEF=$(PNR_RESULTS)/6_final.spef \
+                 LAYOUT_DRC_REPORT=$(PNR_DIR)/final_drc.rpt \
                  laypnr -exit -no_init pnr/corner_report.tcl > $(PNR_DIR)/corner_report.log 2>&1 && \
-                 grep -E '^(corner|open nets)' $(PNR_DIR)/corner_report.log
+                 grep -E '^(corner|constraint warnings|open nets|routed|final drc)' $(PNR_DIR)/corner_report.log
 
-# The commit and the state of rtl/ are taken at the start, because the
-# worktree can move on during a long run.
+# The commit and the state of the sources are taken at the start, because
+# the worktree can move on during a long run. The constraints, settings and
+# scripts count as sources beside rtl/.
+PNR_SOURCES    = rtl syn pnr tools Makefile
 PNR_CMD        = rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR) && \
                  date +%s > $(PNR_DIR)/times && \
                  git rev-parse HEAD > $(PNR_DIR)/commit && \
-                 git status --porcelain -- rtl > $(PNR_DIR)/rtl_status && \
+                 git status --porcelain -- $(PNR_SOURCES) > $(PNR_DIR)/source_status && \
                  ( $(call synth_run,$(PNR_DIR)/syn) ) && \
                  $(LAYOUT_CMD) && \
                  $(CORNER_CMD) && \
