@@ -26,12 +26,17 @@ SYNTH_ENV      = SYN_TOP=$(UNIT_TOP) \
                  SYN_PARAMETERS="$(UNIT_PARAMETERS.$(UNIT))"
 
 # $(1) is the output folder. FLOW-040 carries the cells, area and slack by
-# the layout estimate, which is the figure reported.
+# the layout estimate, which is the figure reported. gatesyn drops an SDC
+# command that it cannot run with a warning (SDC-*) and still exits 0, so
+# such a warning fails the run.
 synth_run      = mkdir -p $(1) && \
                  $(SYNTH_ENV) SYN_OUT=$(1) gatesyn tools/synth.tcl > $(1)/synth.log 2>&1; \
                  status=$$?; \
                  grep -E '^(ERROR|Warning)' $(1)/synth.log | grep -v 'SV-003/cell-text' | head -20; \
                  grep -h '\[FLOW-040\]' $(1)/synth.log | sed 's/^Note: \[FLOW-040\] /$(UNIT): /'; \
+                 if grep -qE '^(ERROR|Warning): \[SDC-' $(1)/synth.log; then \
+                   echo "$(UNIT): a constraint was not applied"; status=1; \
+                 fi; \
                  exit $$status
 
 # make synth also fails when the estimate misses the clock or is missing.
