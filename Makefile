@@ -105,11 +105,13 @@ synth:
 
 # A plain make pnr lays out every run of syn/flow.mk, PNR_PARALLEL at a
 # time, then the whole design alone, runs the synthesized whole design at
-# gate level and writes one table. UNIT=<run> lays out that run alone.
+# gate level and writes one table. UNIT=<run> on the command line lays out
+# that run alone. UNIT from the environment is not taken, so that a stale
+# export cannot turn the release into one run without a table.
 PNR_PARALLEL ?= 3
 PNR_THREADS  ?= $(JOBS)
 
-ifneq ($(filter command line environment,$(origin UNIT)),)
+ifeq ($(origin UNIT),command line)
 pnr:
 	@$(PNR_CMD)
 else
