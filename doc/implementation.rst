@@ -37,16 +37,24 @@ Equivalence alone            ``make equiv UNIT=<module>``    ``build/pnr/<module
 ``make equiv`` repeats the equivalence check on the last layout of the
 block. ``make pnr`` ends with one line of figures and writes them to
 ``summary.json`` in the output folder. It fails if synthesis, layout, the
-corner report or the equivalence check fails. Only a proof counts as a
-pass of the equivalence check. An undecided check is a failure. These
-targets are release steps and do not run in CI.
+corner report or the equivalence check fails. Synthesis fails when a
+constraint cannot be applied. Only a proof counts as a pass of the
+equivalence check. An undecided check is a failure. These targets are
+release steps and do not run in CI.
+
+The corner report also checks the routed database against its
+constraints and rules. A run fails if a port lacks a minimum or a maximum
+delay, if a register is unclocked or an endpoint unconstrained, if a corner
+has no timed path, if a net is not fully joined by its wires, or if the
+design-rule check of the final database finds a violation.
 
 A block is added by one line in ``syn/flow.mk`` that names its file lists.
 A module that is not named there is read from every list. A module that
 several blocks use at different parameters is laid out under a run name
 of its own for each parameter set. The run name gives the module and its
 parameters in ``syn/flow.mk`` and names the output folder. Every run also
-records the commit it was made on, and whether ``rtl/`` was clean, in
+records the commit it was made on, and whether ``rtl/``, ``syn/``,
+``pnr/``, ``tools/`` and the Makefile were clean, in
 ``summary.json``.
 
 2. Constraints
