@@ -7,6 +7,7 @@ module amr_reset_release #(
 ) (
     input  logic              clk,
     input  logic              rst_n_in,
+    input  logic              release_in,
     output logic [COPIES-1:0] rst_n_out
 );
 
@@ -15,18 +16,18 @@ module amr_reset_release #(
     // tree starts at a register of its own.
     (* keep *) logic release_q;
 
+    // Cleared by the unsynchronized reset, like the synchronizer stages, so
+    // that the copy falls with it and no register of clk drives its clear.
+    // release_in is low until the synchronizer has released.
     always_ff @(posedge clk or negedge rst_n_in) begin
       if (!rst_n_in) begin
         release_q <= 1'b0;
       end else begin
-        release_q <= 1'b1;
+        release_q <= release_in;
       end
     end
 
-    // The input also gates the output, so that the copy is low whenever the
-    // input is. A simulation that starts the register at one with the input
-    // already low has no edge to clear it before the clock.
-    assign rst_n_out[copy] = release_q && rst_n_in;
+    assign rst_n_out[copy] = release_q;
   end
 
 endmodule

@@ -21,6 +21,7 @@ module amr_regs
     output cfg_eq_t  [ SF_CFGS-1:0] regs_sf_eq,
     output cfg_dmp_t [ SF_CFGS-1:0] regs_sf_dmp,
     output logic                    regs_soft_rst,
+    output logic                    regs_soft_rst_next,
     input  logic                    ctrl_regs_sf_boundary,
     input  logic                    ctrl_regs_apply_now,
     input  logic                    ctrl_regs_sf_created,
@@ -493,6 +494,12 @@ module amr_regs
   assign regs_sf_dmp = sf_dmp_q;
 
   assign regs_soft_rst = soft_rst_q;
+
+  // The value that SOFT_RST takes at the next rising edge. The reset release
+  // of the top level reads it, so that a write that sets the bit holds the
+  // data path in reset from the edge that completes it. In reset neither a
+  // write nor the bit is set, so it is low there.
+  assign regs_soft_rst_next = (write_c && s_apb_paddr == A_CTRL) ? write_word_c[1] : soft_rst_q;
 
   // ==========================================================================
   // Events, counters and log

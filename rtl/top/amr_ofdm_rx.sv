@@ -43,28 +43,43 @@ module amr_ofdm_rx
   // ==========================================================================
 
   logic rst_sync_n;
-  logic dp_rst_req_n;
+  logic soft_rst_hold;
+  logic dp_run;
   logic dp_rst_n;
+  logic dp_release;
   logic regs_soft_rst;
+  logic regs_soft_rst_next;
 
+  // Every register of the reset release is cleared by rst_n itself, so no
+  // clear pin is driven by a gate or by a register of clk.
   amr_reset_sync u_rst_sync (
       .clk      (clk),
       .rst_n_in (rst_n),
+      .run_in   (1'b1),
       .rst_n_out(rst_sync_n)
   );
 
-  // The soft reset is a register output, so the AND is glitch-free.
-  assign dp_rst_req_n = rst_sync_n & ~regs_soft_rst;
+  // The soft reset holds the data path through the data inputs of its
+  // release. The bit's next value starts the hold at the edge that completes
+  // the write that sets it. The first synchronizer stage takes the hold in
+  // place of a stage of synchronization, so the data path still leaves reset
+  // at the fifth edge after rst_n and the third after SOFT_RST clears.
+  assign soft_rst_hold = regs_soft_rst || regs_soft_rst_next;
+  assign dp_run        = rst_sync_n && !soft_rst_hold;
 
   amr_reset_sync u_dp_rst_sync (
       .clk      (clk),
-      .rst_n_in (dp_rst_req_n),
+      .rst_n_in (rst_n),
+      .run_in   (dp_run),
       .rst_n_out(dp_rst_n)
   );
 
+  assign dp_release = dp_rst_n && !soft_rst_hold;
+
   // Each block takes its reset from a release register of its own, so that
   // the synchronizers reach one register per block and the reset tree of
-  // every block is timed in that block's layout.
+  // every block is timed in that block's layout. Nothing lies between the
+  // register and the block.
   typedef struct packed {
     logic regs;
     logic obuf;
@@ -91,17 +106,19 @@ module amr_ofdm_rx
   amr_reset_release #(
       .COPIES($bits(full_rst_t))
   ) u_rst_release (
-      .clk      (clk),
-      .rst_n_in (rst_sync_n),
-      .rst_n_out(rst_release_n)
+      .clk       (clk),
+      .rst_n_in  (rst_n),
+      .release_in(rst_sync_n),
+      .rst_n_out (rst_release_n)
   );
 
   amr_reset_release #(
       .COPIES($bits(dp_rst_t))
   ) u_dp_rst_release (
-      .clk      (clk),
-      .rst_n_in (dp_rst_n),
-      .rst_n_out(dp_rst_release_n)
+      .clk       (clk),
+      .rst_n_in  (rst_n),
+      .release_in(dp_release),
+      .rst_n_out (dp_rst_release_n)
   );
 
   // ==========================================================================
@@ -538,6 +555,7 @@ module amr_ofdm_rx
       .regs_sf_eq              (regs_sf_eq),
       .regs_sf_dmp             (regs_sf_dmp),
       .regs_soft_rst           (regs_soft_rst),
+      .regs_soft_rst_next      (regs_soft_rst_next),
       .ctrl_regs_sf_boundary   (ctrl_regs_sf_boundary),
       .ctrl_regs_apply_now     (ctrl_regs_apply_now),
       .ctrl_regs_sf_created    (ctrl_regs_sf_created),
