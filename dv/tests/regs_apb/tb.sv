@@ -37,6 +37,7 @@ module tb;
   logic                   pslverr;
   cfg_t                   regs_cfg;
   logic                   soft_rst;
+  logic                   soft_rst_next;
   logic                   sf_boundary = 1'b0;
   logic                   apply_now = 1'b0;
   logic                   sf_created = 1'b0;
@@ -67,6 +68,7 @@ module tb;
       .regs_sf_eq              (sf_eq),
       .regs_sf_dmp             (sf_dmp),
       .regs_soft_rst           (soft_rst),
+      .regs_soft_rst_next      (soft_rst_next),
       .ctrl_regs_sf_boundary   (sf_boundary),
       .ctrl_regs_apply_now     (apply_now),
       .ctrl_regs_sf_created    (sf_created),
@@ -224,6 +226,22 @@ module tb;
     $error("%s", text);
     errors++;
   endfunction
+
+  // SOFT_RST takes at every edge out of reset the value that
+  // regs_soft_rst_next showed before it
+  logic next_at_edge;
+  bit   next_taken = 1'b0;
+
+  always @(posedge clk) begin
+    next_at_edge = soft_rst_next;
+    next_taken   = (rst_n === 1'b1);
+  end
+
+  always @(negedge clk) begin
+    if (next_taken && rst_n === 1'b1 && soft_rst !== next_at_edge)
+      fail($sformatf("SOFT_RST %b after an edge before which its next value was %b", soft_rst,
+                     next_at_edge));
+  end
 
   function automatic int find_reg(int offset);
     foreach (map[i]) if (map[i].offset == offset) return i;
