@@ -71,8 +71,10 @@ each file to build/coverage/uncovered.txt.
 ==========
 
 The figures in the next table were measured by ``make coverage`` on commit
-7961c0c, whose RTL is the final one, on eight cores shared with a synthesis
-and a layout run, over the 126 runs that passed.
+7961c0c, on eight cores shared with a synthesis and a layout run, over the
+126 runs that passed. The reset release of the top level and one output of
+the register block have changed since, and coverage has not been measured
+again.
 
 ==============  ===============  ========  ===============  ========
 Unit            Lines            %         Branches         %

@@ -77,17 +77,18 @@ tree ahead of the driving register, which the ideal input clock of a
 block run leaves out. Without it, the layout would add hold buffers on
 every input for a race that the full design does not have.
 
-The reset inputs take the same budgets. The two reset synchronizers of the
-top level drive only release registers (``amr_reset_release``), one for
-each block that their reset reaches. Each release register drives one
-reset input of one block, and nothing else. A block run therefore times
-recovery and removal from its reset input through the reset tree to every
-load, against the same input budget as the data inputs. A part of a block
-that is laid out in parts takes the block's reset at its own ``rst_n``
-port, and its run times that port in the same way. The release registers
-sit in the top level rather than in the blocks, because the equivalence
-check accepts a clear pin of a block run only when it comes from an
-input.
+The reset inputs take the same budgets. The top level has a release
+register (``amr_reset_release``) for each block that a reset reaches.
+``rst_n`` clears the release registers and the two reset synchronizers
+directly, and the synchronizers release the registers through their data
+inputs. Each release register drives one reset input of one block with no
+gate, and nothing else. A block run therefore times recovery and removal
+from its reset input through the reset tree to every load, against the
+same input budget as the data inputs. A part of a block that is laid out
+in parts takes the block's reset at its own ``rst_n`` port, and its run
+times that port in the same way. The release registers sit in the top
+level rather than in the blocks, because the equivalence check accepts a
+clear pin of a block run only when it comes from an input.
 
 The one exception is a false path to every asynchronous set and reset pin
 before placement. The reset nets are not buffered until placement, and an
@@ -101,8 +102,8 @@ and removal at both corners. The corner report gives the worst recovery
 and removal slack at each corner beside setup and hold, with the number
 of asynchronous register pins. A run whose report has no recovery or
 removal path at a corner fails, unless the block has no such pin. The top level
-is synthesized only, so its ``rst_n`` input, which reaches only the two
-synchronizers, is never timed.
+is synthesized only, so its ``rst_n`` input, which reaches only the
+synchronizers and the release registers, is never timed.
 
 3. Libraries and settings
 =========================
@@ -386,12 +387,14 @@ amr_regs             10,425   1,449   403       56       1,111     21       0   
 
 Every run in the table ended with all nets routed, no violation from the
 router, no negative slack at either corner, and the routed netlist proved
-equal to its RTL. Every block and part of section 4 has a row, and every
-row was laid out on the final RTL, with the constraints of section 2 that
-time the reset release. The peak search (``amr_det_peak``) and the chain
-(``amr_det_sync``) were laid out again on 58bb4f4, the first for its new
-peak rule and the second because comments in it changed. The chain's
-figures equal those of its run on a07c872.
+equal to its RTL. Every block and part of section 4 has a row, laid out
+with the constraints of section 2 that time the reset release. Every row
+but that of ``amr_regs`` was laid out on the final RTL. The register block
+has since gained an output, the next value of SOFT_RST for the reset
+release, and has not been laid out again. The peak search
+(``amr_det_peak``) and the chain (``amr_det_sync``) were laid out again on
+58bb4f4, the first for its new peak rule and the second because comments
+in it changed. The chain's figures equal those of its run on a07c872.
 
 The next table gives the recovery and removal slack of the asynchronous
 reset pins in the same runs, in picoseconds, for the blocks that have such
@@ -473,9 +476,11 @@ equivalence check.
 ---------------
 
 The next table gives the figures of ``make synth`` for ``amr_ofdm_rx`` on
-commit 58bb4f4, whose RTL is the final one, on a machine shared with other
-jobs. Slack is the synthesis estimate of the layout, with wires, port
-buffers and a clock tree included.
+commit 58bb4f4, on a machine shared with other jobs. The reset release of
+the top level and one output of the register block have changed since, and
+the whole design has not been synthesized again. Slack is the synthesis
+estimate of the layout, with wires, port buffers and a clock tree
+included.
 
 =================================  ================
 Figure                             Value
@@ -499,12 +504,20 @@ latest path lay in the demapper's soft-bit lane with 47 ps, and a run on
 added for these paths. Synthesis trades spare time for area, so the
 figure moves between runs by some tens of picoseconds.
 
-Synthesis warns that registers whose asynchronous reset comes from a
-release register of the same clock may race with it. This is the
-intended reset release of every block, whose recovery and removal are
-timed in the block runs of section 5.1. Synthesis also found 7,057 register
-bits constant and replaced them by their values, bits without a reset
-included.
+On 58bb4f4 synthesis warned, register by register, that the asynchronous
+resets of the blocks could pulse at an edge of ``clk``. Each release
+register then reached its block through a gate with the synchronizer
+output, and the data-path synchronizer was cleared through a gate of the
+``rst_n`` synchronizer and the soft reset bit, so two registers of ``clk``
+met on each of those clear nets. Every asynchronous reset now comes from
+one register, or from ``rst_n`` in the reset release, with no gate on the
+way, and the soft reset holds the data path through the data inputs of its
+release registers. A synthesis of the reset release with ``amr_regs`` and
+``amr_symbol_align`` alone, which gave the warning for every register of
+``amr_symbol_align`` with an asynchronous reset before the change, gives
+none after it. Recovery and removal at every block are timed in the block
+runs of section 5.1. Synthesis also found 7,057 register bits constant and
+replaced them by their values, bits without a reset included.
 
 6. Limits
 =========
@@ -518,9 +531,9 @@ The following limits hold for the figures above:
   their hold is not checked.
 - Reset recovery and removal are timed in the layout runs only, from clock
   tree synthesis on. Synthesis, that of the whole design included, leaves
-  them out. The top-level nets from the synchronizers to the release
-  registers are not timed, and those from the release registers to the
-  blocks are covered only by the input budget of each block run.
+  them out. The top-level net from ``rst_n`` to the synchronizers and
+  release registers is not timed, and the nets from the release registers
+  to the blocks are covered only by the input budget of each block run.
 - The logic that joins the parts of a block is timed in synthesis only.
 - Each block was laid out from the RTL of the commit in its row.
 - A shared module laid out at the parameters of one user stands for the

@@ -441,10 +441,10 @@ test.
        governs a superframe before its boundary is covered at the top level
        for the soft-bit scale and the erasure bound only.
    * - Reset release at the top level
-     - The nets from the two reset synchronizers to the release registers
-       are not timed, and those from the release registers to the blocks
-       are timed against each block's input budget only (implementation
-       notes, section 6).
+     - The net from ``rst_n`` to the reset synchronizers and release
+       registers is not timed, and those from the release registers to the
+       blocks are timed against each block's input budget only
+       (implementation notes, section 6).
    * - Whole-design timing margin
      - The whole design meets 450 MHz by 31 ps in the synthesis estimate of
        the layout (``make synth`` on 58bb4f4), on a path inside the

@@ -2126,8 +2126,9 @@ have 1,051,656, 1,050,443, 1,073,919, 1,078,064, 1,260,444, 1,265,457,
 1,284,254 and 1,286,752 cells. The runs on 7c3db01 use the netlist of 4625bdc with the
 testbench of that later commit. The runs on bbb9086 use the netlist of that
 commit, with the release register of every block. The runs on 591f0af and
-58bb4f4 use the netlist of each commit, and the RTL of 58bb4f4 is the final
-one. A build takes about
+58bb4f4 use the netlist of each commit. The reset release of the top level
+and one output of the register block changed after 58bb4f4, and no
+gate-level run has been made since. A build takes about
 40 s and 2.6 GB, and the netlist then runs at about 50 cycles a second, so
 a test of 100,000 cycles would take about half an hour. Wall time includes
 the build and varied with the load of the machine.

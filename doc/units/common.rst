@@ -353,28 +353,54 @@ ports.
 8. Resets
 =========
 
-``amr_reset_sync`` is a two-stage reset synchronizer. It is cleared at once
-by its input and releases its output at the second rising edge after the
-input rises. ``amr_reset_release`` holds COPIES release registers, each
-cleared at once by the input and released at the first rising edge after
-it. Every copy is kept as a register of its own and is also gated by the
-input, so that it is low whenever the input is. The ports of the release
-registers are listed in the next table.
+``amr_reset_sync`` is a two-stage reset synchronizer. Both stages are
+cleared at once by ``rst_n_in``. Out of reset the output follows
+``run_in`` two rising edges late. Where only the reset is synchronized,
+``run_in`` is tied high, so the output rises at the second edge after
+``rst_n_in`` is released. Its ports are listed in the next table.
 
 ==========  =====  ======  ==============================================
 Port        Dir    Width   Description
 ==========  =====  ======  ==============================================
 clk         in     1       Clock
-rst_n_in    in     1       Synchronized reset, active low
+rst_n_in    in     1       Asynchronous reset, active low
+run_in      in     1       Release request of ``clk``, active high
+rst_n_out   out    1       Synchronized reset, active low
+==========  =====  ======  ==============================================
+
+``amr_reset_release`` holds COPIES release registers. Each copy is cleared
+at once by ``rst_n_in``, takes ``release_in`` at every rising edge and
+drives its output with no gate. Every copy is kept as a register of its
+own. The ports of the release registers are listed in the next table.
+
+==========  =====  ======  ==============================================
+Port        Dir    Width   Description
+==========  =====  ======  ==============================================
+clk         in     1       Clock
+rst_n_in    in     1       Asynchronous reset, active low
+release_in  in     1       Synchronized release, active high
 rst_n_out   out    COPIES  Released copies, active low
 ==========  =====  ======  ==============================================
 
-The top level synchronizes ``rst_n``, and separately the data-path reset
-that the soft reset also asserts. Each synchronizer drives one release
-register for every block on its reset, and that register drives the
-block's ``rst_n`` (and ``rst_full_n`` of the frame controller). The
+The top level clears both synchronizers and every release register with
+``rst_n`` itself, so every copy falls with ``rst_n`` whatever state it
+starts in. The first synchronizer releases ``rst_n``. Its output is the
+release input of the copies for the register block, the output buffer
+and the count of framed symbols in flight, which leave reset at the third
+edge. The second synchronizer adds two edges for the data path. The soft
+reset holds its first stage and the data-path copies low through their
+data inputs, from the edge that completes the write that sets SOFT_RST
+(the register block gives the bit's next value for this) until the bit
+is cleared. The data path therefore leaves reset at the fifth edge after
+``rst_n`` and at the third after the write that clears SOFT_RST.
+
+Each release register drives the ``rst_n`` of one block (or
+``rst_full_n`` of the frame controller) and nothing else. The
 synchronizers then reach one register per block, and every block's reset
-tree lies inside the block, where its layout times it.
+tree lies inside the block, where its layout times it. Every asynchronous
+clear of the design comes from one register, or from ``rst_n`` in the
+reset release, with no gate on the way, so no clear net can pulse on an
+edge of ``clk``.
 
 9. Verification
 ===============

@@ -47,7 +47,10 @@ copy, ``regs_cfg``, takes the staged copy at every ``ctrl_regs_sf_boundary``
 pulse and in every cycle that ``ctrl_regs_apply_now`` is high. The enable
 bit of ``regs_cfg`` comes straight from CTRL and is not staged, so that
 disabling takes effect at once. The soft reset bit is a level and holds
-until software clears it.
+until software clears it. The unit gives the bit (``regs_soft_rst``) and
+the value it takes at the next rising edge (``regs_soft_rst_next``). The
+top level holds the data path in reset from the next value, so that the
+reset starts at the edge that completes the write that sets the bit.
 
 The equalizer and demapper groups are also kept in four copies, one for
 each superframe that may still have symbols behind the delay line, and
@@ -89,5 +92,6 @@ write, the copies by superframe with the creation report zero to three
 cycles after a boundary, status fields, counters with random events, a clear meeting an
 event, saturation, the log with overflow, interrupts with W1C meeting an
 event, and ``rst_n`` in the access phase followed by an access in the first
-cycle after it. The checker ``amr_regs_checker`` asserts the APB4 rules and
+cycle after it. At every edge out of reset it checks that the soft reset bit
+takes the next value given before the edge. The checker ``amr_regs_checker`` asserts the APB4 rules and
 the interrupt level.
