@@ -889,6 +889,26 @@ top_reset                 Six superframes, N_data 10, gain steps    Reset rules,
                           must finish truncated and erased. The
                           next intact superframe is delivered
                           complete.
+top_reset_edges           Eleven 64-QAM superframes, N_data 4, at   Reset edges of
+                          35 dB. rst_n at power-on, between two     section 9 of the
+                          packets of the first superframe, and      specification,
+                          after each of the next six, set again     first access
+                          1 to 6 edges after its release. Each
+                          edge of rst_n falls at a random phase of
+                          the period. After every release PREADY
+                          is low at edges 1 to 3 and high at 4,
+                          TVALID low at 1 to 6, and a read set up
+                          by edge 3 completes at edge 5 with the
+                          reset value. Overrange on the beats
+                          around the data path's first beat must
+                          raise SAT by exactly the beats from edge
+                          6 on. SOFT_RST, set in the first access
+                          after rst_n and alone between
+                          superframes, takes no beat from the edge
+                          that completes the setting write until
+                          edge 4 after the write that clears it.
+                          Every superframe after a reset is
+                          delivered complete. Seeds 1 to 4.
 top_recovery              Twelve superframes at 6 dB image: a       DR-5, DR-12,
                           saturated T1 (rejected estimate, kept     SR-3, SR-5,
                           coefficients), a corrupted header, a      recovery rules
@@ -999,6 +1019,13 @@ the ports and are covered by the unit tests named in the review record.
 An uncorrectable delay-line word and an FFT overflow cannot be caused from
 the ports, so SR-1 is covered at the top level by a saturated midamble,
 which takes the same path.
+
+In top_reset_edges the register block's release edge is seen only through
+PREADY one edge later, and the data path's through the SAT counter, because
+a part that leaves reset at edge n takes its first converter beat at edge
+n + 1. The release of the frame controller, the output buffer and the count
+of framed symbols in flight is checked only through the superframes
+delivered after each reset and the counters at the end.
 
 5.3 Cover points
 ----------------
