@@ -49,7 +49,9 @@ SYNTH_CMD      = ( $(call synth_run,$(SYNTH_DIR)) ) && \
 # ============================================================================
 
 # The stock flow takes the netlist of the run in place of its own synthesis.
-LAYOUT_CMD     = $(MAKE) -C $(FLOW_HOME) \
+# It runs as a make of its own, without the job slots and -k of a release
+# run, because its stages are not written for parallel make.
+LAYOUT_CMD     = env -u MAKEFLAGS -u MFLAGS $(MAKE) -C $(FLOW_HOME) \
                    DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
                    WORK_HOME=$(CURDIR)/$(PNR_DIR) \
                    OPENROAD_EXE=$$(command -v laypnr) \
