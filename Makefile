@@ -104,10 +104,10 @@ synth:
 	@$(SYNTH_CMD)
 
 # A plain make pnr lays out every run of syn/flow.mk, PNR_PARALLEL at a
-# time, then the whole design alone, runs the synthesized whole design at
-# gate level and writes one table. UNIT=<run> on the command line lays out
-# that run alone. UNIT from the environment is not taken, so that a stale
-# export cannot turn the release into one run without a table.
+# time, then synthesizes the whole design, runs its netlist at gate level
+# and writes one table. UNIT=<run> on the command line lays out that run
+# alone. UNIT from the environment is not taken, so that a stale export
+# cannot turn the release into one run without a table.
 PNR_PARALLEL ?= 3
 PNR_THREADS  ?= $(JOBS)
 
@@ -118,8 +118,8 @@ else
 pnr:
 	@status=0; \
 	$(MAKE) --no-print-directory -k -O -j$(PNR_PARALLEL) $(PNR_UNITS:%=pnr-run-%) || status=1; \
-	$(MAKE) --no-print-directory $(PNR_WHOLE:%=pnr-run-%) || status=1; \
-	$(MAKE) --no-print-directory -k gate-sim gate-xstart GATE_NETLIST=$(PNR_WHOLE_NETLIST) || status=1; \
+	$(MAKE) --no-print-directory synth || status=1; \
+	$(MAKE) --no-print-directory -k gate-sim gate-xstart || status=1; \
 	$(PNR_TABLE_CMD) || status=1; \
 	exit $$status
 endif

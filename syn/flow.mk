@@ -181,7 +181,7 @@ UNIT_PARAMETERS.amr_fft_dft8_est   := MUL_W=18
 # ============================================================================
 
 # The runs of a plain make pnr, largest first so that the long runs start
-# early, and the whole design, which runs alone after them.
+# early.
 PNR_UNITS := amr_det_peak amr_eq_rotate amr_det_xcorr amr_fft_obuf \
              amr_input_cond amr_det_lag amr_out_buffer amr_fft_rot4_est \
              amr_est_ratio_lane amr_fft_rot4 amr_eq_tone amr_ch_store \
@@ -198,8 +198,6 @@ PNR_UNITS := amr_det_peak amr_eq_rotate amr_det_xcorr amr_fft_obuf \
              amr_fft_butterfly amr_est_coef amr_ch_refresh amr_ch_delay_eq \
              amr_eq_ramp_rotate amr_symbol_align amr_est_passes amr_est_edge \
              amr_eq_ramp_pilot amr_est_checks amr_est_offset
-
-PNR_WHOLE := amr_ofdm_rx
 
 unit_module = $(or $(UNIT_MODULE.$(1)),$(1))
 
