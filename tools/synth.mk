@@ -92,9 +92,7 @@ PNR_CMD        = rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR) && \
 # Release table
 # ============================================================================
 
-# The whole design's netlist of its layout run feeds the gate-level runs.
-PNR_WHOLE_NETLIST = $(BUILD)/pnr/$(PNR_WHOLE)/syn/$(PNR_WHOLE).v
-PNR_TABLE_CMD     = $(PYTHON) tools/flow_report.py --table $(BUILD)/pnr $(PNR_UNITS) $(PNR_WHOLE)
+PNR_TABLE_CMD  = $(PYTHON) tools/flow_report.py --table $(BUILD)/pnr $(PNR_UNITS)
 
 # ============================================================================
 # Equivalence
