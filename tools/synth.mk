@@ -72,7 +72,9 @@ CORNER_CMD     = WC_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" \
                  laypnr -exit -no_init pnr/corner_report.tcl > $(PNR_DIR)/corner_report.log 2>&1 && \
                  grep -E '^(corner|constraint warnings|open nets|routed|final drc)' $(PNR_DIR)/corner_report.log
 
-# The commit and the state of the sources are taken at the start, because
+# The databases of the stages before the final one are deleted at the end,
+# because a release run of every unit would otherwise fill the disk. The
+# commit and the state of the sources are taken at the start, because
 # the worktree can move on during a long run. The constraints, settings and
 # scripts count as sources beside rtl/.
 PNR_SOURCES    = rtl syn pnr tools Makefile
@@ -86,6 +88,7 @@ PNR_CMD        = rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR) && \
                  ( $(EQUIV_CMD) ) ; \
                  status=$$?; \
                  date +%s >> $(PNR_DIR)/times; \
+                 rm -f $(PNR_RESULTS)/[1-5]_*.odb $(PNR_RESULTS)/route.guide; \
                  $(PYTHON) tools/flow_report.py $(PNR_DIR) $(UNIT) && exit $$status
 
 # ============================================================================
