@@ -70,11 +70,9 @@ each file to build/coverage/uncovered.txt.
 2. Results
 ==========
 
-The figures in the next table were measured by ``make coverage`` on commit
-7961c0c, on eight cores shared with a synthesis and a layout run, over the
-126 runs that passed. The reset release of the top level and one output of
-the register block have changed since, and coverage has not been measured
-again.
+The figures in the next table were measured by ``make coverage`` in a
+clean-clone CI run on the sources of commit da708e1, on eight cores shared
+with layout runs, over the 128 runs that passed.
 
 ==============  ===============  ========  ===============  ========
 Unit            Lines            %         Branches         %
@@ -82,20 +80,20 @@ Unit            Lines            %         Branches         %
 input_cond      124 / 124        100.0     45 / 45          100.0
 frame_detect    287 / 287        100.0     239 / 239        100.0
 delay_line      30 / 30          100.0     40 / 40          100.0
-iq_estimator    719 / 725        99.2      306 / 318        96.2
+iq_estimator    719 / 725        99.2      305 / 318        95.9
 corrector       100 / 100        100.0     57 / 58          98.3
 symbol_align    49 / 49          100.0     24 / 24          100.0
 fft             347 / 347        100.0     119 / 119        100.0
 channel_est     412 / 418        98.6      257 / 258        99.6
-equalizer       722 / 749        96.4      403 / 406        99.3
+equalizer       717 / 749        95.7      403 / 406        99.3
 demapper        250 / 250        100.0     101 / 102        99.0
 out_buffer      86 / 86          100.0     51 / 52          98.1
 frame_ctrl      465 / 465        100.0     226 / 231        97.8
-regs            259 / 259        100.0     48 / 48          100.0
+regs            259 / 259        100.0     50 / 50          100.0
 top             27 / 27          100.0     0 / 0            100.0
 common          121 / 121        100.0     116 / 116        100.0
 other           67 / 67          100.0     64 / 64          100.0
-Total           4,065 / 4,104    99.0      2,096 / 2,120    98.9
+Total           4,060 / 4,104    98.9      2,097 / 2,122    98.8
 ==============  ===============  ========  ===============  ========
 
 Both figures clear the 90 % target. The row "other" holds the input

@@ -16,29 +16,38 @@ database at the slow and fast corners, and proved equal to its RTL by the
 equivalence checker. The tools that run each step and their versions are
 listed in ``tools/README.rst``.
 
-The whole design is synthesized and timed at full size. It is not laid out
-in one piece, because layout runs are kept to 40,000 cells. Blocks above
-that size are laid out as their submodules, from the same configuration
-and constraints. A submodule above 40,000 cells is in turn laid out as its
-own submodules, unless it has none of size.
+The whole design is synthesized and timed at full size. For the release
+it is laid out unit by unit: blocks up to 40,000 cells whole, larger blocks
+as their submodules, from the same configuration and constraints. A
+submodule above 40,000 cells is in turn laid out as its own submodules,
+unless it has none of size. The runs are listed in section 4 and, as
+``PNR_UNITS``, in ``syn/flow.mk``.
 
-The steps and their make targets are listed in the next table. ``UNIT``
-names the module, or the run name of a part (section 4), and defaults to
-``amr_ofdm_rx``.
+A plain ``make pnr`` lays out every run of that list, three at a time
+(``PNR_PARALLEL``), then synthesizes the whole design, runs its netlist in
+the top-level test and from unknown values (section 5.2), and prints one
+table of all runs, which it also writes to ``build/pnr/summary.txt``. It
+fails if any run fails, if a run left no figures, if the runs started on
+different commits, or if a source of a run had uncommitted changes.
+``make pnr UNIT=<run>`` lays out one run alone. The other steps and their
+make targets are listed in the next table. ``UNIT`` names the module, or
+the run name of a part (section 4), and defaults to ``amr_ofdm_rx``.
 
 ===========================  ==============================  ========================
 Steps                        Target                          Output folder
 ===========================  ==============================  ========================
+Release layout, all runs     ``make pnr``                    ``build/pnr``
+One run, all steps           ``make pnr UNIT=<module>``      ``build/pnr/<module>``
 Synthesis, timing            ``make synth UNIT=<module>``    ``build/synth/<module>``
-All steps                    ``make pnr UNIT=<module>``      ``build/pnr/<module>``
 Equivalence alone            ``make equiv UNIT=<module>``    ``build/pnr/<module>/eq``
 ===========================  ==============================  ========================
 
 ``make equiv`` repeats the equivalence check on the last layout of the
-block. ``make pnr`` ends with one line of figures and writes them to
-``summary.json`` in the output folder. It fails if synthesis, layout, the
+block. Each run ends with one line of figures and writes them to
+``summary.json`` in its output folder. It fails if synthesis, layout, the
 corner report or the equivalence check fails. Synthesis fails when a
-constraint cannot be applied. Only a proof counts as a pass of the
+constraint cannot be applied, and ``make synth`` also when its estimate
+misses the clock. Only a proof counts as a pass of the
 equivalence check. An undecided check is a failure. These targets are
 release steps and do not run in CI.
 
@@ -317,92 +326,87 @@ amr_demapper        Own logic                            5,000
 5.1 Layout
 ----------
 
-The next table gives the figures of ``make pnr UNIT=<module>`` for each
-block and part that has been laid out. Slack is in picoseconds, and the
-time is the wall time of the whole run in seconds. Cells count standard
+The next table gives the figures of one plain ``make pnr`` on commit
+da708e1, which laid out every run of section 4 in 64 minutes on eight
+cores, four runs at a time, beside a CI run. Slack is in picoseconds, and
+the time is the wall time of each run in seconds. Cells count standard
 cells with tap cells, without fill and macros. Area, in square
-micrometres, covers cells and macros. The commit is the one that the run
-started on, and ``rtl/`` was clean in every run.
+micrometres, covers cells and macros. The sources of every run were clean.
 
 ===================  =======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 Block                Cells    Area    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)  Commit
 ===================  =======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
-amr_input_cond       45,167   6,502   141       53       981       18       0    yes     pass         122       a07c872
-amr_det_lag          36,287   4,980   221       57       1,027     24       0    yes     pass         85        a07c872
-amr_det_xcorr        60,889   7,434   713       66       1,298     25       0    yes     pass         607       a07c872
-amr_det_peak         101,024  14,082  300       56       1,075     19       0    yes     pass         347       58bb4f4
-amr_det_sync         19,895   2,713   250       62       780       22       0    yes     pass         227       58bb4f4
-amr_delay_line       24,282   20,554  689       65       1,406     15       0    yes     pass         60        a07c872
-amr_corr_matrix      22,245   2,991   163       48       979       19       0    yes     pass         70        a07c872
-amr_corr_rotate      21,022   2,810   177       54       990       19       0    yes     pass         73        a07c872
-amr_corr_nco         12,399   1,242   192       60       984       31       0    yes     pass         55        a07c872
-amr_symbol_align     2,241    292     1,396     22       1,575     34       0    yes     pass         33        a07c872
-amr_est_capture      17,444   2,107   286       45       1,266     23       0    yes     pass         68        a07c872
-amr_est_bins         18,560   6,539   310       54       1,059     20       0    yes     pass         60        a07c872
-amr_est_edge         1,939    249     260       56       1,025     25       0    yes     pass         34        a07c872
-amr_est_ratio_lane   26,677   3,583   162       60       987       20       0    yes     pass         90        a07c872
-amr_est_noise        18,809   2,331   152       57       1,026     20       0    yes     pass         63        a07c872
-amr_est_passes       2,121    231     81        63       915       25       0    yes     pass         30        a07c872
-amr_est_coef         3,803    415     272       58       1,015     33       0    yes     pass         36        a07c872
-amr_est_offset       1,054    121     367       55       1,239     27       0    yes     pass         35        a07c872
-amr_est_checks       1,410    158     173       63       864       30       0    yes     pass         31        a07c872
-amr_fft_butterfly    4,881    1,892   680       48       1,228     17       0    yes     pass         31        a07c872
-amr_fft_bf2          5,079    1,723   399       46       1,071     22       0    yes     pass         38        a07c872
-amr_fft_bf3          5,217    1,266   511       43       1,147     20       0    yes     pass         35        a07c872
-amr_fft_bf4          6,507    1,476   302       43       1,018     22       0    yes     pass         36        a07c872
-amr_fft_bf5          11,250   1,453   648       32       1,212     18       0    yes     pass         41        a07c872
-amr_fft_bf6          8,072    1,017   426       36       1,104     19       0    yes     pass         34        a07c872
-amr_fft_bf7          4,998    632     629       40       1,198     21       0    yes     pass         33        a07c872
-amr_fft_bf8          4,985    599     438       42       1,099     28       0    yes     pass         35        a07c872
-amr_fft_rotate       20,561   2,801   248       48       1,234     18       0    yes     pass         73        a07c872
-amr_fft_rot2         20,202   2,774   261       47       1,249     21       0    yes     pass         78        a07c872
-amr_fft_rot3         18,859   2,539   304       35       1,262     20       0    yes     pass         73        a07c872
-amr_fft_rot4         25,784   3,228   232       56       1,230     20       0    yes     pass         90        a07c872
-amr_fft_dft8         10,017   1,383   489       43       1,181     18       0    yes     pass         48        a07c872
-amr_fft_rot1_est     21,812   3,016   206       50       1,209     23       0    yes     pass         89        a07c872
-amr_fft_rot2_est     22,257   3,050   250       39       1,238     25       0    yes     pass         78        a07c872
-amr_fft_rot3_est     20,676   2,781   259       44       1,242     20       0    yes     pass         65        a07c872
-amr_fft_rot4_est     27,303   3,452   226       41       1,228     20       0    yes     pass         82        a07c872
-amr_fft_dft8_est     10,169   1,406   453       40       1,196     17       0    yes     pass         52        a07c872
-amr_fft_obuf         54,670   18,070  343       57       1,210     21       0    yes     pass         130       a07c872
-amr_ch_noise         13,592   1,794   168       54       994       20       0    yes     pass         68        a07c872
-amr_ch_distortion    19,298   2,717   292       57       1,033     21       0    yes     pass         61        a07c872
-amr_ch_refresh       3,749    2,442   708       25       1,234     27       0    yes     pass         32        a07c872
-amr_ch_align         20,723   2,844   182       51       986       20       0    yes     pass         76        a07c872
-amr_ch_lookup        7,184    1,889   862       33       1,217     19       0    yes     pass         39        a07c872
-amr_ch_store         24,379   5,904   785       50       1,266     31       0    yes     pass         94        a07c872
-amr_ch_smooth        14,361   2,022   287       50       1,046     20       0    yes     pass         50        a07c872
-amr_cordic_rot_ch    11,648   1,652   286       65       1,246     24       0    yes     pass         49        a07c872
-amr_cordic_rot_back  11,928   1,685   295       65       1,247     24       0    yes     pass         51        a07c872
-amr_eq_tone          25,039   3,278   155       43       1,210     19       0    yes     pass         85        a07c872
-amr_eq_factor        9,150    1,128   186       49       1,009     21       0    yes     pass         53        a07c872
-amr_eq_slip_cpe      16,984   2,370   246       57       1,026     21       0    yes     pass         134       a07c872
-amr_eq_track         6,176    806     111       55       952       21       0    yes     pass         707       1e67829
-amr_eq_fine          23,632   3,229   203       39       1,233     19       0    yes     pass         84        a07c872
-amr_eq_evm_sum       11,200   1,489   160       64       1,187     24       0    yes     pass         49        a07c872
-amr_cordic_rot_eq    8,359    1,188   488       61       1,347     23       0    yes     pass         44        a07c872
-amr_cordic_vec       7,730    1,085   252       59       1,240     23       0    yes     pass         49        a07c872
-amr_eq_ramp_pilot    1,460    182     493       37       1,349     33       0    yes     pass         30        a07c872
-amr_eq_ramp_rotate   2,368    294     338       35       1,278     33       0    yes     pass         30        a07c872
-amr_eq_rotate        93,650   14,172  149       34       1,187     15       0    yes     pass         843       5d54ea4
-amr_ch_delay_eq      2,586    1,571   1,364     30       1,430     20       0    yes     pass         31        a07c872
-amr_dmp_llr          20,539   2,711   207       51       1,213     19       0    yes     pass         83        a07c872
-amr_dmp_pack         10,127   1,250   749       41       1,259     27       0    yes     pass         50        a07c872
-amr_out_buffer       29,243   20,275  992       60       1,137     12       0    yes     pass         94        a07c872
-amr_frame_ctrl       17,079   2,284   275       42       1,050     25       0    yes     pass         64        bbb9086
-amr_regs             10,425   1,449   403       56       1,111     21       0    yes     pass         44        a07c872
+amr_input_cond       45,167   6,501   141       53       981       18       0    yes     pass         511       da708e1
+amr_det_lag          36,287   4,980   221       57       1,027     24       0    yes     pass         397       da708e1
+amr_det_xcorr        60,889   7,433   713       66       1,298     25       0    yes     pass         2,145     da708e1
+amr_det_peak         101,024  14,081  300       56       1,075     19       0    yes     pass         567       da708e1
+amr_det_sync         19,895   2,712   250       62       780       22       0    yes     pass         134       da708e1
+amr_delay_line       24,282   20,554  689       65       1,406     15       0    yes     pass         599       da708e1
+amr_corr_matrix      22,245   2,990   163       48       979       19       0    yes     pass         400       da708e1
+amr_corr_rotate      21,022   2,810   177       54       990       19       0    yes     pass         376       da708e1
+amr_corr_nco         12,399   1,242   192       60       984       31       0    yes     pass         122       da708e1
+amr_symbol_align     2,241    292     1,396     22       1,575     34       0    yes     pass         48        da708e1
+amr_est_capture      17,444   2,106   286       45       1,266     23       0    yes     pass         125       da708e1
+amr_est_bins         18,560   6,539   310       54       1,059     20       0    yes     pass         124       da708e1
+amr_est_edge         1,939    248     260       56       1,025     25       0    yes     pass         55        da708e1
+amr_est_ratio_lane   26,677   3,583   162       60       987       20       0    yes     pass         527       da708e1
+amr_est_noise        18,809   2,330   152       57       1,026     20       0    yes     pass         123       da708e1
+amr_est_passes       2,121    230     81        63       915       25       0    yes     pass         49        da708e1
+amr_est_coef         3,803    414     272       58       1,015     33       0    yes     pass         51        da708e1
+amr_est_offset       1,054    121     367       55       1,239     27       0    yes     pass         55        da708e1
+amr_est_checks       1,410    157     173       63       864       30       0    yes     pass         56        da708e1
+amr_fft_butterfly    4,881    1,891   680       48       1,228     17       0    yes     pass         54        da708e1
+amr_fft_bf2          5,079    1,723   399       46       1,071     22       0    yes     pass         57        da708e1
+amr_fft_bf3          5,217    1,266   511       43       1,147     20       0    yes     pass         52        da708e1
+amr_fft_bf4          6,507    1,476   302       43       1,018     22       0    yes     pass         59        da708e1
+amr_fft_bf5          11,250   1,453   648       32       1,212     18       0    yes     pass         68        da708e1
+amr_fft_bf6          8,072    1,016   426       36       1,104     19       0    yes     pass         56        da708e1
+amr_fft_bf7          4,998    631     629       40       1,198     21       0    yes     pass         55        da708e1
+amr_fft_bf8          4,985    598     438       42       1,099     28       0    yes     pass         57        da708e1
+amr_fft_rotate       20,561   2,800   248       48       1,234     18       0    yes     pass         293       da708e1
+amr_fft_rot2         20,202   2,774   261       47       1,249     21       0    yes     pass         148       da708e1
+amr_fft_rot3         18,859   2,539   304       35       1,262     20       0    yes     pass         120       da708e1
+amr_fft_rot4         25,784   3,228   232       56       1,230     20       0    yes     pass         492       da708e1
+amr_fft_dft8         10,017   1,382   489       43       1,181     18       0    yes     pass         74        da708e1
+amr_fft_rot1_est     21,812   3,015   206       50       1,209     23       0    yes     pass         452       da708e1
+amr_fft_rot2_est     22,257   3,049   250       39       1,238     25       0    yes     pass         446       da708e1
+amr_fft_rot3_est     20,676   2,781   259       44       1,242     20       0    yes     pass         338       da708e1
+amr_fft_rot4_est     27,303   3,451   226       41       1,228     20       0    yes     pass         442       da708e1
+amr_fft_dft8_est     10,169   1,405   453       40       1,196     17       0    yes     pass         93        da708e1
+amr_fft_obuf         54,670   18,069  343       57       1,210     21       0    yes     pass         449       da708e1
+amr_ch_noise         13,592   1,793   168       54       994       20       0    yes     pass         112       da708e1
+amr_ch_distortion    19,298   2,717   292       57       1,033     21       0    yes     pass         131       da708e1
+amr_ch_refresh       3,749    2,442   708       25       1,234     27       0    yes     pass         50        da708e1
+amr_ch_align         20,723   2,843   182       51       986       20       0    yes     pass         329       da708e1
+amr_ch_lookup        7,184    1,888   862       33       1,217     19       0    yes     pass         61        da708e1
+amr_ch_store         24,379   5,903   785       50       1,266     31       0    yes     pass         708       da708e1
+amr_ch_smooth        14,361   2,021   287       50       1,046     20       0    yes     pass         82        da708e1
+amr_cordic_rot_ch    11,648   1,652   286       65       1,246     24       0    yes     pass         92        da708e1
+amr_cordic_rot_back  11,928   1,685   295       65       1,247     24       0    yes     pass         101       da708e1
+amr_eq_tone          25,039   3,277   155       43       1,210     19       0    yes     pass         689       da708e1
+amr_eq_factor        9,150    1,128   186       49       1,009     21       0    yes     pass         72        da708e1
+amr_eq_slip_cpe      16,984   2,369   246       57       1,026     21       0    yes     pass         215       da708e1
+amr_eq_track         6,176    805     111       55       952       21       0    yes     pass         61        da708e1
+amr_eq_fine          23,632   3,228   203       39       1,233     19       0    yes     pass         398       da708e1
+amr_eq_evm_sum       11,200   1,489   160       64       1,187     24       0    yes     pass         89        da708e1
+amr_cordic_rot_eq    8,359    1,188   488       61       1,347     23       0    yes     pass         64        da708e1
+amr_cordic_vec       7,730    1,084   252       59       1,240     23       0    yes     pass         68        da708e1
+amr_eq_ramp_pilot    1,460    182     493       37       1,349     33       0    yes     pass         49        da708e1
+amr_eq_ramp_rotate   2,368    294     338       35       1,278     33       0    yes     pass         47        da708e1
+amr_eq_rotate        93,650   14,171  149       34       1,187     15       0    yes     pass         601       da708e1
+amr_ch_delay_eq      2,586    1,571   1,364     30       1,430     20       0    yes     pass         49        da708e1
+amr_dmp_llr          20,539   2,711   207       51       1,213     19       0    yes     pass         151       da708e1
+amr_dmp_pack         10,127   1,249   749       41       1,259     27       0    yes     pass         85        da708e1
+amr_out_buffer       29,243   20,274  992       60       1,137     12       0    yes     pass         377       da708e1
+amr_frame_ctrl       17,079   2,284   275       42       1,050     25       0    yes     pass         99        da708e1
+amr_regs             10,504   1,453   454       38       1,074     21       0    yes     pass         82        da708e1
 ===================  =======  ======  ========  =======  ========  =======  ===  ======  ===========  ========  =======
 
 Every run in the table ended with all nets routed, no violation from the
-router, no negative slack at either corner, and the routed netlist proved
-equal to its RTL. Every block and part of section 4 has a row, laid out
-with the constraints of section 2 that time the reset release. Every row
-but that of ``amr_regs`` was laid out on the final RTL. The register block
-has since gained an output, the next value of SOFT_RST for the reset
-release, and has not been laid out again. The peak search
-(``amr_det_peak``) and the chain (``amr_det_sync``) were laid out again on
-58bb4f4, the first for its new peak rule and the second because comments
-in it changed. The chain's figures equal those of its run on a07c872.
+router or from the final rule check, no constraint warning, no negative
+slack at either corner, and the routed netlist proved equal to its RTL.
+Every block and part of section 4 has a row, laid out with the
+constraints of section 2 that time the reset release.
 
 The next table gives the recovery and removal slack of the asynchronous
 reset pins in the same runs, in picoseconds, for the blocks that have such
@@ -465,67 +469,92 @@ amr_cordic_rot_eq    42          1,711        71          1,734        70
 amr_cordic_vec       42          1,650        61          1,702        68
 amr_eq_ramp_pilot    58          1,652        43          1,700        71
 amr_eq_ramp_rotate   64          1,639        65          1,693        81
-amr_eq_rotate        1,574       1,225        116         1,510        84
+amr_eq_rotate        1,574       1,224        116         1,510        84
 amr_ch_delay_eq      134         1,561        77          1,652        89
 amr_dmp_pack         66          1,646        53          1,704        65
 amr_out_buffer       208         1,443        76          1,615        67
 amr_frame_ctrl       4,572       1,404        67          1,578        70
-amr_regs             3,852       1,328        72          1,540        70
+amr_regs             3,852       1,292        66          1,539        60
 ===================  ==========  ===========  ==========  ===========  ==========
 
 The logic that joins the parts of ``amr_eq_pilot``, ``amr_equalizer``,
 ``amr_channel_est``, ``amr_iq_estimator``, ``amr_fft_core`` and
 ``amr_frame_detect`` is timed in the synthesis of the whole design only
-(section 5.2). The runs shared the machine with other jobs, so their times
-vary with its load. Most of the time of ``amr_det_xcorr`` went to its
-equivalence check.
+(section 5.2), and in the layout of section 5.3 on an earlier commit. The
+runs shared the machine, so their times vary with its load.
 
 5.2 Full design
 ---------------
 
-The next table gives the figures of ``make synth`` for ``amr_ofdm_rx`` on
-commit 58bb4f4, on a machine shared with other jobs. The reset release of
-the top level and one output of the register block have changed since, and
-the whole design has not been synthesized again. Slack is the synthesis
-estimate of the layout, with wires, port buffers and a clock tree
-included.
+The next table gives the figures of ``make synth`` for ``amr_ofdm_rx``
+in the ``make pnr`` of commit da708e1, after its unit runs. Slack is the
+synthesis estimate of the layout, with wires, port buffers and a clock
+tree included.
 
 =================================  ================
 Figure                             Value
 =================================  ================
-Cells, macros included             1,286,752
-Registers                          232,663
-Area                               255,573 um2
-Worst setup slack, slow corner     31 ps
-CPU time                           451 s
-Peak memory                        8,864 MB
+Cells, macros included             1,288,695
+Registers                          232,655
+Area                               255,708 um2
+Worst setup slack, slow corner     23 ps
+CPU time                           818 s
+Peak memory                        9,952 MB
 =================================  ================
 
-The latest path runs inside the equalizer's rotator, from a register of
-its side data (``out_side_q``) to a product register of the leakage term
-(``u_rotate.u_leakage``), with 31 ps to spare. The next one lies on the
-same product with 53 ps, and the channel estimator's back rotation follows
-with 62 ps. The equalizer has not changed since the run on 11f2aa3, whose
-latest path lay in the demapper's soft-bit lane with 47 ps, and a run on
-591f0af, whose RTL differs from this one in the peak search alone, gave
-1 ps on the channel estimator's alignment stage. No timing exception was
-added for these paths. Synthesis trades spare time for area, so the
-figure moves between runs by some tens of picoseconds.
+The latest path runs inside the equalizer's fine pilot stage
+(``u_pilot.u_fine``), from a select register (``sel_z_q``) to a product
+register (``ir_q``). On 58bb4f4, before the present reset release, the
+same synthesis gave 31 ps on the rotator's leakage product, and a run on
+591f0af gave 1 ps on the channel estimator's alignment stage. No timing
+exception was added for these paths. Synthesis trades spare time for
+area, so the figure moves between runs by some tens of picoseconds.
 
-On 58bb4f4 synthesis warned, register by register, that the asynchronous
-resets of the blocks could pulse at an edge of ``clk``. Each release
-register then reached its block through a gate with the synchronizer
-output, and the data-path synchronizer was cleared through a gate of the
-``rst_n`` synchronizer and the soft reset bit, so two registers of ``clk``
-met on each of those clear nets. Every asynchronous reset now comes from
-one register, or from ``rst_n`` in the reset release, with no gate on the
-way, and the soft reset holds the data path through the data inputs of its
-release registers. A synthesis of the reset release with ``amr_regs`` and
-``amr_symbol_align`` alone, which gave the warning for every register of
-``amr_symbol_align`` with an asynchronous reset before the change, gives
-none after it. Recovery and removal at every block are timed in the block
-runs of section 5.1. Synthesis also found 7,057 register bits constant and
+Every asynchronous reset comes from one register, or from ``rst_n`` in
+the reset release, with no gate on the way, and the soft reset holds the
+data path through the data inputs of its release registers. The synthesis
+of the whole design on da708e1 warns of no reset that can pulse. On
+58bb4f4, when each release register reached its block through a gate with
+the synchronizer output, it warned for every register with an asynchronous
+reset. Recovery and removal at every block are timed in the block runs of
+section 5.1. Synthesis also found 7,057 register bits constant and
 replaced them by their values, bits without a reset included.
+
+The same ``make pnr`` ran the netlist in the top-level test and from
+unknown values, and both passed (verification plan, section 7).
+
+5.3 Whole design in one piece
+-----------------------------
+
+The whole design was laid out in one piece once, by ``make pnr
+UNIT=amr_ofdm_rx`` on commit 971c147, which precedes the present reset
+release. The run covers the logic that joins the parts of a block, the
+paths between blocks and the reset nets of the top level, which the unit
+runs leave out. Its figures are given in the next table, with slack in
+picoseconds.
+
+=================================  ================
+Figure                             Value
+=================================  ================
+Standard cells, with tap cells     1,448,361
+Area of cells and macros           267,817 um2
+Die area                           648,851 um2
+Setup and hold, slow corner        78.4 and 26.7
+Setup and hold, fast corner        786.2 and 5.6
+Recovery and removal, slow corner  459.0 and 76.7
+Recovery and removal, fast corner  1,334.0 and 22.8
+Router violations, open nets       0 and 0
+Peak memory of a layout step       15.5 GB
+Wall time                          6,051 s
+=================================  ================
+
+The equivalence check of its routed netlist did not decide. Without a
+named reset it found no relation between the registers of the two
+designs. With ``rst_n`` held low for four cycles it ran out of its budget
+of 3,600 s, at 19.9 GB. The run therefore does not sign off, and it is
+not part of a plain ``make pnr``. The final rule check and the constraint
+checks of the present corner report were added after it and did not run
+on it. The run shared the machine with unit runs.
 
 6. Limits
 =========
@@ -534,15 +563,17 @@ The following limits hold for the figures above:
 
 - Parasitics are extracted once and read for both corners, so both
   corners see the same wire resistance and capacitance.
-- A block run times its ports against the budgets of section 2. Paths
-  between blocks are timed only in the synthesis of the whole design, and
-  their hold is not checked.
+- A block run times its ports against the budgets of section 2. On the
+  present RTL, paths between blocks are timed only in the synthesis of
+  the whole design, and their hold is not checked.
 - Reset recovery and removal are timed in the layout runs only, from clock
   tree synthesis on. Synthesis, that of the whole design included, leaves
   them out. The top-level net from ``rst_n`` to the synchronizers and
   release registers is not timed, and the nets from the release registers
   to the blocks are covered only by the input budget of each block run.
-- The logic that joins the parts of a block is timed in synthesis only.
+- The logic that joins the parts of a block, and the paths between
+  blocks, are laid out and timed only in the run of section 5.3, on an
+  earlier commit and without a proof of equivalence.
 - Each block was laid out from the RTL of the commit in its row.
 - A shared module laid out at the parameters of one user stands for the
   instances named in section 4 only.

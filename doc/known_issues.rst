@@ -120,7 +120,9 @@ The items below miss a requirement or a rule of the release's sign-off.
    * - Time of a CI run
      - The requirements aim at half an hour for the whole CI run.
        Clean-clone runs of ``.ci/run`` on eight cores took 35 min 30 s on
-       807bad2 and 36 min 30 s on 05131cf, and 20 min 46 s on 065056b. The
+       807bad2 and 36 min 30 s on 05131cf, and 20 min 46 s on 065056b. On the
+       sources of da708e1 it took 48 min 28 s beside a ``make pnr`` of every
+       unit. The
        time follows the load and speed of the machine, and the coverage
        build's Verilator builds of the top-level testbench take 600 to
        1,180 s of it.
@@ -416,13 +418,20 @@ test.
    * - Channel store area
      - The store uses 40 small single-port macros.
    * - Layout coverage
-     - Blocks above 40,000 cells are laid out as their parts. The logic that
-       joins the parts (about 19,000 cells in the equalizer's pilot stage,
-       11,400 in its rotation stage, 7,700 in the channel estimator's front
-       end and 6,400 in the frame detector at their last count, less
-       elsewhere, and the logic added since in the estimator's post stage,
-       the channel estimator and the equalizer), and hold between blocks,
-       are timed only in the whole-design synthesis.
+     - The release layout (``make pnr``) takes blocks above 40,000 cells as
+       their parts, so the logic that joins the parts (about 19,000 cells in
+       the equalizer's pilot stage, 11,400 in its rotation stage, 7,700 in
+       the channel estimator's front end and 6,400 in the frame detector at
+       their last count, less elsewhere), the paths between blocks and the
+       reset nets of the top level are not in any signed-off layout. The
+       whole design was laid out in one piece on 971c147 (implementation
+       notes, section 5.3): every net routed, no router violation, setup
+       78.4 ps and hold 26.7 ps at the slow corner, 786.2 ps and 5.6 ps at
+       the fast corner, positive recovery and removal. Its equivalence
+       check did not decide, without a named reset and with ``rst_n`` held
+       for four cycles (budget of 3,600 s spent at 19.9 GB), so that run
+       does not sign off. The present reset release has not been laid out
+       in one piece.
    * - Late tracker delta after a new set
      - The corrector drops every tracker delta for 576 cycles after it takes
        a new estimator set (section 5.4). A delta of the old grid's last
@@ -446,10 +455,10 @@ test.
        blocks are timed against each block's input budget only
        (implementation notes, section 6).
    * - Whole-design timing margin
-     - The whole design meets 450 MHz by 31 ps in the synthesis estimate of
-       the layout (``make synth`` on 58bb4f4), on a path inside the
-       equalizer's rotator. Synthesis trades spare time for area, so the
-       figure is small by construction and moves between runs by tens of
-       picoseconds: a run on 591f0af, whose RTL differs in the peak search
-       alone, gave 1 ps on a path of the channel estimator, which did not
-       change. The design has not been laid out in one piece.
+     - The whole design meets 450 MHz by 23 ps in the synthesis estimate of
+       the layout (``make synth`` in the ``make pnr`` of da708e1), on a path
+       inside the equalizer's fine pilot stage. Synthesis trades spare time
+       for area, so the figure is small by construction and moves between
+       runs by tens of picoseconds: 31 ps on 58bb4f4 and 1 ps on 591f0af.
+       The one layout of the whole design (971c147) met setup by 78.4 ps at
+       the slow corner.

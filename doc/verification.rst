@@ -2121,7 +2121,8 @@ The netlist that ``make synth`` writes for the whole design is simulated
 with the cell models of the PDK and the macro models of
 ``rtl/common/macros``, without timing. Every register and memory word
 starts unknown, with no random start state. Both targets below read the
-netlist of the last ``make synth`` and stay outside CI.
+netlist of the last ``make synth`` and stay outside CI. A plain ``make
+pnr`` runs both after its own ``make synth``.
 
 The next table lists the two targets and their pass conditions.
 
@@ -2148,14 +2149,13 @@ the netlist. The equalizer monitor is left out, so a gate-level run prints
 no EVM figure.
 
 The results of the runs are given in the next table. The netlists of
-7fdafab, c443509, 9945e56, 4625bdc, a07c872, bbb9086, 591f0af and 58bb4f4
-have 1,051,656, 1,050,443, 1,073,919, 1,078,064, 1,260,444, 1,265,457,
-1,284,254 and 1,286,752 cells. The runs on 7c3db01 use the netlist of 4625bdc with the
+7fdafab, c443509, 9945e56, 4625bdc, a07c872, bbb9086, 591f0af, 58bb4f4 and
+da708e1 have 1,051,656, 1,050,443, 1,073,919, 1,078,064, 1,260,444,
+1,265,457, 1,284,254, 1,286,752 and 1,288,695 cells. The runs on 7c3db01 use the netlist of 4625bdc with the
 testbench of that later commit. The runs on bbb9086 use the netlist of that
 commit, with the release register of every block. The runs on 591f0af and
-58bb4f4 use the netlist of each commit. The reset release of the top level
-and one output of the register block changed after 58bb4f4, and no
-gate-level run has been made since. A build takes about
+58bb4f4 use the netlist of each commit, and the runs on da708e1, made by
+its ``make pnr``, that of its present reset release. A build takes about
 40 s and 2.6 GB, and the netlist then runs at about 50 cycles a second, so
 a test of 100,000 cycles would take about half an hour. Wall time includes
 the build and varied with the load of the machine.
@@ -2196,6 +2196,8 @@ gate-xstart                     591f0af   pass    4,005   37 s
 gate-sim, top_smoke, seed 1     58bb4f4   pass    11,497  140 s
 gate-sim, top_smoke, seed 2     58bb4f4   pass    11,497  95 s
 gate-xstart                     58bb4f4   pass    4,005   56 s
+gate-sim, top_smoke, seed 1     da708e1   pass    11,497  105 s
+gate-xstart                     da708e1   pass    4,005   61 s
 ==============================  ========  ======  ======  =========
 
 The rows from 7c3db01 on were run with the top-level testbench of the RTL

@@ -112,6 +112,27 @@ that file followed by seed ranges runs those seeds there and its own seeds
 file in `make test`. The tool-specific commands are
 in `tools/`.
 
+## Release layout
+
+    make synth
+    make pnr
+
+`make synth` synthesizes and times the whole design at full size and
+fails if its estimate misses 450 MHz. `make pnr` lays out the design on
+ASAP7 unit by unit: blocks of up to 40,000 cells whole, larger blocks as
+their parts, in the 64 runs listed as `PNR_UNITS` in `syn/flow.mk` and in
+section 4 of `doc/implementation.rst`, three at a time (`PNR_PARALLEL`).
+Each run is routed, timed at the slow and fast corners with reset recovery
+and removal, checked against its constraints and the design rules, and
+its routed netlist is proved equal to its RTL. `make pnr` then
+synthesizes the whole design, runs that netlist in a top-level test and
+from unknown values, and prints one table of the runs, also written to
+`build/pnr/summary.txt`. It fails if any step fails or a run misses. The
+logic that joins the parts of a block is in none of the runs (see the
+known issues). `make pnr UNIT=<run>` lays out one run alone. On da708e1
+the 64 runs took 64 minutes on 8 cores, four at a time (`PNR_PARALLEL=4`),
+and every step passed.
+
 ## Status
 
 This commit is release 1.0. Every feature of the requirements' first
@@ -119,9 +140,11 @@ release is built, and no known finding passes corrupted data unflagged or
 stops the block. The soft bits' variance carries the leakage of the
 sample-clock offset, which left confidently wrong soft bits at ±20 ppm.
 Tests that still fail, the limits of operation and the known weaknesses
-are listed in `doc/known_issues.rst`. Every block was laid out on the final
-RTL with its reset release timed, and the whole design was synthesized and
-run at gate level. The requirements' later work is not built. The review
+are listed in `doc/known_issues.rst`. A plain `make pnr` on the final RTL
+laid out every block or its parts with its reset release timed, and
+synthesized the whole design and ran it at gate level. The logic that
+joins the parts of a block has no signed-off layout (see the known
+issues). The requirements' later work is not built. The review
 of its first step, frequency-dependent IQ correction, is section 9 of
 `doc/design_review.rst`, and the reference model's channel can apply the
 rail filters that it corrects (`model_rail_image`).
@@ -129,7 +152,9 @@ rail filters that it corrects (`model_rail_image`).
 ## Measured results
 
 Each figure names the make target that measured it, the test inside it and
-the commit it ran on. The RTL of this commit is that of 58bb4f4. A figure
+the commit it ran on. The RTL of this commit is that of da708e1. Since
+58bb4f4 only the reset release of the top level and one output of the
+register block have changed, and `make test` passes on da708e1. A figure
 from an earlier commit belongs to a unit whose RTL has not changed since,
 or is marked with the change that followed it.
 
@@ -158,9 +183,10 @@ or is marked with the change that followed it.
 | Next superframe after an EVM-loss verdict on the last data symbols | `make test` (`top_evm_loss_late`, seeds 1 to 6) on a07c872 | delivered complete on every seed |
 | Soft-bit calibration, wrong signs against twice the count the magnitudes predict plus 20 | `make test` (every test that prints it, 817 superframes) on bdb907b | every superframe within the limit, at most 1.24 times the prediction where more than 20 wrong signs are predicted, no sign wrong at \|LLR\| 16 or more |
 | Header peak-to-average (DR-11), limit 1 dB over the data's 99.9th percentile | `make test` (`model_papr`) on cc8a162 | worst header 11.53 dB against 11.60 dB for data |
-| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on 7961c0c | 99.0 % of lines, 98.9 % of branches; one cover point and the runs of the coverage build's own draws listed in `doc/known_issues.rst` |
-| One-line RTL faults of the mutant table | `make mutants` on 853c902 | 29 of 32 killed, 1 proved equivalent, 2 waived with reasons |
-| Whole design at the slow corner, 450 MHz | `make synth` on 58bb4f4 | 1,286,752 cells, 255,573 um2, +31 ps estimated setup slack |
-| Layout of every block or its parts, slow and fast corners, reset release timed | `make pnr UNIT=<module>`, 64 runs, 59 on a07c872, the frame controller on bbb9086, the timing loop on 1e67829, the rotator on 5d54ea4, and the peak search and the chain on 58bb4f4 | all routed, no router violation, no negative setup, hold, recovery or removal slack, each routed netlist proved equal to its RTL (smallest setup slack 81 ps, hold 12 ps, recovery 1,225 ps, removal 39 ps) |
-| Synthesized whole-design netlist in a top-level test | `make gate-sim` with the netlist of 58bb4f4 (`top_smoke`, seeds 1 and 2) | pass, 11,497 cycles each |
-| Synthesized netlist started from unknown values | `make gate-xstart` with the netlist of 58bb4f4 | pass: TVALID and PREADY low during reset, every control output known in the 4,000 cycles after it |
+| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on da708e1 | 98.9 % of lines, 98.8 % of branches; one cover point and the runs of the coverage build's own draws listed in `doc/known_issues.rst` |
+| One-line RTL faults of the mutant table | `make mutants` on da708e1 | 29 of 32 killed, 1 proved equivalent, 2 waived with reasons |
+| Whole design at the slow corner, 450 MHz | `make synth` in `make pnr` on da708e1 | 1,288,695 cells, 255,708 um2, +23 ps estimated setup slack |
+| Layout of every block or its parts, slow and fast corners, reset release timed | `make pnr` on da708e1, 64 runs | all routed, no router or final rule violation, no constraint warning, no negative setup, hold, recovery or removal slack, each routed netlist proved equal to its RTL (smallest setup slack 81 ps, hold 11 ps, recovery 1,224 ps, removal 39 ps) |
+| Whole design laid out in one piece, before the present reset release | `make pnr UNIT=amr_ofdm_rx` on 971c147 | routed, no router violation, setup 78 ps and hold 27 ps at the slow corner, 786 ps and 6 ps at the fast corner; equivalence check undecided, so not signed off (see the known issues) |
+| Synthesized whole-design netlist in a top-level test | `make gate-sim` in `make pnr` on da708e1 (`top_smoke`, seed 1) | pass, 11,497 cycles |
+| Synthesized netlist started from unknown values | `make gate-xstart` in `make pnr` on da708e1 | pass: TVALID and PREADY low during reset, every control output known in the 4,000 cycles after it |
