@@ -146,6 +146,7 @@ def table(pnr_dir, units):
     """One row for each run of the release; every run must sign off on one clean commit."""
     rows = []
     faults = []
+    commits = set()
     signed = 0
     for unit in units:
         summary = metrics(pnr_dir / unit / "summary.json")
@@ -159,6 +160,8 @@ def table(pnr_dir, units):
                 signed += 1
             if summary.get("commit", "unknown") == "unknown":
                 faults.append(f"{unit}: commit not recorded")
+            else:
+                commits.add(summary["commit"][:7])
             if summary.get("sources_clean") is not True:
                 faults.append(f"{unit}: sources had uncommitted changes or were not checked")
         summary["commit"] = str(summary.get("commit", "unknown"))[:7]
@@ -167,7 +170,6 @@ def table(pnr_dir, units):
     if not units:
         faults.append("no runs named")
 
-    commits = {row[-2] for row in rows if row[-2] not in ("-", "unknown")}
     if len(commits) > 1:
         faults.append("runs started on different commits: " + " ".join(sorted(commits)))
 
