@@ -27,6 +27,8 @@ Option                                     Purpose
                                            assertions enabled
 ``--coverage-line --coverage-user``        Line, branch and cover property
                                            counters
+``--output-split-cfuncs 2000``             Long generated functions split
+                                           to shorten the compile
 ``+verilator+seed+N``                      Seed of the test
 ``+verilator+rand+reset+2``                Random initial state of every
                                            variable
@@ -47,12 +49,14 @@ whose file list holds no RTL (the model tests) are not built.
 The top-level tests differ only in their ``test.sv``. Tests with the same
 file list otherwise are built once, with each test package renamed and the
 test chosen by ``+TEST``, because one build of the whole design takes most
-of the target's time. Every test still runs on its own seed in its own
+of the target's time. Include folders do not part a group: its build takes
+the folders of all its tests, unless a file name stands in two of them. Every test still runs on its own seed in its own
 process. The full-length runs listed in dv/tests/long.list are left out,
 as in ``make test``, except a long run given with seed ranges, which runs
 its own seeds file in both.
 
-The target fails when a test does not build, and when a test fails,
+The target fails when a test does not build, and names the first error
+line of the build's log, and when a test fails,
 unless its run is listed in dv/tests/known_fail_coverage.list, or the test
 is listed without seeds in dv/tests/known_fail.list, and every failure line
 of its log matches the listed failure (verification plan, section 5.8). It

@@ -34,9 +34,14 @@ THRESHOLD = 90.0
 # Simulation models of the memory macros are not design RTL.
 EXCLUDED_DIRS = ("rtl/common/macros/",)
 
+# The coverage counters make the clocked functions of the top level long
+# enough that the compiler spends most of a build on a few of them, so they
+# are split. The split leaves the model's behaviour and its counts as they
+# were.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
+    "--output-split-cfuncs", "2000",
     "-Wno-fatal", "--top-module", "tb", "-o", "Vtb",
 ]
 
@@ -119,12 +124,22 @@ def own_test_file(test):
     return f"dv/tests/{test}/test.sv"
 
 
+def include_lines(test):
+    path = TESTS / test / "files.f"
+    return [line.strip() for line in path.read_text().splitlines()
+            if line.strip().startswith("+incdir+")]
+
+
 def shared_lines(test):
+    """The test's file list with its own test file as TEST and without its
+    include folders, which a shared build takes from all its tests: they
+    only widen the search for the files that a test includes."""
     path = TESTS / test / "files.f"
     lines = [line.strip() for line in path.read_text().splitlines() if line.strip()]
     if own_test_file(test) not in lines or TB_FILE not in lines:
         return None
-    return tuple(line if line != own_test_file(test) else "TEST" for line in lines)
+    return tuple(line if line != own_test_file(test) else "TEST" for line in lines
+                 if not line.startswith("+incdir+"))
 
 
 def group_tests(tests):
@@ -134,6 +149,16 @@ def group_tests(tests):
         key = shared_lines(test)
         if key and TB_CALL in (ROOT / TB_FILE).read_text():
             groups[key].append(test)
+    # A file name found in two include folders of a group could be read from
+    # another folder than its test's: such a group is split by its tests'
+    # own include folders.
+    for key, group in list(groups.items()):
+        folders = {line for test in group for line in include_lines(test)}
+        names = [p.name for line in folders for p in (ROOT / line[len("+incdir+"):]).glob("*")]
+        if len(names) != len(set(names)):
+            del groups[key]
+            for test in group:
+                groups[key + tuple(include_lines(test))].append(test)
     shared = sorted((sorted(g) for g in groups.values() if len(g) >= 2), key=len, reverse=True)
     grouped = {t for g in shared for t in g}
     return shared, [t for t in tests if t not in grouped]
@@ -163,7 +188,11 @@ def write_shared_sources(tests, folder):
     tb_path = source / "tb.sv"
     tb_path.write_text("\n".join(body) + "\n")
 
+    # Include folders of all the tests, in their first order, ahead of the
+    # sources
     listing = []
+    for test in tests:
+        listing += [line for line in include_lines(test) if line not in listing]
     for line in shared_lines(tests[0]):
         if line == "TEST":
             listing += packages
@@ -196,6 +225,15 @@ def build(name, file_list, build_jobs, timeout):
         built = False
     warnings = sum(1 for line in log.read_text().splitlines() if line.startswith("%Warning"))
     return built, time.time() - start, warnings
+
+
+def build_cause(name):
+    """The first error line of a failed build's log, or its last line: a
+    compiler killed for want of memory or a time-out shows there."""
+    lines = [line.strip() for line in (BUILD / name / "build.log").read_text(
+        errors="replace").splitlines() if line.strip()]
+    errors = [line for line in lines if re.search(r"%Error|error:|Killed|time-out|Error \d", line)]
+    return f"{name}/build.log: " + ((errors or lines or ["empty"])[0])[:200]
 
 
 def run(test, binary, seed, timeout, extra=()):
@@ -231,9 +269,9 @@ def own_build(test, seed, build_jobs, timeout):
     folder.mkdir(parents=True)
     built, build_time, warnings = build(test, f"dv/tests/{test}/files.f", build_jobs, timeout)
     if not built:
-        return [(test, "BUILD", build_time, 0.0, warnings)]
+        return [(test, "BUILD", build_time, 0.0, warnings, build_cause(test))]
     ok, run_time = run(test, folder / "obj" / "Vtb", seed, timeout)
-    return [(test, "PASS" if ok else "FAIL", build_time, run_time, warnings)]
+    return [(test, "PASS" if ok else "FAIL", build_time, run_time, warnings, "")]
 
 
 def shared_build(name, tests, build_jobs, run_pool, timeout):
@@ -245,13 +283,14 @@ def shared_build(name, tests, build_jobs, run_pool, timeout):
     file_list = write_shared_sources(tests, folder)
     built, build_time, warnings = build(name, file_list, build_jobs, timeout)
     if not built:
-        return [(test, "BUILD", build_time, 0.0, warnings) for test in tests]
+        cause = build_cause(name)
+        return [(test, "BUILD", build_time, 0.0, warnings, cause) for test in tests]
     futures = {test: run_pool.submit(run, test, folder / "obj" / "Vtb", first_seed(test), timeout,
                                      [f"+TEST={test}"]) for test in tests}
     results = []
     for test in tests:
         ok, run_time = futures[test].result()
-        results.append((test, "PASS" if ok else "FAIL", build_time, run_time, warnings))
+        results.append((test, "PASS" if ok else "FAIL", build_time, run_time, warnings, ""))
     return results
 
 
@@ -576,6 +615,7 @@ def main():
         return known.explains(test, first_seed(test), text)
 
     failed = []
+    unbuilt = collections.defaultdict(list)
     listed_passed = []
     stale = []
     if not args.report_only:
@@ -604,8 +644,8 @@ def main():
                                            runs_pool, args.timeout))
             futures += [pool.submit(own_build, t, first_seed(t), 1, args.timeout) for t in alone]
             for future in concurrent.futures.as_completed(futures):
-                for test, status, build_time, run_time, warnings in future.result():
-                    note = ""
+                for test, status, build_time, run_time, warnings, cause in future.result():
+                    note = f"  {cause}" if cause else ""
                     if status != "PASS":
                         # A build failure is never a known one, and a listed
                         # run must fail for its listed reason alone
@@ -616,7 +656,9 @@ def main():
                                 known = False
                                 note = f"  not the listed failure: {lines[0]}"
                         tag = "KNOWN-" + status if known else status
-                        if not known:
+                        if not known and status == "BUILD":
+                            unbuilt[cause].append(test)
+                        elif not known:
                             failed.append(test)
                     elif known_coverage.lists(test, first_seed(test)):
                         tag = "LISTED-PASS"
@@ -648,7 +690,9 @@ def main():
     line_pct, branch_pct = percent(total[0], total[1]), percent(total[2], total[3])
     verdict = []
     if failed:
-        verdict.append(f"{len(failed)} tests failed or did not build: {' '.join(sorted(failed))}")
+        verdict.append(f"{len(failed)} tests failed: {' '.join(sorted(failed))}")
+    for cause, tests_of in sorted(unbuilt.items()):
+        verdict.append(f"{len(tests_of)} tests did not build: {' '.join(sorted(tests_of))} ({cause})")
     if listed_passed:
         verdict.append(f"{len(listed_passed)} runs listed as known failures passed, take them off "
                        f"{KNOWN_COVERAGE.relative_to(ROOT)}: {' '.join(sorted(listed_passed))}")
