@@ -92,14 +92,23 @@ holds on these runs.
        and the model applies no band unless a test sets one (weakness
        "Smoothing choice at its bound").
    * - ``top_sync_equal_paths`` seed 6
-     - Every sync is reported once and every slot lies where the model
-       places it. Over two paths of equal level one pilot of superframe 4
-       lies in a deep fade (MMSE bias sum 0.66). The design's pilot EVM of
-       data symbol 0 there is 15 % below the model's, so the model's noise
-       factor of that symbol is 1.27 where the design's stays near 1, and
-       32 LLR magnitudes of the symbol lie above the model's tolerance. The
-       equalizer and its model have not yet been compared at a pilot in
-       such a fade.
+     - Every sync is reported once and every slot lies where the model places
+       it. Over two paths of equal level 143 samples apart, pilot k = -210 of
+       superframe 4 lies in a deep fade. Its channel estimate is 84 store LSB
+       in magnitude in the design and 98 in the model, with sigma_n of 200 LSB.
+       The two estimates lie 17.5 LSB apart, the largest gap among the 56
+       pilots, whose estimates differ by 7.8 LSB rms. The pilot's MMSE gain is
+       therefore 0.151 in the design and 0.194 in the model. In the design this
+       raises its bias from 0.650 to 0.721, lowers its predicted variance from
+       0.313 to 0.256 and lowers its error in data symbol 0 from 1.224 to
+       0.953, while the errors of the other 55 pilots sum to within 0.004 of
+       each other. E less the bias sum is 0.383 in the design and 0.728 in the
+       model, against an E_p of 0.516 and 0.572, so the design's noise factor
+       is 1 and the model's 1.27. The symbol then leaves 31 LLR magnitudes
+       above the model's tolerance. Given its own Y and H, the equalizer gives
+       the pilot's output and bias of section 5.8 to within its LSBs, and the
+       model follows the same section on its own estimate (weakness "Noise
+       factor at a faded pilot").
 
 3. Requirements and sign-off items not met
 ==========================================
@@ -275,6 +284,19 @@ test.
      - The factor is taken from 40 to 56 pilots and spreads by 13 to 16 %,
        so with a real excess noise about 6 % of symbols are more than 1 dB
        over-confident (DR-41).
+   * - Noise factor at a faded pilot
+     - The bias (1 - g)^2 and the predicted variance of a pilot whose
+       \|H\|^2 lies near or below sigma_n^2 change quickly with its channel
+       estimate, and the estimate of such a tone is mostly noise. In
+       ``top_sync_equal_paths`` seed 6 a gap of 0.09 sigma_n between the two
+       estimates of a pilot at \|H\|^2 = 0.24 sigma_n^2 moves E less the
+       bias sum by 0.35 and E_p by 0.056, and decides whether f leaves 1.
+       The fixed-point data path and the double-precision model differ by
+       that much on some tones, so a symbol whose factor lies near 1
+       because of such a pilot can fail the scoreboard's magnitude check
+       while both sides follow section 5.8. Leaving pilots below a gain bound
+       out of E, the bias sum and E_p would remove this, but it is a change
+       of section 5.8 and has not been tried.
    * - Coarse offset over two near-equal paths
      - Section 5.2 forms the lag-256 sum only from links exactly 256
        samples long. Over two paths of similar level the hold of the peak
