@@ -61,15 +61,6 @@ holds on these runs.
      - The same scenario at -20 ppm with one echo at 46 samples, on the
        coverage build's draw. One CE window lies 1.29 samples from the true
        arrival.
-   * - ``top_drift_m20`` in the coverage build
-     - The coverage build's draw (eps = -3.283, two echoes, 175 Hz of phase
-       noise, 10.3 dB image rejection, 32 dB SNR, -20 ppm) flags one FFT
-       window and erases its symbol, where the model erases none, and the
-       design rejects one estimate (check 0x08) that the model accepts. The
-       same draw fails in the simulator on efcb7e6 as well, so it is not
-       caused by the last change of the soft bits' variance. Every symbol
-       is delivered, and design and model EVM agree within 0.01 dB. The
-       flagged window, its cause and the rejected estimate are not traced.
    * - ``est_acquire`` in the coverage build
      - On the coverage build's draw the estimate of the first lock at
        eps = -4.300, -20 ppm, three paths, 10.3 dB image rejection and

@@ -1078,8 +1078,9 @@ the following:
   with a slip), with the integer offset taken from the first slot seen,
 * net moves within 1.5 of the true drift over the run (plus a slip), and
   no move against the drift,
-* no FFT window flagged and no slip reported by the equalizer where no
-  sample is saturated and no slip is sent.
+* no FFT window flagged other than a DATA window that holds a flagged
+  input sample in the model, or has one within a prefix of either edge,
+  and no slip reported by the equalizer where no slip is sent.
 
 Lock losses are read where the last superframe of the stream ends,
 because the missing next sync takes the lock away afterwards. Each lock
@@ -1109,14 +1110,23 @@ top_drift                 One superframe of 1,024 1024-QAM data          DR-13,
                           symbols at +20 ppm and 32 dB SNR, 10.3 dB      DR-16
                           image, offset 1.1 to 1.45 or -2.1 to -3.45,
                           two echoes, phase noise, DC. Scoreboard,
-                          timing check, no slip, no erased symbol, no
-                          refresh skipped, no lock lost. Equalized EVM
+                          timing check, no slip, no symbol erased but
+                          those whose window holds a flagged input
+                          sample in the model, no refresh skipped, no
+                          lock lost. Equalized EVM
                           of all data symbols and of the first ten
                           after each midamble, and the pilot EVM of
                           the latter, within 0.5 dB of the model.
                           Soft-bit calibration (section 3.6).
 top_drift_m20 (long)      The same at -20 ppm                            DR-16
 top_drift_p1 (long)       The same at +1 ppm
+top_drift_m20_draw        top_drift_m20 on the stimulus seed and         DR-16
+                          impairments that the coverage build drew
+                          (offset -3.283, two echoes, 175 Hz phase
+                          noise), long. The I rail reaches the
+                          converter's full scale on three samples, and
+                          the one in the window of data symbol 655
+                          erases it in design and model alike.
 top_drift_short           48 superframes of N_data 1 at +20 ppm back     DR-15
                           to back. No lock lost, one sync found a
                           superframe, timing check.

@@ -134,6 +134,12 @@ class amr_model_sym_result;
   bit    erased;
   bit    dont_care;
   bit    est_rejected;
+
+  // A flagged input sample (specification 4.1) in the window, and where
+  // the window holds none, one within a prefix of either edge
+  bit    window_flagged;
+  bit    edge_flagged;
+
   real   llr[];
   int    llr_q[];
   bit    llr_erased[];
@@ -1742,7 +1748,12 @@ class amr_model_rx;
     int     k0;
     real    err = 0.0;
     longint w = win_start(s);
-    bit     flagged = flagged_in(w, N_FFT) || res.ce_flagged || ch_lost;
+    bit     flagged;
+
+    r.window_flagged = flagged_in(w, N_FFT);
+    r.edge_flagged = !r.window_flagged &&
+        (flagged_in(w - N_CP, N_CP) || flagged_in(w + N_FFT, N_CP));
+    flagged = r.window_flagged || res.ce_flagged || ch_lost;
 
     r.sf_index = sf_index;
     r.data_index = s.data_index;
@@ -1752,7 +1763,7 @@ class amr_model_rx;
 
     // A flag within the prefix of either edge may fall inside the design's
     // own window, whose start can differ from the model's
-    r.dont_care = !flagged && (flagged_in(w - N_CP, N_CP) || flagged_in(w + N_FFT, N_CP));
+    r.dont_care = !flagged && r.edge_flagged;
     if (st.channel.slip_at >= 0 && w + N_FFT > st.channel.slip_at - N_SLOT &&
         w < st.channel.slip_at + cfg.slip_guard * N_SLOT)
       r.dont_care = 1;

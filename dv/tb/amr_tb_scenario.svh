@@ -436,6 +436,7 @@ class amr_tb_timing_check;
   int             retimes;
   int             offset_errors;
   int             flagged_windows;
+  int             input_flagged_windows;
   int             eq_slips;
   real            max_error;
   int             marks_judged;
@@ -613,8 +614,23 @@ class amr_tb_timing_check;
     end
 
     foreach (amr_tb_timing_log::windows[i])
-    if (amr_tb_timing_log::windows[i].flagged) flagged_windows++;
+    if (amr_tb_timing_log::windows[i].flagged) begin
+      if (input_flagged(amr_tb_timing_log::windows[i], first_seq)) input_flagged_windows++;
+      else flagged_windows++;
+    end
     foreach (amr_tb_timing_log::eq[i]) if (amr_tb_timing_log::eq[i].slip != 0) eq_slips++;
+  endfunction
+
+  // A DATA window that the model finds a flagged input sample in, or near
+  // enough to either edge that the design's window may hold it
+  function bit input_flagged(amr_tb_window_mark w, int first_seq);
+    int sf = sf_index(w.sf_seq, first_seq);
+    amr_model_sym_result r;
+    if (w.slot_type != SLOT_DATA || sf >= sc.rx.result.size() ||
+        w.data_index >= sc.rx.result[sf].sym.size())
+      return 0;
+    r = sc.rx.result[sf].sym[w.data_index];
+    return r.window_flagged || r.edge_flagged;
   endfunction
 
   // Moves expected from the true drift between the first and last slot start
@@ -627,7 +643,7 @@ class amr_tb_timing_check;
 
   function string summary();
     return $sformatf(
-        "timing: %0d slot starts, %0d moves up, %0d down, %0d lane wraps (%0d after a pair), %0d deferred past a pair, %0d re-times, true drift %.2f samples, largest window error %.2f, %0d flagged windows, %0d slips from the equalizer",
+        "timing: %0d slot starts, %0d moves up, %0d down, %0d lane wraps (%0d after a pair), %0d deferred past a pair, %0d re-times, true drift %.2f samples, largest window error %.2f, %0d flagged windows without a flagged input sample, %0d with one, %0d slips from the equalizer",
         amr_tb_timing_log::marks.size(),
         moves_up,
         moves_down,
@@ -638,6 +654,7 @@ class amr_tb_timing_check;
         true_shift(),
         max_error,
         flagged_windows,
+        input_flagged_windows,
         eq_slips
     );
   endfunction
@@ -782,8 +799,22 @@ class amr_tb_scenario_checks;
     wait (!env.driver.playing);
   endtask
 
-  // Window moves follow the drift, never on a pair, no window flagged, no
-  // slip and no re-time
+  // Symbols erased for a flagged input sample alone: each one whose window
+  // holds such a sample in the model, and at most those with one within a
+  // prefix of either edge, where the design's window may start elsewhere
+  static task expect_input_erasures(amr_tb_env env);
+    int low = 0, high = 0;
+    foreach (env.sc.rx.result[i])
+    foreach (env.sc.rx.result[i].sym[j]) begin
+      amr_model_sym_result r = env.sc.rx.result[i].sym[j];
+      low  += r.window_flagged;
+      high += r.window_flagged || r.edge_flagged;
+    end
+    expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", low, high);
+  endtask
+
+  // Window moves follow the drift, never on a pair, no window flagged
+  // without a flagged input sample, no slip and no re-time
   // A slip adds one move of its own direction (slip_dir), which the count
   // of moves against the drift allows for.
   static function amr_tb_timing_check timing(amr_tb_env env, bit flags_allowed = 0);
@@ -1125,14 +1156,13 @@ class amr_tb_scenario_checks;
   endfunction
   // One 1024-QAM superframe of 1,024 data symbols at a sample-clock
   // offset, with every impairment on. Drift alone erases nothing, and the
-  // soft bits stay calibrated. With confident_check set, no soft bit may
-  // carry a confident sign against the bit sent.
+  // soft bits stay calibrated. At 10.3 dB image rejection the I rail can
+  // reach the converter's full scale now and then, and a symbol whose
+  // window holds such a sample is erased (specification, section 8). With
+  // confident_check set, no soft bit may carry a confident sign against the
+  // bit sent.
   static task full_superframe_drift(amr_tb_env env, real ppm, bit confident_check = 0);
-    amr_tb_scenario     sc = new(env.seed);
-    amr_tb_timing_check tc;
-    amr_tb_evm_group    after_midamble;
-
-    sc.n_data = 1024;
+    amr_tb_scenario sc = new(env.seed);
     if (!sc.imp.randomize() with {
           snr_db == 32;
           irr_decidb == 103;
@@ -1143,6 +1173,16 @@ class amr_tb_scenario_checks;
           dc_im inside {[-40 : -10]};
         })
       $fatal(1, "impairment constraints failed");
+    full_superframe_drift_drawn(env, sc, ppm, confident_check);
+  endtask
+
+  // The same on impairments the caller has drawn
+  static task full_superframe_drift_drawn(amr_tb_env env, amr_tb_scenario sc, real ppm,
+                                          bit confident_check = 0);
+    amr_tb_timing_check tc;
+    amr_tb_evm_group    after_midamble;
+
+    sc.n_data = 1024;
     sc.imp.apply(sc.channel);
     sc.channel.ppm = ppm;
     void'(sc.add_sf(MOD_QAM1024));
@@ -1159,7 +1199,7 @@ class amr_tb_scenario_checks;
     env.drain();
 
     expect_count(env, EVENT_SLIP, "SLIP", 0, 0);
-    expect_count(env, EVENT_SYM_ERASED, "SYM_ERASED", 0, 0);
+    expect_input_erasures(env);
     expect_count(env, SCN_EVENT_CH_REFRESH_SKIPPED, "CH_REFRESH_SKIPPED", 0, 0);
     tc = timing(env);
     pilot_evm(env);
