@@ -1875,9 +1875,12 @@ beside it. Every later check of a listed run therefore still counts.
 ``make test`` (and ``make test-long``) sorts every run into one of the
 four classes of the next table. The summary line reads ``N passed, M
 failed``, where M counts the last two classes, and the target exits with 0
-only when M is 0. A line without a reason, a test listed twice, a listed
-seed that neither the seeds file nor dv/tests/long.list gives, and, in a
-run of all tests, a listed test that does not exist also fail the target.
+only when M is 0. Each failed run is named again just above it with the
+first failure line of its log. A line without a reason, a test listed
+twice, a listed seed that neither the seeds file nor dv/tests/long.list
+gives, a test whose seeds file is empty, and, in a run of all tests, a
+listed test that does not exist also fail the target. A run that reaches
+its time-out is stopped together with the simulator under it.
 
 ==============  ==============  ===============================================
 Class           Run             Listed

@@ -3,11 +3,13 @@
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
+import signal
 import subprocess
 import sys
 
-from known_list import KnownList
+from known_list import KnownList, failure_lines
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TESTS = ROOT / "dv" / "tests"
@@ -37,30 +39,42 @@ def seeds_of(test):
     return [int(s) for s in path.read_text().split()]
 
 
+def bounded(cmd, timeout):
+    """Output and exit code of a command, or its output so far and -1 after
+    a time-out. The time-out stops the command's whole process group, as the
+    simulator under make would otherwise run on."""
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, errors="replace", start_new_session=True)
+    try:
+        return proc.communicate(timeout=timeout)[0], proc.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        return proc.communicate()[0] + f"\nwall-clock time-out after {timeout} s\n", -1
+
+
 def run_one(test, seed, timeout):
     log = BUILD / f"{test}.{seed}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
-    cmd = ["make", "-s", "--no-print-directory", "sim-one", f"TEST={test}", f"SEED={seed}"]
-    try:
-        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=timeout)
-        out, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        partial = exc.stdout or b""
-        if isinstance(partial, bytes):
-            partial = partial.decode(errors="replace")
-        out, code = partial + "\nwall-clock time-out\n", -1
+    out, code = bounded(["make", "-s", "--no-print-directory", "sim-one", f"TEST={test}",
+                         f"SEED={seed}"], timeout)
     ok = code == 0 and PASS_MARK in out
     post = TESTS / test / "post.py"
     if ok and post.exists():
         # A post step checks files that the simulation wrote into its folder.
-        proc = subprocess.run([sys.executable, str(post), str(BUILD / test)], cwd=ROOT,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              timeout=timeout)
-        out += proc.stdout
-        ok = proc.returncode == 0 and PASS_MARK in proc.stdout
+        post_out, code = bounded([sys.executable, str(post), str(BUILD / test)], timeout)
+        out += post_out
+        ok = code == 0 and PASS_MARK in post_out
     log.write_text(out)
     return test, seed, ok, log
+
+
+def cause_of(log):
+    """The first failure line of a failed run's log, or what else it lacked."""
+    text = log.read_text(errors="replace")
+    lines = failure_lines(text)
+    if lines:
+        return lines[0][:200]
+    return f"no {PASS_MARK} line" if PASS_MARK not in text else "no failure line"
 
 
 def main():
@@ -104,6 +118,8 @@ def main():
 
     jobs = [(t, s) for t in tests
             for s in (args.long and long_runs.get(t)) or seeds_of(t)]
+    # An empty seeds file would leave its test out without a word
+    unseeded = [t for t in tests if t not in {test for test, _ in jobs}]
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, t, s, args.timeout) for t, s in jobs]
@@ -122,24 +138,33 @@ def main():
                 tag = "FAIL" if unexplained else "KNOWN-FAIL"
             else:
                 tag = "FAIL"
+                note = f"  {cause_of(log)}"
             print(f"{tag:11s} {test} seed {seed}  ({log.relative_to(ROOT)}){note}", flush=True)
-            results.append((test, seed, ok, listed))
+            results.append((test, seed, ok, listed, note.strip()))
 
     # A listed run that passes counts as failed, so that the list stays true
-    passed = sum(1 for _, _, ok, listed in results if ok and not listed)
-    known_failed = sum(1 for _, _, ok, listed in results if not ok and listed)
-    listed_passed = sorted((t, s) for t, s, ok, listed in results if ok and listed)
-    failed = sum(1 for _, _, ok, listed in results if not ok and not listed) + len(listed_passed)
+    passed = sum(1 for _, _, ok, listed, _ in results if ok and not listed)
+    known_failed = sum(1 for _, _, ok, listed, _ in results if not ok and listed)
+    listed_passed = sorted((t, s) for t, s, ok, listed, _ in results if ok and listed)
+    failures = sorted((t, s, note) for t, s, ok, listed, note in results if not ok and not listed)
+    failed = len(failures) + len(listed_passed)
     if known_failed:
         print(f"{known_failed} runs failed that are listed as known issues")
+    # The failed runs again, with their causes, where the log's tail shows them
+    for test, seed, note in failures:
+        print(f"FAILED {test} seed {seed}: {note}")
     if listed_passed:
         print(f"{len(listed_passed)} runs passed that are listed as known failures, "
               "take them off dv/tests/known_fail.list: "
               + ", ".join(f"{t} seed {s}" for t, s in listed_passed))
     if stale:
         print("dv/tests/known_fail.list names runs that are not made: " + ", ".join(stale))
+    if unseeded:
+        print("tests without seeds, not run: " + " ".join(unseeded))
+    if not results:
+        print("no test was run")
     print(f"{passed} passed, {failed} failed")
-    return 1 if failed or stale or known.errors or not results else 0
+    return 1 if failed or stale or unseeded or known.errors or not results else 0
 
 
 if __name__ == "__main__":
