@@ -55,8 +55,11 @@ process. The full-length runs listed in dv/tests/long.list are left out,
 as in ``make test``, except a long run given with seed ranges, which runs
 its own seeds file in both.
 
+The shared builds split the compile jobs between them. A build
+that reaches its time-out is stopped together with its compile jobs.
 The target fails when a test does not build, and names the first error
-line of the build's log, and when a test fails,
+line of the build's log, and when a test fails, and names the first
+failure line of the run's log,
 unless its run is listed in dv/tests/known_fail_coverage.list, or the test
 is listed without seeds in dv/tests/known_fail.list, and every failure line
 of its log matches the listed failure (verification plan, section 5.8). It
@@ -66,7 +69,10 @@ when a cover
 property of a bound checker is hit by no test and not listed in
 dv/tests/known_fail_coverage.list. A listed run that passes, a listed seed
 other than the one that the build runs, and a listed cover point that is
-hit fail the target as well, so that the list stays true. The format of
+hit fail the target as well, so that the list stays true. Merged data
+that holds no line or branch of rtl/, or a line that the script cannot
+read, also fails it. Only the data of the tests of the current run is
+merged. The format of
 both lists is given in the verification plan (section 5.8). The report is
 written to build/coverage/report.txt and the missed lines and branches of
 each file to build/coverage/uncovered.txt.

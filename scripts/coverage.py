@@ -9,14 +9,16 @@ import argparse
 import collections
 import concurrent.futures
 import fnmatch
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
 
-from known_list import KnownList
+from known_list import KnownList, failure_lines
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TESTS = ROOT / "dv" / "tests"
@@ -215,14 +217,18 @@ def build(name, file_list, build_jobs, timeout):
     start = time.time()
     command = ["verilator", *VERILATOR_FLAGS, "--build-jobs", str(build_jobs),
                "--Mdir", str(folder / "obj"), "-f", str(file_list)]
+    # A time-out stops the compile jobs too, which would otherwise go on
+    # loading the machine under the builds and runs that follow.
+    proc = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, errors="replace", start_new_session=True)
     try:
-        proc = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=timeout, start_new_session=True)
-        log.write_text(proc.stdout)
+        out = proc.communicate(timeout=timeout)[0]
         built = proc.returncode == 0
-    except subprocess.TimeoutExpired as exc:
-        log.write_text((exc.stdout or b"").decode(errors="replace") + "\nbuild time-out\n")
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        out = proc.communicate()[0] + f"\nbuild time-out after {timeout} s\n"
         built = False
+    log.write_text(out)
     warnings = sum(1 for line in log.read_text().splitlines() if line.startswith("%Warning"))
     return built, time.time() - start, warnings
 
@@ -253,14 +259,26 @@ def run(test, binary, seed, timeout, extra=()):
                               text=True, timeout=timeout)
         out, code = proc.stdout, proc.returncode
     except subprocess.TimeoutExpired as exc:
-        out = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
+        out = (exc.stdout or b"").decode(errors="replace") + f"\nwall-clock time-out after {timeout} s\n"
         code = -1
     (folder / "run.log").write_text(out)
     errors = re.search(r"^(\[\d+\] )?%(Error|Fatal)", out, re.MULTILINE)
     ok = code == 0 and PASS_MARK in out and not errors and data.exists()
     if not ok and data.exists():
         data.rename(folder / "failed.dat")
-    return ok, time.time() - start
+    return ok, time.time() - start, "" if ok else run_cause(out, code, data)
+
+
+def run_cause(out, code, data):
+    """The first failure line of a failed run, or what else it lacked."""
+    lines = failure_lines(out)
+    if lines:
+        return lines[0][:200]
+    if code != 0:
+        return f"exit code {code} without a failure line"
+    if PASS_MARK not in out:
+        return f"no {PASS_MARK} line"
+    return "no coverage data written"
 
 
 def own_build(test, seed, build_jobs, timeout):
@@ -270,8 +288,8 @@ def own_build(test, seed, build_jobs, timeout):
     built, build_time, warnings = build(test, f"dv/tests/{test}/files.f", build_jobs, timeout)
     if not built:
         return [(test, "BUILD", build_time, 0.0, warnings, build_cause(test))]
-    ok, run_time = run(test, folder / "obj" / "Vtb", seed, timeout)
-    return [(test, "PASS" if ok else "FAIL", build_time, run_time, warnings, "")]
+    ok, run_time, cause = run(test, folder / "obj" / "Vtb", seed, timeout)
+    return [(test, "PASS" if ok else "FAIL", build_time, run_time, warnings, cause)]
 
 
 def shared_build(name, tests, build_jobs, run_pool, timeout):
@@ -289,8 +307,8 @@ def shared_build(name, tests, build_jobs, run_pool, timeout):
                                      [f"+TEST={test}"]) for test in tests}
     results = []
     for test in tests:
-        ok, run_time = futures[test].result()
-        results.append((test, "PASS" if ok else "FAIL", build_time, run_time, warnings, ""))
+        ok, run_time, cause = futures[test].result()
+        results.append((test, "PASS" if ok else "FAIL", build_time, run_time, warnings, cause))
     return results
 
 
@@ -308,14 +326,17 @@ def parse_key(key):
 
 
 def read_points(path):
-    """Coverage points of a .dat file as (fields, count)."""
-    points = []
+    """Coverage points of a .dat file as (fields, count), and the lines that
+    are neither a point nor a comment."""
+    points, unread = [], []
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     for line in path.read_text(errors="replace").splitlines():
         match = pattern.match(line)
         if match:
             points.append((parse_key(match.group(1)), int(match.group(2))))
-    return points
+        elif line.strip() and not line.startswith("#"):
+            unread.append(line)
+    return points, unread
 
 
 def expand_lines(spec, fallback):
@@ -614,7 +635,7 @@ def main():
         text = log.read_text(errors="replace") if log.exists() else ""
         return known.explains(test, first_seed(test), text)
 
-    failed = []
+    failed = {}
     unbuilt = collections.defaultdict(list)
     listed_passed = []
     stale = []
@@ -635,12 +656,16 @@ def main():
                 stale.append(f"{test} (not built here)")
 
         shared, alone = group_tests(runs)
+        # The shared builds split the compile jobs between them, because each
+        # compiler of the whole design takes up to 1.9 GB beside the unit
+        # builds and runs that start with them.
+        shared_jobs = max(1, args.jobs // max(1, len(shared)))
         runs_pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             futures = []
             # The shared top-level builds are the longest, so they start first.
             for index, group in enumerate(shared):
-                futures.append(pool.submit(shared_build, f"top_shared_{index}", group, args.jobs,
+                futures.append(pool.submit(shared_build, f"top_shared_{index}", group, shared_jobs,
                                            runs_pool, args.timeout))
             futures += [pool.submit(own_build, t, first_seed(t), 1, args.timeout) for t in alone]
             for future in concurrent.futures.as_completed(futures):
@@ -659,7 +684,7 @@ def main():
                         if not known and status == "BUILD":
                             unbuilt[cause].append(test)
                         elif not known:
-                            failed.append(test)
+                            failed[test] = note.strip()
                     elif known_coverage.lists(test, first_seed(test)):
                         tag = "LISTED-PASS"
                         listed_passed.append(test)
@@ -669,28 +694,11 @@ def main():
                           f"warnings {warnings}{note}", flush=True)
         runs_pool.shutdown()
 
-    names = ["coverage.dat", "failed.dat"] if args.with_failed else ["coverage.dat"]
-    data = sorted(p for name in names for p in BUILD.glob(f"*/{name}")
-                  if not args.tests or p.parent.name in tests)
-    if not data:
-        print("no coverage data")
-        return 1
-    merged = BUILD / "merged.dat"
-    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)],
-                   cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
-
-    text = [f"Merged {len(data)} runs into {merged.relative_to(ROOT)}"]
-    stats, missed_lines, missed_branches, user_hits = analyse(read_points(merged), waivers)
-    total, unhit, hit = report(stats, missed_lines, missed_branches, user_hits, waivers, text)
-    text.append("")
-    text.append(f"Uncovered lines and branches per file: {(BUILD / 'uncovered.txt').relative_to(ROOT)}")
-    (BUILD / "report.txt").write_text("\n".join(text) + "\n")
-    print("\n".join(text))
-
-    line_pct, branch_pct = percent(total[0], total[1]), percent(total[2], total[3])
     verdict = []
     if failed:
         verdict.append(f"{len(failed)} tests failed: {' '.join(sorted(failed))}")
+    for test, cause in sorted(failed.items()):
+        verdict.append(f"{test} failed: {cause} ({(BUILD / test / 'run.log').relative_to(ROOT)})")
     for cause, tests_of in sorted(unbuilt.items()):
         verdict.append(f"{len(tests_of)} tests did not build: {' '.join(sorted(tests_of))} ({cause})")
     if listed_passed:
@@ -701,6 +709,34 @@ def main():
                        + ", ".join(stale))
     if errors:
         verdict.append("exclusions or list lines without file, line, seeds or reason")
+
+    # Data left by an earlier run of a test outside this one is not merged
+    names = ["coverage.dat", "failed.dat"] if args.with_failed else ["coverage.dat"]
+    data = sorted(p for name in names for p in BUILD.glob(f"*/{name}") if p.parent.name in tests)
+    if not data:
+        for line in verdict + ["no coverage data"]:
+            print("COVERAGE FAILED: " + line)
+        return 1
+    merged = BUILD / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)],
+                   cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+
+    text = [f"Merged {len(data)} runs into {merged.relative_to(ROOT)}"]
+    points, unread = read_points(merged)
+    stats, missed_lines, missed_branches, user_hits = analyse(points, waivers)
+    total, unhit, hit = report(stats, missed_lines, missed_branches, user_hits, waivers, text)
+    text.append("")
+    text.append(f"Uncovered lines and branches per file: {(BUILD / 'uncovered.txt').relative_to(ROOT)}")
+    (BUILD / "report.txt").write_text("\n".join(text) + "\n")
+    print("\n".join(text))
+
+    line_pct, branch_pct = percent(total[0], total[1]), percent(total[2], total[3])
+    if unread:
+        verdict.append(f"{len(unread)} lines of {merged.relative_to(ROOT)} not read, "
+                       f"the first: {unread[0][:100]}")
+    # A merge that holds no point of rtl/ would otherwise read as 100 %
+    if not total[1] or not total[3]:
+        verdict.append(f"no line or branch of rtl/ in {merged.relative_to(ROOT)}")
     if line_pct < THRESHOLD:
         verdict.append(f"line coverage {line_pct:.1f} % is below {THRESHOLD:.0f} %")
     if branch_pct < THRESHOLD:
