@@ -67,7 +67,7 @@ formal:
 # ----------------------------------------------------------------------------
 
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Elaboration

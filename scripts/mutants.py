@@ -8,8 +8,11 @@ import csv
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
+
+from known_list import failure_lines
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -119,9 +122,16 @@ def draw(unit_name, more_kind=None):
 
 
 def make(target, **variables):
+    """Output and exit code of a make target, or -1 after a time-out, which
+    stops the simulator under make as well."""
     args = ["make", "-s", "--no-print-directory", target] + [f"{k}={v}" for k, v in variables.items()]
-    return subprocess.run(args, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                          text=True, timeout=1800)
+    proc = subprocess.Popen(args, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, errors="replace", start_new_session=True)
+    try:
+        return proc.communicate(timeout=1800)[0], proc.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        return proc.communicate()[0] + "\nwall-clock time-out after 1800 s\n", -1
 
 
 def expand(listing):
@@ -162,21 +172,42 @@ def run_one(row):
     files = work / "files.f"
     files.write_text("".join(prefix + s + "\n" if s.startswith("rtl/") else s + "\n" for s in sources))
     variables = {"TEST": row["test"], "SEED": 1, "SIM_FILES": files.relative_to(ROOT)}
-    if make("sim-elab", **variables).returncode != 0:
+    out, code = make("sim-elab", **variables)
+    (work / "elab.log").write_text(out)
+    if code == -1:
+        return "elab time-out"
+    if code != 0:
         return "does not build"
-    try:
-        proc = make("sim-one", **variables)
-    except subprocess.TimeoutExpired:
+    out, code = make("sim-one", **variables)
+    (work / "sim.log").write_text(out)
+    if code == -1:
         return "survived (wall-clock time-out)"
-    (work / "sim.log").write_text(proc.stdout)
-    if proc.returncode != 0 or "TEST PASSED" not in proc.stdout:
-        return "killed"
+    # A run that stops without a failure line, as on a crash or a lack of
+    # memory, has not shown that its test catches the fault.
+    if code != 0 or "TEST PASSED" not in out:
+        return "killed" if failure_lines(out) or "TEST FAILED" in out else "no verdict"
     return "survived"
+
+
+def cause(row, outcome):
+    """First failure line, or else last line, of the log behind an outcome."""
+    log = BUILD / row["id"] / ("sim.log" if outcome == "no verdict" else "elab.log")
+    if not log.exists():
+        return outcome
+    text = log.read_text(errors="replace")
+    lines = failure_lines(text) or [line.strip() for line in text.splitlines() if line.strip()]
+    return f"{outcome}: {(lines or ['empty log'])[0][:160]}"
 
 
 def run(selected, jobs):
     rows = load(TABLE)
-    enabled = {name for name, unit in units().items() if unit["enabled"] == "yes"}
+    unit_rows = units()
+    enabled = {name for name, unit in unit_rows.items() if unit["enabled"] == "yes"}
+    # A unit marked neither yes nor no, or a row of no unit, would leave its
+    # mutants out without a word
+    unclear = [f"unit {name} enabled '{unit['enabled']}'" for name, unit in unit_rows.items()
+               if unit["enabled"] not in ("yes", "no")]
+    unclear += [f"{row['id']} of no unit" for row in rows if row["unit"] not in unit_rows]
     chosen = [row for row in rows
               if row["unit"] in enabled and (not selected or row["id"] in selected)]
     results = []
@@ -185,21 +216,30 @@ def run(selected, jobs):
             results.append((row, outcome))
             print(f"{row['id']}  {row['unit']:12s} {outcome:14s} {row['file']}:{row['line']}",
                   flush=True)
-    # An equivalent mutant's proof is run by the formal target
-    proved = [r for r, o in results if o.startswith("survived") and r["note"].startswith("equivalent:")]
+    # An equivalent mutant's proof is run by the formal target, so its note
+    # must name a proof that is there
+    proved = [r for r, o in results if o.startswith("survived") and r["note"].startswith("equivalent:")
+              and any((ROOT / name).exists()
+                      for name in re.findall(r"formal/[\w.-]+\.(?:eqy|sby)\b", r["note"]))]
     waived = [r for r, o in results if o.startswith("survived") and r["note"].startswith("waived:")]
     survivors = [r for r, o in results
                  if o.startswith("survived") and r not in waived and r not in proved]
-    broken = [r for r, o in results if o in ("does not build", "line gone",
-                                             "not in the test's file list")]
+    broken = [(r, o) for r, o in results if o in ("does not build", "elab time-out", "line gone",
+                                                  "not in the test's file list", "no verdict")]
     killed = sum(1 for _, o in results if o == "killed")
+    if survivors:
+        print("survived: " + " ".join(r["id"] for r in survivors))
+    if broken:
+        print("not applicable: " + ", ".join(f"{r['id']} ({cause(r, o)})" for r, o in broken))
+    if unclear:
+        print(f"{UNITS.relative_to(ROOT)}: " + ", ".join(unclear))
     print(f"mutants: {killed} killed, {len(survivors)} survived, {len(proved)} proved equivalent, "
           f"{len(waived)} waived, "
           f"{len(broken)} not applicable, {len(rows) - len(results)} not run (not selected or unit not enabled)")
     if len(waived) > 2:
         print("more than two waivers")
         return 1
-    return 1 if survivors or broken or not results else 0
+    return 1 if survivors or broken or unclear or not results else 0
 
 
 def main():
