@@ -9,6 +9,12 @@ out="${here}/../build/formal"
 mkdir -p "${out}"
 cd "${here}"
 
+# First line of a log that tells why its job failed, for the tail of CI's log
+cause() {
+  { grep -m 1 -E "ERROR|Error|Assert failed|DONE \((FAIL|UNKNOWN|TIMEOUT|ERROR)|not found" "$1" \
+      || tail -n 1 "$1"; } | sed -E 's/^(SBY|EQY) +[0-9:]+ \[[^]]*\] //'
+}
+
 # An undecided proof counts as a failure, like a counterexample.
 status=0
 for job in *.sby; do
@@ -20,7 +26,7 @@ for job in *.sby; do
      && ! grep "DONE (" "${out}/${name}.log" | grep -vq "DONE (PASS"; then
     echo "PASS  ${name}"
   else
-    echo "FAIL  ${name}  (build/formal/${name}.log)"
+    echo "FAIL  ${name}  (build/formal/${name}.log: $(cause "${out}/${name}.log"))"
     status=1
   fi
 done
@@ -32,7 +38,7 @@ for job in *.eqy; do
      && grep -q "DONE (PASS" "${out}/${name}.log"; then
     echo "PASS  ${name}"
   else
-    echo "FAIL  ${name}  (build/formal/${name}.log)"
+    echo "FAIL  ${name}  (build/formal/${name}.log: $(cause "${out}/${name}.log"))"
     status=1
   fi
 done
