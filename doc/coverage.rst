@@ -81,8 +81,8 @@ each file to build/coverage/uncovered.txt.
 ==========
 
 The figures in the next table were measured by ``make coverage`` in a
-clean-clone CI run on the sources of commit da708e1, on eight cores shared
-with layout runs, over the 128 runs that passed.
+clean-clone CI run on commit ee78821, on eight cores shared with other
+simulation jobs, over the 128 runs that passed.
 
 ==============  ===============  ========  ===============  ========
 Unit            Lines            %         Branches         %

@@ -119,13 +119,13 @@ The items below miss a requirement or a rule of the release's sign-off.
        ``dv/tests/known_fail_coverage.list``.
    * - Time of a CI run
      - The requirements aim at half an hour for the whole CI run.
-       Clean-clone runs of ``.ci/run`` on eight cores took 35 min 30 s on
-       807bad2 and 36 min 30 s on 05131cf, and 20 min 46 s on 065056b. On the
-       sources of da708e1 it took 48 min 28 s beside a ``make pnr`` of every
-       unit. The
-       time follows the load and speed of the machine, and the coverage
-       build's Verilator builds of the top-level testbench take 600 to
-       1,180 s of it.
+       Clean-clone runs of ``.ci/run`` on eight cores took 20 min 46 s on
+       065056b alone, 48 min 28 s on the sources of da708e1 beside a
+       ``make pnr`` of every unit, and 32 min 5 s on ee78821 beside two
+       other simulation jobs. The time follows the load and speed of the
+       machine. In the run on ee78821 the coverage build's Verilator builds
+       of the top-level testbench took 309 to 350 s, against 763 to 988 s
+       before long generated functions were split.
    * - Review of the changed sections
      - The fixes of section 7 of the design review record changed the
        soft bits' variance, the coarse offset's statement, the smoothing

@@ -183,7 +183,7 @@ or is marked with the change that followed it.
 | Next superframe after an EVM-loss verdict on the last data symbols | `make test` (`top_evm_loss_late`, seeds 1 to 6) on a07c872 | delivered complete on every seed |
 | Soft-bit calibration, wrong signs against twice the count the magnitudes predict plus 20 | `make test` (every test that prints it, 817 superframes) on bdb907b | every superframe within the limit, at most 1.24 times the prediction where more than 20 wrong signs are predicted, no sign wrong at \|LLR\| 16 or more |
 | Header peak-to-average (DR-11), limit 1 dB over the data's 99.9th percentile | `make test` (`model_papr`) on cc8a162 | worst header 11.53 dB against 11.60 dB for data |
-| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on da708e1 | 98.9 % of lines, 98.8 % of branches; one cover point and the runs of the coverage build's own draws listed in `doc/known_issues.rst` |
+| Line and branch coverage of the RTL over passing runs (target 90 %) | `make coverage` on ee78821 | 98.9 % of lines, 98.8 % of branches; one cover point and the runs of the coverage build's own draws listed in `doc/known_issues.rst` |
 | One-line RTL faults of the mutant table | `make mutants` on da708e1 | 29 of 32 killed, 1 proved equivalent, 2 waived with reasons |
 | Whole design at the slow corner, 450 MHz | `make synth` in `make pnr` on da708e1 | 1,288,695 cells, 255,708 um2, +23 ps estimated setup slack |
 | Layout of every block or its parts, slow and fast corners, reset release timed | `make pnr` on da708e1, 64 runs | all routed, no router or final rule violation, no constraint warning, no negative setup, hold, recovery or removal slack, each routed netlist proved equal to its RTL (smallest setup slack 81 ps, hold 11 ps, recovery 1,224 ps, removal 39 ps) |
