@@ -38,8 +38,22 @@ holds on these runs.
        are found on seeds 1 to 10 with no report in the noise slots, which
        meets the requirement. Seed 2 reports the strongest path's end one
        sample late once, against section 5.2's exact sample for an arrival
-       on a sample. A first path 199 samples ahead and 6.3 dB down, 9 dB
-       stronger in its pair than in the sync, moves the last period's peak.
+       on a sample. The draw has a first path 199 samples ahead at
+       -6.3 dB, whose pair correlation of 210 lies below the first-path
+       floor of 256, so the strongest path is reported. The first path's
+       pair starts inside the strongest path's last segment with 9 dB more
+       power than its sync and takes over the sign decisions of the tail
+       half. In the last period \|tail\|^2 falls to a third at the
+       strongest path's last sample and by a quarter one sample later, so M
+       is 382 there against 538, and the period sum peaks one sample late
+       (1,803 against 1,698). The periods before peak on the exact sample.
+       The model's period sums equal the design's at every sample of the
+       draw, so the design follows the steps of section 5.2, and those
+       steps miss the section's own timing rule here. The same draw peaks
+       on the exact sample without the first path's pair, and without the
+       first path. In the model's peaks of seeds 1 to 20 (4,000 draws) no
+       other draw with its paths 8 to 249 samples apart has its last peak
+       one sample off while the peak of the period before is exact.
    * - ``det_first_path_rule``
      - The first-path band of section 5.2 is missed near the strongest path.
        A first path 6 dB down at 15 dB SNR, 8 to 64 samples ahead, gives a
@@ -317,21 +331,37 @@ test.
        253 to 255 samples behind are reported one sample early (seeds 12,
        21, 26, 33, 36 and 39).
    * - Detection over two paths
-     - ``det_stats_two_path`` seeds 6 to 20, outside ``make test``, fail
-       on three seeds. Seed 6 misses a sync 255 samples ahead of a path
-       1.9 dB weaker at 10 dB and then reports 2,047 samples after its end,
-       where the pair repeats its prefix; the repeat windows of section 5.2
-       only follow a report. Seed 8 reports a first path 78 samples ahead
-       at 0.31 of the later path's power on the later path at 35 dB, which
-       the former rule did too. Seed 15 gives the coarse offset above. The
-       35 dB groups found 2,999 of 3,000 and the 10 dB groups 2,984 of
-       3,000 over those seeds.
+     - ``det_stats_two_path`` seeds 6 to 20, outside ``make test``, fail on
+       three seeds. Seed 6 misses a sync 255 samples ahead of a path 1.9 dB
+       weaker at 10 dB. The later path's sync runs 255 samples longer, so
+       the earlier path's end test fails with M(p + 256) of 390 against a
+       pair correlation of 426 at a chain level of 954, and with the plateau
+       not yet ended. The later path's own end test fails on a pair
+       correlation of 112, below the floor of 128, because the earlier
+       path's pair masks it. The chain then runs on into the pair and passes
+       2,047 samples after the earlier path's end, where the pair repeats
+       its prefix (pair correlation 299), and the repeat windows of section
+       5.2 only follow a report. Seed 8 reports a first path 78 samples
+       ahead at 0.31 of the later path's power on the later path at 35 dB.
+       The first path's pair correlation is 250, below the floor of 256 and
+       ten times the measured floor (260), with its sum at 0.39 of the peak.
+       Section 5.2 states its band only where the correlation clears 256, so
+       the report follows the section, while the test takes a masked first
+       path as free only within 64 samples. Seed 15 gives the coarse offset
+       above. The 35 dB groups found 2,999 of 3,000 and the 10 dB groups
+       2,984 of 3,000 over those seeds.
    * - Second report in the pair
      - ``det_stats_echo`` seed 20 (outside ``make test``) reports the sync
        of an echo 247 samples ahead at -0.1 dB correctly and then once more,
        2,895 samples after the first path's end, inside the training pair.
-       The former rule gave no such report on that draw. The chain that
-       passed the end test there has not been traced.
+       Over the two paths the pair's tones at multiples of 8 give peaks with
+       M up to 243, so a new chain reaches a level of 195 against 154, 3/8
+       of the reported 410. Two peaks 256 samples apart, a peak 212
+       samples later linked by the armed rule, two fills and a peak 117
+       samples after the second fill, which replaces it, reach five periods.
+       That peak's end test passes on a pair correlation of 162 with
+       M(p + 256) of 28, 361 beats after the report, between the two repeat
+       windows.
    * - Fill replacement in samples
      - Section 5.2 lets a peak less than 21 beats after a fill's beat take
        its place, while the chain measures the spacing in samples
