@@ -9,15 +9,14 @@ import argparse
 import collections
 import concurrent.futures
 import fnmatch
-import os
 import pathlib
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import time
 
+from bounded import bounded
 from known_list import KnownList, failure_lines
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -217,17 +216,8 @@ def build(name, file_list, build_jobs, timeout):
     start = time.time()
     command = ["verilator", *VERILATOR_FLAGS, "--build-jobs", str(build_jobs),
                "--Mdir", str(folder / "obj"), "-f", str(file_list)]
-    # A time-out stops the compile jobs too, which would otherwise go on
-    # loading the machine under the builds and runs that follow.
-    proc = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True, errors="replace", start_new_session=True)
-    try:
-        out = proc.communicate(timeout=timeout)[0]
-        built = proc.returncode == 0
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        out = proc.communicate()[0] + f"\nbuild time-out after {timeout} s\n"
-        built = False
+    out, code = bounded(command, timeout, "build time-out")
+    built = code == 0
     log.write_text(out)
     warnings = sum(1 for line in log.read_text().splitlines() if line.startswith("%Warning"))
     return built, time.time() - start, warnings
@@ -254,13 +244,7 @@ def run(test, binary, seed, timeout, extra=()):
     command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
                "+verilator+error+limit+1000", f"+verilator+coverage+file+{data}", *extra]
     start = time.time()
-    try:
-        proc = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=timeout)
-        out, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        out = (exc.stdout or b"").decode(errors="replace") + f"\nwall-clock time-out after {timeout} s\n"
-        code = -1
+    out, code = bounded(command, timeout)
     (folder / "run.log").write_text(out)
     errors = re.search(r"^(\[\d+\] )?%(Error|Fatal)", out, re.MULTILINE)
     ok = code == 0 and PASS_MARK in out and not errors and data.exists()

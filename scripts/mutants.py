@@ -8,10 +8,10 @@ import csv
 import pathlib
 import re
 import shutil
-import signal
 import subprocess
 import sys
 
+from bounded import bounded
 from known_list import failure_lines
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -125,13 +125,7 @@ def make(target, **variables):
     """Output and exit code of a make target, or -1 after a time-out, which
     stops the simulator under make as well."""
     args = ["make", "-s", "--no-print-directory", target] + [f"{k}={v}" for k, v in variables.items()]
-    proc = subprocess.Popen(args, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True, errors="replace", start_new_session=True)
-    try:
-        return proc.communicate(timeout=1800)[0], proc.returncode
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        return proc.communicate()[0] + "\nwall-clock time-out after 1800 s\n", -1
+    return bounded(args, 1800)
 
 
 def expand(listing):

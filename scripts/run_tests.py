@@ -3,12 +3,10 @@
 
 import argparse
 import concurrent.futures
-import os
 import pathlib
-import signal
-import subprocess
 import sys
 
+from bounded import bounded
 from known_list import KnownList, failure_lines
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -37,19 +35,6 @@ def seeds_of(test):
     if not path.exists():
         return [1]
     return [int(s) for s in path.read_text().split()]
-
-
-def bounded(cmd, timeout):
-    """Output and exit code of a command, or its output so far and -1 after
-    a time-out. The time-out stops the command's whole process group, as the
-    simulator under make would otherwise run on."""
-    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True, errors="replace", start_new_session=True)
-    try:
-        return proc.communicate(timeout=timeout)[0], proc.returncode
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        return proc.communicate()[0] + f"\nwall-clock time-out after {timeout} s\n", -1
 
 
 def run_one(test, seed, timeout):
